@@ -1,0 +1,106 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before any design work. Each finding below was
+worked as a concrete case through the plan, and the plan was fixed as stated. The last column names the
+test or run that covers the finding. Where that test does not exist yet, the column says so, and the
+finding is also in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-0
+     - A 4-path 256-point transform with 128 new samples per block keeps up with only 2 samples per clock, so
+       overlap-save cannot run at the large build's 4 samples per clock (nor a 1-path one at 1).
+     - high
+     - The filter has 2 x ``LANES`` paths, 8 and 2.
+     - TBD_DR0
+   * - DR-1
+     - Layer 1 of a 16-window batch needs one sample from each of 16 windows per step. With four samples per
+       word in four banks a row takes 4 clocks, layer 1 takes 192 cycles and the large build falls to about
+       320 Mbaud.
+     - high
+     - Tile reads of four steps through a double-buffered ``COLS`` x 4 tile. Lead and K1 are multiples of 4
+       and the window step is even, and commit checks it.
+     - TBD_DR1
+   * - DR-2
+     - With a hysteresis count of one and input power at a range edge every batch is mixed and costs
+       112 + 48 = 160 cycles per 16 windows (512 Mbaud large, 128 Mbaud small), so the window store overflows.
+     - medium
+     - A mixed batch issued while the window store is above a programmed fill mark runs on the fallback set
+       alone and is counted.
+     - Not built yet (fallback is not in this release)
+   * - DR-3
+     - One decision-distance range for both banks keeps the fallback's worse output out of range, so the
+       neural set is never restored after a short disturbance.
+     - medium
+     - Distances are tagged with their bank and compared against a per-bank range.
+     - Not built yet (fallback is not in this release)
+   * - DR-4
+     - The demapper's noise variance comes from neural-equalized pilots, so fallback windows get LLRs at least
+       1.58 times over-confident and neural windows after return under-confident.
+     - medium
+     - One variance estimate per bank, updated by pilots of that bank, chosen by the symbol's bank tag.
+     - TBD_DR4
+   * - DR-5
+     - The mode is known only a few clocks after the last header symbol, so about four data symbols at
+       600 Mbaud leave the frame unit with the previous frame's mode.
+     - medium
+     - A per-frame descriptor table written by the frame unit. Items carry the descriptor index and
+       downstream units read it at their own frame start.
+     - Not built yet (frame sync is not in this release)
+   * - DR-6
+     - A dropout that ends at symbol 16w leaves 8 tagged samples in window w's lead. All 16 outputs of
+       window w depend on them but leave unflagged.
+     - high
+     - An equalizer output is erased when a tagged input of its window lies within a programmed reach,
+       by default the whole window.
+     - Not built yet (sequencer is not in this release)
+   * - DR-7
+     - Windows share samples, so dropping window w on overflow leaves windows w-1 and w+1 with missing or
+       stale samples, either a hang or up to 32 wrong unflagged symbols.
+     - high
+     - Drop at segment granularity with segment valid bits, turn any window touching an invalid segment into
+       placeholders, and admit a window only with its whole span reserved.
+     - Not built yet (sequencer is not in this release)
+   * - DR-8
+     - A load waits until no job uses the bank, but windows keep being assigned to it during a fade, so the
+       load never starts.
+     - high
+     - Stop assigning the bank from the request on, bound the wait, and refuse a load of the current primary
+       bank.
+     - Not built yet (loader is not in this release)
+   * - DR-9
+     - A commit of new ring radii and mode table at a modulation change reaches the demapper while earlier
+       frames are still upstream, so they are demapped with the new radii and no flag.
+     - medium
+     - Two pages of frame-level settings selected through the frame descriptor, and the commit is busy until
+       the old page drains.
+     - TBD_DR9
+   * - DR-10
+     - A PE is about 1,000 cells, so even the small array is over 100,000 cells, 3 to 4 times the layout
+       limit, and ``LANES`` was the only size parameter.
+     - high
+     - Separate ``ROWS`` and ``COLS`` parameters and one reduced-size layout configuration. Units are checked
+       against 40,000 cells.
+     - TBD_DR10
+   * - DR-11
+     - 10% backpressure in runs of 1,000 clocks overflows the store, and the plan budgeted only the average
+       rate.
+     - medium
+     - The specification states the tolerated ``tready``-low run (512 clocks at 600 Mbaud), the window store
+       holds about 4,096 T/2 samples, and the FEC model uses runs up to that length.
+     - Not built yet (the top-level sustained-rate test needs the whole chain)
+   * - DR-12
+     - At 640 Mbaud the NCO is capped at one strobe per sample, so a fast symbol clock or loop jitter drops
+       symbols.
+     - low
+     - The supported range is 10 to 600 Mbaud (150 small), and at exactly 2 samples per symbol every drop is a
+       marked skip.
+     - TBD_DR12

@@ -1,0 +1,296 @@
+Puku-DEMOD interface specification
+==================================
+
+Puku-DEMOD takes complex ADC samples on a push bus, demodulates the buyer's framed waveform and delivers
+soft decisions on an AXI4-Stream port. Software configures it over AXI4-Lite and gives it weight images
+in memory that it fetches through a 128-bit AXI4 manager. Everything is synchronous to one clock, ``clk``,
+at 320 MHz.
+
+This document is what you need to drive the block and check it from its ports. The microarchitecture is
+in the design document.
+
+Builds
+------
+
+One RTL source gives both builds. The top-level parameter ``LANES`` sets every width that scales, and
+``ROWS`` and ``COLS`` set the matrix array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or figure
+     - Large build
+     - Small build
+   * - ``LANES`` (ADC samples per clock)
+     - 4
+     - 1
+   * - ``ROWS`` x ``COLS`` (matrix array)
+     - 32 x 16
+     - 32 x 4
+   * - ADC rate
+     - 1.28 GS/s
+     - 320 MS/s
+   * - Supported symbol rate
+     - 10 to 600 Mbaud
+     - 10 to 150 Mbaud
+   * - LLR symbol slots per beat
+     - 4
+     - 1
+   * - ``m_axis_llr_tdata`` width
+     - 144
+     - 40
+   * - ``m_axis_llr_tuser`` width
+     - 13
+     - 7
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 320 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low. It is synchronized inside the block and released on a clock edge.
+   * - ``adc_valid``
+     - in
+     - 1
+     - All lanes carry a sample in this clock. The ADC cannot be stalled.
+   * - ``adc_i``, ``adc_q``
+     - in
+     - 12 x ``LANES``
+     - Two's complement samples, lane ``l`` at bits ``[12*l +: 12]``, lane 0 oldest.
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite subordinate, 16-bit byte address, 32-bit data, all five channels with ``awprot``
+       and ``arprot`` (ignored).
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 manager, 32-bit address, 128-bit data, 4-bit ID, INCR bursts, all five channels.
+   * - ``m_axis_llr_tvalid``, ``m_axis_llr_tready``
+     - out, in
+     - 1, 1
+     - LLR stream handshake.
+   * - ``m_axis_llr_tdata``
+     - out
+     - 144 or 40
+     - Symbol slots of six 6-bit LLRs, see `LLR stream`_.
+   * - ``m_axis_llr_tuser``
+     - out
+     - 2 x ``LANES`` + 5
+     - Per-slot valid and erasure, frame start and mode.
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - Beat holding the frame's last data symbol.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, active high, the OR of the enabled interrupt status bits.
+
+The AXI4 manager signals are ``m_axi_awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awcache``,
+``awprot``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``,
+``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arcache``,
+``arprot``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid`` and ``rready``,
+each with the prefix ``m_axi_``. The AXI4-Lite signals are ``s_axil_awaddr``, ``awprot``, ``awvalid``,
+``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``, ``araddr``,
+``arprot``, ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid`` and ``rready``, each with the prefix
+``s_axil_``.
+
+Reset
+-----
+
+While ``rst_n`` is low every output is inactive: ``irq``, ``m_axis_llr_tvalid``, ``s_axil_bvalid``,
+``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and the
+ready outputs are low. After reset is released all registers hold their reset values, no frame is locked
+and both weight banks are invalid. ADC samples that arrive during reset are dropped.
+
+Frame format
+------------
+
+The waveform is a sequence of frames of ``FRAME_LEN`` symbols. Symbols are numbered from 0 at the first
+unique-word symbol, and this number is the frame position carried by every item after frame sync.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Length in symbols
+     - Content
+   * - Unique word
+     - ``UW_LEN``, 32 to 128
+     - BPSK. Symbol ``k`` is +1 when bit ``k`` of the pattern registers is 0 and -1 when it is 1.
+   * - Header
+     - 4 x ``HDR_REP``
+     - BPSK, the 4-bit mode with each bit repeated ``HDR_REP`` times (odd, 1 to 15). Mode bit 0 is sent
+       first, so header symbol ``h`` carries mode bit ``h / HDR_REP``. A bit of 0 is sent as +1.
+   * - Payload
+     - the rest
+     - Data symbols of the frame's modulation, with a block of ``PILOT_LEN`` pilot symbols after every
+       ``PILOT_SPACING`` data symbols. A pilot is the point +1 (zero phase, the data constellation's
+       reference amplitude). The frame ends after ``FRAME_LEN`` symbols, wherever that falls.
+
+The frame length must be at least 256 symbols, a multiple of the window step, and longer than the unique
+word and header together. A frame-group commit that breaks one of these rules is refused. The mode indexes a
+16-entry table that gives the modulation (QPSK, 8PSK, 16APSK or 32APSK). A ``PILOT_LEN`` of zero sends no
+pilots.
+
+Symbols are sent at unit average energy for every modulation. The pilot, unique-word and header symbols
+have unit energy as well.
+
+LLR stream
+----------
+
+.. include:: interface/llr.rst
+
+Register map
+------------
+
+Software sees 32-bit registers at 16-bit byte addresses. Byte address bits 15 to 9 select a block, one
+for each unit that has registers, and bits 8 and 7 select a section of the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block base
+     - Block
+   * - ``0x0000``
+     - Global: identity, commit, interrupts, status
+   * - ``0x0200``
+     - Front end (``fe``)
+   * - ``0x0400``
+     - Decimation (``dec``)
+   * - ``0x0600``
+     - Matched filter (``mf``)
+   * - ``0x0800``
+     - Timing recovery (``str``)
+   * - ``0x0A00``
+     - Frame sync and carrier (``fsc``)
+   * - ``0x0C00``
+     - Inference sequencer (``seq``)
+   * - ``0x0E00``
+     - Scratchpad and loader (``spad``)
+   * - ``0x1000``
+     - Soft demapper and frame-level pages (``dmap``)
+   * - ``0x1200``
+     - Statistics counters
+   * - others
+     - Unmapped
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in a unit block
+     - Section
+     - Behaviour
+   * - ``0x000`` to ``0x0FC``
+     - Configuration
+     - Read and write. A write goes to the shadow copy, a read returns the shadow copy. The unit uses
+       the active copy, which takes the shadow at the commit of the unit's group.
+   * - ``0x100`` to ``0x17C``
+     - Control
+     - Read and write. Takes effect in the clock after the write. A read returns the last value written.
+   * - ``0x180`` to ``0x1FC``
+     - Status
+     - Read only. Writes are accepted and ignored.
+
+Words inside a section that the unit does not define read as zero, ignore writes and respond OKAY.
+An access to an unmapped block returns DECERR, and a read of it returns zero. Byte strobes are honoured on
+every writable register, so a write with ``wstrb`` of ``4'b0001`` changes bits 7 to 0 only. Bits that a
+register does not define read as zero.
+
+The register block accepts one write and one read at a time, each with a fixed latency, and it accepts a
+new address in the clock after a response is taken, so back-to-back transfers run at one every two clocks.
+A write and a read that arrive in the same clock are both served, and the read returns the value before the
+write. A write address and its data may arrive in either order.
+
+Commit groups
+~~~~~~~~~~~~~
+
+Configuration is grouped by the point at which it can change without corrupting the stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Blocks
+     - Safe point
+   * - FRONT
+     - ``fe``, ``dec``, ``mf``, ``str``
+     - The next filter block boundary, that is the clock in which the filter input has taken the last of
+       a block of 128 new samples, or any clock in which no partial block is held.
+   * - FRAME
+     - ``fsc``, ``dmap``
+     - The next frame start, or at once while frame sync is not locked.
+   * - SEQ
+     - ``seq``, ``spad``
+     - The next clock in which the sequencer is idle (not locked, no window in flight).
+
+Software writes the shadows, then writes 1 to the group's bit of ``COMMIT``. The rules of the group are
+checked against the shadow values at that write. If a rule is broken the commit is refused, the group's
+error code is set in ``COMMIT_STATUS``, the commit-error interrupt is raised and the active copy stays as
+it was. Otherwise the commit is pending, its bit reads 1 in ``COMMIT``, and at the safe point the shadow
+becomes active and the bit clears. Writes to the shadows while a commit is pending change what becomes
+active, so you should wait for the pending bit to clear before you write the next configuration. A commit
+request while the group is pending is absorbed by the pending one.
+
+The frame-level settings in the ``dmap`` block (mode table, constellation, bit labels, LLR scale) are kept
+in two pages. A frame takes the active page at its start and keeps it until its last LLR has left the
+block. A FRAME commit makes the shadow the new active page. While frames of the page that would be
+overwritten are still in flight, the commit is pending with the busy bit of ``COMMIT_STATUS`` set, and it
+completes at the first frame start after they have drained.
+
+Global block
+~~~~~~~~~~~~
+
+.. include:: interface/global.rst
+
+Unit blocks
+~~~~~~~~~~~
+
+.. include:: interface/fe.rst
+
+.. include:: interface/dec.rst
+
+.. include:: interface/mf.rst
+
+.. include:: interface/str.rst
+
+.. include:: interface/fsc.rst
+
+.. include:: interface/seq.rst
+
+.. include:: interface/spad.rst
+
+.. include:: interface/dmap.rst
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+.. include:: interface/counters.rst
+
+AXI4 manager
+------------
+
+.. include:: interface/maxi.rst
+
+Errors and interrupts
+---------------------
+
+.. include:: interface/errors.rst
+
+Resource conflicts and ordering
+-------------------------------
+
+.. include:: interface/ordering.rst
