@@ -1,6 +1,9 @@
 // Puku-DEMOD shared definitions
 // Included inside each module body, so it has no include guard.
 
+// Every includer uses only some of these, so unused ones are waived
+// verilator lint_off UNUSEDPARAM
+
 
 // ADC and sample streams
 localparam integer PKD_ADC_W = 12;
@@ -95,3 +98,4 @@ localparam integer PKD_MAXI_ID_W = 4;
 localparam [3:0] PKD_MAXI_ID_LOAD = 4'd0;
 localparam [3:0] PKD_MAXI_ID_CAPTURE = 4'd1;
 
+// verilator lint_on UNUSEDPARAM

@@ -1,0 +1,245 @@
+Front end
+=========
+
+The front end takes one group of ``LANES`` ADC samples in every clock with ``adc_valid`` high and gives
+one group of ``LANES`` 16-bit samples on ``fe_smp_*`` for each of them. It removes DC, corrects IQ gain
+and phase, detects clipping, impulses and dropouts, and applies the AGC gain. Samples near a detection are
+blanked to zero and tagged. The count ``fe_smp_cnt`` is always 0 or ``LANES``, never a partial group.
+
+Samples are numbered in stream order from reset, ``n = LANES*g + l`` for lane ``l`` of the ``g``-th valid
+group. In the equations below ``sat16(v)`` clamps ``v`` to -32768..32767, ``v >> k`` is an arithmetic
+shift right (a floor division by ``2^k``), and a bracketed range ``S[31:16]`` selects bits of a register.
+Every loop state is a 32-bit register, and the value applied to the samples is its upper 16 bits.
+
+Datapath
+--------
+
+Sample arithmetic
+~~~~~~~~~~~~~~~~~
+
+For each sample ``(a_i, a_q)`` (12-bit ADC codes) the front end computes, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Applied state
+   * - DC removal
+     - ``e_i = sat16(16*a_i - d_i)``, ``e_q = sat16(16*a_q - d_q)``
+     - ``d_i = DC_I[31:16]``, ``d_q = DC_Q[31:16]`` (signed)
+   * - IQ correction
+     - ``y_i = e_i``, ``y_q = sat16((k_g*e_q + k_p*e_i) >> 14)``
+     - ``k_g = IQ_GAIN[31:16]``, ``k_p = IQ_PHASE[31:16]`` (signed, 1.0 = 16384)
+   * - Delay
+     - ``y`` of sample ``n - GUARD_PRE`` is taken out of the guard delay line
+     -
+   * - AGC
+     - ``z_i = sat16((y_i*k_a) >> 8)``, ``z_q = sat16((y_q*k_a) >> 8)``
+     - ``k_a = AGC_GAIN[31:16]`` (unsigned, 1.0 = 256)
+   * - Blanking
+     - ``fe_smp = 0`` when the sample is tagged and ``BLANK_EN`` is 1, otherwise ``z``
+     -
+
+With the reset state (no DC, ``k_g`` = 1.0, ``k_p`` = 0, ``k_a`` = 1.0) a full-scale ADC code maps to
+full scale on ``fe_smp``, because 16 times a 12-bit code fills the 16-bit range.
+
+Output scaling
+~~~~~~~~~~~~~~
+
+The AGC drives the mean output power ``(z_i^2 + z_q^2) / 65536`` to ``AGC_TARGET``. The reset target of
+1024 puts the mean output power 12 dB below a full-scale complex tone, so the complex RMS is 8192 and each
+component has an RMS of about 5790. That leaves about 15 dB of headroom per component for the peaks of
+APSK, noise and the matched-filter gain. You can raise the target up to 32767, which is full scale.
+
+Detection
+~~~~~~~~~
+
+Detection works on the input side of the delay line, on each sample ``n`` in stream order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Sample ``n`` is detected when
+   * - Clip
+     - ``CLIP_EN`` is 1 and ``a_i >= CLIP_LEVEL``, ``a_i <= -CLIP_LEVEL``, ``a_q >= CLIP_LEVEL`` or
+       ``a_q <= -CLIP_LEVEL`` (raw ADC codes).
+   * - Impulse
+     - ``IMP_EN`` is 1 and ``p_n > T_imp``, where ``p_n = y_i^2 + y_q^2`` (32-bit unsigned, before the AGC)
+       and ``T_imp = (AGC_PWR * IMP_MULT) >> 4``. ``IMP_MULT`` is unsigned with 4 fraction bits.
+   * - Dropout
+     - ``DROP_EN`` is 1 and ``F[31:8] < DROP_LEVEL``, where ``F`` is the short-term power below, as it stood
+       after the previous valid group. Every sample of a group gets the same dropout decision.
+
+The short-term power ``F`` (32-bit unsigned, reset 0) is updated once for every valid group ``g`` from the
+mean power of its lanes, ``M = (p_0 + ... + p_{LANES-1}) >> log2(LANES)``, as
+``F = F + ((M - F) >> DROP_SHIFT)``. It runs on every group, tagged or not, because it has to see the
+dropout itself. Because ``F`` starts at zero, the first groups after reset are dropouts until ``F`` rises
+above the level.
+
+``T_imp`` is computed from ``AGC_PWR`` as held in the previous clock. With the AGC frozen it is a constant.
+
+Guards, tags and blanking
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Output sample ``n`` is tagged when a detection of any enabled kind lies at a sample ``m`` with
+``n - GUARD_POST <= m <= n + GUARD_PRE``. ``GUARD_PRE`` is 0 to 64 (larger values act as 64) and
+``GUARD_POST`` is 0 to 255. To see ``GUARD_PRE`` samples ahead, the front end delays the samples by
+exactly ``GUARD_PRE`` samples, so output group ``g`` carries samples ``LANES*g - GUARD_PRE`` to
+``LANES*g - GUARD_PRE + LANES - 1``. The delay line holds 64 samples and advances only on valid groups.
+
+Output samples with ``n < 0`` (the first ``GUARD_PRE`` samples after reset) are fill. They are zero and
+tagged. When ``GUARD_PRE`` changes, the delay jumps by the difference. The front end then treats the
+output as fill again: the group in the clock of the change and the next ``GUARD_PRE`` output samples are
+tagged, and their values are whatever the delay line held.
+
+A tagged sample is set to zero when ``BLANK_EN`` is 1 and passes unchanged when it is 0. The tag always
+leaves on ``fe_smp_tag``.
+
+Event counts
+~~~~~~~~~~~~
+
+An event is the start of a run of detections of one kind. Sample ``n`` counts as a clip event when it is a
+clip detection and sample ``n - 1`` is not, and likewise for impulses and dropouts. The first sample after
+reset counts when it is detected. ``fe_evt_clip``, ``fe_evt_impulse`` and ``fe_evt_dropout`` give the
+number of such samples in the group, so each is at most ``LANES``, and a dropout event is at most one per
+group. A disabled kind gives no detections and no events.
+
+Loops
+-----
+
+Every loop makes at most one update per clock, from the output side of the delay line, so it sees the tag
+of the sample including the guard before the event. A clock updates the loops only when its group is
+valid and none of its ``LANES`` samples is tagged. The sums run over the lanes of that group. A set
+``*_FREEZE`` bit stops the loop's updates. Writing control word 0 with a ``*_LOAD`` bit set copies the
+load words into the loop's state in the next clock, and a load takes precedence over an update in the
+same clock. Every state saturates at the limits of its format rather than wrapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Format
+     - Update per clock
+   * - ``DC_I``, ``DC_Q``
+     - signed, 16 fraction bits below the applied ``d``
+     - ``DC_I += (sum y_i * 2^16) >> DC_SHIFT``, ``DC_Q += (sum y_q * 2^16) >> DC_SHIFT``
+   * - ``IQ_PHASE``
+     - signed, 1.0 = ``2^30``
+     - ``IQ_PHASE -= (sum z_i*z_q) >> IQ_SHIFT``
+   * - ``IQ_GAIN``
+     - signed, 1.0 = ``2^30``
+     - ``IQ_GAIN -= (sum (z_q^2 - z_i^2)) >> IQ_SHIFT``
+   * - ``AGC_GAIN``
+     - unsigned, 1.0 = ``2^24``
+     - ``AGC_GAIN += (k_a * sum (AGC_TARGET - ((z_i^2 + z_q^2) >> 16))) >> AGC_SHIFT``
+   * - ``AGC_PWR``
+     - unsigned, units of ``p_n``
+     - ``AGC_PWR += (M_d - AGC_PWR) >> PWR_SHIFT``, ``M_d`` the lane mean of ``p`` of the delayed group
+
+The DC loop uses ``y``, which has no AGC gain, so its time constant is about ``2^DC_SHIFT`` samples
+whatever the level. It drives the mean of ``y`` to zero, and because ``k_g`` is positive and ``k_p``
+small that also drives the mean of ``e`` to zero. The IQ loop uses ``z``, so its speed is set by the
+AGC target rather than the input level. At the reset target its phase time constant is about
+``2^(IQ_SHIFT+5)`` samples. The AGC time constant is about ``2^(AGC_SHIFT+16) / (2*AGC_TARGET)`` samples,
+which is 4,096 samples at the reset values.
+
+``AGC_PWR`` is the AGC's power estimate on its input and the reference for impulse detection. It holds on
+tagged clocks like every loop, so a lasting rise in level would otherwise read as one endless impulse.
+To avoid that, ``AGC_PWR`` also updates on tagged valid clocks once ``RELEARN`` consecutive valid clocks
+have carried a tag, until an untagged clock restarts the count. A ``RELEARN`` of zero turns this off.
+
+Loop timing
+~~~~~~~~~~~
+
+With ``GUARD_PRE`` at 0, a group presented on the ADC bus in clock ``t`` leaves on ``fe_smp_*`` in clock
+``t + 12`` and its event counts leave in clock ``t + 9``. With a guard, output group ``g`` still leaves
+12 clocks after input group ``g`` entered. The table gives, for the update made from output group ``g``
+(input group ``g`` entered in clock ``t``), the first clock in which the new state is visible and the
+first input group that sees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Visible from clock
+     - First used by the input group entering in clock
+   * - ``DC_I``, ``DC_Q``
+     - ``t + 13``
+     - ``t + 12``
+   * - ``IQ_GAIN``, ``IQ_PHASE``
+     - ``t + 15``
+     - ``t + 13``
+   * - ``AGC_PWR``
+     - ``t + 13`` (``T_imp`` from ``t + 14``)
+     - ``t + 8``, in the impulse compare
+   * - ``AGC_GAIN``
+     - ``t + 16``
+     - ``t + 7``, whose output group is scaled by it
+
+Loads follow the same rule as the updates: the state is visible in the clock after the strobe.
+
+A reference model can treat the loops as behavioural. Their settled values are zero mean of ``y`` for
+the DC loop, equal power and zero correlation of ``z_i`` and ``z_q`` for the IQ loop, and a mean output
+power of ``AGC_TARGET`` for the AGC, each reached in about five time constants on a stationary input.
+With every loop frozen the front end is exactly defined by the equations above, so a bit-exact check
+should freeze the loops and load known states.
+
+The front-end smoke test of ``make test`` runs the loops on complex Gaussian noise of 100 ADC codes RMS
+per component with a DC offset of (50, -30) codes and a Q branch with 1.1 gain and 5 degrees of phase
+error, with ``IQ_SHIFT`` set to 7 and the other fields at reset. It measures over samples 49,152 to
+65,535 and requires the limits below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Limit in the test
+   * - ``DC_I``, ``DC_Q`` against 16 x offset x ``2^16``
+     - within 8%
+   * - Mean output power against ``AGC_TARGET``
+     - within 5%
+   * - Output power ratio Q to I
+     - 0.95 to 1.05
+   * - Output correlation ``sum(z_i*z_q) / sum(z_i^2 + z_q^2)``
+     - within plus or minus 0.02
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - ``s0``
+     - ADC input register
+   * - ``s1``
+     - DC subtraction and saturation, clip compare
+   * - ``s2``
+     - IQ products ``k_g*e_q`` and ``k_p*e_i``
+   * - ``s3``
+     - IQ sum, shift and saturation
+   * - ``s4``, ``s5``
+     - squares and power ``p``
+   * - ``s6``
+     - impulse compare, lane mean for ``F``
+   * - ``s7``
+     - ``F`` update, dropout compare
+   * - ``s8``
+     - detection merge, run-length and guard tag, fill, delay line, event counts
+   * - ``s9``, ``s10``
+     - AGC product, shift and saturation, delayed power
+   * - ``s11``
+     - blanking and output register, loop products
+   * - ``s12`` to ``s15``
+     - loop sums and state updates
+
+The tag uses a run counter of samples since the latest detection, saturating at 511. Sample ``n`` is
+tagged when the counter at ``n`` is at most ``GUARD_PRE + GUARD_POST``, and the counter is evaluated
+serially across the lanes of a group in one clock. The delay line is 64 samples of ``y`` in flip-flops,
+64 / ``LANES`` groups deep, with a 65-way tap multiplexer per lane selected by ``GUARD_PRE``.
+
+Every multiplier has registers on both sides. The largest are the 16 x 16 products of the IQ and AGC steps
+and the 16 x 18 product of the AGC update.

@@ -1,0 +1,23 @@
+Decimation (``dec``)
+^^^^^^^^^^^^^^^^^^^^
+
+The decimation block has one configuration word in the FRONT commit group and no control or status words.
+Offsets are from the block base ``0x0400``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Name
+     - Reset
+     - Access
+     - Group
+     - Meaning
+   * - ``0x000``
+     - 2:0
+     - ``DEC_STAGES``
+     - 0
+     - RW
+     - FRONT
+     - Number of halfband stages in use, 0 to 4. Larger values act as 4. Each stage halves the sample rate.

@@ -1,0 +1,196 @@
+// Front-end checker
+
+module pkd_fe_chk #(
+    parameter int LANES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic adc_valid,
+    input logic [$clog2(LANES+1)-1:0] fe_smp_cnt,
+    input logic [16*LANES-1:0] fe_smp_i,
+    input logic [16*LANES-1:0] fe_smp_q,
+    input logic [LANES-1:0] fe_smp_tag,
+    input logic [32*5-1:0] reg_fe_cfg,
+    input logic [2:0] fe_evt_clip,
+    input logic [2:0] fe_evt_impulse,
+    input logic [2:0] fe_evt_dropout,
+    input logic [6:0] fe_lead,
+    input logic [7:0] cfg_guard_post,
+    input logic fe_lead_change,
+    input logic fe_upd_s11,
+    input logic fe_upd_s13,
+    input logic fe_upd_s14,
+    input logic fe_pwr_upd,
+    input logic ctl_dc_load,
+    input logic ctl_iq_load,
+    input logic ctl_agc_load,
+    input logic [31:0] fe_dc_i_state,
+    input logic [31:0] fe_iq_phase_state,
+    input logic [31:0] fe_agc_gain_state,
+    input logic [31:0] fe_agc_pwr_state
+);
+
+  localparam int LATENCY = 12;
+  localparam int EVT_LATENCY = 9;
+
+  // Track input valid history and time since reset
+  logic [LATENCY:0] valid_hist;
+  int unsigned clocks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_hist <= '0;
+      clocks <= 0;
+    end else begin
+      valid_hist <= {valid_hist[LATENCY-1:0], adc_valid};
+      if (clocks < 1000) clocks <= clocks + 1;
+    end
+  end
+
+  // Count is all or nothing
+  a_cnt_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_smp_cnt == 0 || fe_smp_cnt == LANES);
+
+  // Every valid group leaves after the fixed latency
+  a_cnt_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clocks > LATENCY |-> ((fe_smp_cnt != 0) == valid_hist[LATENCY-1]));
+
+  // Event counts are bounded and follow valid groups
+  a_evt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_evt_clip <= LANES && fe_evt_impulse <= LANES && fe_evt_dropout <= 1);
+
+  a_evt_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clocks > EVT_LATENCY && !valid_hist[EVT_LATENCY-1] |->
+      fe_evt_clip == 0 && fe_evt_impulse == 0 && fe_evt_dropout == 0);
+
+  // Tagged samples are blanked when blanking is on
+  logic blank_bad;
+
+  always_comb begin
+    blank_bad = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (l < fe_smp_cnt && fe_smp_tag[l] && reg_fe_cfg[3] &&
+          (fe_smp_i[16*l+:16] != 0 || fe_smp_q[16*l+:16] != 0)) begin
+        blank_bad = 1'b1;
+      end
+    end
+  end
+
+  a_blank :
+  assert property (@(posedge clk) disable iff (!rst_n) !blank_bad);
+
+  // A detection tags at least both guards and itself, apart from fill runs
+  int unsigned run_len;
+  logic run_fill;
+  int unsigned out_count;
+  logic short_run;
+  int unsigned run_len_next;
+  logic run_fill_next;
+  int unsigned out_count_next;
+  logic fill_seen;
+
+  always_comb begin
+    run_len_next = run_len;
+    run_fill_next = run_fill;
+    out_count_next = out_count;
+    short_run = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (l < fe_smp_cnt) begin
+        if (fe_smp_tag[l]) begin
+          if (run_len_next == 0) run_fill_next = out_count_next < 64 + LANES || fill_seen;
+          run_len_next++;
+        end else begin
+          if (run_len_next != 0 && !run_fill_next && run_len_next < fe_lead + cfg_guard_post + 1) begin
+            short_run = 1'b1;
+          end
+          run_len_next = 0;
+        end
+        out_count_next++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_len   <= 0;
+      run_fill  <= 1'b1;
+      out_count <= 0;
+      fill_seen <= 1'b0;
+    end else begin
+      run_len <= run_len_next;
+      run_fill <= run_fill_next;
+      out_count <= (out_count_next > 100000) ? 100000 : out_count_next;
+      fill_seen <= fe_lead_change || (fill_seen && run_len_next != 0) || $changed(
+          cfg_guard_post
+      ) || $changed(
+          fe_lead
+      );
+    end
+  end
+
+  a_guard_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !short_run);
+
+  // Loop states move only on qualified updates or loads
+  a_dc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      fe_dc_i_state
+  ) |-> $past(
+      fe_upd_s11 || ctl_dc_load
+  ));
+
+  a_iq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      fe_iq_phase_state
+  ) |-> $past(
+      fe_upd_s13 || ctl_iq_load
+  ));
+
+  a_agc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      fe_agc_gain_state
+  ) |-> $past(
+      fe_upd_s14 || ctl_agc_load
+  ));
+
+  a_pwr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      fe_agc_pwr_state
+  ) |-> $past(
+      fe_pwr_upd || ctl_agc_load
+  ));
+
+endmodule
+
+bind pkd_fe pkd_fe_chk #(
+    .LANES(LANES)
+) u_pkd_fe_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .adc_valid        (adc_valid),
+    .fe_smp_cnt       (fe_smp_cnt),
+    .fe_smp_i         (fe_smp_i),
+    .fe_smp_q         (fe_smp_q),
+    .fe_smp_tag       (fe_smp_tag),
+    .reg_fe_cfg       (reg_fe_cfg),
+    .fe_evt_clip      (fe_evt_clip),
+    .fe_evt_impulse   (fe_evt_impulse),
+    .fe_evt_dropout   (fe_evt_dropout),
+    .fe_lead          (u_guard.fe_lead),
+    .cfg_guard_post   (u_guard.cfg_guard_post),
+    .fe_lead_change   (u_guard.fe_lead_change),
+    .fe_upd_s11       (u_loop.fe_upd_s11),
+    .fe_upd_s13       (u_loop.fe_upd_s13),
+    .fe_upd_s14       (u_loop.fe_upd_s14),
+    .fe_pwr_upd       (u_loop.fe_pwr_upd),
+    .ctl_dc_load      (u_loop.ctl_dc_load),
+    .ctl_iq_load      (u_loop.ctl_iq_load),
+    .ctl_agc_load     (u_loop.ctl_agc_load),
+    .fe_dc_i_state    (u_loop.fe_dc_i_state),
+    .fe_iq_phase_state(u_loop.fe_iq_phase_state),
+    .fe_agc_gain_state(u_loop.fe_agc_gain_state),
+    .fe_agc_pwr_state (u_loop.fe_agc_pwr_state)
+);

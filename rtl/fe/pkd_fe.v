@@ -1,0 +1,356 @@
+// Front end
+
+module pkd_fe (
+    clk,
+    rst_n,
+    adc_valid,
+    adc_i,
+    adc_q,
+    fe_smp_cnt,
+    fe_smp_i,
+    fe_smp_q,
+    fe_smp_tag,
+    reg_fe_cfg,
+    reg_fe_ctl,
+    reg_fe_ctl_wr,
+    fe_stat,
+    fe_evt_clip,
+    fe_evt_impulse,
+    fe_evt_dropout
+);
+
+  parameter integer LANES = 4;
+
+  // Shared tables are included whole, so most of their names go unused here
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_defs.vh"
+  `include "pkd_fe_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer CNT_W = $clog2(LANES + 1);
+  localparam integer LANE_SHIFT = $clog2(LANES);
+  localparam integer ADC_W = PKD_ADC_W;
+  localparam integer SMP_W = PKD_SMP_W;
+  localparam integer PROD_W = 2 * SMP_W;
+  localparam integer PWR_W = 32;
+  localparam integer PSUM_W = PWR_W + 2;
+  localparam integer THR_W = 36;
+  localparam integer IQ_FRAC = 14;
+
+  input wire clk;
+  input wire rst_n;
+  input wire adc_valid;
+  input wire [ADC_W*LANES-1:0] adc_i;
+  input wire [ADC_W*LANES-1:0] adc_q;
+  output wire [CNT_W-1:0] fe_smp_cnt;
+  output wire [SMP_W*LANES-1:0] fe_smp_i;
+  output wire [SMP_W*LANES-1:0] fe_smp_q;
+  output wire [LANES-1:0] fe_smp_tag;
+  input wire [32*PKD_FE_CFG_WORDS-1:0] reg_fe_cfg;
+  input wire [32*PKD_FE_CTL_WORDS-1:0] reg_fe_ctl;
+  // Only control word 0 carries strobed actions
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [PKD_FE_CTL_WORDS-1:0] reg_fe_ctl_wr;
+  // verilator lint_on UNUSEDSIGNAL
+  output wire [32*PKD_FE_STAT_WORDS-1:0] fe_stat;
+  output wire [PKD_EVT_W-1:0] fe_evt_clip;
+  output wire [PKD_EVT_W-1:0] fe_evt_impulse;
+  output wire [PKD_EVT_W-1:0] fe_evt_dropout;
+
+  // Configuration fields
+  wire cfg_clip_en = reg_fe_cfg[PKD_FE_CLIP_EN_LSB];
+  wire cfg_imp_en = reg_fe_cfg[PKD_FE_IMP_EN_LSB];
+  wire cfg_drop_en = reg_fe_cfg[PKD_FE_DROP_EN_LSB];
+  wire [PKD_FE_CLIP_LEVEL_W-1:0] cfg_clip_level =
+      reg_fe_cfg[PKD_FE_CLIP_LEVEL_LSB+:PKD_FE_CLIP_LEVEL_W];
+  wire [PKD_FE_DROP_LEVEL_W-1:0] cfg_drop_level =
+      reg_fe_cfg[PKD_FE_DROP_LEVEL_LSB+:PKD_FE_DROP_LEVEL_W];
+  wire [PKD_FE_DROP_SHIFT_W-1:0] cfg_drop_shift =
+      reg_fe_cfg[PKD_FE_DROP_SHIFT_LSB+:PKD_FE_DROP_SHIFT_W];
+
+  // Loop state applied to the samples
+  wire signed [SMP_W-1:0] fe_dc_i;
+  wire signed [SMP_W-1:0] fe_dc_q;
+  wire signed [SMP_W-1:0] fe_iq_gain;
+  wire signed [SMP_W-1:0] fe_iq_phase;
+  wire [THR_W-1:0] fe_imp_thr;
+  wire [PKD_FE_GUARD_PRE_W-1:0] cfg_guard_pre =
+      reg_fe_cfg[PKD_FE_GUARD_PRE_LSB+:PKD_FE_GUARD_PRE_W];
+  wire [PKD_FE_GUARD_POST_W-1:0] cfg_guard_post =
+      reg_fe_cfg[PKD_FE_GUARD_POST_LSB+:PKD_FE_GUARD_POST_W];
+
+  // Saturate to a 16-bit sample
+  function automatic [SMP_W-1:0] sat16;
+    input signed [PROD_W:0] value;
+    begin
+      if (value > 33'sd32767) begin
+        sat16 = 16'h7FFF;
+      end else if (value < -33'sd32768) begin
+        sat16 = 16'h8000;
+      end else begin
+        sat16 = value[SMP_W-1:0];
+      end
+    end
+  endfunction
+
+  integer lane;
+
+  // Stage 0, ADC register
+  reg fe_valid_s0;
+  reg [ADC_W*LANES-1:0] fe_adc_i_s0;
+  reg [ADC_W*LANES-1:0] fe_adc_q_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_s0 <= 1'b0;
+    end else begin
+      fe_valid_s0 <= adc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    fe_adc_i_s0 <= adc_i;
+    fe_adc_q_s0 <= adc_q;
+  end
+
+  // Valid pipeline of stages 1 to 7
+  reg fe_valid_s1;
+  reg fe_valid_s2;
+  reg fe_valid_s3;
+  reg fe_valid_s4;
+  reg fe_valid_s5;
+  reg fe_valid_s6;
+  reg fe_valid_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_s1 <= 1'b0;
+      fe_valid_s2 <= 1'b0;
+      fe_valid_s3 <= 1'b0;
+      fe_valid_s4 <= 1'b0;
+      fe_valid_s5 <= 1'b0;
+      fe_valid_s6 <= 1'b0;
+      fe_valid_s7 <= 1'b0;
+    end else begin
+      fe_valid_s1 <= fe_valid_s0;
+      fe_valid_s2 <= fe_valid_s1;
+      fe_valid_s3 <= fe_valid_s2;
+      fe_valid_s4 <= fe_valid_s3;
+      fe_valid_s5 <= fe_valid_s4;
+      fe_valid_s6 <= fe_valid_s5;
+      fe_valid_s7 <= fe_valid_s6;
+    end
+  end
+
+  // Per-lane datapath of stages 1 to 7
+  wire [SMP_W*LANES-1:0] fe_y_i_s6;
+  wire [SMP_W*LANES-1:0] fe_y_q_s6;
+  wire [PWR_W*LANES-1:0] fe_pwr_s5;
+  wire [LANES-1:0] fe_clip_s6;
+  wire [LANES-1:0] fe_imp_s6;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+      wire signed [ADC_W:0] code_i = {fe_adc_i_s0[ADC_W*gl+ADC_W-1], fe_adc_i_s0[ADC_W*gl+:ADC_W]};
+      wire signed [ADC_W:0] code_q = {fe_adc_q_s0[ADC_W*gl+ADC_W-1], fe_adc_q_s0[ADC_W*gl+:ADC_W]};
+      wire signed [ADC_W:0] level = $signed({1'b0, cfg_clip_level});
+      wire clip_hit = (code_i >= level) || (-code_i >= level) || (code_q >= level) ||
+          (-code_q >= level);
+      wire signed [PROD_W:0] code_i_x = {{(PROD_W - ADC_W - 4) {code_i[ADC_W]}}, code_i, 4'b0000};
+      wire signed [PROD_W:0] code_q_x = {{(PROD_W - ADC_W - 4) {code_q[ADC_W]}}, code_q, 4'b0000};
+      wire signed [PROD_W:0] dc_i_x = {{(PROD_W + 1 - SMP_W) {fe_dc_i[SMP_W-1]}}, fe_dc_i};
+      wire signed [PROD_W:0] dc_q_x = {{(PROD_W + 1 - SMP_W) {fe_dc_q[SMP_W-1]}}, fe_dc_q};
+      wire signed [PROD_W:0] dc_i_diff = code_i_x - dc_i_x;
+      wire signed [PROD_W:0] dc_q_diff = code_q_x - dc_q_x;
+
+      // Stage 1, DC removal and clip compare
+      reg signed [SMP_W-1:0] e_i_s1;
+      reg signed [SMP_W-1:0] e_q_s1;
+      reg clip_s1;
+
+      always @(posedge clk) begin
+        e_i_s1  <= sat16(dc_i_diff);
+        e_q_s1  <= sat16(dc_q_diff);
+        clip_s1 <= cfg_clip_en && clip_hit;
+      end
+
+      // Stage 2, IQ products
+      reg signed [SMP_W-1:0] e_i_s2;
+      reg signed [PROD_W-1:0] mul_gain_s2;
+      reg signed [PROD_W-1:0] mul_phase_s2;
+      reg clip_s2;
+
+      always @(posedge clk) begin
+        e_i_s2 <= e_i_s1;
+        mul_gain_s2 <= fe_iq_gain * e_q_s1;
+        mul_phase_s2 <= fe_iq_phase * e_i_s1;
+        clip_s2 <= clip_s1;
+      end
+
+      // Stage 3, IQ sum and saturation
+      wire signed [PROD_W:0] iq_sum = mul_gain_s2 + mul_phase_s2;
+      reg signed [SMP_W-1:0] y_i_s3;
+      reg signed [SMP_W-1:0] y_q_s3;
+      reg clip_s3;
+
+      always @(posedge clk) begin
+        y_i_s3  <= e_i_s2;
+        y_q_s3  <= sat16(iq_sum >>> IQ_FRAC);
+        clip_s3 <= clip_s2;
+      end
+
+      // Stage 4, squares
+      reg signed [SMP_W-1:0] y_i_s4;
+      reg signed [SMP_W-1:0] y_q_s4;
+      reg [PROD_W-1:0] sq_i_s4;
+      reg [PROD_W-1:0] sq_q_s4;
+      reg clip_s4;
+
+      always @(posedge clk) begin
+        y_i_s4  <= y_i_s3;
+        y_q_s4  <= y_q_s3;
+        sq_i_s4 <= y_i_s3 * y_i_s3;
+        sq_q_s4 <= y_q_s3 * y_q_s3;
+        clip_s4 <= clip_s3;
+      end
+
+      // Stage 5, sample power
+      reg signed [SMP_W-1:0] y_i_s5;
+      reg signed [SMP_W-1:0] y_q_s5;
+      reg [PWR_W-1:0] pwr_s5;
+      reg clip_s5;
+
+      always @(posedge clk) begin
+        y_i_s5  <= y_i_s4;
+        y_q_s5  <= y_q_s4;
+        pwr_s5  <= sq_i_s4 + sq_q_s4;
+        clip_s5 <= clip_s4;
+      end
+
+      // Stage 6, impulse compare
+      reg signed [SMP_W-1:0] y_i_s6;
+      reg signed [SMP_W-1:0] y_q_s6;
+      reg clip_s6;
+      reg imp_s6;
+
+      always @(posedge clk) begin
+        y_i_s6  <= y_i_s5;
+        y_q_s6  <= y_q_s5;
+        clip_s6 <= clip_s5;
+        imp_s6  <= cfg_imp_en && ({{(THR_W - PWR_W) {1'b0}}, pwr_s5} > fe_imp_thr);
+      end
+
+      assign fe_y_i_s6[SMP_W*gl+:SMP_W] = y_i_s6;
+      assign fe_y_q_s6[SMP_W*gl+:SMP_W] = y_q_s6;
+      assign fe_pwr_s5[PWR_W*gl+:PWR_W] = pwr_s5;
+      assign fe_clip_s6[gl] = clip_s6;
+      assign fe_imp_s6[gl] = imp_s6;
+    end
+  endgenerate
+
+  // Lane mean of the sample power
+  reg [PSUM_W-1:0] fe_pwr_sum;
+  reg [ PWR_W-1:0] fe_mean_s6;
+
+  always @* begin
+    fe_pwr_sum = {PSUM_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      fe_pwr_sum = fe_pwr_sum + {{(PSUM_W - PWR_W) {1'b0}}, fe_pwr_s5[PWR_W*lane+:PWR_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    fe_mean_s6 <= fe_pwr_sum[LANE_SHIFT+:PWR_W];
+  end
+
+  // Short-term power for the dropout detector
+  reg [PWR_W-1:0] fe_drop_pwr;
+  wire signed [PWR_W:0] fe_drop_diff = $signed({1'b0, fe_mean_s6}) - $signed({1'b0, fe_drop_pwr});
+  // The step never exceeds the difference, so its sign bit is not needed after the add
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [PWR_W:0] fe_drop_step = fe_drop_diff >>> cfg_drop_shift;
+  // verilator lint_on UNUSEDSIGNAL
+  wire fe_drop_now = cfg_drop_en && (fe_drop_pwr[PWR_W-1:8] < cfg_drop_level);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_drop_pwr <= {PWR_W{1'b0}};
+    end else if (fe_valid_s6) begin
+      fe_drop_pwr <= fe_drop_pwr + fe_drop_step[PWR_W-1:0];
+    end
+  end
+
+  // Stage 7, detections
+  reg [SMP_W*LANES-1:0] fe_y_i_s7;
+  reg [SMP_W*LANES-1:0] fe_y_q_s7;
+  reg [LANES-1:0] fe_clip_s7;
+  reg [LANES-1:0] fe_imp_s7;
+  reg fe_drop_s7;
+
+  always @(posedge clk) begin
+    fe_y_i_s7  <= fe_y_i_s6;
+    fe_y_q_s7  <= fe_y_q_s6;
+    fe_clip_s7 <= fe_clip_s6;
+    fe_imp_s7  <= fe_imp_s6;
+    fe_drop_s7 <= fe_drop_now;
+  end
+
+  // Guards, tags and delay line
+  wire fe_valid_s8;
+  wire [SMP_W*LANES-1:0] fe_y_i_s8;
+  wire [SMP_W*LANES-1:0] fe_y_q_s8;
+  wire [LANES-1:0] fe_tag_s8;
+  wire fe_drop_act;
+
+  pkd_fe_guard #(
+      .LANES(LANES)
+  ) u_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_guard_pre (cfg_guard_pre),
+      .cfg_guard_post(cfg_guard_post),
+      .fe_valid_s7   (fe_valid_s7),
+      .fe_y_i_s7     (fe_y_i_s7),
+      .fe_y_q_s7     (fe_y_q_s7),
+      .fe_clip_s7    (fe_clip_s7),
+      .fe_imp_s7     (fe_imp_s7),
+      .fe_drop_s7    (fe_drop_s7),
+      .fe_valid_s8   (fe_valid_s8),
+      .fe_y_i_s8     (fe_y_i_s8),
+      .fe_y_q_s8     (fe_y_q_s8),
+      .fe_tag_s8     (fe_tag_s8),
+      .fe_drop_act   (fe_drop_act),
+      .fe_evt_clip   (fe_evt_clip),
+      .fe_evt_impulse(fe_evt_impulse),
+      .fe_evt_dropout(fe_evt_dropout)
+  );
+
+  // AGC, blanking and loops
+  pkd_fe_loop #(
+      .LANES(LANES)
+  ) u_loop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_fe_cfg  (reg_fe_cfg),
+      .reg_fe_ctl  (reg_fe_ctl),
+      .ctl_word0_wr(reg_fe_ctl_wr[0]),
+      .fe_valid_s8 (fe_valid_s8),
+      .fe_y_i_s8   (fe_y_i_s8),
+      .fe_y_q_s8   (fe_y_q_s8),
+      .fe_tag_s8   (fe_tag_s8),
+      .fe_drop_pwr (fe_drop_pwr),
+      .fe_drop_act (fe_drop_act),
+      .fe_dc_i     (fe_dc_i),
+      .fe_dc_q     (fe_dc_q),
+      .fe_iq_gain  (fe_iq_gain),
+      .fe_iq_phase (fe_iq_phase),
+      .fe_imp_thr  (fe_imp_thr),
+      .fe_smp_cnt  (fe_smp_cnt),
+      .fe_smp_i    (fe_smp_i),
+      .fe_smp_q    (fe_smp_q),
+      .fe_smp_tag  (fe_smp_tag),
+      .fe_stat     (fe_stat)
+  );
+
+endmodule
