@@ -1,0 +1,196 @@
+// Demapper checker
+
+module pkd_dmap_chk #(
+    parameter integer LANES   = 4,
+    parameter integer TDATA_W = 8 * ((36 * LANES + 7) / 8),
+    parameter integer TUSER_W = 2 * LANES + 5,
+    parameter integer CNT_W   = (LANES > 1) ? $clog2(LANES + 1) : 1,
+    parameter integer DEPTH   = 24,
+    parameter integer LEVEL_W = $clog2(DEPTH + 1) + 1,
+    parameter integer NUM_W   = $clog2(2 * LANES + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               pp_eq_valid,
+    input logic               dmap_eq_ready,
+    input logic [  CNT_W-1:0] pp_eq_cnt,
+    input logic [8*LANES-1:0] pp_eq_i,
+    input logic [8*LANES-1:0] pp_eq_q,
+    input logic [  LANES-1:0] pp_eq_erase,
+    input logic [2*LANES-1:0] pp_eq_type,
+    input logic [4*LANES-1:0] pp_eq_desc,
+    input logic [  LANES-1:0] pp_eq_bank,
+    input logic [  LANES-1:0] pp_eq_fstart,
+    input logic [  LANES-1:0] pp_eq_flast,
+    input logic [  LANES-1:0] pp_eq_wlast,
+    input logic               m_axis_llr_tvalid,
+    input logic               m_axis_llr_tready,
+    input logic [TDATA_W-1:0] m_axis_llr_tdata,
+    input logic [TUSER_W-1:0] m_axis_llr_tuser,
+    input logic               m_axis_llr_tlast,
+    input logic               dmap_dist_valid,
+    input logic               dmap_frame_done,
+    input logic [LEVEL_W-1:0] queue_level,
+    input logic [LEVEL_W-1:0] queue_flight,
+    input logic [LEVEL_W-1:0] queue_flight_last,
+    input logic [  NUM_W-1:0] pack_held,
+    input logic               pack_valid,
+    input logic               build_busy,
+    input logic               build_running,
+    input logic               build_page,
+    input logic               beat_valid_s2,
+    input logic               beat_page_s2
+);
+
+  // Output stream rules
+  pkd_axis_chk #(
+      .LANES (LANES),
+      .DATA_W(TDATA_W),
+      .USER_W(TUSER_W)
+  ) u_axis_chk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_axis_llr_tvalid(m_axis_llr_tvalid),
+      .m_axis_llr_tready(m_axis_llr_tready),
+      .m_axis_llr_tdata (m_axis_llr_tdata),
+      .m_axis_llr_tuser (m_axis_llr_tuser),
+      .m_axis_llr_tlast (m_axis_llr_tlast)
+  );
+
+  // Items that a beat holds
+  logic [LANES-1:0] lane_used;
+  logic same_window;
+  always_comb begin
+    same_window = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      lane_used[l] = (l < pp_eq_cnt);
+      if (lane_used[l] && (pp_eq_desc[4*l+:4] != pp_eq_desc[3:0] || pp_eq_bank[l] != pp_eq_bank[0])) begin
+        same_window = 1'b0;
+      end
+    end
+  end
+
+  // The prefix network of the estimator covers four lanes
+  initial begin
+    a_lanes :
+    assert (LANES >= 1 && LANES <= 4)
+    else $error("dmap: LANES out of range");
+  end
+
+  // Input handshake
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pp_eq_valid && !dmap_eq_ready |=> pp_eq_valid && $stable(
+      pp_eq_cnt
+  ) && $stable(
+      pp_eq_i
+  ) && $stable(
+      pp_eq_q
+  ) && $stable(
+      pp_eq_erase
+  ) && $stable(
+      pp_eq_type
+  ) && $stable(
+      pp_eq_desc
+  ) && $stable(
+      pp_eq_bank
+  ) && $stable(
+      pp_eq_fstart
+  ) && $stable(
+      pp_eq_flast
+  ) && $stable(
+      pp_eq_wlast
+  ))
+  else $error("dmap: input beat dropped or changed while waiting");
+
+  a_in_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pp_eq_valid |-> pp_eq_cnt != '0 && pp_eq_cnt <= LANES)
+  else $error("dmap: input beat count out of range");
+
+  a_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) pp_eq_valid |-> same_window)
+  else $error("dmap: input beat mixes descriptors or banks");
+
+  a_in_fstart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pp_eq_valid |-> (pp_eq_fstart & lane_used & ~LANES'(1)) == '0)
+  else $error("dmap: frame start after lane 0");
+
+  a_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dmap_eq_ready))
+  else $error("dmap: ready unknown");
+
+  // Output queue never overflows and keeps room for every beat in flight
+  a_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= DEPTH)
+  else $error("dmap: output queue overflow");
+
+  a_queue_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_level + queue_flight + queue_flight_last <= DEPTH)
+  else $error("dmap: output queue claim exceeds its depth");
+
+  a_pack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_held <= LANES)
+  else $error("dmap: packer holds more than a beat");
+
+  // A page is rebuilt only while no beat uses it
+  a_build_idle_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_s2 && build_running |-> beat_page_s2 != build_page)
+  else $error("dmap: beat uses a page that is being built");
+
+  a_build_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(build_busy))
+  else $error("dmap: builder busy unknown");
+
+  a_events_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {dmap_dist_valid, dmap_frame_done}
+  ))
+  else $error("dmap: event outputs unknown");
+
+  // Cover the packer cases
+  c_two_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) pack_valid && pack_held == NUM_W'(LANES));
+  c_input_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) pp_eq_valid && !dmap_eq_ready);
+
+endmodule
+
+bind pkd_dmap pkd_dmap_chk #(
+    .LANES(LANES)
+) u_pkd_dmap_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pp_eq_valid      (pp_eq_valid),
+    .dmap_eq_ready    (dmap_eq_ready),
+    .pp_eq_cnt        (pp_eq_cnt),
+    .pp_eq_i          (pp_eq_i),
+    .pp_eq_q          (pp_eq_q),
+    .pp_eq_erase      (pp_eq_erase),
+    .pp_eq_type       (pp_eq_type),
+    .pp_eq_desc       (pp_eq_desc),
+    .pp_eq_bank       (pp_eq_bank),
+    .pp_eq_fstart     (pp_eq_fstart),
+    .pp_eq_flast      (pp_eq_flast),
+    .pp_eq_wlast      (pp_eq_wlast),
+    .m_axis_llr_tvalid(m_axis_llr_tvalid),
+    .m_axis_llr_tready(m_axis_llr_tready),
+    .m_axis_llr_tdata (m_axis_llr_tdata),
+    .m_axis_llr_tuser (m_axis_llr_tuser),
+    .m_axis_llr_tlast (m_axis_llr_tlast),
+    .dmap_dist_valid  (dmap_dist_valid),
+    .dmap_frame_done  (dmap_frame_done),
+    .queue_level      (u_pack.dmap_level),
+    .queue_flight     (u_pack.dmap_flight),
+    .queue_flight_last(u_pack.dmap_flight_last),
+    .pack_held        (u_pack.dmap_held),
+    .pack_valid       (u_pack.dmap_valid_s14),
+    .build_busy       (dmap_build_busy),
+    .build_running    (u_build.dmap_state != 2'd0),
+    .build_page       (u_build.dmap_page),
+    .beat_valid_s2    (dmap_flags_s2[0]),
+    .beat_page_s2     (dmap_flags_s2[5])
+);
