@@ -1,0 +1,5 @@
+"""Puku-DEMOD reference model"""
+
+from . import common, dec, fe, regs
+
+__all__ = ["common", "dec", "fe", "regs"]

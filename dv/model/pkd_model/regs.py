@@ -1,0 +1,325 @@
+"""Register block model
+
+The map, reset values and masks come from the register include files and the interface tables. The model
+is transaction level: a write or read takes effect when it is called, safe points are applied by the
+caller, and event counts are added by the caller.
+"""
+
+import os
+import re
+
+from . import fe
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+GROUP_FRONT = 0
+GROUP_FRAME = 1
+GROUP_SEQ = 2
+
+ID_VALUE = 0x504B4430
+VERSION_VALUE = 0x00010000
+
+GLB_ID = 0x000
+GLB_VERSION = 0x004
+GLB_BUILD = 0x008
+GLB_COMMIT = 0x00C
+GLB_COMMIT_STATUS = 0x010
+GLB_IRQ_STATUS = 0x014
+GLB_IRQ_ENABLE = 0x018
+GLB_STATUS = 0x01C
+
+IRQ_N = 11
+IRQ_CMT_ERR = 0
+IRQ_BUSY_CLEAR = 10
+CNT_N = 20
+CNT_MAX = 0xFFFFFFFF
+
+BLOCKS = ("global", "fe", "dec", "mf", "str", "fsc", "seq", "spad", "dmap", "cnt")
+UNIT_GROUP = {"fe": GROUP_FRONT, "dec": GROUP_FRONT, "mf": GROUP_FRONT, "str": GROUP_FRONT,
+              "fsc": GROUP_FRAME, "dmap": GROUP_FRAME, "seq": GROUP_SEQ, "spad": GROUP_SEQ}
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+INCLUDE = os.path.join(ROOT, "rtl", "include")
+
+
+def block_base(name):
+    return BLOCKS.index(name) << 9
+
+
+def parse_include(unit):
+    """Integer localparams and the word lists of the reset and mask constants of one unit."""
+    path = os.path.join(INCLUDE, "pkd_%s_regs.vh" % unit)
+    with open(path) as handle:
+        text = handle.read()
+    text = re.sub(r"//.*", "", text)
+    values = {}
+    for name, expr in re.findall(r"localparam\s+integer\s+(\w+)\s*=\s*([^;]+);", text):
+        try:
+            values[name] = int(eval(expr.replace("_", ""), {}, dict(values)))
+        except (NameError, SyntaxError):
+            pass
+    prefix = "PKD_%s_" % unit.upper()
+    words = {}
+    for kind in ("CFG_RESET", "CFG_MASK", "CTL_RESET", "CTL_MASK"):
+        match = re.search(r"localparam\s+\[[^\]]*\]\s*%s%s\s*=\s*([^;]+);" % (prefix, kind), text)
+        if not match:
+            continue
+        body = match.group(1)
+        parts = re.findall(r"32'h([0-9A-Fa-f_]+)", body)
+        words[kind] = [int(part.replace("_", ""), 16) for part in reversed(parts)]
+    return values, words
+
+
+class Unit:
+    """Word counts, reset values and defined-bit masks of one unit block."""
+
+    def __init__(self, name):
+        self.name = name
+        values, words = parse_include(name)
+        prefix = "PKD_%s_" % name.upper()
+        self.cfg_words = values.get(prefix + "CFG_WORDS", 0)
+        self.ctl_words = values.get(prefix + "CTL_WORDS", 0)
+        self.stat_words = values.get(prefix + "STAT_WORDS", 0)
+        self.values = values
+        reset = words.get("CFG_RESET", [0] * self.cfg_words)
+        self.cfg_reset = (reset + [0] * self.cfg_words)[:self.cfg_words]
+        ctl_reset = words.get("CTL_RESET", [0] * self.ctl_words)
+        self.ctl_reset = (ctl_reset + [0] * self.ctl_words)[:self.ctl_words]
+        self.cfg_mask = words.get("CFG_MASK")
+        self.ctl_mask = words.get("CTL_MASK")
+        if name == "fe":
+            self.cfg_mask = [0] * fe.CFG_WORDS
+            for word, lsb, width in fe.CFG_FIELDS.values():
+                self.cfg_mask[word] |= ((1 << width) - 1) << lsb
+            self.ctl_mask = [0x707] + [0xFFFFFFFF] * 6
+        elif name == "dec":
+            self.cfg_mask = [0x7]
+            self.ctl_mask = []
+        self.group = UNIT_GROUP[name]
+
+    def field(self, words, field):
+        prefix = "PKD_%s_%s" % (self.name.upper(), field)
+        lsb = self.values[prefix + "_LSB"]
+        width = self.values.get(prefix + "_W", 1)
+        return (words[lsb // 32] >> (lsb % 32)) & ((1 << width) - 1)
+
+    def set_field(self, words, field, value):
+        prefix = "PKD_%s_%s" % (self.name.upper(), field)
+        lsb = self.values[prefix + "_LSB"]
+        width = self.values.get(prefix + "_W", 1)
+        mask = ((1 << width) - 1) << (lsb % 32)
+        words[lsb // 32] = (words[lsb // 32] & ~mask) | ((value << (lsb % 32)) & mask)
+
+
+def merge(old, data, strb, mask=0xFFFFFFFF):
+    byte_mask = 0
+    for lane in range(4):
+        if strb >> lane & 1:
+            byte_mask |= 0xFF << (8 * lane)
+    return ((old & ~byte_mask) | (data & byte_mask)) & mask
+
+
+class Registers:
+    """Software-visible state of pkd_regs."""
+
+    def __init__(self, lanes, rows=32, cols=None):
+        self.lanes = lanes
+        self.rows = rows
+        self.cols = 4 * lanes if cols is None else cols
+        self.units = {name: Unit(name) for name in UNIT_GROUP}
+        self.shadow = {name: list(unit.cfg_reset) for name, unit in self.units.items()}
+        self.active = {name: list(unit.cfg_reset) for name, unit in self.units.items()}
+        self.ctl = {name: list(unit.ctl_reset) for name, unit in self.units.items()}
+        self.stat = {name: [0] * unit.stat_words for name, unit in self.units.items()}
+        self.pending = [False] * 3
+        self.errors = [0] * 3
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.status = 0
+        self.counters = [0] * CNT_N
+
+    # Decode
+    def decode(self, addr):
+        block = (addr >> 9) & 0x7F
+        section = (addr >> 7) & 0x3
+        word = (addr >> 2) & 0x7F
+        if block >= len(BLOCKS):
+            return None, section, word
+        return BLOCKS[block], section, word
+
+    def build_word(self):
+        return self.lanes | self.rows << 8 | self.cols << 16
+
+    def commit_status(self):
+        value = sum(1 << group for group in range(3) if self.pending[group])
+        value |= self.errors[0] << 8 | self.errors[1] << 12 | self.errors[2] << 16
+        return value
+
+    # Commit rules
+    def front_error(self):
+        if self.units["dec"].field(self.shadow["dec"], "STAGES") > 4:
+            return 1
+        return 0
+
+    def seq_error(self, frame_len):
+        seq = self.units["seq"]
+        words = self.shadow["seq"]
+        lead = seq.field(words, "LEAD")
+        k1 = seq.field(words, "K1")
+        step = seq.field(words, "STEP")
+        batch = seq.field(words, "BATCH")
+        if lead % 4:
+            return 1
+        if k1 % 4 or k1 == 0 or k1 > 64:
+            return 2
+        if step % 2 or step < 2 or step > 32:
+            return 3
+        if batch > self.cols:
+            return 4
+        if any(length % step for length in frame_len):
+            return 5
+        spad = self.units["spad"]
+        mode = spad.field(self.shadow["spad"], "CAP_MODE")
+        size = spad.field(self.shadow["spad"], "CAP_SIZE")
+        if (mode != 0 and size == 0) or mode == 3:
+            return 6
+        if seq.field(words, "HYST_ENTER") == 0 or seq.field(words, "HYST_EXIT") == 0:
+            return 7
+        return 0
+
+    def frame_error(self, steps):
+        fsc = self.units["fsc"]
+        words = self.shadow["fsc"]
+        uw_len = fsc.field(words, "UW_LEN")
+        hdr_rep = fsc.field(words, "HDR_REP")
+        frame_len = fsc.field(words, "FRAME_LEN")
+        if uw_len < 32 or uw_len > 128:
+            return 1
+        if hdr_rep % 2 == 0:
+            return 2
+        if frame_len < 256:
+            return 3
+        if frame_len <= uw_len + 4 * hdr_rep:
+            return 4
+        if any(step == 0 or frame_len % step for step in steps):
+            return 5
+        if fsc.field(words, "PILOT_LEN") != 0 and fsc.field(words, "PILOT_SPACING") == 0:
+            return 6
+        if fsc.field(words, "CONFIRM_N") == 0 or fsc.field(words, "MISS_N") == 0:
+            return 7
+        return 0
+
+    def request(self, groups):
+        """COMMIT write with the given group bits; returns the groups refused."""
+        refused = 0
+        fsc = self.units["fsc"]
+        seq = self.units["seq"]
+        for group in range(3):
+            if not groups >> group & 1 or self.pending[group]:
+                continue
+            if group == GROUP_FRONT:
+                code = self.front_error()
+            elif group == GROUP_FRAME:
+                steps = [seq.field(self.active["seq"], "STEP")]
+                if groups >> GROUP_SEQ & 1 or self.pending[GROUP_SEQ]:
+                    steps.append(seq.field(self.shadow["seq"], "STEP"))
+                code = self.frame_error(steps)
+            else:
+                lengths = [fsc.field(self.active["fsc"], "FRAME_LEN")]
+                if groups >> GROUP_FRAME & 1 or self.pending[GROUP_FRAME]:
+                    lengths.append(fsc.field(self.shadow["fsc"], "FRAME_LEN"))
+                code = self.seq_error(lengths)
+            if code:
+                self.errors[group] = code
+                self.irq_status |= 1 << IRQ_CMT_ERR
+                refused |= 1 << group
+            else:
+                self.pending[group] = True
+        return refused
+
+    def safe_point(self, group):
+        """Apply a pending commit of the group at its safe point."""
+        if not self.pending[group]:
+            return False
+        for name, unit in self.units.items():
+            if unit.group == group:
+                self.active[name] = list(self.shadow[name])
+        self.pending[group] = False
+        return True
+
+    # Bus access
+    def write(self, addr, data, strb=0xF):
+        block, section, word = self.decode(addr)
+        if block is None:
+            return RESP_DECERR
+        if block == "global":
+            offset = addr & 0x1FC
+            if offset == GLB_COMMIT and strb & 1:
+                self.request(data & 0x7)
+            elif offset == GLB_COMMIT_STATUS:
+                clear = merge(0, data, strb)
+                for group, lsb in enumerate((8, 12, 16)):
+                    if clear >> lsb & 0xF:
+                        self.errors[group] = 0
+            elif offset == GLB_IRQ_STATUS:
+                self.irq_status &= ~merge(0, data, strb)
+            elif offset == GLB_IRQ_ENABLE:
+                self.irq_enable = merge(self.irq_enable, data, strb, (1 << IRQ_N) - 1)
+            return RESP_OKAY
+        if block == "cnt":
+            if strb and word < CNT_N and section == 0:
+                self.counters[word] = 0
+            return RESP_OKAY
+        unit = self.units[block]
+        if section in (0, 1):
+            index = (section << 5) | (word & 0x1F)
+            if self.pending[unit.group]:
+                return RESP_SLVERR
+            if index < unit.cfg_words and unit.cfg_mask is not None:
+                self.shadow[block][index] = merge(self.shadow[block][index], data, strb,
+                                                  unit.cfg_mask[index])
+            return RESP_OKAY
+        if section == 2:
+            index = word & 0x1F
+            if index < unit.ctl_words:
+                mask = unit.ctl_mask[index] if unit.ctl_mask else 0xFFFFFFFF
+                self.ctl[block][index] = merge(self.ctl[block][index], data, strb, mask)
+            return RESP_OKAY
+        return RESP_OKAY
+
+    def read(self, addr):
+        block, section, word = self.decode(addr)
+        if block is None:
+            return 0, RESP_DECERR
+        if block == "global":
+            offset = addr & 0x1FC
+            table = {GLB_ID: ID_VALUE, GLB_VERSION: VERSION_VALUE, GLB_BUILD: self.build_word(),
+                     GLB_COMMIT: self.commit_status() & 0x7,
+                     GLB_COMMIT_STATUS: self.commit_status(), GLB_IRQ_STATUS: self.irq_status,
+                     GLB_IRQ_ENABLE: self.irq_enable, GLB_STATUS: self.status}
+            return table.get(offset, 0), RESP_OKAY
+        if block == "cnt":
+            if section == 0 and word < CNT_N:
+                return self.counters[word], RESP_OKAY
+            return 0, RESP_OKAY
+        unit = self.units[block]
+        if section in (0, 1):
+            index = (section << 5) | (word & 0x1F)
+            return (self.shadow[block][index] if index < unit.cfg_words else 0), RESP_OKAY
+        if section == 2:
+            index = word & 0x1F
+            return (self.ctl[block][index] if index < unit.ctl_words else 0), RESP_OKAY
+        index = word & 0x1F
+        return (self.stat[block][index] if index < unit.stat_words else 0), RESP_OKAY
+
+    # Events
+    def count(self, index, events):
+        self.counters[index] = min(self.counters[index] + events, CNT_MAX)
+
+    def irq_event(self, mask):
+        self.irq_status |= mask & ((1 << IRQ_N) - 1)
+
+    def irq_level(self):
+        return int(bool(self.irq_status & self.irq_enable))
