@@ -55,10 +55,11 @@ module pkd_dec_chk #(
     end
   end
 
+  // Inputs still inside the pipeline at a change leave afterwards, so allow one latency of them
   a_rate :
   assert property (@(posedge clk) disable iff (!rst_n) dec_use == $past(
       dec_use
-  ) |-> (out_total << dec_use) <= in_total + (LANES << dec_use) + LANES);
+  ) |-> (out_total << dec_use) <= in_total + (LANES << dec_use) + LANES * (5 * dec_use + 2));
 
 endmodule
 
