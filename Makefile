@@ -12,7 +12,7 @@ all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "== lint $* build: verilator -Wall"
 	verilator --lint-only -Wall -f rtl/pkd_$*.f --top-module pkd_top
 	@echo "== lint $* build: slang"
@@ -20,7 +20,7 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "== elab $* build: yosys"
 	yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl -- rtl/pkd_$*.f
