@@ -1,0 +1,311 @@
+// Frequency-domain matched filter
+
+module pkd_mf #(
+    parameter integer LANES = 4
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [$clog2(LANES+1)-1:0] dec_smp_cnt,
+    input  wire [       LANES*16-1:0] dec_smp_i,
+    input  wire [       LANES*16-1:0] dec_smp_q,
+    input  wire [          LANES-1:0] dec_smp_tag,
+    output wire [$clog2(LANES+1)-1:0] mf_smp_cnt,
+    output wire [       LANES*16-1:0] mf_smp_i,
+    output wire [       LANES*16-1:0] mf_smp_q,
+    output wire [          LANES-1:0] mf_smp_tag,
+    input  wire [               31:0] reg_mf_cfg,
+    input  wire [               95:0] reg_mf_ctl,
+    input  wire [                2:0] reg_mf_ctl_wr,
+    output wire [               95:0] mf_stat,
+    output wire [                2:0] mf_evt_ovf,
+    output wire                       mf_blk,
+    input  wire                       reg_cmt_front
+);
+
+  `include "pkd_defs.vh"
+  // Shared field tables define more names than one unit uses
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_mf_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer CNT_W = $clog2(LANES + 1);
+  localparam integer PATHS = 2 * LANES;
+  localparam integer PATH_W = $clog2(PATHS);
+  localparam integer POS_W = 8 - PATH_W;
+  localparam integer SLOT = 1 << POS_W;
+
+  // Latencies in clocks from the transform input, one less than the pipeline depth
+  localparam integer LAT_FFT_M1 = SLOT + 25;
+  localparam integer LAT_CMUL = 4;
+  localparam integer LAT_OUT_M1 = 2 * SLOT + 55;
+  localparam integer COEF_M = LAT_FFT_M1 / SLOT;
+  localparam integer COEF_F = LAT_FFT_M1 % SLOT;
+  localparam integer OUT_M = LAT_OUT_M1 / SLOT;
+  localparam integer OUT_F = LAT_OUT_M1 % SLOT;
+  localparam integer RECS = OUT_M + 2;
+  localparam integer COEF_EDGE_I = SLOT - COEF_F;
+  localparam integer OUT_EDGE_I = SLOT - OUT_F;
+  localparam integer CMUL_BACK_I = LAT_CMUL - 1;
+  localparam [POS_W-1:0] COEF_EDGE = COEF_EDGE_I[POS_W-1:0];
+  localparam [POS_W-1:0] OUT_EDGE = OUT_EDGE_I[POS_W-1:0];
+  localparam [POS_W-1:0] CMUL_BACK = CMUL_BACK_I[POS_W-1:0];
+
+  // Configuration, the upper bits of the word are reserved
+  // verilator lint_off UNUSEDSIGNAL
+  wire [31:0] mf_cfg_word = reg_mf_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [7:0] mf_cfg_delay = mf_cfg_word[PKD_MF_TAG_DELAY_LSB+:PKD_MF_TAG_DELAY_W];
+  wire [6:0] mf_cfg_span = mf_cfg_word[PKD_MF_TAG_SPAN_LSB+:PKD_MF_TAG_SPAN_W];
+  wire [6:0] mf_span = (mf_cfg_span > 7'd64) ? 7'd64 : mf_cfg_span;
+  wire [8:0] mf_shift_raw = {1'b0, mf_cfg_delay} - {2'b00, mf_span};
+  wire [ 7:0] mf_shift = mf_shift_raw[8] ? 8'd0 : (mf_shift_raw[7:0] > 8'd128) ? 8'd128 :
+                         mf_shift_raw[7:0];
+  reg [6:0] mf_span_s1;
+  reg [7:0] mf_shift_s1;
+
+  // Block path
+  wire mf_page;
+  wire mf_page_next;
+  wire mf_coef_pend;
+  wire [7:0] mf_coef_addr;
+  wire mf_pend;
+  wire mf_pend_page;
+  wire mf_read_busy;
+  wire mf_idle;
+  wire [POS_W-1:0] mf_fft_pos;
+  wire [PATHS*16-1:0] mf_fft_re;
+  wire [PATHS*16-1:0] mf_fft_im;
+  wire mf_fft_valid;
+  wire mf_fft_page;
+  wire [127:0] mf_fft_tags;
+  wire [POS_W-1:0] mf_spec_pos;
+  wire [PATHS*16-1:0] mf_spec_re;
+  wire [PATHS*16-1:0] mf_spec_im;
+  wire [PATHS*16-1:0] mf_coef_c;
+  wire [PATHS*16-1:0] mf_coef_d;
+  reg [PATHS*16-1:0] mf_spec_re_s1;
+  reg [PATHS*16-1:0] mf_spec_im_s1;
+  reg [POS_W-1:0] mf_prod_pos;
+  wire [PATHS*16-1:0] mf_prod_re;
+  wire [PATHS*16-1:0] mf_prod_im;
+  wire [POS_W-1:0] mf_time_pos;
+  wire [PATHS*16-1:0] mf_time_re;
+  wire [PATHS*16-1:0] mf_time_im;
+
+  // Block records, index k holds the block that entered the transform k + 1 slots ago
+  reg [RECS-1:0] mf_rec_valid;
+  reg [RECS-1:0] mf_rec_page;
+  reg [128*RECS-1:0] mf_rec_tags;
+  wire mf_coef_late = (mf_spec_pos >= COEF_EDGE);
+  wire mf_out_late = (mf_time_pos >= OUT_EDGE);
+  wire mf_coef_page = mf_coef_late ? mf_rec_page[COEF_M+1] : mf_rec_page[COEF_M];
+  wire mf_out_valid = mf_out_late ? mf_rec_valid[OUT_M+1] : mf_rec_valid[OUT_M];
+  wire [127:0] mf_out_tags = mf_out_late ? mf_rec_tags[128*(OUT_M+1)+:128] :
+                             mf_rec_tags[128*OUT_M+:128];
+  wire mf_out_kept = mf_time_pos[POS_W-1];
+  wire [POS_W-2:0] mf_out_row = mf_time_pos[POS_W-2:0];
+  wire mf_out_wr = mf_out_valid & mf_out_kept;
+  wire [PATHS-1:0] mf_out_tag = mf_out_tags[PATHS*mf_out_row+:PATHS];
+
+  // Output buffer and status
+  wire [8:0] mf_peak;
+  wire mf_ovf;
+  wire mf_ovf_evt;
+  reg [31:0] mf_blocks;
+  wire mf_busy;
+  reg [32*3-1:0] mf_stat_word;
+
+  integer k;
+
+  // Register the tag controls
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_span_s1  <= 7'd64;
+      mf_shift_s1 <= 8'd0;
+    end else begin
+      mf_span_s1  <= mf_span;
+      mf_shift_s1 <= mf_shift;
+    end
+  end
+
+  pkd_mf_in #(
+      .LANES(LANES),
+      .CNT_W(CNT_W),
+      .PATHS(PATHS),
+      .POS_W(POS_W)
+  ) u_in (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dec_smp_cnt (dec_smp_cnt),
+      .dec_smp_i   (dec_smp_i),
+      .dec_smp_q   (dec_smp_q),
+      .dec_smp_tag (dec_smp_tag),
+      .mf_tag_span (mf_span_s1),
+      .mf_tag_shift(mf_shift_s1),
+      .mf_page_next(mf_page_next),
+      .mf_idle     (mf_idle),
+      .mf_blk      (mf_blk),
+      .mf_pend     (mf_pend),
+      .mf_pend_page(mf_pend_page),
+      .mf_read_busy(mf_read_busy),
+      .mf_fft_pos  (mf_fft_pos),
+      .mf_fft_re   (mf_fft_re),
+      .mf_fft_im   (mf_fft_im),
+      .mf_fft_valid(mf_fft_valid),
+      .mf_fft_page (mf_fft_page),
+      .mf_fft_tags (mf_fft_tags)
+  );
+
+  // Shift the block records at every slot start of the transform input
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_rec_valid <= {RECS{1'b0}};
+      mf_rec_page  <= {RECS{1'b0}};
+    end else if (mf_fft_pos == {POS_W{1'b0}}) begin
+      mf_rec_valid <= {mf_rec_valid[RECS-2:0], mf_fft_valid};
+      mf_rec_page  <= {mf_rec_page[RECS-2:0], mf_fft_page};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mf_fft_pos == {POS_W{1'b0}}) begin
+      mf_rec_tags[127:0]   <= 128'd0;
+      mf_rec_tags[255:128] <= mf_fft_tags;
+      for (k = 2; k < RECS; k = k + 1) begin
+        mf_rec_tags[128*k+:128] <= mf_rec_tags[128*(k-1)+:128];
+      end
+    end
+  end
+
+  assign mf_idle = ~|mf_rec_valid;
+
+  pkd_mf_fft #(
+      .PATHS(PATHS),
+      .POS_W(POS_W)
+  ) u_fft (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mf_pos_in (mf_fft_pos),
+      .mf_re_in  (mf_fft_re),
+      .mf_im_in  (mf_fft_im),
+      .mf_pos_out(mf_spec_pos),
+      .mf_re_out (mf_spec_re),
+      .mf_im_out (mf_spec_im)
+  );
+
+  pkd_mf_coef #(
+      .PATHS(PATHS),
+      .POS_W(POS_W)
+  ) u_coef (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mf_addr_wr   (reg_mf_ctl_wr[PKD_MF_CTL_COEF_ADDR]),
+      .mf_addr_value(reg_mf_ctl[PKD_MF_COEF_ADDR_LSB+:PKD_MF_COEF_ADDR_W]),
+      .mf_data_wr   (reg_mf_ctl_wr[PKD_MF_CTL_COEF_DATA]),
+      .mf_data_value(reg_mf_ctl[PKD_MF_COEF_I_LSB+:32]),
+      .reg_cmt_front(reg_cmt_front),
+      .mf_rd_page   (mf_coef_page),
+      .mf_rd_pos    (mf_spec_pos),
+      .mf_page      (mf_page),
+      .mf_page_next (mf_page_next),
+      .mf_pend      (mf_coef_pend),
+      .mf_addr      (mf_coef_addr),
+      .mf_coef_c    (mf_coef_c),
+      .mf_coef_d    (mf_coef_d)
+  );
+
+  // Align the spectrum with the coefficient read
+  always @(posedge clk) begin
+    mf_spec_re_s1 <= mf_spec_re;
+    mf_spec_im_s1 <= mf_spec_im;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_prod_pos <= {POS_W{1'b0}};
+    end else begin
+      mf_prod_pos <= mf_spec_pos - CMUL_BACK;
+    end
+  end
+
+  genvar path;
+  generate
+    for (path = 0; path < PATHS; path = path + 1) begin : g_path
+      pkd_mf_cmul3 #(
+          .SHIFT(PKD_MF_COEF_FRAC)
+      ) u_cmul (
+          .clk      (clk),
+          .mf_a_in  (mf_spec_re_s1[16*path+:16]),
+          .mf_b_in  (mf_spec_im_s1[16*path+:16]),
+          .mf_c_in  (mf_coef_c[16*path+:16]),
+          .mf_d_in  (mf_coef_d[16*path+:16]),
+          .mf_re_out(mf_prod_re[16*path+:16]),
+          .mf_im_out(mf_prod_im[16*path+:16])
+      );
+    end
+  endgenerate
+
+  pkd_mf_ifft #(
+      .PATHS(PATHS),
+      .POS_W(POS_W)
+  ) u_ifft (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mf_pos_in (mf_prod_pos),
+      .mf_re_in  (mf_prod_re),
+      .mf_im_in  (mf_prod_im),
+      .mf_pos_out(mf_time_pos),
+      .mf_re_out (mf_time_re),
+      .mf_im_out (mf_time_im)
+  );
+
+  pkd_mf_out #(
+      .LANES(LANES),
+      .CNT_W(CNT_W),
+      .PATHS(PATHS)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mf_wr_en   (mf_out_wr),
+      .mf_wr_re   (mf_time_re),
+      .mf_wr_im   (mf_time_im),
+      .mf_wr_tag  (mf_out_tag),
+      .mf_peak_clr(reg_mf_ctl_wr[PKD_MF_CTL_CLEAR] & reg_mf_ctl[PKD_MF_CLEAR_PEAK_LSB]),
+      .mf_smp_cnt (mf_smp_cnt),
+      .mf_smp_i   (mf_smp_i),
+      .mf_smp_q   (mf_smp_q),
+      .mf_smp_tag (mf_smp_tag),
+      .mf_peak    (mf_peak),
+      .mf_ovf     (mf_ovf),
+      .mf_ovf_evt (mf_ovf_evt)
+  );
+
+  // Count finished blocks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_blocks <= 32'd0;
+    end else if (mf_out_wr && (mf_time_pos == {POS_W{1'b1}})) begin
+      mf_blocks <= mf_blocks + 32'd1;
+    end
+  end
+
+  // Flag a shadow page that a block in flight still reads
+  assign mf_busy = mf_read_busy | (mf_pend & (mf_pend_page != mf_page)) |
+                   (|(mf_rec_valid[COEF_M+1:0] & ~(mf_rec_page[COEF_M+1:0] ^ {(COEF_M+2){~mf_page}})));
+
+  // Assemble the status words
+  always @(*) begin
+    mf_stat_word = {32 * PKD_MF_STAT_WORDS{1'b0}};
+    mf_stat_word[PKD_MF_PAGE_LSB] = mf_page;
+    mf_stat_word[PKD_MF_BUSY_LSB] = mf_busy;
+    mf_stat_word[PKD_MF_PEND_LSB] = mf_coef_pend;
+    mf_stat_word[PKD_MF_OVF_LSB] = mf_ovf;
+    mf_stat_word[PKD_MF_ADDR_LSB+:PKD_MF_ADDR_W] = mf_coef_addr;
+    mf_stat_word[PKD_MF_PEAK_LSB+:PKD_MF_PEAK_W] = mf_peak;
+    mf_stat_word[PKD_MF_BLOCKS_LSB+:PKD_MF_BLOCKS_W] = mf_blocks;
+  end
+
+  assign mf_stat    = mf_stat_word;
+  assign mf_evt_ovf = {2'b00, mf_ovf_evt};
+
+endmodule
