@@ -200,7 +200,8 @@ for each unit that has registers, and bits 8 and 7 select a section of the block
        the active copy, which takes the shadow at the commit of the unit's group.
    * - ``0x100`` to ``0x17C``
      - Control
-     - Read and write. Takes effect in the clock after the write. A read returns the last value written.
+     - Read and write. Takes effect when the write lands (see the timing table below), with a one-clock
+       strobe to the unit. A read returns the last value written.
    * - ``0x180`` to ``0x1FC``
      - Status
      - Read only. Writes are accepted and ignored.
@@ -208,12 +209,41 @@ for each unit that has registers, and bits 8 and 7 select a section of the block
 Words inside a section that the unit does not define read as zero, ignore writes and respond OKAY.
 An access to an unmapped block returns DECERR, and a read of it returns zero. Byte strobes are honoured on
 every writable register, so a write with ``wstrb`` of ``4'b0001`` changes bits 7 to 0 only. Bits that a
-register does not define read as zero.
+register does not define read as zero. The C register header ``sw/pkd_regs.h`` gives every address, field
+shift, mask and reset value. It is generated from the RTL include files by ``sw/gen_regs_h.py``.
 
-The register block accepts one write and one read at a time, each with a fixed latency, and it accepts a
-new address in the clock after a response is taken, so back-to-back transfers run at one every two clocks.
-A write and a read that arrive in the same clock are both served, and the read returns the value before the
-write. A write address and its data may arrive in either order.
+A write issues in the clock in which both its address and its data are present and the response path has
+room, which is the clock of the later of the two handshakes while ``bready`` is high. The address and the
+data may arrive in either order. One of each can wait inside the block, so ``awready`` and ``wready`` are
+low only while a waiting address or data word cannot issue, and in reset and the first clock after it. The
+same holds for ``arready``. A read issues in the clock of its ``arvalid``
+and ``arready`` handshake. Writes issue one per clock and reads one per clock, independently of each other,
+for as long as the manager takes the responses. Up to four write responses and five read responses are
+buffered, and responses of each channel return in issue order. Reads have no side effects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event, for a transfer that issues in clock ``t``
+     - Clock
+   * - Register takes the written value, and a control word's strobe is high at the unit
+     - ``t + 3``
+   * - ``bvalid`` rises, when no earlier response is waiting
+     - ``t + 3``
+   * - Register value returned by a read is sampled
+     - ``t + 2``
+   * - ``rvalid`` rises, when no earlier response is waiting
+     - ``t + 4``
+
+A read therefore returns every write that issued in an earlier clock and no write that issued in the same
+or a later clock. A read and a write of one register that issue in the same clock are both served, and the
+read returns the value before the write. A status word and a counter are sampled in clock ``t + 2``. A write
+with ``wstrb`` of zero changes nothing and is answered as usual.
+
+A write to a configuration word of a group whose commit is being checked or is pending (see `Commit
+groups`_) is refused with SLVERR and leaves the shadow unchanged. The test is made in clock ``t + 1`` of the
+write, so a configuration write that issues after the ``COMMIT`` write of its group is refused until the
+pending bit has cleared. This keeps the values that were checked equal to the values that become active.
 
 Commit groups
 ~~~~~~~~~~~~~
@@ -237,19 +267,29 @@ Configuration is grouped by the point at which it can change without corrupting 
      - ``seq``, ``spad``
      - The next clock in which the sequencer is idle (not locked, no window in flight).
 
-Software writes the shadows, then writes 1 to the group's bit of ``COMMIT``. The rules of the group are
-checked against the shadow values at that write. If a rule is broken the commit is refused, the group's
-error code is set in ``COMMIT_STATUS``, the commit-error interrupt is raised and the active copy stays as
-it was. Otherwise the commit is pending, its bit reads 1 in ``COMMIT``, and at the safe point the shadow
-becomes active and the bit clears. Writes to the shadows while a commit is pending change what becomes
-active, so you should wait for the pending bit to clear before you write the next configuration. A commit
-request while the group is pending is absorbed by the pending one.
+Software writes the shadows, then writes 1 to the group's bit of ``COMMIT``. A ``COMMIT`` write that
+issues in clock ``t`` is a request in clock ``t + 2``, and the group's bit reads 1 from clock ``t + 3``.
+The rules of the group (see `Errors and interrupts`_) are checked against the shadow values of that clock and decided
+five clocks later, in clock ``t + 7``. If a rule is broken the commit is refused. The group's error code is
+set in ``COMMIT_STATUS``, the commit-error interrupt status bit is set, the bit in ``COMMIT`` clears and the
+active copy stays as it was, all from clock ``t + 8``. Otherwise the commit is pending from clock ``t + 8``
+until the first clock in which the group's safe point is present, at the end of which the shadow becomes
+active. The group's bit clears in the next clock, which is the clock in which the units first see the new
+values. The shadow cannot change while the bit reads 1, because configuration writes to the group are
+refused. A request while the group's bit reads 1 is absorbed and is not checked again.
+
+The frame length rule joins two groups (the frame length is in the FRAME group, the window step in the SEQ
+group). A request of either group checks its own shadow against the other group's active value and, when
+the other group's bit reads 1 or is requested in the same clock, against the other group's shadow as well.
+Every order in which the two commits can complete then leaves a valid pair active.
 
 The frame-level settings in the ``dmap`` block (mode table, constellation, bit labels, LLR scale) are kept
 in two pages. A frame takes the active page at its start and keeps it until its last LLR has left the
 block. A FRAME commit makes the shadow the new active page. While frames of the page that would be
 overwritten are still in flight, the commit is pending with the busy bit of ``COMMIT_STATUS`` set, and it
-completes at the first frame start after they have drained.
+completes at the first frame start after they have drained. The commit writes the shadow into the page
+that new frames do not use and then flips ``FRAME_PAGE`` in ``STATUS``, so frames that start from then on
+take the new page.
 
 Global block
 ~~~~~~~~~~~~

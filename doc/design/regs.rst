@@ -1,0 +1,221 @@
+Registers and statistics
+========================
+
+The register block ``pkd_regs`` terminates the AXI4-Lite port, keeps the shadow and active copies of every
+unit's configuration, runs the commit checks and safe points, and holds the statistics counters and the
+interrupt status. Units see plain vectors and never the bus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``pkd_regs``
+     - Address decode, the transfer pipeline, the global block and the read join
+   * - ``pkd_regs_axi``
+     - AXI4-Lite handshakes, one waiting address and data word per channel, response FIFOs
+   * - ``pkd_regs_fifo``
+     - Small response FIFO in flip-flops
+   * - ``pkd_regs_bank``
+     - Shadow, active (one or two pages), control words and strobes, read mux of one unit block
+   * - ``pkd_regs_rules``
+     - Commit rules that compare shadow fields against constants
+   * - ``pkd_regs_commit``
+     - Check, pending and apply state per group, frame counts per page, error codes
+   * - ``pkd_regs_rem``
+     - Pipelined remainder test of the frame length by the window step
+   * - ``pkd_regs_cnt``
+     - Saturating statistics counters and their read mux
+   * - ``pkd_regs_irq``
+     - Sticky interrupt status, enables and the registered ``irq``
+
+Transfer pipeline
+-----------------
+
+A write issues in ``pkd_regs_axi`` when its address and data are both present and a response slot is free.
+The slot test uses a registered count of issued and not yet returned responses, so no path runs from
+``bready`` or ``rready`` to the issue logic. The count limits are four writes and five reads, which is
+what it takes to issue one transfer per clock with the pipeline depth below while the manager takes every
+response at once. The ready outputs are low in reset and in the first clock after it, because they are
+gated by a flop that sets on the first clock edge out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Write
+     - Read
+   * - issue (clock ``t``)
+     - address, data and strobes taken from the bus or the waiting register
+     - address taken from the bus or the waiting register
+   * - s1 (``t + 1``)
+     - block decode, response code, refusal test, per-block copy
+     - block decode, response code, per-block copy
+   * - s2 (``t + 2``)
+     - the addressed block writes its register, response pushed
+     - each block muxes its addressed word into a register
+   * - s3 (``t + 3``)
+     - ``bvalid``
+     - the block words are ORed and the response pushed
+   * - ``t + 4``
+     -
+     - ``rvalid``
+
+The per-block copies at s1 keep the write data, strobes and word index to one register level per block, so
+the fan-out of the bus word is split by ten before it reaches the register flops. Every block register that
+is not addressed returns zero, so the join at s3 is an OR of ten words. Reads have no side effects, which is
+why a read can sample at s2 while an older write lands in the same clock without any hazard logic.
+
+A configuration write is refused at s1 when its group is checked or pending, or when the write in s2 is the
+``COMMIT`` request of that group. The second term closes the one-clock window between the request and the
+group's hold bit.
+
+Register banks
+--------------
+
+One ``pkd_regs_bank`` serves each unit block. Its parameters are the word counts, the reset and mask
+vectors of the unit include, and ``PAGED``. Writes merge byte lanes and then apply the mask, so undefined
+bits always read zero. The ``fsc``, ``seq``, ``spad`` and ``str`` includes give their masks. For ``fe`` and
+``dec`` the masks are built inside ``pkd_regs`` from the field positions and widths of their includes. The
+``mf`` and ``dmap`` includes give no mask yet, so their banks keep all 32 bits of every word. A unit with no
+control or status words still gets a one-word port, tied to zero or ignored, because Verilog-2005 has no
+zero-width vectors.
+
+The active copy takes the shadow in the clock in which the group's ``cmt_apply`` is high. The paged bank
+(``dmap``) keeps two active pages and writes the shadow into the page that new frames do not use, selected
+by ``reg_frame_page`` before it flips. ``reg_dmap_cfg_p0`` and ``reg_dmap_cfg_p1`` are both always valid,
+so a frame in flight keeps reading the page it took at its start.
+
+Commit machinery
+----------------
+
+A request starts a five-clock check in ``pkd_regs_commit``. The constant rules of ``pkd_regs_rules`` are
+captured as a broken-rule mask in the request clock. The frame length rule needs a remainder, and three free
+running ``pkd_regs_rem`` pipelines compute the frame length modulo the window step for the pairs (FRAME
+shadow, SEQ active), (FRAME shadow, SEQ shadow) and (FRAME active, SEQ shadow). Each pipeline samples its
+operands every clock and does four restoring steps per stage over four stages, so its result in clock
+``T + 5`` belongs to the values of clock ``T``. The check joins that result with the captured mask and
+reports the lowest broken rule. No divider is used, and the remainder of a zero step counts as a failure.
+
+Because the shadow of a held group cannot change, only one check per group is ever in flight and one capture
+register per group is enough. The cross-group terms are captured with the request, so a SEQ shadow that is
+itself being checked or pending also constrains a FRAME request, and the reverse.
+
+The apply strobe is the AND of the pending bit and the safe-point input. It drives the enable of every active
+flop of its group, so it is the one combinational path from a unit input to several thousand loads. The
+safe-point inputs must therefore come straight from unit flops. At 3,125 ps that leaves room for a buffer tree
+after one AND gate. The FRAME safe point also needs the frame count of the page to be overwritten to be zero.
+Those counts are five bits per page, incremented by ``fsc_frame_start`` and decremented by
+``dmap_frame_done`` with their page inputs.
+
+Counters and interrupts
+-----------------------
+
+Each counter adds a 3-bit event count in one 33-bit addition and saturates on the carry. The clear selects
+zero as the addend base, so the events of the clearing clock are kept. Interrupt status bits set on their
+source and clear on a W1C write, with the set winning. ``irq`` is a flop fed by the OR of the enabled bits.
+The commit-error and busy-cleared events come from ``pkd_regs_commit`` and are ORed into their ``irq_src``
+bits, which the top level ties to zero.
+
+Ports
+-----
+
+Widths use the word counts of the unit includes, raised to one where a unit has none (shown as ``N``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronized reset
+   * - ``s_axil_*``
+     -
+     -
+     - AXI4-Lite subordinate as in the interface specification, ``awprot`` and ``arprot`` ignored
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+   * - ``reg_<u>_cfg`` for ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``seq``, ``spad``
+     - out
+     - 32 x ``CFG_WORDS``
+     - Active configuration
+   * - ``reg_dmap_cfg_p0``, ``reg_dmap_cfg_p1``
+     - out
+     - 32 x ``PKD_DMAP_CFG_WORDS``
+     - The two frame-level pages
+   * - ``reg_frame_page``
+     - out
+     - 1
+     - Page that new frames take
+   * - ``reg_<u>_ctl`` for every unit
+     - out
+     - 32 x ``N``
+     - Last written control words
+   * - ``reg_<u>_ctl_wr`` for every unit
+     - out
+     - ``N``
+     - One-clock strobe per control word, high with the new value
+   * - ``<u>_stat`` for every unit
+     - in
+     - 32 x ``N``
+     - Status words, sampled two clocks after a read issues
+   * - ``reg_cmt_front``, ``reg_cmt_frame``, ``reg_cmt_seq``
+     - out
+     - 1
+     - High in the first clock in which the new active copy is seen
+   * - ``mf_blk``, ``fsc_frame_safe``, ``seq_idle``
+     - in
+     - 1
+     - Safe points of the FRONT, FRAME and SEQ groups. ``seq_idle`` is also ``SEQ_IDLE`` in ``STATUS``.
+   * - ``fsc_frame_start``, ``fsc_frame_page``
+     - in
+     - 1, 1
+     - A frame started and the page its descriptor holds
+   * - ``dmap_frame_done``, ``dmap_frame_page``
+     - in
+     - 1, 1
+     - A frame's last LLR left and the page it used
+   * - ``cnt_evt``
+     - in
+     - 3 x ``PKD_CNT_N``
+     - Event counts per clock, counter ``i`` at ``[3*i +: 3]``
+   * - ``irq_src``
+     - in
+     - ``PKD_IRQ_N``
+     - One-clock interrupt events, bits ``CMT_ERR`` and ``BUSY_CLEAR`` tied to zero
+   * - ``str_lock``, ``fsc_lock``
+     - in
+     - 1
+     - Timing and frame lock levels
+   * - ``spad_bank_valid``, ``spad_load_busy``
+     - in
+     - 2, 1
+     - Bank valid bits and loader busy
+
+Verification
+------------
+
+The bound checker ``pkd_regs_chk`` asserts that responses hold until taken, that the response slots bound
+the issued transfers, that ``irq`` is the registered OR of the enabled status bits, that a commit applies
+only while held and its pulse follows one clock later, that shadows of a held group and active copies outside
+a commit never change, that frame counts per page never wrap and a FRAME commit never overwrites a page
+with frames in flight, that counters only grow, stick at full scale and fall only when cleared, and that no
+response FIFO overflows.
+
+The smoke test ``regs_smoke`` runs in both builds under ``make test``. It reads the identity words, reset
+values and masks, writes with partial and empty strobes, reads undefined words and unmapped blocks, checks
+the control strobe timing, a same-clock read and write, twelve back-to-back writes and reads at one per
+clock, the counter clear in a counting clock, refused FRONT, FRAME and SEQ commits with their codes and the
+interrupt, a FRONT commit at ``mf_blk`` with a refused shadow write while pending, a SEQ commit while idle
+and two FRAME commits across both pages with ``BUSY`` and its interrupt. It then requests FRAME and SEQ
+commits whose new frame length and step each fit the other group's active value but not each other, in one
+write and with the FRAME commit pending, and expects both refusals. A last phase sends 200 writes with random gaps
+and skew between address and data under random ``bready``, then 200 reads under random ``rready``, and
+compares every read with a model of the shadow words. The full register tests and the
+AXI4-Lite protocol checker are written separately from the interface specification.

@@ -1,0 +1,96 @@
+The statistics block at ``0x1200`` holds 20 counters of 32 bits, one word each. A counter adds the events
+its unit reports in every clock (0 to 7 per clock) and saturates at ``0xFFFFFFFF``. A write of any value
+with at least one byte strobe set clears the counter. When a clear lands in a clock in which events are
+counted, the counter takes the count of that clock, so no event is lost. Counters reset to 0. Words from
+``0x050`` to ``0x1FC`` are undefined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Source
+     - Counts
+   * - ``0x000``
+     - ``FRAME_LOCK``
+     - ``fsc``
+     - Entries into frame lock.
+   * - ``0x004``
+     - ``FRAME_LOST``
+     - ``fsc``
+     - Losses of frame lock.
+   * - ``0x008``
+     - ``TIMING_SKIP``
+     - ``str``
+     - Skip slips (a symbol missing).
+   * - ``0x00C``
+     - ``TIMING_INSERT``
+     - ``str``
+     - Insert slips (an extra symbol).
+   * - ``0x010``
+     - ``CYCLE_SLIP``
+     - ``fsc``
+     - Pilot blocks whose phase error passed the cycle-slip threshold.
+   * - ``0x014``
+     - ``ERASED_SYM``
+     - ``dmap``
+     - Data symbols sent with the erasure flag.
+   * - ``0x018``
+     - ``FB_WINDOW``
+     - ``seq``
+     - Windows assigned to the fallback bank.
+   * - ``0x01C``
+     - ``FB_ENTRY``
+     - ``seq``
+     - Changes from the primary bank to fallback.
+   * - ``0x020``
+     - ``OVERFLOW_SEG``
+     - ``seq``
+     - Window-store segments dropped on overflow.
+   * - ``0x024``
+     - ``CAP_DROP``
+     - ``spad``
+     - Captured windows that could not be written in time.
+   * - ``0x028``
+     - ``UW_UNCONFIRMED``
+     - ``fsc``
+     - Unique-word candidates that were not confirmed.
+   * - ``0x02C``
+     - ``CLIP``
+     - ``fe``
+     - Clip events.
+   * - ``0x030``
+     - ``IMPULSE``
+     - ``fe``
+     - Impulse events.
+   * - ``0x034``
+     - ``DROPOUT``
+     - ``fe``
+     - Dropout events.
+   * - ``0x038``
+     - ``FRAME_OUT``
+     - ``dmap``
+     - Frames whose last beat left the LLR port.
+   * - ``0x03C``
+     - ``MIXED_FB``
+     - ``seq``
+     - Mixed batches run on the fallback set alone because the window store was above the fill mark.
+   * - ``0x040``
+     - ``FB_REDIRECT``
+     - ``seq``
+     - Windows that would have fallen back to a bank under load and used the primary bank.
+   * - ``0x044``
+     - ``LOAD_DONE``
+     - ``spad``
+     - Bank loads completed with a valid image.
+   * - ``0x048``
+     - ``LOAD_ERR``
+     - ``spad``
+     - Bank loads that ended with a read error or an invalid image.
+   * - ``0x04C``
+     - ``LOAD_REFUSED``
+     - ``spad``
+     - Load requests refused (primary bank, or a load already running).
+
+An event is counted in the clock in which the unit reports it, and a read issued in clock ``t`` returns
+the count after the events of clock ``t + 1``.

@@ -1,0 +1,186 @@
+Frame sync and carrier (``fsc``, block ``0x0A00``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The frame sync unit is configured in the FRAME group, so a change of the frame layout, the unique word or
+the carrier loop takes effect at a frame start, or at once while frame sync is not locked. The frame's
+modulation comes from the mode table in the frame-level page of the ``dmap`` block. Bits that are not
+listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Name
+     - Reset
+     - Access
+     - Group
+     - Meaning
+   * - ``0x000``
+     - 31:0
+     - ``UW_PAT0``
+     - ``0xF3C2A64B``
+     - RW
+     - FRAME
+     - Unique-word pattern bits 31 to 0. Bit ``k`` of the 128-bit pattern is symbol ``k``, 1 sent as -1.
+   * - ``0x004``
+     - 31:0
+     - ``UW_PAT1``
+     - ``0x1EE69D58``
+     - RW
+     - FRAME
+     - Pattern bits 63 to 32.
+   * - ``0x008``
+     - 31:0
+     - ``UW_PAT2``
+     - 0
+     - RW
+     - FRAME
+     - Pattern bits 95 to 64.
+   * - ``0x00C``
+     - 31:0
+     - ``UW_PAT3``
+     - 0
+     - RW
+     - FRAME
+     - Pattern bits 127 to 96.
+   * - ``0x010``
+     - 7:0
+     - ``UW_LEN``
+     - 64
+     - RW
+     - FRAME
+     - Unique-word length in symbols, 32 to 128.
+   * - ``0x010``
+     - 11:8
+     - ``HDR_REP``
+     - 3
+     - RW
+     - FRAME
+     - Repeats of each mode bit in the header, odd, 1 to 15.
+   * - ``0x010``
+     - 15:12
+     - ``CONFIRM_N``
+     - 2
+     - RW
+     - FRAME
+     - Frames in which a candidate must be confirmed before lock, 1 to 15.
+   * - ``0x010``
+     - 19:16
+     - ``MISS_N``
+     - 3
+     - RW
+     - FRAME
+     - Missed unique words in a row that declare loss of lock, 1 to 15.
+   * - ``0x010``
+     - 24
+     - ``FREQ_EN``
+     - 1
+     - RW
+     - FRAME
+     - Apply the coarse frequency estimate of the unique-word peak.
+   * - ``0x014``
+     - 15:0
+     - ``FRAME_LEN``
+     - 2048
+     - RW
+     - FRAME
+     - Frame length in symbols, at least 256, a multiple of the window step.
+   * - ``0x014``
+     - 23:16
+     - ``PILOT_LEN``
+     - 16
+     - RW
+     - FRAME
+     - Pilot symbols per block, 0 for none.
+   * - ``0x018``
+     - 15:0
+     - ``PILOT_SPACING``
+     - 512
+     - RW
+     - FRAME
+     - Data symbols between pilot blocks, not 0 when ``PILOT_LEN`` is not 0.
+   * - ``0x01C``
+     - 15:0
+     - ``ACCEPT_FRAC``
+     - ``0x4000``
+     - RW
+     - FRAME
+     - Peak acceptance fraction, unsigned with 16 fraction bits, of the squared window energy.
+   * - ``0x020``
+     - 15:0
+     - ``CAR_KP``
+     - ``0x0800``
+     - RW
+     - FRAME
+     - Carrier loop proportional gain.
+   * - ``0x020``
+     - 31:16
+     - ``CAR_KI``
+     - ``0x0040``
+     - RW
+     - FRAME
+     - Carrier loop integral gain.
+   * - ``0x024``
+     - 15:0
+     - ``SLIP_THRESH``
+     - ``0x2000``
+     - RW
+     - FRAME
+     - Pilot phase error, in units of 1/65536 turn, beyond which a cycle slip is reported.
+   * - ``0x024``
+     - 19:16
+     - ``SNR_AVG``
+     - 4
+     - RW
+     - FRAME
+     - Pilot SNR averaging, a weight of 2 to the minus ``SNR_AVG`` per pilot block.
+   * - ``0x100``
+     - 0
+     - ``RELOCK``
+     - 0
+     - RW
+     - direct
+     - A write with this bit set drops lock and restarts the search.
+   * - ``0x100``
+     - 1
+     - ``CAR_HOLD``
+     - 0
+     - RW
+     - direct
+     - Hold the carrier loop state.
+   * - ``0x180``
+     - 1:0
+     - ``STATE``
+     - 0
+     - RO
+     - 
+     - Frame sync state: 0 search, 1 confirm, 2 lock.
+   * - ``0x180``
+     - 31:16
+     - ``FRAME_NUM``
+     - 0
+     - RO
+     - 
+     - Number of the last frame started, modulo 65536.
+   * - ``0x184``
+     - 31:0
+     - ``FREQ``
+     - 0
+     - RO
+     - 
+     - Carrier frequency estimate, two's complement, in turns per symbol times 2 to the 32.
+   * - ``0x188``
+     - 15:0
+     - ``PHASE_ERR``
+     - 0
+     - RO
+     - 
+     - Phase error of the last pilot block, two's complement, 1/65536 turn.
+   * - ``0x188``
+     - 31:16
+     - ``SNR``
+     - 0
+     - RO
+     - 
+     - Pilot SNR in dB, unsigned with 8 fraction bits.

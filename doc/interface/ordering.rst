@@ -1,0 +1,125 @@
+Order inside the block is fixed by construction, so most requests never meet. The tables below list every
+place where two requests can meet on one address or resource and give the outcome. Where the outcome is
+"free", either order can happen and you must not rely on one. The register block rows describe the block
+as built. The rows for the sequencer, the scratchpad and the frame unit state their specified behaviour.
+
+Register access
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A read and a write of one register issue in the same clock
+     - Both are served. The read returns the value before the write.
+   * - A write issues and a read of the same register issues in a later clock
+     - The read returns the written value, even if ``bvalid`` has not yet risen.
+   * - Two writes to one register in consecutive clocks
+     - Applied in issue order, so the later value stays. Partial strobes merge into the bytes they cover.
+   * - Two writes to one control word in consecutive clocks
+     - The word's strobe is high in two consecutive clocks, and the unit sees each value for one clock.
+   * - A status word or counter changes in the clock a read samples it
+     - The read returns the value of its sampling clock (``t + 2`` of the read).
+   * - Write and read responses waiting at the same time
+     - The two channels are independent. Responses of one channel return in issue order.
+   * - ``awvalid`` and ``wvalid`` arrive in different clocks
+     - The earlier half waits inside the block. The write issues with the later half.
+   * - A read of a register issues while a write to it waits for its other half
+     - The read returns the value before the write, because the write has not issued.
+   * - A write to a read-only register or a status word
+     - OKAY, ignored.
+   * - Reset while a transfer is in flight
+     - The transfer and its response are lost. The manager must be reset with the block.
+
+Commits
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A commit request while the group's ``COMMIT`` bit reads 1
+     - Absorbed by the commit under way. It is neither checked nor reported.
+   * - A configuration write while the group's ``COMMIT`` bit reads 1
+     - Refused with SLVERR. The shadow keeps the value that was checked.
+   * - A configuration write that issues in the clock after the ``COMMIT`` write
+     - Refused, because the request is decided before the write lands.
+   * - Requests of several groups in one ``COMMIT`` write
+     - Each group is checked and applied on its own. The frame length rule is checked across the FRAME and
+       SEQ shadows as well as the active values.
+   * - FRAME and SEQ commits both pending
+     - Free which applies first. Every order leaves a valid frame length and step, and both can apply in
+       one clock.
+   * - The safe point occurs while the commit is still being checked
+     - The commit is not applied at it. It applies at the first safe point from clock ``t + 8`` on.
+   * - A FRAME commit while frames of the other page are in flight
+     - Pending with ``BUSY`` set. Frames that start meanwhile take the current page. The commit applies at
+       the first ``fsc_frame_safe`` after the count of that page reaches zero.
+   * - A frame of a page starts and another of the same page leaves the demapper in one clock
+     - The page count is unchanged.
+   * - Loss of frame lock while a FRAME commit is pending
+     - ``fsc_frame_safe`` is high while frame sync is not locked, so the commit applies as soon as the other
+       page has drained.
+   * - A write that clears an error field lands in the clock of a refusal of that group
+     - The field takes the new code.
+
+Counters and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A counter is cleared in a clock in which it counts
+     - The counter takes the count of that clock.
+   * - Events arrive while a counter holds ``0xFFFFFFFF``
+     - The counter stays at ``0xFFFFFFFF`` until it is cleared.
+   * - An ``IRQ_STATUS`` clear lands in the clock its source fires
+     - The bit stays set.
+   * - An ``IRQ_ENABLE`` write lands in the clock a source fires
+     - The status bit is set either way. ``irq`` follows the new enable from the next clock.
+   * - Several sources fire in one clock
+     - Each sets its own bit. ``irq`` is one level for all of them.
+
+Weight banks, sequencer and capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A load request to the current primary bank
+     - Refused. Neither bank changes, ``LOAD_RESULT`` reads 5, ``LOAD_REFUSED`` counts and interrupts.
+   * - A load request while a load is waiting or running
+     - Refused in the same way with ``LOAD_RESULT`` 6. The running load continues.
+   * - A load request to a bank that windows in flight still use
+     - Accepted. No new window is assigned to the bank, and the load starts once no issued or pending job
+       uses it, within two batches plus the job completion bound. ``LOAD_BUSY`` is set meanwhile.
+   * - A window would fall back to the bank under load
+     - It uses the primary bank and is counted in ``FB_REDIRECT``.
+   * - ``PRIMARY`` is written during a stalled batch
+     - The batch keeps the banks its windows were assigned. The new primary applies from the next window
+       to be assigned.
+   * - ``PRIMARY`` selects a bank that is under load or invalid
+     - No window is assigned to an invalid bank or to a bank under load. Windows use the other bank while it
+       is valid, and leave as erasures when neither bank is valid. Wait for ``LOAD_BUSY`` to clear and for
+       the bank's ``BANK_VALID`` bit before you select it.
+   * - A read error response during a load
+     - The load is aborted and the bank is invalid, even if later bursts return without error.
+   * - Capture and a layer-1 job both want the window store in one clock
+     - The layer-1 job reads. Capture uses clocks that no layer-1 job uses, and a window that cannot be
+       written in time is dropped and counted in ``CAP_DROP``.
+   * - Load and capture bursts on the AXI4 manager
+     - Free between the two IDs. Bursts of one ID keep their order.
+   * - The window store is full when new samples arrive
+     - Whole segments are dropped and counted in ``OVERFLOW_SEG``. Every window that touches a dropped
+       segment leaves as erasure placeholders, so the frame symbol count and order are kept.
+   * - ``MEM_SRC`` is committed while the live path runs
+     - It is in the SEQ group, so it takes effect only once the sequencer is idle.
+   * - ``RELOCK`` is written while frames are in flight
+     - Frame sync drops lock at once. The sequencer lets issued jobs finish, completes the current frame
+       with erased symbols and then sends nothing until lock returns.
