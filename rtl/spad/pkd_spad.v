@@ -1,0 +1,561 @@
+// Scratchpad and loader
+
+module pkd_spad #(
+    // Every unit takes the build lane count, and the scratchpad does not depend on it
+    // verilator lint_off UNUSEDPARAM
+    parameter integer LANES = 4,
+    // verilator lint_on UNUSEDPARAM
+    parameter integer ROWS  = 32
+) (
+    clk,
+    rst_n,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    reg_spad_cfg,
+    reg_spad_ctl,
+    reg_spad_ctl_wr,
+    spad_stat,
+    reg_seq_k1,
+    reg_seq_step,
+    reg_seq_primary,
+    mxe_wt_rd_en,
+    mxe_wt_rd_bank,
+    mxe_wt_rd_addr,
+    spad_wt_rd_data,
+    pp_par_rd_en,
+    pp_par_rd_bank,
+    pp_par_rd_layer,
+    pp_par_rd_row,
+    spad_par_bias_i,
+    spad_par_bias_q,
+    spad_par_scale,
+    spad_par_shift,
+    spad_par_act,
+    pp_tab_rd_en,
+    pp_tab_rd_bank,
+    spad_tab_rd_data,
+    spad_load_req_bank,
+    seq_bank_free,
+    spad_bank_valid,
+    spad_load_busy,
+    spad_net_layers,
+    spad_net_desc,
+    spad_evt_load_done,
+    spad_evt_load_err,
+    spad_evt_load_refused,
+    spad_irq_load_done,
+    spad_irq_load_err,
+    spad_irq_load_refused
+);
+
+  `include "pkd_defs.vh"
+  `include "pkd_job.vh"
+  `include "pkd_bank.vh"
+  `include "pkd_spad_regs.vh"
+  `include "pkd_seq_regs.vh"
+
+  localparam integer WORD_W = PKD_MXE_CPLX_W * ROWS;
+  localparam integer HOLD_W = PKD_BANK_BEAT_W * (PKD_BANK_WORD_BEATS - 1);
+  localparam integer ROW_ADDR_W = PKD_MXE_LAYER_W + PKD_MXE_ROW_W;
+  localparam integer BIAS2_W = 2 * PKD_BANK_BIAS_W;
+  localparam integer STRB_W = PKD_MAXI_DATA_W / 8;
+  localparam integer SEL_W = 16;
+  localparam integer PAR_SEL_N = (BIAS2_W + PKD_BANK_SCALE_W) / SEL_W;
+
+  // Loader states
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_RUN = 2'd2;
+  localparam [1:0] ST_CHECK = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4 manager
+  output wire [PKD_MAXI_ID_W-1:0] m_axi_awid;
+  output wire [PKD_MAXI_ADDR_W-1:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [PKD_MAXI_DATA_W-1:0] m_axi_wdata;
+  output wire [STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [PKD_MAXI_ID_W-1:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  output wire [PKD_MAXI_ID_W-1:0] m_axi_arid;
+  output wire [PKD_MAXI_ADDR_W-1:0] m_axi_araddr;
+  output wire [7:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [PKD_MAXI_ID_W-1:0] m_axi_rid;
+  input wire [PKD_MAXI_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
+  // Registers
+  input wire [32*PKD_SPAD_CFG_WORDS-1:0] reg_spad_cfg;
+  input wire [32*PKD_SPAD_CTL_WORDS-1:0] reg_spad_ctl;
+  input wire [PKD_SPAD_CTL_WORDS-1:0] reg_spad_ctl_wr;
+  output wire [32*PKD_SPAD_STAT_WORDS-1:0] spad_stat;
+  input wire [PKD_SEQ_K1_W-1:0] reg_seq_k1;
+  input wire [PKD_SEQ_STEP_W-1:0] reg_seq_step;
+  input wire reg_seq_primary;
+
+  // Engine weight port
+  input wire mxe_wt_rd_en;
+  input wire mxe_wt_rd_bank;
+  input wire [PKD_MXE_WADDR_W-1:0] mxe_wt_rd_addr;
+  output wire [WORD_W-1:0] spad_wt_rd_data;
+
+  // Post-processing parameter and table ports
+  input wire pp_par_rd_en;
+  input wire pp_par_rd_bank;
+  input wire [PKD_MXE_LAYER_W-1:0] pp_par_rd_layer;
+  input wire [PKD_MXE_ROW_W-1:0] pp_par_rd_row;
+  output wire [PKD_PP_BIAS_W-1:0] spad_par_bias_i;
+  output wire [PKD_PP_BIAS_W-1:0] spad_par_bias_q;
+  output wire [PKD_PP_SCALE_W-1:0] spad_par_scale;
+  output reg [PKD_PP_SHIFT_W-1:0] spad_par_shift;
+  output reg [PKD_PP_ACT_W-1:0] spad_par_act;
+  input wire pp_tab_rd_en;
+  input wire pp_tab_rd_bank;
+  output reg [PKD_PP_TAB_W-1:0] spad_tab_rd_data;
+
+  // Bank ownership
+  output wire [1:0] spad_load_req_bank;
+  input wire [1:0] seq_bank_free;
+  output wire [1:0] spad_bank_valid;
+  output wire spad_load_busy;
+  output wire [2*PKD_BANK_LAYERS_W-1:0] spad_net_layers;
+  output wire [2*PKD_BANK_DESCS_W-1:0] spad_net_desc;
+
+  // Events and interrupts
+  output wire [PKD_EVT_W-1:0] spad_evt_load_done;
+  output wire [PKD_EVT_W-1:0] spad_evt_load_err;
+  output wire [PKD_EVT_W-1:0] spad_evt_load_refused;
+  output reg spad_irq_load_done;
+  output reg spad_irq_load_err;
+  output reg spad_irq_load_refused;
+
+  // Capture and memory-sourced windows are not built, so their settings are unused
+  // verilator lint_off UNUSEDSIGNAL
+  wire spad_cfg_unused = ^reg_spad_cfg;
+  wire spad_b_unused = m_axi_awready ^ m_axi_wready ^ m_axi_bvalid ^ (^m_axi_bid) ^ (^m_axi_bresp);
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Write channels idle
+  assign m_axi_awid = PKD_MAXI_ID_CAPTURE;
+  assign m_axi_awaddr = {PKD_MAXI_ADDR_W{1'b0}};
+  assign m_axi_awlen = 8'd0;
+  assign m_axi_awsize = 3'd4;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_wdata = {PKD_MAXI_DATA_W{1'b0}};
+  assign m_axi_wstrb = {STRB_W{1'b1}};
+  assign m_axi_wlast = 1'b0;
+  assign m_axi_wvalid = 1'b0;
+  assign m_axi_bready = 1'b0;
+
+  reg [1:0] spad_state;
+  reg spad_target;
+  reg spad_armed;
+  reg [PKD_MAXI_ADDR_W-1:0] spad_base;
+  reg [1:0] spad_valid;
+  reg [3:0] spad_result;
+  reg spad_rd_start;
+  reg spad_done_pulse;
+  reg spad_err_pulse;
+  reg spad_refused_pulse;
+
+  wire spad_rd_beat_s1;
+  wire [PKD_BANK_IDX_W-1:0] spad_rd_idx_s1;
+  wire [PKD_BANK_BEAT_W-1:0] spad_rd_data_s1;
+  wire [PKD_BANK_BEAT_W-1:0] spad_rd_tab_s1;
+  wire spad_rd_err;
+  wire spad_rd_done;
+  wire [1:0] spad_bank_magic_ok;
+
+  // Load requests from the control word
+  wire spad_req = reg_spad_ctl_wr[PKD_SPAD_LOAD_START_LSB/32]
+                && reg_spad_ctl[PKD_SPAD_LOAD_START_LSB];
+  wire spad_req_bank = reg_spad_ctl[PKD_SPAD_LOAD_BANK_LSB];
+  wire [PKD_MAXI_ADDR_W-1:0] spad_req_addr = {
+    reg_spad_ctl[PKD_SPAD_LOAD_ADDR_LSB+:PKD_SPAD_LOAD_ADDR_W], 6'd0
+  };
+  wire spad_primary = reg_seq_primary;
+  wire spad_ref_busy = spad_req && (spad_state != ST_IDLE);
+  wire spad_ref_primary = spad_req && (spad_state == ST_IDLE) && (spad_req_bank == spad_primary);
+  wire spad_accept = spad_req && (spad_state == ST_IDLE) && (spad_req_bank != spad_primary);
+
+  // Ownership
+  wire spad_owning = (spad_state == ST_RUN) || (spad_state == ST_CHECK);
+  wire [1:0] spad_own = {spad_owning && spad_target, spad_owning && !spad_target};
+  wire spad_pending = spad_state != ST_IDLE;
+  assign spad_load_req_bank = {spad_pending && spad_target, spad_pending && !spad_target};
+  assign spad_load_busy = spad_pending;
+  assign spad_bank_valid = spad_valid;
+  wire spad_go = (spad_state == ST_WAIT) && spad_armed && seq_bank_free[spad_target];
+
+  // Image checks of the target bank
+  wire [PKD_BANK_LAYERS_W-1:0] spad_chk_count =
+      spad_net_layers[PKD_BANK_LAYERS_W*spad_target+:PKD_BANK_LAYERS_W];
+  wire [PKD_BANK_DESCS_W-1:0] spad_chk_desc =
+      spad_net_desc[PKD_BANK_DESCS_W*spad_target+:PKD_BANK_DESCS_W];
+  wire spad_chk_magic;
+  wire spad_chk_layers;
+
+  pkd_spad_chkimg #(
+      .ROWS(ROWS)
+  ) u_chkimg (
+      .spad_chk_count (spad_chk_count),
+      .spad_chk_desc  (spad_chk_desc),
+      .spad_chk_k1    (reg_seq_k1),
+      .spad_chk_step  (reg_seq_step),
+      .spad_chk_layers(spad_chk_layers)
+  );
+
+  assign spad_chk_magic = spad_target ? spad_bank_magic_ok[1] : spad_bank_magic_ok[0];
+
+  wire [3:0] spad_end_code = spad_rd_err ? PKD_SPAD_LOAD_ERR_READ
+                           : !spad_chk_magic ? PKD_SPAD_LOAD_ERR_MAGIC
+                           : !spad_chk_layers ? PKD_SPAD_LOAD_ERR_LAYERS : PKD_SPAD_LOAD_OK;
+
+  // Loader state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_state    <= ST_IDLE;
+      spad_target   <= 1'b0;
+      spad_armed    <= 1'b0;
+      spad_base     <= {PKD_MAXI_ADDR_W{1'b0}};
+      spad_valid    <= 2'b00;
+      spad_rd_start <= 1'b0;
+    end else begin
+      spad_rd_start <= 1'b0;
+      case (spad_state)
+        ST_IDLE: begin
+          if (spad_accept) begin
+            spad_state  <= ST_WAIT;
+            spad_target <= spad_req_bank;
+            spad_base   <= spad_req_addr;
+            spad_armed  <= 1'b0;
+          end
+        end
+        ST_WAIT: begin
+          spad_armed <= 1'b1;
+          if (spad_go) begin
+            spad_state    <= ST_RUN;
+            spad_rd_start <= 1'b1;
+            spad_valid[spad_target] <= 1'b0;
+          end
+        end
+        ST_RUN: begin
+          if (spad_rd_done) begin
+            spad_state <= ST_CHECK;
+          end
+        end
+        default: begin
+          spad_state <= ST_IDLE;
+          spad_valid[spad_target] <= spad_end_code == PKD_SPAD_LOAD_OK;
+        end
+      endcase
+    end
+  end
+
+  // Result, events and interrupts, a refusal in the clock a load ends wins the result field
+  wire spad_ending = spad_state == ST_CHECK;
+  wire spad_end_ok = spad_ending && (spad_end_code == PKD_SPAD_LOAD_OK);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_result           <= PKD_SPAD_LOAD_NONE;
+      spad_done_pulse       <= 1'b0;
+      spad_err_pulse        <= 1'b0;
+      spad_refused_pulse    <= 1'b0;
+      spad_irq_load_done    <= 1'b0;
+      spad_irq_load_err     <= 1'b0;
+      spad_irq_load_refused <= 1'b0;
+    end else begin
+      if (spad_ref_busy) begin
+        spad_result <= PKD_SPAD_LOAD_REF_BUSY;
+      end else if (spad_ref_primary) begin
+        spad_result <= PKD_SPAD_LOAD_REF_PRIMARY;
+      end else if (spad_accept) begin
+        spad_result <= PKD_SPAD_LOAD_NONE;
+      end else if (spad_ending) begin
+        spad_result <= spad_end_code;
+      end
+      spad_done_pulse       <= spad_end_ok;
+      spad_err_pulse        <= spad_ending && !spad_end_ok;
+      spad_refused_pulse    <= spad_ref_busy || spad_ref_primary;
+      spad_irq_load_done    <= spad_end_ok;
+      spad_irq_load_err     <= spad_ending && !spad_end_ok;
+      spad_irq_load_refused <= spad_ref_busy || spad_ref_primary;
+    end
+  end
+
+  assign spad_evt_load_done = {{(PKD_EVT_W - 1) {1'b0}}, spad_done_pulse};
+  assign spad_evt_load_err = {{(PKD_EVT_W - 1) {1'b0}}, spad_err_pulse};
+  assign spad_evt_load_refused = {{(PKD_EVT_W - 1) {1'b0}}, spad_refused_pulse};
+
+  // Status words, capture words read zero
+  wire [31:0] spad_stat_load = {
+    20'd0, spad_result, 2'd0, spad_target, spad_load_busy, 2'd0, spad_valid
+  };
+  assign spad_stat = {{(32 * (PKD_SPAD_STAT_WORDS - 1)) {1'b0}}, spad_stat_load};
+
+  // AXI4 read engine
+  pkd_spad_rd u_rd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .spad_rd_start  (spad_rd_start),
+      .spad_rd_base   (spad_base),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .spad_rd_beat_s1(spad_rd_beat_s1),
+      .spad_rd_idx_s1 (spad_rd_idx_s1),
+      .spad_rd_data_s1(spad_rd_data_s1),
+      .spad_rd_tab_s1 (spad_rd_tab_s1),
+      .spad_rd_err    (spad_rd_err),
+      .spad_rd_done   (spad_rd_done)
+  );
+
+  // Decode the beat index into its store
+  localparam [PKD_BANK_IDX_W-1:0] IDX_DESC = PKD_BANK_DESC_BEAT[PKD_BANK_IDX_W-1:0];
+  localparam [PKD_BANK_IDX_W-1:0] IDX_TAB = PKD_BANK_TAB_BEAT[PKD_BANK_IDX_W-1:0];
+  localparam [PKD_BANK_IDX_W-1:0] IDX_ROW = PKD_BANK_ROW_BEAT[PKD_BANK_IDX_W-1:0];
+  localparam [PKD_BANK_IDX_W-1:0] IDX_WT = PKD_BANK_WT_BEAT[PKD_BANK_IDX_W-1:0];
+  localparam [PKD_BANK_IDX_W-1:0] IDX_DESC_END = IDX_DESC + PKD_BANK_LAYERS_MAX[PKD_BANK_IDX_W-1:0];
+  localparam [PKD_BANK_IDX_W-1:0] IDX_TAB_END = IDX_TAB + PKD_BANK_TAB_BEATS[PKD_BANK_IDX_W-1:0];
+  localparam [PKD_BANK_IDX_W-1:0] IDX_ROW_END = IDX_ROW + PKD_BANK_ROW_BEATS[PKD_BANK_IDX_W-1:0];
+
+  wire spad_wr_hdr = spad_rd_idx_s1 == {PKD_BANK_IDX_W{1'b0}};
+  wire spad_wr_in_desc = (spad_rd_idx_s1 >= IDX_DESC) && (spad_rd_idx_s1 < IDX_DESC_END);
+  wire spad_wr_in_tab = (spad_rd_idx_s1 >= IDX_TAB) && (spad_rd_idx_s1 < IDX_TAB_END);
+  wire spad_wr_in_row = (spad_rd_idx_s1 >= IDX_ROW) && (spad_rd_idx_s1 < IDX_ROW_END);
+  wire spad_wr_in_wt = spad_rd_idx_s1 >= IDX_WT;
+  wire [PKD_BANK_IDX_W-1:0] spad_wr_row_ofs = spad_rd_idx_s1 - IDX_ROW;
+  wire [PKD_BANK_IDX_W-1:0] spad_wr_wt_ofs = spad_rd_idx_s1 - IDX_WT;
+  wire [1:0] spad_wr_desc_ofs = spad_rd_idx_s1[1:0] - IDX_DESC[1:0];
+  wire [1:0] spad_wr_part = spad_rd_idx_s1[1:0];
+
+  wire [PKD_BANK_LAYERS_MAX-1:0] spad_wr_desc =
+      {{(PKD_BANK_LAYERS_MAX - 1) {1'b0}}, spad_rd_beat_s1 && spad_wr_in_desc} << spad_wr_desc_ofs;
+  wire [PKD_BANK_TAB_BEATS-1:0] spad_wr_tab =
+      {{(PKD_BANK_TAB_BEATS - 1) {1'b0}}, spad_rd_beat_s1 && spad_wr_in_tab} << spad_rd_idx_s1[2:0];
+  wire spad_wr_row = spad_rd_beat_s1 && spad_wr_in_row;
+  wire spad_wr_wt = spad_rd_beat_s1 && spad_wr_in_wt && (spad_wr_part == 2'd3);
+  wire [PKD_MXE_WADDR_W-1:0] spad_wr_row_addr = {1'b0, spad_wr_row_ofs[ROW_ADDR_W-1:0]};
+  wire [PKD_MXE_WADDR_W-1:0] spad_wr_wt_addr = spad_wr_wt_ofs[PKD_MXE_WADDR_W+1:2];
+  wire [PKD_MXE_WADDR_W-1:0] spad_wr_addr = spad_wr_in_wt ? spad_wr_wt_addr : spad_wr_row_addr;
+
+  // Offsets are taken only inside their own region
+  // verilator lint_off UNUSEDSIGNAL
+  wire spad_wr_ofs_unused = ^{spad_wr_row_ofs, spad_wr_wt_ofs};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Collect the first three beats of each weight word
+  reg [HOLD_W-1:0] spad_wt_hold;
+  integer beat;
+  always @(posedge clk) begin
+    for (beat = 0; beat < PKD_BANK_WORD_BEATS - 1; beat = beat + 1) begin
+      if (spad_rd_beat_s1 && spad_wr_in_wt && (spad_wr_part == beat[1:0])) begin
+        spad_wt_hold[PKD_BANK_BEAT_W*beat+:PKD_BANK_BEAT_W] <= spad_rd_data_s1;
+      end
+    end
+  end
+
+  // Reduced arrays keep only the low rows of each word
+  wire [HOLD_W+PKD_BANK_BEAT_W-1:0] spad_wr_full = {spad_rd_data_s1, spad_wt_hold};
+  wire [WORD_W-1:0] spad_wr_word = spad_wr_full[WORD_W-1:0];
+
+  // Read requests
+  reg spad_wt_rd_en_s1;
+  reg spad_wt_rd_bank_s1;
+  reg [PKD_MXE_WADDR_W-1:0] spad_wt_rd_addr_s1;
+  reg spad_par_rd_en_s1;
+  reg spad_par_rd_bank_s1;
+  reg [ROW_ADDR_W-1:0] spad_par_rd_addr_s1;
+  reg [PKD_PP_TAB_N-1:0] spad_tab_sel_s1;
+  reg [ROWS-1:0] spad_wt_sel_s2;
+  reg [PAR_SEL_N-1:0] spad_par_sel_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_wt_rd_en_s1  <= 1'b0;
+      spad_par_rd_en_s1 <= 1'b0;
+    end else begin
+      spad_wt_rd_en_s1  <= mxe_wt_rd_en;
+      spad_par_rd_en_s1 <= pp_par_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    spad_wt_rd_bank_s1  <= mxe_wt_rd_bank;
+    spad_wt_rd_addr_s1  <= mxe_wt_rd_addr;
+    spad_par_rd_bank_s1 <= pp_par_rd_bank;
+    spad_par_rd_addr_s1 <= {pp_par_rd_layer, pp_par_rd_row};
+    spad_wt_sel_s2      <= {ROWS{spad_wt_rd_bank_s1}};
+    spad_par_sel_s2     <= {PAR_SEL_N{spad_par_rd_bank_s1}};
+    if (pp_tab_rd_en) begin
+      spad_tab_sel_s1 <= {PKD_PP_TAB_N{pp_tab_rd_bank}};
+    end
+  end
+
+  // Two banks
+  wire [2*WORD_W-1:0] spad_bank_wt;
+  wire [2*BIAS2_W-1:0] spad_bank_bias;
+  wire [2*PKD_BANK_SCALE_W-1:0] spad_bank_scale;
+  wire [2*PKD_PP_TAB_W-1:0] spad_bank_tab;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      pkd_spad_bank #(
+          .ROWS(ROWS)
+      ) u_bank (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .spad_own           (spad_own[bank]),
+          .spad_wr_hdr_s1     (spad_own[bank] && spad_rd_beat_s1 && spad_wr_hdr),
+          .spad_wr_desc_s1    (spad_own[bank] ? spad_wr_desc : {PKD_BANK_LAYERS_MAX{1'b0}}),
+          .spad_wr_tab_s1     (spad_own[bank] ? spad_wr_tab : {PKD_BANK_TAB_BEATS{1'b0}}),
+          .spad_wr_row_s1     (spad_wr_row),
+          .spad_wr_wt_s1      (spad_wr_wt),
+          .spad_wr_addr_s1    (spad_wr_addr),
+          .spad_wr_data_s1    (spad_rd_data_s1),
+          .spad_wr_tab_data_s1(spad_rd_tab_s1),
+          .spad_wr_word_s1    (spad_wr_word),
+          .spad_wt_rd_en_s1   (spad_wt_rd_en_s1 && (spad_wt_rd_bank_s1 == bank)),
+          .spad_wt_rd_addr_s1 (spad_wt_rd_addr_s1),
+          .spad_par_rd_en_s1  (spad_par_rd_en_s1 && (spad_par_rd_bank_s1 == bank)),
+          .spad_par_rd_addr_s1(spad_par_rd_addr_s1),
+          .spad_bank_wt       (spad_bank_wt[WORD_W*bank+:WORD_W]),
+          .spad_bank_bias     (spad_bank_bias[BIAS2_W*bank+:BIAS2_W]),
+          .spad_bank_scale    (spad_bank_scale[PKD_BANK_SCALE_W*bank+:PKD_BANK_SCALE_W]),
+          .spad_bank_tab      (spad_bank_tab[PKD_PP_TAB_W*bank+:PKD_PP_TAB_W]),
+          .spad_bank_layers   (spad_net_layers[PKD_BANK_LAYERS_W*bank+:PKD_BANK_LAYERS_W]),
+          .spad_bank_desc     (spad_net_desc[PKD_BANK_DESCS_W*bank+:PKD_BANK_DESCS_W]),
+          .spad_bank_magic_ok (spad_bank_magic_ok[bank])
+      );
+    end
+  endgenerate
+
+  // Weight word of the requested bank
+  genvar row;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_wt_mux
+      assign spad_wt_rd_data[SEL_W*row+:SEL_W] = spad_wt_sel_s2[row]
+          ? spad_bank_wt[WORD_W+SEL_W*row+:SEL_W] : spad_bank_wt[SEL_W*row+:SEL_W];
+    end
+  endgenerate
+
+  // Row parameters of the requested bank
+  wire [BIAS2_W+PKD_BANK_SCALE_W-1:0] spad_par_bank0 = {
+    spad_bank_scale[0+:PKD_BANK_SCALE_W], spad_bank_bias[0+:BIAS2_W]
+  };
+  wire [BIAS2_W+PKD_BANK_SCALE_W-1:0] spad_par_bank1 = {
+    spad_bank_scale[PKD_BANK_SCALE_W+:PKD_BANK_SCALE_W], spad_bank_bias[BIAS2_W+:BIAS2_W]
+  };
+  wire [BIAS2_W+PKD_BANK_SCALE_W-1:0] spad_par_data;
+
+  genvar part;
+  generate
+    for (part = 0; part < PAR_SEL_N; part = part + 1) begin : g_par_mux
+      assign spad_par_data[SEL_W*part+:SEL_W] = spad_par_sel_s2[part]
+          ? spad_par_bank1[SEL_W*part+:SEL_W] : spad_par_bank0[SEL_W*part+:SEL_W];
+    end
+  endgenerate
+
+  assign spad_par_bias_i = spad_par_data[0+:PKD_PP_BIAS_W];
+  assign spad_par_bias_q = spad_par_data[PKD_PP_BIAS_W+:PKD_PP_BIAS_W];
+  assign spad_par_scale  = spad_par_data[BIAS2_W+:PKD_PP_SCALE_W];
+
+  // Layer shift and activation from the descriptor registers
+  wire [PKD_MXE_LAYER_W-1:0] spad_par_layer_s1 = spad_par_rd_addr_s1[ROW_ADDR_W-1-:PKD_MXE_LAYER_W];
+  wire [PKD_BANK_DESCS_W-1:0] spad_par_descs =
+      spad_net_desc[PKD_BANK_DESCS_W*spad_par_rd_bank_s1+:PKD_BANK_DESCS_W];
+  wire [PKD_BANK_DESC_W-1:0] spad_par_desc = spad_par_descs[PKD_BANK_DESC_W*spad_par_layer_s1+:PKD_BANK_DESC_W];
+
+  always @(posedge clk) begin
+    if (spad_par_rd_en_s1) begin
+      spad_par_shift <= spad_par_desc[PKD_BANK_SHIFT_LSB+:PKD_BANK_SHIFT_W];
+      spad_par_act   <= spad_par_desc[PKD_BANK_ACT_LSB+:PKD_BANK_ACT_W];
+    end
+  end
+
+  // Only shift and activation of the descriptor go to post-processing
+  // verilator lint_off UNUSEDSIGNAL
+  wire spad_par_unused = ^spad_par_desc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Activation table of the requested bank, one select copy per entry
+  integer entry;
+  always @(posedge clk) begin
+    for (entry = 0; entry < PKD_PP_TAB_N; entry = entry + 1) begin
+      spad_tab_rd_data[PKD_PP_TAB_ENTRY_W*entry+:PKD_PP_TAB_ENTRY_W] <= spad_tab_sel_s1[entry]
+          ? spad_bank_tab[PKD_PP_TAB_W+PKD_PP_TAB_ENTRY_W*entry+:PKD_PP_TAB_ENTRY_W]
+          : spad_bank_tab[PKD_PP_TAB_ENTRY_W*entry+:PKD_PP_TAB_ENTRY_W];
+    end
+  end
+
+endmodule
