@@ -1,0 +1,212 @@
+Timing recovery (``str``)
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The configuration words belong to the FRONT commit group. A control bit acts when its word is written
+with the bit set, and writing 0 does nothing, so the bits read back as last written but have no level
+meaning. Number formats, the loop equations and the slip rules are in the timing-recovery design section.
+Offsets are from the block base ``0x0800``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Name
+     - Reset
+     - Access
+     - Group
+     - Meaning
+   * - ``0x000``
+     - 31:0
+     - ``STEP``
+     - ``0x40000000``
+     - RW
+     - FRONT
+     - Nominal NCO step in strobes (T/2) per input sample, unsigned with 30 fraction bits. Program
+       ``round(2^31 / s)`` for ``s`` samples per symbol, 2 to 8.
+   * - ``0x004``
+     - 15:0
+     - ``RECIP``
+     - ``0x2000``
+     - RW
+     - FRONT
+     - Reciprocal of ``STEP``, unsigned with 13 fraction bits, ``round(2^13 * s / 2)``. It scales
+       the NCO phase into the fractional interval.
+   * - ``0x004``
+     - 20:16
+     - ``KP_SHIFT``
+     - 10
+     - RW
+     - FRONT
+     - Proportional shift. Each clock's error sum moves the phase by ``E * 2^(8 - KP_SHIFT)`` in
+       units of ``2^-30`` strobe.
+   * - ``0x004``
+     - 25:21
+     - ``KI_SHIFT``
+     - 20
+     - RW
+     - FRONT
+     - Integral shift. Each clock's error sum adds ``E * 2^(16 - KI_SHIFT)`` to the integrator, in
+       units of ``2^-38`` strobe per sample.
+   * - ``0x004``
+     - 26
+     - ``OPEN_LOOP``
+     - 0
+     - RW
+     - FRONT
+     - Hold the integrator at zero and discard every timing error, so the NCO steps by ``STEP``
+       alone.
+   * - ``0x004``
+     - 27
+     - ``MU_FORCE``
+     - 0
+     - RW
+     - FRONT
+     - Give every strobe the fractional interval ``MU_VALUE`` instead of the one computed from the
+       NCO phase.
+   * - ``0x004``
+     - 31:28
+     - ``MON_SHIFT``
+     - 8
+     - RW
+     - FRONT
+     - Bandwidth shift of the phase monitor's reference. The reference time constant is about
+       ``2^MON_SHIFT`` clocks.
+   * - ``0x008``
+     - 14:0
+     - ``MU_VALUE``
+     - 0
+     - RW
+     - FRONT
+     - Forced fractional interval, unsigned with 15 fraction bits.
+   * - ``0x008``
+     - 19:16
+     - ``LOCK_SPAN``
+     - 8
+     - RW
+     - FRONT
+     - The lock detector decides after every ``2^LOCK_SPAN`` untagged symbols (pairs).
+   * - ``0x008``
+     - 27:20
+     - ``SLIP_THR``
+     - 96
+     - RW
+     - FRONT
+     - Phase monitor threshold in 1/64 strobe. The reset value is 1.5 strobes, 0.75 symbol. Use 65
+       to 127.
+   * - ``0x00C``
+     - 7:0
+     - ``LOCK_ON``
+     - 24
+     - RW
+     - FRONT
+     - Lock is gained when ``256 * (ENERGY_ON - ENERGY_MID) >= LOCK_ON * ENERGY_ON`` at the end of a
+       span.
+   * - ``0x00C``
+     - 15:8
+     - ``LOCK_OFF``
+     - 12
+     - RW
+     - FRONT
+     - Lock is lost when ``256 * (ENERGY_ON - ENERGY_MID) < LOCK_OFF * ENERGY_ON`` at the end of a
+       span.
+   * - ``0x00C``
+     - 31:16
+     - ``PHASE_INIT``
+     - 0
+     - RW
+     - FRONT
+     - NCO phase after ``RESTART``, the top 16 bits of the 30-bit phase.
+   * - ``0x100``
+     - 0
+     - ``RESTART``
+     - 0
+     - RW
+     - control
+     - Writing 1 starts a new acquisition. The loop state, parity, pending slips and lock are
+       cleared and the NCO phase is loaded from ``PHASE_INIT``.
+   * - ``0x100``
+     - 1
+     - ``STEP_SKIP``
+     - 0
+     - RW
+     - control
+     - Writing 1 injects a one-symbol timing step that makes the stream lack one symbol. The phase
+       monitor marks it with a skip while locked.
+   * - ``0x100``
+     - 2
+     - ``STEP_INSERT``
+     - 0
+     - RW
+     - control
+     - Writing 1 injects a one-symbol timing step that makes the stream repeat one symbol. The phase
+       monitor marks it with an insert while locked.
+   * - ``0x180``
+     - 31:0
+     - ``FREQ``
+     - 0
+     - RO
+     - status
+     - Loop frequency ``F`` relative to ``STEP``, signed, in ``2^-30`` strobe per sample.
+   * - ``0x184``
+     - 31:0
+     - ``STEP_NOW``
+     - ``STEP``
+     - RO
+     - status
+     - Step ``W`` in use, ``STEP + FREQ`` clamped to ``0x0C000000`` to ``0x6FFFFFFF``. It
+       reads ``0x0C000000`` for the first two clocks after reset.
+   * - ``0x188``
+     - 31:0
+     - ``ENERGY_ON``
+     - 0
+     - RO
+     - status
+     - On-time energy sum of the last lock span.
+   * - ``0x18C``
+     - 31:0
+     - ``ENERGY_MID``
+     - 0
+     - RO
+     - status
+     - Midpoint energy sum of the last lock span.
+   * - ``0x190``
+     - 0
+     - ``LOCK``
+     - 0
+     - RO
+     - status
+     - Timing lock, the level of ``str_lock``.
+   * - ``0x190``
+     - 15:8
+     - ``SPANS``
+     - 0
+     - RO
+     - status
+     - Number of lock decisions taken, modulo 256.
+   * - ``0x190``
+     - 31:16
+     - ``MONITOR``
+     - 0
+     - RO
+     - status
+     - Phase monitor ``theta`` in strobes, signed with 12 fraction bits.
+   * - ``0x194``
+     - 31:0
+     - ``ERROR``
+     - 0
+     - RO
+     - status
+     - Timing error sum ``E`` of the last clock that had one, bits 35 to 4 of the 36-bit sum.
+
+Reading ``RESTART``, ``STEP_SKIP`` or ``STEP_INSERT`` returns the last value written. The control
+strobe takes effect in the clock after it reaches the unit, and the samples presented in the clock of the
+strobe take no NCO step.
+
+The T/2 stream leaves 15 clocks after the newest input sample it uses. Lock, on-time and midpoint labels
+and slip codes follow the rules of the design section. ``str_lock`` is a level that changes only at the end
+of a lock span.
+
+The unit drives two event counts to the statistics block, ``str_evt_skip`` and ``str_evt_insert``. Each is
+the number of items in the clock's T/2 output that carry the skip or the insert code, and it is given in
+the same clock as those items.

@@ -1,0 +1,127 @@
+// Timing unit checker
+
+module pkd_str_chk #(
+    parameter integer LANES = 4,
+    parameter integer CNT_W = $clog2(LANES + 1)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic        [   CNT_W-1:0] str_t2_cnt,
+    input logic        [LANES*16-1:0] str_t2_i,
+    input logic        [LANES*16-1:0] str_t2_q,
+    input logic        [   LANES-1:0] str_t2_tag,
+    input logic        [   LANES-1:0] str_t2_mid,
+    input logic        [ 2*LANES-1:0] str_t2_slip,
+    input logic        [         2:0] str_evt_skip,
+    input logic        [         2:0] str_evt_insert,
+    input logic        [   CNT_W-1:0] str_cnt_s5,
+    input logic        [LANES*33-1:0] str_step_mult,
+    input logic signed [        28:0] str_kick,
+    input logic                       str_restart_r,
+    input logic                       str_mon_skip,
+    input logic                       str_mon_insert
+);
+
+  localparam logic [30:0] STEP_MIN = 31'h0C00_0000;
+  localparam logic [30:0] STEP_MAX = 31'h6FFF_FFFF;
+  localparam int RESTART_CLOCKS = 14;
+
+  // Lanes at and above the count carry zeros
+  logic idle_lanes_zero;
+  logic slips_on_time;
+  logic order_ok;
+  logic expect_mid;
+  int   restart_count;
+
+  always_comb begin
+    idle_lanes_zero = 1'b1;
+    slips_on_time   = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane >= str_t2_cnt) begin
+        if (str_t2_i[16*lane+:16] != 0 || str_t2_q[16*lane+:16] != 0 || str_t2_tag[lane] ||
+            str_t2_mid[lane] || str_t2_slip[2*lane+:2] != 0) begin
+          idle_lanes_zero = 1'b0;
+        end
+      end else if (str_t2_mid[lane] && str_t2_slip[2*lane+:2] != 0) begin
+        slips_on_time = 1'b0;
+      end else if (str_t2_slip[2*lane+:2] == 2'd3) begin
+        slips_on_time = 1'b0;
+      end
+    end
+  end
+
+  // Track the on-time and midpoint alternation, a new run starts 15 clocks after restart
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic want;
+    logic ok;
+    if (!rst_n) begin
+      expect_mid <= 1'b0;
+      order_ok <= 1'b1;
+      restart_count <= 0;
+    end else begin
+      want = (restart_count == 1) ? 1'b0 : expect_mid;
+      ok   = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane < str_t2_cnt) begin
+          if (str_t2_mid[lane] != want) begin
+            ok = 1'b0;
+          end
+          want = !str_t2_mid[lane];
+        end
+      end
+      expect_mid <= want;
+      order_ok <= ok;
+      restart_count <= str_restart_r ? RESTART_CLOCKS : (restart_count > 0 ? restart_count - 1 : 0);
+    end
+  end
+
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) str_t2_cnt <= LANES && str_cnt_s5 <= LANES);
+
+  a_idle_lanes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_lanes_zero);
+
+  a_slip_on_time_only :
+  assert property (@(posedge clk) disable iff (!rst_n) slips_on_time);
+
+  a_pairs_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+  a_events_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_evt_skip + str_evt_insert <= (LANES + 1) / 2 + 1);
+
+  a_step_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_step_mult[30:0] >= STEP_MIN && str_step_mult[30:0] <= STEP_MAX && !str_step_mult[32] &&
+      !str_step_mult[31]);
+
+  a_kick_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_kick <= 29'sd134217727 && str_kick >= -29'sd134217728);
+
+  a_monitor_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !(str_mon_skip && str_mon_insert));
+
+endmodule
+
+bind pkd_str pkd_str_chk #(
+    .LANES(LANES)
+) u_pkd_str_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .str_t2_cnt    (str_t2_cnt),
+    .str_t2_i      (str_t2_i),
+    .str_t2_q      (str_t2_q),
+    .str_t2_tag    (str_t2_tag),
+    .str_t2_mid    (str_t2_mid),
+    .str_t2_slip   (str_t2_slip),
+    .str_evt_skip  (str_evt_skip),
+    .str_evt_insert(str_evt_insert),
+    .str_cnt_s5    (str_cnt_s5),
+    .str_step_mult (str_step_mult),
+    .str_kick      (str_kick),
+    .str_restart_r (str_restart_r),
+    .str_mon_skip  (str_mon_skip),
+    .str_mon_insert(str_mon_insert)
+);

@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Slip marks of injected steps, loop hold, lock rule and recovery from reset."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "str_common"))
+import strlib  # noqa: E402
+
+SETTLE_SYMBOLS = 1024
+LOCK_SYMBOLS_MAX = 4096
+STEP_WINDOW_CLOCKS = 480
+DECISION_ERRORS_MAX = 0.001
+
+
+def aligned_errors(rows, symbols, skip_clocks=()):
+    """Walk the on-time items from their first 64 and count wrong decisions outside windows."""
+    rows = rows[strlib.clean_start(rows[:, 6], 64):]
+    y = strlib.complex_items(rows)
+    k0 = strlib.align(y[:64], symbols, 0, len(symbols) - 64)
+    index_of, extra = strlib.walk(rows[:, 6], k0)
+    use = ~extra & (index_of < len(symbols))
+    for lo, hi in skip_clocks:
+        use &= ~((rows[:, 0] >= lo) & (rows[:, 0] < hi))
+    wrong = strlib.decisions_wrong(y[use], symbols[index_of[use]])
+    return int(wrong.sum()), int(use.sum())
+
+
+def check_step(res, start, end, symbols, failures):
+    got = res.between(start, end)
+    on = got[got[:, 5] == 0]
+    lock_at = strlib.first_lock(res, start, end)
+    if lock_at is None:
+        failures.append("step: never locked")
+        return
+    windows = []
+    for mark, code in (("inject_skip", strlib.SLIP_SKIP), ("inject_insert", strlib.SLIP_INSERT)):
+        clock = res.mark_clock(mark)
+        windows.append((clock, clock + STEP_WINDOW_CLOCKS))
+        inside = on[(on[:, 0] >= clock) & (on[:, 0] < clock + STEP_WINDOW_CLOCKS)]
+        marked = int((inside[:, 6] == code).sum())
+        print("check: %s at clock %d, %d matching marks in the window" % (mark, clock, marked))
+        if marked != 1:
+            failures.append("%s: %d marks of the right kind" % (mark, marked))
+    total = {code: int((on[:, 6] == code).sum()) for code in (1, 2)}
+    if total[1] != 1 or total[2] != 1:
+        failures.append("step: %d skips and %d inserts in the run" % (total[1], total[2]))
+    first = int((on[:, 0] < lock_at).sum()) + SETTLE_SYMBOLS
+    wrong, used = aligned_errors(on[first:], symbols, windows)
+    print("check: step, %d decision errors in %d aligned items" % (wrong, used))
+    if wrong > DECISION_ERRORS_MAX * used:
+        failures.append("step: %d decision errors, the marks do not follow the symbols" % wrong)
+
+
+def stat_at(res, clock):
+    for row in res.stats:
+        if row[0] == clock and row[1] == "mark":
+            return row
+    raise KeyError(clock)
+
+
+def check_hold(res, start, end, symbols, failures):
+    got = res.between(start, end)
+    on = got[got[:, 5] == 0]
+    lock_at = strlib.first_lock(res, start, end)
+    if lock_at is None:
+        failures.append("hold: never locked")
+        return
+    burst_in = res.mark_clock("burst_in")
+    burst_out = res.mark_clock("burst_out")
+    freq_in, freq_out = stat_at(res, burst_in)[6], stat_at(res, burst_out)[6]
+    inside = got[(got[:, 0] >= burst_in) & (got[:, 0] < burst_out)]
+    losses = [c for c, v in res.locks if lock_at < c < end and v == 0]
+    slips = int((on[:, 6] != 0).sum())
+    first = int((on[:, 0] < lock_at).sum()) + SETTLE_SYMBOLS
+    wrong, used = aligned_errors(on[first:], symbols, [(burst_in - 400, burst_out + 400)])
+    print("check: hold, frequency %d before and %d after the burst, %d of %d burst items tagged, "
+          "%d slips, %d losses, %d decision errors in %d" % (
+              freq_in, freq_out, int(inside[:, 4].sum()), len(inside), slips, len(losses), wrong,
+              used))
+    if freq_in != freq_out:
+        failures.append("hold: loop frequency moved during the tagged burst")
+    if len(inside) == 0 or not inside[:, 4].all():
+        failures.append("hold: untagged items inside the burst")
+    if slips or losses:
+        failures.append("hold: %d slips and %d lock losses" % (slips, len(losses)))
+    if wrong > DECISION_ERRORS_MAX * used:
+        failures.append("hold: %d decision errors, timing lost across the burst" % wrong)
+
+
+def check_lock_rule(res, meta, marks, failures):
+    """Every span decision follows the thresholds of the run in force."""
+    checked = 0
+    prev_lock = 0
+    prev_spans = 0
+    for row in res.stats:
+        clock, why, spans, lock, e_on, e_mid = row[:6]
+        if why != "span":
+            continue
+        run = None
+        for index, m in enumerate(meta):
+            if marks[index] <= clock < marks[index + 1]:
+                run = m
+        if spans != (prev_spans + 1) % 256:
+            prev_lock = 0
+            prev_spans = spans
+            if spans != 1:
+                continue
+        diff = 256 * (e_on - e_mid)
+        if prev_lock == 0:
+            want = 1 if diff >= e_on * run["lock_on"] else 0
+        else:
+            want = 0 if diff < e_on * run["lock_off"] else 1
+        if lock != want:
+            failures.append("lock rule broken at clock %d" % clock)
+        checked += 1
+        prev_lock = lock
+        prev_spans = spans
+    print("check: lock rule held at %d span decisions" % checked)
+    if checked < 20:
+        failures.append("too few span decisions")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    res = strlib.Result(os.path.join(args.out, "out.txt"))
+    meta = strlib.load_json(os.path.join(args.out, "meta.json"))
+    names = [m["name"] for m in meta] + ["end"]
+    marks = [res.mark_clock(n) for n in names]
+    failures = []
+    for index, m in enumerate(meta):
+        start, end = marks[index], marks[index + 1]
+        if m["kind"] == "step":
+            check_step(res, start, end, np.load(os.path.join(args.out, "step.npy")), failures)
+        elif m["kind"] == "hold":
+            check_hold(res, start, end, np.load(os.path.join(args.out, "hold.npy")), failures)
+        elif m["kind"] == "nolock":
+            locked = strlib.first_lock(res, start, end)
+            print("check: nolock, lock %s" % ("seen" if locked else "never seen"))
+            if locked is not None:
+                failures.append("nolock: locked at clock %d" % locked)
+        elif m["kind"] == "unlock":
+            lock_at = strlib.first_lock(res, start, end)
+            noise = res.mark_clock("noise")
+            drops = [c for c, v in res.locks if noise <= c < end and v == 0]
+            print("check: unlock, locked at %s, lost %s" % (lock_at, drops[:1]))
+            if lock_at is None or lock_at > noise or not drops:
+                failures.append("unlock: lock not gained on the signal or not lost on noise")
+        elif m["kind"] == "reset":
+            cut = res.mark_clock("reset_now")
+            got = res.between(cut, end)
+            on = got[got[:, 5] == 0]
+            lock_at = strlib.first_lock(res, cut, end)
+            if lock_at is None:
+                failures.append("reset: no lock after reset")
+                continue
+            lock_symbols = int((on[:, 0] < lock_at).sum())
+            first = lock_symbols + SETTLE_SYMBOLS
+            wrong, used = aligned_errors(on[first:], np.load(os.path.join(args.out, "reset.npy")))
+            print("check: reset, lock %d symbols after reset, %d decision errors in %d" % (
+                lock_symbols, wrong, used))
+            if lock_symbols > LOCK_SYMBOLS_MAX or wrong > DECISION_ERRORS_MAX * used:
+                failures.append("reset: lock after %d symbols, %d decision errors" % (
+                    lock_symbols, wrong))
+    check_lock_rule(res, meta, marks, failures)
+    strlib.finish(failures)
+
+
+if __name__ == "__main__":
+    main()

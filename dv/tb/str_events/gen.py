@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Injected timing steps, loop hold over a tagged burst, lock thresholds and reset under traffic."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "str_common"))
+import strlib  # noqa: E402
+
+
+def signal(rng, sps, ppm, count, esn0=30.0):
+    period = sps / (1.0 + ppm * 1e-6)
+    offset = float(rng.uniform(0, sps)) + 16 * sps
+    symbols = strlib.qpsk(count, rng)
+    n = int((count - 24) * period)
+    i, q = strlib.matched_signal(symbols, n, period, offset, esn0_db=esn0, rng=rng)
+    return symbols, i, q, period
+
+
+def start(stim, rng, name, sps, **fields):
+    step, recip = strlib.step_for(sps)
+    kp, ki = strlib.gains_for(sps)
+    values = dict(step=step, recip=recip, kp_shift=kp, ki_shift=ki,
+                  phase_init=int(rng.integers(0, 1 << 16)))
+    values.update(fields)
+    values = strlib.cfg_values(**values)
+    stim.idle(48)
+    stim.mark(name)
+    stim.cfg(strlib.cfg_words(**values))
+    stim.idle(4)
+    stim.ctl(strlib.CTL_RESTART)
+    stim.idle(4)
+    return values
+
+
+def send(stim, rng, lanes, i, q, t, mode):
+    stim.samples(i, q, t, strlib.counts_for(len(i), lanes, rng, mode))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    lanes = args.lanes
+    rng = np.random.default_rng(args.seed)
+    stim = strlib.Stim(os.path.join(args.out, "stim.txt"), lanes)
+    meta = []
+    stim.idle(8)
+
+    # Inject one-symbol steps, first a skip then an insert
+    print("gen: injected steps at 4 samples per symbol")
+    symbols, i, q, period = signal(rng, 4.0, 50, 12000)
+    values = start(stim, rng, "step", 4.0)
+    t = np.zeros(len(i), dtype=int)
+    cut1, cut2 = int(4000 * period), int(8000 * period)
+    send(stim, rng, lanes, i[:cut1], q[:cut1], t[:cut1], "random")
+    stim.mark("inject_skip")
+    stim.ctl(strlib.CTL_STEP_SKIP)
+    send(stim, rng, lanes, i[cut1:cut2], q[cut1:cut2], t[cut1:cut2], "random")
+    stim.mark("inject_insert")
+    stim.ctl(strlib.CTL_STEP_INSERT)
+    send(stim, rng, lanes, i[cut2:], q[cut2:], t[cut2:], "random")
+    np.save(os.path.join(args.out, "step.npy"), symbols)
+    meta.append(dict(name="step", kind="step", **values))
+
+    # Replace 2000 samples by a tagged burst of large noise
+    print("gen: tagged burst at 3 samples per symbol")
+    symbols, i, q, period = signal(rng, 3.0, 100, 8000)
+    values = start(stim, rng, "hold", 3.0)
+    t = np.zeros(len(i), dtype=int)
+    b0, b1 = int(4000 * period), int(4000 * period) + 2000
+    i[b0:b1] = rng.integers(-24000, 24000, b1 - b0)
+    q[b0:b1] = rng.integers(-24000, 24000, b1 - b0)
+    t[b0:b1] = 1
+    send(stim, rng, lanes, i[:b0 + 256], q[:b0 + 256], t[:b0 + 256], "full")
+    stim.mark("burst_in")
+    send(stim, rng, lanes, i[b0 + 256:b1], q[b0 + 256:b1], t[b0 + 256:b1], "full")
+    stim.mark("burst_out")
+    send(stim, rng, lanes, i[b1:], q[b1:], t[b1:], "full")
+    np.save(os.path.join(args.out, "hold.npy"), symbols)
+    meta.append(dict(name="hold", kind="hold", **values))
+
+    # Lock threshold that a clean signal cannot reach
+    print("gen: unreachable lock threshold")
+    symbols, i, q, period = signal(rng, 4.0, -100, 4000)
+    values = start(stim, rng, "nolock", 4.0, lock_on=255, lock_off=254)
+    send(stim, rng, lanes, i, q, np.zeros(len(i), dtype=int), "full")
+    meta.append(dict(name="nolock", kind="nolock", **values))
+
+    # Lock on a signal, then lose it on noise alone
+    print("gen: signal then noise")
+    symbols, i, q, period = signal(rng, 2.5, 0, 4000)
+    values = start(stim, rng, "unlock", 2.5, lock_span=7, lock_on=32, lock_off=16)
+    send(stim, rng, lanes, i, q, np.zeros(len(i), dtype=int), "full")
+    stim.mark("noise")
+    n = 8000
+    noise_i = np.round(rng.standard_normal(n) * 5800).astype(np.int64)
+    noise_q = np.round(rng.standard_normal(n) * 5800).astype(np.int64)
+    send(stim, rng, lanes, noise_i, noise_q, np.zeros(n, dtype=int), "full")
+    meta.append(dict(name="unlock", kind="unlock", **values))
+
+    # Reset in the middle of traffic
+    print("gen: reset under traffic at 4 samples per symbol")
+    symbols, i, q, period = signal(rng, 4.0, 100, 9000)
+    values = start(stim, rng, "reset", 4.0)
+    t = np.zeros(len(i), dtype=int)
+    cut = int(3000 * period)
+    send(stim, rng, lanes, i[:cut], q[:cut], t[:cut], "random")
+    stim.mark("reset_now")
+    stim.reset(10)
+    send(stim, rng, lanes, i[cut:], q[cut:], t[cut:], "random")
+    np.save(os.path.join(args.out, "reset.npy"), symbols)
+    meta.append(dict(name="reset", kind="reset", **values))
+
+    stim.idle(48)
+    stim.mark("end")
+    stim.close()
+    strlib.save_json(os.path.join(args.out, "meta.json"), meta)
+    print("gen: %d clocks written" % stim.clocks)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,354 @@
+// Symbol timing recovery
+
+module pkd_str (
+    clk,
+    rst_n,
+    mf_smp_cnt,
+    mf_smp_i,
+    mf_smp_q,
+    mf_smp_tag,
+    str_t2_cnt,
+    str_t2_i,
+    str_t2_q,
+    str_t2_tag,
+    str_t2_mid,
+    str_t2_slip,
+    str_lock,
+    reg_str_cfg,
+    reg_str_ctl,
+    reg_str_ctl_wr,
+    str_stat,
+    str_evt_skip,
+    str_evt_insert
+);
+
+  parameter integer LANES = 4;
+
+  // The shared definitions are used only in part here
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+  `include "pkd_str_regs.vh"
+
+  localparam integer CNT_W = $clog2(LANES + 1);
+  localparam integer CFG_WORDS = PKD_STR_CFG_WORDS;
+  localparam integer CTL_WORDS = PKD_STR_CTL_WORDS;
+  localparam integer STAT_WORDS = PKD_STR_STAT_WORDS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CNT_W-1:0] mf_smp_cnt;
+  input wire [LANES*16-1:0] mf_smp_i;
+  input wire [LANES*16-1:0] mf_smp_q;
+  input wire [LANES-1:0] mf_smp_tag;
+  output reg [CNT_W-1:0] str_t2_cnt;
+  output reg [LANES*16-1:0] str_t2_i;
+  output reg [LANES*16-1:0] str_t2_q;
+  output reg [LANES-1:0] str_t2_tag;
+  output reg [LANES-1:0] str_t2_mid;
+  output reg [2*LANES-1:0] str_t2_slip;
+  output wire str_lock;
+  input wire [32*CFG_WORDS-1:0] reg_str_cfg;
+  input wire [32*CTL_WORDS-1:0] reg_str_ctl;
+  input wire [CTL_WORDS-1:0] reg_str_ctl_wr;
+  output wire [32*STAT_WORDS-1:0] str_stat;
+  output reg [2:0] str_evt_skip;
+  output reg [2:0] str_evt_insert;
+
+  localparam integer STEP_MUL_W = 33;
+  localparam integer KICK_W = 29;
+  localparam integer FARROW_DEPTH = 8;
+
+  integer j;
+  genvar lane;
+
+  // Register the configuration fields
+  reg [31:0] str_step_nom_r;
+  reg [15:0] str_recip_r;
+  reg [4:0] str_kp_shift_r;
+  reg [4:0] str_ki_shift_r;
+  reg str_open_loop_r;
+  reg str_mu_force_r;
+  reg [3:0] str_mon_shift_r;
+  reg [14:0] str_mu_value_r;
+  reg [3:0] str_lock_span_r;
+  reg [7:0] str_slip_thr_r;
+  reg [7:0] str_lock_on_r;
+  reg [7:0] str_lock_off_r;
+  reg [15:0] str_phase_init_r;
+
+  always @(posedge clk) begin
+    str_step_nom_r   <= reg_str_cfg[PKD_STR_STEP_LSB+:PKD_STR_STEP_W];
+    str_recip_r      <= reg_str_cfg[PKD_STR_RECIP_LSB+:PKD_STR_RECIP_W];
+    str_kp_shift_r   <= reg_str_cfg[PKD_STR_KP_SHIFT_LSB+:PKD_STR_KP_SHIFT_W];
+    str_ki_shift_r   <= reg_str_cfg[PKD_STR_KI_SHIFT_LSB+:PKD_STR_KI_SHIFT_W];
+    str_open_loop_r  <= reg_str_cfg[PKD_STR_OPEN_LOOP_LSB];
+    str_mu_force_r   <= reg_str_cfg[PKD_STR_MU_FORCE_LSB];
+    str_mon_shift_r  <= reg_str_cfg[PKD_STR_MON_SHIFT_LSB+:PKD_STR_MON_SHIFT_W];
+    str_mu_value_r   <= reg_str_cfg[PKD_STR_MU_VALUE_LSB+:PKD_STR_MU_VALUE_W];
+    str_lock_span_r  <= reg_str_cfg[PKD_STR_LOCK_SPAN_LSB+:PKD_STR_LOCK_SPAN_W];
+    str_slip_thr_r   <= reg_str_cfg[PKD_STR_SLIP_THR_LSB+:PKD_STR_SLIP_THR_W];
+    str_lock_on_r    <= reg_str_cfg[PKD_STR_LOCK_ON_LSB+:PKD_STR_LOCK_ON_W];
+    str_lock_off_r   <= reg_str_cfg[PKD_STR_LOCK_OFF_LSB+:PKD_STR_LOCK_OFF_W];
+    str_phase_init_r <= reg_str_cfg[PKD_STR_PHASE_INIT_LSB+:PKD_STR_PHASE_INIT_W];
+  end
+
+  // Register the control strobes
+  reg str_restart_r;
+  reg str_inject_skip_r;
+  reg str_inject_insert_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_restart_r       <= 1'b0;
+      str_inject_skip_r   <= 1'b0;
+      str_inject_insert_r <= 1'b0;
+    end else begin
+      str_restart_r       <= reg_str_ctl_wr[0] && reg_str_ctl[PKD_STR_RESTART_LSB];
+      str_inject_skip_r   <= reg_str_ctl_wr[0] && reg_str_ctl[PKD_STR_STEP_SKIP_LSB];
+      str_inject_insert_r <= reg_str_ctl_wr[0] && reg_str_ctl[PKD_STR_STEP_INSERT_LSB];
+    end
+  end
+
+  // NCO, strobe selection and packing
+  wire [LANES*STEP_MUL_W-1:0] str_step_mult;
+  wire signed [KICK_W-1:0] str_kick;
+  wire str_mon_skip;
+  wire str_mon_insert;
+  wire [CNT_W-1:0] str_nco_cnt_s1;
+  wire signed [KICK_W-1:0] str_nco_kick_s1;
+  wire str_hold;
+  wire [CNT_W-1:0] str_cnt_s5;
+  wire [LANES*64-1:0] str_tap_i_s5;
+  wire [LANES*64-1:0] str_tap_q_s5;
+  wire [LANES*15-1:0] str_mu_s5;
+  wire [LANES-1:0] str_tag_s5;
+  wire [LANES-1:0] str_mid_s5;
+  wire [2*LANES-1:0] str_slip_s5;
+
+  pkd_str_nco #(
+      .LANES(LANES),
+      .CNT_W(CNT_W),
+      .STEP_MUL_W(STEP_MUL_W),
+      .KICK_W(KICK_W)
+  ) u_nco (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mf_smp_cnt       (mf_smp_cnt),
+      .mf_smp_i         (mf_smp_i),
+      .mf_smp_q         (mf_smp_q),
+      .mf_smp_tag       (mf_smp_tag),
+      .str_restart      (str_restart_r),
+      .str_inject_skip  (str_inject_skip_r),
+      .str_inject_insert(str_inject_insert_r),
+      .str_phase_init   (str_phase_init_r),
+      .str_recip        (str_recip_r),
+      .str_mu_force     (str_mu_force_r),
+      .str_mu_value     (str_mu_value_r),
+      .str_step_mult    (str_step_mult),
+      .str_kick         (str_kick),
+      .str_mon_skip     (str_mon_skip),
+      .str_mon_insert   (str_mon_insert),
+      .str_nco_cnt_s1   (str_nco_cnt_s1),
+      .str_nco_kick_s1  (str_nco_kick_s1),
+      .str_hold         (str_hold),
+      .str_cnt_s5       (str_cnt_s5),
+      .str_tap_i_s5     (str_tap_i_s5),
+      .str_tap_q_s5     (str_tap_q_s5),
+      .str_mu_s5        (str_mu_s5),
+      .str_tag_s5       (str_tag_s5),
+      .str_mid_s5       (str_mid_s5),
+      .str_slip_s5      (str_slip_s5)
+  );
+
+  // Interpolate I and Q in every lane
+  wire [LANES*16-1:0] str_y_i_s13;
+  wire [LANES*16-1:0] str_y_q_s13;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      pkd_str_farrow u_farrow_i (
+          .clk          (clk),
+          .str_tap_m1_s0(str_tap_i_s5[64*lane+:16]),
+          .str_tap_0_s0 (str_tap_i_s5[64*lane+16+:16]),
+          .str_tap_1_s0 (str_tap_i_s5[64*lane+32+:16]),
+          .str_tap_2_s0 (str_tap_i_s5[64*lane+48+:16]),
+          .str_mu_s0    (str_mu_s5[15*lane+:15]),
+          .str_y_s8     (str_y_i_s13[16*lane+:16])
+      );
+      pkd_str_farrow u_farrow_q (
+          .clk          (clk),
+          .str_tap_m1_s0(str_tap_q_s5[64*lane+:16]),
+          .str_tap_0_s0 (str_tap_q_s5[64*lane+16+:16]),
+          .str_tap_1_s0 (str_tap_q_s5[64*lane+32+:16]),
+          .str_tap_2_s0 (str_tap_q_s5[64*lane+48+:16]),
+          .str_mu_s0    (str_mu_s5[15*lane+:15]),
+          .str_y_s8     (str_y_q_s13[16*lane+:16])
+      );
+    end
+  endgenerate
+
+  // Delay the item labels beside the interpolators
+  reg [CNT_W*FARROW_DEPTH-1:0] str_cnt_pipe;
+  reg [LANES-1:0] str_tag_dly[0:FARROW_DEPTH-1];
+  reg [LANES-1:0] str_mid_dly[0:FARROW_DEPTH-1];
+  reg [2*LANES-1:0] str_slip_dly[0:FARROW_DEPTH-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_cnt_pipe <= {CNT_W * FARROW_DEPTH{1'b0}};
+    end else begin
+      str_cnt_pipe <= {str_cnt_pipe[CNT_W*(FARROW_DEPTH-1)-1:0], str_cnt_s5};
+    end
+  end
+
+  always @(posedge clk) begin
+    str_tag_dly[0]  <= str_tag_s5;
+    str_mid_dly[0]  <= str_mid_s5;
+    str_slip_dly[0] <= str_slip_s5;
+    for (j = 1; j < FARROW_DEPTH; j = j + 1) begin
+      str_tag_dly[j]  <= str_tag_dly[j-1];
+      str_mid_dly[j]  <= str_mid_dly[j-1];
+      str_slip_dly[j] <= str_slip_dly[j-1];
+    end
+  end
+
+  wire [CNT_W-1:0] str_cnt_s13 = str_cnt_pipe[CNT_W*(FARROW_DEPTH-1)+:CNT_W];
+  wire [LANES-1:0] str_tag_s13 = str_tag_dly[FARROW_DEPTH-1];
+  wire [LANES-1:0] str_mid_s13 = str_mid_dly[FARROW_DEPTH-1];
+  wire [2*LANES-1:0] str_slip_s13 = str_slip_dly[FARROW_DEPTH-1];
+
+  // Drive the T/2 stream, idle lanes at zero
+  reg [2:0] str_skips_v;
+  reg [2:0] str_inserts_v;
+  reg [LANES*16-1:0] str_i_v;
+  reg [LANES*16-1:0] str_q_v;
+  reg [LANES-1:0] str_tag_v;
+  reg [LANES-1:0] str_mid_v;
+  reg [2*LANES-1:0] str_slip_v;
+
+  always @(*) begin
+    str_skips_v   = 3'd0;
+    str_inserts_v = 3'd0;
+    str_i_v       = {LANES * 16{1'b0}};
+    str_q_v       = {LANES * 16{1'b0}};
+    str_tag_v     = {LANES{1'b0}};
+    str_mid_v     = {LANES{1'b0}};
+    str_slip_v    = {2 * LANES{1'b0}};
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (j < str_cnt_s13) begin
+        str_i_v[16*j+:16]  = str_y_i_s13[16*j+:16];
+        str_q_v[16*j+:16]  = str_y_q_s13[16*j+:16];
+        str_tag_v[j]       = str_tag_s13[j];
+        str_mid_v[j]       = str_mid_s13[j];
+        str_slip_v[2*j+:2] = str_slip_s13[2*j+:2];
+        if (str_slip_s13[2*j+:2] == PKD_SLIP_SKIP) begin
+          str_skips_v = str_skips_v + 1'b1;
+        end
+        if (str_slip_s13[2*j+:2] == PKD_SLIP_INSERT) begin
+          str_inserts_v = str_inserts_v + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_t2_cnt     <= {CNT_W{1'b0}};
+      str_t2_i       <= {LANES * 16{1'b0}};
+      str_t2_q       <= {LANES * 16{1'b0}};
+      str_t2_tag     <= {LANES{1'b0}};
+      str_t2_mid     <= {LANES{1'b0}};
+      str_t2_slip    <= {2 * LANES{1'b0}};
+      str_evt_skip   <= 3'd0;
+      str_evt_insert <= 3'd0;
+    end else begin
+      str_t2_cnt     <= str_cnt_s13;
+      str_t2_i       <= str_i_v;
+      str_t2_q       <= str_q_v;
+      str_t2_tag     <= str_tag_v;
+      str_t2_mid     <= str_mid_v;
+      str_t2_slip    <= str_slip_v;
+      str_evt_skip   <= str_skips_v;
+      str_evt_insert <= str_inserts_v;
+    end
+  end
+
+  // Loop filter, phase monitor and lock detector
+  wire [31:0] str_freq;
+  wire [31:0] str_step_now;
+  wire [31:0] str_energy_on;
+  wire [31:0] str_energy_mid;
+  wire [ 7:0] str_spans;
+  wire [15:0] str_monitor;
+  wire [31:0] str_error;
+
+  pkd_str_loop #(
+      .LANES(LANES),
+      .CNT_W(CNT_W),
+      .STEP_MUL_W(STEP_MUL_W),
+      .KICK_W(KICK_W)
+  ) u_loop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .str_restart    (str_restart_r),
+      .str_step_nom   (str_step_nom_r),
+      .str_kp_shift   (str_kp_shift_r),
+      .str_ki_shift   (str_ki_shift_r),
+      .str_open_loop  (str_open_loop_r),
+      .str_mon_shift  (str_mon_shift_r),
+      .str_slip_thr   (str_slip_thr_r),
+      .str_hold       (str_hold),
+      .str_out_cnt    (str_t2_cnt),
+      .str_out_i      (str_t2_i),
+      .str_out_q      (str_t2_q),
+      .str_out_tag    (str_t2_tag),
+      .str_out_mid    (str_t2_mid),
+      .str_out_slip   (str_t2_slip),
+      .str_nco_cnt_s1 (str_nco_cnt_s1),
+      .str_nco_kick_s1(str_nco_kick_s1),
+      .str_step_mult  (str_step_mult),
+      .str_kick       (str_kick),
+      .str_mon_skip   (str_mon_skip),
+      .str_mon_insert (str_mon_insert),
+      .str_lock       (str_lock),
+      .str_freq       (str_freq),
+      .str_step_now   (str_step_now),
+      .str_monitor    (str_monitor),
+      .str_error      (str_error)
+  );
+
+  // Compare on-time and midpoint energy
+  pkd_str_lock #(
+      .LANES(LANES),
+      .CNT_W(CNT_W)
+  ) u_lock (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .str_restart   (str_restart_r),
+      .str_lock_span (str_lock_span_r),
+      .str_lock_on   (str_lock_on_r),
+      .str_lock_off  (str_lock_off_r),
+      .str_out_cnt   (str_t2_cnt),
+      .str_out_i     (str_t2_i),
+      .str_out_q     (str_t2_q),
+      .str_out_tag   (str_t2_tag),
+      .str_out_mid   (str_t2_mid),
+      .str_lock      (str_lock),
+      .str_energy_on (str_energy_on),
+      .str_energy_mid(str_energy_mid),
+      .str_spans     (str_spans)
+  );
+
+  // Pack the status words
+  assign str_stat[PKD_STR_FREQ_LSB+:PKD_STR_FREQ_W] = str_freq;
+  assign str_stat[PKD_STR_STEP_NOW_LSB+:PKD_STR_STEP_NOW_W] = str_step_now;
+  assign str_stat[PKD_STR_ENERGY_ON_LSB+:PKD_STR_ENERGY_ON_W] = str_energy_on;
+  assign str_stat[PKD_STR_ENERGY_MID_LSB+:PKD_STR_ENERGY_MID_W] = str_energy_mid;
+  assign str_stat[PKD_STR_LOCK_LSB] = str_lock;
+  assign str_stat[PKD_STR_LOCK_LSB+1+:7] = 7'd0;
+  assign str_stat[PKD_STR_SPANS_LSB+:PKD_STR_SPANS_W] = str_spans;
+  assign str_stat[PKD_STR_MONITOR_LSB+:PKD_STR_MONITOR_W] = str_monitor;
+  assign str_stat[PKD_STR_ERROR_LSB+:PKD_STR_ERROR_W] = str_error;
+
+endmodule
