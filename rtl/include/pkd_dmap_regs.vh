@@ -23,6 +23,25 @@ localparam [32*PKD_DMAP_CFG_WORDS-1:0] PKD_DMAP_CFG_RESET = {
   32'hFFAA_5500
 };
 
+// Defined bits of each word
+localparam [32*PKD_DMAP_CFG_WORDS-1:0] PKD_DMAP_CFG_MASK = {
+  32'h0000_03FF,
+  32'h3FFF_FFFF,
+  32'h3FFF_FFFF,
+  32'h3FFF_FFFF,
+  32'h3FFF_FFFF,
+  32'h3FFF_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'h00FF_FFFF,
+  32'h0000_FFFF,
+  32'h077F_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF,
+  32'hFFFF_FFFF
+};
+
 // Word 0, mode table (mode m at bits 2m+1:2m, PKD_MOD_*)
 localparam integer PKD_DMAP_MODE_MOD_LSB = 0;
 localparam integer PKD_DMAP_MODE_MOD_W = 32;
@@ -84,6 +103,7 @@ localparam integer PKD_DMAP_LABEL_32APSK_5_W = 10;
 
 // Control word 0
 localparam integer PKD_DMAP_CTL_WORDS = 1;
+localparam [31:0] PKD_DMAP_CTL_MASK = 32'h0000_0003;
 localparam integer PKD_DMAP_NVAR_CLEAR_LSB = 0;
 localparam integer PKD_DMAP_NVAR_CLEAR_W = 1;
 localparam integer PKD_DMAP_NVAR_HOLD_LSB = 1;

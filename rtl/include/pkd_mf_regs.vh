@@ -5,6 +5,7 @@
 // Configuration words (FRONT commit group)
 localparam integer PKD_MF_CFG_WORDS = 1;
 localparam [31:0] PKD_MF_CFG_RESET = 32'h0000_4040;
+localparam [31:0] PKD_MF_CFG_MASK = 32'h0000_7FFF;
 localparam integer PKD_MF_TAG_DELAY_LSB = 0;
 localparam integer PKD_MF_TAG_DELAY_W = 8;
 localparam integer PKD_MF_TAG_SPAN_LSB = 8;
@@ -12,6 +13,7 @@ localparam integer PKD_MF_TAG_SPAN_W = 7;
 
 // Direct control words
 localparam integer PKD_MF_CTL_WORDS = 3;
+localparam [95:0] PKD_MF_CTL_MASK = {32'h0000_0001, 32'hFFFF_FFFF, 32'h0000_00FF};
 localparam integer PKD_MF_CTL_COEF_ADDR = 0;
 localparam integer PKD_MF_CTL_COEF_DATA = 1;
 localparam integer PKD_MF_CTL_CLEAR = 2;

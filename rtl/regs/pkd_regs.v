@@ -584,7 +584,9 @@ module pkd_regs #(
       .CTL_WORDS(PKD_MF_CTL_WORDS),
       .STAT_WORDS(PKD_MF_STAT_WORDS),
       .PAGED(0),
-      .CFG_RESET(PKD_MF_CFG_RESET)
+      .CFG_RESET(PKD_MF_CFG_RESET),
+      .CFG_MASK(PKD_MF_CFG_MASK),
+      .CTL_MASK(PKD_MF_CTL_MASK)
   ) u_bank_mf (
       .clk(clk),
       .rst_n(rst_n),
@@ -745,7 +747,9 @@ module pkd_regs #(
       .CTL_WORDS(PKD_DMAP_CTL_WORDS),
       .STAT_WORDS(PKD_DMAP_STAT_WORDS),
       .PAGED(1),
-      .CFG_RESET(PKD_DMAP_CFG_RESET)
+      .CFG_RESET(PKD_DMAP_CFG_RESET),
+      .CFG_MASK(PKD_DMAP_CFG_MASK),
+      .CTL_MASK(PKD_DMAP_CTL_MASK)
   ) u_bank_dmap (
       .clk(clk),
       .rst_n(rst_n),

@@ -413,7 +413,8 @@ module tb_regs_smoke #(
     while (responses < BURST) begin
       @(posedge clk);
       if (s_axil_rvalid) begin
-        if (s_axil_rresp !== 2'b00 || s_axil_rdata !== 32'hC0DE_0000 + responses)
+        if (s_axil_rresp !== 2'b00 ||
+            s_axil_rdata !== ((32'hC0DE_0000 + responses) & PKD_DMAP_CFG_MASK[32*responses+:32]))
           fail($sformatf("burst read %0d returned %08h", responses, s_axil_rdata));
         responses++;
       end
@@ -528,7 +529,7 @@ module tb_regs_smoke #(
       end
     join
     for (int i = 0; i < RANDOM_N; i++) begin
-      model[(waddr[i]-BASE_DMAP)/4] = wdata[i];
+      model[(waddr[i]-BASE_DMAP)/4] = wdata[i] & PKD_DMAP_CFG_MASK[32*((waddr[i]-BASE_DMAP)/4)+:32];
     end
     $display("  %0d writes with random gaps done", RANDOM_N);
 

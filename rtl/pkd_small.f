@@ -1,0 +1,59 @@
+// Puku-DEMOD small build file list
++incdir+rtl/include
+-GLANES=1
+rtl/common/pkd_rst_sync.v
+rtl/common/pkd_ram_1p.v
+rtl/common/pkd_ram_1r1w.v
+rtl/regs/pkd_regs.v
+rtl/regs/pkd_regs_axi.v
+rtl/regs/pkd_regs_bank.v
+rtl/regs/pkd_regs_cnt.v
+rtl/regs/pkd_regs_commit.v
+rtl/regs/pkd_regs_fifo.v
+rtl/regs/pkd_regs_irq.v
+rtl/regs/pkd_regs_rem.v
+rtl/regs/pkd_regs_rules.v
+rtl/fe/pkd_fe.v
+rtl/fe/pkd_fe_guard.v
+rtl/fe/pkd_fe_loop.v
+rtl/dec/pkd_dec.v
+rtl/dec/pkd_dec_hb.v
+rtl/mf/pkd_mf.v
+rtl/mf/pkd_mf_bfly.v
+rtl/mf/pkd_mf_ccm.v
+rtl/mf/pkd_mf_cmul3.v
+rtl/mf/pkd_mf_coef.v
+rtl/mf/pkd_mf_csd.v
+rtl/mf/pkd_mf_fft.v
+rtl/mf/pkd_mf_ifft.v
+rtl/mf/pkd_mf_in.v
+rtl/mf/pkd_mf_out.v
+rtl/mf/pkd_mf_rot4.v
+rtl/mf/pkd_mf_rotc.v
+rtl/mf/pkd_mf_sdf.v
+rtl/mf/pkd_mf_tw256.v
+rtl/mf/pkd_mf_twid.v
+rtl/str/pkd_str.v
+rtl/str/pkd_str_farrow.v
+rtl/str/pkd_str_lock.v
+rtl/str/pkd_str_loop.v
+rtl/str/pkd_str_nco.v
+rtl/spad/pkd_spad.v
+rtl/spad/pkd_spad_bank.v
+rtl/spad/pkd_spad_chkimg.v
+rtl/spad/pkd_spad_rd.v
+rtl/mxe/pkd_mxe.v
+rtl/mxe/pkd_mxe_ctl.v
+rtl/mxe/pkd_mxe_pe.v
+rtl/pp/pkd_pp.v
+rtl/pp/pkd_pp_hbuf.v
+rtl/pp/pkd_pp_obuf.v
+rtl/pp/pkd_pp_rq.v
+rtl/dmap/pkd_dmap.v
+rtl/dmap/pkd_dmap_build.v
+rtl/dmap/pkd_dmap_dist.v
+rtl/dmap/pkd_dmap_lane.v
+rtl/dmap/pkd_dmap_nvar.v
+rtl/dmap/pkd_dmap_pack.v
+rtl/dmap/pkd_dmap_pipe.v
+rtl/top/pkd_top.v
