@@ -3,7 +3,8 @@
 module pkd_axil_chk #(
     parameter integer ADDR_W = 16,
     parameter integer DATA_W = 32,
-    parameter integer MAX_OUTSTANDING = 1
+    parameter integer MAX_WRITES = 5,
+    parameter integer MAX_READS = 6
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -159,15 +160,15 @@ module pkd_axil_chk #(
 
   // Outstanding requests stay within the subordinate's limit
   a_aw_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_pending <= CNT_W'(MAX_OUTSTANDING))
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pending <= CNT_W'(MAX_WRITES))
   else $error("axil: more write addresses accepted than responses given");
 
   a_w_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) w_pending <= CNT_W'(MAX_OUTSTANDING))
+  assert property (@(posedge clk) disable iff (!rst_n) w_pending <= CNT_W'(MAX_WRITES))
   else $error("axil: more write data accepted than responses given");
 
   a_ar_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_pending <= CNT_W'(MAX_OUTSTANDING))
+  assert property (@(posedge clk) disable iff (!rst_n) ar_pending <= CNT_W'(MAX_READS))
   else $error("axil: more read addresses accepted than responses given");
 
   // Responses legal for a register block
@@ -193,7 +194,11 @@ module pkd_axil_chk #(
 
 endmodule
 
-bind pkd_regs pkd_axil_chk u_pkd_axil_chk (
+// Four write and five read responses buffered, plus one waiting request per channel
+bind pkd_regs pkd_axil_chk #(
+    .MAX_WRITES(5),
+    .MAX_READS (6)
+) u_pkd_axil_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axil_awaddr (s_axil_awaddr),

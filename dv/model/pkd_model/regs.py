@@ -1,8 +1,10 @@
 """Register block model
 
-The map, reset values and masks come from the register include files and the interface tables. The model
-is transaction level: a write or read takes effect when it is called, safe points are applied by the
-caller, and event counts are added by the caller.
+The map, reset values and masks come from the register include files and the interface tables.
+Registers is transaction level: a write or read takes effect when it is called, safe points are applied
+by the caller, and event counts are added by the caller. Timed runs a short program of transfers and
+unit inputs clock by clock with the latencies of the register map section, and gives every response and
+the expected port values of each clock.
 """
 
 import os
@@ -87,8 +89,8 @@ class Unit:
         self.cfg_reset = (reset + [0] * self.cfg_words)[:self.cfg_words]
         ctl_reset = words.get("CTL_RESET", [0] * self.ctl_words)
         self.ctl_reset = (ctl_reset + [0] * self.ctl_words)[:self.ctl_words]
-        self.cfg_mask = words.get("CFG_MASK")
-        self.ctl_mask = words.get("CTL_MASK")
+        self.cfg_mask = words.get("CFG_MASK", [0xFFFFFFFF] * self.cfg_words)
+        self.ctl_mask = words.get("CTL_MASK", [0xFFFFFFFF] * self.ctl_words)
         if name == "fe":
             self.cfg_mask = [0] * fe.CFG_WORDS
             for word, lsb, width in fe.CFG_FIELDS.values():
@@ -139,6 +141,9 @@ class Registers:
         self.irq_enable = 0
         self.status = 0
         self.counters = [0] * CNT_N
+        self.page = 0
+        self.pages = [list(self.units["dmap"].cfg_reset), list(self.units["dmap"].cfg_reset)]
+        self.frames = [0, 0]
 
     # Decode
     def decode(self, addr):
@@ -154,6 +159,7 @@ class Registers:
 
     def commit_status(self):
         value = sum(1 << group for group in range(3) if self.pending[group])
+        value |= int(self.busy()) << 3
         value |= self.errors[0] << 8 | self.errors[1] << 12 | self.errors[2] << 16
         return value
 
@@ -243,11 +249,19 @@ class Registers:
         """Apply a pending commit of the group at its safe point."""
         if not self.pending[group]:
             return False
+        if group == GROUP_FRAME and self.frames[1 - self.page]:
+            return False
         for name, unit in self.units.items():
             if unit.group == group:
                 self.active[name] = list(self.shadow[name])
+        if group == GROUP_FRAME:
+            self.pages[1 - self.page] = list(self.shadow["dmap"])
+            self.page ^= 1
         self.pending[group] = False
         return True
+
+    def busy(self):
+        return self.pending[GROUP_FRAME] and self.frames[1 - self.page] != 0
 
     # Bus access
     def write(self, addr, data, strb=0xF):
@@ -258,6 +272,7 @@ class Registers:
             offset = addr & 0x1FC
             if offset == GLB_COMMIT and strb & 1:
                 self.request(data & 0x7)
+                return RESP_OKAY
             elif offset == GLB_COMMIT_STATUS:
                 clear = merge(0, data, strb)
                 for group, lsb in enumerate((8, 12, 16)):
@@ -277,7 +292,7 @@ class Registers:
             index = (section << 5) | (word & 0x1F)
             if self.pending[unit.group]:
                 return RESP_SLVERR
-            if index < unit.cfg_words and unit.cfg_mask is not None:
+            if index < unit.cfg_words:
                 self.shadow[block][index] = merge(self.shadow[block][index], data, strb,
                                                   unit.cfg_mask[index])
             return RESP_OKAY
@@ -298,7 +313,8 @@ class Registers:
             table = {GLB_ID: ID_VALUE, GLB_VERSION: VERSION_VALUE, GLB_BUILD: self.build_word(),
                      GLB_COMMIT: self.commit_status() & 0x7,
                      GLB_COMMIT_STATUS: self.commit_status(), GLB_IRQ_STATUS: self.irq_status,
-                     GLB_IRQ_ENABLE: self.irq_enable, GLB_STATUS: self.status}
+                     GLB_IRQ_ENABLE: self.irq_enable,
+                     GLB_STATUS: self.status | self.page << 6}
             return table.get(offset, 0), RESP_OKAY
         if block == "cnt":
             if section == 0 and word < CNT_N:
@@ -323,3 +339,215 @@ class Registers:
 
     def irq_level(self):
         return int(bool(self.irq_status & self.irq_enable))
+
+
+# Program inputs and checks shared with the testbench program runner
+SAFE_FRONT = 1
+SAFE_FRAME = 2
+SAFE_SEQ = 4
+WRITE_LAT = 3
+READ_SAMPLE = 2
+READ_LAT = 4
+REQUEST_LAT = 2
+CHECK_LAT = 5
+
+
+class Timed:
+    """Clock-level wrapper of Registers for one program of transfers and unit inputs.
+
+    State is the value seen in the current clock. A write issued in clock t is tested for refusal in
+    t + 1 and lands in t + 3, a read issued in t samples clock t + 2, a COMMIT write issued in t is a
+    request in t + 2 whose decision is seen from t + 8. Between programs no check may be in flight.
+    """
+
+    def __init__(self, regs):
+        self.regs = regs
+
+    def run(self, length, writes, reads, inputs, safe_level=0, stat=None):
+        """writes {clock: (addr, data, strb)}, reads {clock: addr}, inputs {clock: dict}.
+
+        Input keys: irq (source mask), evt {counter: count}, stat (fe status word 0), safe (mask of
+        SAFE_*), start (page) and done (page). Returns write responses {clock: resp}, read results
+        {clock: (data, mask, resp)} and per-clock expectations {clock: dict}.
+        """
+        model = self.regs
+        stat_level = model.stat["fe"][0] if stat is None else stat
+        checks = {}
+        allowed = {group: 0 for group in range(3) if model.pending[group]}
+        irq = int(bool(model.irq_status & model.irq_enable))
+        ctl_wr = 0
+        cmt = 0
+        busy_changes = []
+        busy_last = model.busy()
+        responses = {}
+        results = {}
+        expect = {}
+        for clock in range(length):
+            now = inputs.get(clock, {})
+            safe = safe_level | now.get("safe", 0)
+            stat_now = now.get("stat", stat_level)
+            busy_now = model.busy()
+            if busy_now != busy_last:
+                busy_changes.append(clock)
+            busy_last = busy_now
+            expect.setdefault(clock, {}).update(irq=irq, cmt=cmt, page=model.page, ctl_wr=ctl_wr)
+
+            # Requests in this clock
+            requested = 0
+            if clock - REQUEST_LAT in writes and responses.get(clock - REQUEST_LAT) == RESP_OKAY:
+                addr, data, strb = writes[clock - REQUEST_LAT]
+                if addr == GLB_COMMIT and strb & 1:
+                    requested = data & 0x7
+
+            # Refusal test of the write issued in the clock before
+            if clock - 1 in writes:
+                addr, data, strb = writes[clock - 1]
+                block, section, word = model.decode(addr)
+                if block is None:
+                    resp = RESP_DECERR
+                elif block in model.units and section in (0, 1):
+                    group = model.units[block].group
+                    held = model.pending[group] or requested >> group & 1
+                    resp = RESP_SLVERR if held else RESP_OKAY
+                else:
+                    resp = RESP_OKAY
+                responses[clock - 1] = resp
+
+            # Reads sample this clock
+            if clock - READ_SAMPLE in reads:
+                addr = reads[clock - READ_SAMPLE]
+                model.stat["fe"][0] = stat_now
+                level = model.status
+                model.status = (level & ~(1 << 2)) | (int(bool(safe & SAFE_SEQ)) << 2)
+                data, resp = model.read(addr)
+                model.status = level
+                mask = 0xFFFFFFFF
+                if addr == GLB_COMMIT_STATUS and GROUP_FRAME in checks:
+                    mask &= ~(1 << 3)
+                if addr == GLB_IRQ_STATUS:
+                    mask &= ~(1 << IRQ_BUSY_CLEAR)
+                results[clock - READ_SAMPLE] = (data, mask, resp)
+
+            # Next state, from the values of this clock
+            irq_next = int(bool(model.irq_status & model.irq_enable))
+            irq_set = now.get("irq", 0)
+            irq_clear = 0
+            error_clear = 0
+            counter_clear = set()
+            ctl_next = 0
+            shadow_writes = []
+            if clock - (WRITE_LAT - 1) in writes:
+                issue = clock - (WRITE_LAT - 1)
+                addr, data, strb = writes[issue]
+                block, section, word = model.decode(addr)
+                if responses.get(issue) == RESP_OKAY:
+                    offset = addr & 0x1FC
+                    if block == "global" and offset == GLB_IRQ_STATUS:
+                        irq_clear = merge(0, data, strb)
+                    elif block == "global" and offset == GLB_COMMIT_STATUS:
+                        error_clear = merge(0, data, strb)
+                    elif block == "global" and offset == GLB_COMMIT:
+                        pass
+                    elif block == "cnt":
+                        if strb and word < CNT_N and section == 0:
+                            counter_clear.add(word)
+                    else:
+                        shadow_writes.append((addr, data, strb))
+                        if block == "fe" and section == 2 and (word & 0x1F) < 7:
+                            ctl_next |= 1 << (word & 0x1F)
+
+            # Commit requests, checked against the shadows of this clock
+            fresh = []
+            for group in range(3):
+                if not requested >> group & 1 or model.pending[group]:
+                    continue
+                checks[group] = (clock + CHECK_LAT, self.rule(group, requested))
+                fresh.append(group)
+            decided = {group: code for group, (when, code) in checks.items() if when == clock}
+            for group in decided:
+                del checks[group]
+
+            # Safe points of accepted commits
+            applied = []
+            safe_bits = (SAFE_FRONT, SAFE_FRAME, SAFE_SEQ)
+            for group in range(3):
+                if group in allowed and allowed[group] <= clock and safe & safe_bits[group]:
+                    if group == GROUP_FRAME and model.frames[1 - model.page]:
+                        continue
+                    applied.append(group)
+
+            # Land the transfers of this clock
+            for addr, data, strb in shadow_writes:
+                model.write(addr, data, strb)
+            for index in counter_clear:
+                model.counters[index] = 0
+            for group, lsb in enumerate((8, 12, 16)):
+                if error_clear >> lsb & 0xF:
+                    model.errors[group] = 0
+
+            # Decisions and applies
+            for group, code in decided.items():
+                if code:
+                    model.errors[group] = code
+                    irq_set |= 1 << IRQ_CMT_ERR
+                    model.pending[group] = False
+                else:
+                    allowed[group] = clock + 1
+            before = self.actives()
+            for group in applied:
+                model.safe_point(group)
+                del allowed[group]
+            for group in fresh:
+                model.pending[group] = True
+            cmt = sum(1 << group for group in applied)
+            if applied:
+                expect[clock]["active"] = before
+                expect.setdefault(clock + 1, {})["active"] = self.actives()
+
+            # Interrupts, counters and frame counts
+            model.irq_status = (model.irq_status & ~irq_clear) | (irq_set & ((1 << IRQ_N) - 1))
+            for index, count in now.get("evt", {}).items():
+                model.counters[index] = min(model.counters[index] + count, CNT_MAX)
+            if "start" in now:
+                model.frames[now["start"]] += 1
+            if "done" in now:
+                model.frames[now["done"]] -= 1
+            if not model.busy() and busy_now:
+                model.irq_status |= 1 << IRQ_BUSY_CLEAR
+            irq = irq_next
+            ctl_wr = ctl_next
+            if ctl_next:
+                expect.setdefault(clock + 1, {})["fe_ctl"] = list(model.ctl["fe"])
+        model.stat["fe"][0] = stat_level
+
+        # BUSY may follow the frame counts one clock either way
+        for issue, (data, mask, resp) in results.items():
+            if reads[issue] == GLB_COMMIT_STATUS and any(
+                    abs(issue + READ_SAMPLE - when) <= 1 for when in busy_changes):
+                results[issue] = (data, mask & ~(1 << 3), resp)
+        if checks:
+            raise ValueError("program ends with a commit check in flight")
+        return responses, results, expect
+
+    def actives(self):
+        model = self.regs
+        words = {name: list(model.active[name]) for name in model.units if name != "dmap"}
+        words["dmap_p0"] = list(model.pages[0])
+        words["dmap_p1"] = list(model.pages[1])
+        return words
+
+    def rule(self, group, requested):
+        model = self.regs
+        fsc = model.units["fsc"]
+        seq = model.units["seq"]
+        if group == GROUP_FRONT:
+            return model.front_error()
+        if group == GROUP_FRAME:
+            steps = [seq.field(model.active["seq"], "STEP")]
+            if requested >> GROUP_SEQ & 1 or model.pending[GROUP_SEQ]:
+                steps.append(seq.field(model.shadow["seq"], "STEP"))
+            return model.frame_error(steps)
+        lengths = [fsc.field(model.active["fsc"], "FRAME_LEN")]
+        if requested >> GROUP_FRAME & 1 or model.pending[GROUP_FRAME]:
+            lengths.append(fsc.field(model.shadow["fsc"], "FRAME_LEN"))
+        return model.seq_error(lengths)

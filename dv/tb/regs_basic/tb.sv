@@ -241,9 +241,322 @@ module tb_regs_basic #(
       1: return reg_dec_cfg[32*word+:32];
       2: return reg_seq_cfg[32*word+:32];
       3: return reg_fsc_cfg[32*word+:32];
+      4: return reg_mf_cfg[32*word+:32];
+      5: return reg_str_cfg[32*word+:32];
+      6: return reg_spad_cfg[32*word+:32];
+      7: return reg_dmap_cfg_p0[32*word+:32];
+      8: return reg_dmap_cfg_p1[32*word+:32];
       default: return 32'hdeadbeef;
     endcase
   endfunction
+
+  // Ready outputs stay low in reset and in the first clock after it
+  task automatic release_reset();
+    rst_n <= 1'b1;
+    @(negedge clk);
+    if (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0)
+      fail($sformatf(
+           "ready outputs %b%b%b in the first clock after reset, expected low",
+           s_axil_awready,
+           s_axil_wready,
+           s_axil_arready
+           ));
+    @(negedge clk);
+    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1 || s_axil_arready !== 1'b1)
+      fail($sformatf(
+           "ready outputs %b%b%b in the second clock after reset, expected high",
+           s_axil_awready,
+           s_axil_wready,
+           s_axil_arready
+           ));
+    @(posedge clk);
+  endtask
+
+  // Timed program, one entry per clock of the run
+  typedef struct {
+    int sel;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] c;
+  } prog_check_t;
+
+  logic [15:0] pw_addr[int];
+  logic [31:0] pw_data[int];
+  logic [3:0] pw_strb[int];
+  logic [1:0] pw_resp[int];
+  int aw_at[int];
+  int w_at[int];
+  logic [15:0] pr_addr[int];
+  logic [31:0] pr_data[int];
+  logic [31:0] pr_mask[int];
+  logic [1:0] pr_resp[int];
+  logic [PKD_IRQ_N-1:0] pi_irq[int];
+  logic [PKD_EVT_W*PKD_CNT_N-1:0] pi_evt[int];
+  logic [31:0] pi_stat[int];
+  logic [2:0] pi_safe[int];
+  logic pi_start[int];
+  logic pi_done[int];
+  prog_check_t pc[int][$];
+  string check_names[4] = '{"irq", "commit pulses", "reg_frame_page", "reg_fe_ctl_wr"};
+
+  // Add one write, issued in clock k with its early half offset clocks before
+  task automatic prog_write(input int k, input logic [15:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input logic [1:0] resp, input int split);
+    int offset = split >> 1;
+    pw_addr[k] = addr;
+    pw_data[k] = data;
+    pw_strb[k] = strb;
+    pw_resp[k] = resp;
+    aw_at[(split&1)==0?k-offset : k] = k;
+    w_at[(split&1)==1?k-offset : k] = k;
+  endtask
+
+  // Run the program with bready and rready high and check every clock
+  task automatic prog_run(input int length, input string label);
+    int write_issue[$];
+    int read_issue[$];
+    int issue;
+    logic [2:0] held_safe;
+    logic [31:0] held_stat;
+    logic [31:0] word;
+    held_safe = {seq_idle, fsc_frame_safe, mf_blk};
+    held_stat = fe_stat[31:0];
+    s_axil_bready <= 1'b1;
+    s_axil_rready <= 1'b1;
+    for (int k = 0; k < length; k++) begin
+      // Drive clock k
+      if (aw_at.exists(k)) begin
+        s_axil_awaddr  <= pw_addr[aw_at[k]];
+        s_axil_awvalid <= 1'b1;
+      end else s_axil_awvalid <= 1'b0;
+      if (w_at.exists(k)) begin
+        s_axil_wdata  <= pw_data[w_at[k]];
+        s_axil_wstrb  <= pw_strb[w_at[k]];
+        s_axil_wvalid <= 1'b1;
+      end else s_axil_wvalid <= 1'b0;
+      if (pr_addr.exists(k)) begin
+        s_axil_araddr  <= pr_addr[k];
+        s_axil_arvalid <= 1'b1;
+      end else s_axil_arvalid <= 1'b0;
+      irq_src <= pi_irq.exists(k) ? pi_irq[k] : '0;
+      cnt_evt <= pi_evt.exists(k) ? pi_evt[k] : '0;
+      fe_stat[31:0] <= pi_stat.exists(k) ? pi_stat[k] : held_stat;
+      {seq_idle, fsc_frame_safe, mf_blk} <= held_safe | (pi_safe.exists(k) ? pi_safe[k] : 3'b000);
+      fsc_frame_start <= pi_start.exists(k);
+      fsc_frame_page <= pi_start.exists(k) ? pi_start[k] : 1'b0;
+      dmap_frame_done <= pi_done.exists(k);
+      dmap_frame_page <= pi_done.exists(k) ? pi_done[k] : 1'b0;
+      @(negedge clk);
+
+      // Every transfer is taken in its own clock
+      if (aw_at.exists(k) && s_axil_awready !== 1'b1)
+        fail($sformatf("%s clock %0d: awready low for the write of clock %0d", label, k, aw_at[k]));
+      if (w_at.exists(k) && s_axil_wready !== 1'b1)
+        fail($sformatf("%s clock %0d: wready low for the write of clock %0d", label, k, w_at[k]));
+      if (pr_addr.exists(k) && s_axil_arready !== 1'b1)
+        fail($sformatf("%s clock %0d: arready low for a read", label, k));
+      if (pw_addr.exists(k)) write_issue.push_back(k);
+      if (pr_addr.exists(k)) read_issue.push_back(k);
+
+      // Responses at the table latencies
+      if (s_axil_bvalid === 1'b1) begin
+        if (write_issue.size() == 0) fail($sformatf("%s clock %0d: unexpected bvalid", label, k));
+        issue = write_issue.pop_front();
+        if (k != issue + 3)
+          fail($sformatf(
+               "%s: write of clock %0d to 0x%04h answered in clock %0d, expected %0d",
+               label,
+               issue,
+               pw_addr[issue],
+               k,
+               issue + 3
+               ));
+        if (s_axil_bresp !== pw_resp[issue])
+          fail($sformatf(
+               "%s: write of clock %0d to 0x%04h answered %0d, expected %0d",
+               label,
+               issue,
+               pw_addr[issue],
+               s_axil_bresp,
+               pw_resp[issue]
+               ));
+      end
+      if (write_issue.size() != 0 && k > write_issue[0] + 3)
+        fail($sformatf(
+             "%s: no response by clock %0d for the write of clock %0d", label, k, write_issue[0]));
+      if (s_axil_rvalid === 1'b1) begin
+        if (read_issue.size() == 0) fail($sformatf("%s clock %0d: unexpected rvalid", label, k));
+        issue = read_issue.pop_front();
+        if (k != issue + 4)
+          fail($sformatf(
+               "%s: read of clock %0d at 0x%04h answered in clock %0d, expected %0d",
+               label,
+               issue,
+               pr_addr[issue],
+               k,
+               issue + 4
+               ));
+        if (s_axil_rresp !== pr_resp[issue] ||
+            (s_axil_rdata & pr_mask[issue]) !== (pr_data[issue] & pr_mask[issue]))
+          fail($sformatf(
+               "%s: read of clock %0d at 0x%04h gave 0x%08h resp %0d, expected 0x%08h mask 0x%08h resp %0d",
+               label,
+               issue,
+               pr_addr[issue],
+               s_axil_rdata,
+               s_axil_rresp,
+               pr_data[issue],
+               pr_mask[issue],
+               pr_resp[issue]
+               ));
+      end
+      if (read_issue.size() != 0 && k > read_issue[0] + 4)
+        fail($sformatf(
+             "%s: no response by clock %0d for the read of clock %0d", label, k, read_issue[0]));
+
+      // Port checks of this clock
+      if (pc.exists(k))
+        foreach (pc[k][index]) begin
+          prog_check_t check = pc[k][index];
+          case (check.sel)
+            0: word = 32'(irq);
+            1: word = 32'({reg_cmt_seq, reg_cmt_frame, reg_cmt_front});
+            2: word = 32'(reg_frame_page);
+            3: word = 32'(reg_fe_ctl_wr);
+            4: word = reg_fe_ctl[32*check.a+:32];
+            default: word = active_word(int'(check.a), int'(check.b));
+          endcase
+          if (check.sel == 4 && word !== check.b)
+            fail($sformatf(
+                 "%s clock %0d: fe control word %0d is 0x%08h, expected 0x%08h",
+                 label,
+                 k,
+                 check.a,
+                 word,
+                 check.b
+                 ));
+          else if (check.sel == 5 && word !== check.c)
+            fail($sformatf(
+                 "%s clock %0d: active word %0d of unit %0d is 0x%08h, expected 0x%08h",
+                 label,
+                 k,
+                 check.b,
+                 check.a,
+                 word,
+                 check.c
+                 ));
+          else if (check.sel < 4 && word !== check.a)
+            fail($sformatf(
+                 "%s clock %0d: %s is 0x%0h, expected 0x%0h",
+                 label,
+                 k,
+                 check_names[check.sel],
+                 word,
+                 check.a
+                 ));
+        end
+      @(posedge clk);
+    end
+
+    // Idle and drop the program
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    irq_src <= '0;
+    cnt_evt <= '0;
+    fe_stat[31:0] <= held_stat;
+    {seq_idle, fsc_frame_safe, mf_blk} <= held_safe;
+    fsc_frame_start <= 1'b0;
+    dmap_frame_done <= 1'b0;
+    if (write_issue.size() != 0 || read_issue.size() != 0)
+      fail($sformatf(
+           "%s: %0d write and %0d read responses missing at the end",
+           label,
+           write_issue.size(),
+           read_issue.size()
+           ));
+    axil_writes += pw_addr.num();
+    axil_reads += pr_addr.num();
+    pw_addr.delete();
+    pw_data.delete();
+    pw_strb.delete();
+    pw_resp.delete();
+    aw_at.delete();
+    w_at.delete();
+    pr_addr.delete();
+    pr_data.delete();
+    pr_mask.delete();
+    pr_resp.delete();
+    pi_irq.delete();
+    pi_evt.delete();
+    pi_stat.delete();
+    pi_safe.delete();
+    pi_start.delete();
+    pi_done.delete();
+    pc.delete();
+    @(posedge clk);
+  endtask
+
+  // Fill the response buffers with bready and rready low, then drain them
+  task automatic depth_run(input logic [15:0] waddr, input logic [31:0] wbase,
+                           input logic [15:0] raddr, input logic [31:0] rexpect);
+    int aw_count = 0;
+    int w_count = 0;
+    int ar_count = 0;
+    int b_count = 0;
+    int r_count = 0;
+    s_axil_bready  <= 1'b0;
+    s_axil_rready  <= 1'b0;
+    s_axil_awaddr  <= waddr;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= wbase;
+    s_axil_wstrb   <= 4'hf;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_araddr  <= raddr;
+    s_axil_arvalid <= 1'b1;
+    for (int k = 0; k < 40; k++) begin
+      if (k == 24) begin
+        if (aw_count != 5 || w_count != 5 || ar_count != 6)
+          fail($sformatf(
+               "with responses held the block took %0d addresses, %0d data and %0d reads, expected 5, 5 and 6",
+               aw_count,
+               w_count,
+               ar_count
+               ));
+        if (s_axil_bvalid !== 1'b1 || s_axil_rvalid !== 1'b1) fail("responses not waiting");
+        s_axil_bready <= 1'b1;
+        s_axil_rready <= 1'b1;
+      end
+      @(negedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_count++;
+      if (s_axil_wvalid && s_axil_wready) w_count++;
+      if (s_axil_arvalid && s_axil_arready) ar_count++;
+      if (s_axil_bvalid && s_axil_bready) begin
+        b_count++;
+        if (s_axil_bresp !== 2'b00) fail("buffered write answered with an error");
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        r_count++;
+        if (s_axil_rresp !== 2'b00 || s_axil_rdata !== rexpect)
+          fail($sformatf("buffered read gave 0x%08h, expected 0x%08h", s_axil_rdata, rexpect));
+      end
+      @(posedge clk);
+      if (aw_count == 6) s_axil_awvalid <= 1'b0;
+      if (w_count == 6) s_axil_wvalid <= 1'b0;
+      else s_axil_wdata <= wbase + w_count;
+      if (ar_count == 7) s_axil_arvalid <= 1'b0;
+    end
+    $display("response buffers took %0d writes and %0d reads", b_count, r_count);
+    if (b_count != 6 || r_count != 7)
+      fail($sformatf("%0d write and %0d read responses, expected 6 and 7", b_count, r_count));
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    axil_writes += b_count;
+    axil_reads += r_count;
+    @(posedge clk);
+  endtask
 
   initial begin
     int fd;
@@ -259,7 +572,6 @@ module tb_regs_basic #(
     logic [1:0] resp;
     logic [1:0] resp2;
     logic [31:0] data;
-    int start;
     string label;
 
     axil_idle();
@@ -285,8 +597,8 @@ module tb_regs_basic #(
     spad_bank_valid = 2'b00;
     spad_load_busy = 1'b0;
     repeat (6) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
+    release_reset();
+    @(posedge clk);
 
     fd = $fopen("script.txt", "r");
     if (fd == 0) fail("script.txt missing");
@@ -425,26 +737,6 @@ module tb_regs_basic #(
           axil_bready_wait = int'(f1);
           axil_rready_wait = int'(f2);
         end
-        13: begin
-          start = clock_count;
-          for (int index = 0; index < int'(f1); index++) axil_write_ok(f2[15:0], index);
-          $display("%0d back-to-back writes took %0d clocks", f1, clock_count - start);
-          if (clock_count - start > 2 * int'(f1) + 2)
-            fail($sformatf(
-                 "back-to-back writes took %0d clocks, expected at most %0d",
-                 clock_count - start,
-                 2 * int'(f1) + 2
-                 ));
-          start = clock_count;
-          for (int index = 0; index < int'(f1); index++) axil_read_ok(f2[15:0], data);
-          $display("%0d back-to-back reads took %0d clocks", f1, clock_count - start);
-          if (clock_count - start > 2 * int'(f1) + 2)
-            fail($sformatf(
-                 "back-to-back reads took %0d clocks, expected at most %0d",
-                 clock_count - start,
-                 2 * int'(f1) + 2
-                 ));
-        end
         14: begin
           fe_stat[32*f1+:32] <= f2;
           @(posedge clk);
@@ -473,11 +765,44 @@ module tb_regs_basic #(
           rst_n <= 1'b0;
           axil_idle();
           repeat (4) @(posedge clk);
-          rst_n <= 1'b1;
-          repeat (2) @(posedge clk);
+          release_reset();
+          @(posedge clk);
           for (int word = 0; word < PKD_FE_CTL_WORDS; word++) fe_ctl_pulses[word] = 0;
           for (int group = 0; group < 3; group++) cmt_pulses[group] = 0;
         end
+        20: prog_write(int'(f1), f2[15:0], f3, f4[3:0], f5[1:0], int'(f6));
+        21: begin
+          pr_addr[int'(f1)] = f2[15:0];
+          pr_data[int'(f1)] = f3;
+          pr_mask[int'(f1)] = f4;
+          pr_resp[int'(f1)] = f5[1:0];
+        end
+        22: begin
+          case (f2)
+            0: pi_irq[int'(f1)] = f3[PKD_IRQ_N-1:0];
+            1: begin
+              if (!pi_evt.exists(int'(f1))) pi_evt[int'(f1)] = '0;
+              pi_evt[int'(f1)][PKD_EVT_W*f3+:PKD_EVT_W] = f4[PKD_EVT_W-1:0];
+            end
+            2: pi_stat[int'(f1)] = f3;
+            3: pi_safe[int'(f1)] = f3[2:0];
+            4: pi_start[int'(f1)] = f3[0];
+            5: pi_done[int'(f1)] = f3[0];
+            default: fail("bad program input");
+          endcase
+        end
+        23: begin
+          prog_check_t check;
+          check.sel = int'(f2);
+          check.a   = f3;
+          check.b   = f4;
+          check.c   = f5;
+          pc[int'(f1)].push_back(check);
+        end
+        24: begin
+          prog_run(int'(f1), label);
+        end
+        25: depth_run(f1[15:0], f2, f3[15:0], f4);
         default: fail($sformatf("unknown op %0d on line %0d", op, line));
       endcase
     end

@@ -1,5 +1,4 @@
 # Known issues
 
-- regs_basic: `s_axil_awready`, `wready` and `arready` are high while `rst_n` is low, against the Reset section of the interface specification (ready outputs low in reset).
-- regs_basic: undefined bits of the `fe` and `dec` configuration words read back as written and reach `reg_fe_cfg` and `reg_dec_cfg` (for example 0x7922E4FF written to 0x0200 reads 0x7922E4FF, expected 0x0022640F), against the register map rule that undefined bits read zero.
-- regs_basic: eight back-to-back single writes take 39 clocks and eight reads 47, against one transfer every two clocks in the register map section.
+- top_e2e: the chain from frame sync to the demapper (fsc, seq, spad, mxe, pp) is not yet wired in `pkd_top`, so the first bank load never reports a result and the test stops there.
+- mf_model_corner: a block with input samples of -32768 and 32767 at butterfly partners (stimulus: the full-scale source of mf_model with -32768 in it) gives the forward butterfly (u - v + 1) >> 1 = 32768, which the filter design section says cannot overflow; the RTL wraps it to -32768, so block 14 of the small build leaves -9580 + 9610j where the model gives 1216 + 12799j; the arithmetic rule or the RTL must change (saturate the butterfly, or state that the input must stay above -32768).
