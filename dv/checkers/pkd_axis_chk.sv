@@ -1,7 +1,7 @@
 // LLR stream protocol checker
 
 module pkd_axis_chk #(
-    parameter integer LANES = 4,
+    parameter integer LANES  = 4,
     parameter integer DATA_W = (LANES == 1) ? 40 : 36 * LANES,
     parameter integer USER_W = 2 * LANES + 5
 ) (
@@ -93,15 +93,22 @@ module pkd_axis_chk #(
   else $error("axis: tvalid unknown");
 
   a_known_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_llr_tvalid |-> !$isunknown({m_axis_llr_tdata, m_axis_llr_tuser, m_axis_llr_tlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_llr_tvalid |-> !$isunknown(
+      {m_axis_llr_tdata, m_axis_llr_tuser, m_axis_llr_tlast}
+  ))
   else $error("axis: payload unknown while valid");
 
   // Hold valid and payload until ready
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid
-      && $stable(m_axis_llr_tdata) && $stable(m_axis_llr_tuser) && $stable(m_axis_llr_tlast))
+      && $stable(
+      m_axis_llr_tdata
+  ) && $stable(
+      m_axis_llr_tuser
+  ) && $stable(
+      m_axis_llr_tlast
+  ))
   else $error("axis: beat dropped or changed while waiting");
 
   // Slots fill from slot 0

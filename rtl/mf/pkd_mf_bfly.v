@@ -22,12 +22,16 @@ module pkd_mf_bfly #(
   localparam [17:0] ROUND_ONE = (SHIFT != 0) ? 18'd1 : 18'd0;
 
   // Scale one sum or difference back to a stage word
+  // A halved difference of full-scale partners (32767 - -32768 + 1) is the one case that
+  // exceeds the word, so it saturates.
   function automatic [15:0] fold;
     input signed [16:0] value;
     reg signed [17:0] rounded;
     begin
       rounded = $signed({value[16], value} + ROUND_ONE);
-      if (SHIFT != 0) begin
+      if (SHIFT != 0 && rounded > 18'sd65535) begin
+        fold = 16'h7fff;
+      end else if (SHIFT != 0) begin
         fold = rounded[16:1];
       end else if (rounded > 18'sd32767) begin
         fold = 16'h7fff;

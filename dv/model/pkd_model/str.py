@@ -1,0 +1,165 @@
+"""Timing recovery model: Farrow interpolator and open-loop NCO"""
+
+import dataclasses
+
+PHASE_F = 30
+ONE = 1 << PHASE_F
+STEP_MIN = 0x0C00_0000
+STEP_MAX = 0x6FFF_FFFF
+MU_MAX = (1 << 15) - 1
+LATENCY = 15
+
+SLIP_NONE = 0
+SLIP_SKIP = 1
+SLIP_INSERT = 2
+
+
+def saturate16(value):
+    return max(-32768, min(32767, value))
+
+
+def farrow(xm1, x0, x1, x2, mu):
+    """Cubic interpolation between x0 and x1 at mu / 2^15, Horner order."""
+    d = x0 - x1
+    e = x2 - xm1
+    h = xm1 - x0
+    c1 = x1 - xm1
+    c3 = e + 3 * d
+    c2 = h - e - 4 * d
+    a2 = ((c3 * mu + (1 << 14)) >> 15) + c2
+    a1 = ((a2 * mu + (1 << 14)) >> 15) + c1
+    return saturate16(((a1 * mu + (1 << 15)) >> 16) + x0)
+
+
+def fractional_interval(phase, recip):
+    """mu of a lane from the fraction of its phase and RECIP."""
+    fraction = (phase % ONE) >> (PHASE_F - 16)
+    return min(MU_MAX, (fraction * recip) >> 14)
+
+
+def recip_for(samples_per_symbol):
+    return int(round(2 ** 13 * samples_per_symbol / 2))
+
+
+def step_for(samples_per_symbol):
+    return int(round(2 ** 31 / samples_per_symbol))
+
+
+@dataclasses.dataclass
+class Item:
+    i: int
+    q: int
+    tag: bool
+    mid: bool
+    slip: int
+    clock: int
+    known: bool
+
+
+class OpenLoop:
+    """Strobe placement, parity, drops and interpolation with the loop open.
+
+    clock() takes the samples of one input clock, each (i, q, tag), and
+    returns the items whose newest sample is in that clock. known is False
+    for items whose taps reach the history from before reset, whose values
+    are not defined.
+    """
+
+    def __init__(self, step, recip, mu_force=None, phase=0):
+        self.step = max(STEP_MIN, min(STEP_MAX, step))
+        self.recip = recip
+        self.mu_force = mu_force
+        self.eta = phase
+        self.history = [(0, 0, True, False)] * 3
+        self.on_time = True
+        self.drop = False
+        self.skips = 0
+        self.clock_index = 0
+
+    def clock(self, samples):
+        out = []
+        phases = [self.eta - j * self.step for j in range(len(samples) + 1)]
+        for j, (i, q, tag) in enumerate(samples):
+            taps = self.history[-3:] + [(i, q, tag, True)]
+            self.history = taps[1:]
+            count = (phases[j] // ONE) - (phases[j + 1] // ONE)
+            if count == 0:
+                continue
+            mu = self.mu_force if self.mu_force is not None else fractional_interval(
+                phases[j], self.recip)
+            emit = False
+            if count == 1:
+                if self.on_time:
+                    emit = True
+                elif self.drop:
+                    self.drop = False
+                else:
+                    emit = True
+                mid = not self.on_time
+                self.on_time = not self.on_time
+            else:
+                if self.on_time:
+                    self.skips += 1
+                else:
+                    emit = not self.drop
+                    self.drop = True
+                    self.skips += 1
+                mid = True
+            if not emit:
+                continue
+            slip = SLIP_NONE
+            if not mid and self.skips:
+                slip = SLIP_SKIP
+                self.skips -= 1
+            out.append(Item(
+                farrow(taps[0][0], taps[1][0], taps[2][0], taps[3][0], mu),
+                farrow(taps[0][1], taps[1][1], taps[2][1], taps[3][1], mu),
+                any(t[2] for t in taps), mid, slip, self.clock_index,
+                all(t[3] for t in taps)))
+        if samples:
+            self.eta = phases[-1] % ONE
+        self.clock_index += 1
+        return out
+
+
+class ClosedLoop(OpenLoop):
+    """Behavioural timing loop: Gardner detector and PI filter on the NCO.
+
+    It follows the loop equations of the timing-recovery design section but
+    applies each clock's correction to the next clock instead of after the
+    unit's fixed latency, so it matches the hardware only in its statistics.
+    """
+
+    def __init__(self, step, recip, kp_shift=10, ki_shift=20):
+        super().__init__(step, recip)
+        self.nominal = step
+        self.kp_shift = kp_shift
+        self.ki_shift = ki_shift
+        self.integrator = 0
+        self.kick = 0
+        self.items = []
+
+    def clock(self, samples):
+        self.eta -= self.kick
+        self.kick = 0
+        out = super().clock(samples)
+        total = 0
+        for item in out:
+            self.items.append(item)
+            if item.mid or len(self.items) < 3:
+                continue
+            previous, middle = self.items[-3], self.items[-2]
+            if previous.mid or not middle.mid or item.slip == SLIP_SKIP:
+                continue
+            if previous.tag or middle.tag or item.tag:
+                continue
+            total += middle.i * (item.i - previous.i) + middle.q * (item.q - previous.q)
+        self.items = self.items[-3:]
+        if total:
+            limit = 1 << 27
+            self.kick = max(-limit, min(limit - 1, (total << 8) >> self.kp_shift))
+            bound = 1 << 35
+            self.integrator = max(-bound, min(bound - 1,
+                                               self.integrator + ((total << 16) >> self.ki_shift)))
+            self.step = max(STEP_MIN, min(STEP_MAX, self.nominal + (self.integrator >> 8)))
+        return out
