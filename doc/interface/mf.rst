@@ -1,12 +1,12 @@
 Matched filter
-==============
+^^^^^^^^^^^^^^
 
 The matched filter takes the decimated sample stream, filters it with 256 frequency-domain coefficients and passes the
 result on as the filtered sample stream. Software loads the coefficients through a register window into a shadow page
 and swaps pages with a FRONT commit, which takes effect at a filter block boundary.
 
 Ports
------
+"""""
 
 =================  =========  =====================  ==================================================================
 port               direction  width                  meaning
@@ -39,7 +39,7 @@ or no sample was accepted and the fill is at a boundary. The register block appl
 of such a clock and pulses ``reg_cmt_front`` in the next one.
 
 Registers
----------
+"""""""""
 
 Field positions are given as word offset and bits, and named in ``rtl/include/pkd_mf_regs.vh``.
 
@@ -69,7 +69,7 @@ Output tag y[n] is set when any input tag x[j] with n - C - S <= j <= n - C + S 
 C + S <= 128. The unit clamps S to 64 and uses C - S as 0 when C < S and as 128 when it is larger.
 
 Loading coefficients
---------------------
+""""""""""""""""""""
 
 To compute the coefficients of an RRC filter of roll-off alpha at a given number of samples per symbol:
 
@@ -91,7 +91,7 @@ after h[128] would wrap around the block and are not supported. With taps centre
 signal by 64 samples in addition to the pipeline latency.
 
 Latency
--------
+"""""""
 
 At continuous full rate (``LANES`` samples every clock) output y[n] leaves 174 clocks (696 samples) after x[n] entered
 in the large build, and 510 clocks (510 samples) in the small build. At lower rates a closed block waits up to one slot
