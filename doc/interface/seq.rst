@@ -4,7 +4,9 @@ Inference sequencer (``seq``, block ``0x0C00``)
 The window geometry and fallback settings are in the SEQ group and take effect only while the sequencer is
 idle. The primary bank and the fallback enable are control bits, because a bank swap must be possible in
 service. Both banks' networks must have ``K1`` inputs and ``STEP`` outputs in their first and last layers.
-Bits that are not listed read as zero.
+Bits that are not listed read as zero. The fallback fields and ``FB_EN`` are held for the fallback
+decision, which is not built yet, so ``FALLBACK`` reads 0 and every window uses the primary bank while it
+is valid and not under load.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +45,8 @@ Bits that are not listed read as zero.
      - 255
      - RW
      - SEQ
-     - Reach in T/2 samples from an output symbol within which a tagged input erases it. 255 covers the whole window.
+     - An output symbol is erased when a tagged input of its window lies within this many T/2 samples
+       of the symbol's on-time sample. 128 and above erase every symbol of a window with a tagged input.
    * - ``0x004``
      - 6:0
      - ``K1``
@@ -169,11 +172,12 @@ Bits that are not listed read as zero.
      - 0
      - RO
      - 
-     - Window-store fill in T/2 samples.
+     - Window-store fill in T/2 samples, counted in whole segments from the oldest segment a waiting
+       window still reads.
    * - ``0x184``
      - 31:0
      - ``WINDOWS``
      - 0
      - RO
      - 
-     - Windows issued, modulo 2 to the 32.
+     - Windows issued in first-layer jobs, modulo 2 to the 32.

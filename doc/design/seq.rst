@@ -1,0 +1,342 @@
+Inference sequencer
+===================
+
+The sequencer ``pkd_seq`` turns the symbol-tagged T/2 stream of the frame unit into windows for the
+matrix engine. It repairs timing slips so that every frame holds exactly ``FRAME_LEN`` symbols,
+quantizes the samples to INT8, writes them into the window store, groups consecutive windows into
+batches and issues the layer jobs of two batch slots in turn. Beside the data it queues one tag entry per
+output symbol for post-processing, so the erasure flag, symbol type, descriptor, bank and frame markers
+of every equalized symbol come from the sequencer.
+
+.. code-block:: text
+
+   fsc_t2_* -> pkd_seq_in -> pkd_seq_wr -> window store (4 x pkd_ram_1r1w) -> pkd_seq_tile -> mxe
+                (pair, repair,  (segments,  |                                     ^
+                 quantize)       drops)      +-> pkd_seq_era -> pkd_seq_tag -> seq_tag_* -> pp
+                                                 (erasure records)
+                               pkd_seq_bat (batches, slots, jobs) -> seq_job -> mxe
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+     - Meaning
+   * - ``LANES``
+     - 4
+     - 1
+     - T/2 items per clock
+   * - ``COLS``
+     - 16
+     - 4
+     - Windows per batch, at most
+   * - Window store
+     - 4 x 256 words
+     - 4 x 64 words
+     - 64-bit words of four INT8 complex samples, 4,096 and 1,024 T/2 samples
+   * - Window records
+     - 1,024
+     - 256
+     - Windows that can wait between the store and the tag queue
+
+Symbol repair and quantization
+------------------------------
+
+The input stage pairs every on-time item with the midpoint item that follows it, so a symbol can span two
+clocks. A midpoint with no on-time item before it is dropped. Each sample part is quantized as
+
+.. code-block:: text
+
+   q = clamp(round_half_even(x / 2^QSHIFT), -128, 127)
+
+The sequencer keeps its own frame position. It waits, while it is idle, for the first on-time item of
+frame position 0 with ``fsc_lock`` high and starts there. From then on each symbol takes the next
+position, and the position after ``FRAME_LEN - 1`` is 0. ``FRAME_LEN`` is taken from the frame unit's
+active configuration at each frame start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - On-time item carries
+     - Action
+   * - no slip
+     - The symbol is kept.
+   * - ``PKD_SLIP_SKIP``
+     - A placeholder (two zero samples, both erased) is placed before the symbol at the missing
+       position, then the symbol is kept.
+   * - ``PKD_SLIP_INSERT``
+     - The symbol is dropped.
+
+``SLIP_ERASE`` symbols on each side of a repair are erased as well. For a skip they are the
+``SLIP_ERASE`` symbols before and after the placeholder. For an insert they are the ``SLIP_ERASE``
+symbols before the dropped one and the ``SLIP_ERASE`` symbols from the one after it on. The type of a
+placeholder comes from the frame layout registers of the frame unit (``UW_LEN``, ``HDR_REP``,
+``PILOT_LEN``, ``PILOT_SPACING``), counted from the types that the stream delivered, so the demapper
+removes exactly the symbols it would have removed.
+
+The repaired symbols wait in a 16-entry queue, which takes up to two symbols and two placeholders per
+clock and gives two symbols (one store word) per clock. A word holds the on-time and midpoint samples of
+two symbols, sample ``k`` at bits ``[16*k +: 16]`` with the real part in the low byte.
+
+Window geometry and the store
+-----------------------------
+
+Window ``w`` of a lock episode produces the ``STEP`` symbols from symbol ``STEP * w`` on and reads the
+``K1`` samples that start ``LEAD`` samples before the on-time sample of its first symbol. Because frames
+are a multiple of ``STEP`` long, window ``w`` of the episode is window ``w mod (FRAME_LEN / STEP)`` of
+its frame. The commit rules refuse a ``LEAD`` or ``K1`` that is not a multiple of 4 and an odd
+``STEP`` (SEQ codes 1 to 3), so a window starts on a word and a segment holds whole words.
+
+The store is a ring of segments of ``STEP / 2`` words, one segment per window step. Segment ``s`` of the
+ring lies in bank ``s mod 4`` at word ``(s / 4) * STEP / 2``, and the ring holds
+``4 * floor(256 / (STEP / 2))`` segments in the large build (64 in place of 256 in the small one). The
+reference geometry (``K1`` 48, ``LEAD`` 8, ``STEP`` 16) gives 128 segments of 8 words, 4,096 samples.
+The writer takes one word per clock.
+
+A window's span covers ``a = ceil(LEAD / STEP)`` segments before its own and
+``b = floor((K1 - LEAD - 4) / (2 * STEP))`` after it. A window is ready when segment ``w + b`` is
+complete, and a segment is released when every window that reads it has been fetched. The oldest
+segment still needed is therefore ``F - a``, where ``F`` is the count of windows fetched.
+
+Tile reads
+----------
+
+A first-layer job reads its input through a double-buffered tile of ``COLS`` windows by four steps. For
+step tile ``t`` and window group ``j``, windows ``4j`` to ``4j + 3`` of the batch sit in four consecutive
+segments, hence in four different banks, and each bank returns one word. A tile of 16 windows takes four
+clocks to fetch and feeds four rows, so the engine gets one row per clock. Columns at and above the
+batch's window count are zero.
+
+The fetch of a tile into a buffer entry starts in the clock after the engine requests the first row of
+the tile that the entry holds, because its first write lands after that tile's last read. The fetch of
+the next batch continues straight after the last tile of the previous one. A first-layer job is offered
+to the engine only once its tile 0 has been fully requested from the store, which leaves it ready at the
+engine's first read even when the engine is idle.
+
+Batches and jobs
+----------------
+
+Ready windows join a batch until it holds ``BATCH`` windows (``COLS`` when ``BATCH`` is 0). At the end
+of a lock episode the last batch closes with the windows that are left. Batches are numbered in order
+and alternate between batch slots 0 and 1. A batch enters its slot once the previous batch of that slot
+has written its last row. Each batch takes one bank when it is formed. The bank is ``PRIMARY`` when that
+bank is valid and not under load, else the other bank when it is, and otherwise the batch runs a
+one-layer job of ``K1`` steps and ``STEP`` rows on a bank that is not under load and every symbol of it
+is erased. The layer count and the ``K``, ``N`` and first weight word of each layer come from the bank's
+layer descriptors (``spad_net_*``).
+
+Jobs are issued one at a time, the next layer of the slot that did not issue last first, so two full
+batches run as A1, B1, A2, B2, A3, B3. A job is issued only when the following holds, and then it never
+stalls in the engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Condition at issue
+   * - First layer
+     - Its batch is the next in order and its tile 0 has been requested from the store.
+   * - Later layer
+     - The slot's previous layer requested its last step at least 12 clocks earlier, so the first read
+       of the hidden buffer comes at least 14 clocks after it (``PKD_MXE_HID_TURN``).
+   * - Last layer
+     - ``pp_obuf_busy`` of its slot is low. The job carries ``CLOSE`` and ``WMASK`` all ones.
+
+A job's shadows are free at its end by the engine's own start rule, which delays the first step. A hidden
+buffer is written only after every earlier job has read its rows, because the engine runs jobs in issue
+order. With the reference network (48, 32, 32, 16) and a backlog, the first-layer jobs of consecutive
+batches of one slot start 224 clocks apart in both builds, measured by ``make test`` (``seq_sched``).
+
+Symbol tags and erasure
+-----------------------
+
+The erasure tracker keeps the tags of the last 40 store words. A sample is tagged when its
+``fsc_t2_tag`` is set, when it belongs to a placeholder or to a neighbour of a repair, or when it lies
+before the episode's first symbol or after its last. A window's record is built eight words after the
+later of its last input word and its last output word, which leaves room for the backward erasure of a
+slip that arrives afterwards. Symbol ``j`` of a window is erased when
+
+* any segment of the window's span was dropped on overflow or lies before the episode, or
+* a tagged input sample ``i`` of the window (0 to ``K1 - 1``) satisfies ``|i - (LEAD + 2j)| <= ERASE_REACH``,
+  where an ``ERASE_REACH`` of 128 or more (the reset value is 255) means any tagged input, or
+* the window was discarded on loss of lock, or its batch has no valid bank.
+
+The distance rule is computed as an OR over a window of ``2 * ERASE_REACH + 1`` samples, built from two
+overlapping windows of ``2^m`` samples by doubling. The tag queue walks the records in window order and
+gives ``LANES`` entries per clock to post-processing with the type, descriptor and bank of the symbol,
+``fstart`` on position 0 and ``flast`` on position ``FRAME_LEN - 1``. ``seq_tag_cnt`` comes from the queue
+count register and never from ``pp_tag_pop``.
+
+Overflow
+--------
+
+The writer decides at the first word of each segment. When the segment would need a slot that a window
+still reads, the whole segment is dropped and counted on ``seq_evt_overflow``. Its words still pass the
+erasure tracker with their drop mark, so every window whose span touches it becomes erasure placeholders.
+Windows keep their order and every frame keeps its count. The records of the waiting windows bound how
+long the output may stall: 1,024 windows in the large build and 256 in the small one, which is 8 and 4
+frames of 2,048 symbols at a step of 16.
+
+Loss of lock
+------------
+
+When ``fsc_lock`` falls, the input stops. Windows not yet in an issued first-layer job are discarded,
+which means their symbols leave erased, and issued jobs finish. The rest of the current frame is filled
+with erased placeholders of the right types, then 48 or more words of erased padding complete the spans
+of the last windows. Once every window has left and the queues are empty, the sequencer is idle
+(``seq_idle``), and it starts again at the next frame start in lock. A SEQ commit therefore applies
+between lock episodes.
+
+Bank ownership
+--------------
+
+``spad_load_req_bank[b]`` is high from a load request of bank ``b`` until the load has ended. From the
+clock it is seen, no new batch takes bank ``b``. ``seq_bank_free[b]`` is a register that is high while no
+formed batch and no batch slot uses bank ``b``, and it is low from the clock after a batch takes the bank. A batch slot releases its bank when post-processing has
+written the last row of its closing job, so every parameter read of the bank has been answered. The
+scratchpad may start writing the bank in any clock in which ``seq_bank_free[b]`` is high and it holds
+``spad_load_req_bank[b]`` high. The wait is at most the two batches in the slots plus up to four formed
+batches.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and synchronized reset
+   * - ``fsc_t2_cnt``, ``_i``, ``_q``, ``_tag``, ``_mid``, ``_slip``, ``_type``, ``_pos``, ``_desc``
+     - in
+     - as in the interface specification
+     - Symbol-tagged T/2 stream
+   * - ``fsc_lock``
+     - in
+     - 1
+     - Frame lock
+   * - ``fsc_desc_tab``
+     - in
+     - ``PKD_DESC_N * PKD_DESC_W``
+     - Frame descriptors, held for the fallback decision of a later release
+   * - ``reg_fsc_cfg``
+     - in
+     - ``32 * PKD_FSC_CFG_WORDS``
+     - Frame unit configuration (``FRAME_LEN``, ``UW_LEN``, ``HDR_REP``, ``PILOT_LEN``, ``PILOT_SPACING``)
+   * - ``reg_seq_cfg``, ``reg_seq_ctl``, ``reg_seq_ctl_wr``
+     - in
+     - ``32 * 6``, 32, 1
+     - Active configuration and control word
+   * - ``reg_cmt_seq``
+     - in
+     - 1
+     - SEQ commit. The derived geometry settles in three clocks and no episode starts before.
+   * - ``seq_stat``
+     - out
+     - 64
+     - Status words
+   * - ``seq_idle``
+     - out
+     - 1
+     - Idle, the SEQ safe point
+   * - ``seq_job_valid``, ``seq_job``, ``mxe_job_ready``
+     - out, out, in
+     - 1, ``PKD_JOB_W``, 1
+     - Job handshake
+   * - ``mxe_act_rd_en``, ``_hid``, ``_slot``, ``_buf``, ``_row``
+     - in
+     - 1, 1, 1, 1, 6
+     - The engine's activation requests
+   * - ``seq_act_rd_data``
+     - out
+     - 16 x ``COLS``
+     - Tile row, two clocks after a request with ``mxe_act_rd_hid`` low
+   * - ``pp_done_valid``, ``pp_done_job``, ``pp_obuf_busy``
+     - in
+     - 1, ``PKD_JOB_W``, 2
+     - Job completion and output-buffer slots in use
+   * - ``seq_tag_cnt``, ``seq_tag_erase``, ``_type``, ``_desc``, ``_bank``, ``_fstart``, ``_flast``
+     - out
+     - ``CNT_W``, 1, 2, 4, 1, 1, 1 per lane
+     - Tag queue head
+   * - ``pp_tag_pop``
+     - in
+     - ``CNT_W``
+     - Entries taken
+   * - ``dmap_dist_valid``, ``dmap_dist_bank``, ``dmap_dist_value``
+     - in
+     - 1, 1, 16
+     - Decision distance per bank, held for the fallback decision of a later release
+   * - ``spad_bank_valid``
+     - in
+     - 2
+     - Banks that hold a valid image
+   * - ``spad_load_req_bank``
+     - in
+     - 2
+     - Load requested or running, per bank
+   * - ``spad_net_layers``
+     - in
+     - 2 x 3
+     - Layer count of bank ``b`` at ``[3*b +: 3]``
+   * - ``spad_net_desc``
+     - in
+     - 2 x 4 x 40
+     - Layer descriptor ``l`` of bank ``b`` at ``[160*b + 40*l +: 40]``, bits 39 to 0 of the image's
+       descriptor beat (``K`` 6:0, ``N`` 13:8, first weight word 39:32)
+   * - ``seq_bank_free``
+     - out
+     - 2
+     - No formed or running batch uses the bank
+   * - ``seq_evt_overflow``, ``seq_evt_erased``
+     - out
+     - 3, 3
+     - Segments dropped and erased tag entries per clock
+
+The ``spad_net_*`` inputs must hold while the bank is valid and not under load.
+
+Verification
+------------
+
+The bound checker ``pkd_seq_chk`` asserts that the symbol and record queues never overflow, the job
+handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
+keeps the turn-around, tile arming stays in step with first-layer jobs, a segment is written only into a
+free slot, batches continue the window sequence, the tag queue is never popped beyond its count, and
+every frame leaves with exactly ``FRAME_LEN`` tag entries. The tests below run both builds under
+``make test`` with ``pkd_mxe`` and ``pkd_pp`` instantiated and a bank model in the testbench. Each runs
+its scenarios in turn from reset in one simulation. Their stimulus and expected symbols come from NumPy
+(``dv/tb/seq_common``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, scenario
+     - Stimulus
+     - Checked
+   * - ``seq_stream``, order
+     - A selection network that passes each on-time sample to its symbol, random skips and inserts,
+       slips exactly at window boundaries (two strobes or none there), random rate and idle clocks
+     - Every symbol value, erasure, type, descriptor and marker
+   * - ``seq_stream``, reach
+     - Midpoint selection, ``ERASE_REACH`` of 5, ``SLIP_ERASE`` of 3, batches of 3, random tags
+     - As above, with the distance rule
+   * - ``seq_stream``, lock
+     - Loss of lock 137 symbols into a frame, 3,000 clocks without lock, a second episode
+     - The lost frame is complete and erased from the loss on, the second episode is exact
+   * - ``seq_stream``, overflow
+     - Full rate and a stall of 2,600 clocks (3,600 small), slips and tags
+     - Count, order, types and markers exact, every clean symbol exact, at least one erased window per
+       dropped segment
+   * - ``seq_sched``
+     - Reference network with random weights, a 700-clock stall to build a backlog
+     - Every symbol bit-exact, and 224 clocks per two batches in at least eight consecutive pairs
+
+At the end of each episode the tests accept a run of wholly erased windows, because windows not yet
+issued when lock falls are discarded. The fallback decision, mixed batches, capture and memory-sourced
+windows are not built yet. Their inputs are accepted and the batches and tags already carry a bank.

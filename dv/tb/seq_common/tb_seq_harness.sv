@@ -1,0 +1,567 @@
+// Sequencer harness with the engine, post-processing and a bank model
+
+module tb_seq_harness #(
+    parameter integer LANES = 4
+);
+
+  localparam integer ROWS = 32;
+  localparam integer COLS = 4 * LANES;
+  localparam integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1;
+  localparam integer MAX_CLK = 400000;
+
+  `include "pkd_defs.vh"
+  `include "pkd_job.vh"
+  `include "pkd_seq_regs.vh"
+  `include "pkd_fsc_regs.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cyc = 0;
+  int   scen_start = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Stimulus stream
+  logic [CNT_W-1:0] fsc_t2_cnt;
+  logic [PKD_SMP_W*LANES-1:0] fsc_t2_i;
+  logic [PKD_SMP_W*LANES-1:0] fsc_t2_q;
+  logic [LANES-1:0] fsc_t2_tag;
+  logic [LANES-1:0] fsc_t2_mid;
+  logic [PKD_SLIP_W*LANES-1:0] fsc_t2_slip;
+  logic [PKD_TYPE_W*LANES-1:0] fsc_t2_type;
+  logic [PKD_POS_W*LANES-1:0] fsc_t2_pos;
+  logic [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
+  logic fsc_lock;
+
+  // Registers
+  logic [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_cfg;
+  logic [32*PKD_SEQ_CFG_WORDS-1:0] reg_seq_cfg;
+  logic [32*PKD_SEQ_CTL_WORDS-1:0] reg_seq_ctl;
+  logic [32*PKD_SEQ_STAT_WORDS-1:0] seq_stat;
+  logic seq_idle;
+
+  // Engine and post-processing
+  logic seq_job_valid;
+  logic [PKD_JOB_W-1:0] seq_job;
+  logic mxe_job_ready;
+  logic mxe_wt_rd_en;
+  logic mxe_wt_rd_bank;
+  logic [PKD_MXE_WADDR_W-1:0] mxe_wt_rd_addr;
+  logic [16*ROWS-1:0] spad_wt_rd_data;
+  logic mxe_act_rd_en;
+  logic mxe_act_rd_hid;
+  logic mxe_act_rd_slot;
+  logic mxe_act_rd_buf;
+  logic [PKD_MXE_STEP_W-1:0] mxe_act_rd_row;
+  logic [16*COLS-1:0] seq_act_rd_data;
+  logic [16*COLS-1:0] pp_act_rd_data;
+  logic mxe_drn_valid;
+  logic [PKD_MXE_ROW_W-1:0] mxe_drn_row;
+  logic [PKD_JOB_W-1:0] mxe_drn_job;
+  logic [32*COLS-1:0] mxe_drn_acc_i;
+  logic [32*COLS-1:0] mxe_drn_acc_q;
+  logic mxe_idle;
+  logic pp_par_rd_en;
+  logic pp_par_rd_bank;
+  logic [PKD_MXE_LAYER_W-1:0] pp_par_rd_layer;
+  logic [PKD_MXE_ROW_W-1:0] pp_par_rd_row;
+  logic [31:0] spad_par_bias_i;
+  logic [31:0] spad_par_bias_q;
+  logic [15:0] spad_par_scale;
+  logic [4:0] spad_par_shift;
+  logic [1:0] spad_par_act;
+  logic pp_tab_rd_en;
+  logic pp_tab_rd_bank;
+  logic [PKD_PP_TAB_W-1:0] spad_tab_rd_data;
+  logic pp_done_valid;
+  logic [PKD_JOB_W-1:0] pp_done_job;
+  logic [1:0] pp_obuf_busy;
+  logic pp_idle;
+  logic [CNT_W-1:0] seq_tag_cnt;
+  logic [LANES-1:0] seq_tag_erase;
+  logic [PKD_TYPE_W*LANES-1:0] seq_tag_type;
+  logic [PKD_DESC_IDX_W*LANES-1:0] seq_tag_desc;
+  logic [LANES-1:0] seq_tag_bank;
+  logic [LANES-1:0] seq_tag_fstart;
+  logic [LANES-1:0] seq_tag_flast;
+  logic [CNT_W-1:0] pp_tag_pop;
+  logic pp_eq_valid;
+  logic dmap_eq_ready;
+  logic [CNT_W-1:0] pp_eq_cnt;
+  logic [PKD_EQ_W*LANES-1:0] pp_eq_i;
+  logic [PKD_EQ_W*LANES-1:0] pp_eq_q;
+  logic [LANES-1:0] pp_eq_erase;
+  logic [PKD_TYPE_W*LANES-1:0] pp_eq_type;
+  logic [PKD_DESC_IDX_W*LANES-1:0] pp_eq_desc;
+  logic [LANES-1:0] pp_eq_bank;
+  logic [LANES-1:0] pp_eq_fstart;
+  logic [LANES-1:0] pp_eq_flast;
+  logic [LANES-1:0] pp_eq_wlast;
+  logic [1:0] seq_bank_free;
+  logic [PKD_EVT_W-1:0] seq_evt_overflow;
+  logic [PKD_EVT_W-1:0] seq_evt_erased;
+  logic [5:0] spad_net_layers;
+  logic [2*4*40-1:0] spad_net_desc;
+
+  pkd_seq #(
+      .LANES(LANES),
+      .ROWS (ROWS),
+      .COLS (COLS)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fsc_t2_cnt        (fsc_t2_cnt),
+      .fsc_t2_i          (fsc_t2_i),
+      .fsc_t2_q          (fsc_t2_q),
+      .fsc_t2_tag        (fsc_t2_tag),
+      .fsc_t2_mid        (fsc_t2_mid),
+      .fsc_t2_slip       (fsc_t2_slip),
+      .fsc_t2_type       (fsc_t2_type),
+      .fsc_t2_pos        (fsc_t2_pos),
+      .fsc_t2_desc       (fsc_t2_desc),
+      .fsc_lock          (fsc_lock),
+      .fsc_desc_tab      ('0),
+      .reg_fsc_cfg       (reg_fsc_cfg),
+      .reg_seq_cfg       (reg_seq_cfg),
+      .reg_seq_ctl       (reg_seq_ctl),
+      .reg_seq_ctl_wr    ('0),
+      .reg_cmt_seq       (1'b0),
+      .seq_stat          (seq_stat),
+      .seq_idle          (seq_idle),
+      .seq_job_valid     (seq_job_valid),
+      .seq_job           (seq_job),
+      .mxe_job_ready     (mxe_job_ready),
+      .mxe_act_rd_en     (mxe_act_rd_en),
+      .mxe_act_rd_hid    (mxe_act_rd_hid),
+      .mxe_act_rd_slot   (mxe_act_rd_slot),
+      .mxe_act_rd_buf    (mxe_act_rd_buf),
+      .mxe_act_rd_row    (mxe_act_rd_row),
+      .seq_act_rd_data   (seq_act_rd_data),
+      .pp_done_valid     (pp_done_valid),
+      .pp_done_job       (pp_done_job),
+      .pp_obuf_busy      (pp_obuf_busy),
+      .seq_tag_cnt       (seq_tag_cnt),
+      .seq_tag_erase     (seq_tag_erase),
+      .seq_tag_type      (seq_tag_type),
+      .seq_tag_desc      (seq_tag_desc),
+      .seq_tag_bank      (seq_tag_bank),
+      .seq_tag_fstart    (seq_tag_fstart),
+      .seq_tag_flast     (seq_tag_flast),
+      .pp_tag_pop        (pp_tag_pop),
+      .dmap_dist_valid   (1'b0),
+      .dmap_dist_bank    (1'b0),
+      .dmap_dist_value   (16'd0),
+      .spad_bank_valid   (2'b11),
+      .spad_load_req_bank(2'b00),
+      .spad_net_layers   (spad_net_layers),
+      .spad_net_desc     (spad_net_desc),
+      .seq_bank_free     (seq_bank_free),
+      .seq_evt_overflow  (seq_evt_overflow),
+      .seq_evt_erased    (seq_evt_erased)
+  );
+
+  pkd_mxe #(
+      .LANES(LANES),
+      .ROWS (ROWS),
+      .COLS (COLS)
+  ) u_mxe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_job_valid  (seq_job_valid),
+      .seq_job        (seq_job),
+      .mxe_job_ready  (mxe_job_ready),
+      .mxe_wt_rd_en   (mxe_wt_rd_en),
+      .mxe_wt_rd_bank (mxe_wt_rd_bank),
+      .mxe_wt_rd_addr (mxe_wt_rd_addr),
+      .spad_wt_rd_data(spad_wt_rd_data),
+      .mxe_act_rd_en  (mxe_act_rd_en),
+      .mxe_act_rd_hid (mxe_act_rd_hid),
+      .mxe_act_rd_slot(mxe_act_rd_slot),
+      .mxe_act_rd_buf (mxe_act_rd_buf),
+      .mxe_act_rd_row (mxe_act_rd_row),
+      .seq_act_rd_data(seq_act_rd_data),
+      .pp_act_rd_data (pp_act_rd_data),
+      .mxe_drn_valid  (mxe_drn_valid),
+      .mxe_drn_row    (mxe_drn_row),
+      .mxe_drn_job    (mxe_drn_job),
+      .mxe_drn_acc_i  (mxe_drn_acc_i),
+      .mxe_drn_acc_q  (mxe_drn_acc_q),
+      .mxe_idle       (mxe_idle)
+  );
+
+  pkd_pp #(
+      .LANES(LANES),
+      .ROWS (ROWS),
+      .COLS (COLS)
+  ) u_pp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mxe_drn_valid   (mxe_drn_valid),
+      .mxe_drn_row     (mxe_drn_row),
+      .mxe_drn_job     (mxe_drn_job),
+      .mxe_drn_acc_i   (mxe_drn_acc_i),
+      .mxe_drn_acc_q   (mxe_drn_acc_q),
+      .pp_par_rd_en    (pp_par_rd_en),
+      .pp_par_rd_bank  (pp_par_rd_bank),
+      .pp_par_rd_layer (pp_par_rd_layer),
+      .pp_par_rd_row   (pp_par_rd_row),
+      .spad_par_bias_i (spad_par_bias_i),
+      .spad_par_bias_q (spad_par_bias_q),
+      .spad_par_scale  (spad_par_scale),
+      .spad_par_shift  (spad_par_shift),
+      .spad_par_act    (spad_par_act),
+      .pp_tab_rd_en    (pp_tab_rd_en),
+      .pp_tab_rd_bank  (pp_tab_rd_bank),
+      .spad_tab_rd_data(spad_tab_rd_data),
+      .mxe_act_rd_en   (mxe_act_rd_en),
+      .mxe_act_rd_hid  (mxe_act_rd_hid),
+      .mxe_act_rd_slot (mxe_act_rd_slot),
+      .mxe_act_rd_buf  (mxe_act_rd_buf),
+      .mxe_act_rd_row  (mxe_act_rd_row),
+      .pp_act_rd_data  (pp_act_rd_data),
+      .pp_done_valid   (pp_done_valid),
+      .pp_done_job     (pp_done_job),
+      .pp_obuf_busy    (pp_obuf_busy),
+      .pp_idle         (pp_idle),
+      .seq_tag_cnt     (seq_tag_cnt),
+      .seq_tag_erase   (seq_tag_erase),
+      .seq_tag_type    (seq_tag_type),
+      .seq_tag_desc    (seq_tag_desc),
+      .seq_tag_bank    (seq_tag_bank),
+      .seq_tag_fstart  (seq_tag_fstart),
+      .seq_tag_flast   (seq_tag_flast),
+      .pp_tag_pop      (pp_tag_pop),
+      .pp_eq_valid     (pp_eq_valid),
+      .dmap_eq_ready   (dmap_eq_ready),
+      .pp_eq_cnt       (pp_eq_cnt),
+      .pp_eq_i         (pp_eq_i),
+      .pp_eq_q         (pp_eq_q),
+      .pp_eq_erase     (pp_eq_erase),
+      .pp_eq_type      (pp_eq_type),
+      .pp_eq_desc      (pp_eq_desc),
+      .pp_eq_bank      (pp_eq_bank),
+      .pp_eq_fstart    (pp_eq_fstart),
+      .pp_eq_flast     (pp_eq_flast),
+      .pp_eq_wlast     (pp_eq_wlast)
+  );
+
+  // Test parameters
+  int p_qshift = 8;
+  int p_slip_erase = 2;
+  int p_batch = 0;
+  int p_reach = 255;
+  int p_k1 = 48;
+  int p_lead = 8;
+  int p_step = 16;
+  int p_frame_len = 512;
+  int p_uw_len = 32;
+  int p_hdr_rep = 3;
+  int p_pilot_len = 8;
+  int p_pilot_spacing = 64;
+  int p_layers = 1;
+  int p_layer_k[4];
+  int p_layer_n[4];
+  int p_layer_act[4];
+  int p_layer_shift[4];
+  int p_layer_first[4];
+  int p_ready_pct = 100;
+  int p_stall_at = -1;
+  int p_stall_len = 0;
+  int p_expect = 0;
+  int p_clocks = 0;
+
+  task automatic read_params(string dir);
+    int fd;
+    int code;
+    string key;
+    int value;
+    fd = $fopen({dir, "/params.txt"}, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: %s/params.txt missing", dir);
+      $fatal(1);
+    end
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%s %d\n", key, value);
+      if (code != 2) begin
+        break;
+      end
+      case (key)
+        "qshift": p_qshift = value;
+        "slip_erase": p_slip_erase = value;
+        "batch": p_batch = value;
+        "reach": p_reach = value;
+        "k1": p_k1 = value;
+        "lead": p_lead = value;
+        "step": p_step = value;
+        "frame_len": p_frame_len = value;
+        "uw_len": p_uw_len = value;
+        "hdr_rep": p_hdr_rep = value;
+        "pilot_len": p_pilot_len = value;
+        "pilot_spacing": p_pilot_spacing = value;
+        "layers": p_layers = value;
+        "k0": p_layer_k[0] = value;
+        "k1l": p_layer_k[1] = value;
+        "k2": p_layer_k[2] = value;
+        "k3": p_layer_k[3] = value;
+        "n0": p_layer_n[0] = value;
+        "n1": p_layer_n[1] = value;
+        "n2": p_layer_n[2] = value;
+        "n3": p_layer_n[3] = value;
+        "act0": p_layer_act[0] = value;
+        "act1": p_layer_act[1] = value;
+        "act2": p_layer_act[2] = value;
+        "act3": p_layer_act[3] = value;
+        "sh0": p_layer_shift[0] = value;
+        "sh1": p_layer_shift[1] = value;
+        "sh2": p_layer_shift[2] = value;
+        "sh3": p_layer_shift[3] = value;
+        "first0": p_layer_first[0] = value;
+        "first1": p_layer_first[1] = value;
+        "first2": p_layer_first[2] = value;
+        "first3": p_layer_first[3] = value;
+        "ready_pct": p_ready_pct = value;
+        "stall_at": p_stall_at = value;
+        "stall_len": p_stall_len = value;
+        "expect": p_expect = value;
+        "clocks": p_clocks = value;
+        default: begin
+          $display("TEST FAILED: unknown parameter %s", key);
+          $fatal(1);
+        end
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // Register vectors from the parameters
+  task automatic build_regs();
+    reg_seq_cfg = PKD_SEQ_CFG_RESET;
+    reg_seq_cfg[PKD_SEQ_QSHIFT_LSB+:PKD_SEQ_QSHIFT_W] = p_qshift[PKD_SEQ_QSHIFT_W-1:0];
+    reg_seq_cfg[PKD_SEQ_SLIP_ERASE_LSB+:PKD_SEQ_SLIP_ERASE_W] = p_slip_erase[PKD_SEQ_SLIP_ERASE_W-1:0];
+    reg_seq_cfg[PKD_SEQ_BATCH_LSB+:PKD_SEQ_BATCH_W] = p_batch[PKD_SEQ_BATCH_W-1:0];
+    reg_seq_cfg[PKD_SEQ_ERASE_REACH_LSB+:PKD_SEQ_ERASE_REACH_W] = p_reach[PKD_SEQ_ERASE_REACH_W-1:0];
+    reg_seq_cfg[PKD_SEQ_K1_LSB+:PKD_SEQ_K1_W] = p_k1[PKD_SEQ_K1_W-1:0];
+    reg_seq_cfg[PKD_SEQ_LEAD_LSB+:PKD_SEQ_LEAD_W] = p_lead[PKD_SEQ_LEAD_W-1:0];
+    reg_seq_cfg[PKD_SEQ_STEP_LSB+:PKD_SEQ_STEP_W] = p_step[PKD_SEQ_STEP_W-1:0];
+    reg_seq_ctl = PKD_SEQ_CTL_RESET;
+    reg_fsc_cfg = '0;
+    reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W] = p_frame_len[PKD_FSC_FRAME_LEN_W-1:0];
+    reg_fsc_cfg[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W] = p_uw_len[PKD_FSC_UW_LEN_W-1:0];
+    reg_fsc_cfg[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W] = p_hdr_rep[PKD_FSC_HDR_REP_W-1:0];
+    reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W] = p_pilot_len[PKD_FSC_PILOT_LEN_W-1:0];
+    reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W] =
+        p_pilot_spacing[PKD_FSC_PILOT_SPACING_W-1:0];
+    spad_net_layers = {p_layers[2:0], p_layers[2:0]};
+    spad_net_desc = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int layer = 0; layer < 4; layer++) begin
+        spad_net_desc[160*bank+40*layer+:7] = p_layer_k[layer][6:0];
+        spad_net_desc[160*bank+40*layer+8+:6] = p_layer_n[layer][5:0];
+        spad_net_desc[160*bank+40*layer+16+:2] = p_layer_act[layer][1:0];
+        spad_net_desc[160*bank+40*layer+24+:5] = p_layer_shift[layer][4:0];
+        spad_net_desc[160*bank+40*layer+32+:8] = p_layer_first[layer][7:0];
+      end
+    end
+  endtask
+
+  // Bank model, two clocks of read latency
+  logic [16*ROWS-1:0] wt_mem[256];
+  logic [79:0] par_mem[128];
+  logic [16*ROWS-1:0] wt_d1;
+  logic [79:0] par_d1;
+  logic [79:0] par_d2;
+  logic [1:0] par_layer_d1;
+  logic [1:0] par_layer_d2;
+
+  always @(posedge clk) begin
+    wt_d1 <= mxe_wt_rd_en ? wt_mem[mxe_wt_rd_addr] : {ROWS{16'hDEAD}};
+    spad_wt_rd_data <= wt_d1;
+    par_d1 <= par_mem[{pp_par_rd_layer, pp_par_rd_row}];
+    par_d2 <= par_d1;
+    par_layer_d1 <= pp_par_rd_layer;
+    par_layer_d2 <= par_layer_d1;
+  end
+
+  assign spad_par_bias_i = par_d2[31:0];
+  assign spad_par_bias_q = par_d2[63:32];
+  assign spad_par_scale = par_d2[79:64];
+  assign spad_par_shift = p_layer_shift[par_layer_d2][4:0];
+  assign spad_par_act = p_layer_act[par_layer_d2][1:0];
+  assign spad_tab_rd_data = '0;
+
+  // Output beats to a file
+  int out_fd;
+  int out_count = 0;
+  int overflow_count = 0;
+  int l0_fd;
+  logic signed [7:0] out_i;
+  logic signed [7:0] out_q;
+
+  always @(posedge clk) begin
+    if (rst_n && pp_eq_valid && dmap_eq_ready) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane < pp_eq_cnt) begin
+          out_i = pp_eq_i[8*lane+:8];
+          out_q = pp_eq_q[8*lane+:8];
+          $fdisplay(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", out_i, out_q, pp_eq_erase[lane],
+                    pp_eq_type[2*lane+:2], pp_eq_desc[4*lane+:4], pp_eq_bank[lane],
+                    pp_eq_fstart[lane], pp_eq_flast[lane], pp_eq_wlast[lane]);
+          out_count++;
+        end
+      end
+    end
+    if (rst_n) begin
+      overflow_count += seq_evt_overflow;
+    end
+  end
+
+  // First steps of window-tile jobs, for the schedule
+  always @(posedge clk) begin
+    if (rst_n && mxe_act_rd_en && !mxe_act_rd_hid && (mxe_act_rd_row == 0)) begin
+      $fdisplay(l0_fd, "%0d %0d", cyc - scen_start, mxe_act_rd_slot);
+    end
+  end
+
+  // Output readiness with a stall window
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmap_eq_ready <= 1'b0;
+    end else if ((p_stall_at >= 0) && (cyc - scen_start >= p_stall_at) &&
+                 (cyc - scen_start < p_stall_at + p_stall_len)) begin
+      dmap_eq_ready <= 1'b0;
+    end else begin
+      dmap_eq_ready <= ($urandom_range(99) < p_ready_pct);
+    end
+  end
+
+  // Drive the stimulus, one line per clock
+  int stim_fd;
+  int stim_done = 0;
+
+  task automatic drive_line();
+    int code;
+    int cnt;
+    int lock;
+    int vi, vq, tag, mid, slip, typ, pos, desc;
+    code = $fscanf(stim_fd, "%d %d", cnt, lock);
+    if (code != 2) begin
+      stim_done = 1;
+      fsc_t2_cnt <= '0;
+      return;
+    end
+    fsc_t2_cnt <= cnt[CNT_W-1:0];
+    fsc_lock   <= lock[0];
+    for (int lane = 0; lane < LANES; lane++) begin
+      code = $fscanf(stim_fd, "%d %d %d %d %d %d %d %d", vi, vq, tag, mid, slip, typ, pos, desc);
+      if (code != 8) begin
+        $display("TEST FAILED: unparsed stimulus line");
+        $fatal(1);
+      end
+      fsc_t2_i[16*lane+:16] <= vi[15:0];
+      fsc_t2_q[16*lane+:16] <= vq[15:0];
+      fsc_t2_tag[lane] <= tag[0];
+      fsc_t2_mid[lane] <= mid[0];
+      fsc_t2_slip[2*lane+:2] <= slip[1:0];
+      fsc_t2_type[2*lane+:2] <= typ[1:0];
+      fsc_t2_pos[16*lane+:16] <= pos[15:0];
+      fsc_t2_desc[4*lane+:4] <= desc[3:0];
+    end
+  endtask
+
+  // Run every scenario listed in scenarios.txt, each from reset
+  string scen_dir[$];
+
+  task automatic run_scenario(string dir);
+    int fd;
+    read_params(dir);
+    build_regs();
+    $readmemh({dir, "/wt.hex"}, wt_mem);
+    $readmemh({dir, "/par.hex"}, par_mem);
+    stim_fd = $fopen({dir, "/stim.txt"}, "r");
+    out_fd  = $fopen({dir, "/out.txt"}, "w");
+    l0_fd   = $fopen({dir, "/l0.txt"}, "w");
+    if (stim_fd == 0) begin
+      $display("TEST FAILED: %s/stim.txt missing", dir);
+      $fatal(1);
+    end
+    stim_done = 0;
+    out_count = 0;
+    overflow_count = 0;
+    fsc_t2_cnt <= '0;
+    fsc_lock <= 1'b0;
+    rst_n <= 1'b0;
+    $display("seq harness: scenario %s, LANES=%0d K1=%0d LEAD=%0d STEP=%0d layers=%0d expect=%0d",
+             dir, LANES, p_k1, p_lead, p_step, p_layers, p_expect);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    scen_start = cyc;
+    repeat (8) @(posedge clk);
+    $display("seq harness: reset released, driving the stream");
+    while (!stim_done) begin
+      @(posedge clk);
+      drive_line();
+    end
+    $display("seq harness: stream done at clock %0d, %0d symbols out", cyc - scen_start, out_count);
+    while ((out_count < p_expect) && (cyc - scen_start < MAX_CLK)) begin
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    $fclose(out_fd);
+    $fclose(l0_fd);
+    $fclose(stim_fd);
+    fd = $fopen({dir, "/stats.txt"}, "w");
+    $fdisplay(fd, "overflow %0d", overflow_count);
+    $fdisplay(fd, "symbols %0d", out_count);
+    $fdisplay(fd, "idle %0d", seq_idle);
+    $fclose(fd);
+    $display("seq harness: %0d symbols out, %0d segments dropped, idle %0d", out_count,
+             overflow_count, seq_idle);
+    if (cyc - scen_start >= MAX_CLK) begin
+      $display("TEST FAILED: watchdog in %s, %0d of %0d symbols", dir, out_count, p_expect);
+      $fatal(1);
+    end
+    if (out_count != p_expect) begin
+      $display("TEST FAILED: %s gave %0d symbols, %0d expected", dir, out_count, p_expect);
+      $fatal(1);
+    end
+  endtask
+
+  initial begin
+    int fd;
+    int code;
+    string name;
+    fsc_t2_cnt = '0;
+    fsc_lock = 1'b0;
+    fsc_t2_i = '0;
+    fsc_t2_q = '0;
+    fsc_t2_tag = '0;
+    fsc_t2_mid = '0;
+    fsc_t2_slip = '0;
+    fsc_t2_type = '0;
+    fsc_t2_pos = '0;
+    fsc_t2_desc = '0;
+    fd = $fopen("scenarios.txt", "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: scenarios.txt missing");
+      $fatal(1);
+    end
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%s\n", name);
+      if (code == 1) begin
+        scen_dir.push_back(name);
+      end
+    end
+    $fclose(fd);
+    foreach (scen_dir[n]) begin
+      run_scenario(scen_dir[n]);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,662 @@
+// Inference sequencer
+
+module pkd_seq (
+    clk,
+    rst_n,
+    fsc_t2_cnt,
+    fsc_t2_i,
+    fsc_t2_q,
+    fsc_t2_tag,
+    fsc_t2_mid,
+    fsc_t2_slip,
+    fsc_t2_type,
+    fsc_t2_pos,
+    fsc_t2_desc,
+    fsc_lock,
+    fsc_desc_tab,
+    reg_fsc_cfg,
+    reg_seq_cfg,
+    reg_seq_ctl,
+    reg_seq_ctl_wr,
+    reg_cmt_seq,
+    seq_stat,
+    seq_idle,
+    seq_job_valid,
+    seq_job,
+    mxe_job_ready,
+    mxe_act_rd_en,
+    mxe_act_rd_hid,
+    mxe_act_rd_slot,
+    mxe_act_rd_buf,
+    mxe_act_rd_row,
+    seq_act_rd_data,
+    pp_done_valid,
+    pp_done_job,
+    pp_obuf_busy,
+    seq_tag_cnt,
+    seq_tag_erase,
+    seq_tag_type,
+    seq_tag_desc,
+    seq_tag_bank,
+    seq_tag_fstart,
+    seq_tag_flast,
+    pp_tag_pop,
+    dmap_dist_valid,
+    dmap_dist_bank,
+    dmap_dist_value,
+    spad_bank_valid,
+    spad_load_req_bank,
+    spad_net_layers,
+    spad_net_desc,
+    seq_bank_free,
+    seq_evt_overflow,
+    seq_evt_erased
+);
+
+  parameter integer LANES = 4;
+  // The engine row count is carried for the top-level parameter set only
+  // verilator lint_off UNUSEDPARAM
+  parameter integer ROWS = 32;
+  // verilator lint_on UNUSEDPARAM
+  parameter integer COLS = 4 * LANES;
+
+  `include "pkd_defs.vh"
+  `include "pkd_job.vh"
+  `include "pkd_seq_regs.vh"
+  `include "pkd_fsc_regs.vh"
+
+  localparam integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1;
+  localparam integer BANK_WORDS = (LANES > 1) ? 256 : 64;
+  localparam integer BANK_AW = $clog2(BANK_WORDS);
+  localparam integer SLOT_W = BANK_AW + 2;
+  localparam integer REC_DEPTH = (LANES > 1) ? 1024 : 256;
+  localparam integer IDX_W = 16;
+  localparam integer REC_W = 103;
+  localparam integer DESC_W = 40;
+  localparam integer REC_LAG = 8;
+  localparam integer RESET_NSEG = 4 * BANK_WORDS / 8;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Symbol-tagged T/2 stream
+  input wire [CNT_W-1:0] fsc_t2_cnt;
+  input wire [PKD_SMP_W*LANES-1:0] fsc_t2_i;
+  input wire [PKD_SMP_W*LANES-1:0] fsc_t2_q;
+  input wire [LANES-1:0] fsc_t2_tag;
+  input wire [LANES-1:0] fsc_t2_mid;
+  input wire [PKD_SLIP_W*LANES-1:0] fsc_t2_slip;
+  input wire [PKD_TYPE_W*LANES-1:0] fsc_t2_type;
+  input wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
+  input wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
+  input wire fsc_lock;
+  input wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+
+  // Registers
+  input wire [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_cfg;
+  input wire [32*PKD_SEQ_CFG_WORDS-1:0] reg_seq_cfg;
+  input wire [32*PKD_SEQ_CTL_WORDS-1:0] reg_seq_ctl;
+  input wire [PKD_SEQ_CTL_WORDS-1:0] reg_seq_ctl_wr;
+  input wire reg_cmt_seq;
+  output reg [32*PKD_SEQ_STAT_WORDS-1:0] seq_stat;
+  output reg seq_idle;
+
+  // Engine jobs and window rows
+  output wire seq_job_valid;
+  output wire [PKD_JOB_W-1:0] seq_job;
+  input wire mxe_job_ready;
+  input wire mxe_act_rd_en;
+  input wire mxe_act_rd_hid;
+  input wire mxe_act_rd_slot;
+  input wire mxe_act_rd_buf;
+  input wire [PKD_MXE_STEP_W-1:0] mxe_act_rd_row;
+  output wire [16*COLS-1:0] seq_act_rd_data;
+
+  // Post-processing
+  input wire pp_done_valid;
+  input wire [PKD_JOB_W-1:0] pp_done_job;
+  input wire [1:0] pp_obuf_busy;
+  output wire [CNT_W-1:0] seq_tag_cnt;
+  output wire [LANES-1:0] seq_tag_erase;
+  output wire [PKD_TYPE_W*LANES-1:0] seq_tag_type;
+  output wire [PKD_DESC_IDX_W*LANES-1:0] seq_tag_desc;
+  output wire [LANES-1:0] seq_tag_bank;
+  output wire [LANES-1:0] seq_tag_fstart;
+  output wire [LANES-1:0] seq_tag_flast;
+  input wire [CNT_W-1:0] pp_tag_pop;
+
+  // Decision distance, held for fallback
+  input wire dmap_dist_valid;
+  input wire dmap_dist_bank;
+  input wire [15:0] dmap_dist_value;
+
+  // Weight banks
+  input wire [1:0] spad_bank_valid;
+  input wire [1:0] spad_load_req_bank;
+  input wire [5:0] spad_net_layers;
+  input wire [2*4*DESC_W-1:0] spad_net_desc;
+  output reg [1:0] seq_bank_free;
+
+  // Statistics events
+  output reg [PKD_EVT_W-1:0] seq_evt_overflow;
+  output wire [PKD_EVT_W-1:0] seq_evt_erased;
+
+  // Register fields
+  wire [3:0] cfg_qshift = reg_seq_cfg[PKD_SEQ_QSHIFT_LSB+:PKD_SEQ_QSHIFT_W];
+  wire [3:0] cfg_slip_erase = reg_seq_cfg[PKD_SEQ_SLIP_ERASE_LSB+:PKD_SEQ_SLIP_ERASE_W];
+  wire [4:0] cfg_batch = reg_seq_cfg[PKD_SEQ_BATCH_LSB+:PKD_SEQ_BATCH_W];
+  wire [7:0] cfg_reach = reg_seq_cfg[PKD_SEQ_ERASE_REACH_LSB+:PKD_SEQ_ERASE_REACH_W];
+  wire [6:0] cfg_k1 = reg_seq_cfg[PKD_SEQ_K1_LSB+:PKD_SEQ_K1_W];
+  wire [5:0] cfg_lead = reg_seq_cfg[PKD_SEQ_LEAD_LSB+:PKD_SEQ_LEAD_W];
+  wire [5:0] cfg_step = reg_seq_cfg[PKD_SEQ_STEP_LSB+:PKD_SEQ_STEP_W];
+  wire cfg_primary = reg_seq_ctl[PKD_SEQ_PRIMARY_LSB];
+  wire [15:0] cfg_frame_len = reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W];
+  wire [7:0] cfg_uw_len = reg_fsc_cfg[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W];
+  wire [3:0] cfg_hdr_rep = reg_fsc_cfg[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W];
+  wire [7:0] cfg_pilot_len = reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W];
+  wire [15:0] cfg_pilot_spacing = reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W];
+
+  // Slots per bank for a segment of n words
+  function integer bank_slots;
+    input [4:0] segw;
+    begin
+      case (segw)
+        5'd2: bank_slots = BANK_WORDS / 2;
+        5'd3: bank_slots = BANK_WORDS / 3;
+        5'd4: bank_slots = BANK_WORDS / 4;
+        5'd5: bank_slots = BANK_WORDS / 5;
+        5'd6: bank_slots = BANK_WORDS / 6;
+        5'd7: bank_slots = BANK_WORDS / 7;
+        5'd8: bank_slots = BANK_WORDS / 8;
+        5'd9: bank_slots = BANK_WORDS / 9;
+        5'd10: bank_slots = BANK_WORDS / 10;
+        5'd11: bank_slots = BANK_WORDS / 11;
+        5'd12: bank_slots = BANK_WORDS / 12;
+        5'd13: bank_slots = BANK_WORDS / 13;
+        5'd14: bank_slots = BANK_WORDS / 14;
+        5'd15: bank_slots = BANK_WORDS / 15;
+        5'd16: bank_slots = BANK_WORDS / 16;
+        default: bank_slots = BANK_WORDS;
+      endcase
+    end
+  endfunction
+
+  // Geometry derived from the active configuration, stage one
+  reg [4:0] geo_segw_g1;
+  reg [4:0] geo_k4_g1;
+  reg [3:0] geo_l4_g1;
+  reg [6:0] geo_k1_g1;
+  reg [5:0] geo_step_g1;
+  reg [8:0] geo_sel_g1;
+  reg [3:0] geo_reach_log;
+  reg [7:0] geo_reach_ofs;
+  reg [7:0] reach_len;
+  reg [3:0] reach_log;
+  integer bit_idx;
+
+  // Window of 2 x reach + 1 samples as two overlapping windows of 2^m samples
+  always @(*) begin
+    reach_len = {cfg_reach[6:0], 1'b1};
+    reach_log = 4'd0;
+    for (bit_idx = 1; bit_idx < 8; bit_idx = bit_idx + 1) begin
+      if (reach_len[bit_idx]) begin
+        reach_log = bit_idx[3:0];
+      end
+    end
+  end
+  reg [7:0] geo_hdr_g1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_segw_g1 <= 5'd8;
+      geo_k4_g1 <= 5'd12;
+      geo_l4_g1 <= 4'd2;
+      geo_k1_g1 <= 7'd48;
+      geo_step_g1 <= 6'd16;
+      geo_sel_g1 <= 9'd0;
+      geo_reach_log <= 4'd0;
+      geo_reach_ofs <= 8'd0;
+      geo_hdr_g1 <= 8'd12;
+    end else begin
+      geo_segw_g1 <= (cfg_step[5:1] == 5'd0) ? 5'd1 : cfg_step[5:1];
+      geo_k4_g1 <= (cfg_k1[6:2] == 5'd0) ? 5'd1 : cfg_k1[6:2];
+      geo_l4_g1 <= cfg_lead[5:2];
+      geo_k1_g1 <= cfg_k1;
+      geo_step_g1 <= cfg_step;
+      geo_sel_g1 <= 9'd193 + {2'd0, cfg_k1} - {3'd0, cfg_lead} - {2'd0, cfg_reach[6:0]};
+      geo_reach_log <= reach_log;
+      geo_reach_ofs <= reach_len - (8'd1 << reach_log);
+      geo_hdr_g1 <= {2'd0, cfg_hdr_rep, 2'b00};
+    end
+  end
+
+  // Stage two, segment counts of the lead and the tail
+  reg [4:0] geo_lead_seg;
+  reg [4:0] geo_tail_seg;
+  reg [4:0] geo_lead_off;
+  reg [SLOT_W:0] geo_nseg;
+  reg [5:0] geo_rec_ofs;
+  reg [5:0] geo_span_age;
+  reg [4:0] lead_cnt;
+  reg [4:0] tail_cnt;
+  // Only the offset inside one segment is kept
+  // verilator lint_off UNUSEDSIGNAL
+  reg [8:0] lead_span;
+  // verilator lint_on UNUSEDSIGNAL
+  reg signed [6:0] after_lead;
+  reg [5:0] out_last;
+  reg [5:0] rec_ofs;
+  integer mult;
+  // The slot count never exceeds the bank depth
+  // verilator lint_off UNUSEDSIGNAL
+  integer geo_slots;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin
+    lead_cnt   = 5'd0;
+    tail_cnt   = 5'd0;
+    after_lead = $signed({2'b00, geo_k4_g1}) - $signed({3'b000, geo_l4_g1}) - 7'sd1;
+    for (mult = 1; mult <= 16; mult = mult + 1) begin
+      if ((mult - 1) * geo_segw_g1 < geo_l4_g1) begin
+        lead_cnt = lead_cnt + 5'd1;
+      end
+      if ((after_lead >= 0) && (mult * geo_segw_g1 <= after_lead)) begin
+        tail_cnt = tail_cnt + 5'd1;
+      end
+    end
+    geo_slots = bank_slots(geo_segw_g1);
+    lead_span = lead_cnt * geo_segw_g1;
+    out_last  = {1'b0, geo_segw_g1} - 6'd1;
+    if ((after_lead >= 0) && (after_lead[5:0] > out_last)) begin
+      rec_ofs = after_lead[5:0] + REC_LAG[5:0];
+    end else begin
+      rec_ofs = out_last + REC_LAG[5:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_lead_seg <= 5'd1;
+      geo_tail_seg <= 5'd0;
+      geo_lead_off <= 5'd6;
+      geo_nseg <= RESET_NSEG[SLOT_W:0];
+      geo_rec_ofs <= 6'd15;
+      geo_span_age <= 6'd14;
+    end else begin
+      geo_lead_seg <= lead_cnt;
+      geo_tail_seg <= tail_cnt;
+      geo_lead_off <= lead_span[4:0] - {1'b0, geo_l4_g1};
+      geo_nseg <= {geo_slots[BANK_AW:0], 2'b00};
+      geo_rec_ofs <= rec_ofs;
+      geo_span_age <= rec_ofs - after_lead[5:0];
+    end
+  end
+
+  // Sequencer restart and clear
+  wire seq_in_end;
+  wire seq_in_busy;
+  wire seq_in_lost;
+  wire seq_in_ovf;
+  wire seq_wr_busy;
+  wire seq_era_busy;
+  wire seq_bat_busy;
+  wire seq_tile_busy;
+  wire seq_tag_busy;
+  wire seq_wr_done;
+  reg [1:0] seq_settle;
+  reg seq_clr;
+  wire seq_core_busy = seq_wr_busy || seq_era_busy || seq_bat_busy || seq_tile_busy || seq_tag_busy;
+  wire seq_restart = seq_in_end && seq_wr_done && !seq_core_busy && !seq_clr;
+  wire seq_start_ok = !seq_core_busy && (seq_settle == 2'd0) && !seq_clr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_settle <= 2'd3;
+      seq_clr <= 1'b0;
+    end else begin
+      if (reg_cmt_seq) begin
+        seq_settle <= 2'd3;
+      end else if (seq_settle != 2'd0) begin
+        seq_settle <= seq_settle - 2'd1;
+      end
+      seq_clr <= (seq_settle == 2'd1) || seq_restart;
+    end
+  end
+
+  // Input, repair and quantization
+  wire seq_in_wd_valid;
+  wire [63:0] seq_in_wd_data;
+  wire [3:0] seq_in_wd_tag;
+  wire [3:0] seq_in_wd_type;
+  wire [3:0] seq_in_wd_desc;
+  wire seq_in_wd_fs;
+  wire seq_in_wd_fl;
+  wire [3:0] seq_in_wd_mark;
+
+  pkd_seq_in #(
+      .LANES(LANES)
+  ) u_in (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsc_t2_cnt       (fsc_t2_cnt),
+      .fsc_t2_i         (fsc_t2_i),
+      .fsc_t2_q         (fsc_t2_q),
+      .fsc_t2_tag       (fsc_t2_tag),
+      .fsc_t2_mid       (fsc_t2_mid),
+      .fsc_t2_slip      (fsc_t2_slip),
+      .fsc_t2_type      (fsc_t2_type),
+      .fsc_t2_pos       (fsc_t2_pos),
+      .fsc_t2_desc      (fsc_t2_desc),
+      .fsc_lock         (fsc_lock),
+      .cfg_qshift       (cfg_qshift),
+      .cfg_frame_len    (cfg_frame_len),
+      .cfg_uw_len       (cfg_uw_len),
+      .cfg_hdr_len      (geo_hdr_g1),
+      .cfg_pilot_len    (cfg_pilot_len),
+      .cfg_pilot_spacing(cfg_pilot_spacing),
+      .seq_start_ok     (seq_start_ok),
+      .seq_restart      (seq_restart),
+      .seq_in_wd_valid  (seq_in_wd_valid),
+      .seq_in_wd_data   (seq_in_wd_data),
+      .seq_in_wd_tag    (seq_in_wd_tag),
+      .seq_in_wd_type   (seq_in_wd_type),
+      .seq_in_wd_desc   (seq_in_wd_desc),
+      .seq_in_wd_fs     (seq_in_wd_fs),
+      .seq_in_wd_fl     (seq_in_wd_fl),
+      .seq_in_wd_mark   (seq_in_wd_mark),
+      .seq_in_end       (seq_in_end),
+      .seq_in_busy      (seq_in_busy),
+      .seq_in_lost      (seq_in_lost),
+      .seq_in_ovf       (seq_in_ovf)
+  );
+
+  // Store writer
+  wire [IDX_W-1:0] seq_fetched;
+  wire seq_wr_en;
+  wire [1:0] seq_wr_bank;
+  wire [BANK_AW-1:0] seq_wr_addr;
+  wire [63:0] seq_wr_data;
+  wire seq_wm_valid;
+  wire [3:0] seq_wm_tag;
+  wire [3:0] seq_wm_type;
+  wire [3:0] seq_wm_desc;
+  wire seq_wm_fs;
+  wire seq_wm_fl;
+  wire [3:0] seq_wm_mark;
+  wire seq_wm_drop;
+  wire seq_wm_pad;
+  wire [IDX_W-1:0] seq_seg_done;
+  wire [IDX_W-1:0] seq_seg_real;
+  wire [IDX_W-1:0] seq_ring_fill;
+  wire seq_evt_drop;
+
+  pkd_seq_wr #(
+      .BANK_WORDS(BANK_WORDS)
+  ) u_wr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_clr        (seq_clr),
+      .geo_segw       (geo_segw_g1),
+      .geo_nseg       (geo_nseg),
+      .geo_lead_seg   (geo_lead_seg),
+      .seq_in_wd_valid(seq_in_wd_valid),
+      .seq_in_wd_data (seq_in_wd_data),
+      .seq_in_wd_tag  (seq_in_wd_tag),
+      .seq_in_wd_type (seq_in_wd_type),
+      .seq_in_wd_desc (seq_in_wd_desc),
+      .seq_in_wd_fs   (seq_in_wd_fs),
+      .seq_in_wd_fl   (seq_in_wd_fl),
+      .seq_in_wd_mark (seq_in_wd_mark),
+      .seq_in_end     (seq_in_end),
+      .seq_fetched    (seq_fetched),
+      .seq_wr_en      (seq_wr_en),
+      .seq_wr_bank    (seq_wr_bank),
+      .seq_wr_addr    (seq_wr_addr),
+      .seq_wr_data    (seq_wr_data),
+      .seq_wm_valid   (seq_wm_valid),
+      .seq_wm_tag     (seq_wm_tag),
+      .seq_wm_type    (seq_wm_type),
+      .seq_wm_desc    (seq_wm_desc),
+      .seq_wm_fs      (seq_wm_fs),
+      .seq_wm_fl      (seq_wm_fl),
+      .seq_wm_mark    (seq_wm_mark),
+      .seq_wm_drop    (seq_wm_drop),
+      .seq_wm_pad     (seq_wm_pad),
+      .seq_seg_done   (seq_seg_done),
+      .seq_seg_real   (seq_seg_real),
+      .seq_wr_done    (seq_wr_done),
+      .seq_wr_busy    (seq_wr_busy),
+      .seq_ring_fill  (seq_ring_fill),
+      .seq_evt_drop   (seq_evt_drop)
+  );
+
+  // Erasure records
+  wire seq_rec_valid;
+  wire [REC_W-1:0] seq_rec_data;
+
+  pkd_seq_era u_era (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_clr       (seq_clr),
+      .geo_segw      (geo_segw_g1),
+      .geo_k1        (geo_k1_g1),
+      .geo_rec_ofs   (geo_rec_ofs),
+      .geo_span_age  (geo_span_age),
+      .geo_sel_shift (geo_sel_g1),
+      .geo_reach_log (geo_reach_log),
+      .geo_reach_ofs (geo_reach_ofs),
+      .cfg_slip_erase(cfg_slip_erase),
+      .cfg_reach_all (cfg_reach[7]),
+      .seq_wm_valid  (seq_wm_valid),
+      .seq_wm_tag    (seq_wm_tag),
+      .seq_wm_type   (seq_wm_type),
+      .seq_wm_desc   (seq_wm_desc),
+      .seq_wm_fs     (seq_wm_fs),
+      .seq_wm_fl     (seq_wm_fl),
+      .seq_wm_mark   (seq_wm_mark),
+      .seq_wm_drop   (seq_wm_drop),
+      .seq_wm_pad    (seq_wm_pad),
+      .seq_rec_valid (seq_rec_valid),
+      .seq_rec_data  (seq_rec_data),
+      .seq_era_busy  (seq_era_busy)
+  );
+
+  // Batches and jobs
+  wire seq_tb_ready;
+  wire seq_tb_push;
+  wire [4:0] seq_tb_wcnt;
+  wire seq_tb_bank;
+  wire seq_tb_ok;
+  wire seq_fq_valid;
+  wire [SLOT_W-1:0] seq_fq_slot;
+  wire [4:0] seq_fq_wcnt;
+  wire seq_fq_next_valid;
+  wire [SLOT_W-1:0] seq_fq_next_slot;
+  wire [4:0] seq_fq_next_wcnt;
+  wire seq_fq_pop;
+  wire seq_tile_armed;
+  wire seq_kill_en;
+  wire [IDX_W-1:0] seq_kill_from;
+  wire [1:0] seq_bank_used;
+  wire [31:0] seq_win_issued;
+
+  pkd_seq_bat #(
+      .COLS      (COLS),
+      .BANK_WORDS(BANK_WORDS)
+  ) u_bat (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_clr           (seq_clr),
+      .geo_tail_seg      (geo_tail_seg),
+      .geo_nseg          (geo_nseg),
+      .geo_k1            (geo_k1_g1),
+      .geo_step          (geo_step_g1),
+      .cfg_batch         (cfg_batch),
+      .reg_primary       (cfg_primary),
+      .spad_bank_valid   (spad_bank_valid),
+      .spad_load_req_bank(spad_load_req_bank),
+      .spad_net_layers   (spad_net_layers),
+      .spad_net_desc     (spad_net_desc),
+      .seq_seg_done      (seq_seg_done),
+      .seq_seg_real      (seq_seg_real),
+      .seq_wr_done       (seq_wr_done),
+      .seq_in_lost       (seq_in_lost),
+      .seq_tb_ready      (seq_tb_ready),
+      .seq_tb_push       (seq_tb_push),
+      .seq_tb_wcnt       (seq_tb_wcnt),
+      .seq_tb_bank       (seq_tb_bank),
+      .seq_tb_ok         (seq_tb_ok),
+      .seq_fq_valid      (seq_fq_valid),
+      .seq_fq_slot       (seq_fq_slot),
+      .seq_fq_wcnt       (seq_fq_wcnt),
+      .seq_fq_next_valid (seq_fq_next_valid),
+      .seq_fq_next_slot  (seq_fq_next_slot),
+      .seq_fq_next_wcnt  (seq_fq_next_wcnt),
+      .seq_fq_pop        (seq_fq_pop),
+      .seq_tile_armed    (seq_tile_armed),
+      .seq_job_valid     (seq_job_valid),
+      .seq_job           (seq_job),
+      .mxe_job_ready     (mxe_job_ready),
+      .mxe_act_rd_en     (mxe_act_rd_en),
+      .pp_done_valid     (pp_done_valid),
+      .pp_done_job       (pp_done_job),
+      .pp_obuf_busy      (pp_obuf_busy),
+      .seq_kill_en       (seq_kill_en),
+      .seq_kill_from     (seq_kill_from),
+      .seq_bank_used     (seq_bank_used),
+      .seq_win_issued    (seq_win_issued),
+      .seq_bat_busy      (seq_bat_busy)
+  );
+
+  // Window store banks
+  wire [3:0] seq_rd_en;
+  wire [4*BANK_AW-1:0] seq_rd_addr;
+  wire [4*64-1:0] seq_rd_data;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
+      pkd_ram_1r1w #(
+          .WIDTH (64),
+          .DEPTH (BANK_WORDS),
+          .ADDR_W(BANK_AW)
+      ) u_store (
+          .clk        (clk),
+          .ram_wr_en  (seq_wr_en && (seq_wr_bank == bank)),
+          .ram_wr_addr(seq_wr_addr),
+          .ram_wr_data(seq_wr_data),
+          .ram_rd_en  (seq_rd_en[bank]),
+          .ram_rd_addr(seq_rd_addr[BANK_AW*bank+:BANK_AW]),
+          .ram_rd_data(seq_rd_data[64*bank+:64])
+      );
+    end
+  endgenerate
+
+  // Tile fetch and row port
+  pkd_seq_tile #(
+      .COLS      (COLS),
+      .BANK_WORDS(BANK_WORDS)
+  ) u_tile (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_clr          (seq_clr),
+      .geo_segw         (geo_segw_g1),
+      .geo_nseg         (geo_nseg),
+      .geo_k4           (geo_k4_g1),
+      .geo_lead_seg     (geo_lead_seg),
+      .geo_lead_off     (geo_lead_off),
+      .seq_fq_valid     (seq_fq_valid),
+      .seq_fq_slot      (seq_fq_slot),
+      .seq_fq_wcnt      (seq_fq_wcnt),
+      .seq_fq_next_valid(seq_fq_next_valid),
+      .seq_fq_next_slot (seq_fq_next_slot),
+      .seq_fq_next_wcnt (seq_fq_next_wcnt),
+      .seq_fq_pop       (seq_fq_pop),
+      .seq_tile_armed   (seq_tile_armed),
+      .seq_fetched      (seq_fetched),
+      .seq_rd_en        (seq_rd_en),
+      .seq_rd_addr      (seq_rd_addr),
+      .seq_rd_data      (seq_rd_data),
+      .mxe_act_rd_en    (mxe_act_rd_en),
+      .mxe_act_rd_hid   (mxe_act_rd_hid),
+      .mxe_act_rd_row   (mxe_act_rd_row),
+      .seq_act_rd_data  (seq_act_rd_data),
+      .seq_tile_busy    (seq_tile_busy)
+  );
+
+  // Tag queue
+  wire seq_rec_ovf;
+
+  pkd_seq_tag #(
+      .LANES    (LANES),
+      .REC_DEPTH(REC_DEPTH)
+  ) u_tag (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_clr       (seq_clr),
+      .geo_step      (geo_step_g1),
+      .seq_rec_valid (seq_rec_valid),
+      .seq_rec_data  (seq_rec_data),
+      .seq_tb_push   (seq_tb_push),
+      .seq_tb_wcnt   (seq_tb_wcnt),
+      .seq_tb_bank   (seq_tb_bank),
+      .seq_tb_ok     (seq_tb_ok),
+      .seq_tb_ready  (seq_tb_ready),
+      .seq_kill_en   (seq_kill_en),
+      .seq_kill_from (seq_kill_from),
+      .seq_tag_cnt   (seq_tag_cnt),
+      .seq_tag_erase (seq_tag_erase),
+      .seq_tag_type  (seq_tag_type),
+      .seq_tag_desc  (seq_tag_desc),
+      .seq_tag_bank  (seq_tag_bank),
+      .seq_tag_fstart(seq_tag_fstart),
+      .seq_tag_flast (seq_tag_flast),
+      .pp_tag_pop    (pp_tag_pop),
+      .seq_evt_erased(seq_evt_erased),
+      .seq_rec_ovf   (seq_rec_ovf),
+      .seq_tag_busy  (seq_tag_busy)
+  );
+
+  // Decision distance per bank, held for the fallback decision
+  reg [15:0] seq_dist[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_dist[0] <= 16'd0;
+      seq_dist[1] <= 16'd0;
+    end else if (dmap_dist_valid) begin
+      seq_dist[dmap_dist_bank] <= dmap_dist_value;
+    end
+  end
+
+  // Status, idle and events
+  reg [IDX_W+1:0] seq_fill_smp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_idle <= 1'b0;
+      seq_stat <= {32 * PKD_SEQ_STAT_WORDS{1'b0}};
+      seq_bank_free <= 2'b00;
+      seq_evt_overflow <= {PKD_EVT_W{1'b0}};
+      seq_fill_smp <= {(IDX_W + 2) {1'b0}};
+    end else begin
+      seq_idle <= !seq_in_busy && !seq_core_busy;
+      seq_bank_free <= ~seq_bank_used;
+      seq_evt_overflow <= {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_drop};
+      seq_fill_smp <= {seq_ring_fill * {{(IDX_W - 5) {1'b0}}, geo_segw_g1}, 2'b00};
+      seq_stat[PKD_SEQ_IDLE_LSB] <= seq_idle;
+      seq_stat[PKD_SEQ_FALLBACK_LSB] <= 1'b0;
+      seq_stat[PKD_SEQ_LOAD_HOLD_LSB+:PKD_SEQ_LOAD_HOLD_W] <= spad_load_req_bank;
+      seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] <= (|seq_fill_smp[IDX_W+1:16]) ? 16'hFFFF :
+          seq_fill_smp[15:0];
+      seq_stat[PKD_SEQ_WINDOWS_LSB+:PKD_SEQ_WINDOWS_W] <= seq_win_issued;
+    end
+  end
+
+  // Fallback, capture and memory-sourced windows use these inputs in a later release
+  // verilator lint_off UNUSEDSIGNAL
+  wire seq_unused = ^{fsc_desc_tab, reg_seq_ctl_wr, mxe_act_rd_slot, mxe_act_rd_buf, seq_dist[0],
+                      seq_dist[1], seq_in_ovf, seq_rec_ovf, reg_seq_cfg, reg_seq_ctl, reg_fsc_cfg};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

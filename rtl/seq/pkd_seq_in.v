@@ -1,0 +1,565 @@
+// Sequencer input, slip repair and quantization
+
+module pkd_seq_in (
+    clk,
+    rst_n,
+    fsc_t2_cnt,
+    fsc_t2_i,
+    fsc_t2_q,
+    fsc_t2_tag,
+    fsc_t2_mid,
+    fsc_t2_slip,
+    fsc_t2_type,
+    fsc_t2_pos,
+    fsc_t2_desc,
+    fsc_lock,
+    cfg_qshift,
+    cfg_frame_len,
+    cfg_uw_len,
+    cfg_hdr_len,
+    cfg_pilot_len,
+    cfg_pilot_spacing,
+    seq_start_ok,
+    seq_restart,
+    seq_in_wd_valid,
+    seq_in_wd_data,
+    seq_in_wd_tag,
+    seq_in_wd_type,
+    seq_in_wd_desc,
+    seq_in_wd_fs,
+    seq_in_wd_fl,
+    seq_in_wd_mark,
+    seq_in_end,
+    seq_in_busy,
+    seq_in_lost,
+    seq_in_ovf
+);
+
+  parameter integer LANES = 4;
+
+  `include "pkd_defs.vh"
+
+  localparam integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1;
+  localparam integer SYM_IN = (LANES > 1) ? LANES / 2 : 1;
+  localparam integer PUSH_N = 2 * SYM_IN;
+  localparam integer FIFO_N = 16;
+  localparam integer FIFO_AW = 4;
+  localparam integer PUSH_W = $clog2(PUSH_N + 1);
+  localparam [FIFO_AW:0] PUSH_ROOM = PUSH_N[FIFO_AW:0];
+
+  // Symbol entry fields
+  localparam integer E_DATA = 0;
+  localparam integer E_TAG = 32;
+  localparam integer E_SKIP = 34;
+  localparam integer E_INS = 35;
+  localparam integer E_TYPE = 36;
+  localparam integer E_DESC = 38;
+  localparam integer E_FS = 42;
+  localparam integer E_FL = 43;
+  localparam integer E_W = 44;
+
+  // Input states
+  localparam [1:0] ST_WAIT = 2'd0;
+  localparam [1:0] ST_RUN = 2'd1;
+  localparam [1:0] ST_FILL = 2'd2;
+  localparam [1:0] ST_END = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [CNT_W-1:0] fsc_t2_cnt;
+  input wire [PKD_SMP_W*LANES-1:0] fsc_t2_i;
+  input wire [PKD_SMP_W*LANES-1:0] fsc_t2_q;
+  input wire [LANES-1:0] fsc_t2_tag;
+  input wire [LANES-1:0] fsc_t2_mid;
+  input wire [PKD_SLIP_W*LANES-1:0] fsc_t2_slip;
+  input wire [PKD_TYPE_W*LANES-1:0] fsc_t2_type;
+  input wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
+  input wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
+  input wire fsc_lock;
+
+  input wire [3:0] cfg_qshift;
+  input wire [15:0] cfg_frame_len;
+  input wire [7:0] cfg_uw_len;
+  input wire [7:0] cfg_hdr_len;
+  input wire [7:0] cfg_pilot_len;
+  input wire [15:0] cfg_pilot_spacing;
+
+  input wire seq_start_ok;
+  input wire seq_restart;
+
+  output reg seq_in_wd_valid;
+  output reg [63:0] seq_in_wd_data;
+  output reg [3:0] seq_in_wd_tag;
+  output reg [3:0] seq_in_wd_type;
+  output reg [3:0] seq_in_wd_desc;
+  output reg seq_in_wd_fs;
+  output reg seq_in_wd_fl;
+  output reg [3:0] seq_in_wd_mark;
+  output wire seq_in_end;
+  output wire seq_in_busy;
+  output reg seq_in_lost;
+  output reg seq_in_ovf;
+
+  // Round half to even and saturate to INT8
+  function [7:0] quant;
+    input [15:0] value;
+    input [3:0] shift;
+    reg signed [16:0] wide;
+    reg signed [16:0] floor_val;
+    reg [15:0] rest;
+    reg [15:0] half;
+    reg up;
+    reg signed [16:0] rounded;
+    begin
+      wide = {value[15], value};
+      floor_val = wide >>> shift;
+      rest = value & ((16'd1 << shift) - 16'd1);
+      half = (shift == 4'd0) ? 16'd0 : (16'd1 << (shift - 4'd1));
+      up = (shift != 4'd0) && ((rest > half) || ((rest == half) && floor_val[0]));
+      rounded = floor_val + {16'd0, up};
+      if (rounded > 17'sd127) begin
+        quant = 8'h7F;
+      end else if (rounded < -17'sd128) begin
+        quant = 8'h80;
+      end else begin
+        quant = rounded[7:0];
+      end
+    end
+  endfunction
+
+  // Register the stream
+  reg [CNT_W-1:0] seq_cnt_s0;
+  reg [PKD_SMP_W*LANES-1:0] seq_i_s0;
+  reg [PKD_SMP_W*LANES-1:0] seq_q_s0;
+  reg [LANES-1:0] seq_tag_s0;
+  reg [LANES-1:0] seq_mid_s0;
+  reg [PKD_SLIP_W*LANES-1:0] seq_slip_s0;
+  reg [PKD_TYPE_W*LANES-1:0] seq_type_s0;
+  reg [LANES-1:0] seq_pos0_s0;
+  reg [PKD_DESC_IDX_W*LANES-1:0] seq_desc_s0;
+  reg seq_lock_s0;
+  integer lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cnt_s0  <= {CNT_W{1'b0}};
+      seq_lock_s0 <= 1'b0;
+    end else begin
+      seq_cnt_s0  <= fsc_t2_cnt;
+      seq_lock_s0 <= fsc_lock;
+    end
+  end
+
+  always @(posedge clk) begin
+    seq_i_s0 <= fsc_t2_i;
+    seq_q_s0 <= fsc_t2_q;
+    seq_tag_s0 <= fsc_t2_tag;
+    seq_mid_s0 <= fsc_t2_mid;
+    seq_slip_s0 <= fsc_t2_slip;
+    seq_type_s0 <= fsc_t2_type;
+    seq_desc_s0 <= fsc_t2_desc;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      seq_pos0_s0[lane] <= (fsc_t2_pos[PKD_POS_W*lane+:PKD_POS_W] == {PKD_POS_W{1'b0}});
+    end
+  end
+
+  // Quantize every lane
+  reg [CNT_W-1:0] seq_cnt_s1;
+  reg [16*LANES-1:0] seq_smp_s1;
+  reg [LANES-1:0] seq_tag_s1;
+  reg [LANES-1:0] seq_mid_s1;
+  reg [PKD_SLIP_W*LANES-1:0] seq_slip_s1;
+  reg [PKD_TYPE_W*LANES-1:0] seq_type_s1;
+  reg [LANES-1:0] seq_pos0_s1;
+  reg [PKD_DESC_IDX_W*LANES-1:0] seq_desc_s1;
+  reg seq_lock_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cnt_s1  <= {CNT_W{1'b0}};
+      seq_lock_s1 <= 1'b0;
+    end else begin
+      seq_cnt_s1  <= seq_cnt_s0;
+      seq_lock_s1 <= seq_lock_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      seq_smp_s1[16*lane+:8]   <= quant(seq_i_s0[PKD_SMP_W*lane+:PKD_SMP_W], cfg_qshift);
+      seq_smp_s1[16*lane+8+:8] <= quant(seq_q_s0[PKD_SMP_W*lane+:PKD_SMP_W], cfg_qshift);
+    end
+    seq_tag_s1  <= seq_tag_s0;
+    seq_mid_s1  <= seq_mid_s0;
+    seq_slip_s1 <= seq_slip_s0;
+    seq_type_s1 <= seq_type_s0;
+    seq_pos0_s1 <= seq_pos0_s0;
+    seq_desc_s1 <= seq_desc_s0;
+  end
+
+  // Pair on-time and midpoint items into symbols
+  reg seq_pend_vld;
+  reg [15:0] seq_pend_smp;
+  reg seq_pend_tag;
+  reg [1:0] seq_pend_slip;
+  reg [1:0] seq_pend_type;
+  reg seq_pend_pos0;
+  reg [3:0] seq_pend_desc;
+
+  reg pair_vld;
+  reg [15:0] pair_smp;
+  reg pair_tag;
+  reg [1:0] pair_slip;
+  reg [1:0] pair_type;
+  reg pair_pos0;
+  reg [3:0] pair_desc;
+  integer pair_n;
+  reg [SYM_IN-1:0] pair_sym_vld;
+  reg [32*SYM_IN-1:0] pair_sym_smp;
+  reg [2*SYM_IN-1:0] pair_sym_tag;
+  reg [2*SYM_IN-1:0] pair_sym_slip;
+  reg [2*SYM_IN-1:0] pair_sym_type;
+  reg [SYM_IN-1:0] pair_sym_pos0;
+  reg [4*SYM_IN-1:0] pair_sym_desc;
+
+  always @(*) begin
+    pair_vld = seq_pend_vld;
+    pair_smp = seq_pend_smp;
+    pair_tag = seq_pend_tag;
+    pair_slip = seq_pend_slip;
+    pair_type = seq_pend_type;
+    pair_pos0 = seq_pend_pos0;
+    pair_desc = seq_pend_desc;
+    pair_n = 0;
+    pair_sym_vld = {SYM_IN{1'b0}};
+    pair_sym_smp = {32 * SYM_IN{1'b0}};
+    pair_sym_tag = {2 * SYM_IN{1'b0}};
+    pair_sym_slip = {2 * SYM_IN{1'b0}};
+    pair_sym_type = {2 * SYM_IN{1'b0}};
+    pair_sym_pos0 = {SYM_IN{1'b0}};
+    pair_sym_desc = {4 * SYM_IN{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (lane < seq_cnt_s1) begin
+        if (!seq_mid_s1[lane]) begin
+          pair_vld  = 1'b1;
+          pair_smp  = seq_smp_s1[16*lane+:16];
+          pair_tag  = seq_tag_s1[lane];
+          pair_slip = seq_slip_s1[2*lane+:2];
+          pair_type = seq_type_s1[2*lane+:2];
+          pair_pos0 = seq_pos0_s1[lane];
+          pair_desc = seq_desc_s1[4*lane+:4];
+        end else if (pair_vld && (pair_n < SYM_IN)) begin
+          pair_sym_vld[pair_n] = 1'b1;
+          pair_sym_smp[32*pair_n+:32] = {seq_smp_s1[16*lane+:16], pair_smp};
+          pair_sym_tag[2*pair_n+:2] = {seq_tag_s1[lane], pair_tag};
+          pair_sym_slip[2*pair_n+:2] = pair_slip;
+          pair_sym_type[2*pair_n+:2] = pair_type;
+          pair_sym_pos0[pair_n] = pair_pos0;
+          pair_sym_desc[4*pair_n+:4] = pair_desc;
+          pair_n = pair_n + 1;
+          pair_vld = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_pend_vld <= 1'b0;
+    end else begin
+      seq_pend_vld <= pair_vld;
+    end
+  end
+
+  always @(posedge clk) begin
+    seq_pend_smp  <= pair_smp;
+    seq_pend_tag  <= pair_tag;
+    seq_pend_slip <= pair_slip;
+    seq_pend_type <= pair_type;
+    seq_pend_pos0 <= pair_pos0;
+    seq_pend_desc <= pair_desc;
+  end
+
+  // Register the paired symbols
+  reg [SYM_IN-1:0] seq_sym_vld_s2;
+  reg [32*SYM_IN-1:0] seq_sym_smp_s2;
+  reg [2*SYM_IN-1:0] seq_sym_tag_s2;
+  reg [2*SYM_IN-1:0] seq_sym_slip_s2;
+  reg [2*SYM_IN-1:0] seq_sym_type_s2;
+  reg [SYM_IN-1:0] seq_sym_pos0_s2;
+  reg [4*SYM_IN-1:0] seq_sym_desc_s2;
+  reg seq_lock_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_sym_vld_s2 <= {SYM_IN{1'b0}};
+      seq_lock_s2 <= 1'b0;
+    end else begin
+      seq_sym_vld_s2 <= pair_sym_vld;
+      seq_lock_s2 <= seq_lock_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    seq_sym_smp_s2  <= pair_sym_smp;
+    seq_sym_tag_s2  <= pair_sym_tag;
+    seq_sym_slip_s2 <= pair_sym_slip;
+    seq_sym_type_s2 <= pair_sym_type;
+    seq_sym_pos0_s2 <= pair_sym_pos0;
+    seq_sym_desc_s2 <= pair_sym_desc;
+  end
+
+  // Repair state and frame tracker
+  reg [1:0] seq_state;
+  reg [15:0] seq_next_pos;
+  reg [15:0] seq_frame_len;
+  reg [15:0] seq_data_run;
+  reg [7:0] seq_pilot_run;
+  reg [3:0] seq_last_desc;
+  reg seq_ins_pend;
+
+  reg [FIFO_AW:0] seq_fifo_cnt;
+  wire [FIFO_AW:0] seq_fifo_space = FIFO_N[FIFO_AW:0] - seq_fifo_cnt;
+
+  reg [1:0] rep_state;
+  reg [15:0] rep_pos;
+  reg [15:0] rep_len;
+  reg [15:0] rep_data_run;
+  reg [7:0] rep_pilot_run;
+  reg [3:0] rep_desc;
+  reg rep_ins;
+  reg rep_lost;
+  reg [PUSH_W-1:0] rep_n;
+  reg [E_W*PUSH_N-1:0] rep_push;
+  reg [E_W-1:0] rep_entry;
+  reg [1:0] rep_pred;
+  reg [15:0] hdr_end;
+  integer sym;
+  integer fill;
+
+  // Predict the type of the next position from the frame layout
+  always @(*) begin
+    hdr_end = {8'd0, cfg_uw_len} + {8'd0, cfg_hdr_len};
+  end
+
+  function [1:0] predict;
+    input [15:0] pos;
+    input [15:0] data_run;
+    input [7:0] pilot_run;
+    input [15:0] hdr_limit;
+    begin
+      if (pos < {8'd0, cfg_uw_len}) begin
+        predict = PKD_TYPE_UW;
+      end else if (pos < hdr_limit) begin
+        predict = PKD_TYPE_HDR;
+      end else if ((cfg_pilot_len != 8'd0) &&
+                   (((pilot_run == 8'd0) && (data_run == cfg_pilot_spacing)) ||
+                    ((pilot_run != 8'd0) && (pilot_run < cfg_pilot_len)))) begin
+        predict = PKD_TYPE_PILOT;
+      end else begin
+        predict = PKD_TYPE_DATA;
+      end
+    end
+  endfunction
+
+  // Build the pushes of this clock
+  always @(*) begin
+    rep_state = seq_state;
+    rep_pos = seq_next_pos;
+    rep_len = seq_frame_len;
+    rep_data_run = seq_data_run;
+    rep_pilot_run = seq_pilot_run;
+    rep_desc = seq_last_desc;
+    rep_ins = seq_ins_pend;
+    rep_lost = 1'b0;
+    rep_n = {PUSH_W{1'b0}};
+    rep_push = {E_W * PUSH_N{1'b0}};
+    rep_entry = {E_W{1'b0}};
+    rep_pred = PKD_TYPE_DATA;
+
+    // Stop taking symbols once lock is lost
+    if ((rep_state == ST_RUN) && !seq_lock_s2) begin
+      rep_state = ST_FILL;
+      rep_lost  = 1'b1;
+    end
+
+    for (sym = 0; sym < SYM_IN; sym = sym + 1) begin
+      if (seq_sym_vld_s2[sym]) begin
+        if ((rep_state == ST_WAIT) && seq_start_ok && seq_lock_s2 && seq_sym_pos0_s2[sym] &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT)) begin
+          rep_state = ST_RUN;
+          rep_pos = 16'd0;
+          rep_data_run = 16'd0;
+          rep_pilot_run = 8'd0;
+          rep_ins = 1'b0;
+        end else if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_INSERT)) begin
+          rep_ins = 1'b1;
+        end else if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_SKIP)) begin
+          // Skip placeholder at the expected position
+          rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run, hdr_end);
+          rep_entry = {E_W{1'b0}};
+          rep_entry[E_TAG+:2] = 2'b11;
+          rep_entry[E_SKIP] = 1'b1;
+          rep_entry[E_INS] = rep_ins;
+          rep_entry[E_TYPE+:2] = rep_pred;
+          rep_entry[E_DESC+:4] = (rep_pos == 16'd0) ? seq_sym_desc_s2[4*sym+:4] : rep_desc;
+          rep_entry[E_FS] = (rep_pos == 16'd0);
+          rep_entry[E_FL] = (rep_pos == rep_len - 16'd1);
+          rep_push[E_W*rep_n+:E_W] = rep_entry;
+          rep_n = rep_n + 1'b1;
+          rep_ins = 1'b0;
+          if (rep_pos == 16'd0) begin
+            rep_len = cfg_frame_len;
+          end
+          rep_desc = rep_entry[E_DESC+:4];
+          if (rep_pred == PKD_TYPE_DATA) begin
+            rep_data_run  = (rep_pilot_run != 8'd0) ? 16'd1 : rep_data_run + 16'd1;
+            rep_pilot_run = 8'd0;
+          end else if (rep_pred == PKD_TYPE_PILOT) begin
+            rep_pilot_run = rep_pilot_run + 8'd1;
+          end else begin
+            rep_data_run  = 16'd0;
+            rep_pilot_run = 8'd0;
+          end
+          rep_pos = (rep_entry[E_FL]) ? 16'd0 : rep_pos + 16'd1;
+        end
+        // Push the symbol itself
+        if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT)) begin
+          rep_entry = {E_W{1'b0}};
+          rep_entry[E_DATA+:32] = seq_sym_smp_s2[32*sym+:32];
+          rep_entry[E_TAG+:2] = seq_sym_tag_s2[2*sym+:2];
+          rep_entry[E_INS] = rep_ins;
+          rep_entry[E_TYPE+:2] = seq_sym_type_s2[2*sym+:2];
+          rep_entry[E_DESC+:4] = seq_sym_desc_s2[4*sym+:4];
+          rep_entry[E_FS] = (rep_pos == 16'd0);
+          if (rep_pos == 16'd0) begin
+            rep_len = cfg_frame_len;
+          end
+          rep_entry[E_FL] = (rep_pos == rep_len - 16'd1);
+          rep_push[E_W*rep_n+:E_W] = rep_entry;
+          rep_n = rep_n + 1'b1;
+          rep_ins = 1'b0;
+          rep_desc = rep_entry[E_DESC+:4];
+          if (rep_entry[E_TYPE+:2] == PKD_TYPE_DATA) begin
+            rep_data_run  = (rep_pilot_run != 8'd0) ? 16'd1 : rep_data_run + 16'd1;
+            rep_pilot_run = 8'd0;
+          end else if (rep_entry[E_TYPE+:2] == PKD_TYPE_PILOT) begin
+            rep_pilot_run = rep_pilot_run + 8'd1;
+          end else begin
+            rep_data_run  = 16'd0;
+            rep_pilot_run = 8'd0;
+          end
+          rep_pos = (rep_entry[E_FL]) ? 16'd0 : rep_pos + 16'd1;
+        end
+      end
+    end
+
+    // Complete the frame with erased placeholders after loss of lock
+    if ((seq_state == ST_FILL) && (seq_fifo_space >= PUSH_ROOM)) begin
+      for (fill = 0; fill < 2; fill = fill + 1) begin
+        if ((rep_state == ST_FILL) && (rep_pos == 16'd0)) begin
+          rep_state = ST_END;
+        end else if (rep_state == ST_FILL) begin
+          rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run, hdr_end);
+          rep_entry = {E_W{1'b0}};
+          rep_entry[E_TAG+:2] = 2'b11;
+          rep_entry[E_TYPE+:2] = rep_pred;
+          rep_entry[E_DESC+:4] = rep_desc;
+          rep_entry[E_FL] = (rep_pos == rep_len - 16'd1);
+          rep_push[E_W*rep_n+:E_W] = rep_entry;
+          rep_n = rep_n + 1'b1;
+          if (rep_pred == PKD_TYPE_DATA) begin
+            rep_data_run  = (rep_pilot_run != 8'd0) ? 16'd1 : rep_data_run + 16'd1;
+            rep_pilot_run = 8'd0;
+          end else if (rep_pred == PKD_TYPE_PILOT) begin
+            rep_pilot_run = rep_pilot_run + 8'd1;
+          end
+          rep_pos = (rep_entry[E_FL]) ? 16'd0 : rep_pos + 16'd1;
+        end
+      end
+    end
+  end
+
+  // Advance the repair state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state <= ST_WAIT;
+      seq_next_pos <= 16'd0;
+      seq_frame_len <= 16'd0;
+      seq_data_run <= 16'd0;
+      seq_pilot_run <= 8'd0;
+      seq_last_desc <= 4'd0;
+      seq_ins_pend <= 1'b0;
+      seq_in_lost <= 1'b0;
+    end else begin
+      seq_state <= ((seq_state == ST_END) && seq_restart) ? ST_WAIT : rep_state;
+      seq_next_pos <= rep_pos;
+      seq_frame_len <= rep_len;
+      seq_data_run <= rep_data_run;
+      seq_pilot_run <= rep_pilot_run;
+      seq_last_desc <= rep_desc;
+      seq_ins_pend <= rep_ins;
+      seq_in_lost <= rep_lost;
+    end
+  end
+
+  // Symbol FIFO
+  reg [E_W-1:0] seq_fifo[0:FIFO_N-1];
+  reg [FIFO_AW-1:0] seq_fifo_wr;
+  reg [FIFO_AW-1:0] seq_fifo_rd;
+  wire seq_fifo_pop = (seq_fifo_cnt >= 2);
+  wire [FIFO_AW-1:0] seq_fifo_rd1 = seq_fifo_rd + 1'b1;
+  wire [E_W-1:0] seq_pop0 = seq_fifo[seq_fifo_rd];
+  wire [E_W-1:0] seq_pop1 = seq_fifo[seq_fifo_rd1];
+  wire [FIFO_AW:0] seq_push_n = {{(FIFO_AW + 1 - PUSH_W) {1'b0}}, rep_n};
+  wire seq_push_ovf = (seq_push_n > seq_fifo_space);
+  integer slot;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < PUSH_N; slot = slot + 1) begin
+      if (slot < rep_n) begin
+        seq_fifo[seq_fifo_wr+slot[FIFO_AW-1:0]] <= rep_push[E_W*slot+:E_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_fifo_wr  <= {FIFO_AW{1'b0}};
+      seq_fifo_rd  <= {FIFO_AW{1'b0}};
+      seq_fifo_cnt <= {(FIFO_AW + 1) {1'b0}};
+      seq_in_ovf   <= 1'b0;
+    end else begin
+      seq_fifo_wr  <= seq_fifo_wr + seq_push_n[FIFO_AW-1:0];
+      seq_fifo_rd  <= seq_fifo_rd + {{(FIFO_AW - 2) {1'b0}}, seq_fifo_pop, 1'b0};
+      seq_fifo_cnt <= seq_fifo_cnt + seq_push_n - {{(FIFO_AW - 1) {1'b0}}, seq_fifo_pop, 1'b0};
+      seq_in_ovf   <= seq_push_ovf;
+    end
+  end
+
+  // Pack two symbols into one store word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_in_wd_valid <= 1'b0;
+    end else begin
+      seq_in_wd_valid <= seq_fifo_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    seq_in_wd_data <= {seq_pop1[E_DATA+:32], seq_pop0[E_DATA+:32]};
+    seq_in_wd_tag  <= {seq_pop1[E_TAG+:2], seq_pop0[E_TAG+:2]};
+    seq_in_wd_type <= {seq_pop1[E_TYPE+:2], seq_pop0[E_TYPE+:2]};
+    seq_in_wd_desc <= seq_pop0[E_DESC+:4];
+    seq_in_wd_fs   <= seq_pop0[E_FS];
+    seq_in_wd_fl   <= seq_pop1[E_FL];
+    seq_in_wd_mark <= {seq_pop1[E_INS], seq_pop1[E_SKIP], seq_pop0[E_INS], seq_pop0[E_SKIP]};
+  end
+
+  assign seq_in_end = (seq_state == ST_END) && (seq_fifo_cnt == {(FIFO_AW + 1) {1'b0}}) &&
+      !seq_in_wd_valid;
+  assign seq_in_busy = (seq_state != ST_WAIT) || (seq_fifo_cnt != {(FIFO_AW + 1) {1'b0}}) ||
+      seq_in_wd_valid;
+
+endmodule
