@@ -72,9 +72,15 @@ Units
 
 .. include:: design/str.rst
 
+.. include:: design/fsc.rst
+
+.. include:: design/seq.rst
+
 .. include:: design/mxe.rst
 
 .. include:: design/pp.rst
+
+.. include:: design/spad.rst
 
 .. include:: design/dmap.rst
 

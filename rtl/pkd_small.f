@@ -38,6 +38,13 @@ rtl/str/pkd_str_farrow.v
 rtl/str/pkd_str_lock.v
 rtl/str/pkd_str_loop.v
 rtl/str/pkd_str_nco.v
+rtl/seq/pkd_seq.v
+rtl/seq/pkd_seq_bat.v
+rtl/seq/pkd_seq_era.v
+rtl/seq/pkd_seq_in.v
+rtl/seq/pkd_seq_tag.v
+rtl/seq/pkd_seq_tile.v
+rtl/seq/pkd_seq_wr.v
 rtl/spad/pkd_spad.v
 rtl/spad/pkd_spad_bank.v
 rtl/spad/pkd_spad_chkimg.v

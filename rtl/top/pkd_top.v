@@ -236,6 +236,45 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] str_evt_insert;
 
 
+  // Symbol-tagged T/2 stream, idle until frame sync is built
+  wire [CNT_W-1:0] fsc_t2_cnt;
+  wire [PKD_SMP_W*LANES-1:0] fsc_t2_i;
+  wire [PKD_SMP_W*LANES-1:0] fsc_t2_q;
+  wire [LANES-1:0] fsc_t2_tag;
+  wire [LANES-1:0] fsc_t2_mid;
+  wire [PKD_SLIP_W*LANES-1:0] fsc_t2_slip;
+  wire [PKD_TYPE_W*LANES-1:0] fsc_t2_type;
+  wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
+  wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
+  wire fsc_lock;
+
+  assign fsc_t2_cnt = {CNT_W{1'b0}};
+  assign fsc_t2_i = {PKD_SMP_W * LANES{1'b0}};
+  assign fsc_t2_q = {PKD_SMP_W * LANES{1'b0}};
+  assign fsc_t2_tag = {LANES{1'b0}};
+  assign fsc_t2_mid = {LANES{1'b0}};
+  assign fsc_t2_slip = {PKD_SLIP_W * LANES{1'b0}};
+  assign fsc_t2_type = {PKD_TYPE_W * LANES{1'b0}};
+  assign fsc_t2_pos = {PKD_POS_W * LANES{1'b0}};
+  assign fsc_t2_desc = {PKD_DESC_IDX_W * LANES{1'b0}};
+  assign fsc_lock = 1'b0;
+
+  // Sequencer
+  wire seq_idle;
+  wire seq_job_valid;
+  wire [PKD_JOB_W-1:0] seq_job;
+  wire [16*COLS-1:0] seq_act_rd_data;
+  wire [CNT_W-1:0] seq_tag_cnt;
+  wire [LANES-1:0] seq_tag_erase;
+  wire [PKD_TYPE_W*LANES-1:0] seq_tag_type;
+  wire [PKD_DESC_IDX_W*LANES-1:0] seq_tag_desc;
+  wire [LANES-1:0] seq_tag_bank;
+  wire [LANES-1:0] seq_tag_fstart;
+  wire [LANES-1:0] seq_tag_flast;
+  wire [1:0] seq_bank_free;
+  wire [PKD_EVT_W-1:0] seq_evt_overflow;
+  wire [32*SEQ_STAT_N-1:0] seq_stat;
+
   // Scratchpad and loader
   wire [32*PKD_SPAD_CFG_WORDS-1:0] reg_spad_cfg;
   wire [32*SPAD_CTL_N-1:0] reg_spad_ctl;
@@ -291,8 +330,26 @@ module pkd_top #(
   wire [LANES-1:0] pp_eq_flast;
   wire [LANES-1:0] pp_eq_wlast;
 
-  // Frame sync and the sequencer are not built, so these outputs end here and the registers of
-  // those units are read back but drive nothing
+  // Inference path registers and handshakes
+  wire [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_cfg;
+  wire [32*PKD_SEQ_CFG_WORDS-1:0] reg_seq_cfg;
+  wire [32*SEQ_CTL_N-1:0] reg_seq_ctl;
+  wire [SEQ_CTL_N-1:0] reg_seq_ctl_wr;
+  wire reg_cmt_seq;
+  wire dmap_dist_valid;
+  wire dmap_dist_bank;
+  wire [15:0] dmap_dist;
+  wire [1:0] spad_load_req_bank;
+  wire [2*PKD_BANK_LAYERS_W-1:0] spad_net_layers;
+  wire [2*PKD_BANK_DESCS_W-1:0] spad_net_desc;
+  wire mxe_job_ready;
+  wire pp_done_valid;
+  wire [PKD_JOB_W-1:0] pp_done_job;
+  wire [1:0] pp_obuf_busy;
+  wire [CNT_W-1:0] pp_tag_pop;
+
+  // Frame sync is not built, so the timing output ends here and its registers are read back but
+  // drive nothing
   // verilator lint_off UNUSEDSIGNAL
   wire [CNT_W-1:0] str_t2_cnt;
   wire [PKD_SMP_W*LANES-1:0] str_t2_i;
@@ -302,27 +359,12 @@ module pkd_top #(
   wire [PKD_SLIP_W*LANES-1:0] str_t2_slip;
   wire [32*DEC_CTL_N-1:0] reg_dec_ctl;
   wire [DEC_CTL_N-1:0] reg_dec_ctl_wr;
-  wire [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_cfg;
   wire [32*FSC_CTL_N-1:0] reg_fsc_ctl;
   wire [FSC_CTL_N-1:0] reg_fsc_ctl_wr;
-  wire [32*PKD_SEQ_CFG_WORDS-1:0] reg_seq_cfg;
-  wire [32*SEQ_CTL_N-1:0] reg_seq_ctl;
-  wire [SEQ_CTL_N-1:0] reg_seq_ctl_wr;
-  wire reg_cmt_seq;
-  wire dmap_dist_valid;
-  wire dmap_dist_bank;
-  wire [15:0] dmap_dist;
+  wire [PKD_EVT_W-1:0] seq_evt_erased;
   wire [PKD_EVT_W-1:0] mf_evt_ovf;
-  wire [1:0] spad_load_req_bank;
-  wire [2*PKD_BANK_LAYERS_W-1:0] spad_net_layers;
-  wire [2*PKD_BANK_DESCS_W-1:0] spad_net_desc;
   wire mxe_idle;
-  wire mxe_job_ready;
-  wire pp_done_valid;
-  wire [PKD_JOB_W-1:0] pp_done_job;
-  wire [1:0] pp_obuf_busy;
   wire pp_idle;
-  wire [CNT_W-1:0] pp_tag_pop;
   // verilator lint_on UNUSEDSIGNAL
 
   // Demapper events
@@ -331,15 +373,13 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] dmap_evt_erased;
   wire [PKD_EVT_W-1:0] dmap_evt_frames;
 
-  // Idle sources of the units that are not built
+  // Status of the decimation chain, which has none, and of frame sync, which is not built
   wire [32*DEC_STAT_N-1:0] dec_stat;
   wire [32*FSC_STAT_N-1:0] fsc_stat;
-  wire [32*SEQ_STAT_N-1:0] seq_stat;
   wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
 
   assign dec_stat = {32 * DEC_STAT_N{1'b0}};
   assign fsc_stat = {32 * FSC_STAT_N{1'b0}};
-  assign seq_stat = {32 * SEQ_STAT_N{1'b0}};
   assign fsc_desc_tab = {PKD_DESC_N * PKD_DESC_W{1'b0}};
 
   // Route event counts to the statistics counters
@@ -351,7 +391,7 @@ module pkd_top #(
   assign cnt_evt[PKD_EVT_W*PKD_CNT_ERASED_SYM+:PKD_EVT_W] = dmap_evt_erased;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_WINDOW+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_ENTRY+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_OVERFLOW_SEG+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_OVERFLOW_SEG+:PKD_EVT_W] = seq_evt_overflow;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_DROP+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_UW_UNCONFIRMED+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_CLIP+:PKD_EVT_W] = fe_evt_clip;
@@ -370,7 +410,7 @@ module pkd_top #(
   assign irq_src[PKD_IRQ_FRAME_LOST] = 1'b0;
   assign irq_src[PKD_IRQ_TIMING_LOST] = 1'b0;
   assign irq_src[PKD_IRQ_CYCLE_SLIP] = 1'b0;
-  assign irq_src[PKD_IRQ_OVERFLOW] = 1'b0;
+  assign irq_src[PKD_IRQ_OVERFLOW] = |seq_evt_overflow;
   assign irq_src[PKD_IRQ_LOAD_DONE] = spad_irq_load_done;
   assign irq_src[PKD_IRQ_LOAD_ERR] = spad_irq_load_err;
   assign irq_src[PKD_IRQ_LOAD_REFUSED] = spad_irq_load_refused;
@@ -451,7 +491,7 @@ module pkd_top #(
       .reg_cmt_seq    (reg_cmt_seq),
       .mf_blk         (mf_blk),
       .fsc_frame_safe (1'b1),
-      .seq_idle       (1'b1),
+      .seq_idle       (seq_idle),
       .fsc_frame_start(1'b0),
       .fsc_frame_page (1'b0),
       .dmap_frame_done(dmap_frame_done),
@@ -459,7 +499,7 @@ module pkd_top #(
       .cnt_evt        (cnt_evt),
       .irq_src        (irq_src),
       .str_lock       (str_lock),
-      .fsc_lock       (1'b0),
+      .fsc_lock       (fsc_lock),
       .spad_bank_valid(spad_bank_valid),
       .spad_load_busy (spad_load_busy)
   );
@@ -551,7 +591,65 @@ module pkd_top #(
       .str_evt_insert(str_evt_insert)
   );
 
-  // Scratchpad and loader, banks always free while no sequencer assigns windows
+  // Inference sequencer
+  pkd_seq #(
+      .LANES(LANES),
+      .ROWS (ROWS),
+      .COLS (COLS)
+  ) u_seq (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .fsc_t2_cnt        (fsc_t2_cnt),
+      .fsc_t2_i          (fsc_t2_i),
+      .fsc_t2_q          (fsc_t2_q),
+      .fsc_t2_tag        (fsc_t2_tag),
+      .fsc_t2_mid        (fsc_t2_mid),
+      .fsc_t2_slip       (fsc_t2_slip),
+      .fsc_t2_type       (fsc_t2_type),
+      .fsc_t2_pos        (fsc_t2_pos),
+      .fsc_t2_desc       (fsc_t2_desc),
+      .fsc_lock          (fsc_lock),
+      .fsc_desc_tab      (fsc_desc_tab),
+      .reg_fsc_cfg       (reg_fsc_cfg),
+      .reg_seq_cfg       (reg_seq_cfg),
+      .reg_seq_ctl       (reg_seq_ctl),
+      .reg_seq_ctl_wr    (reg_seq_ctl_wr),
+      .reg_cmt_seq       (reg_cmt_seq),
+      .seq_stat          (seq_stat),
+      .seq_idle          (seq_idle),
+      .seq_job_valid     (seq_job_valid),
+      .seq_job           (seq_job),
+      .mxe_job_ready     (mxe_job_ready),
+      .mxe_act_rd_en     (mxe_act_rd_en),
+      .mxe_act_rd_hid    (mxe_act_rd_hid),
+      .mxe_act_rd_slot   (mxe_act_rd_slot),
+      .mxe_act_rd_buf    (mxe_act_rd_buf),
+      .mxe_act_rd_row    (mxe_act_rd_row),
+      .seq_act_rd_data   (seq_act_rd_data),
+      .pp_done_valid     (pp_done_valid),
+      .pp_done_job       (pp_done_job),
+      .pp_obuf_busy      (pp_obuf_busy),
+      .seq_tag_cnt       (seq_tag_cnt),
+      .seq_tag_erase     (seq_tag_erase),
+      .seq_tag_type      (seq_tag_type),
+      .seq_tag_desc      (seq_tag_desc),
+      .seq_tag_bank      (seq_tag_bank),
+      .seq_tag_fstart    (seq_tag_fstart),
+      .seq_tag_flast     (seq_tag_flast),
+      .pp_tag_pop        (pp_tag_pop),
+      .dmap_dist_valid   (dmap_dist_valid),
+      .dmap_dist_bank    (dmap_dist_bank),
+      .dmap_dist_value   (dmap_dist),
+      .spad_bank_valid   (spad_bank_valid),
+      .spad_load_req_bank(spad_load_req_bank),
+      .spad_net_layers   (spad_net_layers),
+      .spad_net_desc     (spad_net_desc),
+      .seq_bank_free     (seq_bank_free),
+      .seq_evt_overflow  (seq_evt_overflow),
+      .seq_evt_erased    (seq_evt_erased)
+  );
+
+  // Scratchpad and loader
   pkd_spad #(
       .LANES(LANES),
       .ROWS (ROWS)
@@ -615,7 +713,7 @@ module pkd_top #(
       .pp_tab_rd_bank       (pp_tab_rd_bank),
       .spad_tab_rd_data     (spad_tab_rd_data),
       .spad_load_req_bank   (spad_load_req_bank),
-      .seq_bank_free        (2'b11),
+      .seq_bank_free        (seq_bank_free),
       .spad_bank_valid      (spad_bank_valid),
       .spad_load_busy       (spad_load_busy),
       .spad_net_layers      (spad_net_layers),
@@ -628,7 +726,7 @@ module pkd_top #(
       .spad_irq_load_refused(spad_irq_load_refused)
   );
 
-  // Matrix engine, idle until the sequencer issues jobs
+  // Matrix engine
   pkd_mxe #(
       .LANES(LANES),
       .ROWS (ROWS),
@@ -636,8 +734,8 @@ module pkd_top #(
   ) u_mxe (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .seq_job_valid  (1'b0),
-      .seq_job        ({PKD_JOB_W{1'b0}}),
+      .seq_job_valid  (seq_job_valid),
+      .seq_job        (seq_job),
       .mxe_job_ready  (mxe_job_ready),
       .mxe_wt_rd_en   (mxe_wt_rd_en),
       .mxe_wt_rd_bank (mxe_wt_rd_bank),
@@ -648,7 +746,7 @@ module pkd_top #(
       .mxe_act_rd_slot(mxe_act_rd_slot),
       .mxe_act_rd_buf (mxe_act_rd_buf),
       .mxe_act_rd_row (mxe_act_rd_row),
-      .seq_act_rd_data({16 * COLS{1'b0}}),
+      .seq_act_rd_data(seq_act_rd_data),
       .pp_act_rd_data (pp_act_rd_data),
       .mxe_drn_valid  (mxe_drn_valid),
       .mxe_drn_row    (mxe_drn_row),
@@ -693,13 +791,13 @@ module pkd_top #(
       .pp_done_job     (pp_done_job),
       .pp_obuf_busy    (pp_obuf_busy),
       .pp_idle         (pp_idle),
-      .seq_tag_cnt     ({CNT_W{1'b0}}),
-      .seq_tag_erase   ({LANES{1'b0}}),
-      .seq_tag_type    ({PKD_TYPE_W * LANES{1'b0}}),
-      .seq_tag_desc    ({PKD_DESC_IDX_W * LANES{1'b0}}),
-      .seq_tag_bank    ({LANES{1'b0}}),
-      .seq_tag_fstart  ({LANES{1'b0}}),
-      .seq_tag_flast   ({LANES{1'b0}}),
+      .seq_tag_cnt     (seq_tag_cnt),
+      .seq_tag_erase   (seq_tag_erase),
+      .seq_tag_type    (seq_tag_type),
+      .seq_tag_desc    (seq_tag_desc),
+      .seq_tag_bank    (seq_tag_bank),
+      .seq_tag_fstart  (seq_tag_fstart),
+      .seq_tag_flast   (seq_tag_flast),
       .pp_tag_pop      (pp_tag_pop),
       .pp_eq_valid     (pp_eq_valid),
       .dmap_eq_ready   (dmap_eq_ready),
