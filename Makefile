@@ -31,3 +31,6 @@ test:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Optional flows: formal proofs and synthesis
+-include $(wildcard mk/*.mk)

@@ -70,3 +70,38 @@ each symmetric INT8 in -127 to 127. Rows at and above ``N`` are zero. The input 
 window's ``K1``, the input count of each later layer is the output count of the layer before, and the output
 count of the last layer is the window step. The scratchpad checks the magic number and the layer counts when
 a load completes and marks the bank invalid if they are wrong.
+
+Capture ring
+~~~~~~~~~~~~
+
+Capture is not built in this release, and the manager never writes. The format below is the one that capture
+will use, so that software can be written against it.
+
+The ring is ``CAP_SIZE`` bytes at ``CAP_BASE``. Each captured window is one record of whole 64-byte lines written
+at ``CAP_PTR``, which advances by the record length and wraps to the base when the record would not fit before
+the end of the ring. A record never wraps inside itself, and the tail of the ring that it skips is left as it
+was.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes of a record
+     - Content
+   * - 0 to 3
+     - Window sequence number, counting every window since the last SEQ commit
+   * - 4 to 5
+     - Frame number of the window's frame, from its descriptor
+   * - 6
+     - Window index in its frame
+   * - 7
+     - Bits 1 to 0 the capture mode (1 input window, 2 output symbols), bit 2 the bank, bit 3 set when any
+       sample or symbol of the record is erased
+   * - 8 to 15
+     - Zero
+   * - 16 onwards
+     - Samples or symbols in order, two bytes each (real part in the low byte, imaginary part in the high byte),
+       ``K1`` T/2 samples for an input window and ``STEP`` symbols for an output window, padded with zeros to
+       the next 64-byte line
+
+A window that cannot be written before the next one is ready is not written. It is counted as a dropped capture,
+the capture-dropped interrupt is raised, and the sequence number still counts it, so software sees the gap.

@@ -1,3 +1,4 @@
 # Known issues
 
-- top_e2e: the chain from frame sync to the demapper (fsc, seq, spad, mxe, pp) is not yet wired in `pkd_top`, so the first bank load never reports a result and the test stops there.
+- top_e2e: frame sync and the sequencer are not yet wired in `pkd_top`, so after both bank loads complete no LLR frame arrives and the test stops at its first frame wait.
+- pkd_seq with no valid bank: the sequencer runs each window as a one-layer job on a bank that no load owns and erases every output, while the scratchpad checker's `read_valid` rule forbids any engine or post-processing read of an invalid bank; no test reaches this case yet, and the specification has to choose between allowing such reads and routing erased windows around the engine.
