@@ -20,7 +20,7 @@ finding is also in the known-issues list of the README.
        overlap-save cannot run at the large build's 4 samples per clock (nor a 1-path one at 1).
      - high
      - The filter has 2 x ``LANES`` paths, 8 and 2.
-     - TBD_DR0
+     - ``mf_stream`` (20 blocks at 4 and 1 samples per clock, no output gap). The top-level sustained-rate test is not written yet.
    * - DR-1
      - Layer 1 of a 16-window batch needs one sample from each of 16 windows per step. With four samples per
        word in four banks a row takes 4 clocks, layer 1 takes 192 cycles and the large build falls to about
@@ -28,7 +28,7 @@ finding is also in the known-issues list of the README.
      - high
      - Tile reads of four steps through a double-buffered ``COLS`` x 4 tile. Lead and K1 are multiples of 4
        and the window step is even, and commit checks it.
-     - TBD_DR1
+     - ``seq_sched`` (224 cycles per two batches, layer 1 in K1 cycles) and ``regs_commit`` and ``regs_smoke`` (SEQ commit refused for a bad lead, K1 or step)
    * - DR-2
      - With a hysteresis count of one and input power at a range edge every batch is mixed and costs
        112 + 48 = 160 cycles per 16 windows (512 Mbaud large, 128 Mbaud small), so the window store overflows.
@@ -47,7 +47,7 @@ finding is also in the known-issues list of the README.
        1.58 times over-confident and neural windows after return under-confident.
      - medium
      - One variance estimate per bank, updated by pilots of that bank, chosen by the symbol's bank tag.
-     - TBD_DR4
+     - ``dmap_model`` (per-bank estimates, seeds and selection by the bank tag). A test across a real fallback transition needs fallback, which is not built.
    * - DR-5
      - The mode is known only a few clocks after the last header symbol, so about four data symbols at
        600 Mbaud leave the frame unit with the previous frame's mode.
@@ -61,35 +61,35 @@ finding is also in the known-issues list of the README.
      - high
      - An equalizer output is erased when a tagged input of its window lies within a programmed reach,
        by default the whole window.
-     - Not built yet (sequencer is not in this release)
+     - ``seq_stream`` (reach scenario: every output whose window touched a tagged input within the reach is erased)
    * - DR-7
      - Windows share samples, so dropping window w on overflow leaves windows w-1 and w+1 with missing or
        stale samples, either a hang or up to 32 wrong unflagged symbols.
      - high
      - Drop at segment granularity with segment valid bits, turn any window touching an invalid segment into
        placeholders, and admit a window only with its whole span reserved.
-     - Not built yet (sequencer is not in this release)
+     - ``seq_stream`` (overflow scenario: a 2,600 to 3,600-clock output stall, order, count and flags kept)
    * - DR-8
      - A load waits until no job uses the bank, but windows keep being assigned to it during a fade, so the
        load never starts.
      - high
      - Stop assigning the bank from the request on, bound the wait, and refuse a load of the current primary
        bank.
-     - Not built yet (loader is not in this release)
+     - ``spad_load`` (a load requested while the engine reads the bank waits and starts one clock after the bank is free, and a load of the primary bank is refused). The formal bound on the wait is not written yet.
    * - DR-9
      - A commit of new ring radii and mode table at a modulation change reaches the demapper while earlier
        frames are still upstream, so they are demapped with the new radii and no flag.
      - medium
      - Two pages of frame-level settings selected through the frame descriptor, and the commit is busy until
        the old page drains.
-     - TBD_DR9
+     - ``dmap_model`` (a page rewritten while old-page frames are in flight, old frames bit-exact) and ``regs_basic`` (FRAME commit busy until the old page drains)
    * - DR-10
      - A PE is about 1,000 cells, so even the small array is over 100,000 cells, 3 to 4 times the layout
        limit, and ``LANES`` was the only size parameter.
      - high
      - Separate ``ROWS`` and ``COLS`` parameters and one reduced-size layout configuration. Units are checked
        against 40,000 cells.
-     - TBD_DR10
+     - Every unit takes ``ROWS`` and ``COLS``. The reduced-size synthesis is in the synthesis chapter.
    * - DR-11
      - 10% backpressure in runs of 1,000 clocks overflows the store, and the plan budgeted only the average
        rate.
@@ -103,4 +103,4 @@ finding is also in the known-issues list of the README.
      - low
      - The supported range is 10 to 600 Mbaud (150 small), and at exactly 2 samples per symbol every drop is a
        marked skip.
-     - TBD_DR12
+     - ``str_track`` (exactly 2 samples per symbol at +100 and +500 ppm with noise, every drop marked, no broken pair, items plus skips equal the symbols sent)
