@@ -1,0 +1,276 @@
+// AXI4 memory model
+
+module pkd_tb_axi_mem #(
+    parameter integer ADDR_W = 32,
+    parameter integer DATA_W = 128,
+    parameter integer ID_W = 4,
+    parameter integer MAX_READS = 8
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic [    ID_W-1:0] m_axi_awid,
+    input  logic [  ADDR_W-1:0] m_axi_awaddr,
+    input  logic [         7:0] m_axi_awlen,
+    input  logic [         2:0] m_axi_awsize,
+    input  logic [         1:0] m_axi_awburst,
+    input  logic                m_axi_awvalid,
+    output logic                m_axi_awready,
+    input  logic [  DATA_W-1:0] m_axi_wdata,
+    input  logic [DATA_W/8-1:0] m_axi_wstrb,
+    input  logic                m_axi_wlast,
+    input  logic                m_axi_wvalid,
+    output logic                m_axi_wready,
+    output logic [    ID_W-1:0] m_axi_bid,
+    output logic [         1:0] m_axi_bresp,
+    output logic                m_axi_bvalid,
+    input  logic                m_axi_bready,
+    input  logic [    ID_W-1:0] m_axi_arid,
+    input  logic [  ADDR_W-1:0] m_axi_araddr,
+    input  logic [         7:0] m_axi_arlen,
+    input  logic [         2:0] m_axi_arsize,
+    input  logic [         1:0] m_axi_arburst,
+    input  logic                m_axi_arvalid,
+    output logic                m_axi_arready,
+    output logic [    ID_W-1:0] m_axi_rid,
+    output logic [  DATA_W-1:0] m_axi_rdata,
+    output logic [         1:0] m_axi_rresp,
+    output logic                m_axi_rlast,
+    output logic                m_axi_rvalid,
+    input  logic                m_axi_rready
+);
+
+  localparam integer BEAT_BYTES = DATA_W / 8;
+  localparam integer BEAT_SHIFT = $clog2(BEAT_BYTES);
+
+  typedef struct {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    int                len;
+    longint            due;
+  } burst_t;
+
+  typedef struct {
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+    logic [1:0]        resp;
+  } error_t;
+
+  // Contents, one word per beat address
+  logic [DATA_W-1:0] mem[longint];
+
+  // Timing knobs
+  int latency_min = 4;
+  int latency_max = 40;
+  int ready_percent = 70;
+  int valid_percent = 80;
+
+  // Error ranges
+  error_t errors[$];
+
+  // Traffic log
+  longint read_bursts = 0;
+  longint read_beats = 0;
+  longint write_bursts = 0;
+  longint write_beats = 0;
+  longint error_beats = 0;
+  longint unloaded_beats = 0;
+  int peak_reads = 0;
+
+  // Bursts in flight
+  burst_t reads[$];
+  burst_t writes[$];
+  burst_t responses[$];
+  int read_beat;
+  int write_beat;
+  logic read_error;
+  longint now = 0;
+
+  // Load a $readmemh-style file of full beats, @ lines giving the beat address
+  task automatic load(input string path);
+    int file;
+    string line;
+    longint address;
+    logic [DATA_W-1:0] word;
+    int loaded;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("TEST FAILED: cannot open memory file %s", path);
+      $fatal(1, "memory file");
+    end
+    address = 0;
+    loaded  = 0;
+    while ($fgets(
+        line, file
+    )) begin
+      if (line.len() < 2 || line.substr(0, 1) == "//") continue;
+      if (line.getc(0) == "@") begin
+        void'($sscanf(line.substr(1, line.len() - 1), "%h", address));
+      end else if ($sscanf(line, "%h", word) == 1) begin
+        mem[address] = word;
+        address++;
+        loaded++;
+      end
+    end
+    $fclose(file);
+    $display("[mem] loaded %0d beats from %s", loaded, path);
+  endtask
+
+  // Answer every beat in [lo, hi] with the given response
+  task automatic add_error(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi,
+                           input logic [1:0] resp);
+    error_t range;
+    range.lo   = lo;
+    range.hi   = hi;
+    range.resp = resp;
+    errors.push_back(range);
+  endtask
+
+  task automatic clear_errors();
+    errors.delete();
+  endtask
+
+  task automatic set_timing(input int lat_min, input int lat_max, input int ready_pct,
+                            input int valid_pct);
+    latency_min   = lat_min;
+    latency_max   = lat_max;
+    ready_percent = ready_pct;
+    valid_percent = valid_pct;
+  endtask
+
+  function automatic logic [1:0] response_at(input logic [ADDR_W-1:0] addr);
+    foreach (errors[k]) begin
+      if (addr >= errors[k].lo && addr <= errors[k].hi) return errors[k].resp;
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] word_at(input logic [ADDR_W-1:0] addr);
+    longint index;
+    index = longint'(addr >> BEAT_SHIFT);
+    if (mem.exists(index)) return mem[index];
+    unloaded_beats++;
+    return '0;
+  endfunction
+
+  // Pick a read burst to serve, the oldest of a random ID among those that are due
+  function automatic int pick_read();
+    int heads[$];
+    logic [(1<<ID_W)-1:0] seen;
+    seen = '0;
+    foreach (reads[k]) begin
+      if (!seen[reads[k].id]) begin
+        seen[reads[k].id] = 1'b1;
+        if (reads[k].due <= now) heads.push_back(k);
+      end
+    end
+    if (heads.size() == 0) return -1;
+    return heads[$urandom_range(heads.size()-1)];
+  endfunction
+
+  int serving;
+
+  always @(posedge clk or negedge rst_n) begin
+    burst_t burst;
+    if (!rst_n) begin
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      serving = -1;
+      read_beat = 0;
+      write_beat = 0;
+      m_axi_arready <= 1'b0;
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_rlast <= 1'b0;
+      m_axi_rid <= '0;
+      m_axi_rdata <= '0;
+      m_axi_rresp <= '0;
+      m_axi_bvalid <= 1'b0;
+      m_axi_bid <= '0;
+      m_axi_bresp <= '0;
+    end else begin
+      now++;
+
+      // Accept read addresses while the queue has room
+      if (m_axi_arvalid && m_axi_arready) begin
+        burst.id   = m_axi_arid;
+        burst.addr = m_axi_araddr;
+        burst.len  = int'(m_axi_arlen) + 1;
+        burst.due  = now + $urandom_range(latency_max, latency_min);
+        reads.push_back(burst);
+        read_bursts++;
+        if (reads.size() > peak_reads) peak_reads = reads.size();
+      end
+      m_axi_arready <= (reads.size() < MAX_READS) && ($urandom_range(99) < ready_percent);
+
+      // Serve read data beat by beat, holding a beat until it is taken
+      if (m_axi_rvalid && m_axi_rready) begin
+        read_beats++;
+        if (m_axi_rresp != 2'b00) error_beats++;
+        if (m_axi_rlast) begin
+          reads.delete(serving);
+          serving   = -1;
+          read_beat = 0;
+        end else begin
+          read_beat++;
+        end
+        m_axi_rvalid <= 1'b0;
+      end
+      if (!m_axi_rvalid || m_axi_rready) begin
+        if (serving < 0) serving = pick_read();
+        if (serving >= 0 && ($urandom_range(99) < valid_percent)) begin
+          burst = reads[serving];
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid <= burst.id;
+          m_axi_rdata <= word_at(burst.addr + ADDR_W'(read_beat * BEAT_BYTES));
+          m_axi_rresp <= response_at(burst.addr + ADDR_W'(read_beat * BEAT_BYTES));
+          m_axi_rlast <= (read_beat == burst.len - 1);
+        end
+      end
+
+      // Accept write addresses and data
+      if (m_axi_awvalid && m_axi_awready) begin
+        burst.id   = m_axi_awid;
+        burst.addr = m_axi_awaddr;
+        burst.len  = int'(m_axi_awlen) + 1;
+        burst.due  = 0;
+        writes.push_back(burst);
+        write_bursts++;
+      end
+      m_axi_awready <= (writes.size() < MAX_READS) && ($urandom_range(99) < ready_percent);
+      if (m_axi_wvalid && m_axi_wready && writes.size() != 0) begin
+        longint index;
+        logic [DATA_W-1:0] word;
+        index = longint'((writes[0].addr >> BEAT_SHIFT) + ADDR_W'(write_beat));
+        word  = mem.exists(index) ? mem[index] : '0;
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          if (m_axi_wstrb[b]) word[8*b+:8] = m_axi_wdata[8*b+:8];
+        end
+        mem[index] = word;
+        write_beats++;
+        if (write_beat == writes[0].len - 1) begin
+          burst = writes.pop_front();
+          burst.due = now + $urandom_range(latency_max, latency_min);
+          responses.push_back(burst);
+          write_beat = 0;
+        end else begin
+          write_beat++;
+        end
+      end
+      m_axi_wready <= (writes.size() != 0 || (m_axi_awvalid && m_axi_awready)) && ($urandom_range(
+          99
+      ) < ready_percent);
+
+      // Write responses in completion order
+      if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
+      if ((!m_axi_bvalid || m_axi_bready) && responses.size() != 0 && responses[0].due <= now) begin
+        burst = responses.pop_front();
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid <= burst.id;
+        m_axi_bresp <= response_at(burst.addr);
+      end
+    end
+  end
+
+endmodule
