@@ -94,7 +94,7 @@ ring lies in bank ``s mod 4`` at word ``(s / 4) * STEP / 2``, and the ring holds
 reference geometry (``K1`` 48, ``LEAD`` 8, ``STEP`` 16) gives 128 segments of 8 words, 4,096 samples.
 The writer takes one word per clock.
 
-A window's span covers ``a = ceil(LEAD / STEP)`` segments before its own and
+A window's span covers ``a = ceil(LEAD / (2 * STEP))`` segments before its own and
 ``b = floor((K1 - LEAD - 4) / (2 * STEP))`` after it. A window is ready when segment ``w + b`` is
 complete, and a segment is released when every window that reads it has been fetched. The oldest
 segment still needed is therefore ``F - a``, where ``F`` is the count of windows fetched.
