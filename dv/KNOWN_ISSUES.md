@@ -2,4 +2,3 @@
 
 - top_e2e: frame sync and the sequencer are not yet wired in `pkd_top`, so after both bank loads complete no LLR frame arrives and the test stops at its first frame wait.
 - pkd_seq with no valid bank: the sequencer runs each window as a one-layer job on a bank that no load owns and erases every output, while the scratchpad checker's `read_valid` rule forbids any engine or post-processing read of an invalid bank; no test reaches this case yet, and the specification has to choose between allowing such reads and routing erased windows around the engine.
-- seq_model_lead: the sequencer design section (window geometry and the store) gives a window a span of `ceil(LEAD / STEP)` segments before its own, so with `LEAD` 12 and `STEP` 8 window 1 of an episode touches a segment before the episode and must leave wholly erased, but `pkd_seq` leaves symbols 0 to 4 of it unerased; either the span formula (`ceil(LEAD / (2 * STEP))` would match the RTL) or the RTL has to change.
