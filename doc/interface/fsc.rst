@@ -1,10 +1,11 @@
 Frame sync and carrier (``fsc``, block ``0x0A00``)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The frame sync unit is configured in the FRAME group, so a change of the frame layout, the unique word or
-the carrier loop takes effect at a frame start, or at once while frame sync is not locked. The frame's
-modulation comes from the mode table in the frame-level page of the ``dmap`` block. Bits that are not
-listed read as zero.
+the carrier loop takes effect at a frame start, or at once while frame sync is not locked. A FRAME commit
+that lands while the unit is searching or confirming also restarts the search, because a candidate found
+under the old layout means nothing under the new one. The frame's modulation comes from the mode table in
+the frame-level page of the ``dmap`` block. Bits that are not listed read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +65,7 @@ listed read as zero.
      - 2
      - RW
      - FRAME
-     - Frames in which a candidate must be confirmed before lock, 1 to 15.
+     - Frames after the first detection in which the unique word must be found again before lock, 1 to 15.
    * - ``0x010``
      - 19:16
      - ``MISS_N``
@@ -78,7 +79,7 @@ listed read as zero.
      - 1
      - RW
      - FRAME
-     - Apply the coarse frequency estimate of the unique-word peak.
+     - Load the coarse frequency estimate of the unique-word peak into the carrier loop at acquisition. When 0 the loop starts from zero frequency.
    * - ``0x014``
      - 15:0
      - ``FRAME_LEN``
@@ -99,7 +100,7 @@ listed read as zero.
      - 512
      - RW
      - FRAME
-     - Data symbols between pilot blocks, not 0 when ``PILOT_LEN`` is not 0.
+     - Data symbols between pilot blocks. The unit needs at least 8 when ``PILOT_LEN`` is not 0.
    * - ``0x01C``
      - 15:0
      - ``ACCEPT_FRAC``
@@ -107,34 +108,55 @@ listed read as zero.
      - RW
      - FRAME
      - Peak acceptance fraction, unsigned with 16 fraction bits, of the squared window energy.
+   * - ``0x01C``
+     - 19:16
+     - ``CORR_SHIFT``
+     - 7
+     - RW
+     - FRAME
+     - Right shift from the 16-bit T/2 sample to the 8-bit correlator symbol.
    * - ``0x020``
      - 15:0
      - ``CAR_KP``
-     - ``0x0800``
+     - ``0x6000``
      - RW
      - FRAME
-     - Carrier loop proportional gain.
+     - Carrier loop phase gain per block, unsigned with 16 fraction bits.
    * - ``0x020``
      - 31:16
      - ``CAR_KI``
-     - ``0x0040``
+     - ``0x1000``
      - RW
      - FRAME
-     - Carrier loop integral gain.
+     - Carrier loop frequency gain per block, in 2 to the minus 24 turn per symbol per turn of phase error.
    * - ``0x024``
      - 15:0
      - ``SLIP_THRESH``
      - ``0x2000``
      - RW
      - FRAME
-     - Pilot phase error, in units of 1/65536 turn, beyond which a cycle slip is reported.
+     - Block phase error, in units of 1/65536 turn, beyond which a cycle slip is reported in lock. The loop then takes the whole error as a phase step and leaves its frequency alone.
    * - ``0x024``
      - 19:16
      - ``SNR_AVG``
-     - 4
+     - 6
      - RW
      - FRAME
-     - Pilot SNR averaging, a weight of 2 to the minus ``SNR_AVG`` per pilot block.
+     - Pilots and pilot pairs per signal and noise estimate, 2 to the ``SNR_AVG``. Values below 2 act as 2 and above 12 as 12.
+   * - ``0x024``
+     - 23:20
+     - ``FLL_SHIFT``
+     - 1
+     - RW
+     - FRAME
+     - Frequency pull-in gain before lock, 2 to the minus ``FLL_SHIFT``.
+   * - ``0x024``
+     - 27:24
+     - ``NVAR_SHIFT``
+     - 8
+     - RW
+     - FRAME
+     - Right shift from the 16-bit T/2 sample to INT8 for the pilot power estimates. Program it equal to the sequencer's ``QSHIFT``.
    * - ``0x100``
      - 0
      - ``RELOCK``
@@ -148,7 +170,7 @@ listed read as zero.
      - 0
      - RW
      - direct
-     - Hold the carrier loop state.
+     - Hold the carrier loop state. The rotator keeps turning at the held frequency.
    * - ``0x180``
      - 1:0
      - ``STATE``
@@ -157,30 +179,50 @@ listed read as zero.
      - 
      - Frame sync state: 0 search, 1 confirm, 2 lock.
    * - ``0x180``
+     - 7:4
+     - ``MODE``
+     - 0
+     - RO
+     - 
+     - Mode of the last descriptor written.
+   * - ``0x180``
      - 31:16
      - ``FRAME_NUM``
      - 0
      - RO
      - 
-     - Number of the last frame started, modulo 65536.
+     - Number of the frame the flywheel is in, modulo 65536.
    * - ``0x184``
      - 31:0
      - ``FREQ``
      - 0
      - RO
      - 
-     - Carrier frequency estimate, two's complement, in turns per symbol times 2 to the 32.
+     - Carrier frequency, two's complement, in turns per symbol times 2 to the 32.
    * - ``0x188``
      - 15:0
      - ``PHASE_ERR``
      - 0
      - RO
      - 
-     - Phase error of the last pilot block, two's complement, 1/65536 turn.
-   * - ``0x188``
-     - 31:16
-     - ``SNR``
+     - Phase error of the last block that updated the loop, two's complement, 1/65536 turn.
+   * - ``0x18C``
+     - 15:0
+     - ``SIG_POW``
      - 0
      - RO
      - 
-     - Pilot SNR in dB, unsigned with 8 fraction bits.
+     - Pilot signal power of the last estimate, INT8 squared (see ``NVAR_SHIFT``).
+   * - ``0x18C``
+     - 31:16
+     - ``NOISE_POW``
+     - 0
+     - RO
+     - 
+     - Pilot noise power per complex symbol of the last estimate, INT8 squared, saturating at 65535.
+
+The status words are sampled as any status word is. ``SIG_POW`` is updated after every ``2^SNR_AVG``
+pilots and ``NOISE_POW`` after every ``2^SNR_AVG`` pairs of consecutive pilots, and the pilot SNR is
+``10 log10(SIG_POW / NOISE_POW)`` dB. Both come from the derotated on-time pilot samples quantized as the
+sequencer quantizes them, so ``NOISE_POW`` is in the units of the demapper's noise variance when
+``NVAR_SHIFT`` equals ``QSHIFT``.

@@ -1,0 +1,340 @@
+Frame sync and carrier recovery
+===============================
+
+The frame sync unit takes the T/2 stream of the timing unit, finds the unique word, keeps a flywheel on
+the frame, derotates every sample by the carrier phase and tags every item with its symbol type, frame
+position and descriptor index. The stream passes through a fixed pipeline and is never stalled, so every
+input item leaves the unit, in order, 19 clocks after it arrived.
+
+.. code-block:: text
+
+   str_t2 -> input reg -> tagging (flywheel, NCO) -> rotator per lane (11 clocks) -> tap -> delay (6) -> fsc_t2
+                               |                                                    |
+                               +-> correlator -> lock state                         +-> carrier loop, header vote, SNR
+                                   (trees, CORDIC)   |                                        |
+                                                     +----> descriptors <---------------------+
+
+The unit is built from ``pkd_fsc`` (input, tagging, NCO, descriptors), ``pkd_fsc_corr`` (correlator and
+coarse frequency), ``pkd_fsc_tree`` (pipelined adder tree), ``pkd_fsc_sync`` (lock state),
+``pkd_fsc_rot`` (rotator), ``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and header
+vote), ``pkd_fsc_snr`` (pilot power estimates) and ``pkd_fsc_out`` (output delay).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and synchronized reset.
+   * - ``str_t2_cnt``, ``_i``, ``_q``, ``_tag``, ``_mid``, ``_slip``
+     - in
+     - T/2 stream
+     - Items of the timing unit.
+   * - ``str_lock``
+     - in
+     - 1
+     - Timing lock. A unique word starts a search candidate only while it is high.
+   * - ``fsc_t2_cnt``, ``_i``, ``_q``, ``_tag``, ``_mid``, ``_slip``
+     - out
+     - T/2 stream
+     - The same items, derotated. Lanes at and above the count are zero.
+   * - ``fsc_t2_type``, ``fsc_t2_pos``, ``fsc_t2_desc``
+     - out
+     - 2, 16, 4 per lane
+     - Symbol type (``PKD_TYPE_*``), frame position and descriptor index of each item.
+   * - ``fsc_lock``
+     - out
+     - 1
+     - The items of this clock were tagged in lock.
+   * - ``fsc_desc_tab``
+     - out
+     - ``PKD_DESC_N`` x ``PKD_DESC_W``
+     - Descriptor table, entry ``d`` at bits ``[PKD_DESC_W*d +: PKD_DESC_W]``.
+   * - ``reg_fsc_cfg``, ``reg_fsc_ctl``, ``reg_fsc_ctl_wr``, ``fsc_stat``
+     - in, in, in, out
+     - 320, 32, 1, 128
+     - Register words, see the interface specification.
+   * - ``reg_dmap_cfg_p0``, ``reg_dmap_cfg_p1``, ``reg_frame_page``
+     - in
+     - 480, 480, 1
+     - Frame-level pages. Only word 0 (mode table) is read.
+   * - ``reg_cmt_frame``
+     - in
+     - 1
+     - FRAME commit pulse.
+   * - ``fsc_frame_safe``
+     - out
+     - 1
+     - High whenever the unit is not locked, and in the clock of a frame start in lock.
+   * - ``fsc_frame_start``, ``fsc_frame_page``
+     - out
+     - 1, 1
+     - Pulse and page of each descriptor written for a frame that started in lock.
+   * - ``fsc_nvar``, ``fsc_nvar_valid``
+     - out
+     - 16, 1
+     - Pilot noise variance and its update pulse.
+   * - ``fsc_evt_lock``, ``_unlock``, ``_cycle_slip``, ``_unconfirmed``
+     - out
+     - 3 each
+     - Event increments for the statistics counters, 0 or 1 per clock.
+
+Item tagging
+------------
+
+The tagging stage keeps the flywheel position ``P`` (the position the next normal on-time symbol will
+take), the frame number and the bounds of the next pilot block. Each on-time item advances the flywheel by
+a step of 1, or 2 when it carries a skip, or 0 when it carries an insert, so the position of an item with a
+skip is one more than it would have been and an inserted symbol repeats the previous position. A midpoint
+item takes the position, type and descriptor of the on-time item before it, also across clocks. The
+position of on-time item ``j`` of a clock is ``P + c_j - 1`` modulo ``FRAME_LEN``, with ``c_j`` the sum of
+the steps up to and including item ``j``. An insert at position 0 therefore belongs to the previous frame.
+
+The type follows from the position: unique word below ``UW_LEN``, header below ``UW_LEN + 4*HDR_REP``,
+pilot inside a pilot block and data otherwise. The first pilot block starts ``PILOT_SPACING`` symbols
+after the header, and each following one ``PILOT_SPACING`` symbols after the end of the previous one. The
+last block of a frame is cut at the frame end. The descriptor index of an item is its frame number modulo
+16.
+
+While the unit is searching, positions and types are still present but mean nothing, and ``fsc_lock`` is
+low.
+
+Unique-word correlator
+----------------------
+
+The correlator takes the on-time symbols, up to two per clock in the large build. Each symbol is reduced
+to 8 bits, ``s = sat127((x + 2^(CORR_SHIFT-1)) >> CORR_SHIFT)``, and an erased symbol is zero. The
+differential product ``d_n = s_n conj(s_(n-1))`` is kept as ``floor(d/16)``, 12 bits per part, and the
+energy ``e_n = floor(|s_n|^2 / 16)``. Both go into histories of 128 entries.
+
+For every symbol ``n`` the unit forms, with ``L = UW_LEN`` and ``u_k`` the pattern symbol (+1 or -1),
+
+``C_n = sum over k = 1..L-1 of u_k u_(k-1) d_(n-L+1+k)``, ``E_n = sum over k = 0..L-1 of e_(n-L+1+k)``
+
+through three pipelined 128-input adder trees per symbol position (real, imaginary, energy), so every
+position is tested. ``E_n`` is normalized by a shift ``m`` that places it in ``[2^14, 2^15)``, and the same
+shift is applied to ``C_n`` with saturation to 16 bits. With ``P = Cr^2 + Ci^2`` and
+``Qh = floor(En^2 / 2^14)`` the peak is accepted when ``4 P > ACCEPT_FRAC * Qh`` and ``E_n`` is not zero.
+This is ``|C|^2 > ACCEPT_FRAC / 2^16 * E^2`` to within the truncation of ``Qh``. A window is counted only
+when none of its ``L`` symbols was erased since reset, so neither a dropout nor the empty history after
+reset can pass the test.
+
+The angle of the first accepted window of a clock is taken by a 16-iteration vectoring CORDIC. Its
+result, in ``2^-16`` turn per symbol, is the coarse frequency, because the differential product removes
+the modulation and leaves ``exp(j 2 pi f)``.
+
+Lock rules
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Result
+   * - search
+     - a window is accepted while ``str_lock`` is high
+     - The flywheel is placed so that the window's last symbol has position ``UW_LEN - 1``, the frame
+       number advances, and the state becomes confirm (lock when ``CONFIRM_N`` is 0).
+   * - confirm
+     - the window ending at position ``UW_LEN - 1`` is accepted
+     - After ``CONFIRM_N`` such frames the state becomes lock and ``fsc_evt_lock`` pulses.
+   * - confirm
+     - that window is not accepted
+     - Back to search, ``fsc_evt_unconfirmed`` pulses.
+   * - lock
+     - that window is not accepted
+     - The miss count rises, and at ``MISS_N`` the state becomes search and ``fsc_evt_unlock`` pulses.
+       An accepted window clears the count.
+   * - any
+     - ``RELOCK`` written
+     - Search, with ``fsc_evt_unlock`` when the unit was locked.
+   * - search or confirm
+     - FRAME commit
+     - Search.
+
+The expected window is the first one in the frame at or past position ``UW_LEN - 1``, so a skip over that
+position still gives one check per frame. A unique word found in noise is therefore never enough: lock
+needs it again at the same place in ``CONFIRM_N`` more frames, and lock is declared in the
+``CONFIRM_N + 1``-th frame, about 16 clocks after its unique word ends. The first frame that starts in
+lock is the next one.
+
+Descriptors
+-----------
+
+Each frame gets a descriptor ``{page, modulation, mode, frame number}`` in entry ``frame number mod 16``.
+It is written when the header vote of the frame is complete, with the mode's modulation read from word 0
+of the page ``reg_frame_page`` selects at that time. The entry is in ``fsc_desc_tab`` at least one clock
+before the frame's first data symbol leaves the unit, which is why the output passes a 6-clock delay after
+the tap. Descriptors are also written for the frames of the confirm state and for the frame in which lock
+is declared, but ``fsc_frame_start`` pulses only for frames that started in lock, in the clock in which the
+entry first shows.
+
+When lock is lost before the header of a frame that started in lock has been decided, the descriptor is
+written at the loss of lock with the mode of the previous descriptor, so every frame counted by
+``fsc_frame_start`` has exactly one pulse. No descriptor is written while the unit searches.
+
+A frame start in lock is the clock in which the flywheel passes the end of the frame, and
+``fsc_frame_safe`` is high then. A FRAME commit that completes in that clock is seen by the unit from the
+next clock. At most the new frame's first two symbols are tagged before that, and they are unique-word
+symbols under any layout, so the new frame is tagged wholly with the new settings.
+
+Carrier NCO and rotator
+-----------------------
+
+The NCO holds a 32-bit phase ``F`` (turns times ``2^32``) and the loop frequency ``w`` (turns per symbol
+times ``2^32``). ``F`` is the phase of the last symbol tagged. The unit keeps the multiples
+``M_h = h * (w >>> 1)`` for ``h = 0..9``, registered one clock after ``w``. On-time item ``j`` of a clock
+takes phase ``F + M_(2 c_j)``, and a midpoint takes ``F + M_(2 c + 1)`` with ``c`` the sum of the steps up to
+its on-time item (0 when that item was in an earlier clock). At the end of the clock
+``F = F + M_(2 c_total)``. A phase step of the loop waits in a pending register and is added to ``F`` in
+the next clock, which keeps the update to two adds. Steps that would be added while the flywheel is
+between position ``FRAME_LEN - 4`` and the end of the unique word are held and added after it, so that the
+unique word sees one phase.
+
+The rotator derotates every item by its phase ``p``, the top 16 bits of the item phase. It is exact as
+follows (``>>`` is an arithmetic shift):
+
+1. ``a = (-p) mod 2^16``, ``q = (a[15:14] + a[13]) mod 4`` and ``r`` = ``a[13:0]`` read as a signed 14-bit
+   number.
+2. Rotate by ``q`` quarter turns: ``(x, y)`` = ``(i, q_in)``, ``(-q_in, i)``, ``(-i, -q_in)`` or
+   ``(q_in, -i)`` for ``q`` = 0 to 3, then ``x = 4x``, ``y = 4y`` and ``z = 16 r``.
+3. For ``k = 0..13``: when ``z >= 0``, ``x, y, z = x - (y >> k), y + (x >> k), z - A_k``, otherwise
+   ``x, y, z = x + (y >> k), y - (x >> k), z + A_k``, all at once from the old values.
+4. ``i_out = sat16((x * 19898 + 65536) >> 17)`` and likewise ``q_out`` from ``y``.
+
+``A_k`` is ``round(2^20 atan(2^-k) / (2 pi))``: 131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+652, 326, 163, 81, 41, 20. The words are 20 bits, so nothing overflows. The rotator takes 11 clocks and the
+item tags travel beside it.
+
+Carrier loop
+------------
+
+The loop is measured at the tap, on derotated on-time items that are tagged in sync (confirm or lock) and
+not erased. A block closes on its last position, or when an item of another kind arrives while it is open
+(which covers a skip over the last position).
+
+* A pilot block gives ``Y = sum of y``.
+* The unique word gives ``Y = sum of u_k y_k``, and the half-word sums ``A1`` over positions ``[0, H)``
+  and ``A2`` over ``[H, 2H)``, with ``H`` = 16, 32 or 64 for ``UW_LEN`` below 64, below 128 and 128.
+
+The angles come from one vectoring CORDIC, in ``2^-16`` turn, the unique word's three in consecutive
+clocks. With ``e`` the angle of ``Y`` the loop updates once per block:
+
+* normally ``F = F + KP * e`` and ``w = w + ((KI * e) >>> 8)``;
+* in lock, when ``|e| > SLIP_THRESH``, a cycle slip: ``F = F + e * 2^16``, ``w`` unchanged, and
+  ``fsc_evt_cycle_slip`` pulses. Re-anchoring the phase keeps the jump out of the frequency integrator.
+
+Before lock the unique word also pulls in frequency: ``e_f = angle(A2) - angle(A1)`` modulo one turn and
+``w = w + ((e_f << (16 - log2 H)) >>> FLL_SHIFT)``. This runs only when no phase step fell inside the
+unique word. At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
+``FREQ_EN`` is 0.
+
+The loop holds on erasures: erased items add nothing, and a block without a usable item gives no update.
+A unique-word measurement counts only in a frame whose unique word the correlator accepted at the expected
+position, so a missed or erased unique word leaves the loop alone. ``CAR_HOLD`` stops every update.
+Between blocks the phase is extrapolated at ``w``.
+
+Header vote
+-----------
+
+The header symbols of each mode bit are summed, ``H_b``, and the bit is 1 when
+``Re(H_b conj(Y_uw)) < 0`` with ``Y_uw`` the unique-word sum of the same frame (both truncated to 16 bits).
+The unique word is the phase reference, so the header decodes right after acquisition, before the loop has
+settled. When the frame's unique word was missed, the loop phase is the reference instead. Erased header
+symbols add nothing. A bit with ``HDR_REP = 2t + 1`` is therefore decided right with up to ``t`` symbol
+errors.
+
+Pilot SNR and noise variance
+----------------------------
+
+Each derotated on-time pilot ``y`` is quantized as the sequencer does it,
+``y8 = sat127((y + 2^(NVAR_SHIFT-1)) >> NVAR_SHIFT)``. With ``N = 2^SNR_AVG``:
+
+* the signal amplitude is ``a = round(sum of Re(y8) / N)`` over ``N`` pilots, and ``SIG_POW = a^2``;
+* the noise is measured on differences of consecutive pilots of one block,
+  ``NOISE_POW = round(sum of |y8_k - y8_(k-1)|^2 / (2N))`` over ``N`` pairs, which needs no reference
+  and is blind to a constant phase error.
+
+Both counts run across blocks. ``fsc_nvar`` is ``NOISE_POW`` and ``fsc_nvar_valid`` pulses when it is
+updated. The assumed scale is the sequencer's: INT8 steps squared per complex symbol when ``NVAR_SHIFT``
+equals ``QSHIFT``. The rounding noise of the quantizer (1/6 step squared) is part of the estimate.
+
+Bounds
+------
+
+* ``PILOT_SPACING`` must be at least 8 when ``PILOT_LEN`` is not 0. Smaller spacings can put two block
+  boundaries in the symbols of one clock and close a pilot block while the previous one is still waiting
+  for the CORDIC. A bound checker assertion watches the second case.
+* The flywheel is re-placed with the correlator latency of about 16 clocks, which the minimum frame length
+  of 256 symbols covers for every unique-word length.
+* The descriptor leads the first data symbol of its frame by at least one clock at every rate.
+* The acquisition range is a quarter turn per symbol in magnitude (a quarter of the symbol rate). The
+  differential estimate itself is unambiguous up to half a turn, and the range is held to a quarter so that
+  the residual after the coarse step stays inside the ``1/(2H)`` turn per symbol that the half-word pull-in
+  can resolve. ``fsc_sync`` acquires at 0.24 turn per symbol of either sign at 15 dB Es/N0.
+* The pilot loop holds lock while the frequency error stays below about a quarter turn per pilot period
+  (``PILOT_LEN + PILOT_SPACING`` symbols).
+
+Verification
+------------
+
+The testbenches drive the unit from NumPy stimulus built on the frame format of the waveform generator,
+with the T/2 items formed directly from the symbols (midpoints are the mean of neighbours) and the carrier,
+noise, slips and erasures applied in NumPy. A NumPy check compares every output item with the transmitted
+stream. The table gives what ``make test`` measured on both builds, with frames of 1,024 symbols and a
+64-symbol unique word. ``fsc_sync`` runs its cases as segments separated by resets, with 5-symbol header
+bits and pilot blocks of 16 every 224 data symbols, and ``fsc_carrier`` uses pilot blocks of 32 every 96.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Result
+   * - ``fsc_sync``
+     - Frequency of +0.24 and -0.24 turn per symbol at 15 dB
+     - Lock declared in frame 2 (``CONFIRM_N`` = 2) in both, positions and types exact in every frame
+       that started in lock, largest pilot block phase error 4.1 degrees after the first locked frame
+   * - ``fsc_sync``
+     - Unique words removed from frame 5 on, ``MISS_N`` = 3
+     - Lock held through frames 5 and 6 and lost at the unique word of frame 7
+   * - ``fsc_sync``
+     - 20 frame lengths of noise with one unique word
+     - One candidate, rejected, never locked
+   * - ``fsc_sync``
+     - Modes alternating QPSK and 32APSK and others, 2 errors in each 5-symbol header bit, full rate,
+       the frame page flipped at two frame starts with a different mode table in page 1
+     - Every data item in lock (about 17,800) reads its own frame's mode, page and modulation, one
+       descriptor pulse with the right page per frame started in lock
+   * - ``fsc_sync``
+     - Two skips, two inserts and a skip inside a unique word, and a 1,500-symbol erasure
+     - Lock held, every position and type exact
+   * - ``fsc_sync``
+     - Reset under traffic
+     - Lock again in frame 2 after the reset, positions exact
+   * - ``fsc_carrier``
+     - 0.003 turn per symbol, Wiener phase noise of 0.002 rad per symbol, 20 dB
+     - Pilot block phase error 2.4 degrees rms, largest 6.0, stated bound 8 degrees and 4 degrees rms
+   * - ``fsc_carrier``
+     - Phase jump of 0.3 turn
+     - One cycle slip reported, none before it, phase back within the bound in the next frame
+   * - ``fsc_carrier``
+     - Es/N0 of 5, 10, 15, 20 and 25 dB
+     - Pilot SNR within 0.11 dB of the channel, noise variance within 0.25 dB of the expected INT8 value,
+       stated tolerance 1 dB
+   * - ``fsc_carrier``
+     - Rotator against the arithmetic above
+     - About 75,000 items bit-exact per build
+
+The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
+``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
+a frame started in lock gets its descriptor pulse at loss of lock, single-count events, and the spacing of
+the blocks fed to the angle CORDIC.

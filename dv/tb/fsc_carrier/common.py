@@ -1,0 +1,16 @@
+"""Scenario of the carrier test, shared by its generator and checker."""
+
+LEAD = 300
+FRAME_LEN = 1024
+PILOT_LEN = 32
+PILOT_SPACING = 96
+SNR_AVG = 7
+TRACK_FRAMES = 10
+TRACK_ESN0 = 20.0
+TRACK_FREQ = 0.003
+PHASE_NOISE = 0.002
+JUMP_FRAME = 7
+JUMP_POS = 500
+JUMP = 0.3
+SNR_POINTS = [5.0, 10.0, 15.0, 20.0, 25.0]
+SNR_FRAMES = 5

@@ -1,0 +1,305 @@
+// Vector-driven harness for the frame sync unit
+
+module tb_fsc_harness #(
+    parameter integer LANES = 4,
+    parameter integer MAX_CLOCKS = 400000
+);
+
+  `include "pkd_defs.vh"
+  `include "pkd_fsc_regs.vh"
+  `include "pkd_dmap_regs.vh"
+
+  localparam integer CNT_W = $clog2(LANES + 1);
+  localparam integer CFG_W = 32 * PKD_FSC_CFG_WORDS;
+  localparam integer STAT_W = 32 * PKD_FSC_STAT_WORDS;
+  localparam integer DMAP_W = 32 * PKD_DMAP_CFG_WORDS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [CNT_W-1:0] str_t2_cnt = '0;
+  logic [LANES*16-1:0] str_t2_i = '0;
+  logic [LANES*16-1:0] str_t2_q = '0;
+  logic [LANES-1:0] str_t2_tag = '0;
+  logic [LANES-1:0] str_t2_mid = '0;
+  logic [2*LANES-1:0] str_t2_slip = '0;
+  logic str_lock = 1'b1;
+  logic [CNT_W-1:0] fsc_t2_cnt;
+  logic [LANES*16-1:0] fsc_t2_i;
+  logic [LANES*16-1:0] fsc_t2_q;
+  logic [LANES-1:0] fsc_t2_tag;
+  logic [LANES-1:0] fsc_t2_mid;
+  logic [2*LANES-1:0] fsc_t2_slip;
+  logic [2*LANES-1:0] fsc_t2_type;
+  logic [16*LANES-1:0] fsc_t2_pos;
+  logic [4*LANES-1:0] fsc_t2_desc;
+  logic fsc_lock;
+  logic [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  logic [CFG_W-1:0] reg_fsc_cfg = PKD_FSC_CFG_RESET;
+  logic [31:0] reg_fsc_ctl = '0;
+  logic [0:0] reg_fsc_ctl_wr = '0;
+  logic [STAT_W-1:0] fsc_stat;
+  logic [DMAP_W-1:0] reg_dmap_cfg_p0 = PKD_DMAP_CFG_RESET;
+  logic [DMAP_W-1:0] reg_dmap_cfg_p1 = PKD_DMAP_CFG_RESET;
+  logic reg_frame_page = 1'b0;
+  logic reg_cmt_frame = 1'b0;
+  logic fsc_frame_safe;
+  logic fsc_frame_start;
+  logic fsc_frame_page;
+  logic [15:0] fsc_nvar;
+  logic fsc_nvar_valid;
+  logic [2:0] fsc_evt_lock;
+  logic [2:0] fsc_evt_unlock;
+  logic [2:0] fsc_evt_cycle_slip;
+  logic [2:0] fsc_evt_unconfirmed;
+
+  pkd_fsc #(
+      .LANES(LANES)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .str_t2_cnt         (str_t2_cnt),
+      .str_t2_i           (str_t2_i),
+      .str_t2_q           (str_t2_q),
+      .str_t2_tag         (str_t2_tag),
+      .str_t2_mid         (str_t2_mid),
+      .str_t2_slip        (str_t2_slip),
+      .str_lock           (str_lock),
+      .fsc_t2_cnt         (fsc_t2_cnt),
+      .fsc_t2_i           (fsc_t2_i),
+      .fsc_t2_q           (fsc_t2_q),
+      .fsc_t2_tag         (fsc_t2_tag),
+      .fsc_t2_mid         (fsc_t2_mid),
+      .fsc_t2_slip        (fsc_t2_slip),
+      .fsc_t2_type        (fsc_t2_type),
+      .fsc_t2_pos         (fsc_t2_pos),
+      .fsc_t2_desc        (fsc_t2_desc),
+      .fsc_lock           (fsc_lock),
+      .fsc_desc_tab       (fsc_desc_tab),
+      .reg_fsc_cfg        (reg_fsc_cfg),
+      .reg_fsc_ctl        (reg_fsc_ctl),
+      .reg_fsc_ctl_wr     (reg_fsc_ctl_wr),
+      .fsc_stat           (fsc_stat),
+      .reg_dmap_cfg_p0    (reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1    (reg_dmap_cfg_p1),
+      .reg_frame_page     (reg_frame_page),
+      .reg_cmt_frame      (reg_cmt_frame),
+      .fsc_frame_safe     (fsc_frame_safe),
+      .fsc_frame_start    (fsc_frame_start),
+      .fsc_frame_page     (fsc_frame_page),
+      .fsc_nvar           (fsc_nvar),
+      .fsc_nvar_valid     (fsc_nvar_valid),
+      .fsc_evt_lock       (fsc_evt_lock),
+      .fsc_evt_unlock     (fsc_evt_unlock),
+      .fsc_evt_cycle_slip (fsc_evt_cycle_slip),
+      .fsc_evt_unconfirmed(fsc_evt_unconfirmed)
+  );
+
+  always #5 clk = ~clk;
+
+  int unsigned cycle = 0;
+  int out_fd;
+  int ev_fd;
+  int rot_fd;
+  int stim_fd;
+  int cfg_fd;
+  int items_in = 0;
+  int items_out = 0;
+  int resets = 0;
+  bit probe_rot = 1'b0;
+  logic [1:0] last_state = '0;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (clock %0d)", reason, cycle);
+    $fatal(1, "%s", reason);
+  endtask
+
+  // Read the configuration words and the mode table
+  task automatic read_cfg();
+    logic [31:0] word;
+    int code;
+    cfg_fd = $fopen("cfg.txt", "r");
+    if (cfg_fd == 0) fail("cannot open cfg.txt");
+    for (int w = 0; w < PKD_FSC_CFG_WORDS; w++) begin
+      code = $fscanf(cfg_fd, "%h", word);
+      if (code != 1) fail("short cfg.txt");
+      reg_fsc_cfg[32*w+:32] = word;
+    end
+    code = $fscanf(cfg_fd, "%h", word);
+    if (code != 1) fail("cfg.txt has no mode table");
+    reg_dmap_cfg_p0[31:0] = word;
+    code = $fscanf(cfg_fd, "%h", word);
+    if (code != 1) fail("cfg.txt has no page 1 mode table");
+    reg_dmap_cfg_p1[31:0] = word;
+    $fclose(cfg_fd);
+  endtask
+
+  // Log the output items with the descriptor they point to
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fsc_t2_cnt > LANES) fail("output count above LANES");
+      for (int l = 0; l < LANES; l++) begin
+        if (l < fsc_t2_cnt) begin
+          logic [3:0] d;
+          logic signed [15:0] vi;
+          logic signed [15:0] vq;
+          d  = fsc_t2_desc[4*l+:4];
+          vi = fsc_t2_i[16*l+:16];
+          vq = fsc_t2_q[16*l+:16];
+          $fwrite(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, vi, vq,
+                  fsc_t2_tag[l], fsc_t2_mid[l], fsc_t2_slip[2*l+:2], fsc_t2_type[2*l+:2],
+                  fsc_t2_pos[16*l+:16], d, fsc_lock, fsc_desc_tab[PKD_DESC_W*d+:PKD_DESC_W]);
+          items_out++;
+          if (items_out == 1) $display("clock %0d: first items out", cycle);
+        end else if (fsc_t2_i[16*l+:16] != 0 || fsc_t2_q[16*l+:16] != 0 || fsc_t2_type[2*l+:2] != 0
+                     || fsc_t2_pos[16*l+:16] != 0) begin
+          fail("unused output lane not zero");
+        end
+      end
+      if (fsc_evt_lock != 0) $fwrite(ev_fd, "%0d lock %0d\n", cycle, fsc_evt_lock);
+      if (fsc_evt_unlock != 0) $fwrite(ev_fd, "%0d unlock %0d\n", cycle, fsc_evt_unlock);
+      if (fsc_evt_cycle_slip != 0) $fwrite(ev_fd, "%0d slip %0d\n", cycle, fsc_evt_cycle_slip);
+      if (fsc_evt_unconfirmed != 0)
+        $fwrite(ev_fd, "%0d unconfirmed %0d\n", cycle, fsc_evt_unconfirmed);
+      if (u_dut.fsc_car_dtheta_valid) begin
+        logic signed [15:0] pe;
+        pe = u_dut.u_car.fsc_car_phase_err;
+        $fwrite(ev_fd, "%0d loop %0d %0d\n", cycle, pe, $signed(u_dut.fsc_car_omega));
+      end
+      if (fsc_frame_start) $fwrite(ev_fd, "%0d frame_start %0d\n", cycle, fsc_frame_page);
+      if (fsc_nvar_valid) begin
+        $fwrite(ev_fd, "%0d nvar %0d %0d %0d\n", cycle, fsc_nvar,
+                fsc_stat[PKD_FSC_SIG_POW_LSB+:16], fsc_stat[PKD_FSC_NOISE_POW_LSB+:16]);
+      end
+      if (fsc_stat[1:0] != last_state) begin
+        $fwrite(ev_fd, "%0d state %0d\n", cycle, fsc_stat[1:0]);
+        $display("clock %0d: frame sync state %0d", cycle, fsc_stat[1:0]);
+        last_state = fsc_stat[1:0];
+      end
+    end
+  end
+
+  // Probe the rotators for the bit-exact check
+  always @(negedge rst_n) begin
+    if (probe_rot && cycle > 0) $fwrite(rot_fd, "R\n");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && probe_rot) begin
+      for (int l = 0; l < LANES; l++) begin
+        logic signed [15:0] pi;
+        logic signed [15:0] pq;
+        logic [15:0] ph;
+        if (l < u_dut.fsc_cnt_s1) begin
+          ph = u_dut.fsc_phase_s1[16*l+:16];
+          pi = u_dut.fsc_i_s1[16*l+:16];
+          pq = u_dut.fsc_q_s1[16*l+:16];
+          $fwrite(rot_fd, "P %0d %0d %0d\n", ph, pi, pq);
+        end
+        if (l < u_dut.fsc_cnt_t) begin
+          pi = u_dut.fsc_rot_i[16*l+:16];
+          pq = u_dut.fsc_rot_q[16*l+:16];
+          $fwrite(rot_fd, "Q %0d %0d\n", pi, pq);
+        end
+      end
+    end
+  end
+
+  // Flip the frame page at the next safe frame start in lock, as a FRAME commit does
+  int flip_requests = 0;
+  int flips_done = 0;
+
+  always @(posedge clk) begin
+    reg_cmt_frame <= 1'b0;
+    if (flip_requests != flips_done && rst_n && fsc_frame_safe
+        && fsc_stat[1:0] == PKD_FSC_STATE_LOCK) begin
+      reg_frame_page <= !reg_frame_page;
+      reg_cmt_frame <= 1'b1;
+      flips_done <= flips_done + 1;
+      $fwrite(ev_fd, "%0d page %0d\n", cycle, !reg_frame_page);
+      $display("clock %0d: frame page flipped to %0d", cycle, !reg_frame_page);
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CLOCKS) fail("watchdog expired");
+  end
+
+  initial begin
+    logic [15:0] op;
+    logic [15:0] cnt;
+    logic [15:0] vi;
+    logic [15:0] vq;
+    logic [15:0] fl;
+    int code;
+    int clocks;
+    probe_rot = $test$plusargs("rot");
+    read_cfg();
+    out_fd = $fopen("out.txt", "w");
+    ev_fd  = $fopen("events.txt", "w");
+    if (probe_rot) rot_fd = $fopen("rot.txt", "w");
+    stim_fd = $fopen("stim.txt", "r");
+    if (stim_fd == 0) fail("cannot open stim.txt");
+    $display("fsc harness: LANES=%0d", LANES);
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    clocks = 0;
+    while (!$feof(
+        stim_fd
+    )) begin
+      code = $fscanf(stim_fd, "%h %h", op, cnt);
+      if (code != 2) break;
+      @(negedge clk);
+      str_t2_cnt = '0;
+      str_t2_i = '0;
+      str_t2_q = '0;
+      str_t2_tag = '0;
+      str_t2_mid = '0;
+      str_t2_slip = '0;
+      reg_fsc_ctl_wr = '0;
+      reg_fsc_ctl = '0;
+      for (int l = 0; l < LANES; l++) begin
+        code = $fscanf(stim_fd, "%h %h %h", vi, vq, fl);
+        if (code != 3) fail("short stimulus line");
+        if (l < cnt) begin
+          str_t2_i[16*l+:16] = vi;
+          str_t2_q[16*l+:16] = vq;
+          str_t2_tag[l] = fl[0];
+          str_t2_mid[l] = fl[1];
+          str_t2_slip[2*l+:2] = fl[3:2];
+        end
+      end
+      rst_n = !op[0];
+      str_lock = !op[2];
+      if (op[0]) begin
+        resets++;
+        $fwrite(ev_fd, "%0d reset 0\n", cycle);
+        $display("clock %0d: reset under traffic", cycle);
+      end else begin
+        str_t2_cnt = cnt[CNT_W-1:0];
+        if (items_in == 0 && cnt != 0) $display("clock %0d: first items driven", cycle);
+        items_in += cnt;
+      end
+      if (op[3]) flip_requests++;
+      if (op[1]) begin
+        reg_fsc_ctl_wr = 1'b1;
+        reg_fsc_ctl[PKD_FSC_RELOCK_LSB] = 1'b1;
+        $display("clock %0d: relock", cycle);
+      end
+      clocks++;
+      if (clocks % 20000 == 0) $display("clock %0d: %0d stimulus clocks driven", cycle, clocks);
+    end
+    @(negedge clk);
+    str_t2_cnt = '0;
+    repeat (64) @(posedge clk);
+    $fclose(out_fd);
+    $fclose(ev_fd);
+    if (probe_rot) $fclose(rot_fd);
+    $display("items in %0d, items out %0d, resets %0d", items_in, items_out, resets);
+    if (resets == 0 && items_in != items_out) fail("item count changed");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,220 @@
+// Unique-word confirmation, flywheel checks and lock state
+
+module pkd_fsc_sync (
+    clk,
+    rst_n,
+    fsc_corr_res_valid,
+    fsc_corr_res_accept,
+    fsc_corr_res_tag,
+    fsc_corr_ang_valid,
+    fsc_corr_ang_tag,
+    fsc_uw_last_r,
+    fsc_confirm_n_r,
+    fsc_miss_n_r,
+    fsc_relock_r,
+    reg_cmt_frame,
+    fsc_str_lock_r,
+    fsc_state,
+    fsc_epoch,
+    fsc_acq_v,
+    fsc_acq_abs,
+    fsc_uw_good,
+    fsc_unlock,
+    fsc_car_coarse_valid,
+    fsc_evt_lock,
+    fsc_evt_unlock,
+    fsc_evt_unconfirmed
+);
+
+  parameter integer SYM = 2;
+  parameter integer TAG_W = 36;
+
+  // The shared definitions are used only in part here
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_defs.vh"
+  `include "pkd_fsc_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer POS_W = PKD_POS_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SYM-1:0] fsc_corr_res_valid;
+  input wire [SYM-1:0] fsc_corr_res_accept;
+  input wire [SYM*TAG_W-1:0] fsc_corr_res_tag;
+  input wire fsc_corr_ang_valid;
+  input wire [POS_W-1:0] fsc_corr_ang_tag;
+  input wire [15:0] fsc_uw_last_r;
+  input wire [3:0] fsc_confirm_n_r;
+  input wire [3:0] fsc_miss_n_r;
+  input wire fsc_relock_r;
+  input wire reg_cmt_frame;
+  input wire fsc_str_lock_r;
+  output reg [1:0] fsc_state;
+  output reg [1:0] fsc_epoch;
+  output reg fsc_acq_v;
+  output reg [POS_W-1:0] fsc_acq_abs;
+  output reg fsc_uw_good;
+  output wire fsc_unlock;
+  output wire fsc_car_coarse_valid;
+  output reg [PKD_EVT_W-1:0] fsc_evt_lock;
+  output reg [PKD_EVT_W-1:0] fsc_evt_unlock;
+  output reg [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
+
+  integer k;
+
+  // Judge the correlator results in symbol order
+  reg fsc_checked;
+  reg [3:0] fsc_conf_cnt;
+  reg [3:0] fsc_miss_cnt;
+  reg fsc_coarse_pend;
+  reg [POS_W-1:0] fsc_coarse_abs;
+  reg fsc_acq_c;
+  reg [POS_W-1:0] fsc_acq_abs_c;
+  reg fsc_check_c;
+  reg fsc_hit_c;
+  reg fsc_checked_run;
+  reg fsc_r_clean;
+  reg fsc_r_sync;
+  reg [1:0] fsc_r_epoch;
+  reg [POS_W-1:0] fsc_r_pos;
+
+  always @(*) begin
+    fsc_acq_c = 1'b0;
+    fsc_acq_abs_c = {POS_W{1'b0}};
+    fsc_check_c = 1'b0;
+    fsc_hit_c = 1'b0;
+    fsc_checked_run = fsc_checked;
+    for (k = 0; k < SYM; k = k + 1) begin
+      {fsc_r_clean, fsc_r_sync, fsc_r_epoch, fsc_r_pos} = fsc_corr_res_tag[TAG_W*k+POS_W+:POS_W+4];
+      if (fsc_corr_res_valid[k]) begin
+        if (fsc_state == PKD_FSC_STATE_SEARCH) begin
+          if (fsc_corr_res_accept[k] && fsc_r_clean && !fsc_acq_c) begin
+            fsc_acq_c = 1'b1;
+            fsc_acq_abs_c = fsc_corr_res_tag[TAG_W*k+:POS_W];
+          end
+        end else if (fsc_r_sync && (fsc_r_epoch == fsc_epoch)) begin
+          if (fsc_r_pos < fsc_uw_last_r) begin
+            fsc_checked_run = 1'b0;
+          end else if (!fsc_checked_run && !fsc_check_c) begin
+            fsc_check_c = 1'b1;
+            fsc_hit_c = fsc_corr_res_accept[k] && fsc_r_clean;
+            fsc_checked_run = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Advance the lock state
+  reg [1:0] fsc_state_c;
+  reg fsc_evt_lock_c;
+  reg fsc_evt_unlock_c;
+  reg fsc_evt_unconf_c;
+  reg [3:0] fsc_conf_c;
+  reg [3:0] fsc_miss_c;
+
+  always @(*) begin
+    fsc_state_c = fsc_state;
+    fsc_evt_lock_c = 1'b0;
+    fsc_evt_unlock_c = 1'b0;
+    fsc_evt_unconf_c = 1'b0;
+    fsc_conf_c = fsc_conf_cnt;
+    fsc_miss_c = fsc_miss_cnt;
+    if (fsc_relock_r) begin
+      fsc_state_c = PKD_FSC_STATE_SEARCH;
+      fsc_evt_unlock_c = (fsc_state == PKD_FSC_STATE_LOCK);
+    end else if (reg_cmt_frame && (fsc_state != PKD_FSC_STATE_LOCK)) begin
+      fsc_state_c = PKD_FSC_STATE_SEARCH;
+    end else begin
+      case (fsc_state)
+        PKD_FSC_STATE_SEARCH: begin
+          if (fsc_acq_c && fsc_str_lock_r) begin
+            fsc_conf_c = 4'd0;
+            fsc_miss_c = 4'd0;
+            if (fsc_confirm_n_r == 4'd0) begin
+              fsc_state_c = PKD_FSC_STATE_LOCK;
+              fsc_evt_lock_c = 1'b1;
+            end else begin
+              fsc_state_c = PKD_FSC_STATE_CONFIRM;
+            end
+          end
+        end
+        PKD_FSC_STATE_CONFIRM: begin
+          if (fsc_check_c) begin
+            if (fsc_hit_c) begin
+              fsc_conf_c = fsc_conf_cnt + 4'd1;
+              if (fsc_conf_c >= fsc_confirm_n_r) begin
+                fsc_state_c = PKD_FSC_STATE_LOCK;
+                fsc_evt_lock_c = 1'b1;
+              end
+            end else begin
+              fsc_state_c = PKD_FSC_STATE_SEARCH;
+              fsc_evt_unconf_c = 1'b1;
+            end
+          end
+        end
+        default: begin
+          if (fsc_check_c) begin
+            if (fsc_hit_c) begin
+              fsc_miss_c = 4'd0;
+            end else begin
+              fsc_miss_c = fsc_miss_cnt + 4'd1;
+              if (fsc_miss_c >= fsc_miss_n_r) begin
+                fsc_state_c = PKD_FSC_STATE_SEARCH;
+                fsc_evt_unlock_c = 1'b1;
+              end
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  wire fsc_rebase = (fsc_state == PKD_FSC_STATE_SEARCH) && fsc_acq_c && !fsc_relock_r
+      && !reg_cmt_frame && fsc_str_lock_r;
+  assign fsc_unlock = (fsc_state == PKD_FSC_STATE_LOCK) && (fsc_state_c != PKD_FSC_STATE_LOCK);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_state <= PKD_FSC_STATE_SEARCH;
+      fsc_conf_cnt <= 4'd0;
+      fsc_miss_cnt <= 4'd0;
+      fsc_checked <= 1'b1;
+      fsc_epoch <= 2'd0;
+      fsc_acq_v <= 1'b0;
+      fsc_acq_abs <= {POS_W{1'b0}};
+      fsc_coarse_pend <= 1'b0;
+      fsc_coarse_abs <= {POS_W{1'b0}};
+      fsc_uw_good <= 1'b0;
+      fsc_evt_lock <= {PKD_EVT_W{1'b0}};
+      fsc_evt_unlock <= {PKD_EVT_W{1'b0}};
+      fsc_evt_unconfirmed <= {PKD_EVT_W{1'b0}};
+    end else begin
+      fsc_state <= fsc_state_c;
+      fsc_conf_cnt <= fsc_conf_c;
+      fsc_miss_cnt <= fsc_miss_c;
+      fsc_checked <= fsc_rebase ? 1'b1 : fsc_checked_run;
+      fsc_acq_v <= fsc_rebase;
+      if (fsc_rebase) begin
+        fsc_uw_good <= 1'b1;
+      end else if (fsc_check_c) begin
+        fsc_uw_good <= fsc_hit_c;
+      end
+      if (fsc_rebase) begin
+        fsc_epoch <= fsc_epoch + 2'd1;
+        fsc_acq_abs <= fsc_acq_abs_c;
+        fsc_coarse_pend <= 1'b1;
+        fsc_coarse_abs <= fsc_acq_abs_c;
+      end else if (fsc_corr_ang_valid && (fsc_corr_ang_tag == fsc_coarse_abs)) begin
+        fsc_coarse_pend <= 1'b0;
+      end
+      fsc_evt_lock <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_evt_lock_c};
+      fsc_evt_unlock <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_evt_unlock_c};
+      fsc_evt_unconfirmed <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_evt_unconf_c};
+    end
+  end
+
+  assign fsc_car_coarse_valid = fsc_coarse_pend && fsc_corr_ang_valid && (fsc_corr_ang_tag == fsc_coarse_abs);
+
+endmodule
