@@ -89,6 +89,8 @@ def run_one(name, build, cfg, jobs):
                        "-Wno-fatal", "-Wno-lint", "-Wno-style",
                        "--x-assign", "unique", "--x-initial", "unique",
                        "-j", str(jobs), "-O2",
+                       # The benches are compile bound, so the C++ is built unoptimized
+                       "--MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                        "-I" + os.path.join(ROOT, "rtl", "include"),
                        "-I" + os.path.join(ROOT, "dv", "checkers"),
                        "-I" + test_dir,
