@@ -54,7 +54,7 @@ finding is also in the known-issues list of the README.
      - medium
      - A per-frame descriptor table written by the frame unit. Items carry the descriptor index and
        downstream units read it at their own frame start.
-     - Not built yet (frame sync is not in this release)
+     - ``fsc_sync`` (QPSK and 32APSK mode changes between consecutive frames with header errors up to the majority limit, every locked data item reads the right mode, page and modulation through its descriptor)
    * - DR-6
      - A dropout that ends at symbol 16w leaves 8 tagged samples in window w's lead. All 16 outputs of
        window w depend on them but leave unflagged.

@@ -38,6 +38,15 @@ rtl/str/pkd_str_farrow.v
 rtl/str/pkd_str_lock.v
 rtl/str/pkd_str_loop.v
 rtl/str/pkd_str_nco.v
+rtl/fsc/pkd_fsc.v
+rtl/fsc/pkd_fsc_car.v
+rtl/fsc/pkd_fsc_corr.v
+rtl/fsc/pkd_fsc_out.v
+rtl/fsc/pkd_fsc_rot.v
+rtl/fsc/pkd_fsc_snr.v
+rtl/fsc/pkd_fsc_sync.v
+rtl/fsc/pkd_fsc_tree.v
+rtl/fsc/pkd_fsc_vec.v
 rtl/seq/pkd_seq.v
 rtl/seq/pkd_seq_bat.v
 rtl/seq/pkd_seq_era.v

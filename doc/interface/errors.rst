@@ -52,7 +52,7 @@ broken, the lowest code is reported. Field names are those of the unit tables.
        checked, pending or requested in the same clock).
    * - FRAME
      - 6
-     - ``PILOT_LEN`` is not 0 and ``PILOT_SPACING`` is 0.
+     - ``PILOT_LEN`` is not 0 and ``PILOT_SPACING`` is below 8.
    * - FRAME
      - 7
      - ``CONFIRM_N`` or ``MISS_N`` is 0.

@@ -61,7 +61,7 @@ module pkd_regs_rules #(
     rule_frame_bits[PKD_ERR_FRAME_HDR_REP-1] = !rule_hdr_rep[0];
     rule_frame_bits[PKD_ERR_FRAME_LEN_MIN-1] = (rule_frame_len < FRAME_MIN);
     rule_frame_bits[PKD_ERR_FRAME_LEN_HDR-1] = ({1'b0, rule_frame_len} <= rule_uw_hdr_len);
-    rule_frame_bits[PKD_ERR_FRAME_PILOT-1] = (rule_pilot_len != 8'd0) && (rule_pilot_spacing == 16'd0);
+    rule_frame_bits[PKD_ERR_FRAME_PILOT-1] = (rule_pilot_len != 8'd0) && (rule_pilot_spacing < 16'd8);
     rule_frame_bits[PKD_ERR_FRAME_CONFIRM-1] = (rule_confirm_n == 4'd0) || (rule_miss_n == 4'd0);
   end
 

@@ -232,11 +232,18 @@ module pkd_top #(
 
   // Timing recovery
   wire str_lock;
+  reg str_lock_s1;
   wire [PKD_EVT_W-1:0] str_evt_skip;
   wire [PKD_EVT_W-1:0] str_evt_insert;
+  wire [CNT_W-1:0] str_t2_cnt;
+  wire [PKD_SMP_W*LANES-1:0] str_t2_i;
+  wire [PKD_SMP_W*LANES-1:0] str_t2_q;
+  wire [LANES-1:0] str_t2_tag;
+  wire [LANES-1:0] str_t2_mid;
+  wire [PKD_SLIP_W*LANES-1:0] str_t2_slip;
 
 
-  // Symbol-tagged T/2 stream, idle until frame sync is built
+  // Frame sync and carrier
   wire [CNT_W-1:0] fsc_t2_cnt;
   wire [PKD_SMP_W*LANES-1:0] fsc_t2_i;
   wire [PKD_SMP_W*LANES-1:0] fsc_t2_q;
@@ -247,17 +254,17 @@ module pkd_top #(
   wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
   wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   wire fsc_lock;
-
-  assign fsc_t2_cnt = {CNT_W{1'b0}};
-  assign fsc_t2_i = {PKD_SMP_W * LANES{1'b0}};
-  assign fsc_t2_q = {PKD_SMP_W * LANES{1'b0}};
-  assign fsc_t2_tag = {LANES{1'b0}};
-  assign fsc_t2_mid = {LANES{1'b0}};
-  assign fsc_t2_slip = {PKD_SLIP_W * LANES{1'b0}};
-  assign fsc_t2_type = {PKD_TYPE_W * LANES{1'b0}};
-  assign fsc_t2_pos = {PKD_POS_W * LANES{1'b0}};
-  assign fsc_t2_desc = {PKD_DESC_IDX_W * LANES{1'b0}};
-  assign fsc_lock = 1'b0;
+  wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  wire [32*FSC_STAT_N-1:0] fsc_stat;
+  wire fsc_frame_safe;
+  wire fsc_frame_start;
+  wire fsc_frame_page;
+  wire [15:0] fsc_nvar;
+  wire fsc_nvar_valid;
+  wire [PKD_EVT_W-1:0] fsc_evt_lock;
+  wire [PKD_EVT_W-1:0] fsc_evt_unlock;
+  wire [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
+  wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
 
   // Sequencer
   wire seq_idle;
@@ -332,6 +339,8 @@ module pkd_top #(
 
   // Inference path registers and handshakes
   wire [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_cfg;
+  wire [32*FSC_CTL_N-1:0] reg_fsc_ctl;
+  wire [FSC_CTL_N-1:0] reg_fsc_ctl_wr;
   wire [32*PKD_SEQ_CFG_WORDS-1:0] reg_seq_cfg;
   wire [32*SEQ_CTL_N-1:0] reg_seq_ctl;
   wire [SEQ_CTL_N-1:0] reg_seq_ctl_wr;
@@ -348,19 +357,11 @@ module pkd_top #(
   wire [1:0] pp_obuf_busy;
   wire [CNT_W-1:0] pp_tag_pop;
 
-  // Frame sync is not built, so the timing output ends here and its registers are read back but
-  // drive nothing
+  // Outputs with no consumer in this release: the decimation chain has no control words, the
+  // filter's overflow events and the idle flags are for checkers and later statistics
   // verilator lint_off UNUSEDSIGNAL
-  wire [CNT_W-1:0] str_t2_cnt;
-  wire [PKD_SMP_W*LANES-1:0] str_t2_i;
-  wire [PKD_SMP_W*LANES-1:0] str_t2_q;
-  wire [LANES-1:0] str_t2_tag;
-  wire [LANES-1:0] str_t2_mid;
-  wire [PKD_SLIP_W*LANES-1:0] str_t2_slip;
   wire [32*DEC_CTL_N-1:0] reg_dec_ctl;
   wire [DEC_CTL_N-1:0] reg_dec_ctl_wr;
-  wire [32*FSC_CTL_N-1:0] reg_fsc_ctl;
-  wire [FSC_CTL_N-1:0] reg_fsc_ctl_wr;
   wire [PKD_EVT_W-1:0] seq_evt_erased;
   wire [PKD_EVT_W-1:0] mf_evt_ovf;
   wire mxe_idle;
@@ -373,27 +374,23 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] dmap_evt_erased;
   wire [PKD_EVT_W-1:0] dmap_evt_frames;
 
-  // Status of the decimation chain, which has none, and of frame sync, which is not built
+  // Status of the decimation chain, which has none
   wire [32*DEC_STAT_N-1:0] dec_stat;
-  wire [32*FSC_STAT_N-1:0] fsc_stat;
-  wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
 
   assign dec_stat = {32 * DEC_STAT_N{1'b0}};
-  assign fsc_stat = {32 * FSC_STAT_N{1'b0}};
-  assign fsc_desc_tab = {PKD_DESC_N * PKD_DESC_W{1'b0}};
 
   // Route event counts to the statistics counters
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_LOCK+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_LOST+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_LOCK+:PKD_EVT_W] = fsc_evt_lock;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_LOST+:PKD_EVT_W] = fsc_evt_unlock;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_TIMING_SKIP+:PKD_EVT_W] = str_evt_skip;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_TIMING_INSERT+:PKD_EVT_W] = str_evt_insert;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CYCLE_SLIP+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_CYCLE_SLIP+:PKD_EVT_W] = fsc_evt_cycle_slip;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_ERASED_SYM+:PKD_EVT_W] = dmap_evt_erased;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_WINDOW+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_ENTRY+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_OVERFLOW_SEG+:PKD_EVT_W] = seq_evt_overflow;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_DROP+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_UW_UNCONFIRMED+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_UW_UNCONFIRMED+:PKD_EVT_W] = fsc_evt_unconfirmed;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_CLIP+:PKD_EVT_W] = fe_evt_clip;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_IMPULSE+:PKD_EVT_W] = fe_evt_impulse;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_DROPOUT+:PKD_EVT_W] = fe_evt_dropout;
@@ -406,16 +403,25 @@ module pkd_top #(
 
   // Route interrupt sources
   assign irq_src[PKD_IRQ_CMT_ERR] = 1'b0;
-  assign irq_src[PKD_IRQ_FRAME_LOCK] = 1'b0;
-  assign irq_src[PKD_IRQ_FRAME_LOST] = 1'b0;
-  assign irq_src[PKD_IRQ_TIMING_LOST] = 1'b0;
-  assign irq_src[PKD_IRQ_CYCLE_SLIP] = 1'b0;
+  assign irq_src[PKD_IRQ_FRAME_LOCK] = |fsc_evt_lock;
+  assign irq_src[PKD_IRQ_FRAME_LOST] = |fsc_evt_unlock;
+  assign irq_src[PKD_IRQ_TIMING_LOST] = str_lock_s1 & ~str_lock;
+  assign irq_src[PKD_IRQ_CYCLE_SLIP] = |fsc_evt_cycle_slip;
   assign irq_src[PKD_IRQ_OVERFLOW] = |seq_evt_overflow;
   assign irq_src[PKD_IRQ_LOAD_DONE] = spad_irq_load_done;
   assign irq_src[PKD_IRQ_LOAD_ERR] = spad_irq_load_err;
   assign irq_src[PKD_IRQ_LOAD_REFUSED] = spad_irq_load_refused;
   assign irq_src[PKD_IRQ_CAP_DROP] = 1'b0;
   assign irq_src[PKD_IRQ_BUSY_CLEAR] = 1'b0;
+
+  // Detect the fall of timing lock for its interrupt
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      str_lock_s1 <= 1'b0;
+    end else begin
+      str_lock_s1 <= str_lock;
+    end
+  end
 
   // Reset synchronizer
   pkd_rst_sync u_rst_sync (
@@ -490,10 +496,10 @@ module pkd_top #(
       .reg_cmt_frame  (reg_cmt_frame),
       .reg_cmt_seq    (reg_cmt_seq),
       .mf_blk         (mf_blk),
-      .fsc_frame_safe (1'b1),
+      .fsc_frame_safe (fsc_frame_safe),
       .seq_idle       (seq_idle),
-      .fsc_frame_start(1'b0),
-      .fsc_frame_page (1'b0),
+      .fsc_frame_start(fsc_frame_start),
+      .fsc_frame_page (fsc_frame_page),
       .dmap_frame_done(dmap_frame_done),
       .dmap_frame_page(dmap_frame_page),
       .cnt_evt        (cnt_evt),
@@ -589,6 +595,49 @@ module pkd_top #(
       .str_stat      (str_stat),
       .str_evt_skip  (str_evt_skip),
       .str_evt_insert(str_evt_insert)
+  );
+
+  // Frame sync and carrier recovery
+  pkd_fsc #(
+      .LANES(LANES)
+  ) u_fsc (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .str_t2_cnt         (str_t2_cnt),
+      .str_t2_i           (str_t2_i),
+      .str_t2_q           (str_t2_q),
+      .str_t2_tag         (str_t2_tag),
+      .str_t2_mid         (str_t2_mid),
+      .str_t2_slip        (str_t2_slip),
+      .str_lock           (str_lock),
+      .fsc_t2_cnt         (fsc_t2_cnt),
+      .fsc_t2_i           (fsc_t2_i),
+      .fsc_t2_q           (fsc_t2_q),
+      .fsc_t2_tag         (fsc_t2_tag),
+      .fsc_t2_mid         (fsc_t2_mid),
+      .fsc_t2_slip        (fsc_t2_slip),
+      .fsc_t2_type        (fsc_t2_type),
+      .fsc_t2_pos         (fsc_t2_pos),
+      .fsc_t2_desc        (fsc_t2_desc),
+      .fsc_lock           (fsc_lock),
+      .fsc_desc_tab       (fsc_desc_tab),
+      .reg_fsc_cfg        (reg_fsc_cfg),
+      .reg_fsc_ctl        (reg_fsc_ctl),
+      .reg_fsc_ctl_wr     (reg_fsc_ctl_wr),
+      .fsc_stat           (fsc_stat),
+      .reg_dmap_cfg_p0    (reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1    (reg_dmap_cfg_p1),
+      .reg_frame_page     (reg_frame_page),
+      .reg_cmt_frame      (reg_cmt_frame),
+      .fsc_frame_safe     (fsc_frame_safe),
+      .fsc_frame_start    (fsc_frame_start),
+      .fsc_frame_page     (fsc_frame_page),
+      .fsc_nvar           (fsc_nvar),
+      .fsc_nvar_valid     (fsc_nvar_valid),
+      .fsc_evt_lock       (fsc_evt_lock),
+      .fsc_evt_unlock     (fsc_evt_unlock),
+      .fsc_evt_cycle_slip (fsc_evt_cycle_slip),
+      .fsc_evt_unconfirmed(fsc_evt_unconfirmed)
   );
 
   // Inference sequencer
@@ -839,8 +888,8 @@ module pkd_top #(
       .reg_dmap_ctl     (reg_dmap_ctl),
       .reg_dmap_ctl_wr  (reg_dmap_ctl_wr),
       .dmap_stat        (dmap_stat),
-      .fsc_nvar         (16'd0),
-      .fsc_nvar_valid   (1'b0),
+      .fsc_nvar         (fsc_nvar),
+      .fsc_nvar_valid   (fsc_nvar_valid),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tdata (m_axis_llr_tdata),

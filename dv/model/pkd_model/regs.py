@@ -211,7 +211,7 @@ class Registers:
             return 4
         if any(step == 0 or frame_len % step for step in steps):
             return 5
-        if fsc.field(words, "PILOT_LEN") != 0 and fsc.field(words, "PILOT_SPACING") == 0:
+        if fsc.field(words, "PILOT_LEN") != 0 and fsc.field(words, "PILOT_SPACING") < 8:
             return 6
         if fsc.field(words, "CONFIRM_N") == 0 or fsc.field(words, "MISS_N") == 0:
             return 7

@@ -15,17 +15,17 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 
 | Unit | Module | State in this release |
 |---|---|---|
-| Front end | `pkd_fe` | FEATURES_FE |
-| Decimation | `pkd_dec` | FEATURES_DEC |
-| Matched filter | `pkd_mf` | FEATURES_MF |
-| Timing recovery | `pkd_str` | FEATURES_STR |
-| Frame sync and carrier | `pkd_fsc` | FEATURES_FSC |
-| Inference sequencer | `pkd_seq` | FEATURES_SEQ |
-| Matrix engine | `pkd_mxe` | FEATURES_MXE |
-| Post-processing | `pkd_pp` | FEATURES_PP |
-| Scratchpad and loader | `pkd_spad` | FEATURES_SPAD |
-| Soft demapper | `pkd_dmap` | FEATURES_DMAP |
-| Registers and statistics | `pkd_regs` | FEATURES_REGS |
+| Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples |
+| Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
+| Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
+| Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop, lock detector, skip and insert marking on complete on-time and midpoint pairs |
+| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse frequency by CORDIC, header majority vote, per-frame descriptors, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR |
+| Inference sequencer | `pkd_seq` | Slip repair, INT8 quantization, frame-aligned windows from registers, four-bank window store with tile reads, batches in two slots with alternating layer jobs, erasure reach, overflow at segment granularity, loss-of-lock completion, tag FIFO. Fallback, mixed batches, capture and memory-sourced windows are not built |
+| Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
+| Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers and the two-batch output buffer |
+| Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership and refusal of a load to the primary bank |
+| Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, erasures, packing into AXI4-Stream beats |
+| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, saturating counters, sticky interrupts with enables, generated C header |
 
 ## Repository
 
