@@ -177,6 +177,130 @@ module pkd_mxe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) mxe_idle |-> !mxe_wt_rd_en && !mxe_drn_valid)
   else $error("idle while busy");
 
+  // Formal proof properties, issue schedule and completion bound
+  // A job taken in clock A has its first step at max(A + 2, L + 1, L + Np - K + 1), with L and Np the
+  // last step and row count of the job before it, and its last drain header at F + K + N + 1. Its last
+  // row therefore leaves by A + K + N + 4 + max(2, Kp + Np).
+  int fv_cyc;
+  logic [PKD_JOB_W-1:0] fv_job_q[$];
+  int fv_taken_q[$];
+  int fv_wait_q[$];
+  int fv_first_q[$];
+  int unsigned fv_started;
+  int fv_prev_cost;
+  int fv_last_cyc;
+  int unsigned fv_last_n;
+  logic [PKD_JOB_W-1:0] fv_cur_job;
+  logic fv_start;
+  logic fv_start_job;
+  logic fv_last;
+  logic fv_drain_end;
+  logic [PKD_JOB_W-1:0] fv_issue_job;
+  int unsigned fv_k;
+  int unsigned fv_pend_k;
+  int fv_due;
+  logic fv_start_ok;
+  logic fv_end_ok;
+
+  assign fv_start = mxe_wt_rd_en && mxe_act_rd_row == 0;
+  assign fv_drain_end = mxe_drn_valid && mxe_drn_row == drn_n - 1;
+
+  always_comb begin
+    fv_start_job = fv_start && fv_started < fv_job_q.size();
+    fv_issue_job = fv_cur_job;
+    if (fv_start && fv_started < fv_job_q.size()) fv_issue_job = fv_job_q[fv_started];
+    fv_k = field(fv_issue_job, PKD_JOB_K_LSB, PKD_JOB_K_W);
+    fv_last = mxe_wt_rd_en && mxe_act_rd_row == fv_k - 1;
+
+    // First step at the earliest clock of the rule
+    fv_start_ok = 1'b0;
+    fv_pend_k = 0;
+    fv_due = 0;
+    if (fv_started < fv_job_q.size()) begin
+      fv_pend_k = field(fv_job_q[fv_started], PKD_JOB_K_LSB, PKD_JOB_K_W);
+      fv_due = fv_taken_q[fv_started] + 2;
+      if (fv_last_cyc + 1 > fv_due) fv_due = fv_last_cyc + 1;
+      if (fv_last_cyc + int'(fv_last_n) - int'(fv_pend_k) + 1 > fv_due) begin
+        fv_due = fv_last_cyc + int'(fv_last_n) - int'(fv_pend_k) + 1;
+      end
+      fv_start_ok = fv_cyc == fv_due;
+    end
+
+    // Last row in order, at its fixed time and inside its bound
+    fv_end_ok = 1'b0;
+    if (fv_job_q.size() != 0 && fv_started != 0) begin
+      fv_end_ok = mxe_drn_job == fv_job_q[0] && fv_cyc ==
+          fv_first_q[0] + int'(field(fv_job_q[0], PKD_JOB_K_LSB, PKD_JOB_K_W)) + int'(drn_n) + 1 &&
+          fv_cyc + 3 <= fv_taken_q[0] + int'(field(fv_job_q[0], PKD_JOB_K_LSB, PKD_JOB_K_W)) +
+          int'(drn_n) + 4 + fv_wait_q[0];
+    end
+  end
+
+  // Queues are updated with blocking operations so the pop comes after the write of the same clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_cyc <= 0;
+      fv_job_q.delete();
+      fv_taken_q.delete();
+      fv_wait_q.delete();
+      fv_first_q.delete();
+      fv_started <= 0;
+      fv_prev_cost <= 0;
+      fv_last_cyc <= -1000;
+      fv_last_n <= 0;
+    end else begin
+      fv_cyc <= fv_cyc + 1;
+      if (fv_start_job) begin
+        fv_first_q[fv_started] = fv_cyc;
+        fv_cur_job <= fv_job_q[fv_started];
+      end
+      if (fv_last) begin
+        fv_last_cyc <= fv_cyc;
+        fv_last_n   <= field(fv_issue_job, PKD_JOB_N_LSB, PKD_JOB_N_W);
+      end
+      if (fv_drain_end && fv_job_q.size() != 0) begin
+        void'(fv_job_q.pop_front());
+        void'(fv_taken_q.pop_front());
+        void'(fv_wait_q.pop_front());
+        void'(fv_first_q.pop_front());
+      end
+      if (take) begin
+        fv_job_q.push_back(seq_job);
+        fv_taken_q.push_back(fv_cyc);
+        fv_wait_q.push_back(fv_prev_cost > 2 ? fv_prev_cost : 2);
+        fv_first_q.push_back(0);
+        fv_prev_cost <= int'(field(
+            seq_job, PKD_JOB_K_LSB, PKD_JOB_K_W
+        )) + int'(field(
+            seq_job, PKD_JOB_N_LSB, PKD_JOB_N_W
+        ));
+      end
+      fv_started <= fv_started + int'(fv_start_job) - int'(fv_drain_end && fv_started != 0);
+    end
+  end
+
+  fv_first_step :
+  assert property (@(posedge clk) disable iff (!rst_n) fv_start |-> fv_start_ok)
+  else $error("first step at clock %0d, the issue rule gives %0d", fv_cyc, fv_due);
+
+  fv_first_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(fv_started < fv_job_q.size() && !mxe_wt_rd_en && fv_cyc >= fv_due))
+  else
+    $error(
+        "job waits past clock %0d that the issue rule gives (taken %0d, last step %0d, Np %0d, K %0d)",
+        fv_due,
+        fv_taken_q[fv_started],
+        fv_last_cyc,
+        fv_last_n,
+        fv_pend_k
+    );
+
+  fv_drain_job :
+  assert property (@(posedge clk) disable iff (!rst_n) fv_drain_end |-> fv_end_ok)
+  else $error("job drained out of order, off its time or past its bound");
+
+
 endmodule
 
 bind pkd_mxe pkd_mxe_chk #(

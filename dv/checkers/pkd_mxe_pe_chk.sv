@@ -66,6 +66,49 @@ module pkd_mxe_pe_chk #(
   assert property (@(posedge clk) disable iff (!armed) !(mxe_vld_s5 && mxe_last_s5 && mxe_shift_s5))
   else $error("shadow load and shift collide");
 
+  // Formal proof properties, accumulator exactness
+  // Every partial sum equals the wide sum of the job's terms and stays below 2^22 in magnitude, so the
+  // 32-bit accumulator never wraps.
+  localparam integer FV_REF_W = 40;
+  logic fv_open = 1'b0;
+  logic signed [FV_REF_W-1:0] fv_ref_re;
+  logic signed [FV_REF_W-1:0] fv_ref_im;
+  logic signed [FV_REF_W-1:0] fv_sum_re;
+  logic signed [FV_REF_W-1:0] fv_sum_im;
+
+  assign fv_sum_re = (mxe_first_s5 ? 40'sd0 : fv_ref_re) + $signed(mxe_pe_term_re);
+  assign fv_sum_im = (mxe_first_s5 ? 40'sd0 : fv_ref_im) + $signed(mxe_pe_term_im);
+
+  always_ff @(posedge clk) begin
+    if (mxe_vld_s5) begin
+      fv_open   <= fv_open || mxe_first_s5;
+      fv_ref_re <= fv_sum_re;
+      fv_ref_im <= fv_sum_im;
+    end
+  end
+
+  fv_acc_exact :
+  assert property (@(posedge clk) disable iff (!armed)
+    mxe_vld_s5 && (fv_open || mxe_first_s5) |->
+      $signed(
+      mxe_pe_sum_re
+  ) == fv_sum_re && $signed(
+      mxe_pe_sum_im
+  ) == fv_sum_im && fv_sum_re < (40'sd1 <<< 22) && fv_sum_re > -(40'sd1 <<< 22) &&
+      fv_sum_im < (40'sd1 <<< 22) && fv_sum_im > -(40'sd1 <<< 22))
+  else
+    $error(
+        "accumulator %0d %0d, exact sum %0d %0d, limit 2^22",
+        $signed(
+            mxe_pe_sum_re
+        ),
+        $signed(
+            mxe_pe_sum_im
+        ),
+        fv_sum_re,
+        fv_sum_im
+    );
+
 endmodule
 
 bind pkd_mxe_pe pkd_mxe_pe_chk #(

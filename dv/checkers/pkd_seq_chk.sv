@@ -204,3 +204,95 @@ bind pkd_seq pkd_seq_chk #(
     .tag_flast    (seq_tag_flast),
     .oq_cnt       (u_tag.seq_oq_cnt)
 );
+
+// Formal proof properties, slip repair stage
+// Every entry pushed into the symbol queue leaves once and in order, and in lock each symbol pushes one
+// entry, a skip two and an insert none.
+module pkd_seq_in_fv_chk #(
+    parameter integer SYM_IN  = 2,
+    parameter integer PUSH_N  = 4,
+    parameter integer PUSH_W  = 3,
+    parameter integer ENTRY_W = 44
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PUSH_W-1:0] push_n,
+    input logic [ENTRY_W*PUSH_N-1:0] push,
+    input logic wd_valid,
+    input logic [63:0] wd_data,
+    input logic [3:0] wd_tag,
+    input logic [3:0] wd_mark,
+    input logic [1:0] state,
+    input logic lock_s2,
+    input logic [SYM_IN-1:0] sym_vld,
+    input logic [2*SYM_IN-1:0] sym_slip
+);
+
+  `include "pkd_defs.vh"
+
+  localparam logic [1:0] ST_RUN = 2'd1;
+
+  logic [35:0] fv_queue[$];
+  logic [35:0] fv_out_0;
+  logic [35:0] fv_out_1;
+  logic fv_pop_ok;
+  int fv_expect_n;
+
+  assign fv_out_0 = {wd_mark[1], wd_mark[0], wd_tag[1:0], wd_data[31:0]};
+  assign fv_out_1 = {wd_mark[3], wd_mark[2], wd_tag[3:2], wd_data[63:32]};
+
+  always_comb begin
+    fv_pop_ok   = fv_queue.size() >= 2 && fv_queue[0] == fv_out_0 && fv_queue[1] == fv_out_1;
+    fv_expect_n = 0;
+    for (int sym = 0; sym < SYM_IN; sym++) begin
+      if (sym_vld[sym]) begin
+        if (sym_slip[2*sym+:2] == PKD_SLIP_SKIP) fv_expect_n += 2;
+        else if (sym_slip[2*sym+:2] != PKD_SLIP_INSERT) fv_expect_n += 1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_queue.delete();
+    end else begin
+      if (wd_valid && fv_queue.size() >= 2) begin
+        void'(fv_queue.pop_front());
+        void'(fv_queue.pop_front());
+      end
+      for (int slot = 0; slot < PUSH_N; slot++) begin
+        if (slot < int'(push_n)) fv_queue.push_back(push[ENTRY_W*slot+:36]);
+      end
+    end
+  end
+
+  fv_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) wd_valid |-> fv_pop_ok)
+  else $error("symbol word differs from the entries pushed in order");
+
+  fv_repair_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == ST_RUN && lock_s2 |-> int'(push_n) == fv_expect_n)
+  else $error("repair pushed %0d entries where the slips give %0d", push_n, fv_expect_n);
+
+endmodule
+
+bind pkd_seq_in pkd_seq_in_fv_chk #(
+    .SYM_IN (SYM_IN),
+    .PUSH_N (PUSH_N),
+    .PUSH_W (PUSH_W),
+    .ENTRY_W(E_W)
+) u_pkd_seq_in_fv_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .push_n  (rep_n),
+    .push    (rep_push),
+    .wd_valid(seq_in_wd_valid),
+    .wd_data (seq_in_wd_data),
+    .wd_tag  (seq_in_wd_tag),
+    .wd_mark (seq_in_wd_mark),
+    .state   (seq_state),
+    .lock_s2 (seq_lock_s2),
+    .sym_vld (seq_sym_vld_s2),
+    .sym_slip(seq_sym_slip_s2)
+);

@@ -155,6 +155,18 @@ module pkd_spad_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(spad_irq_load_done && spad_irq_load_err))
   else $error("load both done and failed");
 
+  // Formal proof properties, loader writes against reads
+  // The formal harness proves these with the sequencer rules as assumptions.
+  fv_write_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_rd_beat_s1 |-> spad_own != 2'b00 && (spad_own & bank_read) == 2'b00)
+  else $error("loader write meets a read of its bank");
+
+  fv_owner_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_own == 2'b00 || (spad_state == ST_RUN || spad_state == 2'd3) && spad_own == spad_load_req_bank)
+  else $error("bank owned outside RUN and CHECK or apart from its request");
+
 endmodule
 
 bind pkd_spad pkd_spad_chk u_pkd_spad_chk (

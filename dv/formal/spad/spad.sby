@@ -1,0 +1,24 @@
+[options]
+mode prove
+timeout 300
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . pkd_spad_fv.sv pkd_spad.v pkd_spad_rd.v pkd_spad_bank.v pkd_spad_chkimg.v pkd_ram_1p.v --top pkd_spad_fv
+prep -top pkd_spad_fv
+
+[files]
+dv/formal/spad/pkd_spad_fv.sv
+rtl/spad/pkd_spad.v
+rtl/spad/pkd_spad_rd.v
+rtl/spad/pkd_spad_bank.v
+rtl/spad/pkd_spad_chkimg.v
+rtl/common/pkd_ram_1p.v
+rtl/include/pkd_defs.vh
+rtl/include/pkd_job.vh
+rtl/include/pkd_bank.vh
+rtl/include/pkd_spad_regs.vh
+rtl/include/pkd_seq_regs.vh
