@@ -1,6 +1,6 @@
 // Matched-filter command player
 
-module tb_mf_stream;
+module tb_mf_player;
   parameter integer LANES = 4;
 
   localparam integer CNT_W = $clog2(LANES + 1);
