@@ -1,0 +1,284 @@
+"""Frame sync and carrier reference model"""
+
+import dataclasses
+
+import numpy as np
+
+TYPE_UW = 0
+TYPE_HDR = 1
+TYPE_PILOT = 2
+TYPE_DATA = 3
+
+SLIP_NONE = 0
+SLIP_SKIP = 1
+SLIP_INSERT = 2
+
+DESC_N = 16
+DESC_FRAME_LSB = 0
+DESC_MODE_LSB = 16
+DESC_MOD_LSB = 20
+DESC_PAGE_LSB = 22
+DESC_W = 23
+
+CFG_WORDS = 10
+LATENCY = 19
+
+# Field positions in the flat configuration vector
+FIELDS = {
+    "UW_PAT0": (0, 32), "UW_PAT1": (32, 32), "UW_PAT2": (64, 32),
+    "UW_PAT3": (96, 32),
+    "UW_LEN": (128, 8), "HDR_REP": (136, 4), "CONFIRM_N": (140, 4),
+    "MISS_N": (144, 4), "FREQ_EN": (152, 1),
+    "FRAME_LEN": (160, 16), "PILOT_LEN": (176, 8),
+    "PILOT_SPACING": (192, 16),
+    "ACCEPT_FRAC": (224, 16), "CORR_SHIFT": (240, 4),
+    "CAR_KP": (256, 16), "CAR_KI": (272, 16),
+    "SLIP_THRESH": (288, 16), "SNR_AVG": (304, 4), "FLL_SHIFT": (308, 4),
+    "NVAR_SHIFT": (312, 4),
+}
+
+CFG_RESET = [0xF3C2A64B, 0x1EE69D58, 0, 0, 0x01032340, 0x00100800,
+             0x00000200, 0x00074000, 0x10006000, 0x08162000]
+
+# CORDIC angles, 2^-20 turn
+ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163,
+        81, 41, 20]
+GAIN = 19898
+
+
+@dataclasses.dataclass
+class Config:
+    uw_pattern: int = 0x1EE69D58_F3C2A64B
+    uw_len: int = 64
+    hdr_rep: int = 3
+    confirm_n: int = 2
+    miss_n: int = 3
+    freq_en: int = 1
+    frame_len: int = 2048
+    pilot_len: int = 16
+    pilot_spacing: int = 512
+    accept_frac: int = 0x4000
+    corr_shift: int = 7
+    car_kp: int = 0x6000
+    car_ki: int = 0x1000
+    slip_thresh: int = 0x2000
+    snr_avg: int = 6
+    fll_shift: int = 1
+    nvar_shift: int = 8
+
+    @classmethod
+    def from_words(cls, words):
+        flat = 0
+        for index, word in enumerate(words):
+            flat |= (int(word) & 0xFFFFFFFF) << (32 * index)
+
+        def get(name):
+            lsb, width = FIELDS[name]
+            return (flat >> lsb) & ((1 << width) - 1)
+
+        pattern = 0
+        for k in range(4):
+            pattern |= get("UW_PAT%d" % k) << (32 * k)
+        return cls(uw_pattern=pattern, uw_len=get("UW_LEN"),
+                   hdr_rep=get("HDR_REP"), confirm_n=get("CONFIRM_N"),
+                   miss_n=get("MISS_N"), freq_en=get("FREQ_EN"),
+                   frame_len=get("FRAME_LEN"), pilot_len=get("PILOT_LEN"),
+                   pilot_spacing=get("PILOT_SPACING"),
+                   accept_frac=get("ACCEPT_FRAC"),
+                   corr_shift=get("CORR_SHIFT"), car_kp=get("CAR_KP"),
+                   car_ki=get("CAR_KI"), slip_thresh=get("SLIP_THRESH"),
+                   snr_avg=get("SNR_AVG"), fll_shift=get("FLL_SHIFT"),
+                   nvar_shift=get("NVAR_SHIFT"))
+
+    def words(self):
+        values = {"UW_LEN": self.uw_len, "HDR_REP": self.hdr_rep,
+                  "CONFIRM_N": self.confirm_n, "MISS_N": self.miss_n,
+                  "FREQ_EN": self.freq_en, "FRAME_LEN": self.frame_len,
+                  "PILOT_LEN": self.pilot_len,
+                  "PILOT_SPACING": self.pilot_spacing,
+                  "ACCEPT_FRAC": self.accept_frac,
+                  "CORR_SHIFT": self.corr_shift, "CAR_KP": self.car_kp,
+                  "CAR_KI": self.car_ki, "SLIP_THRESH": self.slip_thresh,
+                  "SNR_AVG": self.snr_avg, "FLL_SHIFT": self.fll_shift,
+                  "NVAR_SHIFT": self.nvar_shift}
+        for k in range(4):
+            values["UW_PAT%d" % k] = (self.uw_pattern >> (32 * k)) & 0xFFFFFFFF
+        flat = 0
+        for name, value in values.items():
+            lsb, width = FIELDS[name]
+            flat |= (int(value) & ((1 << width) - 1)) << lsb
+        return [(flat >> (32 * k)) & 0xFFFFFFFF for k in range(CFG_WORDS)]
+
+    def uw_symbols(self):
+        return np.array([1 - 2 * ((self.uw_pattern >> k) & 1)
+                         for k in range(self.uw_len)], dtype=np.int64)
+
+    def header_end(self):
+        return self.uw_len + 4 * self.hdr_rep
+
+
+# Frame layout
+
+def layout(cfg):
+    """Symbol type of every frame position."""
+    types = np.full(cfg.frame_len, TYPE_DATA, dtype=np.int64)
+    types[:cfg.uw_len] = TYPE_UW
+    types[cfg.uw_len:cfg.header_end()] = TYPE_HDR
+    if cfg.pilot_len:
+        start = cfg.header_end() + cfg.pilot_spacing
+        while start < cfg.frame_len:
+            end = min(start + cfg.pilot_len, cfg.frame_len)
+            types[start:end] = TYPE_PILOT
+            start = end + cfg.pilot_spacing
+    return types
+
+
+def mode_modulation(mode_word, mode):
+    return (int(mode_word) >> (2 * int(mode))) & 3
+
+
+def descriptor(frame, mode, modulation, page):
+    return ((int(frame) & 0xFFFF) << DESC_FRAME_LSB
+            | (int(mode) & 0xF) << DESC_MODE_LSB
+            | (int(modulation) & 3) << DESC_MOD_LSB
+            | (int(page) & 1) << DESC_PAGE_LSB)
+
+
+def descriptor_fields(word):
+    word = int(word)
+    return {"frame": (word >> DESC_FRAME_LSB) & 0xFFFF,
+            "mode": (word >> DESC_MODE_LSB) & 0xF,
+            "mod": (word >> DESC_MOD_LSB) & 3,
+            "page": (word >> DESC_PAGE_LSB) & 1}
+
+
+# Item tagging
+
+def tag_items(cfg, mid, slip, anchor_symbol, anchor_frame):
+    """Frame position, type, frame number and descriptor of every item.
+
+    The first item must be an on-time item. anchor_symbol is the absolute
+    symbol count (frame times FRAME_LEN plus position) that the flywheel
+    gives a normal on-time first item, and anchor_frame the frame number of
+    absolute frame 0. Returns arrays of position, type, frame and
+    descriptor index.
+    """
+    mid = np.asarray(mid)
+    slip = np.asarray(slip)
+    count = len(mid)
+    if count and mid[0]:
+        raise ValueError("tagging must start at an on-time item")
+    types_of = layout(cfg)
+    absolute = np.zeros(count, dtype=np.int64)
+    next_symbol = anchor_symbol
+    current = anchor_symbol
+    for k in range(count):
+        if not mid[k]:
+            step = {SLIP_SKIP: 2, SLIP_INSERT: 0}.get(int(slip[k]), 1)
+            current = next_symbol + step - 1
+            next_symbol += step
+        absolute[k] = current
+    position = absolute % cfg.frame_len
+    frame = absolute // cfg.frame_len + anchor_frame
+    return {"pos": position, "type": types_of[position], "frame": frame,
+            "desc": frame % DESC_N}
+
+
+# Header vote
+
+def uw_accepted(cfg, i, q):
+    """Correlator test of the window of UW_LEN on-time input samples.
+
+    The 8-bit reduction and the differential products follow the
+    specification, and the final comparison is made without the
+    normalizing shift, so a window at the threshold can differ.
+    """
+    half = 1 << (cfg.corr_shift - 1)
+    si = np.clip((np.asarray(i, dtype=np.int64) + half) >> cfg.corr_shift, -127, 127)
+    sq = np.clip((np.asarray(q, dtype=np.int64) + half) >> cfg.corr_shift, -127, 127)
+    dr = (si[1:] * si[:-1] + sq[1:] * sq[:-1]) >> 4
+    di = (sq[1:] * si[:-1] - si[1:] * sq[:-1]) >> 4
+    energy = int(np.sum((si * si + sq * sq) >> 4))
+    uw = cfg.uw_symbols()
+    sign = uw[1:] * uw[:-1]
+    cr = int(np.sum(sign * dr))
+    ci = int(np.sum(sign * di))
+    return energy > 0 and (cr * cr + ci * ci) * 65536 > cfg.accept_frac * energy * energy
+
+
+def header_vote(cfg, uw_items, header_items, uw_found=True):
+    """Mode from the derotated on-time unique-word and header items.
+
+    uw_items and header_items are complex arrays indexed by position, with
+    NaN where a symbol was erased or is missing. When the unique word was
+    missed the loop phase, the real axis of the derotated items, is the
+    reference.
+    """
+    uw = cfg.uw_symbols()
+    keep = ~np.isnan(uw_items)
+    reference = np.sum(uw[keep] * uw_items[keep]) if uw_found else 1.0
+    mode = 0
+    for bit in range(4):
+        part = header_items[bit * cfg.hdr_rep:(bit + 1) * cfg.hdr_rep]
+        total = np.sum(part[~np.isnan(part)])
+        if (total * np.conj(reference)).real < 0:
+            mode |= 1 << bit
+    return mode
+
+
+# Rotator
+
+def rotate(phase, i, q):
+    """Derotate (i, q) by phase in 2^-16 turn, element-wise on arrays."""
+    phase = np.asarray(phase, dtype=np.int64)
+    i = np.asarray(i, dtype=np.int64)
+    q = np.asarray(q, dtype=np.int64)
+    phase, i, q = np.broadcast_arrays(phase, i, q)
+    angle = (-phase) & 0xFFFF
+    quad = ((angle >> 14) + ((angle >> 13) & 1)) & 3
+    rest = angle & 0x3FFF
+    rest = np.where(rest >= 0x2000, rest - 0x4000, rest)
+    x = np.select([quad == 0, quad == 1, quad == 2], [i, -q, -i], q)
+    y = np.select([quad == 0, quad == 1, quad == 2], [q, i, -q], -i)
+    x = x * 4
+    y = y * 4
+    z = rest * 16
+    for k, step in enumerate(ATAN):
+        up = z >= 0
+        x, y, z = (np.where(up, x - (y >> k), x + (y >> k)),
+                   np.where(up, y + (x >> k), y - (x >> k)),
+                   np.where(up, z - step, z + step))
+    i_out = np.clip((x * GAIN + 65536) >> 17, -32768, 32767)
+    q_out = np.clip((y * GAIN + 65536) >> 17, -32768, 32767)
+    return i_out, q_out
+
+
+def recover_phase(i_in, q_in, i_out, q_out, reach=48):
+    """Rotator phases that map each input item exactly onto its output.
+
+    Returns the matching phase nearest the angle estimate for every item,
+    or -1 where no phase within reach of the estimate matches.
+    """
+    i_in = np.asarray(i_in, dtype=np.int64)
+    q_in = np.asarray(q_in, dtype=np.int64)
+    i_out = np.asarray(i_out, dtype=np.int64)
+    q_out = np.asarray(q_out, dtype=np.int64)
+    turn = (np.angle(i_in + 1j * q_in) - np.angle(i_out + 1j * q_out)) / (2 * np.pi)
+    guess = np.round(turn * 65536).astype(np.int64)
+    found = np.full(len(guess), -1, dtype=np.int64)
+    offsets = sorted(range(-reach, reach + 1), key=abs)
+    for offset in offsets:
+        open_items = found < 0
+        if not np.any(open_items):
+            break
+        candidate = (guess[open_items] + offset) & 0xFFFF
+        ri, rq = rotate(candidate, i_in[open_items], q_in[open_items])
+        hit = (ri == i_out[open_items]) & (rq == q_out[open_items])
+        index = np.nonzero(open_items)[0][hit]
+        found[index] = candidate[hit]
+    return found
+
+
+def wrap16(value):
+    value = np.asarray(value, dtype=np.int64) & 0xFFFF
+    return np.where(value >= 0x8000, value - 0x10000, value)
