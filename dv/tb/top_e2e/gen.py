@@ -24,9 +24,11 @@ MODES = [0, 1, 2, 3]
 IMAGE_BASE = 0x0001_0000
 BAD_IMAGE_BASE = 0x0002_0000
 BAD_RANGE = (0x0002_1000, 0x0002_10FF)
+# Leave room for acquisition, because the first frame that starts in lock is frame 4 to 6 after
+# reset and the test checks 4 or 5 frames from there
 CHANNELS = {
-    "clean": dict(frames=8, esn0_db=30.0, freq=0.0, symbol_ppm=0.0, timing_offset=0.0),
-    "noisy": dict(frames=10, esn0_db=13.0, freq=2.0e-4, symbol_ppm=80.0, timing_offset=0.37),
+    "clean": dict(frames=13, esn0_db=30.0, freq=0.0, symbol_ppm=0.0, timing_offset=0.0),
+    "noisy": dict(frames=12, esn0_db=13.0, freq=2.0e-4, symbol_ppm=80.0, timing_offset=0.37),
 }
 BER_FLOOR = 2e-3
 

@@ -9,11 +9,13 @@ module tb_top_e2e #(
   // Unit registers used here
   localparam logic [15:0] A_STR_STEP = BASE_STR + 16'h000;
   localparam logic [15:0] A_STR_WORD1 = BASE_STR + 16'h004;
+  localparam logic [15:0] A_STR_LOCK = BASE_STR + 16'h00C;
   localparam logic [15:0] A_MF_COEF_ADDR = BASE_MF + SEC_CTL + 16'h000;
   localparam logic [15:0] A_MF_COEF_DATA = BASE_MF + SEC_CTL + 16'h004;
   localparam logic [15:0] A_MF_STATUS = BASE_MF + SEC_STAT + 16'h000;
   localparam logic [15:0] A_FSC_LAYOUT = BASE_FSC + 16'h014;
   localparam logic [15:0] A_FSC_SPACING = BASE_FSC + 16'h018;
+  localparam logic [15:0] A_FSC_CARRIER = BASE_FSC + 16'h024;
   localparam logic [15:0] A_FSC_STATE = BASE_FSC + SEC_STAT + 16'h000;
   localparam logic [15:0] A_SEQ_WORD0 = BASE_SEQ + 16'h000;
   localparam logic [15:0] A_SEQ_CTL = BASE_SEQ + SEC_CTL + 16'h000;
@@ -24,6 +26,9 @@ module tb_top_e2e #(
   localparam int PILOT_LEN = 16;
   localparam int PILOT_SPACING = 128;
   localparam int QSHIFT = 7;
+  localparam int KI_SHIFT = 21;
+  localparam int LOCK_ON = 16;
+  localparam int LOCK_OFF = 8;
   localparam int LOAD_OK = 1;
   localparam int LOAD_READ_ERROR = 2;
   localparam int LOAD_REFUSED_PRIMARY = 5;
@@ -101,18 +106,24 @@ module tb_top_e2e #(
   task automatic configure();
     logic [31:0] word;
     u_watchdog.arm("configure", 200000);
-    $display("[e2e] FRONT group: timing step, filter coefficients");
+    $display("[e2e] FRONT group: timing step and gain, filter coefficients");
     reg_write(A_STR_STEP, str_step);
     reg_read(A_STR_WORD1, word);
-    reg_write(A_STR_WORD1, {word[31:16], str_recip[15:0]});
+    reg_write(A_STR_WORD1, {word[31:26], 5'(KI_SHIFT), word[20:16], str_recip[15:0]});
+    // Lower the lock thresholds, because pilot and header runs and the roll-off of 0.25 leave the
+    // energy contrast near 0.1, close to the reset LOCK_ON
+    reg_read(A_STR_LOCK, word);
+    reg_write(A_STR_LOCK, {word[31:16], 8'(LOCK_OFF), 8'(LOCK_ON)});
     reg_write(A_MF_COEF_ADDR, 32'h0);
     for (int m = 0; m < 256; m++) reg_write(A_MF_COEF_DATA, coef[m]);
     commit_groups(3'b001, 4000, clocks);
     axil_expect(A_MF_STATUS, 32'h1, 32'h5, "filter PAGE after the coefficient swap");
 
-    $display("[e2e] FRAME group: frame layout");
+    $display("[e2e] FRAME group: frame layout, pilot power shift");
     reg_write(A_FSC_LAYOUT, 32'(FRAME_LEN) | (32'(PILOT_LEN) << 16));
     reg_write(A_FSC_SPACING, 32'(PILOT_SPACING));
+    reg_read(A_FSC_CARRIER, word);
+    reg_write(A_FSC_CARRIER, {word[31:28], 4'(QSHIFT), word[23:0]});
     commit_groups(3'b010, 4000, clocks);
 
     $display("[e2e] SEQ group: quantization shift");
@@ -141,11 +152,15 @@ module tb_top_e2e #(
   // Wait for a number of checked frames, with the chain locked meanwhile
   task automatic wait_frames(input int frames, input int budget, input string what);
     int waited;
-    waited = 0;
+    int drained;
+    waited  = 0;
+    drained = 0;
     while (u_fec.checked_frames < frames) begin
       wait_clocks(256);
       waited += 256;
-      if (waited > budget) begin
+      if (!u_adc.running) drained += 256;
+      // Give up once the chain has had time to drain the ended stimulus
+      if (waited > budget || drained > 20000) begin
         $display("TEST FAILED: %s: %0d frames checked after %0d clocks, expected %0d", what,
                  u_fec.checked_frames, waited, frames);
         $fatal(1, "frames");
