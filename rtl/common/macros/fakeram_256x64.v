@@ -1,0 +1,27 @@
+// ASAP7 256x64 one-port RAM macro model
+
+module fakeram_256x64 (
+    output reg  [63:0] rd_out,
+    input  wire [ 7:0] addr_in,
+    input  wire        we_in,
+    input  wire [63:0] wd_in,
+    input  wire        clk,
+    input  wire        ce_in
+);
+
+  reg [63:0] mem[0:255];
+
+  // The output is only defined in the clock after an enabled cycle, and a write
+  // cycle returns the old word, so the wrapper must hold the read data itself.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {64{1'bx}};
+    end
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+# Unit constraints, one 320 MHz clock
+
+current_design $::env(DESIGN_NAME)
+
+set clk_period 3125
+set io_delay [expr {$clk_period * 0.2}]
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Delay every port against the clock
+set_input_delay $io_delay -clock clk [all_inputs -no_clocks]
+set_output_delay $io_delay -clock clk [all_outputs]

@@ -1,0 +1,4 @@
+# dec unit synthesis
+
+export PKD_UNIT = dec
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

@@ -1,0 +1,4 @@
+# dmap unit synthesis
+
+export PKD_UNIT = dmap
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

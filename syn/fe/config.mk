@@ -1,0 +1,4 @@
+# fe unit synthesis
+
+export PKD_UNIT = fe
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

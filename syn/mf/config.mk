@@ -1,0 +1,4 @@
+# mf unit synthesis
+
+export PKD_UNIT = mf
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk

@@ -1,0 +1,4 @@
+# regs unit synthesis
+
+export PKD_UNIT = regs
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
