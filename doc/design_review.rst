@@ -89,14 +89,14 @@ finding is also in the known-issues list of the README.
      - high
      - Separate ``ROWS`` and ``COLS`` parameters and one reduced-size layout configuration. Units are checked
        against 40,000 cells.
-     - Every unit takes ``ROWS`` and ``COLS``. The reduced-size synthesis is in the synthesis chapter.
+     - ``make synth`` at the reduced 8 x 2 array gives 49,750 cells for the engine, still over the limit, so the finding is not yet closed. Units of both builds are listed in the synthesis document, and ``make pnr`` is not written.
    * - DR-11
      - 10% backpressure in runs of 1,000 clocks overflows the store, and the plan budgeted only the average
        rate.
      - medium
      - The specification states the tolerated ``tready``-low run (512 clocks at 600 Mbaud), the window store
        holds about 4,096 T/2 samples, and the FEC model uses runs up to that length.
-     - Not built yet (the top-level sustained-rate test needs the whole chain)
+     - ``top_e2e`` holds ``tready`` low on 10% of clocks in runs of up to 512 clocks with no overflow, at the test's symbol rate. The sustained-rate test at 600 Mbaud is not written yet.
    * - DR-12
      - At 640 Mbaud the NCO is capped at one strobe per sample, so a fast symbol clock or loop jitter drops
        symbols.
