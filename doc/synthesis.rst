@@ -270,9 +270,9 @@ by ``make synth``. The count includes flip-flops and macros.
      - yes
    * - mf
      - ``LANES`` = 1
-     - failed
-     - 
-     - not measured
+     - 145,895
+     - 8 ``fakeregfile_128x64``
+     - no
    * - str
      - ``LANES`` = 1
      - 34,884
@@ -353,12 +353,10 @@ In the large build (``LANES`` = 4, ``make synth PKD_SYNTH_BUILDS=large``) these 
 The other units of the large build have not been synthesized. Four units of the small build synthesize under
 the limit. These runs fail the check:
 
-- ``mf`` stops in the flow's memory check with ``Error: Synthesized memory size 4096 exceeds
-  SYNTH_MEMORY_MAX_BITS``. The largest memory it reports is 8,192 bits in ``pkd_mf``. They are the four
-  twiddle tables of ``pkd_mf_twid`` (``u_fft.u_t3`` and ``u_ifft.u_t3``, one per path, 256 words of 32 bits),
-  whose ``case`` statement Yosys infers as a ROM. A ROM cannot be a fakeram, because the macros cannot be
-  preloaded. The tables must shrink to 4,096 bits or fewer each, for example by storing one octant of the
-  twiddles and deriving the others by swapping and negating.
+- ``mf`` is 3.6 times the limit. Its W256 twiddle table is split into a cosine and a sine table of 4,096
+  bits each, which synthesis keeps in logic, because one table of 8,192 bits was inferred as a ROM and
+  refused by the flow's memory check (a ROM cannot be a macro, since the macros cannot be preloaded). The
+  tables and the per-path butterflies and multipliers are what remains to be cut.
 - ``fe`` is 203 cells over the limit. Its flip-flops are 2,371 with reset and 1,089 without, and most of the
   rest are multiplier and adder cells.
 - ``dmap`` is 2.4 times the limit with 9,604 flip-flops, most of them without reset, and wide adder trees.

@@ -108,11 +108,10 @@ Sign-off steps not done yet:
 - Coverage and mutation runs are not set up, and `make formal` runs outside CI.
 - `make synth` (outside CI, results in `doc/synthesis.rst`) puts 4 of 11 units under the 40,000-cell unit
   limit in the small build: `dec` 26,904, `regs` 26,490, `spad` 38,355 and `str` 34,884 cells. Over it are
-  `fe` 40,203, `dmap` 97,426, `pp` 76,560, `fsc` 121,593, `seq` 131,862 (57,874 large, where its window store
+  `fe` 40,203, `mf` 145,895, `dmap` 97,426, `pp` 76,560, `fsc` 121,593, `seq` 131,862 (57,874 large, where its window store
   maps to macros) and the engine at the reduced 8 x 2 array, 49,750 (about 3,100 cells a PE against the
-  budget's 1,000). `str` is 109,810 in the large build. `mf` fails synthesis, because each path's W256
-  twiddle table is a 256 x 32 ROM of 8,192 bits, over the 4,096-bit limit for flip-flop memories, and
-  macros cannot be preloaded. The large build of the other units has not been run.
+  budget's 1,000). `str` is 109,810 in the large build. The large build of the other
+  units has not been run.
 - Layout (`make pnr`), timing at the slow and fast corners and the gate-level run from X are not done, so no
   unit has timing evidence at 320 MHz yet.
 
