@@ -12,6 +12,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB_DIR = os.path.join(ROOT, "dv", "tb")
 BUILD_LANES = {"small": 1, "large": 4}
+# A separate build folder lets several test runs share one checkout
+BUILD_ROOT = os.environ.get("PKD_BUILD_DIR", os.path.join(ROOT, "build"))
 KNOWN_KEYS = {"top", "builds", "rtl", "filelist", "tb", "checkers", "seed",
               "timeout", "known_issue", "post", "plusargs", "defines"}
 
@@ -64,7 +66,7 @@ def run_one(name, build, cfg, jobs):
     seed = cfg.get("seed", "1")
     timeout = int(cfg.get("timeout", "600"))
     test_dir = os.path.join(TB_DIR, name)
-    out = os.path.join(ROOT, "build", "test", f"{name}_{build}")
+    out = os.path.join(BUILD_ROOT, "test", f"{name}_{build}")
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
     start = time.time()

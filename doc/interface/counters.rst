@@ -1,8 +1,8 @@
-The statistics block at ``0x1200`` holds 20 counters of 32 bits, one word each. A counter adds the events
+The statistics block at ``0x1200`` holds 27 counters of 32 bits, one word each. A counter adds the events
 its unit reports in every clock (0 to 7 per clock) and saturates at ``0xFFFFFFFF``. A write of any value
 with at least one byte strobe set clears the counter. When a clear lands in a clock in which events are
 counted, the counter takes the count of that clock, so no event is lost. Counters reset to 0. Words from
-``0x050`` to ``0x1FC`` are undefined.
+``0x06C`` to ``0x1FC`` are undefined.
 
 .. list-table::
    :header-rows: 1
@@ -91,6 +91,34 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
      - ``LOAD_REFUSED``
      - ``spad``
      - Load requests refused (primary bank, or a load already running).
+   * - ``0x050``
+     - ``NO_BANK``
+     - ``seq``
+     - Windows assigned while no bank was usable, which bypass the engine as erased placeholders.
+   * - ``0x054``
+     - ``CAP_WRITTEN``
+     - ``spad``
+     - Capture records written, counted when the last write response of the record returns.
+   * - ``0x058``
+     - ``CAP_ERR``
+     - ``spad``
+     - Capture write responses with SLVERR or DECERR.
+   * - ``0x05C``
+     - ``SRC_ERR``
+     - ``spad``
+     - Memory-sourced windows erased because a read of them got an error response.
+   * - ``0x060``
+     - ``SWAP_REFUSED``
+     - ``seq``
+     - Writes of ``PRIMARY`` refused because the named bank was invalid or under load.
+   * - ``0x064``
+     - ``FRAME_DROP``
+     - ``fsc``
+     - Frames dropped whole because no frame descriptor was free at their start.
+   * - ``0x068``
+     - ``AGC_RELEARN``
+     - ``fe``
+     - Entries into AGC relearning after tagging lasted past its programmed limit.
 
 An event is counted in the clock in which the unit reports it, and a read issued in clock ``t`` returns
 the count after the events of clock ``t + 1``.

@@ -129,6 +129,24 @@ the disable lands.
    * - 10
      - ``BUSY_CLEAR``
      - ``BUSY`` in ``COMMIT_STATUS`` went from 1 to 0.
+   * - 11
+     - ``FALLBACK``
+     - The sequencer entered the fallback state.
+   * - 12
+     - ``CAP_ERR``
+     - A capture write got an error response, and capture stopped.
+   * - 13
+     - ``SRC_DONE``
+     - A memory-sourced run finished its last window.
+   * - 14
+     - ``SRC_ERR``
+     - A memory-sourced request was refused, or a read of a memory-sourced window got an error response.
+   * - 15
+     - ``SWAP_REFUSED``
+     - A write of ``PRIMARY`` named a bank that is invalid or under load, and the primary bank stayed as it was.
+   * - 16
+     - ``AGC_RELEARN``
+     - The AGC started to relearn its power estimate because tagging lasted past its programmed limit.
 
 Load errors
 ~~~~~~~~~~~

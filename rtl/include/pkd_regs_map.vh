@@ -104,7 +104,14 @@ localparam integer PKD_CNT_FB_REDIRECT = 16;
 localparam integer PKD_CNT_LOAD_DONE = 17;
 localparam integer PKD_CNT_LOAD_ERR = 18;
 localparam integer PKD_CNT_LOAD_REFUSED = 19;
-localparam integer PKD_CNT_N = 20;
+localparam integer PKD_CNT_NO_BANK = 20;
+localparam integer PKD_CNT_CAP_WRITTEN = 21;
+localparam integer PKD_CNT_CAP_ERR = 22;
+localparam integer PKD_CNT_SRC_ERR = 23;
+localparam integer PKD_CNT_SWAP_REFUSED = 24;
+localparam integer PKD_CNT_FRAME_DROP = 25;
+localparam integer PKD_CNT_AGC_RELEARN = 26;
+localparam integer PKD_CNT_N = 27;
 localparam integer PKD_CNT_W = 32;
 
 // Interrupt status bits
@@ -119,7 +126,13 @@ localparam integer PKD_IRQ_LOAD_ERR = 7;
 localparam integer PKD_IRQ_LOAD_REFUSED = 8;
 localparam integer PKD_IRQ_CAP_DROP = 9;
 localparam integer PKD_IRQ_BUSY_CLEAR = 10;
-localparam integer PKD_IRQ_N = 11;
+localparam integer PKD_IRQ_FALLBACK = 11;
+localparam integer PKD_IRQ_CAP_ERR = 12;
+localparam integer PKD_IRQ_SRC_DONE = 13;
+localparam integer PKD_IRQ_SRC_ERR = 14;
+localparam integer PKD_IRQ_SWAP_REFUSED = 15;
+localparam integer PKD_IRQ_AGC_RELEARN = 16;
+localparam integer PKD_IRQ_N = 17;
 
 // Frames in flight per frame-level page
 localparam integer PKD_PAGE_CNT_W = 5;

@@ -400,6 +400,13 @@ module pkd_top #(
   assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_DONE+:PKD_EVT_W] = spad_evt_load_done;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_ERR+:PKD_EVT_W] = spad_evt_load_err;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_REFUSED+:PKD_EVT_W] = spad_evt_load_refused;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_NO_BANK+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_WRITTEN+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_ERR+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_SRC_ERR+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
 
   // Route interrupt sources
   assign irq_src[PKD_IRQ_CMT_ERR] = 1'b0;
@@ -413,6 +420,12 @@ module pkd_top #(
   assign irq_src[PKD_IRQ_LOAD_REFUSED] = spad_irq_load_refused;
   assign irq_src[PKD_IRQ_CAP_DROP] = 1'b0;
   assign irq_src[PKD_IRQ_BUSY_CLEAR] = 1'b0;
+  assign irq_src[PKD_IRQ_FALLBACK] = 1'b0;
+  assign irq_src[PKD_IRQ_CAP_ERR] = 1'b0;
+  assign irq_src[PKD_IRQ_SRC_DONE] = 1'b0;
+  assign irq_src[PKD_IRQ_SRC_ERR] = 1'b0;
+  assign irq_src[PKD_IRQ_SWAP_REFUSED] = 1'b0;
+  assign irq_src[PKD_IRQ_AGC_RELEARN] = 1'b0;
 
   // Detect the fall of timing lock for its interrupt
   always @(posedge clk or negedge rst_sync_n) begin
