@@ -101,3 +101,23 @@ proof is bounded, because the queue can hold an odd entry for as long as the inp
 needs invariants the harness does not state. The window store, batches and the tag queue after this stage
 are covered by the ``seq_stream`` and ``seq_model`` tests only, and the large build's repair stage, which
 can take two symbols and two placeholders per clock, is not proved.
+
+Networks in onnxruntime
+-----------------------
+
+Every network that the tests load is also exported to quantized ONNX operators and run in onnxruntime,
+which gives an implementation of the bank arithmetic that shares no code with the model's forward pass.
+The ``onnx_export`` test (run by ``make test``) builds the graphs with ``pkd_model.qlinear`` and compares
+every output with the model bit for bit. It covers the reference geometry (48 inputs, layers of 32, 32 and
+16 with ReLU, the table and no activation), the least-squares fallback of 48 inputs and 16 outputs, a
+four-layer network of the largest sizes (64 inputs, 32 outputs per layer), a layer with a shift of 2 that
+produces many half-way results, and the trained equalizer's two bank images when they are present.
+
+A complex layer becomes one real ``MatMulInteger`` of the stacked real and imaginary parts, whose INT32
+result equals the engine's accumulators. The requantization is written out in float64 operators: the bias
+is added, the sum is multiplied by the row scale and by ``2^-shift``, ``Round`` rounds half to even, and
+``Clip`` saturates to INT8 before the cast. These steps are exact while ``|acc + bias| * scale`` stays
+below 2^53, which the test checks on every window. The activation table is computed with ``Floor`` and
+``Gather`` from the 64 base and slope bytes, as in the post-processing design. ``QLinearMatMul`` is not
+used, because it requantizes with a float32 multiplier and adds no bias in the accumulator domain, so it
+would round some results differently from the block. The test tolerates no difference.

@@ -15,7 +15,7 @@ BUILD_LANES = {"small": 1, "large": 4}
 # A separate build folder lets several test runs share one checkout
 BUILD_ROOT = os.environ.get("PKD_BUILD_DIR", os.path.join(ROOT, "build"))
 KNOWN_KEYS = {"top", "builds", "rtl", "filelist", "tb", "checkers", "seed",
-              "timeout", "known_issue", "post", "plusargs", "defines"}
+              "timeout", "known_issue", "post", "plusargs", "defines", "script"}
 
 
 def read_cfg(name):
@@ -32,7 +32,9 @@ def read_cfg(name):
             if key not in KNOWN_KEYS:
                 raise ValueError(f"{path}:{number}: unknown key '{key}'")
             cfg[key] = value
-    for key in ("top", "builds", "tb"):
+    # A script test runs one Python check and builds no simulation
+    needed = ("builds", "script") if "script" in cfg else ("top", "builds", "tb")
+    for key in needed:
         if key not in cfg:
             raise ValueError(f"{path}: missing key '{key}'")
     for build in cfg["builds"].split():
@@ -79,6 +81,14 @@ def run_one(name, build, cfg, jobs):
                                    test_dir, log, timeout)
                 if code:
                     return "FAIL", "generator exited %d" % code, start
+            if "script" in cfg:
+                code, text = run_step([sys.executable,
+                                       os.path.join(test_dir, cfg["script"]),
+                                       "--out", out, "--lanes", str(lanes),
+                                       "--seed", seed], test_dir, log, timeout)
+                if code or "TEST FAILED" in text or "TEST PASSED" not in text:
+                    return "FAIL", "script check failed", start
+                return "PASS", "", start
             sources = []
             if "filelist" in cfg:
                 sources += [os.path.join(ROOT, s)
