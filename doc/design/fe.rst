@@ -69,14 +69,17 @@ Detection works on the input side of the delay line, on each sample ``n`` in str
      - ``IMP_EN`` is 1 and ``p_n > T_imp``, where ``p_n = y_i^2 + y_q^2`` (32-bit unsigned, before the AGC)
        and ``T_imp = (AGC_PWR * IMP_MULT) >> 4``. ``IMP_MULT`` is unsigned with 4 fraction bits.
    * - Dropout
-     - ``DROP_EN`` is 1 and ``F[31:8] < DROP_LEVEL``, where ``F`` is the short-term power below, as it stood
-       after the previous valid group. Every sample of a group gets the same dropout decision.
+     - ``DROP_EN`` is 1 and the previous whole block of ``2^DROP_SHIFT`` samples had a power below
+       ``DROP_LEVEL`` (the dropout detection rule of the front-end interface section). Every sample of a
+       group gets the same dropout decision.
 
-The short-term power ``F`` (32-bit unsigned, reset 0) is updated once for every valid group ``g`` from the
-mean power of its lanes, ``M = (p_0 + ... + p_{LANES-1}) >> log2(LANES)``, as
-``F = F + ((M - F) >> DROP_SHIFT)``. It runs on every group, tagged or not, because it has to see the
-dropout itself. Because ``F`` starts at zero, the first groups after reset are dropouts until ``F`` rises
-above the level.
+The dropout detector works on the raw ADC codes, not on ``y``, because the DC loop jitters by up to about
+15 codes at a complex RMS of 400. On a zero input that jitter alone would hold ``y`` above any useful
+level. The detector subtracts its own reference ``REF``, which follows the DC state four times more
+slowly and holds while a dropout is detected. A block power rather than a block variance is used,
+because a pilot block or a run of equal symbols is nearly constant for many samples and would read as a
+dropout. The blocks have a fixed length, so the detection delay is bounded at ``2B - 1`` samples whatever
+the level, and the reset ``GUARD_PRE`` of 32 covers it.
 
 ``T_imp`` is computed from ``AGC_PWR`` as held in the previous clock. With the AGC frozen it is a constant.
 
@@ -146,9 +149,13 @@ AGC target rather than the input level. At the reset target its phase time const
 which is 4,096 samples at the reset values.
 
 ``AGC_PWR`` is the AGC's power estimate on its input and the reference for impulse detection. It holds on
-tagged clocks like every loop, so a lasting rise in level would otherwise read as one endless impulse.
-To avoid that, ``AGC_PWR`` also updates on tagged valid clocks once ``RELEARN`` consecutive valid clocks
-have carried a tag, until an untagged clock restarts the count. A ``RELEARN`` of zero turns this off.
+tagged clocks like every loop, except while relearning is active (the AGC relearning rule of the front-end
+interface section). The guard stage keeps a second run counter that sees only clip and impulse
+detections and gives a burst tag per lane beside the tag. The loop stage counts burst-tagged samples in a
+19-bit saturating register that adds ``LANES`` for a fully burst-tagged group and otherwise restarts at the
+number of trailing burst-tagged lanes. Relearning is the compare of that register with ``4 * RELEARN`` in
+``s11``, where it joins the ``AGC_PWR`` update qualifier, and its first group gives ``fe_evt_relearn``
+one clock later.
 
 Loop timing
 ~~~~~~~~~~~
@@ -216,17 +223,17 @@ Pipeline
    * - ``s0``
      - ADC input register
    * - ``s1``
-     - DC subtraction and saturation, clip compare
+     - DC subtraction and saturation, clip compare, dropout residual ``a - r``
    * - ``s2``
-     - IQ products ``k_g*e_q`` and ``k_p*e_i``
+     - IQ products ``k_g*e_q`` and ``k_p*e_i``, residual squares
    * - ``s3``
-     - IQ sum, shift and saturation
+     - IQ sum, shift and saturation, code power of the group
    * - ``s4``, ``s5``
-     - squares and power ``p``
+     - squares and power ``p``, block sum, block mean and compare
    * - ``s6``
-     - impulse compare, lane mean for ``F``
+     - impulse compare, dropout decision and ``REF`` step after the last group of a block
    * - ``s7``
-     - ``F`` update, dropout compare
+     - detections registered
    * - ``s8``
      - detection merge, run-length and guard tag, fill, delay line, event counts
    * - ``s9``, ``s10``
@@ -239,7 +246,35 @@ Pipeline
 The tag uses a run counter of samples since the latest detection, saturating at 511. Sample ``n`` is
 tagged when the counter at ``n`` is at most ``GUARD_PRE + GUARD_POST``, and the counter is evaluated
 serially across the lanes of a group in one clock. The delay line is 64 samples of ``y`` in flip-flops,
-64 / ``LANES`` groups deep, with a 65-way tap multiplexer per lane selected by ``GUARD_PRE``.
+64 / ``LANES`` groups deep, with a 65-way tap multiplexer per lane selected by ``GUARD_PRE``. Its
+flip-flops have no reset, which keeps them small, and a count of the samples written since reset sets
+every tap that has not been written yet to zero, so the output is the same as that of a cleared line.
+
+The directed test ``fe_agc_step`` (``make test``) runs a constant-envelope input of 100 ADC codes with the
+reset settings, ``GUARD_PRE`` at 8 and ``DROP_LEVEL`` at 400 through a full-scale clipping burst of 16,000 samples, an impulse
+burst of 256 samples, a lasting rise of 20 dB, a lasting fall of 20 dB and a lasting fall below the dropout
+level. It checks the bounds of the interface section, one relearn event and the loop hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bound
+     - Measured, small and large build (``fe_agc_step``)
+   * - Output power within 10% after a rise of 20 dB
+     - ``4 * RELEARN`` + 40,960 = 65,536 samples
+     - 37,888 samples (relearning for 120 and 429 samples)
+   * - Output power within 10% after a fall of 20 dB
+     - 40,960 samples
+     - 30,720 samples
+   * - Relearn events in the clipping and impulse bursts and the lasting dropout
+     - none
+     - none
+
+The directed test ``fe_dropout`` (``make test``) runs the reset settings with 32APSK at 2.133 samples
+per symbol, with random gaps in the input. It places 2,000-symbol dropouts after traffic at 800 and 400
+codes and at a DC offset of (60, -40) codes, a dropout of 31 samples that starts one sample into a block,
+and 120,000 samples at 128 codes. It checks every bound of the dropout table in the interface section.
 
 Every multiplier has registers on both sides. The largest are the 16 x 16 products of the IQ and AGC steps
 and the 16 x 18 product of the AGC update.

@@ -46,7 +46,7 @@ section. Offsets are from the block base ``0x0200``.
    * - ``0x000``
      - 14:8
      - ``GUARD_PRE``
-     - 8
+     - 32
      - RW
      - FRONT
      - Samples tagged before a detection, 0 to 64. Larger values act as 64. This is also the extra delay of
@@ -75,17 +75,19 @@ section. Offsets are from the block base ``0x0200``.
    * - ``0x008``
      - 23:0
      - ``DROP_LEVEL``
-     - 16
+     - 512
      - RW
      - FRONT
-     - A group is a dropout when the short-term power divided by 256 is below this level.
+     - A block of samples is a dropout when its power ``DROP_PWR`` is below this level, in ADC codes
+       squared (dropout detection, below).
    * - ``0x008``
      - 27:24
      - ``DROP_SHIFT``
      - 4
      - RW
      - FRONT
-     - Averaging shift of the short-term power, in groups.
+     - Block length of the dropout detector, ``2^DROP_SHIFT`` samples. Values below 2 act as 2 and values
+       above 6 as 6.
    * - ``0x00C``
      - 14:0
      - ``AGC_TARGET``
@@ -122,12 +124,13 @@ section. Offsets are from the block base ``0x0200``.
      - FRONT
      - Step shift of the IQ gain and phase loops.
    * - ``0x010``
-     - 27:16
+     - 31:16
      - ``RELEARN``
-     - 1024
+     - 6144
      - RW
      - FRONT
-     - Consecutive tagged clocks after which ``AGC_PWR`` updates on tagged clocks too. 0 never.
+     - Length, in units of 4 samples, that a run of clip and impulse tags must exceed before
+       ``AGC_PWR`` relearns from tagged groups (AGC relearning, below). 0 turns relearning off.
    * - ``0x100``
      - 0
      - ``DC_FREEZE``
@@ -148,7 +151,7 @@ section. Offsets are from the block base ``0x0200``.
      - 0
      - RW
      - control
-     - Stop the AGC gain and ``AGC_PWR``, and with them the relearn count.
+     - Stop the AGC gain and ``AGC_PWR``. The burst run and ``RELEARN_ACT`` go on.
    * - ``0x100``
      - 8
      - ``DC_LOAD``
@@ -260,7 +263,7 @@ section. Offsets are from the block base ``0x0200``.
      - 0
      - RO
      - status
-     - Short-term power ``F`` of the dropout detector.
+     - Power of the latest whole block of the dropout detector, in ADC codes squared.
    * - ``0x19C``
      - 0
      - ``DROP_ACT``
@@ -281,7 +284,124 @@ section. Offsets are from the block base ``0x0200``.
      - 0
      - RO
      - status
-     - ``AGC_PWR`` is updating on tagged clocks.
+     - Relearning was active for the latest output group.
 
-The front end drives three event counts to the statistics block, ``fe_evt_clip``, ``fe_evt_impulse`` and
-``fe_evt_dropout``. Each is the number of samples in a clock that start a run of detections of its kind.
+The front end drives four event counts to the statistics block. ``fe_evt_clip``, ``fe_evt_impulse`` and
+``fe_evt_dropout`` are each the number of samples in a clock that start a run of detections of their kind.
+``fe_evt_relearn`` is 1 in the clock after the first output group of each relearning episode. It feeds the
+``AGC_RELEARN`` counter and raises the ``AGC_RELEARN`` interrupt.
+
+Dropout detection
+~~~~~~~~~~~~~~~~~
+
+The dropout detector measures the power of the ADC codes around a slow copy of the DC estimate, block by
+block. Block ``k`` holds samples ``B*k`` to ``B*k + B - 1`` with ``B = 2^DROP_SHIFT`` (16 at reset),
+numbered as in the front-end design section, and its power is
+
+``P_k = (sum over the block of (a_i - r_i)^2 + (a_q - r_q)^2) >> DROP_SHIFT``
+
+in ADC codes squared, where ``a`` are the ADC codes and ``r = REF[31:20]`` is the reference below. Block
+``k`` is a dropout when ``P_k < DROP_LEVEL``, and that decision applies to every sample of block ``k + 1``.
+Before the first whole block after reset no sample is a dropout. ``DROP_PWR`` shows the power of the latest
+whole block, whatever ``DROP_EN``. A change of ``DROP_SHIFT`` starts a new block at the next valid group.
+
+The reference ``REF`` (one 32-bit register per component, not visible in the status words) is 0 after
+reset, and a write with ``DC_LOAD`` sets it to ``DC_I_VAL`` and ``DC_Q_VAL`` with their low 16 bits cleared.
+After every valid group that is not a dropout it steps toward the DC state,
+``REF += (d * 2^16 - REF) >> (DC_SHIFT + 2 - log2(LANES))`` with ``d`` the applied DC value, and it holds
+during dropouts. It follows the DC loop four times more slowly, so its jitter is about 7 dB below that of
+the DC state. With the DC loop frozen, ``REF[31:20]`` is the applied DC value divided by 16 (rounded down).
+
+A dropout is an input whose codes stay within about ``sqrt(DROP_LEVEL)`` (22 at reset) of the reference,
+such as code 0 when the input has no DC offset, or the ADC's offset itself when the signal is lost and the
+offset remains. An offset counts only once the DC loop and the reference have settled on it, which takes
+about ``5 * (2^DC_SHIFT + 2^(DC_SHIFT+2))`` samples (100,000 at reset) after reset or a DC load.
+
+A dropout that starts at sample ``s`` and lasts at least ``2B - 1`` samples contains a whole block, so
+detection starts no later than sample ``s + 2B - 1``. Shorter dropouts can go undetected, and dropouts of
+fewer than ``B`` samples always do. Because ``GUARD_PRE`` tags the samples before a detection, every
+sample of such a dropout is tagged when ``GUARD_PRE >= 2B - 1``. The reset values (``B`` = 16,
+``GUARD_PRE`` = 32) meet this. When the traffic after the dropout is above the level again, detection ends
+within ``2B`` samples of the last dropout sample, and the tag ``GUARD_POST`` samples later.
+
+Two levels limit the detector. Traffic is tagged when one of its blocks falls below ``DROP_LEVEL``, which
+sets the lowest level you can receive. For 32APSK a block can hold only inner-ring symbols, and on the
+demapper's reset rings that ring lies 12.3 dB below the mean power, so at 128 codes such a block still has
+a power of about 970. A dropout is missed when the reference jitter left by the traffic before it exceeds
+``DROP_LEVEL``. This jitter grows with the traffic level and with the samples per symbol. The reset values
+meet the bounds below at the top symbol rate of each build (2.133 samples per symbol).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity, reset settings
+     - Bound
+     - Measured, small and large build (``fe_dropout``)
+   * - Lowest traffic level that is never tagged (32APSK, complex RMS)
+     - 128 ADC codes
+     - no tag in 120,000 samples, lowest ``DROP_PWR`` 2,815
+   * - Highest traffic level before a dropout that is still tagged from its first sample (complex RMS)
+     - 800 ADC codes
+     - every sample tagged, ``DROP_PWR`` in the dropout at most 20
+   * - Detection delay from the first dropout sample
+     - at most 31 samples (``2B - 1``)
+     - 31 samples, for a dropout of 31 samples that starts one sample into a block
+   * - Tag after the last dropout sample
+     - at most 40 samples (``2B + GUARD_POST``)
+     - at most 24 samples
+
+At more samples per symbol, raise ``DC_SHIFT`` to cut the jitter and ``DROP_SHIFT`` to steady the block
+power, and keep ``GUARD_PRE >= 2^(DROP_SHIFT+1) - 1``. The guard covers ``DROP_SHIFT`` up to 5.
+
+AGC relearning
+~~~~~~~~~~~~~~
+
+The loops hold on tagged groups, so a lasting rise in input level would otherwise read as one endless
+impulse and the AGC would never follow it. The front end therefore counts how long clip and impulse tags
+last and lets ``AGC_PWR`` relearn once the run is longer than any burst it is meant to ride out.
+
+An output sample is burst-tagged when a clip or impulse detection lies in its guard window, with the same
+window rule as the tag (``n - GUARD_POST <= m <= n + GUARD_PRE``). Dropout detections and fill do not
+burst-tag a sample. The burst run ``R`` is the number of consecutive burst-tagged output samples up to and
+including the newest sample of the group, counted across invalid clocks, and it is 0 when that sample is
+not burst-tagged. ``R`` saturates at 524,287. Relearning is active for a valid output group when
+``RELEARN`` is not 0 and ``R > 4 * RELEARN``. In such a group ``AGC_PWR`` takes its usual update from the lane mean of
+``p`` of the delayed (unblanked) group even though the group is tagged, unless ``AGC_FREEZE`` is set. The
+AGC gain, the DC and IQ loops and every downstream loop still hold on the group, and the samples stay
+tagged and blanked. Relearning stops at the first group whose newest sample is not burst-tagged, which
+normally follows within a few hundred samples, once ``AGC_PWR`` has risen so far that the new level is no
+longer an impulse. From then on the loops update as usual.
+
+The reset value of 6,144 (24,576 samples) exceeds the 2,000-symbol clipping burst of the recovery target
+at up to 12 ADC samples per symbol (16,000 samples at 8 samples per symbol, plus both guards), so such a
+burst, and every shorter one, never relearns. At lower symbol rates the burst spans more ADC samples, and
+you should set ``4 * RELEARN`` above ``2000 * s + GUARD_PRE + GUARD_POST`` for ``s`` ADC samples per
+symbol. The largest value, 65,535 (262,140 samples), covers 128 ADC samples per symbol, which is 10 Mbaud
+in the large build. A lasting clip (an input level beyond
+``CLIP_LEVEL``) stays tagged after relearning, because clipping is decided on the ADC codes.
+
+A lasting fall in level raises no tags while the level stays above the dropout threshold, and the AGC
+follows it with its own time constant. A level whose block power falls below ``DROP_LEVEL`` is a
+dropout, whatever its duration. Dropouts never relearn and the AGC holds through them, so you must set
+``DROP_LEVEL`` below the lowest level you want to receive.
+
+With the reset settings (``AGC_SHIFT`` 7, ``AGC_TARGET`` 1024, ``PWR_SHIFT`` 10, ``IMP_MULT`` 10.0,
+guards 32 and 8), the AGC time constant is 4,096 samples, and after a lasting step of 20 dB in either
+direction that stays below ``CLIP_LEVEL`` and above ``DROP_LEVEL``, the mean output power over 4,096
+untagged samples must be within 10% of ``AGC_TARGET`` no later than these bounds after the step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Bound after the step
+     - Relearn events
+   * - Rise by 20 dB
+     - ``4 * RELEARN`` + 40,960 samples
+     - exactly 1, in the first group with ``R > 4 * RELEARN``
+   * - Fall by 20 dB
+     - 40,960 samples
+     - none
+   * - Clip or impulse burst of at most ``4 * RELEARN - GUARD_PRE - GUARD_POST`` samples
+     - gain and ``AGC_PWR`` held through the burst
+     - none

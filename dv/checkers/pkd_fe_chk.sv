@@ -14,6 +14,10 @@ module pkd_fe_chk #(
     input logic [2:0] fe_evt_clip,
     input logic [2:0] fe_evt_impulse,
     input logic [2:0] fe_evt_dropout,
+    input logic [2:0] fe_evt_relearn,
+    input logic [LANES-1:0] fe_tag_s8,
+    input logic [LANES-1:0] fe_burst_s8,
+    input logic fe_relearn_act,
     input logic [6:0] fe_lead,
     input logic [7:0] cfg_guard_post,
     input logic fe_lead_change,
@@ -27,7 +31,16 @@ module pkd_fe_chk #(
     input logic [31:0] fe_dc_i_state,
     input logic [31:0] fe_iq_phase_state,
     input logic [31:0] fe_agc_gain_state,
-    input logic [31:0] fe_agc_pwr_state
+    input logic [31:0] fe_agc_pwr_state,
+    input logic fe_drop_last_s6,
+    input logic fe_drop_low,
+    input logic fe_drop_now,
+    input logic fe_drop_ref_load,
+    input logic fe_drop_restart,
+    input logic [5:0] fe_drop_pos,
+    input logic [5:0] fe_drop_mask,
+    input logic [31:0] fe_drop_ref_i,
+    input logic [31:0] fe_drop_ref_q
 );
 
   localparam int LATENCY = 12;
@@ -65,6 +78,19 @@ module pkd_fe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       clocks > EVT_LATENCY && !valid_hist[EVT_LATENCY-1] |->
       fe_evt_clip == 0 && fe_evt_impulse == 0 && fe_evt_dropout == 0);
+
+  // Burst tags are a subset of the tags, and a relearn episode starts once
+  a_burst_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) (fe_burst_s8 & ~fe_tag_s8) == '0);
+
+  a_relearn_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_evt_relearn <= 1);
+
+  a_relearn_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_evt_relearn != 0 |-> fe_relearn_act && !$past(
+      fe_relearn_act
+  ));
 
   // Tagged samples are blanked when blanking is on
   logic blank_bad;
@@ -163,6 +189,24 @@ module pkd_fe_chk #(
       fe_pwr_upd || ctl_agc_load
   ));
 
+  // Dropout decisions change only at block ends, and the reference holds through a dropout
+  a_drop_block_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      fe_drop_low
+  ) |-> $past(
+      fe_drop_last_s6
+  ));
+
+  a_drop_ref_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_drop_now && !fe_drop_ref_load |=> $stable(
+      fe_drop_ref_i
+  ) && $stable(
+      fe_drop_ref_q
+  ));
+
+  a_drop_pos_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_drop_restart || fe_drop_pos <= fe_drop_mask);
+
 endmodule
 
 bind pkd_fe pkd_fe_chk #(
@@ -179,6 +223,10 @@ bind pkd_fe pkd_fe_chk #(
     .fe_evt_clip      (fe_evt_clip),
     .fe_evt_impulse   (fe_evt_impulse),
     .fe_evt_dropout   (fe_evt_dropout),
+    .fe_evt_relearn   (fe_evt_relearn),
+    .fe_tag_s8        (u_guard.fe_tag_s8),
+    .fe_burst_s8      (u_guard.fe_burst_s8),
+    .fe_relearn_act   (u_loop.fe_relearn_act),
     .fe_lead          (u_guard.fe_lead),
     .cfg_guard_post   (u_guard.cfg_guard_post),
     .fe_lead_change   (u_guard.fe_lead_change),
@@ -192,5 +240,14 @@ bind pkd_fe pkd_fe_chk #(
     .fe_dc_i_state    (u_loop.fe_dc_i_state),
     .fe_iq_phase_state(u_loop.fe_iq_phase_state),
     .fe_agc_gain_state(u_loop.fe_agc_gain_state),
+    .fe_drop_last_s6  (fe_drop_last_s6),
+    .fe_drop_low      (fe_drop_low),
+    .fe_drop_now      (fe_drop_now),
+    .fe_drop_ref_load (fe_drop_ref_load),
+    .fe_drop_restart  (fe_drop_restart),
+    .fe_drop_pos      (fe_drop_pos),
+    .fe_drop_mask     (fe_drop_mask),
+    .fe_drop_ref_i    (fe_drop_ref_i),
+    .fe_drop_ref_q    (fe_drop_ref_q),
     .fe_agc_pwr_state (u_loop.fe_agc_pwr_state)
 );

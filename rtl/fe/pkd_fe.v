@@ -16,7 +16,8 @@ module pkd_fe (
     fe_stat,
     fe_evt_clip,
     fe_evt_impulse,
-    fe_evt_dropout
+    fe_evt_dropout,
+    fe_evt_relearn
 );
 
   parameter integer LANES = 4;
@@ -33,7 +34,6 @@ module pkd_fe (
   localparam integer SMP_W = PKD_SMP_W;
   localparam integer PROD_W = 2 * SMP_W;
   localparam integer PWR_W = 32;
-  localparam integer PSUM_W = PWR_W + 2;
   localparam integer THR_W = 36;
   localparam integer IQ_FRAC = 14;
 
@@ -56,6 +56,7 @@ module pkd_fe (
   output wire [PKD_EVT_W-1:0] fe_evt_clip;
   output wire [PKD_EVT_W-1:0] fe_evt_impulse;
   output wire [PKD_EVT_W-1:0] fe_evt_dropout;
+  output wire [PKD_EVT_W-1:0] fe_evt_relearn;
 
   // Configuration fields
   wire cfg_clip_en = reg_fe_cfg[PKD_FE_CLIP_EN_LSB];
@@ -145,7 +146,6 @@ module pkd_fe (
   // Per-lane datapath of stages 1 to 7
   wire [SMP_W*LANES-1:0] fe_y_i_s6;
   wire [SMP_W*LANES-1:0] fe_y_q_s6;
-  wire [PWR_W*LANES-1:0] fe_pwr_s5;
   wire [LANES-1:0] fe_clip_s6;
   wire [LANES-1:0] fe_imp_s6;
 
@@ -243,41 +243,185 @@ module pkd_fe (
 
       assign fe_y_i_s6[SMP_W*gl+:SMP_W] = y_i_s6;
       assign fe_y_q_s6[SMP_W*gl+:SMP_W] = y_q_s6;
-      assign fe_pwr_s5[PWR_W*gl+:PWR_W] = pwr_s5;
       assign fe_clip_s6[gl] = clip_s6;
       assign fe_imp_s6[gl] = imp_s6;
     end
   endgenerate
 
-  // Lane mean of the sample power
-  reg [PSUM_W-1:0] fe_pwr_sum;
-  reg [ PWR_W-1:0] fe_mean_s6;
+  // Dropout detector
+  // The power is taken on the ADC codes around a slow copy of the DC estimate, because the DC loop
+  // itself jitters by more than the level on a zero input and a block variance would also fire on
+  // pilot blocks.
+  localparam integer STATE_W = PKD_FE_STATE_W;
+  localparam integer RES_W = ADC_W + 1;
+  localparam integer SQ_W = 2 * RES_W;
+  localparam integer DPWR_W = 2 * ADC_W + 1;
+  localparam integer GSUM_W = DPWR_W + LANE_SHIFT;
+  localparam integer BLOCK_MIN = PKD_FE_DROP_BLOCK_MIN;
+  localparam integer BLOCK_MAX = PKD_FE_DROP_BLOCK_MAX;
+  localparam integer POS_W = BLOCK_MAX;
+  localparam [PKD_FE_DROP_SHIFT_W-1:0] SHIFT_LO = BLOCK_MIN[PKD_FE_DROP_SHIFT_W-1:0];
+  localparam [PKD_FE_DROP_SHIFT_W-1:0] SHIFT_HI = BLOCK_MAX[PKD_FE_DROP_SHIFT_W-1:0];
+  localparam [PKD_FE_DROP_SHIFT_W-1:0] SHIFT_RESET =
+      PKD_FE_CFG_RESET[PKD_FE_DROP_SHIFT_LSB+:PKD_FE_DROP_SHIFT_W];
+
+  // Block length in samples and groups
+  wire [PKD_FE_DROP_SHIFT_W-1:0] fe_drop_log2 = (cfg_drop_shift < SHIFT_LO) ? SHIFT_LO :
+      ((cfg_drop_shift > SHIFT_HI) ? SHIFT_HI : cfg_drop_shift);
+  wire [PKD_FE_DROP_SHIFT_W-1:0] fe_drop_glog2 = fe_drop_log2 - LANE_SHIFT[PKD_FE_DROP_SHIFT_W-1:0];
+  wire [POS_W-1:0] fe_drop_mask = ~({POS_W{1'b1}} << fe_drop_glog2);
+
+  // Reference, loaded with the DC state and held while a dropout is detected
+  // It follows the DC state four times slower than the DC loop follows the input, which keeps its
+  // jitter about 7 dB below that of the DC state.
+  wire [PKD_FE_DC_SHIFT_W-1:0] cfg_dc_shift = reg_fe_cfg[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W];
+  wire [PKD_FE_DC_SHIFT_W:0] fe_drop_ref_shift = {1'b0, cfg_dc_shift} +
+      PKD_FE_DROP_REF_LAG[PKD_FE_DC_SHIFT_W:0] - LANE_SHIFT[PKD_FE_DC_SHIFT_W:0];
+  reg signed [STATE_W-1:0] fe_drop_ref_i;
+  reg signed [STATE_W-1:0] fe_drop_ref_q;
+  wire fe_drop_now;
+  wire fe_drop_ref_load = reg_fe_ctl_wr[0] && reg_fe_ctl[PKD_FE_DC_LOAD_LSB];
+  wire signed [STATE_W:0] fe_drop_ref_diff_i = $signed(
+      {fe_dc_i[SMP_W-1], fe_dc_i, 16'h0000}
+  ) - $signed(
+      {fe_drop_ref_i[STATE_W-1], fe_drop_ref_i}
+  );
+  wire signed [STATE_W:0] fe_drop_ref_diff_q = $signed(
+      {fe_dc_q[SMP_W-1], fe_dc_q, 16'h0000}
+  ) - $signed(
+      {fe_drop_ref_q[STATE_W-1], fe_drop_ref_q}
+  );
+  // The reference stays between its old value and the DC state, so the step needs no sign bit
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [STATE_W:0] fe_drop_ref_step_i = fe_drop_ref_diff_i >>> fe_drop_ref_shift;
+  wire signed [STATE_W:0] fe_drop_ref_step_q = fe_drop_ref_diff_q >>> fe_drop_ref_shift;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_drop_ref_i <= {STATE_W{1'b0}};
+      fe_drop_ref_q <= {STATE_W{1'b0}};
+    end else if (fe_drop_ref_load) begin
+      fe_drop_ref_i <= {reg_fe_ctl[PKD_FE_DC_I_VAL_LSB+16+:16], 16'h0000};
+      fe_drop_ref_q <= {reg_fe_ctl[PKD_FE_DC_Q_VAL_LSB+16+:16], 16'h0000};
+    end else if (fe_valid_s6 && !fe_drop_now) begin
+      fe_drop_ref_i <= fe_drop_ref_i + fe_drop_ref_step_i[STATE_W-1:0];
+      fe_drop_ref_q <= fe_drop_ref_q + fe_drop_ref_step_q[STATE_W-1:0];
+    end
+  end
+
+  // Stages 1 to 3, residual, squares and group power
+  wire [DPWR_W*LANES-1:0] fe_drop_sq_s3;
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < LANES; gd = gd + 1) begin : g_drop_lane
+      wire signed [RES_W-1:0] code_i = {
+        fe_adc_i_s0[ADC_W*gd+ADC_W-1], fe_adc_i_s0[ADC_W*gd+:ADC_W]
+      };
+      wire signed [RES_W-1:0] code_q = {
+        fe_adc_q_s0[ADC_W*gd+ADC_W-1], fe_adc_q_s0[ADC_W*gd+:ADC_W]
+      };
+      wire signed [RES_W-1:0] ref_i = {fe_drop_ref_i[STATE_W-1], fe_drop_ref_i[STATE_W-1:20]};
+      wire signed [RES_W-1:0] ref_q = {fe_drop_ref_q[STATE_W-1], fe_drop_ref_q[STATE_W-1:20]};
+      reg signed [RES_W-1:0] res_i_s1;
+      reg signed [RES_W-1:0] res_q_s1;
+
+      always @(posedge clk) begin
+        res_i_s1 <= code_i - ref_i;
+        res_q_s1 <= code_q - ref_q;
+      end
+
+      // A residual is at most 4095 in size, so its square fits two bits below the product width
+      // verilator lint_off UNUSEDSIGNAL
+      wire signed [SQ_W-1:0] prod_i = res_i_s1 * res_i_s1;
+      wire signed [SQ_W-1:0] prod_q = res_q_s1 * res_q_s1;
+      // verilator lint_on UNUSEDSIGNAL
+      reg [DPWR_W-2:0] sq_i_s2;
+      reg [DPWR_W-2:0] sq_q_s2;
+      reg [DPWR_W-1:0] pwr_s3;
+
+      always @(posedge clk) begin
+        sq_i_s2 <= prod_i[DPWR_W-2:0];
+        sq_q_s2 <= prod_q[DPWR_W-2:0];
+        pwr_s3  <= {1'b0, sq_i_s2} + {1'b0, sq_q_s2};
+      end
+
+      assign fe_drop_sq_s3[DPWR_W*gd+:DPWR_W] = pwr_s3;
+    end
+  endgenerate
+
+  // Stage 4, block sum
+  reg [GSUM_W-1:0] fe_drop_group;
+  reg [PWR_W-1:0] fe_drop_acc;
+  reg [POS_W-1:0] fe_drop_pos;
+  reg [PKD_FE_DROP_SHIFT_W-1:0] fe_drop_log2_prev;
+  wire fe_drop_restart = fe_drop_log2 != fe_drop_log2_prev;
+  wire [POS_W-1:0] fe_drop_pos_now = fe_drop_restart ? {POS_W{1'b0}} : fe_drop_pos;
+  wire fe_drop_first = fe_drop_pos_now == {POS_W{1'b0}};
+  wire fe_drop_last = fe_drop_pos_now == fe_drop_mask;
 
   always @* begin
-    fe_pwr_sum = {PSUM_W{1'b0}};
+    fe_drop_group = {GSUM_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      fe_pwr_sum = fe_pwr_sum + {{(PSUM_W - PWR_W) {1'b0}}, fe_pwr_s5[PWR_W*lane+:PWR_W]};
+      fe_drop_group = fe_drop_group +
+          {{(GSUM_W - DPWR_W) {1'b0}}, fe_drop_sq_s3[DPWR_W*lane+:DPWR_W]};
     end
   end
 
   always @(posedge clk) begin
-    fe_mean_s6 <= fe_pwr_sum[LANE_SHIFT+:PWR_W];
+    if (fe_valid_s3) begin
+      fe_drop_acc <= (fe_drop_first ? {PWR_W{1'b0}} : fe_drop_acc) +
+          {{(PWR_W - GSUM_W) {1'b0}}, fe_drop_group};
+    end
   end
 
-  // Short-term power for the dropout detector
+  // Stages 5 and 6, block mean and compare
+  reg [PWR_W-1:0] fe_drop_mean_s5;
+  reg [PWR_W-1:0] fe_drop_mean_s6;
+  reg fe_drop_low_s5;
+  reg fe_drop_low_s6;
+  wire [PWR_W-1:0] fe_drop_mean = fe_drop_acc >> fe_drop_log2;
+
+  always @(posedge clk) begin
+    fe_drop_mean_s5 <= fe_drop_mean;
+    fe_drop_low_s5  <= fe_drop_mean < {{(PWR_W - PKD_FE_DROP_LEVEL_W) {1'b0}}, cfg_drop_level};
+    fe_drop_mean_s6 <= fe_drop_mean_s5;
+    fe_drop_low_s6  <= fe_drop_low_s5;
+  end
+
+  // Block position and decision, which takes effect from the group after the block
+  reg fe_drop_last_s4;
+  reg fe_drop_last_s5;
+  reg fe_drop_last_s6;
+  reg fe_drop_low;
   reg [PWR_W-1:0] fe_drop_pwr;
-  wire signed [PWR_W:0] fe_drop_diff = $signed({1'b0, fe_mean_s6}) - $signed({1'b0, fe_drop_pwr});
-  // The step never exceeds the difference, so its sign bit is not needed after the add
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [PWR_W:0] fe_drop_step = fe_drop_diff >>> cfg_drop_shift;
-  // verilator lint_on UNUSEDSIGNAL
-  wire fe_drop_now = cfg_drop_en && (fe_drop_pwr[PWR_W-1:8] < cfg_drop_level);
+
+  assign fe_drop_now = cfg_drop_en && fe_drop_low;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fe_drop_pos <= {POS_W{1'b0}};
+      fe_drop_log2_prev <= SHIFT_RESET;
+      fe_drop_last_s4 <= 1'b0;
+      fe_drop_last_s5 <= 1'b0;
+      fe_drop_last_s6 <= 1'b0;
+      fe_drop_low <= 1'b0;
       fe_drop_pwr <= {PWR_W{1'b0}};
-    end else if (fe_valid_s6) begin
-      fe_drop_pwr <= fe_drop_pwr + fe_drop_step[PWR_W-1:0];
+    end else begin
+      fe_drop_log2_prev <= fe_drop_log2;
+      if (fe_valid_s3) begin
+        fe_drop_pos <= fe_drop_last ? {POS_W{1'b0}} : fe_drop_pos_now + 1'b1;
+      end else begin
+        fe_drop_pos <= fe_drop_pos_now;
+      end
+      fe_drop_last_s4 <= fe_valid_s3 && fe_drop_last;
+      fe_drop_last_s5 <= fe_drop_last_s4;
+      fe_drop_last_s6 <= fe_drop_last_s5;
+      if (fe_drop_last_s6) begin
+        fe_drop_low <= fe_drop_low_s6;
+        fe_drop_pwr <= fe_drop_mean_s6;
+      end
     end
   end
 
@@ -301,6 +445,7 @@ module pkd_fe (
   wire [SMP_W*LANES-1:0] fe_y_i_s8;
   wire [SMP_W*LANES-1:0] fe_y_q_s8;
   wire [LANES-1:0] fe_tag_s8;
+  wire [LANES-1:0] fe_burst_s8;
   wire fe_drop_act;
 
   pkd_fe_guard #(
@@ -320,6 +465,7 @@ module pkd_fe (
       .fe_y_i_s8     (fe_y_i_s8),
       .fe_y_q_s8     (fe_y_q_s8),
       .fe_tag_s8     (fe_tag_s8),
+      .fe_burst_s8   (fe_burst_s8),
       .fe_drop_act   (fe_drop_act),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
@@ -330,27 +476,29 @@ module pkd_fe (
   pkd_fe_loop #(
       .LANES(LANES)
   ) u_loop (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .reg_fe_cfg  (reg_fe_cfg),
-      .reg_fe_ctl  (reg_fe_ctl),
-      .ctl_word0_wr(reg_fe_ctl_wr[0]),
-      .fe_valid_s8 (fe_valid_s8),
-      .fe_y_i_s8   (fe_y_i_s8),
-      .fe_y_q_s8   (fe_y_q_s8),
-      .fe_tag_s8   (fe_tag_s8),
-      .fe_drop_pwr (fe_drop_pwr),
-      .fe_drop_act (fe_drop_act),
-      .fe_dc_i     (fe_dc_i),
-      .fe_dc_q     (fe_dc_q),
-      .fe_iq_gain  (fe_iq_gain),
-      .fe_iq_phase (fe_iq_phase),
-      .fe_imp_thr  (fe_imp_thr),
-      .fe_smp_cnt  (fe_smp_cnt),
-      .fe_smp_i    (fe_smp_i),
-      .fe_smp_q    (fe_smp_q),
-      .fe_smp_tag  (fe_smp_tag),
-      .fe_stat     (fe_stat)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_fe_cfg    (reg_fe_cfg),
+      .reg_fe_ctl    (reg_fe_ctl),
+      .ctl_word0_wr  (reg_fe_ctl_wr[0]),
+      .fe_valid_s8   (fe_valid_s8),
+      .fe_y_i_s8     (fe_y_i_s8),
+      .fe_y_q_s8     (fe_y_q_s8),
+      .fe_tag_s8     (fe_tag_s8),
+      .fe_burst_s8   (fe_burst_s8),
+      .fe_drop_pwr   (fe_drop_pwr),
+      .fe_drop_act   (fe_drop_act),
+      .fe_dc_i       (fe_dc_i),
+      .fe_dc_q       (fe_dc_q),
+      .fe_iq_gain    (fe_iq_gain),
+      .fe_iq_phase   (fe_iq_phase),
+      .fe_imp_thr    (fe_imp_thr),
+      .fe_smp_cnt    (fe_smp_cnt),
+      .fe_smp_i      (fe_smp_i),
+      .fe_smp_q      (fe_smp_q),
+      .fe_smp_tag    (fe_smp_tag),
+      .fe_stat       (fe_stat),
+      .fe_evt_relearn(fe_evt_relearn)
   );
 
 endmodule

@@ -15,6 +15,7 @@ module pkd_fe_guard (
     fe_y_i_s8,
     fe_y_q_s8,
     fe_tag_s8,
+    fe_burst_s8,
     fe_drop_act,
     fe_evt_clip,
     fe_evt_impulse,
@@ -55,6 +56,7 @@ module pkd_fe_guard (
   output reg [SMP_W*LANES-1:0] fe_y_i_s8;
   output reg [SMP_W*LANES-1:0] fe_y_q_s8;
   output reg [LANES-1:0] fe_tag_s8;
+  output reg [LANES-1:0] fe_burst_s8;
   output reg fe_drop_act;
   output reg [PKD_EVT_W-1:0] fe_evt_clip;
   output reg [PKD_EVT_W-1:0] fe_evt_impulse;
@@ -71,16 +73,22 @@ module pkd_fe_guard (
   wire [31:0] fe_lead_w = {{(32 - PKD_FE_GUARD_PRE_W) {1'b0}}, fe_lead};
   wire [RUN_W-1:0] fe_span = {2'b00, fe_lead} + {1'b0, cfg_guard_post};
 
-  // Run length since the latest detection, serial over the lanes
+  // Run lengths since the latest detection and the latest clip or impulse, serial over the lanes
   reg [RUN_W-1:0] fe_run;
   reg [RUN_W-1:0] fe_run_lane[0:LANES];
   reg [LANES-1:0] fe_det;
   reg [LANES-1:0] fe_tag_run;
+  reg [RUN_W-1:0] fe_burst_run;
+  reg [RUN_W-1:0] fe_burst_lane[0:LANES];
+  reg [LANES-1:0] fe_burst_det;
+  reg [LANES-1:0] fe_burst_tag;
 
   always @* begin
-    fe_run_lane[0] = fe_run;
+    fe_run_lane[0]   = fe_run;
+    fe_burst_lane[0] = fe_burst_run;
     for (lane_run = 0; lane_run < LANES; lane_run = lane_run + 1) begin
-      fe_det[lane_run] = fe_clip_s7[lane_run] || fe_imp_s7[lane_run] || fe_drop_s7;
+      fe_burst_det[lane_run] = fe_clip_s7[lane_run] || fe_imp_s7[lane_run];
+      fe_det[lane_run] = fe_burst_det[lane_run] || fe_drop_s7;
       if (fe_det[lane_run]) begin
         fe_run_lane[lane_run+1] = {RUN_W{1'b0}};
       end else if (fe_run_lane[lane_run] == RUN_MAX) begin
@@ -88,7 +96,15 @@ module pkd_fe_guard (
       end else begin
         fe_run_lane[lane_run+1] = fe_run_lane[lane_run] + 1'b1;
       end
-      fe_tag_run[lane_run] = fe_run_lane[lane_run+1] <= fe_span;
+      if (fe_burst_det[lane_run]) begin
+        fe_burst_lane[lane_run+1] = {RUN_W{1'b0}};
+      end else if (fe_burst_lane[lane_run] == RUN_MAX) begin
+        fe_burst_lane[lane_run+1] = RUN_MAX;
+      end else begin
+        fe_burst_lane[lane_run+1] = fe_burst_lane[lane_run] + 1'b1;
+      end
+      fe_tag_run[lane_run]   = fe_run_lane[lane_run+1] <= fe_span;
+      fe_burst_tag[lane_run] = fe_burst_lane[lane_run+1] <= fe_span;
     end
   end
 
@@ -108,12 +124,14 @@ module pkd_fe_guard (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_run <= RUN_MAX;
+      fe_burst_run <= RUN_MAX;
       fe_fill <= {FILL_W{1'b0}};
       fe_lead_prev <= GUARD_PRE_RESET;
     end else begin
       fe_lead_prev <= fe_lead;
       if (fe_valid_s7) begin
         fe_run <= fe_run_lane[LANES];
+        fe_burst_run <= fe_burst_lane[LANES];
       end
       if (fe_lead_change) begin
         fe_fill <= {FILL_W{1'b0}};
@@ -124,24 +142,30 @@ module pkd_fe_guard (
   end
 
   // Delay line, newest group first
+  // The line has no reset, to keep its flip-flops small, so taps not yet written since reset read
+  // as zero through the fill count instead.
   reg [SMP_W*LANES-1:0] fe_line_i[0:DEPTH-1];
   reg [SMP_W*LANES-1:0] fe_line_q[0:DEPTH-1];
+  reg [FILL_W-1:0] fe_line_fill;
   integer slot_shift;
   integer slot_flat;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (slot_shift = 0; slot_shift < DEPTH; slot_shift = slot_shift + 1) begin
-        fe_line_i[slot_shift] <= {SMP_W * LANES{1'b0}};
-        fe_line_q[slot_shift] <= {SMP_W * LANES{1'b0}};
-      end
-    end else if (fe_valid_s7) begin
+  always @(posedge clk) begin
+    if (fe_valid_s7) begin
       fe_line_i[0] <= fe_y_i_s7;
       fe_line_q[0] <= fe_y_q_s7;
       for (slot_shift = 1; slot_shift < DEPTH; slot_shift = slot_shift + 1) begin
         fe_line_i[slot_shift] <= fe_line_i[slot_shift-1];
         fe_line_q[slot_shift] <= fe_line_q[slot_shift-1];
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_line_fill <= {FILL_W{1'b0}};
+    end else if (fe_valid_s7 && (fe_line_fill < FILL_MAX)) begin
+      fe_line_fill <= fe_line_fill + LANES[FILL_W-1:0];
     end
   end
 
@@ -160,14 +184,21 @@ module pkd_fe_guard (
     end
   end
 
-  // Tap each lane the lead behind its input position
+  // Tap each lane the lead behind its input position, zero before the tap was written
   reg [SMP_W*LANES-1:0] fe_tap_i;
   reg [SMP_W*LANES-1:0] fe_tap_q;
+  reg [LANES-1:0] fe_tap_known;
+  reg [FILL_W:0] fe_tap_pos;
+  wire [FILL_W:0] fe_known_end = {1'b0, fe_line_fill} + LANES[FILL_W:0];
 
   always @* begin
     for (lane_tap = 0; lane_tap < LANES; lane_tap = lane_tap + 1) begin
-      fe_tap_i[SMP_W*lane_tap+:SMP_W] = fe_taps_i[SMP_W*(LANES-1-lane_tap+fe_lead_w)+:SMP_W];
-      fe_tap_q[SMP_W*lane_tap+:SMP_W] = fe_taps_q[SMP_W*(LANES-1-lane_tap+fe_lead_w)+:SMP_W];
+      fe_tap_pos = {1'b0, fe_lead} + LANES[FILL_W:0] - 1'b1 - lane_tap[FILL_W:0];
+      fe_tap_known[lane_tap] = fe_tap_pos < fe_known_end;
+      fe_tap_i[SMP_W*lane_tap+:SMP_W] = fe_tap_known[lane_tap] ?
+          fe_taps_i[SMP_W*(LANES-1-lane_tap+fe_lead_w)+:SMP_W] : {SMP_W{1'b0}};
+      fe_tap_q[SMP_W*lane_tap+:SMP_W] = fe_tap_known[lane_tap] ?
+          fe_taps_q[SMP_W*(LANES-1-lane_tap+fe_lead_w)+:SMP_W] : {SMP_W{1'b0}};
     end
   end
 
@@ -176,9 +207,11 @@ module pkd_fe_guard (
     if (!rst_n) begin
       fe_valid_s8 <= 1'b0;
       fe_tag_s8   <= {LANES{1'b0}};
+      fe_burst_s8 <= {LANES{1'b0}};
     end else begin
       fe_valid_s8 <= fe_valid_s7;
       fe_tag_s8   <= fe_tag_run | fe_tag_fill;
+      fe_burst_s8 <= fe_burst_tag;
     end
   end
 

@@ -10,6 +10,7 @@ module pkd_fe_loop (
     fe_y_i_s8,
     fe_y_q_s8,
     fe_tag_s8,
+    fe_burst_s8,
     fe_drop_pwr,
     fe_drop_act,
     fe_dc_i,
@@ -21,7 +22,8 @@ module pkd_fe_loop (
     fe_smp_i,
     fe_smp_q,
     fe_smp_tag,
-    fe_stat
+    fe_stat,
+    fe_evt_relearn
 );
 
   parameter integer LANES = 4;
@@ -44,7 +46,11 @@ module pkd_fe_loop (
   localparam integer ERR_W = PROD_W + 2;
   localparam integer AERR_W = SMP_W + 2;
   localparam integer APROD_W = AERR_W + SMP_W + 1;
-  localparam integer RUN_W = PKD_FE_RELEARN_W;
+  localparam integer RELEARN_UNIT = 2;
+  localparam integer RUN_W = PKD_FE_RELEARN_W + RELEARN_UNIT + 1;
+  localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
+  localparam [RUN_W-1:0] RUN_LANES = LANES[RUN_W-1:0];
+  localparam integer TRAIL_W = $clog2(LANES + 1);
 
   input wire clk;
   input wire rst_n;
@@ -55,6 +61,7 @@ module pkd_fe_loop (
   input wire [SMP_W*LANES-1:0] fe_y_i_s8;
   input wire [SMP_W*LANES-1:0] fe_y_q_s8;
   input wire [LANES-1:0] fe_tag_s8;
+  input wire [LANES-1:0] fe_burst_s8;
   input wire [PWR_W-1:0] fe_drop_pwr;
   input wire fe_drop_act;
   output wire [SMP_W-1:0] fe_dc_i;
@@ -67,6 +74,7 @@ module pkd_fe_loop (
   output reg [SMP_W*LANES-1:0] fe_smp_q;
   output reg [LANES-1:0] fe_smp_tag;
   output wire [32*PKD_FE_STAT_WORDS-1:0] fe_stat;
+  output reg [PKD_EVT_W-1:0] fe_evt_relearn;
 
   // Configuration fields
   wire cfg_blank_en = reg_fe_cfg[PKD_FE_BLANK_EN_LSB];
@@ -77,7 +85,7 @@ module pkd_fe_loop (
   wire [PKD_FE_PWR_SHIFT_W-1:0] cfg_pwr_shift = reg_fe_cfg[PKD_FE_PWR_SHIFT_LSB+:PKD_FE_PWR_SHIFT_W];
   wire [PKD_FE_DC_SHIFT_W-1:0] cfg_dc_shift = reg_fe_cfg[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W];
   wire [PKD_FE_IQ_SHIFT_W-1:0] cfg_iq_shift = reg_fe_cfg[PKD_FE_IQ_SHIFT_LSB+:PKD_FE_IQ_SHIFT_W];
-  wire [RUN_W-1:0] cfg_relearn = reg_fe_cfg[PKD_FE_RELEARN_LSB+:PKD_FE_RELEARN_W];
+  wire [PKD_FE_RELEARN_W-1:0] cfg_relearn = reg_fe_cfg[PKD_FE_RELEARN_LSB+:PKD_FE_RELEARN_W];
 
   // Control fields
   wire ctl_dc_freeze = reg_fe_ctl[PKD_FE_DC_FREEZE_LSB];
@@ -137,6 +145,8 @@ module pkd_fe_loop (
   reg fe_valid_s10;
   reg [LANES-1:0] fe_tag_s9;
   reg [LANES-1:0] fe_tag_s10;
+  reg [LANES-1:0] fe_burst_s9;
+  reg [LANES-1:0] fe_burst_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,11 +154,15 @@ module pkd_fe_loop (
       fe_valid_s10 <= 1'b0;
       fe_tag_s9 <= {LANES{1'b0}};
       fe_tag_s10 <= {LANES{1'b0}};
+      fe_burst_s9 <= {LANES{1'b0}};
+      fe_burst_s10 <= {LANES{1'b0}};
     end else begin
       fe_valid_s9 <= fe_valid_s8;
       fe_valid_s10 <= fe_valid_s9;
       fe_tag_s9 <= fe_tag_s8;
       fe_tag_s10 <= fe_tag_s9;
+      fe_burst_s9 <= fe_burst_s8;
+      fe_burst_s10 <= fe_burst_s9;
     end
   end
 
@@ -286,6 +300,27 @@ module pkd_fe_loop (
     fe_pwr_mean_s11 <= fe_pwr_sum[LANE_SHIFT+:PWR_W];
   end
 
+  // Burst run in samples up to the newest lane, counting the trailing lanes when the run restarts
+  reg [TRAIL_W-1:0] fe_burst_trail;
+  integer lane_trail;
+
+  always @* begin
+    fe_burst_trail = {TRAIL_W{1'b0}};
+    for (lane_trail = 0; lane_trail < LANES; lane_trail = lane_trail + 1) begin
+      if (fe_burst_s10[lane_trail]) begin
+        fe_burst_trail = fe_burst_trail + 1'b1;
+      end else begin
+        fe_burst_trail = {TRAIL_W{1'b0}};
+      end
+    end
+  end
+
+  reg [RUN_W-1:0] fe_burst_run;
+  wire [RUN_W:0] fe_burst_sum = {1'b0, fe_burst_run} + {1'b0, RUN_LANES};
+  wire [RUN_W-1:0] fe_burst_next = !(&fe_burst_s10) ?
+      {{(RUN_W - TRAIL_W) {1'b0}}, fe_burst_trail} :
+      (fe_burst_sum[RUN_W] ? RUN_MAX : fe_burst_sum[RUN_W-1:0]);
+
   // Update qualifiers, valid and untagged, or valid while relearning
   reg fe_upd_s11;
   reg fe_upd_s12;
@@ -293,8 +328,9 @@ module pkd_fe_loop (
   reg fe_upd_s14;
   reg fe_tagged_s11;
   reg fe_valid_s11;
-  reg [RUN_W-1:0] fe_tag_run;
-  wire fe_relearn = (cfg_relearn != {RUN_W{1'b0}}) && (fe_tag_run >= cfg_relearn);
+  reg fe_relearn_act;
+  wire fe_relearn = (cfg_relearn != {PKD_FE_RELEARN_W{1'b0}}) &&
+      (fe_burst_run > {1'b0, cfg_relearn, {RELEARN_UNIT{1'b0}}});
   wire fe_pwr_upd = fe_valid_s11 && (!fe_tagged_s11 || fe_relearn);
 
   always @(posedge clk or negedge rst_n) begin
@@ -305,7 +341,9 @@ module pkd_fe_loop (
       fe_upd_s14 <= 1'b0;
       fe_tagged_s11 <= 1'b0;
       fe_valid_s11 <= 1'b0;
-      fe_tag_run <= {RUN_W{1'b0}};
+      fe_burst_run <= {RUN_W{1'b0}};
+      fe_relearn_act <= 1'b0;
+      fe_evt_relearn <= {PKD_EVT_W{1'b0}};
     end else begin
       fe_upd_s11 <= fe_valid_s10 && !(|fe_tag_s10);
       fe_upd_s12 <= fe_upd_s11;
@@ -313,13 +351,13 @@ module pkd_fe_loop (
       fe_upd_s14 <= fe_upd_s13;
       fe_tagged_s11 <= |fe_tag_s10;
       fe_valid_s11 <= fe_valid_s10;
-      if (fe_valid_s11 && !ctl_agc_freeze) begin
-        if (!fe_tagged_s11) begin
-          fe_tag_run <= {RUN_W{1'b0}};
-        end else if (fe_tag_run != {RUN_W{1'b1}}) begin
-          fe_tag_run <= fe_tag_run + 1'b1;
-        end
+      if (fe_valid_s10) begin
+        fe_burst_run <= fe_burst_next;
       end
+      if (fe_valid_s11) begin
+        fe_relearn_act <= fe_relearn;
+      end
+      fe_evt_relearn <= {{(PKD_EVT_W - 1) {1'b0}}, fe_valid_s11 && fe_relearn && !fe_relearn_act};
     end
   end
 
@@ -471,7 +509,7 @@ module pkd_fe_loop (
 
   assign fe_stat = {
     29'd0,
-    fe_relearn,
+    fe_relearn_act,
     fe_tag_act,
     fe_drop_act,
     fe_drop_pwr,

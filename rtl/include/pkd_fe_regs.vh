@@ -4,7 +4,7 @@
 // Configuration words (FRONT group)
 localparam integer PKD_FE_CFG_WORDS = 5;
 localparam [32*PKD_FE_CFG_WORDS-1:0] PKD_FE_CFG_RESET = {
-  32'h0400_0B0C, 32'h0A07_0400, 32'h0400_0010, 32'h00A0_07FF, 32'h0008_080F
+  32'h1800_0B0C, 32'h0A07_0400, 32'h0400_0200, 32'h00A0_07FF, 32'h0008_200F
 };
 
 // Word 0, detection enables and guards
@@ -47,7 +47,7 @@ localparam integer PKD_FE_DC_SHIFT_W = 5;
 localparam integer PKD_FE_IQ_SHIFT_LSB = 128 + 8;
 localparam integer PKD_FE_IQ_SHIFT_W = 5;
 localparam integer PKD_FE_RELEARN_LSB = 128 + 16;
-localparam integer PKD_FE_RELEARN_W = 12;
+localparam integer PKD_FE_RELEARN_W = 16;
 
 // Control words
 localparam integer PKD_FE_CTL_WORDS = 7;
@@ -85,4 +85,7 @@ localparam [31:0] PKD_FE_AGC_PWR_RESET = 32'h0400_0000;
 
 // Fixed sizes
 localparam integer PKD_FE_GUARD_PRE_MAX = 64;
+localparam integer PKD_FE_DROP_BLOCK_MIN = 2;
+localparam integer PKD_FE_DROP_BLOCK_MAX = 6;
+localparam integer PKD_FE_DROP_REF_LAG = 2;
 localparam integer PKD_FE_LATENCY = 12;

@@ -4,6 +4,9 @@ The feed-forward path (DC removal, IQ correction, guard delay, AGC gain, clip, i
 detection, guards, tags and blanking) is bit-exact while the loop states are constant. The DC, IQ and AGC
 loops follow the update equations of the design section, but every update is applied before the next group
 instead of after the pipeline delay, so the loops are behavioural. Their tolerances are in LOOP_TOLERANCE.
+The dropout reference REF is stepped the same way, so dropout decisions are exact only while REF sits on
+the DC state (after reset with no DC, or after a DC load with the loop frozen). A change of DROP_SHIFT
+or GUARD_PRE while running is not modelled.
 """
 
 import numpy as np
@@ -15,7 +18,9 @@ ADC_W = 12
 STATE_W = 32
 GUARD_PRE_MAX = 64
 RUN_MAX = 511
-RELEARN_MAX = (1 << 12) - 1
+BURST_MAX = (1 << 19) - 1
+DROP_SHIFT_MIN = 2
+DROP_SHIFT_MAX = 6
 LATENCY = 12
 EVENT_LATENCY = 9
 
@@ -30,18 +35,18 @@ CFG_RESET = {
     "IMP_EN": 1,
     "DROP_EN": 1,
     "BLANK_EN": 1,
-    "GUARD_PRE": 8,
+    "GUARD_PRE": 32,
     "GUARD_POST": 8,
     "CLIP_LEVEL": 2047,
     "IMP_MULT": 0xA0,
-    "DROP_LEVEL": 16,
+    "DROP_LEVEL": 512,
     "DROP_SHIFT": 4,
     "AGC_TARGET": 1024,
     "AGC_SHIFT": 7,
     "PWR_SHIFT": 10,
     "DC_SHIFT": 12,
     "IQ_SHIFT": 11,
-    "RELEARN": 1024,
+    "RELEARN": 6144,
 }
 
 # Field positions as (word, lsb, width)
@@ -61,7 +66,7 @@ CFG_FIELDS = {
     "PWR_SHIFT": (3, 24, 5),
     "DC_SHIFT": (4, 0, 5),
     "IQ_SHIFT": (4, 8, 5),
-    "RELEARN": (4, 16, 12),
+    "RELEARN": (4, 16, 16),
 }
 CFG_WORDS = 5
 CTL_WORDS = 7
@@ -148,11 +153,17 @@ class FrontEnd:
         self.agc_gain = AGC_GAIN_RESET
         self.agc_pwr = AGC_PWR_RESET
         self.drop_pwr = 0
+        self.drop_ref = [0, 0]
+        self.block_sum = 0
+        self.block_fill = 0
+        self.block_seen = False
         self.dc_freeze = False
         self.iq_freeze = False
         self.agc_freeze = False
-        self.relearn_count = 0
+        self.burst_len = 0
+        self.burst_input = RUN_MAX
         self.relearn_act = False
+        self.relearn_events = 0
         self.drop_act = False
         self.tag_act = False
         self.run = RUN_MAX
@@ -174,8 +185,10 @@ class FrontEnd:
              agc_pwr=None):
         if dc_i is not None:
             self.dc_i = wrap(dc_i, STATE_W)
+            self.drop_ref[0] = self.dc_i & ~0xFFFF
         if dc_q is not None:
             self.dc_q = wrap(dc_q, STATE_W)
+            self.drop_ref[1] = self.dc_q & ~0xFFFF
         if iq_gain is not None:
             self.iq_gain = wrap(iq_gain, STATE_W)
         if iq_phase is not None:
@@ -201,6 +214,39 @@ class FrontEnd:
 
     def impulse_threshold(self):
         return (self.agc_pwr * self.cfg["IMP_MULT"]) >> 4
+
+    def drop_shift(self):
+        return min(max(self.cfg["DROP_SHIFT"], DROP_SHIFT_MIN), DROP_SHIFT_MAX)
+
+    def drop_ref_shift(self):
+        return max(self.cfg["DC_SHIFT"] + 2 - self.log2_lanes, 0)
+
+    def drop_residual(self, adc_i, adc_q):
+        """Summed squared distance of a group's ADC codes from REF[31:20]."""
+        r_i = self.drop_ref[0] >> 20
+        r_q = self.drop_ref[1] >> 20
+        return sum((int(a_i) - r_i) ** 2 + (int(a_q) - r_q) ** 2 for a_i, a_q in zip(adc_i, adc_q))
+
+    def drop_group(self, adc_i, adc_q):
+        """Dropout decision of one group, then the block power and the REF step.
+
+        The decision comes from the latest whole block, so it is the same for every sample of the group.
+        """
+        dropout = bool(self.cfg["DROP_EN"]) and self.block_seen and self.drop_pwr < self.cfg["DROP_LEVEL"]
+        shift = self.drop_shift()
+        self.block_sum += self.drop_residual(adc_i, adc_q)
+        self.block_fill += self.lanes
+        if self.block_fill >= (1 << shift):
+            self.drop_pwr = self.block_sum >> shift
+            self.block_seen = True
+            self.block_sum = 0
+            self.block_fill = 0
+        if not dropout:
+            step = self.drop_ref_shift()
+            for k, state in enumerate((self.dc_i, self.dc_q)):
+                target = applied(state) << 16
+                self.drop_ref[k] += (target - self.drop_ref[k]) >> step
+        return dropout
 
     # One valid group
     def step(self, adc_i, adc_q):
@@ -233,16 +279,15 @@ class FrontEnd:
             impulse = bool(cfg["IMP_EN"]) and power > t_imp
             corrected.append((y_i, y_q, power, clip, impulse))
 
-        # Update the short-term power after the dropout decision
-        dropout = bool(cfg["DROP_EN"]) and (self.drop_pwr >> 8) < cfg["DROP_LEVEL"]
+        # Decide the dropout from the latest whole block
+        dropout = self.drop_group(adc_i, adc_q)
         self.drop_act = dropout
-        mean = sum(item[2] for item in corrected) >> self.log2_lanes
-        self.drop_pwr = sat_u32(self.drop_pwr + ((mean - self.drop_pwr) >> cfg["DROP_SHIFT"]))
 
-        # Count run starts and extend the guard run
-        events = {"clip": 0, "impulse": 0, "dropout": 0}
+        # Count run starts and extend the guard runs, the burst run for clip and impulse only
+        events = {"clip": 0, "impulse": 0, "dropout": 0, "relearn": 0}
         span = self.guard_pre() + cfg["GUARD_POST"]
         tags_in = []
+        bursts_in = []
         for y_i, y_q, power, clip, impulse in corrected:
             detect = {"clip": clip, "impulse": impulse, "dropout": dropout}
             for kind, hit in detect.items():
@@ -253,8 +298,13 @@ class FrontEnd:
                 self.run = 0
             elif self.run < RUN_MAX:
                 self.run += 1
+            if clip or impulse:
+                self.burst_input = 0
+            elif self.burst_input < RUN_MAX:
+                self.burst_input += 1
             self.delay.append((y_i, y_q, power))
             tags_in.append(self.run <= span)
+            bursts_in.append(self.burst_input <= span)
         self.input_count += lanes
 
         # Take the delayed group, with fill before the first input
@@ -266,10 +316,19 @@ class FrontEnd:
             index = first + lane
             if index < 0:
                 out.append((0, 0, 0, True, True))
+                self.burst_len = 0
             else:
                 y_i, y_q, power = self.delay[index]
                 out.append((y_i, y_q, power, tags_in[lane], False))
+                self.burst_len = min(self.burst_len + 1, BURST_MAX) if bursts_in[lane] else 0
         self.groups += 1
+
+        # Relearn while the burst run is longer than 4 * RELEARN
+        relearn = cfg["RELEARN"] != 0 and self.burst_len > 4 * cfg["RELEARN"]
+        if relearn and not self.relearn_act:
+            events["relearn"] = 1
+            self.relearn_events += 1
+        self.relearn_act = relearn
 
         # Apply the AGC gain and blank
         out_i = []
@@ -309,16 +368,10 @@ class FrontEnd:
             if not self.agc_freeze:
                 self.agc_gain = sat_u32(self.agc_gain + ((k_a * sum_agc) >> cfg["AGC_SHIFT"]))
 
-        # Power estimate, with relearn on long tagged runs
+        # Power estimate, which also relearns on tagged groups during a long burst
         if self.agc_freeze:
             return
         mean = sum(item[4] for item in terms) >> self.log2_lanes
-        if tagged:
-            self.relearn_count = min(self.relearn_count + 1, RELEARN_MAX)
-            self.relearn_act = cfg["RELEARN"] != 0 and self.relearn_count >= cfg["RELEARN"]
-        else:
-            self.relearn_count = 0
-            self.relearn_act = False
         if not tagged or self.relearn_act:
             self.agc_pwr = sat_u32(self.agc_pwr + ((mean - self.agc_pwr) >> cfg["PWR_SHIFT"]))
 
@@ -363,17 +416,8 @@ class FrontEnd:
         clip &= bool(cfg["CLIP_EN"])
         impulse = (power > self.impulse_threshold()) & bool(cfg["IMP_EN"])
 
-        # Run the short-term power group by group
-        means = (power.reshape(groups, lanes).sum(axis=1) >> self.log2_lanes).tolist()
-        drop_group = np.zeros(groups, bool)
-        level_drop = cfg["DROP_LEVEL"]
-        shift = cfg["DROP_SHIFT"]
-        drop_pwr = self.drop_pwr
-        for group, mean in enumerate(means):
-            drop_group[group] = (drop_pwr >> 8) < level_drop
-            drop_pwr = min(max(drop_pwr + ((mean - drop_pwr) >> shift), 0), 0xFFFFFFFF)
-        drop_group &= bool(cfg["DROP_EN"])
-        self.drop_pwr = drop_pwr
+        # Run the dropout blocks, vectorized while REF sits on the frozen DC state
+        drop_group = self._drop_frozen(adc_i, adc_q)
         self.drop_act = bool(drop_group[-1])
         dropout = np.repeat(drop_group, lanes)
 
@@ -395,6 +439,24 @@ class FrontEnd:
         tag_in = run <= self.guard_pre() + cfg["GUARD_POST"]
         self.run = int(run[-1])
 
+        # Burst run from clip and impulse detections alone, which goes on while frozen
+        hits = np.flatnonzero(clip | impulse)
+        latest = np.full(count, -(1 << 20), np.int64)
+        latest[hits] = hits
+        latest = np.maximum.accumulate(latest)
+        burst_run = np.minimum(index - latest, RUN_MAX)
+        if self.burst_input < RUN_MAX:
+            burst_run = np.where(latest < 0, np.minimum(index + 1 + self.burst_input, RUN_MAX),
+                                 burst_run)
+        burst = (burst_run <= self.guard_pre() + cfg["GUARD_POST"]) & (index >= self.guard_pre())
+        self.burst_input = int(burst_run[-1])
+        breaks = np.flatnonzero(~burst)
+        if len(breaks):
+            self.burst_len = min(count - 1 - int(breaks[-1]), BURST_MAX)
+        else:
+            self.burst_len = min(self.burst_len + count, BURST_MAX)
+        self.relearn_act = cfg["RELEARN"] != 0 and self.burst_len > 4 * cfg["RELEARN"]
+
         # Delay, gain and blank
         pre = self.guard_pre()
         source = index - pre
@@ -412,6 +474,30 @@ class FrontEnd:
         self.groups += groups
         self.input_count += count
         return out_i, out_q, out_tag, events
+
+
+    def _drop_frozen(self, adc_i, adc_q):
+        groups = adc_i.shape[0]
+        targets = [applied(self.dc_i) << 16, applied(self.dc_q) << 16]
+        shift = self.drop_shift()
+        block = 1 << shift
+        whole = (groups * self.lanes) // block
+        if self.drop_ref != targets or whole == 0:
+            return np.array([self.drop_group(adc_i[g], adc_q[g]) for g in range(groups)], bool)
+
+        # Take block powers and apply each block's decision to the next block
+        r_i = self.drop_ref[0] >> 20
+        r_q = self.drop_ref[1] >> 20
+        residual = (adc_i.reshape(-1) - r_i) ** 2 + (adc_q.reshape(-1) - r_q) ** 2
+        powers = residual[:whole * block].reshape(whole, block).sum(axis=1) >> shift
+        per_block = np.concatenate([[False], powers < self.cfg["DROP_LEVEL"]])
+        sample_block = np.arange(groups * self.lanes) // block
+        drop_sample = per_block[sample_block] & bool(self.cfg["DROP_EN"])
+        self.drop_pwr = int(powers[-1])
+        self.block_seen = True
+        self.block_sum = int(residual[whole * block:].sum())
+        self.block_fill = groups * self.lanes - whole * block
+        return drop_sample.reshape(groups, self.lanes)[:, 0].copy()
 
 
 def detections_to_tags(detect, guard_pre, guard_post):

@@ -33,6 +33,7 @@ module tb_fe_exact #(
   wire  [           PKD_EVT_W-1:0] fe_evt_clip;
   wire  [           PKD_EVT_W-1:0] fe_evt_impulse;
   wire  [           PKD_EVT_W-1:0] fe_evt_dropout;
+  wire  [           PKD_EVT_W-1:0] fe_evt_relearn;
 
   pkd_fe #(
       .LANES(LANES)
@@ -52,7 +53,8 @@ module tb_fe_exact #(
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
-      .fe_evt_dropout(fe_evt_dropout)
+      .fe_evt_dropout(fe_evt_dropout),
+      .fe_evt_relearn(fe_evt_relearn)
   );
 
   // Phase tables from the generator

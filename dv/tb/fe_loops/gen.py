@@ -26,7 +26,10 @@ IQ_PHASE_DEG = 4.0
 AMPLITUDE = 400
 NOISE = 4
 TONE = 0.1309
-CFG = fe.config(DC_SHIFT=9, IQ_SHIFT=7, AGC_SHIFT=4, PWR_SHIFT=8, RELEARN=0)
+# Keep the guard short, because every hold of the fast DC loop on the pure tone leaves a partial-cycle
+# step in the DC state that the band after the bursts would see
+CFG = fe.config(DC_SHIFT=9, IQ_SHIFT=7, AGC_SHIFT=4, PWR_SHIFT=8, RELEARN=0, GUARD_PRE=8,
+                DROP_LEVEL=512)
 
 
 def impaired(rng, count, start):

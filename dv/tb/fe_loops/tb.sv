@@ -32,6 +32,7 @@ module tb_fe_loops #(
   wire  [           PKD_EVT_W-1:0] fe_evt_clip;
   wire  [           PKD_EVT_W-1:0] fe_evt_impulse;
   wire  [           PKD_EVT_W-1:0] fe_evt_dropout;
+  wire  [           PKD_EVT_W-1:0] fe_evt_relearn;
 
   pkd_fe #(
       .LANES(LANES)
@@ -51,7 +52,8 @@ module tb_fe_loops #(
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
-      .fe_evt_dropout(fe_evt_dropout)
+      .fe_evt_dropout(fe_evt_dropout),
+      .fe_evt_relearn(fe_evt_relearn)
   );
 
   logic [32*PKD_FE_CFG_WORDS-1:0] cfg_tab[1];

@@ -20,7 +20,9 @@ def frozen_model(groups, lanes, cfg):
     gain, phase, agc = 16384, 0, 256
     power = 0x0400_0000
     threshold = (power * cfg["imp_mult"]) >> 4
-    short_power = 0
+    block_log2 = min(max(cfg["drop_shift"], 2), 6)
+    block_sum = block_fill = 0
+    block_low = False
     run = 511
     fill = 0
     lead, post = cfg["guard_pre"], cfg["guard_post"]
@@ -28,7 +30,7 @@ def frozen_model(groups, lanes, cfg):
     out, events = [], []
     last_clip = last_imp = last_drop = False
     for group in groups:
-        powers, clips, imps = [], [], []
+        clips, imps = [], []
         for a_i, a_q in group:
             e_i = sat16(16 * a_i - dc_i)
             e_q = sat16(16 * a_q - dc_q)
@@ -40,12 +42,15 @@ def frozen_model(groups, lanes, cfg):
                                        a_q >= level or -a_q >= level)
             clips.append(bool(clip))
             imps.append(bool(cfg["imp_en"] and p > threshold))
-            powers.append(p)
             history_i.append(y_i)
             history_q.append(y_q)
-        drop = bool(cfg["drop_en"] and (short_power >> 8) < cfg["drop_level"])
-        mean = sum(powers) >> (lanes.bit_length() - 1)
-        short_power += (mean - short_power) >> cfg["drop_shift"]
+        # Decide dropouts from the latest whole block of code power
+        drop = bool(cfg["drop_en"] and block_low)
+        block_sum += sum(a_i * a_i + a_q * a_q for a_i, a_q in group)
+        block_fill += lanes
+        if block_fill == 1 << block_log2:
+            block_low = (block_sum >> block_log2) < cfg["drop_level"]
+            block_sum = block_fill = 0
         counts = [0, 0, int(drop and not last_drop)]
         for lane in range(lanes):
             det = clips[lane] or imps[lane] or drop

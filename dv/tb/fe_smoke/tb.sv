@@ -26,6 +26,7 @@ module tb_fe_smoke #(
   logic [2:0] fe_evt_clip;
   logic [2:0] fe_evt_impulse;
   logic [2:0] fe_evt_dropout;
+  logic [2:0] fe_evt_relearn;
 
   pkd_fe #(
       .LANES(LANES)
@@ -45,7 +46,8 @@ module tb_fe_smoke #(
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
-      .fe_evt_dropout(fe_evt_dropout)
+      .fe_evt_dropout(fe_evt_dropout),
+      .fe_evt_relearn(fe_evt_relearn)
   );
 
   always #5 clk = !clk;
