@@ -5,7 +5,7 @@ The timing unit ``pkd_str`` resamples the matched-filter output at twice the sym
 input rate decides, for every input sample, whether a T/2 strobe falls between two of the samples before
 it and where. A cubic Farrow interpolator in each lane computes the strobe's sample, a Gardner detector
 measures the timing error of every completed symbol, and a PI loop steers the NCO once per clock. A lock
-detector compares on-time and midpoint energy, and a phase monitor watches the loop for whole-symbol
+detector compares the timing error at the on-time and midpoint phases, and a phase monitor watches the loop for whole-symbol
 movements, which are reported as slips.
 
 You can use input at 2 to 8 samples per symbol, arriving at 0 to ``LANES`` samples per clock in any
@@ -61,8 +61,9 @@ Clock numbers count from the clock in which a sample is presented on ``mf_smp_*`
      - Item on ``str_t2_*``
 
 An item therefore leaves exactly 15 clocks after the clock of the newest sample it uses (``make test``,
-``str_farrow``). Every multiplier has registers on its inputs and its output, and no stage holds more than
-one multiply or two adds.
+``str_farrow``). Every multiplier has registers on its inputs and its output, every product is at most
+16 x 16 bits, and no stage holds more than one 16 x 16 product or two adds. The interpolator's multiply
+stages each form a 6 x 16 product of the high part beside their 16 x 16 product (Interpolator, below).
 
 NCO
 ---
@@ -149,6 +150,13 @@ arithmetic shift that rounds toward minus infinity:
 The coefficients are twice those of the kernel, so the last shift also halves. ``c3`` needs 19 bits,
 ``c2`` 20 bits, and ``a2`` and ``a1`` 21 bits, and no intermediate value overflows. I and Q use the same
 ``mu``. Every output item is bit-exact to this arithmetic (``make test``, ``str_farrow``).
+
+To keep every product within 16 x 16 bits, each wide factor ``a`` (``c3``, ``a2`` or ``a1``) is split into
+its low 15 bits ``a_lo`` (unsigned) and the rest ``a_hi = a >> 15`` (signed, 4 bits for ``c3`` and 6 for
+the others). The multiply stage forms ``a_lo * mu`` (16 x 16 with the sign bits) and ``a_hi * mu``
+(6 x 16) side by side, and the next stage adds ``a_hi * mu * 2^15``, ``a_lo * mu``, the rounding constant
+and the next coefficient times ``2^15`` (``x0`` times ``2^16`` in the last step) in one sum before the
+shift. This is exactly the arithmetic above, because the added coefficient is a multiple of the divisor.
 
 Timing error detector
 ---------------------
@@ -268,20 +276,163 @@ the monitor sees nearly the whole symbol. The stream then really lacks or repeat
 Lock detector
 -------------
 
-Each item gives the energy ``p = floor((I^2 + Q^2) / 2^16)``. An on-time item and the midpoint that
-follows it form a pair when neither is tagged, and the detector adds the pair's energies to ``S_on`` and
-``S_mid`` and counts it. When the count reaches ``2^LOCK_SPAN`` (it can reach ``2^LOCK_SPAN + 1`` when two
-pairs complete in one clock), the sums are copied to ``ENERGY_ON`` and ``ENERGY_MID``, ``SPANS`` counts up,
-the sums restart, and lock is decided with
+The detector compares the Gardner timing error at the two strobe phases. At correct timing the on-time
+strobes sit on the symbols, and the error that the loop holds near zero stays small. The same detector
+with the roles of on-time and midpoint items swapped sees the intersymbol interference of the midpoints
+and gives large errors. With the timing half a symbol off the two phases swap roles, and on noise alone
+both give errors of the same size. Each error is a product of neighbouring items, so a carrier offset
+turns both of its factors and changes it little. An APSK ring change moves the error at both phases
+alike, so the measure keeps its sign and most of its size on 16APSK and 32APSK data. An energy measure is
+not used, because the energy of the on-time items of APSK varies from ring to ring as much as that of the
+midpoints, and the energy contrast between the phases shrinks with the roll-off.
 
-* unlocked to locked when ``256 * (S_on - S_mid) >= LOCK_ON * S_on``
-* locked to unlocked when ``256 * (S_on - S_mid) < LOCK_OFF * S_on``
+The detector takes the items in stream order. Each item ``x[n]`` with the two items ``x[n-1]`` and
+``x[n-2]`` before it gives the term
 
-so ``str_lock`` changes only at the end of a span, two clocks after it closes. Tagged pairs are not
-counted, so the detector holds its state through an erasure burst. At correct timing a raised-cosine
-signal of roll-off ``b`` has a midpoint energy of ``1 - b/2`` of the on-time energy, 0.825 for 0.35,
-which the reset thresholds of 24 and 12 (0.094 and 0.047) leave room for. With random timing both
-energies are equal on average.
+.. code-block:: text
+
+   d = (x[n] - x[n-2]) >> 1                       per component
+   e = x[n-1]_I * d_I + x[n-1]_Q * d_Q
+   t = min(65535, (e >= 0 ? e : -e - 1) >> 15)
+
+where ``>>`` rounds toward minus infinity. The term is added to ``S_on`` when ``x[n]`` is an on-time
+item (``e`` is then half the error that the loop uses) and to ``S_mid`` when it is a midpoint item. A
+term is used only when the three items alternate in kind, none of them is tagged, and the on-time item of
+``x[n-1]`` and ``x[n]`` carries no skip code, because a skip means a symbol is missing between them.
+Reset and ``RESTART`` clear the history of earlier items, so the first two items after either give no
+term. Items of the old run that leave after ``RESTART`` count as items of the new run.
+
+A span closes when the number of on-time terms used reaches ``2^LOCK_SPAN`` (values below 4 act as 4,
+and the count can reach one more when two on-time terms complete in one clock). The sums and the count
+then restart, and the two averages take the span's sums as
+
+* ``A_on = A_on - (A_on >> LOCK_AVG) + (S_on >> LOCK_AVG)``
+* ``A_mid = A_mid - (A_mid >> LOCK_AVG) + (S_mid >> LOCK_AVG)``
+
+so that the decision looks at about ``2^(LOCK_AVG+1)`` spans. Reset and ``RESTART`` set both averages to
+zero. ``SPREAD_ON`` and ``SPREAD_MID`` read ``A_on`` and ``A_mid``. From the ``2^LOCK_AVG``-th span after
+reset or ``RESTART`` on, every span closes with a lock decision, compared exactly:
+
+* unlocked to locked when ``256 * (A_mid - A_on) >= LOCK_ON * A_mid``
+* locked to unlocked when ``256 * (A_mid - A_on) < LOCK_OFF * A_mid``
+
+``SPANS`` counts the decisions. Earlier spans only fill the averages, because a single span on noise
+alone can come close to ``LOCK_ON``. ``SPREAD_ON`` and ``SPREAD_MID`` take their new values four clocks
+after the clock in which the span closes, and ``SPANS`` and ``str_lock`` change together seven clocks
+after that. Each sum and each average is below ``2^32``. The products are formed from the two 16-bit
+halves of ``A_mid`` in four registered 16 x 8 multiplies. The error products are 16 x 16 bits because the
+difference ``d`` is halved.
+
+The reset values are ``LOCK_SPAN`` 8 (256 symbols), ``LOCK_AVG`` 3, ``LOCK_ON`` 24 (0.094) and
+``LOCK_OFF`` 8 (0.031), so the first decision comes 2,048 used symbols after the run starts. After lock the
+measure ``(A_mid - A_on) / A_mid`` is about 0.3 to 0.5 for QPSK and 8PSK at Es/N0 of 10 dB, and about
+0.2 to 0.35 for 16APSK and 32APSK. On noise alone its mean is zero. The margins below are the
+lowest measure after lock divided by ``LOCK_OFF`` (hold), the lowest measure from the ``2^LOCK_AVG``-th
+decision after lock on divided by ``LOCK_ON`` (acquisition, once the average no longer holds spans from
+before the loop settled), and for noise alone ``LOCK_ON`` divided by the largest measure. Every case runs
+10,240 symbols of 512-symbol frames with a 64-symbol unique word, header runs of 3 and 16 pilots after
+every 128 data symbols, with a clock offset of 100 ppm (``make test``, ``str_lock``). The bound for every
+margin is 2, and the lock time bound is 4,096 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data, roll-off, Es/N0, samples per symbol
+     - Lock time (symbols), small and large build
+     - Hold margin
+     - Acquisition margin
+   * - QPSK, 0.05, 10 dB, 4
+     - 3,843 and 3,849
+     - 4.79 and 4.92
+     - 3.38 and 3.38
+   * - QPSK, 0.20, 10 dB, 2.13
+     - 2,055 and 2,081
+     - 12.49 and 14.55
+     - 4.85 and 4.85
+   * - QPSK, 0.35, 10 dB, 8
+     - 2,050 and 2,053
+     - 15.12 and 15.61
+     - 5.09 and 5.24
+   * - QPSK, 0.05, 13 dB, 4
+     - 2,050 and 2,055
+     - 10.58 and 10.94
+     - 3.53 and 4.59
+   * - 8PSK, 0.20, 10 dB, 3
+     - 2,052 and 2,057
+     - 14.76 and 14.42
+     - 4.99 and 5.05
+   * - 8PSK, 0.35, 10 dB, 4
+     - 2,052 and 2,063
+     - 15.40 and 15.56
+     - 5.13 and 5.27
+   * - 16APSK, 0.05, 16 dB, 2.13
+     - 2,055 and 2,079
+     - 8.85 and 2.42
+     - 3.74 and 2.69
+   * - 16APSK, 0.20, 10 dB, 4
+     - 2,050 and 2,057
+     - 10.49 and 7.10
+     - 3.50 and 3.23
+   * - 16APSK, 0.35, 10 dB, 3
+     - 2,053 and 2,060
+     - 10.41 and 8.81
+     - 3.56 and 3.27
+   * - 32APSK, 0.05, 20 dB, 4
+     - 2,051 and 2,567
+     - 5.18 and 4.24
+     - 2.64 and 2.59
+   * - 32APSK, 0.20, 10 dB, 8
+     - 2,049 and 2,051
+     - 5.87 and 7.44
+     - 2.35 and 2.48
+   * - 32APSK, 0.35, 10 dB, 2.13
+     - 2,055 and 2,080
+     - 4.87 and 6.56
+     - 2.10 and 2.40
+   * - 32APSK, 0.35, 10 dB, 4
+     - 2,050 and 2,058
+     - 6.72 and 6.48
+     - 2.24 and 2.16
+   * - 32APSK, 0.35, 20 dB, 4
+     - 2,050 and 2,056
+     - 9.17 and 8.91
+     - 3.06 and 2.97
+   * - Noise alone through the matched filter (roll-off 0.2, 2.13 samples per symbol), 514 and 512
+       decisions
+     - never locked
+     - not applicable
+     - ``LOCK_ON`` is 1.85 and 1.91 times the largest measure (13.0 and 12.6 in 1/256)
+
+At roll-off 0.05 and Es/N0 of 10 dB the Gardner loop itself holds timing poorly on 8PSK to 32APSK data,
+because its detector slope falls with the roll-off while the self-noise of the ring changes does not. The
+measure then sinks for several spans at a time, and on 32APSK it turns negative, which happens only when
+the strobes sit near the midpoints, so the detector follows the loop out of lock. These cases are kept in
+their own test as a known issue (``make test``, ``str_lock_low_rolloff``), with the same bounds and
+settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data, roll-off, Es/N0, samples per symbol
+     - Lock time (symbols), small and large build
+     - Hold margin
+     - Acquisition margin
+   * - 8PSK, 0.05, 10 dB, 3
+     - 2,051 and 2,062
+     - 5.69 and 6.41
+     - 1.90 and 2.14
+   * - 16APSK, 0.05, 10 dB, 2.13
+     - 2,056 and 3,106
+     - 8.53 and 4.11
+     - 3.02 and 2.46
+   * - 32APSK, 0.05, 10 dB, 4
+     - 2,050 and 2,056
+     - -1.08 and 1.79
+     - 0.02 and 1.57, lock lost 2 and 0 times
+   * - 32APSK, 0.05, 10 dB, 2.13
+     - 2,055 and 4,905
+     - -2.33 and 3.12
+     - -0.78 and 1.98, lock lost 1 and 0 times
 
 Erasures, reset and restart
 ---------------------------
@@ -313,20 +464,21 @@ bounds, which are the specification's for this unit.
      - Measured, both builds (``make test``, ``str_track``)
    * - Lock time, symbols after the first sample
      - 4,096
-     - 256 to 769
+     - 2,049 to 2,082
    * - RMS timing error in 64-symbol blocks, from 1,024 symbols after lock
      - 0.02 symbol
-     - 0.003 to 0.014 symbol
+     - 0.003 to 0.016 symbol
    * - On-time EVM over the same symbols
      - -25 dB
-     - -28.6 to -31.0 dB
+     - -28.6 to -31.1 dB
    * - Slips and lock losses while tracking
      - none
      - none
 
 These hold at 2.13, 3, 4 and 8 samples per symbol with symbol-clock offsets of -100 and +100 ppm. The
-largest timing error is at 3 samples per symbol, where the on-time and midpoint strobes sit half a sample
+lock time is set by the lock detector, whose first decision comes 2,048 used symbols after the run starts.
+The largest timing error is at 3 samples per symbol, where the on-time and midpoint strobes sit half a sample
 apart in fractional interval, so the interpolator's error enters the detector unequally and follows the
 slowly drifting timing phase. At
-exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 16 to 37
+exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 16 to 35
 symbols of about 14,000 are dropped, and every one of them is a marked skip.

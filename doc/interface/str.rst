@@ -85,7 +85,8 @@ Offsets are from the block base ``0x0800``.
      - 8
      - RW
      - FRONT
-     - The lock detector decides after every ``2^LOCK_SPAN`` untagged symbols (pairs).
+     - The lock detector closes a span after every ``2^LOCK_SPAN`` on-time symbols it has used. Values
+       below 4 act as 4.
    * - ``0x008``
      - 27:20
      - ``SLIP_THR``
@@ -94,22 +95,28 @@ Offsets are from the block base ``0x0800``.
      - FRONT
      - Phase monitor threshold in 1/64 strobe. The reset value is 1.5 strobes, 0.75 symbol. Use 65
        to 127.
+   * - ``0x008``
+     - 30:28
+     - ``LOCK_AVG``
+     - 3
+     - RW
+     - FRONT
+     - Averaging shift of the lock detector. Each span moves the averages by ``2^-LOCK_AVG`` of the
+       way to the span's sums, and decisions start at the ``2^LOCK_AVG``-th span of a run.
    * - ``0x00C``
      - 7:0
      - ``LOCK_ON``
      - 24
      - RW
      - FRONT
-     - Lock is gained when ``256 * (ENERGY_ON - ENERGY_MID) >= LOCK_ON * ENERGY_ON`` at the end of a
-       span.
+     - Lock is gained when ``256 * (SPREAD_MID - SPREAD_ON) >= LOCK_ON * SPREAD_MID`` at a decision.
    * - ``0x00C``
      - 15:8
      - ``LOCK_OFF``
-     - 12
+     - 8
      - RW
      - FRONT
-     - Lock is lost when ``256 * (ENERGY_ON - ENERGY_MID) < LOCK_OFF * ENERGY_ON`` at the end of a
-       span.
+     - Lock is lost when ``256 * (SPREAD_MID - SPREAD_ON) < LOCK_OFF * SPREAD_MID`` at a decision.
    * - ``0x00C``
      - 31:16
      - ``PHASE_INIT``
@@ -158,18 +165,18 @@ Offsets are from the block base ``0x0800``.
        reads ``0x0C000000`` for the first two clocks after reset.
    * - ``0x188``
      - 31:0
-     - ``ENERGY_ON``
+     - ``SPREAD_ON``
      - 0
      - RO
      - status
-     - On-time energy sum of the last lock span.
+     - Average of the timing error magnitude at the on-time phase, updated at every span.
    * - ``0x18C``
      - 31:0
-     - ``ENERGY_MID``
+     - ``SPREAD_MID``
      - 0
      - RO
      - status
-     - Midpoint energy sum of the last lock span.
+     - Average of the timing error magnitude at the midpoint phase, updated at every span.
    * - ``0x190``
      - 0
      - ``LOCK``
@@ -183,7 +190,7 @@ Offsets are from the block base ``0x0800``.
      - 0
      - RO
      - status
-     - Number of lock decisions taken, modulo 256.
+     - Number of lock decisions taken since reset or ``RESTART``, modulo 256.
    * - ``0x190``
      - 31:16
      - ``MONITOR``
@@ -204,8 +211,8 @@ strobe takes effect in the clock after it reaches the unit, and the samples pres
 strobe take no NCO step.
 
 The T/2 stream leaves 15 clocks after the newest input sample it uses. Lock, on-time and midpoint labels
-and slip codes follow the rules of the design section. ``str_lock`` is a level that changes only at the end
-of a lock span.
+and slip codes follow the rules of the design section. ``str_lock`` is a level that changes only at a lock
+decision, which is taken at the end of a span.
 
 The unit drives two event counts to the statistics block, ``str_evt_skip`` and ``str_evt_insert``. Each is
 the number of items in the clock's T/2 output that carry the skip or the insert code, and it is given in

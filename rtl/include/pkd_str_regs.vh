@@ -28,13 +28,15 @@ localparam integer PKD_STR_MU_FORCE_W = 1;
 localparam integer PKD_STR_MON_SHIFT_LSB = 32 * 1 + 28;
 localparam integer PKD_STR_MON_SHIFT_W = 4;
 
-// Forced interval, lock span and slip threshold
+// Forced interval, lock span, slip threshold and lock averaging
 localparam integer PKD_STR_MU_VALUE_LSB = 32 * 2 + 0;
 localparam integer PKD_STR_MU_VALUE_W = 15;
 localparam integer PKD_STR_LOCK_SPAN_LSB = 32 * 2 + 16;
 localparam integer PKD_STR_LOCK_SPAN_W = 4;
 localparam integer PKD_STR_SLIP_THR_LSB = 32 * 2 + 20;
 localparam integer PKD_STR_SLIP_THR_W = 8;
+localparam integer PKD_STR_LOCK_AVG_LSB = 32 * 2 + 28;
+localparam integer PKD_STR_LOCK_AVG_W = 3;
 
 // Lock thresholds and initial phase
 localparam integer PKD_STR_LOCK_ON_LSB = 32 * 3 + 0;
@@ -46,14 +48,14 @@ localparam integer PKD_STR_PHASE_INIT_W = 16;
 
 // Configuration reset values and defined bits, word 0 in the low bits
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_RESET = {
-  32'h0000_0C18,
-  32'h0608_0000,
+  32'h0000_0818,
+  32'h3608_0000,
   32'h828A_2000,
   32'h4000_0000
 };
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_MASK = {
   32'hFFFF_FFFF,
-  32'h0FFF_7FFF,
+  32'h7FFF_7FFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF
 };
@@ -75,10 +77,10 @@ localparam integer PKD_STR_FREQ_LSB = 32 * 0 + 0;
 localparam integer PKD_STR_FREQ_W = 32;
 localparam integer PKD_STR_STEP_NOW_LSB = 32 * 1 + 0;
 localparam integer PKD_STR_STEP_NOW_W = 32;
-localparam integer PKD_STR_ENERGY_ON_LSB = 32 * 2 + 0;
-localparam integer PKD_STR_ENERGY_ON_W = 32;
-localparam integer PKD_STR_ENERGY_MID_LSB = 32 * 3 + 0;
-localparam integer PKD_STR_ENERGY_MID_W = 32;
+localparam integer PKD_STR_SPREAD_ON_LSB = 32 * 2 + 0;
+localparam integer PKD_STR_SPREAD_ON_W = 32;
+localparam integer PKD_STR_SPREAD_MID_LSB = 32 * 3 + 0;
+localparam integer PKD_STR_SPREAD_MID_W = 32;
 localparam integer PKD_STR_LOCK_LSB = 32 * 4 + 0;
 localparam integer PKD_STR_LOCK_W = 1;
 localparam integer PKD_STR_SPANS_LSB = 32 * 4 + 8;

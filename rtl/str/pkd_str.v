@@ -72,6 +72,7 @@ module pkd_str (
   reg [3:0] str_mon_shift_r;
   reg [14:0] str_mu_value_r;
   reg [3:0] str_lock_span_r;
+  reg [2:0] str_lock_avg_r;
   reg [7:0] str_slip_thr_r;
   reg [7:0] str_lock_on_r;
   reg [7:0] str_lock_off_r;
@@ -87,6 +88,7 @@ module pkd_str (
     str_mon_shift_r  <= reg_str_cfg[PKD_STR_MON_SHIFT_LSB+:PKD_STR_MON_SHIFT_W];
     str_mu_value_r   <= reg_str_cfg[PKD_STR_MU_VALUE_LSB+:PKD_STR_MU_VALUE_W];
     str_lock_span_r  <= reg_str_cfg[PKD_STR_LOCK_SPAN_LSB+:PKD_STR_LOCK_SPAN_W];
+    str_lock_avg_r   <= reg_str_cfg[PKD_STR_LOCK_AVG_LSB+:PKD_STR_LOCK_AVG_W];
     str_slip_thr_r   <= reg_str_cfg[PKD_STR_SLIP_THR_LSB+:PKD_STR_SLIP_THR_W];
     str_lock_on_r    <= reg_str_cfg[PKD_STR_LOCK_ON_LSB+:PKD_STR_LOCK_ON_W];
     str_lock_off_r   <= reg_str_cfg[PKD_STR_LOCK_OFF_LSB+:PKD_STR_LOCK_OFF_W];
@@ -277,8 +279,8 @@ module pkd_str (
   // Loop filter, phase monitor and lock detector
   wire [31:0] str_freq;
   wire [31:0] str_step_now;
-  wire [31:0] str_energy_on;
-  wire [31:0] str_energy_mid;
+  wire [31:0] str_spread_on;
+  wire [31:0] str_spread_mid;
   wire [ 7:0] str_spans;
   wire [15:0] str_monitor;
   wire [31:0] str_error;
@@ -318,7 +320,7 @@ module pkd_str (
       .str_error      (str_error)
   );
 
-  // Compare on-time and midpoint energy
+  // Compare the timing error at the on-time and midpoint phases
   pkd_str_lock #(
       .LANES(LANES),
       .CNT_W(CNT_W)
@@ -327,6 +329,7 @@ module pkd_str (
       .rst_n         (rst_n),
       .str_restart   (str_restart_r),
       .str_lock_span (str_lock_span_r),
+      .str_lock_avg  (str_lock_avg_r),
       .str_lock_on   (str_lock_on_r),
       .str_lock_off  (str_lock_off_r),
       .str_out_cnt   (str_t2_cnt),
@@ -334,17 +337,18 @@ module pkd_str (
       .str_out_q     (str_t2_q),
       .str_out_tag   (str_t2_tag),
       .str_out_mid   (str_t2_mid),
+      .str_out_slip  (str_t2_slip),
       .str_lock      (str_lock),
-      .str_energy_on (str_energy_on),
-      .str_energy_mid(str_energy_mid),
+      .str_spread_on (str_spread_on),
+      .str_spread_mid(str_spread_mid),
       .str_spans     (str_spans)
   );
 
   // Pack the status words
   assign str_stat[PKD_STR_FREQ_LSB+:PKD_STR_FREQ_W] = str_freq;
   assign str_stat[PKD_STR_STEP_NOW_LSB+:PKD_STR_STEP_NOW_W] = str_step_now;
-  assign str_stat[PKD_STR_ENERGY_ON_LSB+:PKD_STR_ENERGY_ON_W] = str_energy_on;
-  assign str_stat[PKD_STR_ENERGY_MID_LSB+:PKD_STR_ENERGY_MID_W] = str_energy_mid;
+  assign str_stat[PKD_STR_SPREAD_ON_LSB+:PKD_STR_SPREAD_ON_W] = str_spread_on;
+  assign str_stat[PKD_STR_SPREAD_MID_LSB+:PKD_STR_SPREAD_MID_W] = str_spread_mid;
   assign str_stat[PKD_STR_LOCK_LSB] = str_lock;
   assign str_stat[PKD_STR_LOCK_LSB+1+:7] = 7'd0;
   assign str_stat[PKD_STR_SPANS_LSB+:PKD_STR_SPANS_W] = str_spans;

@@ -8,6 +8,7 @@ module pkd_str_lock #(
     input  wire                rst_n,
     input  wire                str_restart,
     input  wire [         3:0] str_lock_span,
+    input  wire [         2:0] str_lock_avg,
     input  wire [         7:0] str_lock_on,
     input  wire [         7:0] str_lock_off,
     input  wire [   CNT_W-1:0] str_out_cnt,
@@ -15,209 +16,464 @@ module pkd_str_lock #(
     input  wire [LANES*16-1:0] str_out_q,
     input  wire [   LANES-1:0] str_out_tag,
     input  wire [   LANES-1:0] str_out_mid,
+    input  wire [ 2*LANES-1:0] str_out_slip,
     output reg                 str_lock,
-    output reg  [        31:0] str_energy_on,
-    output reg  [        31:0] str_energy_mid,
+    output reg  [        31:0] str_spread_on,
+    output reg  [        31:0] str_spread_mid,
     output reg  [         7:0] str_spans
 );
 
-  localparam integer EN_W = 16;
+  // The shared definitions are used only in part here
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer SMP_W = 16;
+  localparam integer DIFF_W = SMP_W + 1;
+  localparam integer PROD_W = 2 * SMP_W;
+  localparam integer ERR_W = PROD_W + 1;
+  localparam integer TERM_W = 16;
+  localparam integer TERM_SHIFT = 15;
+  localparam integer SUM_W = TERM_W + 2;
   localparam integer ACC_W = 32;
   localparam integer PAIR_W = 17;
-  localparam integer PAIRS = (LANES + 1) / 2;
+  localparam [3:0] SPAN_MIN = 4'd4;
+  localparam integer WARM_W = 8;
+  localparam integer THR_W = 8;
+  localparam integer HALF_W = 16;
+  localparam integer MUL_W = HALF_W + THR_W;
+  localparam integer CMP_W = ACC_W + THR_W + 1;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
 
   integer k;
 
-  // Square every item
-  reg [31:0] str_sq_i_l1[0:LANES-1];
-  reg [31:0] str_sq_q_l1[0:LANES-1];
-  reg [CNT_W-1:0] str_cnt_l1;
-  reg [LANES-1:0] str_mid_l1;
-  reg [LANES-1:0] str_tag_l1;
+  wire [31:0] str_out_cnt_wide = {{(32 - CNT_W) {1'b0}}, str_out_cnt};
+  wire str_out_two = str_out_cnt_wide > 32'd1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      str_cnt_l1 <= {CNT_W{1'b0}};
-    end else begin
-      str_cnt_l1 <= str_out_cnt;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      str_sq_i_l1[k] <= $signed(str_out_i[16*k+:16]) * $signed(str_out_i[16*k+:16]);
-      str_sq_q_l1[k] <= $signed(str_out_q[16*k+:16]) * $signed(str_out_q[16*k+:16]);
-    end
-    str_mid_l1 <= str_out_mid;
-    str_tag_l1 <= str_out_tag;
-  end
-
-  reg [EN_W-1:0] str_en_l2[0:LANES-1];
-  reg [CNT_W-1:0] str_cnt_l2;
-  reg [LANES-1:0] str_mid_l2;
-  reg [LANES-1:0] str_tag_l2;
-  reg [31:0] str_sq_sum_v[0:LANES-1];
-
-  // The low half of the energy is dropped by design
-  // verilator lint_off UNUSEDSIGNAL
-  always @(*) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      str_sq_sum_v[k] = str_sq_i_l1[k] + str_sq_q_l1[k];
-    end
-  end
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      str_cnt_l2 <= {CNT_W{1'b0}};
-    end else begin
-      str_cnt_l2 <= str_cnt_l1;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      str_en_l2[k] <= str_sq_sum_v[k][31:16];
-    end
-    str_mid_l2 <= str_mid_l1;
-    str_tag_l2 <= str_tag_l1;
-  end
-
-  // Pair each midpoint with its on-time item
-  reg [EN_W-1:0] str_en_last;
-  reg str_en_last_tag;
-  reg str_en_last_ok;
-  reg [PAIR_W+1:0] str_pair_on_v;
-  reg [PAIR_W+1:0] str_pair_mid_v;
-  reg [CNT_W-1:0] str_pair_n_v;
-  reg [PAIR_W+1:0] str_pair_on_l3;
-  reg [PAIR_W+1:0] str_pair_mid_l3;
-  reg [CNT_W-1:0] str_pair_n_l3;
-  reg str_on_bad;
-
-  reg [EN_W-1:0] str_pair_on_lane_v[0:LANES-1];
-  reg [EN_W-1:0] str_pair_mid_lane_v[0:LANES-1];
-  reg [EN_W:0] str_half_on_v[0:PAIRS-1];
-  reg [EN_W:0] str_half_mid_v[0:PAIRS-1];
+  // Find the two items before every item
+  reg [SMP_W-1:0] str_last_i;
+  reg [SMP_W-1:0] str_last_q;
+  reg str_last_bad;
+  reg str_last_mid;
+  reg str_last_skip;
+  reg [SMP_W-1:0] str_prev_i;
+  reg [SMP_W-1:0] str_prev_q;
+  reg str_prev_bad;
+  reg str_prev_mid;
+  reg [SMP_W-1:0] str_c_i_v[0:LANES-1];
+  reg [SMP_W-1:0] str_c_q_v[0:LANES-1];
+  reg [SMP_W-1:0] str_a_i_v[0:LANES-1];
+  reg [SMP_W-1:0] str_a_q_v[0:LANES-1];
+  reg [LANES-1:0] str_use_v;
+  reg [LANES-1:0] str_skip_v;
+  reg str_c_bad;
+  reg str_c_mid;
+  reg str_c_skip;
+  reg str_a_bad;
+  reg str_a_mid;
 
   always @(*) begin
-    str_pair_n_v = {CNT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      str_skip_v[k] = !str_out_mid[k] && (str_out_slip[2*k+:2] == PKD_SLIP_SKIP);
+    end
     for (k = 0; k < LANES; k = k + 1) begin
       if (k >= 1) begin
-        str_on_bad = str_tag_l2[k-1];
+        str_c_i_v[k] = str_out_i[16*(k-1)+:16];
+        str_c_q_v[k] = str_out_q[16*(k-1)+:16];
+        str_c_bad    = str_out_tag[k-1];
+        str_c_mid    = str_out_mid[k-1];
+        str_c_skip   = str_skip_v[k-1];
       end else begin
-        str_on_bad = str_en_last_tag || !str_en_last_ok;
+        str_c_i_v[k] = str_last_i;
+        str_c_q_v[k] = str_last_q;
+        str_c_bad    = str_last_bad;
+        str_c_mid    = str_last_mid;
+        str_c_skip   = str_last_skip;
       end
-      if ((k < str_cnt_l2) && str_mid_l2[k] && !str_tag_l2[k] && !str_on_bad) begin
-        str_pair_mid_lane_v[k] = str_en_l2[k];
-        str_pair_on_lane_v[k]  = (k >= 1) ? str_en_l2[(k>=1)?k-1 : 0] : str_en_last;
-        str_pair_n_v           = str_pair_n_v + 1'b1;
+      if (k >= 2) begin
+        str_a_i_v[k] = str_out_i[16*(k-2)+:16];
+        str_a_q_v[k] = str_out_q[16*(k-2)+:16];
+        str_a_bad    = str_out_tag[k-2];
+        str_a_mid    = str_out_mid[k-2];
+      end else if (k == 1) begin
+        str_a_i_v[k] = str_last_i;
+        str_a_q_v[k] = str_last_q;
+        str_a_bad    = str_last_bad;
+        str_a_mid    = str_last_mid;
       end else begin
-        str_pair_mid_lane_v[k] = {EN_W{1'b0}};
-        str_pair_on_lane_v[k]  = {EN_W{1'b0}};
+        str_a_i_v[k] = str_prev_i;
+        str_a_q_v[k] = str_prev_q;
+        str_a_bad    = str_prev_bad;
+        str_a_mid    = str_prev_mid;
       end
+      // A skip on the on-time item of the last two means a symbol is missing between them
+      str_use_v[k] = (k < str_out_cnt_wide) && !str_out_tag[k] && !str_c_bad && !str_a_bad &&
+          (str_out_mid[k] != str_c_mid) && (str_c_mid != str_a_mid) &&
+          !(str_out_mid[k] ? str_c_skip : str_skip_v[k]);
     end
-    for (k = 0; k < PAIRS; k = k + 1) begin
-      if (2 * k + 1 < LANES) begin
-        str_half_on_v[k] = {1'b0, str_pair_on_lane_v[2*k]} +
-            {1'b0, str_pair_on_lane_v[(2*k+1<LANES)?2*k+1:0]};
-        str_half_mid_v[k] = {1'b0, str_pair_mid_lane_v[2*k]} +
-            {1'b0, str_pair_mid_lane_v[(2*k+1<LANES)?2*k+1:0]};
-      end else begin
-        str_half_on_v[k]  = {1'b0, str_pair_on_lane_v[2*k]};
-        str_half_mid_v[k] = {1'b0, str_pair_mid_lane_v[2*k]};
-      end
+  end
+
+  // Carry the last two items into the next clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_last_bad <= 1'b1;
+      str_prev_bad <= 1'b1;
+    end else if (str_restart) begin
+      str_last_bad <= 1'b1;
+      str_prev_bad <= 1'b1;
+    end else if (str_out_two) begin
+      str_last_bad <= str_out_tag[str_out_cnt_wide-1];
+      str_prev_bad <= str_out_tag[str_out_cnt_wide-2];
+    end else if (str_out_cnt == CNT_ONE) begin
+      str_last_bad <= str_out_tag[0];
+      str_prev_bad <= str_last_bad;
     end
-    str_pair_on_v  = {(PAIR_W + 2) {1'b0}};
-    str_pair_mid_v = {(PAIR_W + 2) {1'b0}};
-    for (k = 0; k < PAIRS; k = k + 1) begin
-      str_pair_on_v  = str_pair_on_v + {{(PAIR_W + 1 - EN_W) {1'b0}}, str_half_on_v[k]};
-      str_pair_mid_v = str_pair_mid_v + {{(PAIR_W + 1 - EN_W) {1'b0}}, str_half_mid_v[k]};
+  end
+
+  always @(posedge clk) begin
+    if (str_out_two) begin
+      str_last_i    <= str_out_i[16*(str_out_cnt_wide-1)+:16];
+      str_last_q    <= str_out_q[16*(str_out_cnt_wide-1)+:16];
+      str_last_mid  <= str_out_mid[str_out_cnt_wide-1];
+      str_last_skip <= str_skip_v[str_out_cnt_wide-1];
+      str_prev_i    <= str_out_i[16*(str_out_cnt_wide-2)+:16];
+      str_prev_q    <= str_out_q[16*(str_out_cnt_wide-2)+:16];
+      str_prev_mid  <= str_out_mid[str_out_cnt_wide-2];
+    end else if (str_out_cnt == CNT_ONE) begin
+      str_last_i    <= str_out_i[15:0];
+      str_last_q    <= str_out_q[15:0];
+      str_last_mid  <= str_out_mid[0];
+      str_last_skip <= str_skip_v[0];
+      str_prev_i    <= str_last_i;
+      str_prev_q    <= str_last_q;
+      str_prev_mid  <= str_last_mid;
+    end
+  end
+
+  // Register the centre item and the halved difference of its neighbours
+  reg [LANES-1:0] str_use_l1;
+  reg [LANES-1:0] str_mid_l1;
+  reg signed [SMP_W-1:0] str_c_i_l1[0:LANES-1];
+  reg signed [SMP_W-1:0] str_c_q_l1[0:LANES-1];
+  reg signed [SMP_W-1:0] str_d_i_l1[0:LANES-1];
+  reg signed [SMP_W-1:0] str_d_q_l1[0:LANES-1];
+  // verilator lint_off UNUSEDSIGNAL
+  reg signed [DIFF_W-1:0] str_d_i_v[0:LANES-1];
+  reg signed [DIFF_W-1:0] str_d_q_v[0:LANES-1];
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      str_d_i_v[k] = $signed({str_out_i[16*k+15], str_out_i[16*k+:16]}) -
+          $signed({str_a_i_v[k][SMP_W-1], str_a_i_v[k]});
+      str_d_q_v[k] = $signed({str_out_q[16*k+15], str_out_q[16*k+:16]}) -
+          $signed({str_a_q_v[k][SMP_W-1], str_a_q_v[k]});
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      str_en_last_ok <= 1'b0;
-      str_pair_n_l3  <= {CNT_W{1'b0}};
+      str_use_l1 <= {LANES{1'b0}};
     end else if (str_restart) begin
-      str_en_last_ok <= 1'b0;
-      str_pair_n_l3  <= {CNT_W{1'b0}};
+      str_use_l1 <= {LANES{1'b0}};
     end else begin
-      str_pair_n_l3 <= str_pair_n_v;
-      if (str_cnt_l2 != {CNT_W{1'b0}}) begin
-        str_en_last_ok <= 1'b1;
-      end
+      str_use_l1 <= str_use_v;
     end
   end
 
   always @(posedge clk) begin
-    str_pair_on_l3  <= str_pair_on_v;
-    str_pair_mid_l3 <= str_pair_mid_v;
-    if (str_cnt_l2 != {CNT_W{1'b0}}) begin
-      str_en_last     <= str_en_l2[str_cnt_l2-1];
-      str_en_last_tag <= str_tag_l2[str_cnt_l2-1];
+    str_mid_l1 <= str_out_mid;
+    for (k = 0; k < LANES; k = k + 1) begin
+      str_c_i_l1[k] <= str_c_i_v[k];
+      str_c_q_l1[k] <= str_c_q_v[k];
+      str_d_i_l1[k] <= str_d_i_v[k][DIFF_W-1:1];
+      str_d_q_l1[k] <= str_d_q_v[k][DIFF_W-1:1];
     end
+  end
+
+  // Multiply the centre by the difference, per component
+  reg [LANES-1:0] str_use_l2;
+  reg [LANES-1:0] str_mid_l2;
+  reg signed [PROD_W-1:0] str_p_i_l2[0:LANES-1];
+  reg signed [PROD_W-1:0] str_p_q_l2[0:LANES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_use_l2 <= {LANES{1'b0}};
+    end else if (str_restart) begin
+      str_use_l2 <= {LANES{1'b0}};
+    end else begin
+      str_use_l2 <= str_use_l1;
+    end
+  end
+
+  always @(posedge clk) begin
+    str_mid_l2 <= str_mid_l1;
+    for (k = 0; k < LANES; k = k + 1) begin
+      str_p_i_l2[k] <= str_c_i_l1[k] * str_d_i_l1[k];
+      str_p_q_l2[k] <= str_c_q_l1[k] * str_d_q_l1[k];
+    end
+  end
+
+  // Take the error magnitude, scaled and saturated to 16 bits
+  reg [TERM_W-1:0] str_t_on_l3[0:LANES-1];
+  reg [TERM_W-1:0] str_t_mid_l3[0:LANES-1];
+  reg [CNT_W-1:0] str_n_l3;
+  reg [CNT_W-1:0] str_n_v;
+  reg [TERM_W-1:0] str_t_v[0:LANES-1];
+  // verilator lint_off UNUSEDSIGNAL
+  reg signed [ERR_W-1:0] str_e_v[0:LANES-1];
+  reg [ERR_W-1:0] str_mag_v[0:LANES-1];
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The one's complement stands in for the magnitude, so no negation is needed
+  always @(*) begin
+    str_n_v = {CNT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      str_e_v[k] = $signed({str_p_i_l2[k][PROD_W-1], str_p_i_l2[k]}) +
+          $signed({str_p_q_l2[k][PROD_W-1], str_p_q_l2[k]});
+      str_mag_v[k] = str_e_v[k][ERR_W-1] ? ~str_e_v[k] : str_e_v[k];
+      if (str_mag_v[k][ERR_W-2]) begin
+        str_t_v[k] = {TERM_W{1'b1}};
+      end else begin
+        str_t_v[k] = str_mag_v[k][TERM_SHIFT+:TERM_W];
+      end
+      if (str_use_l2[k] && !str_mid_l2[k]) begin
+        str_n_v = str_n_v + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_n_l3 <= {CNT_W{1'b0}};
+    end else if (str_restart) begin
+      str_n_l3 <= {CNT_W{1'b0}};
+    end else begin
+      str_n_l3 <= str_n_v;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      str_t_on_l3[k]  <= (str_use_l2[k] && !str_mid_l2[k]) ? str_t_v[k] : {TERM_W{1'b0}};
+      str_t_mid_l3[k] <= (str_use_l2[k] && str_mid_l2[k]) ? str_t_v[k] : {TERM_W{1'b0}};
+    end
+  end
+
+  // Sum the lanes of one clock
+  reg [SUM_W-1:0] str_sum_on_v;
+  reg [SUM_W-1:0] str_sum_mid_v;
+  reg [SUM_W-1:0] str_sum_on_l4;
+  reg [SUM_W-1:0] str_sum_mid_l4;
+  reg [CNT_W-1:0] str_n_l4;
+
+  always @(*) begin
+    str_sum_on_v  = {SUM_W{1'b0}};
+    str_sum_mid_v = {SUM_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      str_sum_on_v  = str_sum_on_v + {{(SUM_W - TERM_W) {1'b0}}, str_t_on_l3[k]};
+      str_sum_mid_v = str_sum_mid_v + {{(SUM_W - TERM_W) {1'b0}}, str_t_mid_l3[k]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_n_l4 <= {CNT_W{1'b0}};
+    end else if (str_restart) begin
+      str_n_l4 <= {CNT_W{1'b0}};
+    end else begin
+      str_n_l4 <= str_n_l3;
+    end
+  end
+
+  always @(posedge clk) begin
+    str_sum_on_l4  <= str_sum_on_v;
+    str_sum_mid_l4 <= str_sum_mid_v;
   end
 
   // Accumulate over the lock span
   reg [ACC_W-1:0] str_acc_on;
   reg [ACC_W-1:0] str_acc_mid;
   reg [PAIR_W-1:0] str_acc_pairs;
-  reg str_eval_l4;
-  wire [ACC_W-1:0] str_acc_on_next = str_acc_on + {{(ACC_W - PAIR_W - 2) {1'b0}}, str_pair_on_l3};
-  wire [ACC_W-1:0] str_acc_mid_next = str_acc_mid + {{(ACC_W - PAIR_W - 2) {1'b0}}, str_pair_mid_l3};
-  wire [PAIR_W-1:0] str_acc_pairs_next = str_acc_pairs + {{(PAIR_W - CNT_W) {1'b0}}, str_pair_n_l3};
-  wire [PAIR_W-1:0] str_span_pairs = {{(PAIR_W - 1) {1'b0}}, 1'b1} << str_lock_span;
+  reg [ACC_W-1:0] str_span_on_l5;
+  reg [ACC_W-1:0] str_span_mid_l5;
+  reg str_close_l5;
+  wire [ACC_W-1:0] str_acc_on_next = str_acc_on + {{(ACC_W - SUM_W) {1'b0}}, str_sum_on_l4};
+  wire [ACC_W-1:0] str_acc_mid_next = str_acc_mid + {{(ACC_W - SUM_W) {1'b0}}, str_sum_mid_l4};
+  wire [PAIR_W-1:0] str_acc_pairs_next = str_acc_pairs + {{(PAIR_W - CNT_W) {1'b0}}, str_n_l4};
+  wire [3:0] str_span_eff = (str_lock_span < SPAN_MIN) ? SPAN_MIN : str_lock_span;
+  wire [PAIR_W-1:0] str_span_pairs = {{(PAIR_W - 1) {1'b0}}, 1'b1} << str_span_eff;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      str_acc_on     <= {ACC_W{1'b0}};
-      str_acc_mid    <= {ACC_W{1'b0}};
-      str_acc_pairs  <= {PAIR_W{1'b0}};
-      str_eval_l4    <= 1'b0;
-      str_energy_on  <= {ACC_W{1'b0}};
-      str_energy_mid <= {ACC_W{1'b0}};
+      str_acc_on    <= {ACC_W{1'b0}};
+      str_acc_mid   <= {ACC_W{1'b0}};
+      str_acc_pairs <= {PAIR_W{1'b0}};
+      str_close_l5  <= 1'b0;
     end else if (str_restart) begin
-      str_acc_on     <= {ACC_W{1'b0}};
-      str_acc_mid    <= {ACC_W{1'b0}};
-      str_acc_pairs  <= {PAIR_W{1'b0}};
-      str_eval_l4    <= 1'b0;
-      str_energy_on  <= {ACC_W{1'b0}};
-      str_energy_mid <= {ACC_W{1'b0}};
+      str_acc_on    <= {ACC_W{1'b0}};
+      str_acc_mid   <= {ACC_W{1'b0}};
+      str_acc_pairs <= {PAIR_W{1'b0}};
+      str_close_l5  <= 1'b0;
     end else if (str_acc_pairs_next >= str_span_pairs) begin
-      str_acc_on     <= {ACC_W{1'b0}};
-      str_acc_mid    <= {ACC_W{1'b0}};
-      str_acc_pairs  <= {PAIR_W{1'b0}};
-      str_eval_l4    <= 1'b1;
-      str_energy_on  <= str_acc_on_next;
-      str_energy_mid <= str_acc_mid_next;
+      str_acc_on    <= {ACC_W{1'b0}};
+      str_acc_mid   <= {ACC_W{1'b0}};
+      str_acc_pairs <= {PAIR_W{1'b0}};
+      str_close_l5  <= 1'b1;
     end else begin
       str_acc_on    <= str_acc_on_next;
       str_acc_mid   <= str_acc_mid_next;
       str_acc_pairs <= str_acc_pairs_next;
-      str_eval_l4   <= 1'b0;
-    end
-  end
-
-  // Scale the on-time energy by the thresholds
-  reg signed [ACC_W+8:0] str_diff_l5;
-  reg [ACC_W+7:0] str_prod_on_l5;
-  reg [ACC_W+7:0] str_prod_off_l5;
-  reg str_eval_l5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      str_eval_l5 <= 1'b0;
-    end else begin
-      str_eval_l5 <= str_eval_l4 && !str_restart;
+      str_close_l5  <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    str_diff_l5     <= $signed({1'b0, str_energy_on, 8'd0}) - $signed({1'b0, str_energy_mid, 8'd0});
-    str_prod_on_l5  <= str_energy_on * str_lock_on;
-    str_prod_off_l5 <= str_energy_on * str_lock_off;
+    if (str_acc_pairs_next >= str_span_pairs) begin
+      str_span_on_l5  <= str_acc_on_next;
+      str_span_mid_l5 <= str_acc_mid_next;
+    end
+  end
+
+  // Scale the span sums and the averages by the averaging shift
+  reg str_close_l6;
+  reg [ACC_W-1:0] str_in_on_l6;
+  reg [ACC_W-1:0] str_in_mid_l6;
+  reg [ACC_W-1:0] str_out_on_l6;
+  reg [ACC_W-1:0] str_out_mid_l6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_close_l6 <= 1'b0;
+    end else if (str_restart) begin
+      str_close_l6 <= 1'b0;
+    end else begin
+      str_close_l6 <= str_close_l5;
+    end
+  end
+
+  always @(posedge clk) begin
+    str_in_on_l6   <= str_span_on_l5 >> str_lock_avg;
+    str_in_mid_l6  <= str_span_mid_l5 >> str_lock_avg;
+    str_out_on_l6  <= str_spread_on >> str_lock_avg;
+    str_out_mid_l6 <= str_spread_mid >> str_lock_avg;
+  end
+
+  // Form the change of each average
+  reg str_close_l7;
+  reg signed [ACC_W:0] str_step_on_l7;
+  reg signed [ACC_W:0] str_step_mid_l7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_close_l7 <= 1'b0;
+    end else if (str_restart) begin
+      str_close_l7 <= 1'b0;
+    end else begin
+      str_close_l7 <= str_close_l6;
+    end
+  end
+
+  always @(posedge clk) begin
+    str_step_on_l7  <= $signed({1'b0, str_in_on_l6}) - $signed({1'b0, str_out_on_l6});
+    str_step_mid_l7 <= $signed({1'b0, str_in_mid_l6}) - $signed({1'b0, str_out_mid_l6});
+  end
+
+  // Update the averages, and count the spans since the run started
+  reg [WARM_W-1:0] str_warm;
+  reg str_eval_l8;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ACC_W:0] str_avg_on_next = $signed({1'b0, str_spread_on}) + str_step_on_l7;
+  wire [ACC_W:0] str_avg_mid_next = $signed({1'b0, str_spread_mid}) + str_step_mid_l7;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [WARM_W-1:0] str_warm_need = {{(WARM_W - 1) {1'b0}}, 1'b1} << str_lock_avg;
+  wire str_warm_full = &str_warm;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_spread_on  <= {ACC_W{1'b0}};
+      str_spread_mid <= {ACC_W{1'b0}};
+      str_warm       <= {WARM_W{1'b0}};
+      str_eval_l8    <= 1'b0;
+    end else if (str_restart) begin
+      str_spread_on  <= {ACC_W{1'b0}};
+      str_spread_mid <= {ACC_W{1'b0}};
+      str_warm       <= {WARM_W{1'b0}};
+      str_eval_l8    <= 1'b0;
+    end else if (str_close_l7) begin
+      str_spread_on  <= str_avg_on_next[ACC_W-1:0];
+      str_spread_mid <= str_avg_mid_next[ACC_W-1:0];
+      str_warm       <= str_warm_full ? str_warm : str_warm + 1'b1;
+      str_eval_l8    <= str_warm_full || (str_warm + 1'b1 >= str_warm_need);
+    end else begin
+      str_eval_l8 <= 1'b0;
+    end
+  end
+
+  // Threshold products, one 16 x 8 multiply per stage
+  reg [5:0] str_eval_pipe;
+  reg signed [CMP_W-1:0] str_diff_l9;
+  reg signed [CMP_W-1:0] str_diff_l10;
+  reg signed [CMP_W-1:0] str_diff_l11;
+  reg signed [CMP_W-1:0] str_diff_l12;
+  reg signed [CMP_W-1:0] str_diff_l13;
+  reg [HALF_W-1:0] str_hi_l9;
+  reg [HALF_W-1:0] str_lo_l9;
+  reg [HALF_W-1:0] str_hi_l10;
+  reg [HALF_W-1:0] str_lo_l10;
+  reg [HALF_W-1:0] str_hi_l11;
+  reg [MUL_W-1:0] str_on_lo_l9;
+  reg [MUL_W-1:0] str_on_lo_l10;
+  reg [MUL_W-1:0] str_on_hi_l10;
+  reg [CMP_W-1:0] str_on_l11;
+  reg [MUL_W-1:0] str_off_lo_l11;
+  reg [MUL_W-1:0] str_off_lo_l12;
+  reg [MUL_W-1:0] str_off_hi_l12;
+  reg str_gain_l12;
+  reg str_gain_l13;
+  reg str_gain_l14;
+  reg [CMP_W-1:0] str_off_l13;
+  reg str_loss_l14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_eval_pipe <= 6'd0;
+    end else if (str_restart) begin
+      str_eval_pipe <= 6'd0;
+    end else begin
+      str_eval_pipe <= {str_eval_pipe[4:0], str_eval_l8};
+    end
+  end
+
+  always @(posedge clk) begin
+    str_diff_l9 <= $signed({1'b0, str_spread_mid, 8'd0}) - $signed({1'b0, str_spread_on, 8'd0});
+    str_hi_l9 <= str_spread_mid[ACC_W-1:HALF_W];
+    str_lo_l9 <= str_spread_mid[HALF_W-1:0];
+    str_on_lo_l9 <= str_spread_mid[HALF_W-1:0] * str_lock_on;
+
+    str_diff_l10 <= str_diff_l9;
+    str_hi_l10 <= str_hi_l9;
+    str_lo_l10 <= str_lo_l9;
+    str_on_lo_l10 <= str_on_lo_l9;
+    str_on_hi_l10 <= str_hi_l9 * str_lock_on;
+
+    str_diff_l11 <= str_diff_l10;
+    str_hi_l11 <= str_hi_l10;
+    str_on_l11 <= {1'b0, str_on_hi_l10, 16'd0} + {{(CMP_W - MUL_W) {1'b0}}, str_on_lo_l10};
+    str_off_lo_l11 <= str_lo_l10 * str_lock_off;
+
+    str_diff_l12 <= str_diff_l11;
+    str_gain_l12 <= str_diff_l11 >= $signed(str_on_l11);
+    str_off_lo_l12 <= str_off_lo_l11;
+    str_off_hi_l12 <= str_hi_l11 * str_lock_off;
+
+    str_diff_l13 <= str_diff_l12;
+    str_gain_l13 <= str_gain_l12;
+    str_off_l13 <= {1'b0, str_off_hi_l12, 16'd0} + {{(CMP_W - MUL_W) {1'b0}}, str_off_lo_l12};
+
+    str_gain_l14 <= str_gain_l13;
+    str_loss_l14 <= str_diff_l13 < $signed(str_off_l13);
   end
 
   // Decide lock with hysteresis
@@ -228,11 +484,11 @@ module pkd_str_lock #(
     end else if (str_restart) begin
       str_lock  <= 1'b0;
       str_spans <= 8'd0;
-    end else if (str_eval_l5) begin
+    end else if (str_eval_pipe[5]) begin
       str_spans <= str_spans + 1'b1;
-      if (!str_lock && (str_diff_l5 >= $signed({1'b0, str_prod_on_l5}))) begin
+      if (!str_lock && str_gain_l14) begin
         str_lock <= 1'b1;
-      end else if (str_lock && (str_diff_l5 < $signed({1'b0, str_prod_off_l5}))) begin
+      end else if (str_lock && str_loss_l14) begin
         str_lock <= 1'b0;
       end
     end

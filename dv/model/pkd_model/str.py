@@ -163,3 +163,71 @@ class ClosedLoop(OpenLoop):
                                                self.integrator + ((total << 16) >> self.ki_shift)))
             self.step = max(STEP_MIN, min(STEP_MAX, self.nominal + (self.integrator >> 8)))
         return out
+
+
+class LockDetector:
+    """Lock detector on the Gardner error magnitude at the on-time and midpoint phases.
+
+    clock() takes the items of one clock in stream order and returns the lock level after the
+    clock. A span closes at the end of the clock in which its on-time term count reaches
+    2^LOCK_SPAN, and the level changes with it here, ahead of the unit's decision latency.
+    """
+
+    def __init__(self, lock_span=8, lock_avg=3, lock_on=24, lock_off=8):
+        self.span = 1 << max(lock_span, 4)
+        self.avg = lock_avg
+        self.lock_on = lock_on
+        self.lock_off = lock_off
+        self.lock = False
+        self.spans = 0
+        self.decisions = 0
+        self.average_on = 0
+        self.average_mid = 0
+        self.restart()
+
+    def restart(self):
+        """Reset and RESTART: clear the history, the sums, the averages and lock."""
+        self.lock = False
+        self.history = []
+        self.sum_on = self.sum_mid = self.count = 0
+        self.average_on = self.average_mid = 0
+        self.spans = 0
+        self.decisions = 0
+
+    @staticmethod
+    def term(newest, middle, oldest):
+        d_i = (newest.i - oldest.i) >> 1
+        d_q = (newest.q - oldest.q) >> 1
+        e = middle.i * d_i + middle.q * d_q
+        return min(65535, (e if e >= 0 else -e - 1) >> 15)
+
+    def clock(self, items):
+        for item in items:
+            self.history = (self.history + [item])[-3:]
+            if len(self.history) < 3:
+                continue
+            oldest, middle, newest = self.history
+            if not (oldest.mid == newest.mid != middle.mid):
+                continue
+            if any(x.tag for x in self.history):
+                continue
+            on_time = middle if newest.mid else newest
+            if on_time.slip == SLIP_SKIP:
+                continue
+            value = self.term(newest, middle, oldest)
+            if newest.mid:
+                self.sum_mid += value
+            else:
+                self.sum_on += value
+                self.count += 1
+        if self.count >= self.span:
+            self.average_on += (self.sum_on >> self.avg) - (self.average_on >> self.avg)
+            self.average_mid += (self.sum_mid >> self.avg) - (self.average_mid >> self.avg)
+            self.sum_on = self.sum_mid = self.count = 0
+            self.spans += 1
+            if self.spans >= 1 << self.avg:
+                contrast = 256 * (self.average_mid - self.average_on)
+                threshold = self.lock_off if self.lock else self.lock_on
+                self.lock = contrast >= threshold * self.average_mid
+                self.decisions = (self.decisions + 1) & 0xFF
+        return self.lock

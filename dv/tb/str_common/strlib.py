@@ -12,7 +12,7 @@ FIELDS = {
     "step": (0, 0, 32), "recip": (1, 0, 16), "kp_shift": (1, 16, 5),
     "ki_shift": (1, 21, 5), "open_loop": (1, 26, 1), "mu_force": (1, 27, 1),
     "mon_shift": (1, 28, 4), "mu_value": (2, 0, 15), "lock_span": (2, 16, 4),
-    "slip_thr": (2, 20, 8), "lock_on": (3, 0, 8), "lock_off": (3, 8, 8),
+    "slip_thr": (2, 20, 8), "lock_avg": (2, 28, 3), "lock_on": (3, 0, 8), "lock_off": (3, 8, 8),
     "phase_init": (3, 16, 16),
 }
 CTL_RESTART, CTL_STEP_SKIP, CTL_STEP_INSERT = 1, 2, 4
@@ -22,7 +22,7 @@ def cfg_values(**values):
     """Every configuration field, the given ones over the test defaults."""
     defaults = dict(step=ONE, recip=1 << 13, kp_shift=10, ki_shift=20,
                     open_loop=0, mu_force=0, mon_shift=8, mu_value=0,
-                    lock_span=8, slip_thr=96, lock_on=24, lock_off=12,
+                    lock_span=8, lock_avg=3, slip_thr=96, lock_on=24, lock_off=8,
                     phase_init=0x8000)
     defaults.update(values)
     return defaults

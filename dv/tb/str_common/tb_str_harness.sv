@@ -85,7 +85,7 @@ module tb_str_harness #(
     error = str_stat[PKD_STR_ERROR_LSB+:32];
     $fwrite(out_fd, "T %0d %s %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, why,
             str_stat[PKD_STR_SPANS_LSB+:PKD_STR_SPANS_W], str_stat[PKD_STR_LOCK_LSB],
-            str_stat[PKD_STR_ENERGY_ON_LSB+:32], str_stat[PKD_STR_ENERGY_MID_LSB+:32], freq,
+            str_stat[PKD_STR_SPREAD_ON_LSB+:32], str_stat[PKD_STR_SPREAD_MID_LSB+:32], freq,
             str_stat[PKD_STR_STEP_NOW_LSB+:32], monitor, error);
   endtask
 

@@ -97,7 +97,7 @@ def check_lock_rule(res, meta, marks, failures):
     prev_lock = 0
     prev_spans = 0
     for row in res.stats:
-        clock, why, spans, lock, e_on, e_mid = row[:6]
+        clock, why, spans, lock, s_on, s_mid = row[:6]
         if why != "span":
             continue
         run = None
@@ -109,11 +109,11 @@ def check_lock_rule(res, meta, marks, failures):
             prev_spans = spans
             if spans != 1:
                 continue
-        diff = 256 * (e_on - e_mid)
+        diff = 256 * (s_mid - s_on)
         if prev_lock == 0:
-            want = 1 if diff >= e_on * run["lock_on"] else 0
+            want = 1 if diff >= s_mid * run["lock_on"] else 0
         else:
-            want = 0 if diff < e_on * run["lock_off"] else 1
+            want = 0 if diff < s_mid * run["lock_off"] else 1
         if lock != want:
             failures.append("lock rule broken at clock %d" % clock)
         checked += 1
