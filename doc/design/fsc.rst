@@ -17,7 +17,8 @@ input item leaves the unit, in order, 19 clocks after it arrived.
 The unit is built from ``pkd_fsc`` (input, tagging, NCO, descriptors), ``pkd_fsc_corr`` (correlator and
 coarse frequency), ``pkd_fsc_tree`` (pipelined adder tree), ``pkd_fsc_sync`` (lock state),
 ``pkd_fsc_rot`` (rotator), ``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and header
-vote), ``pkd_fsc_snr`` (pilot power estimates) and ``pkd_fsc_out`` (output delay).
+vote), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power estimates) and
+``pkd_fsc_out`` (output delay).
 
 Ports
 -----
@@ -77,11 +78,15 @@ Ports
      - out
      - 1, 1
      - Pulse and page of each descriptor written for a frame that started in lock.
+   * - ``dmap_frame_done``, ``dmap_frame_desc``
+     - in
+     - 1, 4
+     - The demapper sent the last beat of the frame in this descriptor entry.
    * - ``fsc_nvar``, ``fsc_nvar_valid``
      - out
      - 16, 1
      - Pilot noise variance and its update pulse.
-   * - ``fsc_evt_lock``, ``_unlock``, ``_cycle_slip``, ``_unconfirmed``
+   * - ``fsc_evt_lock``, ``_unlock``, ``_cycle_slip``, ``_unconfirmed``, ``_frame_drop``
      - out
      - 3 each
      - Event increments for the statistics counters, 0 or 1 per clock.
@@ -157,7 +162,7 @@ Lock rules
      - ``RELOCK`` written
      - Search, with ``fsc_evt_unlock`` when the unit was locked.
    * - search or confirm
-     - FRAME commit
+     - FRAME commit that changes the frame layout (compared with the registered fields)
      - Search.
 
 The expected window is the first one in the frame at or past position ``UW_LEN - 1``, so a skip over that
@@ -169,17 +174,38 @@ lock is the next one.
 Descriptors
 -----------
 
-Each frame gets a descriptor ``{page, modulation, mode, frame number}`` in entry ``frame number mod 16``.
-It is written when the header vote of the frame is complete, with the mode's modulation read from word 0
-of the page ``reg_frame_page`` selects at that time. The entry is in ``fsc_desc_tab`` at least one clock
-before the frame's first data symbol leaves the unit, which is why the output passes a 6-clock delay after
-the tap. Descriptors are also written for the frames of the confirm state and for the frame in which lock
-is declared, but ``fsc_frame_start`` pulses only for frames that started in lock, in the clock in which the
-entry first shows.
+Each frame gets a descriptor ``{pending, page, modulation, mode, frame number}`` in entry ``frame number
+mod 16``, and a busy bit per entry records that a frame in flight holds it. In the clock in which the
+flywheel passes the end of a frame in lock, the new frame's entry is tested. When it is free, the frame
+takes it: the busy bit is set and the entry is written with the frame number and the pending bit. When it
+is busy, the frame is dropped: the drop flag of the frame is set for its items, ``fsc_evt_frame_drop``
+pulses, and no descriptor is written for it. The tagging stage keeps the drop flags of the current and
+the previous frame, and of the next frame combinationally, so each item takes the flag of the frame its
+position belongs to, as its descriptor index does. A dropped item leaves with slip code 3.
 
-When lock is lost before the header of a frame that started in lock has been decided, the descriptor is
-written at the loss of lock with the mode of the previous descriptor, so every frame counted by
-``fsc_frame_start`` has exactly one pulse. No descriptor is written while the unit searches.
+The header vote writes mode, modulation (from word 0 of the page ``reg_frame_page`` selects at that time)
+and page, and clears the pending bit, in the entry of the frame that took it. ``fsc_frame_start`` pulses in
+the clock in which that entry first shows. When lock is lost before the header of a frame that took an
+entry has been decided, the descriptor is written at the loss of lock with the mode of the previous
+header, so every frame counted by ``fsc_frame_start`` has exactly one pulse. Frames of the confirm state
+and the frame in which lock is declared write their entry at their header decision only when it is not
+busy, and no descriptor is written while the unit searches. The entry is in ``fsc_desc_tab`` at least one
+clock before the frame's first data symbol leaves the unit at 600 Mbaud, which is why the output passes a
+6-clock delay after the tap. At low rates the first window of a frame can reach the demapper before the
+header, and the pending bit makes the demapper wait.
+
+``dmap_frame_done`` and ``dmap_frame_desc`` are registered. In the next clock the unit reads the frame
+number of the named entry and clears the busy bit of every entry whose frame number is the same or older
+(the 16-bit difference is not negative). An entry is never freed and taken in one clock, because a taken
+entry was free.
+
+``seq_frame_untaken`` and ``seq_untaken_desc`` are registered in the same way. In the next clock the
+named entry is freed when it is busy and the current frame number is less than 16 ahead of its frame
+number. A frame dropped or started out of lock has the index of an older frame, which that test keeps.
+When the entry is still pending and the frame's header vote is not in that clock, the pending descriptor
+pulse is cancelled, and the later vote finds the entry free and writes it without a pulse. Otherwise the
+pulse has gone out (or goes out in that clock), and ``fsc_frame_untaken`` pulses with the page of the
+entry (or ``reg_frame_page`` for a pulse in that clock), so the register block lowers that page count.
 
 A frame start in lock is the clock in which the flywheel passes the end of the frame, and
 ``fsc_frame_safe`` is high then. A FRAME commit that completes in that clock is seen by the unit from the
@@ -196,8 +222,8 @@ takes phase ``F + M_(2 c_j)``, and a midpoint takes ``F + M_(2 c + 1)`` with ``c
 its on-time item (0 when that item was in an earlier clock). At the end of the clock
 ``F = F + M_(2 c_total)``. A phase step of the loop waits in a pending register and is added to ``F`` in
 the next clock, which keeps the update to two adds. Steps that would be added while the flywheel is
-between position ``FRAME_LEN - 4`` and the end of the unique word are held and added after it, so that the
-unique word sees one phase.
+between position ``FRAME_LEN - 4`` and the end of the header are held and added after it, so that the
+unique word and the header see one phase.
 
 The rotator derotates every item by its phase ``p``, the top 16 bits of the item phase. It is exact as
 follows (``>>`` is an arithmetic shift):
@@ -226,21 +252,70 @@ not erased. A block closes on its last position, or when an item of another kind
   and ``A2`` over ``[H, 2H)``, with ``H`` = 16, 32 or 64 for ``UW_LEN`` below 64, below 128 and 128.
 
 The angles come from one vectoring CORDIC, in ``2^-16`` turn, the unique word's three in consecutive
-clocks. With ``e`` the angle of ``Y`` the loop updates once per block:
+clocks, then the signed header sum of the fine stage, then a pending pilot block. Every closed pilot block
+is fed, also one without a usable item, so that the fine stage sees each block in turn. With ``e`` the
+angle of ``Y`` the loop updates once per block that has a usable item:
 
 * normally ``F = F + KP * e`` and ``w = w + ((KI * e) >>> 8)``;
 * in lock, when ``|e| > SLIP_THRESH``, a cycle slip: ``F = F + e * 2^16``, ``w`` unchanged, and
   ``fsc_evt_cycle_slip`` pulses. Re-anchoring the phase keeps the jump out of the frequency integrator.
 
-Before lock the unique word also pulls in frequency: ``e_f = angle(A2) - angle(A1)`` modulo one turn and
-``w = w + ((e_f << (16 - log2 H)) >>> FLL_SHIFT)``. This runs only when no phase step fell inside the
-unique word. At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
+With ``FINE_EN`` 0, before lock the unique word also pulls in frequency:
+``e_f = angle(A2) - angle(A1)`` modulo one turn and ``w = w + ((e_f << (16 - log2 H)) >>> FLL_SHIFT)``.
+This runs only when no phase step fell inside the unique word. At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
 ``FREQ_EN`` is 0.
 
 The loop holds on erasures: erased items add nothing, and a block without a usable item gives no update.
 A unique-word measurement counts only in a frame whose unique word the correlator accepted at the expected
 position, so a missed or erased unique word leaves the loop alone. ``CAR_HOLD`` stops every update.
 Between blocks the phase is extrapolated at ``w``.
+
+Fine frequency stage
+--------------------
+
+``pkd_fsc_fine`` runs from the coarse load at acquisition until tracking starts. It takes the CORDIC
+results with their kind and flags and returns one frequency step per fine step. The coarse load clears its
+sums, counts, pair state and the unique-word measurement it holds for the header lag, so a header whose
+unique word was measured under the previous lock or the previous ``w`` never enters the sum. While it runs,
+pilot results give no loop update except the one that completes the second step, unique-word results give ``F = F + e * 2^16`` with ``w`` unchanged and no slip
+test, and the half-word pull-in is off. ``w`` therefore changes only at the coarse load and at the end of
+each fine step, and the phase only after unique words, outside the held window of ``FRAME_LEN - 4`` to
+the end of the header.
+
+The first step works per frame. With ``a = angle(A2) - angle(A1)`` and ``t = angle(Y_uw)`` of the unique
+word, and ``g = angle(Y_h)`` of the header sum ``Y_h = sum over b of (1 - 2 m_b) H_b`` with the decided mode
+bits ``m_b``:
+
+* ``p = (a * L_h) >>> log2 H``, the phase at lag ``L_h = floor(UW_LEN/2) + 2*HDR_REP`` that the half-word
+  slope predicts, and
+* ``v = p - wrap16(p - (g - t))``, the header angle unwrapped to within half a turn of the prediction.
+
+``v`` is added to a 28-bit sum in every frame whose unique word, halves and header are all valid. A
+unique word is valid here only when its first item reached the tap at least 14 clocks after the last
+change of ``w``, ``w`` did not change until the block closed (``pkd_fsc_car`` carries this in the
+``use`` flag of the unique-word result), and its result left the CORDIC at least 24 clocks after the coarse
+load. The frame in which the coarse estimate is loaded therefore never counts. After
+``N = 2^FINE_UW`` frames the step is ``(sum * R(L_h)) >>> (n(L_h) + FINE_UW)``, where ``n(x)`` is the
+position of the leading one of ``x`` and ``R(x) = round(2^23 / (129 + 2 i))`` with ``i`` the six bits below
+that leading one, the table the demapper uses for its noise variance. This is ``sum * 2^16 / (L_h N)`` to
+within 1%, the mean frequency error in ``2^-32`` turn per symbol.
+
+The second step pairs pilot blocks. A block is usable when its count of usable items equals
+``PILOT_LEN``, no phase step fell inside it, and the loop frequency had not changed for 14 clocks when each
+of its items reached the tap, which is the tagging-to-tap latency plus the clock of the ``M_h`` multiples.
+For each usable block whose predecessor in the same frame was usable and had the same phase-step parity,
+``wrap16(angle(Y_k) - angle(Y_(k-1)))`` is added to the sum, and the count carries over frames. A unique
+word, an unusable block and the start of the step break the chain. Results in the first 24 clocks of the
+step are ignored, because a block that closed before the frequency changed can still leave the CORDIC
+then. After ``2^FINE_PILOT`` pairs the step is ``(sum * R(P)) >>> (n(P) + FINE_PILOT)`` with
+``P = PILOT_SPACING + PILOT_LEN``. Four frames without the last pair end the stage without the step.
+
+Each step is a registered multiply of the sum by the table value and a shift, three clocks, and the result
+is added to ``w`` in the clock after. The pilot block that completes the second step also takes
+``F = F + e * 2^16``, in the same way as a unique word during the stage, so that the phase does not drift
+at the first-step error until the next unique word, whose step lands only after the header and the first
+data symbols. Then ``FINE`` falls and the next block that updates the loop takes ``F = F + e * 2^16`` with
+``w`` unchanged, because the phase ran free when the stage ended without its second step.
 
 Header vote
 -----------
@@ -249,7 +324,12 @@ The header symbols of each mode bit are summed, ``H_b``, and the bit is 1 when
 ``Re(H_b conj(Y_uw)) < 0`` with ``Y_uw`` the unique-word sum of the same frame (both truncated to 16 bits).
 The unique word is the phase reference, so the header decodes right after acquisition, before the loop has
 settled. When the frame's unique word was missed, the loop phase is the reference instead. Erased header
-symbols add nothing. A bit with ``HDR_REP = 2t + 1`` is therefore decided right with up to ``t`` symbol
+symbols add nothing. ``pkd_fsc_car`` also keeps two flags per mode bit, one set by an untagged and one by a tagged
+symbol, and reports the header as erased when a bit has only tagged symbols. ``pkd_fsc`` then writes the previous decided mode
+into the entry and holds the entry index in a register, and ``pkd_fsc_out`` sets the tag of every data
+item of that index as it leaves. The descriptor is written before the frame's first data item reaches the
+output, so every data item of the frame is caught. The register is cleared by the next descriptor write or
+by a loss of lock. A bit with ``HDR_REP = 2t + 1`` is therefore decided right with up to ``t`` symbol
 errors.
 
 Pilot SNR and noise variance
@@ -275,13 +355,19 @@ Bounds
   for the CORDIC. A bound checker assertion watches the second case.
 * The flywheel is re-placed with the correlator latency of about 16 clocks, which the minimum frame length
   of 256 symbols covers for every unique-word length.
-* The descriptor leads the first data symbol of its frame by at least one clock at every rate.
+* The descriptor leads the first data symbol of its frame out of the unit by at least one clock at every
+  rate. A window can still reach the demapper before the header is decided at low rates, and the pending
+  bit makes the demapper wait for it.
 * The acquisition range is a quarter turn per symbol in magnitude (a quarter of the symbol rate). The
   differential estimate itself is unambiguous up to half a turn, and the range is held to a quarter so that
-  the residual after the coarse step stays inside the ``1/(2H)`` turn per symbol that the half-word pull-in
-  can resolve. ``fsc_sync`` acquires at 0.24 turn per symbol of either sign at 15 dB Es/N0.
+  the residual after the coarse step stays inside the ``1/(2H)`` turn per symbol that the half-word slope
+  can resolve. ``fsc_sync`` acquires at 0.24 turn per symbol of either sign at 15 dB Es/N0, and
+  ``fsc_fine`` over the whole range at 10 and 30 dB.
 * The pilot loop holds lock while the frequency error stays below about a quarter turn per pilot period
-  (``PILOT_LEN + PILOT_SPACING`` symbols).
+  (``PILOT_LEN + PILOT_SPACING`` symbols). With ``FINE_EN`` 0 the loop can settle a whole turn per pilot
+  period away at low Es/N0, because the coarse and half-word estimates are not accurate enough for it.
+* The fine stage ends within one frame of its first step when a frame holds at least ``2^FINE_PILOT + 1``
+  complete pilot blocks after the header. Otherwise it ends after four frames without its second step.
 
 Verification
 ------------
@@ -292,6 +378,11 @@ noise, slips and erasures applied in NumPy. A NumPy check compares every output 
 stream. The table gives what ``make test`` measured on both builds, with frames of 1,024 symbols and a
 64-symbol unique word. ``fsc_sync`` runs its cases as segments separated by resets, with 5-symbol header
 bits and pilot blocks of 16 every 224 data symbols, and ``fsc_carrier`` uses pilot blocks of 32 every 96.
+These three tests and ``fsc_model`` program ``FINE_EN`` 0. ``fsc_fine`` uses 2,048-symbol frames with a
+32-symbol unique word, ``HDR_REP`` 5, pilot blocks of 16 every 400 data symbols, ``ACCEPT_FRAC`` of one half
+and ``FINE_UW`` and ``FINE_PILOT`` of 1, and ``fsc_drop`` uses 1,024-symbol frames at full rate. The
+harness stands in for the demapper and reports each frame's last beat 1,000 clocks after its descriptor
+pulse, or later when a test holds it back.
 
 .. list-table::
    :header-rows: 1
@@ -302,7 +393,7 @@ bits and pilot blocks of 16 every 224 data symbols, and ``fsc_carrier`` uses pil
    * - ``fsc_sync``
      - Frequency of +0.24 and -0.24 turn per symbol at 15 dB
      - Lock declared in frame 2 (``CONFIRM_N`` = 2) in both, positions and types exact in every frame
-       that started in lock, largest pilot block phase error 4.1 degrees after the first locked frame
+       that started in lock, largest pilot block phase error 4.8 degrees after the first locked frame
    * - ``fsc_sync``
      - Unique words removed from frame 5 on, ``MISS_N`` = 3
      - Lock held through frames 5 and 6 and lost at the unique word of frame 7
@@ -315,8 +406,10 @@ bits and pilot blocks of 16 every 224 data symbols, and ``fsc_carrier`` uses pil
      - Every data item in lock (about 17,800) reads its own frame's mode, page and modulation, one
        descriptor pulse with the right page per frame started in lock
    * - ``fsc_sync``
-     - Two skips, two inserts and a skip inside a unique word, and a 1,500-symbol erasure
-     - Lock held, every position and type exact
+     - Two skips, two inserts and a skip inside a unique word, and a 1,500-symbol erasure over the unique
+       word and header of frame 9, whose mode (6) differs from frame 8's (3)
+     - Lock held, every position and type exact. Every data item of frame 9 is tagged and reads mode 3,
+       frames 8 and 10 read their own modes, and only the erased items of frame 8 are tagged
    * - ``fsc_sync``
      - Reset under traffic
      - Lock again in frame 2 after the reset, positions exact
@@ -333,8 +426,45 @@ bits and pilot blocks of 16 every 224 data symbols, and ``fsc_carrier`` uses pil
    * - ``fsc_carrier``
      - Rotator against the arithmetic above
      - About 75,000 items bit-exact per build
+   * - ``fsc_fine``
+     - 24 acquisitions at 10 dB at random offsets within 0.24 turn per symbol, and two at 30 dB at +0.24
+       and -0.24, separated by resets
+     - Lock in frame 2 in all 26. From frame 3 on, the phase of the derotated data against the sent
+       symbols, in chunks of 32 symbols, stays within 14.2 degrees at 10 dB and 1.0 at 30 dB (bound
+       30), and the loop frequency within 0.0141 turn per pilot period (bound 1/16)
+   * - ``fsc_fine``
+     - Four pairs at 10 dB: lock at one offset from reset, a change of offset by 0.05 to 0.15 turn per
+       symbol at a frame start, and ``RELOCK`` a quarter frame later while the old lock runs
+     - Lock in frame 4 after the ``RELOCK`` in all four. From frame 5 on, the data chunk phase stays within
+       13.2 degrees and the loop frequency within 0.0102 turn per pilot period. Without clearing the
+       fine stage at the coarse load, all four settled 1 to 8 turns per pilot period off
+   * - ``fsc_commit``
+     - A FRAME commit in frame 1 while confirming, first without and then with a change of
+       ``PILOT_SPACING``
+     - The candidate is kept and lock declared in frame 2 without the change, the search restarts at
+       once and lock follows in frame 4 with it
+   * - ``fsc_drop``
+     - Modes alternating QPSK and 32APSK, frame ends held back for 40 frame starts, which wraps the
+       table twice
+     - 25 frames dropped in the small build and 26 in the large, each with every item marked, one
+       ``fsc_evt_frame_drop`` pulse and no descriptor pulse, none after the stall. Every pilot and data
+       item of the kept frames (about 60,000) reads its own frame's decided mode
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
-a frame started in lock gets its descriptor pulse at loss of lock, single-count events, and the spacing of
-the blocks fed to the angle CORDIC.
+a frame started in lock gets its descriptor pulse at loss of lock, single-count events, the spacing of
+the blocks fed to the angle CORDIC, that a frame takes only a free entry and is dropped only when its entry
+is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
+an entry written for an erased header keeps the previous mode, and that the fine stage holds no unique-word
+measurement in the clock after its start.
+
+``fsc_seqdrop`` runs the sequencer alone on frames 5 to 10 with frames 7 and 9 marked dropped, a skip on
+the last symbol of frame 6 (carried by the first item of dropped frame 7) and one on the last symbol of
+frame 7 (carried by the first item of frame 8). Run by hand with the repair-count property of the
+sequencer checker relaxed, the output equals the NumPy reference, with frames 5, 6, 8 and 10 and the three
+expected placeholders. Under ``make test`` that property still stops it, so it is listed as a known
+issue. ``fsc_desc`` checks the demapper side of the descriptor rules and is described with the demapper.
+
+The same ``fsc_fine`` stimulus was also run once by hand on the large build with ``FINE_EN`` 0, outside
+``make test``. There 18 of the 24 runs at 10 dB exceeded the 30-degree bound, with loop frequency errors up
+to 0.49 turn per pilot period, which is the failure the fine stage removes.

@@ -3,8 +3,10 @@ Frame sync and carrier (``fsc``, block ``0x0A00``)
 
 The frame sync unit is configured in the FRAME group, so a change of the frame layout, the unique word or
 the carrier loop takes effect at a frame start, or at once while frame sync is not locked. A FRAME commit
-that lands while the unit is searching or confirming also restarts the search, because a candidate found
-under the old layout means nothing under the new one. The frame's modulation comes from the mode table in
+that changes the frame layout (``UW_PAT0`` to ``UW_PAT3``, ``UW_LEN``, ``HDR_REP``, ``FRAME_LEN``,
+``PILOT_LEN`` or ``PILOT_SPACING``) while the unit is searching or confirming also restarts the search,
+because a candidate found under the old layout means nothing under the new one. Other FRAME commits, for
+example of a new demapper page, leave a candidate in place. The frame's modulation comes from the mode table in
 the frame-level page of the ``dmap`` block. Bits that are not listed read as zero.
 
 .. list-table::
@@ -80,6 +82,27 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - RW
      - FRAME
      - Load the coarse frequency estimate of the unique-word peak into the carrier loop at acquisition. When 0 the loop starts from zero frequency.
+   * - ``0x010``
+     - 25
+     - ``FINE_EN``
+     - 1
+     - RW
+     - FRAME
+     - Run the fine frequency stage between acquisition and tracking. When 0 the half-word pull-in and the pilot loop start at acquisition.
+   * - ``0x010``
+     - 27:26
+     - ``FINE_UW``
+     - 0
+     - RW
+     - FRAME
+     - Frames averaged in the first fine step, 2 to the ``FINE_UW``.
+   * - ``0x010``
+     - 29:28
+     - ``FINE_PILOT``
+     - 1
+     - RW
+     - FRAME
+     - Pilot block pairs averaged in the second fine step, 2 to the ``FINE_PILOT``.
    * - ``0x014``
      - 15:0
      - ``FRAME_LEN``
@@ -179,12 +202,19 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - 
      - Frame sync state: 0 search, 1 confirm, 2 lock.
    * - ``0x180``
+     - 2
+     - ``FINE``
+     - 0
+     - RO
+     - 
+     - The fine frequency stage is running.
+   * - ``0x180``
      - 7:4
      - ``MODE``
      - 0
      - RO
      - 
-     - Mode of the last descriptor written.
+     - Mode of the last header decided.
    * - ``0x180``
      - 31:16
      - ``FRAME_NUM``
@@ -226,3 +256,118 @@ pilots and ``NOISE_POW`` after every ``2^SNR_AVG`` pairs of consecutive pilots, 
 ``10 log10(SIG_POW / NOISE_POW)`` dB. Both come from the derotated on-time pilot samples quantized as the
 sequencer quantizes them, so ``NOISE_POW`` is in the units of the demapper's noise variance when
 ``NVAR_SHIFT`` equals ``QSHIFT``.
+
+Fine frequency
+""""""""""""""
+
+The coarse estimate of the unique-word peak comes from lag-1 differential products, so its error is too
+large for a loop that sees the carrier only once per pilot period (``PILOT_SPACING + PILOT_LEN`` symbols).
+An error of a whole turn per pilot period leaves every pilot block in phase while the data between the
+blocks rotates. The fine stage therefore measures the frequency at increasing lags before tracking starts.
+It starts at every acquisition, from reset, after ``RELOCK`` or after a loss of lock, when the coarse
+estimate is loaded, and ``FINE`` is set while it runs. Its sums, counts and unique-word measurements start
+from zero at that load, so nothing measured under the previous lock or the previous loop frequency is used.
+
+1. Over ``2^FINE_UW`` frames whose unique word the correlator accepted at the expected position, the unit
+   measures the angle between the unique-word sum and the header sum, the header taken with the signs of its
+   decided mode bits. A frame counts only when every symbol of its unique word was derotated at the loaded
+   frequency, so the frame in which the coarse estimate is loaded never counts. The lag is
+   ``L_h = floor(UW_LEN/2) + 2*HDR_REP`` symbols. The angle between the two half-word sums of the same unique word
+   (lag ``H``, see the carrier loop in the design document) resolves the whole turns of that angle. The mean
+   angle divided by ``L_h`` is added to the frequency.
+2. Over ``2^FINE_PILOT`` pairs of consecutive pilot blocks, the two blocks of a pair in one frame, both
+   complete, without an erased symbol and measured after the first step took effect, the unit measures
+   the angle between the two block sums (lag ``PILOT_SPACING + PILOT_LEN``). The mean divided by the lag is
+   added to the frequency. With ``PILOT_LEN`` 0 this step is skipped.
+3. Tracking starts. The pilot block that completes the second step sets the phase to its own, so that the
+   phase does not drift at the error of the first step until the next unique word. The first block that
+   updates the loop afterwards also sets the phase to its own and leaves the frequency alone.
+
+While the stage runs, pilot blocks do not update the loop, every accepted unique word sets the phase to
+its own without touching the frequency, no cycle slip is reported and the half-word pull-in is off. The
+divisions use a normalizing shift and a 64-entry reciprocal table, whose error is below 1% of each
+correction.
+
+The unique word of the frame in which the search acquires has passed the carrier loop before the
+acquisition, so the first header that counts is that of the next frame. The stage therefore ends within
+the ``(2^FINE_UW + 1)``-th frame of the acquisition when every frame holds at least ``2^FINE_PILOT + 1``
+complete pilot blocks after the header. Lock is declared at the unique word of frame ``CONFIRM_N`` of the
+acquisition, and that frame already reaches the demapper, so choose ``CONFIRM_N`` of at least
+``2^FINE_UW + 1`` to have the stage end before it. The reset values (``CONFIRM_N`` 2, ``FINE_UW`` 0) meet
+this. A layout with fewer blocks takes the pairs from more frames. When the pairs are not complete four
+frames after the first step, the stage ends without the second step.
+
+At Es/N0 of 10 dB with a 32-symbol unique word, ``HDR_REP`` 5 and pilot blocks of 16 symbols every 400 data
+symbols, the variance of the estimates puts the error after the first step at about 0.17 turn per pilot
+period rms with ``FINE_UW`` 0 and 0.12 with ``FINE_UW`` 1, and after the second step at about 0.01 turn
+per pilot period rms. The second step resolves the first-step error only within half a turn per pilot
+period, which is 2.9 standard deviations away with ``FINE_UW`` 0 (about 3 acquisitions in 1,000 at this
+Es/N0 then settle a whole turn per pilot period off) and 4.2 with ``FINE_UW`` 1. Verification requires the
+loop frequency to stay below 1/16 turn per pilot period from the frame in which lock is declared on.
+
+A phase step found by a unique word takes effect only after the header, at a data symbol that depends on the
+rate (up to about position 110 of the frame at 600 Mbaud in the large build), because steps are held while
+the unique word and header pass and the measurement takes some 30 clocks. The data of the frame in which
+lock is declared are derotated up to that point with the phase set by the last pilot block of the fine stage
+and extrapolated at the final frequency. That phase is off by the first-step error times the symbols between
+the middle of that block and the clock its step is applied (some 70 symbols at the top rate), about 10
+degrees rms at 10 dB Es/N0 with the reset values and a tenth of that at 30 dB, so these symbols are not
+erased. When the stage ended without its second step, the phase at those symbols can be a large part of a
+turn off, and they can be decided wrongly without an erasure flag.
+
+Frame descriptors
+"""""""""""""""""
+
+The unit keeps 16 frame descriptors, which the sequencer, capture and the demapper read. Entry ``d`` holds
+the frame whose number is ``d`` modulo 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Frame number
+   * - 19:16
+     - Mode
+   * - 21:20
+     - Modulation, from the mode table of the page
+   * - 22
+     - Page
+   * - 23
+     - Pending, set while the frame's header is not decided
+
+A frame that starts in lock takes its entry at its start, with its frame number and the pending bit set. The
+header decision writes mode, modulation and page and clears the pending bit. A header in which every symbol
+of at least one mode bit carried an erasure tag (a dropout or clipping burst over the header, for example)
+is not decided. A header cut short by the acquisition itself does not count as erased. Its entry takes the
+mode of the previous decided header, and every data symbol of the frame leaves the unit with its erasure tag
+set, so the demapper erases it. The FEC is then told the previous frame's mode for a frame with every symbol
+erased. ``MODE`` in the status keeps the previous decided mode. When lock is lost before that decision, the
+entry is written with the mode of the previous header at the loss of lock. A frame that did not start in
+lock writes its entry at its header decision only when no frame in flight holds it.
+
+An entry is held from the start of its frame until the demapper sends the frame's last beat
+(``tlast`` accepted on the LLR port). The unit then frees that entry and every entry of an older frame,
+because frames leave the demapper in order. The demapper reads the mode of a frame at its first data
+symbol, so it holds any input beat with a data or pilot symbol while the entry of its frame is pending.
+
+A frame that starts in lock while its entry is still held is dropped whole. It is counted in
+``FRAME_DROP`` and raises the ``OVERFLOW`` interrupt, and it writes no descriptor. Its items carry slip code
+3 in place of their slip code (those tagged after a loss of lock are not marked, because the sequencer
+takes nothing then), the sequencer discards them without windows or placeholders, and none of
+its symbols reaches the LLR port. When the frame before it lacks its last symbol because of a timing skip,
+the sequencer completes that frame with one erased placeholder. Frames that keep their entries keep their
+own modes, and only dropped frames lose data. At 600 Mbaud with 1,024-symbol frames the 16 entries cover
+about 8,700 clocks of input, so a stall of the LLR stream far beyond the tolerated run (20,000 clocks, for
+example) drops frames rather than demapping them with another frame's mode.
+
+A frame that starts in lock either reaches the demapper or is reported by the sequencer as not taken
+(for example one that starts while the sequencer drains after a loss of lock). The report names the
+frame's entry. The entry is freed in the clock after the report when it is held and its frame number is
+less than 16 frames behind the current frame. Otherwise the report changes nothing, because the entry is
+free or is held by an older frame that shares the index (after a drop, for example). When the frame's
+header is not yet decided, its descriptor pulse is cancelled, so the frame is never in flight for its
+page. When the header is already decided, the frame leaves the count of its page in the clock after the
+report, as if its last beat had been sent. Without the report, a long drain or memory-sourced run with
+16 or more frames in lock would leave every entry held by a frame that is never sent.

@@ -10,6 +10,7 @@ module pkd_fsc_chk #(
     input logic [LANES*16-1:0] fsc_t2_i,
     input logic [LANES*16-1:0] fsc_t2_q,
     input logic [ 2*LANES-1:0] fsc_t2_type,
+    input logic [ 2*LANES-1:0] fsc_t2_slip,
     input logic [16*LANES-1:0] fsc_t2_pos,
     input logic [   LANES-1:0] fsc_t2_mid,
     input logic                fsc_lock,
@@ -28,7 +29,23 @@ module pkd_fsc_chk #(
     input logic                fsc_car_uw_snap_v,
     input logic [         1:0] fsc_car_uw_seq,
     input logic                fsc_car_pil_snap_v,
-    input logic                fsc_car_pil_pend
+    input logic                fsc_car_pil_pend,
+    input logic [        15:0] fsc_desc_busy,
+    input logic                fsc_alloc,
+    input logic                fsc_drop,
+    input logic [         3:0] fsc_new_idx,
+    input logic                fsc_desc_we,
+    input logic                fsc_own_write,
+    input logic [         3:0] fsc_wr_idx,
+    input logic                fsc_untaken_hit,
+    input logic [         3:0] fsc_untaken_idx,
+    input logic [         2:0] fsc_evt_frame_drop,
+    input logic                fsc_hdr_erased,
+    input logic [         3:0] fsc_wr_mode,
+    input logic [         3:0] fsc_last_mode,
+    input logic                fsc_fine_start,
+    input logic                fsc_fine_uw_v,
+    input logic                fsc_fine_pred_v
 );
 
   // Lanes at and above the count carry zeros
@@ -45,6 +62,42 @@ module pkd_fsc_chk #(
       end
     end
   end
+
+  // Items of dropped frames are marked only in lock
+  logic drop_marks;
+
+  always_comb begin
+    drop_marks = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < fsc_t2_cnt && fsc_t2_slip[2*lane+:2] == 2'd3) drop_marks = 1'b1;
+    end
+  end
+
+  a_drop_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_marks |-> fsc_lock);
+
+  // A frame takes only a free entry, and a busy entry is written only for its own frame
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_alloc |-> !fsc_desc_busy[fsc_new_idx]);
+
+  a_drop_busy_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_drop |-> fsc_desc_busy[fsc_new_idx]);
+
+  a_busy_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_desc_we && fsc_desc_busy[fsc_wr_idx]) |-> fsc_own_write);
+
+  // A frame that the sequencer does not take gives its entry back at once
+  a_untaken_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_untaken_hit |=> !fsc_desc_busy[$past(fsc_untaken_idx)]);
+
+  a_untaken_not_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_untaken_hit |-> !((fsc_alloc || fsc_drop) && (fsc_new_idx == fsc_untaken_idx)));
+
+  a_drop_event :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_evt_frame_drop <= 1);
 
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_t2_cnt <= LANES);
@@ -82,6 +135,14 @@ module pkd_fsc_chk #(
 
   a_pilot_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_car_pil_snap_v |-> !fsc_car_pil_pend);
+  // A header voted on erased symbols keeps the previous mode
+  a_erased_header_keeps_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_desc_we && fsc_hdr_erased) |-> fsc_wr_mode == fsc_last_mode);
+  // Nothing measured before an acquisition pairs with a header after it
+  a_fine_start_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_fine_start |=> !fsc_fine_uw_v && !fsc_fine_pred_v);
 
 endmodule
 
@@ -94,6 +155,7 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_t2_i           (fsc_t2_i),
     .fsc_t2_q           (fsc_t2_q),
     .fsc_t2_type        (fsc_t2_type),
+    .fsc_t2_slip        (fsc_t2_slip),
     .fsc_t2_pos         (fsc_t2_pos),
     .fsc_t2_mid         (fsc_t2_mid),
     .fsc_lock           (fsc_lock),
@@ -112,5 +174,21 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_car_uw_snap_v  (u_car.fsc_car_uw_snap_v),
     .fsc_car_uw_seq     (u_car.fsc_car_uw_seq),
     .fsc_car_pil_snap_v (u_car.fsc_car_pil_snap_v),
-    .fsc_car_pil_pend   (u_car.fsc_car_pil_pend)
+    .fsc_car_pil_pend   (u_car.fsc_car_pil_pend),
+    .fsc_desc_busy      (fsc_desc_busy),
+    .fsc_alloc          (fsc_alloc),
+    .fsc_drop           (fsc_drop),
+    .fsc_new_idx        (fsc_new_frame[3:0]),
+    .fsc_desc_we        (fsc_desc_we),
+    .fsc_own_write      (fsc_hdr_pulse || fsc_force_write),
+    .fsc_wr_idx         (fsc_wr_frame[3:0]),
+    .fsc_untaken_hit    (fsc_untaken_hit),
+    .fsc_untaken_idx    (fsc_untaken_desc_r),
+    .fsc_evt_frame_drop (fsc_evt_frame_drop),
+    .fsc_hdr_erased     (fsc_car_hdr_erased),
+    .fsc_wr_mode        (fsc_wr_mode),
+    .fsc_last_mode      (fsc_last_mode),
+    .fsc_fine_start     (u_car.u_fine.fsc_fine_start),
+    .fsc_fine_uw_v      (u_car.u_fine.fsc_fine_uw_v),
+    .fsc_fine_pred_v    (u_car.u_fine.fsc_fine_pred_v)
 );

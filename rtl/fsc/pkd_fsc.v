@@ -32,12 +32,19 @@ module pkd_fsc (
     fsc_frame_safe,
     fsc_frame_start,
     fsc_frame_page,
+    dmap_frame_done,
+    dmap_frame_desc,
+    seq_frame_untaken,
+    seq_untaken_desc,
+    fsc_frame_untaken,
+    fsc_untaken_page,
     fsc_nvar,
     fsc_nvar_valid,
     fsc_evt_lock,
     fsc_evt_unlock,
     fsc_evt_cycle_slip,
-    fsc_evt_unconfirmed
+    fsc_evt_unconfirmed,
+    fsc_evt_frame_drop
 );
 
   parameter integer LANES = 4;
@@ -95,12 +102,19 @@ module pkd_fsc (
   output wire fsc_frame_safe;
   output reg fsc_frame_start;
   output reg fsc_frame_page;
+  input wire dmap_frame_done;
+  input wire [PKD_DESC_IDX_W-1:0] dmap_frame_desc;
+  input wire seq_frame_untaken;
+  input wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
+  output reg fsc_frame_untaken;
+  output reg fsc_untaken_page;
   output wire [15:0] fsc_nvar;
   output wire fsc_nvar_valid;
   output wire [PKD_EVT_W-1:0] fsc_evt_lock;
   output wire [PKD_EVT_W-1:0] fsc_evt_unlock;
   output reg [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
   output wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
+  output reg [PKD_EVT_W-1:0] fsc_evt_frame_drop;
 
   integer l;
   integer k;
@@ -113,6 +127,9 @@ module pkd_fsc (
   reg [3:0] fsc_confirm_n_r;
   reg [3:0] fsc_miss_n_r;
   reg fsc_freq_en_r;
+  reg fsc_fine_en_r;
+  reg [1:0] fsc_fine_uw_r;
+  reg [1:0] fsc_fine_pilot_r;
   reg [15:0] fsc_frame_len_r;
   reg [7:0] fsc_pilot_len_r;
   reg [15:0] fsc_pilot_spacing_r;
@@ -137,6 +154,9 @@ module pkd_fsc (
     fsc_confirm_n_r <= reg_fsc_cfg[PKD_FSC_CONFIRM_N_LSB+:PKD_FSC_CONFIRM_N_W];
     fsc_miss_n_r <= reg_fsc_cfg[PKD_FSC_MISS_N_LSB+:PKD_FSC_MISS_N_W];
     fsc_freq_en_r <= reg_fsc_cfg[PKD_FSC_FREQ_EN_LSB];
+    fsc_fine_en_r <= reg_fsc_cfg[PKD_FSC_FINE_EN_LSB];
+    fsc_fine_uw_r <= reg_fsc_cfg[PKD_FSC_FINE_UW_LSB+:PKD_FSC_FINE_UW_W];
+    fsc_fine_pilot_r <= reg_fsc_cfg[PKD_FSC_FINE_PILOT_LSB+:PKD_FSC_FINE_PILOT_W];
     fsc_frame_len_r <= reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W];
     fsc_pilot_len_r <= reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W];
     fsc_pilot_spacing_r <= reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W];
@@ -162,6 +182,8 @@ module pkd_fsc (
   reg [15:0] fsc_frame_last_r;
   reg [ 2:0] fsc_log2h_r;
   reg [15:0] fsc_half_r;
+  reg [ 7:0] fsc_hdr_lag_r;
+  reg [16:0] fsc_period_w_r;
 
   always @(posedge clk) begin
     fsc_hb1_r <= {8'd0, fsc_uw_len_r} + {12'd0, fsc_hdr_rep_r};
@@ -181,6 +203,8 @@ module pkd_fsc (
       fsc_log2h_r <= 3'd4;
     end
     fsc_half_r <= 16'd1 << fsc_log2h_r;
+    fsc_hdr_lag_r <= {1'b0, fsc_uw_len_r[7:1]} + {3'd0, fsc_hdr_rep_r, 1'b0};
+    fsc_period_w_r <= {1'b0, fsc_pilot_spacing_r} + {9'd0, fsc_pilot_len_r};
   end
 
   // Register the control strobes and the timing lock
@@ -236,6 +260,10 @@ module pkd_fsc (
   reg [3:0] fsc_last_desc;
   reg [1:0] fsc_last_type;
   reg [INFO_W-1:0] fsc_last_info;
+  reg fsc_last_drop;
+  reg fsc_drop_cur;
+  reg fsc_drop_prev;
+  reg [PKD_DESC_N-1:0] fsc_desc_busy;
   wire [1:0] fsc_epoch;
   wire fsc_acq_v;
   wire [POS_W-1:0] fsc_acq_abs;
@@ -299,6 +327,8 @@ module pkd_fsc (
   reg [2*LANES-1:0] fsc_type_c;
   reg [LANES*INFO_W-1:0] fsc_info_c;
   reg [LANES*4-1:0] fsc_half_c;
+  reg [LANES-1:0] fsc_drop_c;
+  reg fsc_run_drop;
   reg [POS_W-1:0] fsc_run_pos;
   reg [3:0] fsc_run_desc;
   reg [1:0] fsc_run_type;
@@ -311,12 +341,15 @@ module pkd_fsc (
   reg [1:0] fsc_hbit;
   wire fsc_sync = (fsc_state != PKD_FSC_STATE_SEARCH);
   wire fsc_pilot_en = (fsc_pilot_len_r != 8'd0);
+  wire [3:0] fsc_next_desc = fsc_frame_num[3:0] + 4'd1;
+  wire fsc_drop_next = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_desc_busy[fsc_next_desc];
 
   always @(*) begin
     fsc_run_pos = fsc_last_pos;
     fsc_run_desc = fsc_last_desc;
     fsc_run_type = fsc_last_type;
     fsc_run_info = fsc_last_info;
+    fsc_run_drop = fsc_last_drop;
     fsc_run_half = 4'd0;
     fsc_p = {POS_W{1'b0}};
     fsc_df = 2'b00;
@@ -343,6 +376,13 @@ module pkd_fsc (
         fsc_hbit = {1'b0, fsc_p >= fsc_hb1_r} + {1'b0, fsc_p >= fsc_hb2_r} + {1'b0, fsc_p >= fsc_hb3_r};
         fsc_run_pos = fsc_p;
         fsc_run_desc = fsc_frame_num[3:0] + {{2{fsc_df[1]}}, fsc_df};
+        if (fsc_df == 2'b01) begin
+          fsc_run_drop = fsc_drop_next;
+        end else if (fsc_df == 2'b11) begin
+          fsc_run_drop = fsc_drop_prev;
+        end else begin
+          fsc_run_drop = fsc_drop_cur;
+        end
         fsc_run_type = fsc_ty;
         fsc_run_info = {
           fsc_step_par,
@@ -357,6 +397,7 @@ module pkd_fsc (
       end
       fsc_pos_c[POS_W*l+:POS_W] = fsc_run_pos;
       fsc_desc_c[4*l+:4] = fsc_run_desc;
+      fsc_drop_c[l] = fsc_run_drop;
       fsc_type_c[2*l+:2] = fsc_run_type;
       fsc_info_c[INFO_W*l+:INFO_W] = fsc_run_info;
       fsc_half_c[4*l+:4] = fsc_on[l] ? fsc_run_half : fsc_run_half + 4'd1;
@@ -440,6 +481,19 @@ module pkd_fsc (
       .fsc_corr_ang_tag(fsc_corr_ang_tag)
   );
 
+  // Restart the search only for a commit that changes the frame layout, because a candidate
+  // found under the old layout means nothing under the new one
+  wire fsc_relayout = reg_cmt_frame && ({
+    reg_fsc_cfg[PKD_FSC_UW_PAT0_LSB+:4*PKD_FSC_UW_PAT_W],
+    reg_fsc_cfg[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W],
+    reg_fsc_cfg[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W],
+    reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W],
+    reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W],
+    reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W]
+  } != {
+    fsc_uw_pat_r, fsc_uw_len_r, fsc_hdr_rep_r, fsc_frame_len_r, fsc_pilot_len_r, fsc_pilot_spacing_r
+  });
+
   // Frame sync decisions
   wire fsc_uw_good;
   wire fsc_unlock;
@@ -460,7 +514,7 @@ module pkd_fsc (
       .fsc_confirm_n_r     (fsc_confirm_n_r),
       .fsc_miss_n_r        (fsc_miss_n_r),
       .fsc_relock_r        (fsc_relock_r),
-      .reg_cmt_frame       (reg_cmt_frame),
+      .fsc_relayout        (fsc_relayout),
       .fsc_str_lock_r      (fsc_str_lock_r),
       .fsc_state           (fsc_state),
       .fsc_epoch           (fsc_epoch),
@@ -505,11 +559,21 @@ module pkd_fsc (
       fsc_last_desc <= 4'd0;
       fsc_last_type <= PKD_TYPE_UW;
       fsc_last_info <= {INFO_W{1'b0}};
+      fsc_last_drop <= 1'b0;
+      fsc_drop_cur <= 1'b0;
+      fsc_drop_prev <= 1'b0;
     end else begin
       fsc_pos_reg <= fsc_pos_next;
       fsc_abs_reg <= fsc_abs_next;
       if (fsc_acq_v || fsc_wrap) begin
         fsc_frame_num <= fsc_frame_num + 16'd1;
+      end
+      if (fsc_acq_v) begin
+        fsc_drop_cur  <= 1'b0;
+        fsc_drop_prev <= 1'b0;
+      end else if (fsc_wrap) begin
+        fsc_drop_cur  <= fsc_drop_next;
+        fsc_drop_prev <= fsc_drop_cur;
       end
       if (fsc_acq_v || fsc_wrap || (fsc_pos_next < fsc_hdr_end_r)) begin
         fsc_pst <= fsc_first_pilot_r;
@@ -525,6 +589,7 @@ module pkd_fsc (
         fsc_last_desc <= fsc_desc_c[4*fsc_cnt_m1+:4];
         fsc_last_type <= fsc_type_c[2*fsc_cnt_m1+:2];
         fsc_last_info <= fsc_info_c[INFO_W*fsc_cnt_m1+:INFO_W];
+        fsc_last_drop <= fsc_drop_c[1*fsc_cnt_m1+:1];
       end
     end
   end
@@ -536,9 +601,10 @@ module pkd_fsc (
     end
   end
 
-  // Hold phase steps back while a unique word passes, so that its halves see one phase. Every
-  // step waits one clock in the pending register, which keeps the phase update to two adds.
-  wire fsc_defer = fsc_sync && ((fsc_pos_next < {8'd0, fsc_uw_len_r})
+  // Hold phase steps back while a unique word and header pass, so that their sums see one
+  // phase. Every step waits one clock in the pending register, which keeps the phase update to
+  // two adds.
+  wire fsc_defer = fsc_sync && ((fsc_pos_next < fsc_hdr_end_r)
       || ({1'b0, fsc_pos_next} + 17'd4 >= {1'b0, fsc_frame_len_r}));
   reg [31:0] fsc_step_pend;
   reg fsc_step_have;
@@ -598,9 +664,13 @@ module pkd_fsc (
     fsc_q_s1 <= fsc_q_s0;
     fsc_tag_s1 <= fsc_tag_s0;
     fsc_mid_s1 <= fsc_mid_s0;
-    fsc_slip_s1 <= fsc_slip_s0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      fsc_slip_s1[2*k+:2] <= (fsc_drop_c[k] && (k < fsc_cnt_s0) && (fsc_state == PKD_FSC_STATE_LOCK))
+          ? PKD_SLIP_DROP
+          : fsc_slip_s0[2*k+:2];
+    end
     fsc_type_s1 <= fsc_type_c;
-    fsc_pos_s1 <= fsc_pos_c;
+    fsc_pos_s1  <= fsc_pos_c;
     fsc_desc_s1 <= fsc_desc_c;
     fsc_info_s1 <= fsc_info_c;
     fsc_fnum_s1 <= fsc_frame_num;
@@ -688,8 +758,10 @@ module pkd_fsc (
   // Carrier loop, header vote and pilot SNR
   wire fsc_car_hdr_valid;
   wire [3:0] fsc_car_hdr_mode;
+  wire fsc_car_hdr_erased;
   wire [15:0] fsc_car_phase_err;
   wire fsc_car_evt_slip;
+  wire fsc_car_fine_active;
 
   pkd_fsc_car #(
       .LANES(LANES)
@@ -714,11 +786,19 @@ module pkd_fsc (
       .fsc_car_freq_en(fsc_freq_en_r),
       .fsc_car_coarse_valid(fsc_car_coarse_valid),
       .fsc_car_coarse(fsc_corr_ang),
+      .fsc_car_pilot_len(fsc_pilot_len_r),
+      .fsc_car_fine_en(fsc_fine_en_r),
+      .fsc_car_fine_uw_log2(fsc_fine_uw_r),
+      .fsc_car_fine_pilot_log2(fsc_fine_pilot_r),
+      .fsc_car_hdr_lag(fsc_hdr_lag_r),
+      .fsc_car_period(fsc_period_w_r),
+      .fsc_car_fine_active(fsc_car_fine_active),
       .fsc_car_omega(fsc_car_omega),
       .fsc_car_dtheta(fsc_car_dtheta),
       .fsc_car_dtheta_valid(fsc_car_dtheta_valid),
       .fsc_car_hdr_valid(fsc_car_hdr_valid),
       .fsc_car_hdr_mode(fsc_car_hdr_mode),
+      .fsc_car_hdr_erased(fsc_car_hdr_erased),
       .fsc_car_phase_err(fsc_car_phase_err),
       .fsc_car_evt_slip(fsc_car_evt_slip)
   );
@@ -785,20 +865,99 @@ module pkd_fsc (
     end
   end
 
-  // Write a descriptor at the header decision, or at loss of lock before it
+  // Allocate an entry at each frame start in lock, or drop the frame when its entry is busy
+  wire fsc_frame_lock_start = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_frame_start_s1;
+  wire fsc_alloc = fsc_frame_lock_start && !fsc_drop_next;
+  wire fsc_drop = fsc_frame_lock_start && fsc_drop_next;
+
+  // Write a descriptor at the header decision, or at loss of lock before it. A frame that did
+  // not start in lock writes only an entry that no frame in flight holds.
   reg fsc_desc_pend;
   reg [15:0] fsc_pend_frame;
   reg [3:0] fsc_last_mode;
+  reg fsc_erase_valid;
+  reg [3:0] fsc_erase_desc;
   wire [31:0] fsc_mode_tab = reg_frame_page ? reg_dmap_cfg_p1[PKD_DMAP_MODE_MOD_LSB+:32]
       : reg_dmap_cfg_p0[PKD_DMAP_MODE_MOD_LSB+:32];
   wire fsc_hdr_write = fsc_car_hdr_valid && (fsc_state != PKD_FSC_STATE_SEARCH);
   wire fsc_hdr_pulse = fsc_hdr_write && fsc_desc_pend && (fsc_pend_frame == fsc_hdr_frame);
   wire fsc_force_write = fsc_unlock && fsc_desc_pend && !fsc_hdr_pulse;
-  wire fsc_desc_we = fsc_hdr_write || fsc_force_write;
-  wire [3:0] fsc_wr_mode = fsc_force_write ? fsc_last_mode : fsc_car_hdr_mode;
+  wire fsc_free_write = fsc_hdr_write && !fsc_hdr_pulse && !fsc_desc_busy[fsc_hdr_frame[3:0]];
+  wire fsc_desc_we = fsc_hdr_pulse || fsc_force_write || fsc_free_write;
+  // A header voted on erased symbols keeps the previous mode, and its frame's data is erased
+  wire fsc_wr_erased = fsc_car_hdr_erased && !fsc_force_write;
+  wire [3:0] fsc_wr_mode = (fsc_force_write || fsc_car_hdr_erased) ? fsc_last_mode
+      : fsc_car_hdr_mode;
   wire [15:0] fsc_wr_frame = fsc_force_write ? fsc_pend_frame : fsc_hdr_frame;
   wire [1:0] fsc_wr_mod = fsc_mode_tab[2*fsc_wr_mode+:2];
-  wire [PKD_DESC_W-1:0] fsc_wr_desc = {reg_frame_page, fsc_wr_mod, fsc_wr_mode, fsc_wr_frame};
+  wire [PKD_DESC_W-1:0] fsc_wr_desc = {1'b0, reg_frame_page, fsc_wr_mod, fsc_wr_mode, fsc_wr_frame};
+  wire [15:0] fsc_new_frame = fsc_frame_num + 16'd1;
+  wire [PKD_DESC_W-1:0] fsc_new_desc = {
+    1'b1, {(PKD_DESC_W - 1 - PKD_DESC_FRAME_W) {1'b0}}, fsc_new_frame
+  };
+
+  // Free the finished frame's entry and every older one. Frames leave the demapper in order, so
+  // an older entry still held belongs to a frame that never reached it.
+  reg fsc_done_r;
+  reg fsc_untaken_r;
+  reg [3:0] fsc_untaken_desc_r;
+  reg [3:0] fsc_done_desc_r;
+  reg [PKD_DESC_N-1:0] fsc_free;
+  // Only the sign of the frame distance is used
+  // verilator lint_off UNUSEDSIGNAL
+  reg [15:0] fsc_age;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [15:0] fsc_done_frame = fsc_desc_tab[PKD_DESC_W*fsc_done_desc_r+PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
+
+  // Free the entry of a frame that the sequencer does not take. The entry must still hold that
+  // frame, which a frame number less than 16 frames old shows, because a frame started out of
+  // lock or dropped shares its index with an older frame in flight.
+  wire [PKD_DESC_W-1:0] fsc_untaken_entry = fsc_desc_tab[PKD_DESC_W*fsc_untaken_desc_r+:PKD_DESC_W];
+  // Only an age of 16 frames or more is tested
+  // verilator lint_off UNUSEDSIGNAL
+  wire [15:0] fsc_untaken_age = fsc_frame_num
+      - fsc_untaken_entry[PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
+  // verilator lint_on UNUSEDSIGNAL
+  wire fsc_untaken_hit = fsc_untaken_r && fsc_desc_busy[fsc_untaken_desc_r]
+      && (fsc_untaken_age[15:4] == 12'd0);
+  wire fsc_untaken_now = (fsc_hdr_pulse || fsc_force_write)
+      && (fsc_wr_frame[3:0] == fsc_untaken_desc_r);
+
+  // Count the frame as done when its descriptor pulse has gone out, else cancel the pulse
+  wire fsc_untaken_started = !fsc_untaken_entry[PKD_DESC_PEND_LSB] || fsc_untaken_now;
+  wire fsc_untaken_cancel = fsc_untaken_hit && !fsc_untaken_started && fsc_desc_pend
+      && (fsc_pend_frame[3:0] == fsc_untaken_desc_r);
+
+  reg [PKD_DESC_N-1:0] fsc_busy_next;
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < PKD_DESC_N; e = e + 1) begin
+      fsc_age = fsc_done_frame - fsc_desc_tab[PKD_DESC_W*e+PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
+      fsc_free[e] = fsc_done_r && !fsc_age[15];
+      fsc_busy_next[e] = (fsc_alloc && (fsc_new_frame[3:0] == e[3:0]))
+          || (fsc_desc_busy[e] && !fsc_free[e]
+              && !(fsc_untaken_hit && (fsc_untaken_desc_r == e[3:0])));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_done_r <= 1'b0;
+      fsc_done_desc_r <= 4'd0;
+      fsc_untaken_r <= 1'b0;
+      fsc_untaken_desc_r <= 4'd0;
+      fsc_desc_busy <= {PKD_DESC_N{1'b0}};
+      fsc_evt_frame_drop <= {PKD_EVT_W{1'b0}};
+    end else begin
+      fsc_done_r <= dmap_frame_done;
+      fsc_done_desc_r <= dmap_frame_desc;
+      fsc_untaken_r <= seq_frame_untaken;
+      fsc_untaken_desc_r <= seq_untaken_desc;
+      fsc_desc_busy <= fsc_busy_next;
+      fsc_evt_frame_drop <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_drop};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -806,21 +965,38 @@ module pkd_fsc (
       fsc_desc_pend <= 1'b0;
       fsc_pend_frame <= 16'd0;
       fsc_last_mode <= 4'd0;
+      fsc_erase_valid <= 1'b0;
+      fsc_erase_desc <= 4'd0;
       fsc_frame_start <= 1'b0;
       fsc_frame_page <= 1'b0;
+      fsc_frame_untaken <= 1'b0;
+      fsc_untaken_page <= 1'b0;
     end else begin
       if (fsc_desc_we) begin
         fsc_desc_tab[PKD_DESC_W*fsc_wr_frame[3:0]+:PKD_DESC_W] <= fsc_wr_desc;
+      end
+      if (fsc_alloc) begin
+        fsc_desc_tab[PKD_DESC_W*fsc_new_frame[3:0]+:PKD_DESC_W] <= fsc_new_desc;
+      end
+      if (fsc_hdr_write || fsc_force_write) begin
         fsc_last_mode <= fsc_wr_mode;
       end
+      if (fsc_desc_we) begin
+        fsc_erase_valid <= fsc_wr_erased;
+        fsc_erase_desc  <= fsc_wr_frame[3:0];
+      end else if (fsc_unlock) begin
+        fsc_erase_valid <= 1'b0;
+      end
       fsc_frame_start <= fsc_hdr_pulse || fsc_force_write;
-      if (fsc_hdr_pulse || fsc_force_write) begin
+      fsc_frame_untaken <= fsc_untaken_hit && fsc_untaken_started;
+      fsc_untaken_page <= fsc_untaken_now ? reg_frame_page
+          : fsc_untaken_entry[PKD_DESC_PAGE_LSB];      if (fsc_hdr_pulse || fsc_force_write) begin
         fsc_frame_page <= reg_frame_page;
       end
-      if ((fsc_state == PKD_FSC_STATE_LOCK) && fsc_frame_start_s1) begin
+      if (fsc_alloc) begin
         fsc_desc_pend  <= 1'b1;
-        fsc_pend_frame <= fsc_frame_num + 16'd1;
-      end else if (fsc_hdr_pulse || fsc_force_write) begin
+        fsc_pend_frame <= fsc_new_frame;
+      end else if (fsc_hdr_pulse || fsc_force_write || fsc_untaken_cancel) begin
         fsc_desc_pend <= 1'b0;
       end
     end
@@ -832,28 +1008,30 @@ module pkd_fsc (
   pkd_fsc_out #(
       .LANES(LANES)
   ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fsc_cnt_t  (fsc_cnt_t),
-      .fsc_rot_i  (fsc_rot_i),
-      .fsc_rot_q  (fsc_rot_q),
-      .fsc_tag_t  (fsc_tag_t),
-      .fsc_mid_t  (fsc_mid_t),
-      .fsc_slip_t (fsc_slip_t),
-      .fsc_type_t (fsc_type_t),
-      .fsc_pos_t  (fsc_pos_t),
-      .fsc_desc_t (fsc_desc_t),
-      .fsc_lock_t (fsc_lock_t),
-      .fsc_t2_cnt (fsc_t2_cnt),
-      .fsc_t2_i   (fsc_t2_i),
-      .fsc_t2_q   (fsc_t2_q),
-      .fsc_t2_tag (fsc_t2_tag),
-      .fsc_t2_mid (fsc_t2_mid),
-      .fsc_t2_slip(fsc_t2_slip),
-      .fsc_t2_type(fsc_t2_type),
-      .fsc_t2_pos (fsc_t2_pos),
-      .fsc_t2_desc(fsc_t2_desc),
-      .fsc_lock   (fsc_lock)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fsc_cnt_t      (fsc_cnt_t),
+      .fsc_rot_i      (fsc_rot_i),
+      .fsc_rot_q      (fsc_rot_q),
+      .fsc_tag_t      (fsc_tag_t),
+      .fsc_mid_t      (fsc_mid_t),
+      .fsc_slip_t     (fsc_slip_t),
+      .fsc_type_t     (fsc_type_t),
+      .fsc_pos_t      (fsc_pos_t),
+      .fsc_desc_t     (fsc_desc_t),
+      .fsc_lock_t     (fsc_lock_t),
+      .fsc_erase_valid(fsc_erase_valid),
+      .fsc_erase_desc (fsc_erase_desc),
+      .fsc_t2_cnt     (fsc_t2_cnt),
+      .fsc_t2_i       (fsc_t2_i),
+      .fsc_t2_q       (fsc_t2_q),
+      .fsc_t2_tag     (fsc_t2_tag),
+      .fsc_t2_mid     (fsc_t2_mid),
+      .fsc_t2_slip    (fsc_t2_slip),
+      .fsc_t2_type    (fsc_t2_type),
+      .fsc_t2_pos     (fsc_t2_pos),
+      .fsc_t2_desc    (fsc_t2_desc),
+      .fsc_lock       (fsc_lock)
   );
 
   // Status words
@@ -866,7 +1044,8 @@ module pkd_fsc (
     fsc_frame_num,
     8'd0,
     fsc_last_mode,
-    2'd0,
+    1'b0,
+    fsc_car_fine_active,
     fsc_state
   };
 

@@ -13,6 +13,8 @@ module pkd_fsc_out (
     fsc_pos_t,
     fsc_desc_t,
     fsc_lock_t,
+    fsc_erase_valid,
+    fsc_erase_desc,
     fsc_t2_cnt,
     fsc_t2_i,
     fsc_t2_q,
@@ -26,6 +28,11 @@ module pkd_fsc_out (
 );
 
   parameter integer LANES = 4;
+
+  // The shared definitions are used only in part here
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_defs.vh"
+  // verilator lint_on UNUSEDPARAM
 
   localparam integer CNT_W = $clog2(LANES + 1);
   localparam integer POS_W = 16;
@@ -43,6 +50,8 @@ module pkd_fsc_out (
   input wire [LANES*POS_W-1:0] fsc_pos_t;
   input wire [4*LANES-1:0] fsc_desc_t;
   input wire fsc_lock_t;
+  input wire fsc_erase_valid;
+  input wire [3:0] fsc_erase_desc;
   output reg [CNT_W-1:0] fsc_t2_cnt;
   output reg [LANES*16-1:0] fsc_t2_i;
   output reg [LANES*16-1:0] fsc_t2_q;
@@ -101,6 +110,16 @@ module pkd_fsc_out (
   assign {fsc_desc_o, fsc_pos_o, fsc_type_o, fsc_slip_o, fsc_mid_o, fsc_tag_o, fsc_q_o, fsc_i_o}
       = fsc_out_pipe[OUT_LAT-2];
 
+  // Erase the data of a frame whose header was decided on erased symbols
+  reg [LANES-1:0] fsc_erase_o;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      fsc_erase_o[l] = fsc_erase_valid && (fsc_desc_o[4*l+:4] == fsc_erase_desc)
+          && (fsc_type_o[2*l+:2] == PKD_TYPE_DATA);
+    end
+  end
+
   // Clear the lanes at and above the count
   reg [LANES*16-1:0] fsc_mask16;
   reg [LANES*4-1:0] fsc_mask4;
@@ -133,7 +152,7 @@ module pkd_fsc_out (
       fsc_lock    <= fsc_out_lock[OUT_LAT-2];
       fsc_t2_i    <= fsc_i_o & fsc_mask16;
       fsc_t2_q    <= fsc_q_o & fsc_mask16;
-      fsc_t2_tag  <= fsc_tag_o & fsc_mask1;
+      fsc_t2_tag  <= (fsc_tag_o | fsc_erase_o) & fsc_mask1;
       fsc_t2_mid  <= fsc_mid_o & fsc_mask1;
       fsc_t2_slip <= fsc_slip_o & fsc_mask2;
       fsc_t2_type <= fsc_type_o & fsc_mask2;

@@ -12,7 +12,7 @@ module pkd_fsc_sync (
     fsc_confirm_n_r,
     fsc_miss_n_r,
     fsc_relock_r,
-    reg_cmt_frame,
+    fsc_relayout,
     fsc_str_lock_r,
     fsc_state,
     fsc_epoch,
@@ -48,7 +48,7 @@ module pkd_fsc_sync (
   input wire [3:0] fsc_confirm_n_r;
   input wire [3:0] fsc_miss_n_r;
   input wire fsc_relock_r;
-  input wire reg_cmt_frame;
+  input wire fsc_relayout;
   input wire fsc_str_lock_r;
   output reg [1:0] fsc_state;
   output reg [1:0] fsc_epoch;
@@ -124,7 +124,7 @@ module pkd_fsc_sync (
     if (fsc_relock_r) begin
       fsc_state_c = PKD_FSC_STATE_SEARCH;
       fsc_evt_unlock_c = (fsc_state == PKD_FSC_STATE_LOCK);
-    end else if (reg_cmt_frame && (fsc_state != PKD_FSC_STATE_LOCK)) begin
+    end else if (fsc_relayout && (fsc_state != PKD_FSC_STATE_LOCK)) begin
       fsc_state_c = PKD_FSC_STATE_SEARCH;
     end else begin
       case (fsc_state)
@@ -172,7 +172,7 @@ module pkd_fsc_sync (
   end
 
   wire fsc_rebase = (fsc_state == PKD_FSC_STATE_SEARCH) && fsc_acq_c && !fsc_relock_r
-      && !reg_cmt_frame && fsc_str_lock_r;
+      && !fsc_relayout && fsc_str_lock_r;
   assign fsc_unlock = (fsc_state == PKD_FSC_STATE_LOCK) && (fsc_state_c != PKD_FSC_STATE_LOCK);
 
   always @(posedge clk or negedge rst_n) begin

@@ -14,6 +14,7 @@ localparam integer PKD_SLIP_W = 2;
 localparam [1:0] PKD_SLIP_NONE = 2'd0;
 localparam [1:0] PKD_SLIP_SKIP = 2'd1;
 localparam [1:0] PKD_SLIP_INSERT = 2'd2;
+localparam [1:0] PKD_SLIP_DROP = 2'd3;
 
 // Symbol types
 localparam integer PKD_TYPE_W = 2;
@@ -45,7 +46,8 @@ localparam integer PKD_DESC_FRAME_LSB = 0;
 localparam integer PKD_DESC_MODE_LSB = 16;
 localparam integer PKD_DESC_MOD_LSB = 20;
 localparam integer PKD_DESC_PAGE_LSB = 22;
-localparam integer PKD_DESC_W = 23;
+localparam integer PKD_DESC_PEND_LSB = 23;
+localparam integer PKD_DESC_W = 24;
 
 // Equalized symbols and LLRs
 localparam integer PKD_EQ_W = 8;

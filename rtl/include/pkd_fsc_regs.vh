@@ -25,6 +25,12 @@ localparam integer PKD_FSC_MISS_N_LSB = 32 * 4 + 16;
 localparam integer PKD_FSC_MISS_N_W = 4;
 localparam integer PKD_FSC_FREQ_EN_LSB = 32 * 4 + 24;
 localparam integer PKD_FSC_FREQ_EN_W = 1;
+localparam integer PKD_FSC_FINE_EN_LSB = 32 * 4 + 25;
+localparam integer PKD_FSC_FINE_EN_W = 1;
+localparam integer PKD_FSC_FINE_UW_LSB = 32 * 4 + 26;
+localparam integer PKD_FSC_FINE_UW_W = 2;
+localparam integer PKD_FSC_FINE_PILOT_LSB = 32 * 4 + 28;
+localparam integer PKD_FSC_FINE_PILOT_W = 2;
 localparam integer PKD_FSC_FRAME_LEN_LSB = 32 * 5 + 0;
 localparam integer PKD_FSC_FRAME_LEN_W = 16;
 localparam integer PKD_FSC_PILOT_LEN_LSB = 32 * 5 + 16;
@@ -57,7 +63,7 @@ localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_RESET = {
   32'h0007_4000,
   32'h0000_0200,
   32'h0010_0800,
-  32'h0103_2340,
+  32'h1303_2340,
   32'h0000_0000,
   32'h0000_0000,
   32'h1EE6_9D58,
@@ -69,7 +75,7 @@ localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_MASK = {
   32'h000F_FFFF,
   32'h0000_FFFF,
   32'h00FF_FFFF,
-  32'h010F_FFFF,
+  32'h3F0F_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,
@@ -89,6 +95,8 @@ localparam [32*PKD_FSC_CTL_WORDS-1:0] PKD_FSC_CTL_MASK = 32'h0000_0003;
 localparam integer PKD_FSC_STAT_WORDS = 4;
 localparam integer PKD_FSC_STATE_LSB = 32 * 0 + 0;
 localparam integer PKD_FSC_STATE_W = 2;
+localparam integer PKD_FSC_FINE_LSB = 32 * 0 + 2;
+localparam integer PKD_FSC_FINE_W = 1;
 localparam integer PKD_FSC_MODE_LSB = 32 * 0 + 4;
 localparam integer PKD_FSC_MODE_W = 4;
 localparam integer PKD_FSC_FRAME_NUM_LSB = 32 * 0 + 16;

@@ -12,13 +12,19 @@ TYPE_DATA = 3
 SLIP_NONE = 0
 SLIP_SKIP = 1
 SLIP_INSERT = 2
+SLIP_DROP = 3
 
 DESC_N = 16
 DESC_FRAME_LSB = 0
 DESC_MODE_LSB = 16
 DESC_MOD_LSB = 20
 DESC_PAGE_LSB = 22
-DESC_W = 23
+DESC_PENDING_LSB = 23
+DESC_W = 24
+
+# Phase steps are held from this many symbols before the frame end to the end of the header
+STEP_HOLD_LEAD = 4
+FINE_PILOT_FRAMES = 4
 
 CFG_WORDS = 10
 LATENCY = 19
@@ -28,7 +34,8 @@ FIELDS = {
     "UW_PAT0": (0, 32), "UW_PAT1": (32, 32), "UW_PAT2": (64, 32),
     "UW_PAT3": (96, 32),
     "UW_LEN": (128, 8), "HDR_REP": (136, 4), "CONFIRM_N": (140, 4),
-    "MISS_N": (144, 4), "FREQ_EN": (152, 1),
+    "MISS_N": (144, 4), "FREQ_EN": (152, 1), "FINE_EN": (153, 1),
+    "FINE_UW": (154, 2), "FINE_PILOT": (156, 2),
     "FRAME_LEN": (160, 16), "PILOT_LEN": (176, 8),
     "PILOT_SPACING": (192, 16),
     "ACCEPT_FRAC": (224, 16), "CORR_SHIFT": (240, 4),
@@ -37,7 +44,7 @@ FIELDS = {
     "NVAR_SHIFT": (312, 4),
 }
 
-CFG_RESET = [0xF3C2A64B, 0x1EE69D58, 0, 0, 0x01032340, 0x00100800,
+CFG_RESET = [0xF3C2A64B, 0x1EE69D58, 0, 0, 0x13032340, 0x00100800,
              0x00000200, 0x00074000, 0x10006000, 0x08162000]
 
 # CORDIC angles, 2^-20 turn
@@ -54,6 +61,9 @@ class Config:
     confirm_n: int = 2
     miss_n: int = 3
     freq_en: int = 1
+    fine_en: int = 1
+    fine_uw: int = 0
+    fine_pilot: int = 1
     frame_len: int = 2048
     pilot_len: int = 16
     pilot_spacing: int = 512
@@ -82,6 +92,8 @@ class Config:
         return cls(uw_pattern=pattern, uw_len=get("UW_LEN"),
                    hdr_rep=get("HDR_REP"), confirm_n=get("CONFIRM_N"),
                    miss_n=get("MISS_N"), freq_en=get("FREQ_EN"),
+                   fine_en=get("FINE_EN"), fine_uw=get("FINE_UW"),
+                   fine_pilot=get("FINE_PILOT"),
                    frame_len=get("FRAME_LEN"), pilot_len=get("PILOT_LEN"),
                    pilot_spacing=get("PILOT_SPACING"),
                    accept_frac=get("ACCEPT_FRAC"),
@@ -93,7 +105,9 @@ class Config:
     def words(self):
         values = {"UW_LEN": self.uw_len, "HDR_REP": self.hdr_rep,
                   "CONFIRM_N": self.confirm_n, "MISS_N": self.miss_n,
-                  "FREQ_EN": self.freq_en, "FRAME_LEN": self.frame_len,
+                  "FREQ_EN": self.freq_en, "FINE_EN": self.fine_en,
+                  "FINE_UW": self.fine_uw, "FINE_PILOT": self.fine_pilot,
+                  "FRAME_LEN": self.frame_len,
                   "PILOT_LEN": self.pilot_len,
                   "PILOT_SPACING": self.pilot_spacing,
                   "ACCEPT_FRAC": self.accept_frac,
@@ -137,11 +151,12 @@ def mode_modulation(mode_word, mode):
     return (int(mode_word) >> (2 * int(mode))) & 3
 
 
-def descriptor(frame, mode, modulation, page):
+def descriptor(frame, mode, modulation, page, pending=False):
     return ((int(frame) & 0xFFFF) << DESC_FRAME_LSB
             | (int(mode) & 0xF) << DESC_MODE_LSB
             | (int(modulation) & 3) << DESC_MOD_LSB
-            | (int(page) & 1) << DESC_PAGE_LSB)
+            | (int(page) & 1) << DESC_PAGE_LSB
+            | int(bool(pending)) << DESC_PENDING_LSB)
 
 
 def descriptor_fields(word):
@@ -149,7 +164,90 @@ def descriptor_fields(word):
     return {"frame": (word >> DESC_FRAME_LSB) & 0xFFFF,
             "mode": (word >> DESC_MODE_LSB) & 0xF,
             "mod": (word >> DESC_MOD_LSB) & 3,
-            "page": (word >> DESC_PAGE_LSB) & 1}
+            "page": (word >> DESC_PAGE_LSB) & 1,
+            "pending": (word >> DESC_PENDING_LSB) & 1}
+
+
+class DescriptorTable:
+    """Entry allocation, header writes, frees and whole-frame drops of the 16 descriptors.
+
+    Frame numbers are kept unwrapped here. Only the frame number and the pending bit of an entry are
+    defined between its allocation and its header decision, so the other fields keep their old values.
+    """
+
+    def __init__(self):
+        self.words = [0] * DESC_N
+        self.holder = [None] * DESC_N
+        self.dropped = set()
+        self.frame_drops = 0
+        self.last_mode = None
+
+    def start(self, frame, locked):
+        """Frame start. Returns the entry index, or None when the frame takes no entry."""
+        if not locked:
+            return None
+        index = frame % DESC_N
+        if self.holder[index] is not None:
+            self.dropped.add(frame)
+            self.frame_drops += 1
+            return None
+        self.holder[index] = frame
+        keep = self.words[index] & ~(0xFFFF << DESC_FRAME_LSB) & ~(1 << DESC_PENDING_LSB)
+        self.words[index] = keep | (frame & 0xFFFF) << DESC_FRAME_LSB | 1 << DESC_PENDING_LSB
+        return index
+
+    def decide(self, frame, mode, modulation, page, started_in_lock=True):
+        """Header decision of a frame. Returns True when an entry was written."""
+        self.last_mode = (mode, modulation, page)
+        return self._write(frame, mode, modulation, page, started_in_lock)
+
+    def undecided(self, frame, started_in_lock=True):
+        """Header with a mode bit that had no untagged symbol: the previous decided mode is kept."""
+        if self.last_mode is None:
+            return False
+        return self._write(frame, *self.last_mode, started_in_lock=started_in_lock)
+
+    def lose_lock(self):
+        """Loss of lock: every pending entry takes the mode of the previous header."""
+        for index, frame in enumerate(self.holder):
+            if frame is not None and (self.words[index] >> DESC_PENDING_LSB) & 1:
+                mode, modulation, page = self.last_mode or (0, 0, 0)
+                self.words[index] = descriptor(frame, mode, modulation, page)
+
+    def free(self, frame):
+        """Last beat of a frame sent by the demapper: free its entry and those of older frames."""
+        for index, holder in enumerate(self.holder):
+            if holder is not None and holder <= frame:
+                self.holder[index] = None
+
+    def _write(self, frame, mode, modulation, page, started_in_lock):
+        index = frame % DESC_N
+        if started_in_lock:
+            if self.holder[index] != frame:
+                return False
+        elif self.holder[index] is not None:
+            return False
+        self.words[index] = descriptor(frame, mode, modulation, page)
+        return True
+
+
+def drop_marks(slip, frame, dropped, tagged_after_loss=None):
+    """Slip codes as the unit sends them, with code 3 on every item of a dropped frame.
+
+    Items tagged after a loss of lock keep their own code, because the sequencer takes nothing then.
+    """
+    slip = np.array(slip, dtype=np.int64)
+    marked = np.isin(np.asarray(frame), sorted(dropped))
+    if tagged_after_loss is not None:
+        marked &= ~np.asarray(tagged_after_loss, bool)
+    slip[marked] = SLIP_DROP
+    return slip
+
+
+def step_held(cfg, pos):
+    """True at frame positions where a pending phase step waits, from FRAME_LEN - 4 to the header end."""
+    pos = np.asarray(pos)
+    return (pos >= cfg.frame_len - STEP_HOLD_LEAD) | (pos < cfg.header_end())
 
 
 # Item tagging
@@ -282,3 +380,77 @@ def recover_phase(i_in, q_in, i_out, q_out, reach=48):
 def wrap16(value):
     value = np.asarray(value, dtype=np.int64) & 0xFFFF
     return np.where(value >= 0x8000, value - 0x10000, value)
+
+
+# Fine frequency stage, behavioural
+
+def coarse_frequency(cfg, uw_items):
+    """Lag-1 differential estimate of the unique word, in turns per symbol."""
+    uw = cfg.uw_symbols()
+    products = uw_items[1:] * np.conj(uw_items[:-1]) * uw[1:] * uw[:-1]
+    return float(np.angle(np.sum(products)) / (2 * np.pi))
+
+
+def half_word(cfg):
+    return 16 if cfg.uw_len < 64 else (32 if cfg.uw_len < 128 else 64)
+
+
+def fine_frequency(cfg, frames, modes, fine_uw=None, fine_pilot=None):
+    """Frequency corrections of the fine stage's two steps, in turns per symbol.
+
+    frames holds the on-time items of consecutive accepted frames after the one in which the coarse
+    estimate was loaded, each indexed by frame position, derotated at the loaded frequency, with NaN
+    for an erased item. Step 1 averages the angle between the unique-word sum and the header sum over
+    2^FINE_UW frames, its whole turns resolved by the half-word angle. Step 2 averages the angle
+    between consecutive complete pilot blocks of one frame over 2^FINE_PILOT pairs, from the frame
+    whose header ended step 1 on, the count carrying over frames, and gives up when the pairs are not
+    complete within that frame and the four after it. Returns (step 1, step 2) or None for a step that
+    did not complete. The reciprocal table and the blocks the unit skips while the frequency changes
+    are not modelled.
+    """
+    fine_uw = cfg.fine_uw if fine_uw is None else fine_uw
+    fine_pilot = cfg.fine_pilot if fine_pilot is None else fine_pilot
+    uw = cfg.uw_symbols()
+    h = half_word(cfg)
+    lag_header = cfg.uw_len // 2 + 2 * cfg.hdr_rep
+    angles = []
+    used = 0
+    for items, mode in zip(frames, modes):
+        if used == 1 << fine_uw:
+            break
+        y_uw = np.sum(uw * items[:cfg.uw_len])
+        bits = np.repeat([(mode >> b) & 1 for b in range(4)], cfg.hdr_rep)
+        y_hdr = np.sum((1 - 2 * bits) * items[cfg.uw_len:cfg.header_end()])
+        a1 = np.sum(uw[:h] * items[:h])
+        a2 = np.sum(uw[h:2 * h] * items[h:2 * h])
+        guess = np.angle(a2 * np.conj(a1)) / (2 * np.pi) / h * lag_header
+        angle = np.angle(y_hdr * np.conj(y_uw)) / (2 * np.pi)
+        angles.append(angle + np.round(guess - angle))
+        used += 1
+    if used < 1 << fine_uw:
+        return None, None
+    first = float(np.mean(angles) / lag_header)
+    if not cfg.pilot_len:
+        return first, 0.0
+
+    # Pair complete blocks within each frame, the chain broken by the unique word and erasures
+    types = layout(cfg)
+    starts = np.flatnonzero(np.diff(np.concatenate([[0], (types == TYPE_PILOT).astype(int)])) == 1)
+    starts = [int(x) for x in starts if x + cfg.pilot_len <= cfg.frame_len]
+    lag = cfg.pilot_len + cfg.pilot_spacing
+    pairs = []
+    for items in frames[used - 1:used + FINE_PILOT_FRAMES]:
+        previous = None
+        for start in starts:
+            block = items[start:start + cfg.pilot_len]
+            if np.any(np.isnan(block)):
+                previous = None
+                continue
+            total = np.sum(block)
+            if previous is not None:
+                turn = np.angle(total * np.conj(previous)) / (2 * np.pi) - first * lag
+                pairs.append((turn + 0.5) % 1.0 - 0.5)
+                if len(pairs) == 1 << fine_pilot:
+                    return first, float(np.mean(pairs) / lag)
+            previous = total
+    return first, None

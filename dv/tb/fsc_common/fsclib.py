@@ -43,11 +43,13 @@ def default_format(**changes):
 
 def cfg_words(fmt, confirm_n=2, miss_n=3, freq_en=1, accept_frac=0x4000,
               corr_shift=7, kp=0x6000, ki=0x1000, slip_thresh=0x2000,
-              snr_avg=6, fll_shift=1, nvar_shift=8):
+              snr_avg=6, fll_shift=1, nvar_shift=8, fine_en=0, fine_uw=1,
+              fine_pilot=1):
     pattern = fmt.uw_pattern
     words = [(pattern >> (32 * k)) & 0xFFFFFFFF for k in range(4)]
     words.append(fmt.uw_len | (fmt.hdr_rep << 8) | (confirm_n << 12)
-                 | (miss_n << 16) | (freq_en << 24))
+                 | (miss_n << 16) | (freq_en << 24) | (fine_en << 25)
+                 | (fine_uw << 26) | (fine_pilot << 28))
     words.append(fmt.frame_len | (fmt.pilot_len << 16))
     words.append(fmt.pilot_spacing)
     words.append(accept_frac | (corr_shift << 16))

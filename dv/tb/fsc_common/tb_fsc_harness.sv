@@ -42,6 +42,10 @@ module tb_fsc_harness #(
   logic [DMAP_W-1:0] reg_dmap_cfg_p1 = PKD_DMAP_CFG_RESET;
   logic reg_frame_page = 1'b0;
   logic reg_cmt_frame = 1'b0;
+  // A commit of the stimulus, and whether it also moves PILOT_SPACING by one
+  bit cmt_req = 1'b0;
+  bit cmt_layout = 1'b0;
+  logic [CFG_W-1:0] cfg_bump = '0;
   logic fsc_frame_safe;
   logic fsc_frame_start;
   logic fsc_frame_page;
@@ -51,6 +55,13 @@ module tb_fsc_harness #(
   logic [2:0] fsc_evt_unlock;
   logic [2:0] fsc_evt_cycle_slip;
   logic [2:0] fsc_evt_unconfirmed;
+  logic [2:0] fsc_evt_frame_drop;
+  logic dmap_frame_done = 1'b0;
+  logic [3:0] dmap_frame_desc = '0;
+  logic seq_frame_untaken = 1'b0;
+  logic [3:0] seq_untaken_desc = '0;
+  logic fsc_frame_untaken;
+  logic fsc_untaken_page;
 
   pkd_fsc #(
       .LANES(LANES)
@@ -75,7 +86,7 @@ module tb_fsc_harness #(
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
       .fsc_desc_tab       (fsc_desc_tab),
-      .reg_fsc_cfg        (reg_fsc_cfg),
+      .reg_fsc_cfg        (reg_fsc_cfg + cfg_bump),
       .reg_fsc_ctl        (reg_fsc_ctl),
       .reg_fsc_ctl_wr     (reg_fsc_ctl_wr),
       .fsc_stat           (fsc_stat),
@@ -86,12 +97,19 @@ module tb_fsc_harness #(
       .fsc_frame_safe     (fsc_frame_safe),
       .fsc_frame_start    (fsc_frame_start),
       .fsc_frame_page     (fsc_frame_page),
+      .dmap_frame_done    (dmap_frame_done),
+      .dmap_frame_desc    (dmap_frame_desc),
+      .seq_frame_untaken  (seq_frame_untaken),
+      .seq_untaken_desc   (seq_untaken_desc),
+      .fsc_frame_untaken  (fsc_frame_untaken),
+      .fsc_untaken_page   (fsc_untaken_page),
       .fsc_nvar           (fsc_nvar),
       .fsc_nvar_valid     (fsc_nvar_valid),
       .fsc_evt_lock       (fsc_evt_lock),
       .fsc_evt_unlock     (fsc_evt_unlock),
       .fsc_evt_cycle_slip (fsc_evt_cycle_slip),
-      .fsc_evt_unconfirmed(fsc_evt_unconfirmed)
+      .fsc_evt_unconfirmed(fsc_evt_unconfirmed),
+      .fsc_evt_frame_drop (fsc_evt_frame_drop)
   );
 
   always #5 clk = ~clk;
@@ -166,6 +184,8 @@ module tb_fsc_harness #(
         $fwrite(ev_fd, "%0d loop %0d %0d\n", cycle, pe, $signed(u_dut.fsc_car_omega));
       end
       if (fsc_frame_start) $fwrite(ev_fd, "%0d frame_start %0d\n", cycle, fsc_frame_page);
+      if (fsc_evt_frame_drop != 0) $fwrite(ev_fd, "%0d drop %0d\n", cycle, fsc_evt_frame_drop);
+      if (dmap_frame_done) $fwrite(ev_fd, "%0d done %0d\n", cycle, dmap_frame_desc);
       if (fsc_nvar_valid) begin
         $fwrite(ev_fd, "%0d nvar %0d %0d %0d\n", cycle, fsc_nvar,
                 fsc_stat[PKD_FSC_SIG_POW_LSB+:16], fsc_stat[PKD_FSC_NOISE_POW_LSB+:16]);
@@ -210,6 +230,12 @@ module tb_fsc_harness #(
 
   always @(posedge clk) begin
     reg_cmt_frame <= 1'b0;
+    if (cmt_req) begin
+      reg_cmt_frame <= 1'b1;
+      if (cmt_layout) cfg_bump <= cfg_bump + (CFG_W'(1) << PKD_FSC_PILOT_SPACING_LSB);
+      $fwrite(ev_fd, "%0d commit %0d\n", cycle, cmt_layout);
+      $display("clock %0d: FRAME commit%s", cycle, cmt_layout ? " with a layout change" : "");
+    end
     if (flip_requests != flips_done && rst_n && fsc_frame_safe
         && fsc_stat[1:0] == PKD_FSC_STATE_LOCK) begin
       reg_frame_page <= !reg_frame_page;
@@ -217,6 +243,92 @@ module tb_fsc_harness #(
       flips_done <= flips_done + 1;
       $fwrite(ev_fd, "%0d page %0d\n", cycle, !reg_frame_page);
       $display("clock %0d: frame page flipped to %0d", cycle, !reg_frame_page);
+    end
+  end
+
+  // Stand in for the demapper, which sends each frame's last beat a while after its descriptor
+  // pulse, and hold every frame back during an optional stall
+  int done_delay = 1000;
+  int stall_at = -1;
+  int stall_len = 0;
+  int stall_from = -1;
+  int stall_frames = 0;
+  int lock_starts = 0;
+  bit stalled;
+  int done_due[$];
+  logic [3:0] done_idx[$];
+
+  always @(posedge clk) begin
+    dmap_frame_done <= 1'b0;
+    if (!rst_n) begin
+      done_due.delete();
+      done_idx.delete();
+    end else begin
+      if (u_dut.fsc_frame_lock_start) lock_starts++;
+      if (fsc_frame_start) begin
+        done_due.push_back(cycle + done_delay);
+        done_idx.push_back(u_dut.fsc_pend_frame[3:0]);
+      end
+      if (fsc_frame_untaken) begin
+        $fwrite(ev_fd, "%0d untaken_done %0d\n", cycle, fsc_untaken_page);
+        for (int k = done_idx.size() - 1; k >= 0; k--) begin
+          if (done_idx[k] == seq_untaken_desc) begin
+            done_due.delete(k);
+            done_idx.delete(k);
+            break;
+          end
+        end
+      end
+      stalled = (stall_at >= 0 && int'(cycle) >= stall_at && int'(cycle) < stall_at + stall_len)
+          || (stall_from >= 0 && lock_starts >= stall_from && lock_starts < stall_from + stall_frames);
+      if (done_due.size() != 0 && int'(cycle) >= done_due[0] && !stalled) begin
+        dmap_frame_done <= 1'b1;
+        dmap_frame_desc <= done_idx[0];
+        void'(done_due.pop_front());
+        void'(done_idx.pop_front());
+      end
+    end
+  end
+
+  // Stand in for the sequencer, which reports the frames it does not take at their first
+  // on-time item. Frames started in lock are counted at the output from 0, and a report can be
+  // held back so that it meets a decided descriptor.
+  int untaken_from = -1;
+  int untaken_frames = 0;
+  int untaken_delay = 0;
+  int out_starts = 0;
+  bit out_prev_pos0 = 1'b0;
+  int report_due[$];
+  logic [3:0] report_idx[$];
+
+  always @(posedge clk) begin
+    seq_frame_untaken <= 1'b0;
+    if (!rst_n) begin
+      out_prev_pos0 = 1'b0;
+      report_due.delete();
+      report_idx.delete();
+    end else begin
+      if (report_due.size() != 0 && int'(cycle) >= report_due[0]) begin
+        seq_frame_untaken <= 1'b1;
+        seq_untaken_desc <= report_idx[0];
+        $fwrite(ev_fd, "%0d untaken %0d\n", cycle, report_idx[0]);
+        void'(report_due.pop_front());
+        void'(report_idx.pop_front());
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (l < fsc_t2_cnt && !fsc_t2_mid[l]) begin
+          if (fsc_t2_pos[16*l+:16] == 0 && !out_prev_pos0 && fsc_lock
+              && fsc_t2_slip[2*l+:2] != PKD_SLIP_DROP) begin
+            if (untaken_from >= 0 && out_starts >= untaken_from
+                && out_starts < untaken_from + untaken_frames) begin
+              report_due.push_back(cycle + untaken_delay);
+              report_idx.push_back(fsc_t2_desc[4*l+:4]);
+            end
+            out_starts++;
+          end
+          out_prev_pos0 = (fsc_t2_pos[16*l+:16] == 0);
+        end
+      end
     end
   end
 
@@ -235,6 +347,14 @@ module tb_fsc_harness #(
     int code;
     int clocks;
     probe_rot = $test$plusargs("rot");
+    void'($value$plusargs("done_delay=%d", done_delay));
+    void'($value$plusargs("stall_at=%d", stall_at));
+    void'($value$plusargs("stall_len=%d", stall_len));
+    void'($value$plusargs("stall_from=%d", stall_from));
+    void'($value$plusargs("stall_frames=%d", stall_frames));
+    void'($value$plusargs("untaken_from=%d", untaken_from));
+    void'($value$plusargs("untaken_frames=%d", untaken_frames));
+    void'($value$plusargs("untaken_delay=%d", untaken_delay));
     read_cfg();
     out_fd = $fopen("out.txt", "w");
     ev_fd  = $fopen("events.txt", "w");
@@ -282,6 +402,8 @@ module tb_fsc_harness #(
         items_in += cnt;
       end
       if (op[3]) flip_requests++;
+      cmt_req = op[4];
+      cmt_layout = op[5];
       if (op[1]) begin
         reg_fsc_ctl_wr = 1'b1;
         reg_fsc_ctl[PKD_FSC_RELOCK_LSB] = 1'b1;

@@ -26,7 +26,7 @@ PAGE1_TABLE = [3, 2, 1, 0] * 4
 
 def config():
     return fsc.Config(frame_len=1024, uw_len=64, hdr_rep=3, pilot_len=16,
-                      pilot_spacing=224, confirm_n=2, miss_n=3)
+                      pilot_spacing=224, confirm_n=2, miss_n=3, fine_en=0)
 
 
 def mode_word(table):

@@ -51,6 +51,11 @@ module tb_fsc_model #(
   logic [PKD_EVT_W-1:0] fsc_evt_unlock;
   logic [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
   logic [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
+  logic [PKD_EVT_W-1:0] fsc_evt_frame_drop;
+  logic dmap_frame_done = 1'b0;
+  logic [3:0] dmap_frame_desc = '0;
+  logic fsc_frame_untaken;
+  logic fsc_untaken_page;
 
   pkd_fsc #(
       .LANES(LANES)
@@ -86,12 +91,19 @@ module tb_fsc_model #(
       .fsc_frame_safe     (fsc_frame_safe),
       .fsc_frame_start    (fsc_frame_start),
       .fsc_frame_page     (fsc_frame_page),
+      .dmap_frame_done    (dmap_frame_done),
+      .dmap_frame_desc    (dmap_frame_desc),
+      .seq_frame_untaken  (1'b0),
+      .seq_untaken_desc   (4'd0),
+      .fsc_frame_untaken  (fsc_frame_untaken),
+      .fsc_untaken_page   (fsc_untaken_page),
       .fsc_nvar           (fsc_nvar),
       .fsc_nvar_valid     (fsc_nvar_valid),
       .fsc_evt_lock       (fsc_evt_lock),
       .fsc_evt_unlock     (fsc_evt_unlock),
       .fsc_evt_cycle_slip (fsc_evt_cycle_slip),
-      .fsc_evt_unconfirmed(fsc_evt_unconfirmed)
+      .fsc_evt_unconfirmed(fsc_evt_unconfirmed),
+      .fsc_evt_frame_drop (fsc_evt_frame_drop)
   );
 
   always #5 clk = ~clk;
@@ -107,6 +119,31 @@ module tb_fsc_model #(
     $display("TEST FAILED: %s (clock %0d)", reason, cycle);
     $fatal(1, "%s", reason);
   endtask
+
+  // Send each frame's last beat a while after its descriptor pulse, as the demapper does, so
+  // that descriptor entries are freed
+  int done_due[$];
+  logic [3:0] done_idx[$];
+
+  always @(posedge clk) begin
+    dmap_frame_done <= 1'b0;
+    if (!rst_n) begin
+      done_due.delete();
+      done_idx.delete();
+    end else begin
+      if (fsc_evt_frame_drop != 0) fail("frame dropped with no downstream stall");
+      if (fsc_frame_start) begin
+        done_due.push_back(cycle + 1000);
+        done_idx.push_back(u_dut.fsc_pend_frame[3:0]);
+      end
+      if (done_due.size() != 0 && int'(cycle) >= done_due[0]) begin
+        dmap_frame_done <= 1'b1;
+        dmap_frame_desc <= done_idx[0];
+        void'(done_due.pop_front());
+        void'(done_idx.pop_front());
+      end
+    end
+  end
 
   // Load configuration and both mode tables
   task automatic read_cfg();

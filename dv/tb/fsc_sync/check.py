@@ -8,7 +8,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
-from common import FLIP_FRAMES, KILL_FROM, MISS_N, MODES, PAGE1_TABLE  # noqa: E402
+from common import (FLIP_FRAMES, HDR_ERASED_FRAME, KILL_FROM, MISS_N, MODES, PAGE1_TABLE,  # noqa: E402
+                    SLIP_MODES)
 
 CONFIRM_N = 2
 UW_LEN = 64
@@ -65,6 +66,28 @@ def check_slips(res, truth):
     fsclib.check_layout(res, truth, lo, hi, "slips")
     marked = int(np.count_nonzero(res["slip"][lo:hi]))
     print("slips: %d slip markers passed with the flywheel aligned" % marked, flush=True)
+
+    # A header voted on erased symbols keeps the previous mode and erases its frame's data
+    for frame in (HDR_ERASED_FRAME - 1, HDR_ERASED_FRAME, HDR_ERASED_FRAME + 1):
+        data = np.nonzero((truth["frame"] == frame) & (truth["kind"] == 3))[0]
+        data = data[data >= first]
+        data = data[data < len(res["lock"])]
+        if len(data) == 0:
+            fsclib.fail("slips: no data items of frame %d" % frame)
+        modes = {fsclib.desc_fields(int(res["dtab"][k]))["mode"] for k in data}
+        sent = SLIP_MODES[frame]
+        want = SLIP_MODES[frame - 1] if frame == HDR_ERASED_FRAME else sent
+        untagged = int(np.count_nonzero(res["tag"][data] == 0))
+        if modes != {want}:
+            fsclib.fail("slips: data items of frame %d read modes %s, expected %d"
+                        % (frame, sorted(modes), want))
+        if frame == HDR_ERASED_FRAME and untagged:
+            fsclib.fail("slips: %d data items of frame %d, whose header was erased, are not tagged"
+                        % (untagged, frame))
+        if frame != HDR_ERASED_FRAME and np.any(res["tag"][data] != truth["tag"][data]):
+            fsclib.fail("slips: data items of frame %d are tagged where nothing was erased" % frame)
+        print("slips: frame %d (sent mode %d) reads mode %d, %d of %d data items tagged"
+              % (frame, sent, want, len(data) - untagged, len(data)), flush=True)
 
 
 def check_relock(res, truth):

@@ -18,6 +18,9 @@ SLIPS = [(slip_symbol(3, 500), "skip"), (slip_symbol(4, 700), "insert"),
          (slip_symbol(5, 305), "skip"), (slip_symbol(6, 70), "insert"),
          (slip_symbol(7, 30), "skip")]
 ERASE = [(slip_symbol(8, 200), 1500)]
+# The erasure covers the unique word and header of frame 9, whose mode differs from frame 8's
+HDR_ERASED_FRAME = 9
+SLIP_MODES = [3] * HDR_ERASED_FRAME + [6] * (SLIP_FRAMES - HDR_ERASED_FRAME)
 PAGE1_TABLE = [3, 2, 1, 0] * 4
 FLIP_FRAMES = (6, 9)
 EDGE = 0.24

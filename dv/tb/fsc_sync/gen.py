@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
 from common import (EDGE, ERASE, FLIP_FRAMES, KILL_FROM, HDR_ERRORS, HDR_REP, INJECT_AT, LEAD, MODES,  # noqa: E402
-                    NOISE_FRAMES, PAGE1_TABLE, SLIP_FRAMES, SLIPS)
+                    NOISE_FRAMES, PAGE1_TABLE, SLIP_MODES, SLIPS)
 
 
 def main():
@@ -34,7 +34,7 @@ def main():
         stream.ops[index] = stream.ops.get(index, 0) | 8
     stream.mark_op(1)
     print("segment 3: slips %s and erasure %s" % (SLIPS, ERASE), flush=True)
-    fsclib.add_segment(stream, fmt, [0] * SLIP_FRAMES, rng, esn0_db=20.0, freq=-0.01, lead=LEAD,
+    fsclib.add_segment(stream, fmt, SLIP_MODES, rng, esn0_db=20.0, freq=-0.01, lead=LEAD,
                        slips=SLIPS, erase=ERASE)
     stream.mark_op(1)
     print("segment 4: relock after reset under traffic", flush=True)
