@@ -10,8 +10,8 @@ variance. Unique-word, header and pilot symbols then leave the stream, and the d
 into full beats.
 
 The datapath is a fixed pipeline of 15 stages (``s0`` to ``s14``) that never stalls. Backpressure is taken
-by an output queue, and ``dmap_eq_ready`` is a register that is high only while the queue has room for
-every beat already in the pipeline.
+by an output queue. ``dmap_eq_ready`` is a room register, high only while the queue has room for every
+beat already in the pipeline, gated by the descriptor wait described under packing and flow control.
 
 Pipeline
 --------
@@ -184,15 +184,11 @@ Decision distance
 -----------------
 
 For every data symbol that is not erased, the nearest squared distance ``d = min_p D_p`` (quarter
-INT8-squared steps) is added to the window sum. The window ends at the beat that carries ``wlast``. With
-``W`` the number of such symbols (counting stops at 63) and ``Σ`` the sum of their ``d``, the report is
-
-``dmap_dist = min(65535, (Σ * R(W) + 8192) >> 14)``, with ``R(W) = round(4096 / W)``,
-
-which is the mean squared decision distance in INT8-squared steps (the table has no ties). The value
-leaves on ``dmap_dist`` with ``dmap_dist_valid`` high and ``dmap_dist_bank`` set to the window's bank, 15
-clocks after the clock in which the beat with ``wlast`` was accepted. A window without such a symbol gives
-no report, because its distance says nothing about the equalizer.
+INT8-squared steps) is added to the window sum ``D`` and counted in ``n``. The window ends at the beat that
+carries ``wlast``. Every window is reported, also one with ``n = 0``, with ``dmap_dist_valid`` high,
+``dmap_dist_bank`` set to the window's bank, ``D`` on ``dmap_dist_sum`` (24 bits) and ``n`` on
+``dmap_dist_cnt`` (6 bits), 11 clocks after the clock in which the beat with ``wlast`` was accepted. The
+sequencer compares ``D`` with its per-bank range times ``n``, so no division is needed here.
 
 Packing and flow control
 ------------------------
@@ -212,8 +208,18 @@ a frame. ``dmap_eq_ready`` for the next clock is high when the queue level, both
 entries fit in 24, all taken after this clock's updates. At the full rate of one beat per clock the
 pipeline holds 15 beats, so the queue never throttles a stream that the port accepts.
 
+A beat that holds a data or pilot symbol is not taken while the descriptor entry named by its lane 0 has
+its pending bit set, so the frame's mode, modulation and page are read only after its header is decided.
+``dmap_eq_ready`` is the room register ANDed with the inverse of that wait, a combinational term of the
+head beat of the post-processing queue (a 16-to-1 select of the pending bits). Beats of unique-word and
+header symbols pass, because they produce no LLR.
+
 ``dmap_frame_done`` pulses with ``dmap_frame_page`` in the clock after a beat with ``tlast`` is accepted,
 and ``dmap_evt_erased`` counts the erased slots of each accepted beat in the same way.
+``dmap_frame_desc`` names the descriptor entry of that frame. It is the head of a 4-entry queue that takes
+the descriptor index of every input beat with a frame's last item and drops it at ``dmap_frame_done``.
+A frame has at least 68 data symbols, so no more than four last beats fit in the pipeline and the queue,
+which the bound checker asserts.
 
 Unit ports
 ----------
@@ -257,14 +263,14 @@ Unit ports
      - 
      - 
      - LLR stream
-   * - ``dmap_dist_valid``, ``dmap_dist_bank``, ``dmap_dist``
+   * - ``dmap_dist_valid``, ``dmap_dist_bank``, ``dmap_dist_sum``, ``dmap_dist_cnt``
      - out
-     - 1, 1, 16
-     - Mean decision distance of a window
-   * - ``dmap_frame_done``, ``dmap_frame_page``
+     - 1, 1, 24, 6
+     - Decision-distance sum and count of every window
+   * - ``dmap_frame_done``, ``dmap_frame_page``, ``dmap_frame_desc``
      - out
-     - 1, 1
-     - A frame's last beat was accepted, and its page
+     - 1, 1, 4
+     - A frame's last beat was accepted, its page and its descriptor entry
    * - ``dmap_evt_erased``, ``dmap_evt_frames``
      - out
      - 3, 3
@@ -281,4 +287,8 @@ sends QPSK and 32APSK frames with symbols on the points, data lengths that are a
 against the label, zero LLRs for erased symbols and unused bits, the frame-done pulses and the window
 distance reports. A phase at full rate checks that no bubble is added, reset is applied in the middle of
 traffic, and a last phase with noisy symbols and a held variance checks every LLR to within one step of
-the real-valued max-log LLR. The bit-exact checks against the model are separate tests.
+the real-valued max-log LLR. The bit-exact checks against the model are separate tests. ``fsc_desc`` sends a
+32APSK frame whose descriptor entry still holds a QPSK frame with the pending bit set, and writes the
+decided entry 400 clocks after the first data beat is offered. It checks that the unique-word and header
+beats pass, the data beats wait the 400 clocks, every LLR beat of the frame carries mode 13 with 32APSK
+bits, and ``dmap_frame_desc`` names each frame's entry.

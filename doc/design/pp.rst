@@ -130,7 +130,11 @@ Ports
    * - ``pp_idle``
      - out
      - 1
-     - No drained row in flight
+     - No drained row or bypass close in flight
+   * - ``seq_byp_valid``, ``seq_byp_job``, ``pp_byp_ready``
+     - in, in, out
+     - 1, ``PKD_JOB_W``, 1
+     - Bypass close of a batch without jobs, taken in a clock with no drained row
    * - ``seq_tag_cnt``
      - in
      - ``CNT_W``
@@ -204,8 +208,14 @@ stored in bank ``n mod LANES``, in a RAM of its own per window, so a drained row
 writes one bank and a beat (``LANES`` consecutive symbols of one window) reads one RAM in each bank. A
 last-layer row writes window ``c`` when bit ``c`` of ``WMASK`` is set and ``c`` is below ``WCNT``.
 
-The job with ``CLOSE`` set closes its batch when its last row is written. Closed batches are read in the
-order they closed. A batch is read window by window from window 0 to ``WCNT - 1``, and each window from
+The job with ``CLOSE`` set closes its batch when its last row is written. The sequencer alternates
+batches between the two slots, so closed batches are read in slot turn, starting with slot 0 after reset.
+A batch can close before the batch ahead of it, for example a fallback batch of one layer behind a batch
+of the neural network, and then waits until the other slot has been read. A batch whose windows have no
+bank runs no job. The sequencer closes it with a bypass descriptor on ``seq_byp_*`` (``LAST``, ``CLOSE``,
+``WMASK`` 0, ``N`` of the window step), which takes a clock without a drained row as the last row of the
+batch. It reads no parameters or table, writes nothing, and raises ``pp_done_valid`` ``PKD_PP_WR_OFS``
+clocks later like a real last row. Its windows are read with their erased tags. A batch is read window by window from window 0 to ``WCNT - 1``, and each window from
 symbol 0 to ``N - 1`` in beats of ``min(LANES, N - n)`` symbols, so a beat never spans two windows.
 ``pp_eq_wlast`` marks the window's last symbol. A beat is fetched only when ``seq_tag_cnt`` covers its
 symbols, and it takes them with ``pp_tag_pop`` at fetch. Each symbol's tags come from the tag entry taken
@@ -221,9 +231,10 @@ Rules for the sequencer
 
    * - Rule
      - Reason
-   * - Issue a last-layer job for slot ``s`` only while ``pp_obuf_busy[s]`` is low, and close each batch
-       with exactly one job
-     - The slot still holds the previous batch. The checker flags a last-layer row drained into a busy slot.
+   * - Issue a last-layer job or a bypass close for slot ``s`` only while ``pp_obuf_busy[s]`` is low, close
+       each batch with exactly one job or bypass, and alternate batches between the slots
+     - The slot still holds the previous batch, and the slots are read in turn. The checkers flag a
+       last-layer row or a bypass into a busy slot.
    * - Start a job that reads a hidden buffer at least 14 clocks after the last step of the job that
        writes it
      - A row is readable from ``h + 11``
@@ -236,8 +247,8 @@ Verification
 ------------
 
 The bound checkers ``pkd_pp_chk`` and ``pkd_pp_obuf_chk`` check the drain order, the parameter requests,
-the completion time of every job, output buffer occupancy (busy flags against the read queue, no write into
-a busy slot, no close into a full queue), hidden write and read collisions, the tag pop limit and the stream
+the completion time of every job and bypass close, output buffer occupancy (no write or close into a busy
+slot, reads in slot turn), hidden write and read collisions, the tag pop limit and the stream
 handshake. The test ``pp_post`` runs both builds under ``make test``. Its expected values come from a NumPy
 model of the arithmetic above (``gen.py``). It drives hidden and last-layer jobs over every bank and layer
 with ties that round to even and to odd, saturation at both ends, shifts of 0 to 31, ReLU, a ramp table and

@@ -11,10 +11,14 @@ of every equalized symbol come from the sequencer.
 .. code-block:: text
 
    fsc_t2_* -> pkd_seq_in -> pkd_seq_wr -> window store (4 x pkd_ram_1r1w) -> pkd_seq_tile -> mxe
-                (pair, repair,  (segments,  |                                     ^
-                 quantize)       drops)      +-> pkd_seq_era -> pkd_seq_tag -> seq_tag_* -> pp
-                                                 (erasure records)
-                               pkd_seq_bat (batches, slots, jobs) -> seq_job -> mxe
+                (pair, repair,  (segments,  |   pkd_seq_pwr                          ^
+                 quantize)       drops)     |   (window power)                       | passes
+                                            +-> pkd_seq_era -> pkd_seq_tag -> seq_tag_* -> pp
+                                                (records, held, power)
+                                                     |
+                           dmap_dist_* -> pkd_seq_fb (bank choice, hysteresis, swaps)
+                                                     |  one window at a time
+                                            pkd_seq_bat (batches, passes, slots, jobs) -> seq_job -> mxe
 
 .. list-table::
    :header-rows: 1
@@ -67,7 +71,14 @@ active configuration at each frame start.
        position, then the symbol is kept.
    * - ``PKD_SLIP_INSERT``
      - The symbol is dropped.
+   * - ``PKD_SLIP_DROP``
+     - The item belongs to a frame that the frame unit dropped. It is discarded. When the sequencer's
+       frame is still open (its position is not 0), the frame before lacks its last symbol because of a
+       skip whose mark the drop code replaced, and one placeholder completes it.
 
+A skip on the first item of a frame finds the position at 0 when the frame before it was dropped. Its
+missing symbol was that dropped frame's last one, so no placeholder is placed and only the symbol is
+kept.
 ``SLIP_ERASE`` symbols on each side of a repair are erased as well. For a skip they are the
 ``SLIP_ERASE`` symbols before and after the placeholder. For an insert they are the ``SLIP_ERASE``
 symbols before the dropped one and the ``SLIP_ERASE`` symbols from the one after it on. The type of a
@@ -110,38 +121,93 @@ batch's window count are zero.
 
 The fetch of a tile into a buffer entry starts in the clock after the engine requests the first row of
 the tile that the entry holds, because its first write lands after that tile's last read. The fetch of
-the next batch continues straight after the last tile of the previous one. A first-layer job is offered
+the next pass continues straight after the last tile of the previous one. A first-layer job is offered
 to the engine only once its tile 0 has been fully requested from the store, which leaves it ready at the
 engine's first read even when the engine is idle.
+
+Bank choice and fallback
+------------------------
+
+The metrics of a window travel with its erasure record. The writer feeds every store word to
+``pkd_seq_pwr``, which squares the eight INT8 parts, adds them in two stages and keeps the sum of the last
+``K1 / 4`` words with a 16-word history. It compares that sum with ``PWR_LO * K1`` and ``PWR_HI * K1``,
+precomputed from the configuration, and gives one range bit per word five clocks later. The writer delays
+the word marks by the same five clocks, so the erasure tracker shifts the range bit into its history beside
+the tags. At the record snapshot the bit of the window's last input word gives the power decision, and
+the OR of the window's tags and drop marks gives the held bit. Both bits leave with the record.
+
+``pkd_seq_fb`` keeps the two bits of every recorded window in a FIFO of the record depth
+(``pkd_ram_1r1w``), in window order. It assigns the head window when the window's segments are complete
+(the readiness rule below), the batch former has room, and the distance report of window
+``w - DIST_LAG`` has arrived. The reports are classified as they arrive (none, in or out, with
+``DIST_LO * n`` and ``DIST_HI * n`` formed in one multiply stage) and written into a 256-entry history
+indexed by the report count since reset. Windows are counted since reset as well, and the count at the
+last flush is the base of the window numbering, so reports of windows from before a flush are simply
+never read. The head entry sits in the FIFO's output register, and the entry after it is read in the
+clock that assigns the head, so one window can be assigned per clock. That keeps up with the full input
+rate at every ``STEP``, including ``STEP`` 2 in the large build (two symbols, one window, per clock).
+
+The assignment step evaluates the class, the hysteresis and the bank of the window in one clock from
+registered inputs, and registers the window's bank, whether it has a bank, and the primary bank of its
+assignment. The distance class of the head window and whether its report has arrived are registered one
+clock ahead, for both the current head and the one after it, so neither the history read nor the window
+count arithmetic lies in the assignment clock. A report that arrives in a clock counts from the next
+one. The assigned window waits in its register until the batch former takes it, and the next window is
+assigned only when the register is free or is being emptied in the same clock. ``PRIMARY_NOW`` lives in the same module. A control-word write whose ``PRIMARY`` differs from it
+is checked against ``spad_bank_valid`` and ``spad_load_req_bank`` of that clock.
 
 Batches and jobs
 ----------------
 
-Ready windows join a batch until it holds ``BATCH`` windows (``COLS`` when ``BATCH`` is 0). At the end
-of a lock episode the last batch closes with the windows that are left. Batches are numbered in order
-and alternate between batch slots 0 and 1. A batch enters its slot once the previous batch of that slot
-has written its last row. Each batch takes one bank when it is formed. The bank is ``PRIMARY`` when that
-bank is valid and not under load, else the other bank when it is, and otherwise the batch runs a
-one-layer job of ``K1`` steps and ``STEP`` rows on a bank that is not under load and every symbol of it
-is erased. The layer count and the ``K``, ``N`` and first weight word of each layer come from the bank's
-layer descriptors (``spad_net_*``).
+Assigned windows fill the open batch one at a time. A window that arrives in the clock the batch closes
+becomes the first window of the next batch, so closing a batch costs no assignment clock. The batch former keeps the bank, the has-bank bit
+and the assignment's primary of each of its windows in 16-bit vectors. The batch closes (it is issued)
+when it holds ``BATCH`` windows (``COLS`` when ``BATCH`` is 0), or at the end of a lock episode once
+every real window has been assigned. At the close the fill-mark rule is applied with ``FILL`` of the
+previous clock, the windows on the non-primary bank are counted (up to seven counter events per clock,
+the rest carried over), and the batch enters a four-entry batch queue with its window vectors, its first
+network (the primary bank of its last window when it is mixed) and whether it is mixed or has no bank. The
+tag queue receives the window vectors, so every tag entry carries its window's final bank and the erasure
+of a window without a bank.
 
-Jobs are issued one at a time, the next layer of the slot that did not issue last first, so two full
-batches run as A1, B1, A2, B2, A3, B3. A job is issued only when the following holds, and then it never
-stalls in the engine.
+A batch that uses one bank makes one pass over the window store and runs that bank's layers. A mixed batch
+makes two passes, one per network, and runs the first network's layers and then the second's as one job
+list of its slot. Each network's last layer writes the output buffer with ``WMASK`` set to the windows of
+its bank, and only the final job of the list carries ``CLOSE``. With the reference pair the engine order
+under backlog is A1, B1, A2, B2, A3, B3, AF, BF for two mixed batches, which costs 2 x (112 + 48) cycles.
+
+The passes are chosen one at a time, when the tile fetch takes its next pass. The first pass of the next
+batch is taken when its slot allows it, and otherwise the older pending second pass. A batch bound for
+slot 0 needs both second passes done, and a batch bound for slot 1 only that of slot 1, so the second pass
+of a batch never waits behind the first pass of the batch that will reuse its slot and the schedule cannot
+deadlock. A small queue records the order of the taken passes, and a first-layer job (the first layer of
+either network) is issued only when it is the head of that queue and its tile is armed. A batch's windows
+are released to the writer once every pass of it has been fetched, in batch order, so a second pass never
+reads an overwritten segment. A batch without a bank makes no pass and runs no job. Its slot sends a
+bypass close to post-processing once the slot's output buffer is free, which closes the batch with no
+write and raises ``pp_done_valid`` with ``CLOSE``.
+
+Batches alternate between batch slots 0 and 1, and the alternation continues across lock episodes,
+because the output buffer reads its slots in turn. A batch enters its slot once the previous batch of that
+slot has written its last row. The layer count and the ``K``, ``N`` and first weight word of each layer
+come from the bank's layer descriptors (``spad_net_*``).
+
+Jobs are issued one at a time, the next job of the slot that did not issue last first. A job is issued only
+when the following holds, and then it never stalls in the engine.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
      - Condition at issue
-   * - First layer
-     - Its batch is the next in order and its tile 0 has been requested from the store.
+   * - First layer of a network
+     - It is the head of the pass order queue and its tile 0 has been requested from the store.
    * - Later layer
      - The slot's previous layer requested its last step at least 12 clocks earlier, so the first read
        of the hidden buffer comes at least 14 clocks after it (``PKD_MXE_HID_TURN``).
-   * - Last layer
-     - ``pp_obuf_busy`` of its slot is low. The job carries ``CLOSE`` and ``WMASK`` all ones.
+   * - Last layer of a network
+     - ``pp_obuf_busy`` of its slot is low. The job carries ``WMASK`` of its bank's windows, and ``CLOSE``
+       when it is the slot's final job.
 
 A job's shadows are free at its end by the engine's own start rule, which delays the first step. A hidden
 buffer is written only after every earlier job has read its rows, because the engine runs jobs in issue
@@ -160,7 +226,7 @@ slip that arrives afterwards. Symbol ``j`` of a window is erased when
 * any segment of the window's span was dropped on overflow or lies before the episode, or
 * a tagged input sample ``i`` of the window (0 to ``K1 - 1``) satisfies ``|i - (LEAD + 2j)| <= ERASE_REACH``,
   where an ``ERASE_REACH`` of 128 or more (the reset value is 255) means any tagged input, or
-* the window was discarded on loss of lock, or its batch has no valid bank.
+* the window was discarded on loss of lock, or it was assigned no bank.
 
 The distance rule is computed as an OR over a window of ``2 * ERASE_REACH + 1`` samples, built from two
 overlapping windows of ``2^m`` samples by doubling. The tag queue walks the records in window order and
@@ -192,12 +258,15 @@ Bank ownership
 --------------
 
 ``spad_load_req_bank[b]`` is high from a load request of bank ``b`` until the load has ended. From the
-clock it is seen, no new batch takes bank ``b``. ``seq_bank_free[b]`` is a register that is high while no
-formed batch and no batch slot uses bank ``b``, and it is low from the clock after a batch takes the bank. A batch slot releases its bank when post-processing has
-written the last row of its closing job, so every parameter read of the bank has been answered. The
-scratchpad may start writing the bank in any clock in which ``seq_bank_free[b]`` is high and it holds
-``spad_load_req_bank[b]`` high. The wait is at most the two batches in the slots plus up to four formed
-batches.
+clock it is seen, no window takes bank ``b``. ``seq_bank_free[b]`` is a register that is high while no
+window of the open batch, no queued batch and no batch slot uses bank ``b``. The assignment register
+counts as a use, and so does every usable bank while a window waits at the head of the assignment,
+because that window can take either of them in the clock. The flag is therefore low from the clock after
+a window takes the bank, and the bank decision is not on the flag's path. A
+batch slot releases its banks when post-processing has written the last row of its closing job, so every
+parameter read of the bank has been answered. The scratchpad may start writing the bank in any clock in
+which ``seq_bank_free[b]`` is high and it holds ``spad_load_req_bank[b]`` high. The wait is at most the
+open batch, the two batches in the slots and up to four queued batches.
 
 Ports
 -----
@@ -224,7 +293,7 @@ Ports
    * - ``fsc_desc_tab``
      - in
      - ``PKD_DESC_N * PKD_DESC_W``
-     - Frame descriptors, held for the fallback decision of a later release
+     - Frame descriptors, not used
    * - ``reg_fsc_cfg``
      - in
      - ``32 * PKD_FSC_CFG_WORDS``
@@ -269,10 +338,14 @@ Ports
      - in
      - ``CNT_W``
      - Entries taken
-   * - ``dmap_dist_valid``, ``dmap_dist_bank``, ``dmap_dist_value``
+   * - ``seq_byp_valid``, ``seq_byp_job``, ``pp_byp_ready``
+     - out, out, in
+     - 1, ``PKD_JOB_W``, 1
+     - Close of a batch that runs no job (``LAST``, ``CLOSE``, ``N`` = ``STEP``, ``WMASK`` 0)
+   * - ``dmap_dist_valid``, ``dmap_dist_bank``, ``dmap_dist_sum``, ``dmap_dist_cnt``
      - in
-     - 1, 1, 16
-     - Decision distance per bank, held for the fallback decision of a later release
+     - 1, 1, 24, 6
+     - Distance report of every finished window, in window order
    * - ``spad_bank_valid``
      - in
      - 2
@@ -293,11 +366,20 @@ Ports
    * - ``seq_bank_free``
      - out
      - 2
-     - No formed or running batch uses the bank
-   * - ``seq_evt_overflow``, ``seq_evt_erased``
+     - No assigned window of a batch in flight uses the bank
+   * - ``seq_primary_now``
      - out
-     - 3, 3
-     - Segments dropped and erased tag entries per clock
+     - 1
+     - Primary bank in use, for the scratchpad's load rule
+   * - ``seq_evt_overflow``, ``seq_evt_erased``, ``seq_evt_fb_window``
+     - out
+     - 3, 3, 3
+     - Segments dropped, erased tag entries and windows on the non-primary bank per clock
+   * - ``seq_evt_fb_entry``, ``seq_evt_mixed_fb``, ``seq_evt_fb_redirect``, ``seq_evt_no_bank``,
+       ``seq_evt_swap_refused``
+     - out
+     - 1 each
+     - Fallback events, one per clock at most
 
 The ``spad_net_*`` inputs must hold while the bank is valid and not under load.
 
@@ -308,7 +390,12 @@ The bound checker ``pkd_seq_chk`` asserts that the symbol and record queues neve
 handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
 keeps the turn-around, tile arming stays in step with first-layer jobs, a segment is written only into a
 free slot, batches continue the window sequence, the tag queue is never popped beyond its count, and
-every frame leaves with exactly ``FRAME_LEN`` tag entries. The tests below run both builds under
+every frame leaves with exactly ``FRAME_LEN`` tag entries. Its repair-count property
+(``fv_repair_count``) follows the frame position itself and expects the pushes of the slip table above,
+including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises. For the banks it asserts that a window is only
+assigned a bank that is valid and not under load, that every job is issued on a valid bank, that each
+window leaves with the bank of its assignment (or the fill-mark bank of its batch) and a window without a
+bank leaves without one, and that the metric and pass-order queues never overflow. The tests below run both builds under
 ``make test`` with ``pkd_mxe`` and ``pkd_pp`` instantiated and a bank model in the testbench. Each runs
 its scenarios in turn from reset in one simulation. Their stimulus and expected symbols come from NumPy
 (``dv/tb/seq_common``).
@@ -333,10 +420,42 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
      - Full rate and a stall of 2,600 clocks (3,600 small), slips and tags
      - Count, order, types and markers exact, every clean symbol exact, at least one erased window per
        dropped segment
+   * - ``seq_stream``, short
+     - ``K1`` 8, ``LEAD`` 0, ``STEP`` 4 with random rate, slips and tags, so a large-build beat is a
+       whole window and the record queue is read in consecutive clocks
+     - As in order
+   * - ``seq_stream``, step2
+     - ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 at the full input rate with slips and tags, six frames
+     - As in order, with the windows still waiting when lock falls at the end discarded, and at least
+       32 windows assigned in consecutive clocks in the large build (48 measured). The first-layer jobs
+       of this network start 24 clocks apart in the large build, so batches of 16 windows run at 0.67
+       windows per clock and a backlog builds up.
    * - ``seq_sched``
      - Reference network with random weights, a 700-clock stall to build a backlog
      - Every symbol bit-exact, and 224 clocks per two batches in at least eight consecutive pairs
+   * - ``seq_mixed``, mixed
+     - Reference network in bank 0 and a one-layer 48 x 16 network in bank 1, window power alternating
+       at ``PWR_LO`` with hysteresis counts of 1, a stall to build a backlog, ``FILL_MARK`` 0xFFFF
+     - Every window's bank against a NumPy model of the power rule and hysteresis, every symbol
+       bit-exact to its own bank's network, and 2 x (112 + 48) = 320 clocks per two mixed batches in at
+       least eight consecutive pairs
+   * - ``seq_mixed``, mixed_mark
+     - As above with ``FILL_MARK`` 0
+     - Every mixed batch on bank 1 alone, every symbol bit-exact
+   * - ``seq_banks``, nobank
+     - No valid bank
+     - Every symbol erased in order, no job issued, ``NO_BANK`` counts every window
+   * - ``seq_banks``, redirect
+     - Bank 0 (primary) invalid
+     - Every window on bank 1 and bit-exact, ``FB_REDIRECT`` and ``FB_WINDOW`` count every window
+   * - ``seq_banks``, swap_refused
+     - A swap to bank 1 while its load is requested
+     - ``SWAP_REFUSED`` counts once, every window stays on bank 0
+   * - ``seq_banks``, swap_stall
+     - A swap to bank 1 in the middle of a 1,500-clock output stall (900 small)
+     - The bank switches once, at the first window assigned after the swap, and the stalled windows keep
+       bank 0, every symbol bit-exact to its bank
 
 At the end of each episode the tests accept a run of wholly erased windows, because windows not yet
-issued when lock falls are discarded. The fallback decision, mixed batches, capture and memory-sourced
-windows are not built yet. Their inputs are accepted and the batches and tags already carry a bank.
+issued when lock falls are discarded. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
+exercised only by the top-level chain. Capture and memory-sourced windows are not covered here.

@@ -6,7 +6,9 @@ twice, as described in `Commit groups`_. A frame uses the page named in its desc
 symbol to its last LLR, so you can change the constellation, the labels and the LLR scale between
 frames without touching frames in flight. After a commit the demapper rebuilds the points of the newly
 active page from the ring fields, which takes about 70 clocks (``BUILD_BUSY`` reads 1 meanwhile). The first
-frame that takes the new page reaches the demapper long after that.
+frame that takes the new page reaches the demapper long after that. The page and modulation are read when
+the frame's header has been decided (see `Frame descriptors`_), and the demapper waits for that decision
+when the first data symbols of a frame arrive early, which can happen at low symbol rates.
 
 The constellations are rings of points in the INT8 plane of the equalizer output. The reset values place
 every modulation at unit average energy with the pilot at 64, the 16APSK ring ratio at 2.57 and the 32APSK
@@ -265,5 +267,38 @@ The control and status words are outside the pages. Bits that are not listed rea
      - RO
      - 
      - A constellation build is running or pending.
+
+Decision-distance report
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every window whose last symbol it accepts, the demapper sends the sequencer one report, in window
+order. The report carries the window's bank tag, the count ``n`` of the window's data symbols that are not
+erased, and the sum ``D`` over those symbols of the nearest squared distance
+
+``d = min_p ((2*y_i - x_p)^2 + (2*y_q - y_p)^2)``
+
+where ``(y_i, y_q)`` is the INT8 symbol and ``(x_p, y_p)`` runs over the points of the frame's modulation
+in half INT8 steps, as in the constellation registers. The distance unit is therefore a quarter of an INT8
+step squared, and ``d`` is at most 522,242. Pilot, unique-word, header and erased symbols add nothing, so a
+window of those alone reports ``n = 0``, which the sequencer reads as "none". ``n`` is at most ``STEP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dmap_dist_valid``
+     - 1
+     - One report, a fixed number of clocks after the beat with the window's last symbol is accepted
+   * - ``dmap_dist_bank``
+     - 1
+     - Bank tag of the window
+   * - ``dmap_dist_sum``
+     - 24
+     - ``D``
+   * - ``dmap_dist_cnt``
+     - 6
+     - ``n``
 
 The LLR stream that the block drives is specified in `LLR stream`_.

@@ -59,6 +59,10 @@ Commits
        the first ``fsc_frame_safe`` after the count of that page reaches zero.
    * - A frame of a page starts and another of the same page leaves the demapper in one clock
      - The page count is unchanged.
+   * - A frame that the sequencer does not take, while a FRAME commit waits for its page
+     - The frame leaves the page count one clock after the sequencer's report, or never enters it when
+       its header is decided after the report. A finish and a report of the same page in one clock lower
+       the count by two.
    * - Loss of frame lock while a FRAME commit is pending
      - ``fsc_frame_safe`` is high while frame sync is not locked, so the commit applies as soon as the other
        page has drained.
@@ -100,14 +104,19 @@ Weight banks, sequencer and capture
      - Accepted. No new window is assigned to the bank, and the load starts once no issued or pending job
        uses it, within two batches plus the job completion bound. ``LOAD_BUSY`` is set meanwhile.
    * - A window would fall back to the bank under load
-     - It uses the primary bank and is counted in ``FB_REDIRECT``.
+     - It takes the primary bank when that is usable and is counted in ``FB_REDIRECT``. When neither bank
+       is usable it has no bank and leaves as erased placeholders, counted in ``NO_BANK``.
    * - ``PRIMARY`` is written during a stalled batch
-     - The batch keeps the banks its windows were assigned. The new primary applies from the next window
+     - The batch keeps the banks its windows were assigned. An accepted swap applies from the next window
        to be assigned.
-   * - ``PRIMARY`` selects a bank that is under load or invalid
-     - No window is assigned to an invalid bank or to a bank under load. Windows use the other bank while it
-       is valid, and leave as erasures when neither bank is valid. Wait for ``LOAD_BUSY`` to clear and for
-       the bank's ``BANK_VALID`` bit before you select it.
+   * - ``PRIMARY`` names a bank that is under load or invalid
+     - The swap is refused, ``PRIMARY_NOW`` stays, and ``SWAP_REFUSED`` counts and interrupts.
+   * - A swap request lands a few clocks after a load request of the named bank
+     - The swap is checked against ``LOAD_HOLD`` and ``BANK_VALID`` in its own clock. If it is accepted
+       before ``LOAD_HOLD`` rises, the windows that follow desire a bank under load and take the other
+       bank (``FB_REDIRECT``) until the load ends.
+   * - A fallback decision needs the report of a window that the demapper has not finished
+     - The assignment waits for the report, so the outcome does not depend on timing.
    * - A read error response during a load
      - The load is aborted and the bank is invalid, even if later bursts return without error.
    * - Capture and a layer-1 job both want the window store in one clock
@@ -118,6 +127,12 @@ Weight banks, sequencer and capture
    * - The window store is full when new samples arrive
      - Whole segments are dropped and counted in ``OVERFLOW_SEG``. Every window that touches a dropped
        segment leaves as erasure placeholders, so the frame symbol count and order are kept.
+   * - A frame starts in lock while the descriptor entry it needs is held by a frame in flight
+     - The new frame is dropped whole and counted in ``FRAME_DROP``. The frame in flight keeps its entry
+       and its mode.
+   * - The first data symbols of a frame reach the demapper before its header is decided
+     - The demapper holds them at its input until the descriptor is written, so they take the frame's own
+       mode and page.
    * - ``MEM_SRC`` is committed while the live path runs
      - It is in the SEQ group, so it takes effect only once the sequencer is idle.
    * - ``RELOCK`` is written while frames are in flight

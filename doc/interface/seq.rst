@@ -4,9 +4,7 @@ Inference sequencer (``seq``, block ``0x0C00``)
 The window geometry and fallback settings are in the SEQ group and take effect only while the sequencer is
 idle. The primary bank and the fallback enable are control bits, because a bank swap must be possible in
 service. Both banks' networks must have ``K1`` inputs and ``STEP`` outputs in their first and last layers.
-Bits that are not listed read as zero. The fallback fields and ``FB_EN`` are held for the fallback
-decision, which is not built yet, so ``FALLBACK`` reads 0 and every window uses the primary bank while it
-is valid and not under load.
+Bits that are not listed read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -47,6 +45,14 @@ is valid and not under load.
      - SEQ
      - An output symbol is erased when a tagged input of its window lies within this many T/2 samples
        of the symbol's on-time sample. 128 and above erase every symbol of a window with a tagged input.
+   * - ``0x000``
+     - 31:24
+     - ``DIST_LAG``
+     - 48
+     - RW
+     - SEQ
+     - Windows between a window and the window whose distance report its fallback decision uses. It must
+       be larger than the batch size (SEQ code 8).
    * - ``0x004``
      - 6:0
      - ``K1``
@@ -74,7 +80,7 @@ is valid and not under load.
      - ``0x0100``
      - RW
      - SEQ
-     - Lower end of the trained input power range (mean of I squared plus Q squared of the INT8 inputs).
+     - Lower end of the trained input power range, per input sample (I squared plus Q squared, INT8).
    * - ``0x008``
      - 31:16
      - ``PWR_HI``
@@ -88,28 +94,30 @@ is valid and not under load.
      - 4
      - RW
      - SEQ
-     - Windows out of range in a row that enter fallback, at least 1.
+     - Windows out of range in a row that enter fallback, at least 1 (SEQ code 7).
    * - ``0x00C``
      - 15:8
      - ``HYST_EXIT``
      - 4
      - RW
      - SEQ
-     - Windows in range in a row that return from fallback, at least 1.
+     - Windows in range in a row that return from fallback, at least 1 (SEQ code 7).
    * - ``0x00C``
      - 31:16
      - ``FILL_MARK``
      - 768
      - RW
      - SEQ
-     - Window-store fill in T/2 samples above which a mixed batch runs on the fallback set alone.
+     - Window-store fill in T/2 samples (as in ``FILL``) above which a mixed batch runs on the fallback
+       bank alone.
    * - ``0x010``
      - 15:0
      - ``DIST_LO0``
      - 0
      - RW
      - SEQ
-     - Lower end of the decision-distance range for windows of bank 0.
+     - Lower end of the decision-distance range for windows of bank 0, per symbol, in the demapper's
+       distance units.
    * - ``0x010``
      - 31:16
      - ``DIST_HI0``
@@ -137,14 +145,15 @@ is valid and not under load.
      - 0
      - RW
      - direct
-     - Primary bank. A change takes effect at the next window to be assigned.
+     - Primary bank. A write that names another bank than ``PRIMARY_NOW`` is a swap request, see `Primary
+       swap`_. The field reads back the last value written.
    * - ``0x100``
      - 1
      - ``FB_EN``
      - 1
      - RW
      - direct
-     - Allow fallback to the other bank.
+     - Allow fallback to the other bank. While 0, every window is assigned in state NEURAL.
    * - ``0x180``
      - 0
      - ``IDLE``
@@ -158,7 +167,7 @@ is valid and not under load.
      - 0
      - RO
      - 
-     - The fallback state is active.
+     - The hysteresis state is FALLBACK, as left by the last window assigned.
    * - ``0x180``
      - 3:2
      - ``LOAD_HOLD``
@@ -166,6 +175,13 @@ is valid and not under load.
      - RO
      - 
      - Banks that receive no new window because a load is requested.
+   * - ``0x180``
+     - 4
+     - ``PRIMARY_NOW``
+     - 0
+     - RO
+     - 
+     - The primary bank in use, which the next window to be assigned takes as its primary.
    * - ``0x180``
      - 31:16
      - ``FILL``
@@ -181,3 +197,203 @@ is valid and not under load.
      - RO
      - 
      - Windows issued in first-layer jobs, modulo 2 to the 32.
+
+Lock episodes and frames
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer takes the stream in lock episodes. While it is idle, it waits for the first on-time item at
+frame position 0 that arrives with ``fsc_lock`` high and with a slip code other than 2 (insert) or 3
+(dropped frame), and the episode starts there. From then on it keeps every frame until lock falls, completes
+the frame in progress with erased symbols, and becomes idle again once every window has left. Items with
+slip code 3 are discarded in every state.
+
+A frame that starts in lock while the sequencer is not waiting in this way is not taken, and none of its
+symbols reaches the LLR port. This happens to frames that start while an episode drains after a loss of
+lock, in the three clocks after a SEQ commit, while a memory-sourced run is active, and to a frame whose
+first on-time item carries an insert mark. The sequencer reports every frame that it does not take,
+except a dropped frame (slip code 3), four clocks after the frame's first on-time item (the first item at
+frame position 0) arrives on the T/2 stream. The report (``seq_frame_untaken`` with the descriptor index
+``seq_untaken_desc``) is made whatever the lock state of the item, and the frame unit frees the entry
+only when the named frame holds it, as the frame unit section states.
+
+Bank choice and fallback
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every window is assigned one bank when it joins a batch, and it keeps that bank until its last symbol has
+left. The only exception is the fill-mark rule of `Batches and banks`_, which is applied when the batch
+closes, before any job of it runs. Windows are numbered from 0 in assignment order after every flush (the
+restart between two lock episodes) and every SEQ commit. One window is assigned at a time and at most one
+per clock, so the assignment keeps up with the full input rate of both builds at every ``STEP``. At a
+``STEP`` of 2 the engine can still fall behind. With a one-layer network of 8 inputs, batches of 16
+windows start 24 clocks apart in the large build (``make test``, ``seq_stream``), so a backlog builds up
+in the window store at the full input rate.
+
+The decision for window ``w`` uses three facts about it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fact
+     - Rule
+   * - Held
+     - The window is held when any of its ``K1`` input samples is tagged or any segment of its span was
+       dropped on overflow. A sample is tagged when its ``fsc_t2_tag`` bit is set, when it belongs to a
+       slip placeholder or to a symbol erased around a repaired slip (``SLIP_ERASE``), or when it lies
+       before the first symbol or after the last symbol of the lock episode. A window can be held while
+       none of its symbols is erased, when ``ERASE_REACH`` is below 128.
+   * - Power
+     - ``S`` is the sum over the window's ``K1`` INT8 inputs, as the first layer reads them, of
+       ``I*I + Q*Q``. The power is in range when ``PWR_LO * K1 <= S <= PWR_HI * K1``.
+   * - Distance
+     - For ``w >= DIST_LAG`` the sequencer uses the demapper's report (``D``, ``n``, bank ``b``) of window
+       ``w - DIST_LAG``. For ``w < DIST_LAG``, and for a report with ``n = 0``, the distance is "none".
+       Otherwise it is in range when ``DIST_LOb * n <= D <= DIST_HIb * n``, with the range of the bank
+       that the reported window ran on.
+
+The demapper reports every window it finishes, in window order, including placeholders and windows of
+pilots only, so window ``w - DIST_LAG`` always has a report. If that report has not yet arrived when
+window ``w`` is next, the sequencer waits with the assignment of ``w``. Because the report comes from a
+fixed earlier window, the decision never depends on timing. With the reset value the reference schedule
+still runs at 224 cycles per two batches (``make test``, ``seq_sched``, whose bench reports each window as
+it leaves the output buffer).
+
+A window is then in one of three classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+   * - held
+     - The window is held.
+   * - out
+     - Not held, and the power is out of range or the distance is out of range.
+   * - in
+     - Neither of the above. A distance of "none" is neither in nor out of range, so the power alone
+       decides.
+
+The hysteresis has two states and one run count. The run count starts at 0 in NEURAL after reset and after
+a SEQ commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Window class
+     - Result
+   * - NEURAL
+     - out
+     - The run count grows by 1. When it reaches ``HYST_ENTER`` the state becomes FALLBACK, the run count
+       returns to 0, and this window already takes the fallback bank. ``FB_ENTRY`` counts and the
+       ``FALLBACK`` interrupt is raised.
+   * - NEURAL
+     - in
+     - The run count returns to 0.
+   * - FALLBACK
+     - in
+     - The run count grows by 1. When it reaches ``HYST_EXIT`` the state becomes NEURAL, the run count
+       returns to 0, and this window already takes the primary bank.
+   * - FALLBACK
+     - out
+     - The run count returns to 0.
+   * - either
+     - held
+     - State and run count stay as they are. The window takes the bank of the current state.
+
+With ``HYST_ENTER`` and ``HYST_EXIT`` of 1, fallback and return happen in consecutive windows. While
+``FB_EN`` is 0, each window is assigned in NEURAL and the run count is held at 0, from the first window
+assigned after the write. The state and the run count are kept across loss of lock, because a flush only
+restarts the window numbering and the distance history.
+
+Banks
+~~~~~
+
+The primary bank is ``PRIMARY_NOW`` and the fallback bank is the other one. A bank is usable when its
+``BANK_VALID`` bit is set and no load of it is requested or running (its ``LOAD_HOLD`` bit is clear). The
+desired bank of a window is the fallback bank in FALLBACK and the primary bank in NEURAL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Desired bank
+     - Other bank
+     - Window
+   * - usable
+     - any
+     - Takes the desired bank.
+   * - not usable
+     - usable
+     - Takes the other bank and is counted in ``FB_REDIRECT``.
+   * - not usable
+     - not usable
+     - Has no bank. It bypasses the engine as an erased placeholder (every output symbol erased, in
+       order) and is counted in ``NO_BANK``. Its symbols carry the desired bank as their bank tag.
+
+No job ever reads a bank that is invalid, or one whose load is requested or running, on behalf of a
+window assigned after the request. A load starts only once no batch uses the bank, as stated in the
+scratchpad section.
+
+Primary swap
+~~~~~~~~~~~~
+
+A write of the control word whose ``PRIMARY`` differs from ``PRIMARY_NOW`` is a swap request. It is
+accepted when the named bank is usable in the clock of the write, and ``PRIMARY_NOW`` then changes, so the
+next window to be assigned takes the new primary. It is refused when the named bank is invalid or under
+load. ``PRIMARY_NOW`` then stays as it was, ``SWAP_REFUSED`` counts and the ``SWAP_REFUSED`` interrupt is
+raised. A write
+whose ``PRIMARY`` equals ``PRIMARY_NOW`` is no swap and is never refused. ``FB_EN`` takes the written value
+in either case, and the control word reads back what was written.
+
+Windows that were assigned before the swap keep their banks, also when their batch is stalled by LLR
+backpressure, because a window's bank is fixed at assignment. A SEQ commit does not change
+``PRIMARY_NOW``.
+
+Batches and banks
+~~~~~~~~~~~~~~~~~
+
+A batch closes when it holds ``BATCH`` windows (``COLS`` when ``BATCH`` is 0), or with the windows that
+are left at the end of a lock episode. It is issued at its close. The windows of a batch that have a bank
+decide which networks run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Banks of the batch's windows
+     - Jobs
+   * - one bank
+     - That bank's network.
+   * - both banks
+     - Mixed batch. Both networks run, and each window's output symbols come from the network of its own
+       bank. Windows keep their order and no window is split.
+   * - none (every window without a bank)
+     - No job. The windows leave in order as erased placeholders.
+
+A mixed batch costs both networks in the engine. With the reference pair (three layers of 48, 32 and 32
+steps in one bank, one layer of 48 steps in the other) that is 112 + 48 cycles per batch, against 112 for
+a batch on the neural bank alone. When a mixed batch is issued while ``FILL`` is above ``FILL_MARK``, every
+window of it that has a bank takes the fallback bank, that is the bank other than ``PRIMARY_NOW`` at the
+assignment of the batch's last window, and the batch runs that network alone. Its symbols carry that bank
+as their tag, and the batch is counted in ``MIXED_FB``.
+
+Fallback counters and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter or interrupt
+     - Counted or raised
+   * - ``FB_WINDOW`` counter
+     - Once per window that runs on a bank other than the ``PRIMARY_NOW`` of its assignment, including
+       windows forced by the fill-mark rule, when its batch is issued. Windows without a bank are not
+       counted.
+   * - ``FB_ENTRY`` counter, ``FALLBACK`` interrupt
+     - Once per change from NEURAL to FALLBACK.
+   * - ``FB_REDIRECT`` counter
+     - Once per window that takes the other bank because its desired bank is not usable.
+   * - ``NO_BANK`` counter
+     - Once per window assigned with no usable bank.
+   * - ``MIXED_FB`` counter
+     - Once per mixed batch that runs on the fallback bank alone.
+   * - ``SWAP_REFUSED`` counter and interrupt
+     - Once per refused swap request.

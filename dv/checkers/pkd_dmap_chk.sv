@@ -39,7 +39,10 @@ module pkd_dmap_chk #(
     input logic               build_running,
     input logic               build_page,
     input logic               beat_valid_s2,
-    input logic               beat_page_s2
+    input logic               beat_page_s2,
+    input logic               needs_mode,
+    input logic               desc_pend,
+    input logic               done_push
 );
 
   // Output stream rules
@@ -117,6 +120,25 @@ module pkd_dmap_chk #(
       pp_eq_valid |-> (pp_eq_fstart & lane_used & ~LANES'(1)) == '0)
   else $error("dmap: frame start after lane 0");
 
+  // A beat with data or pilot symbols waits while its frame's header is pending
+  a_wait_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pp_eq_valid && dmap_eq_ready && needs_mode) |-> !desc_pend)
+  else $error("dmap: beat taken while its descriptor is pending");
+
+  // Frames whose last beat is inside fit the descriptor queue of the frame-done port
+  int done_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_level <= 0;
+    else done_level <= done_level + int'(done_push) - int'(dmap_frame_done);
+  end
+
+  a_done_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_level <= 4 && !(dmap_frame_done && done_level == 0))
+  else $error("dmap: frame-done descriptor queue overflow or underflow");
+
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dmap_eq_ready))
   else $error("dmap: ready unknown");
@@ -192,5 +214,8 @@ bind pkd_dmap pkd_dmap_chk #(
     .build_running    (u_build.dmap_state != 2'd0),
     .build_page       (u_build.dmap_page),
     .beat_valid_s2    (dmap_flags_s2[0]),
-    .beat_page_s2     (dmap_flags_s2[5])
+    .beat_page_s2     (dmap_flags_s2[5]),
+    .needs_mode       (dmap_needs_mode),
+    .desc_pend        (dmap_desc_pend),
+    .done_push        (dmap_done_push)
 );

@@ -23,7 +23,9 @@ module pkd_pp_chk #(
     input logic pp_hb_wr_en,
     input logic pp_hb_wr_slot,
     input logic pp_hb_wr_buf,
-    input logic [4:0] pp_hb_wr_row
+    input logic [4:0] pp_hb_wr_row,
+    input logic byp_take,
+    input logic [JOB_W-1:0] byp_job
 );
 
   `include "pkd_job.vh"
@@ -75,9 +77,21 @@ module pkd_pp_chk #(
 
   done_cause :
   assert property (@(posedge clk) disable iff (!rst_n) pp_done_valid |-> $past(
-      last_row, PKD_PP_WR_OFS
+      last_row || byp_take, PKD_PP_WR_OFS
   ))
   else $error("completion reported for no job");
+
+  // A bypass close takes a clock without a drain row and a slot that holds no unread batch
+  byp_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    byp_take |-> !mxe_drn_valid && !pp_obuf_busy[byp_job[PKD_JOB_SLOT_LSB]] &&
+      byp_job[PKD_JOB_CLOSE_LSB] && byp_job[PKD_JOB_WMASK_LSB+:PKD_JOB_WMASK_W] == '0)
+  else $error("bypass close taken into a busy slot or beside a drain row");
+
+  byp_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    byp_take |-> ##PKD_PP_WR_OFS pp_done_valid && pp_done_job == $past(byp_job, PKD_PP_WR_OFS))
+  else $error("bypass close not reported on time");
 
   // A last-layer job may only target a slot that holds no unread batch
   obuf_free :
@@ -126,5 +140,7 @@ bind pkd_pp pkd_pp_chk #(
     .pp_hb_wr_en    (pp_hdr_vld_s10 && !pp_job_s10[PKD_JOB_LAST_LSB]),
     .pp_hb_wr_slot  (pp_job_s10[PKD_JOB_SLOT_LSB]),
     .pp_hb_wr_buf   (pp_job_s10[PKD_JOB_DST_BUF_LSB]),
-    .pp_hb_wr_row   (pp_hdr_row_s10)
+    .pp_hb_wr_row   (pp_hdr_row_s10),
+    .byp_take       (pp_byp_take),
+    .byp_job        (seq_byp_job)
 );

@@ -11,9 +11,7 @@ module pkd_pp_obuf_chk #(
     input logic pp_ob_close,
     input logic pp_ob_close_slot,
     input logic [1:0] pp_obuf_busy,
-    input logic [1:0] pp_ob_q_vld,
-    input logic pp_ob_q0_slot,
-    input logic pp_ob_q1_slot,
+    input logic pp_ob_rd_slot,
     input logic pp_ob_issue,
     input logic pp_ob_slot_done,
     input logic [1:0] pp_ob_fill,
@@ -75,12 +73,11 @@ module pkd_pp_obuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pp_tag_pop <= seq_tag_cnt)
   else $error("tag pop beyond the FIFO head");
 
-  // Occupancy: a slot is busy exactly while it waits in the read queue
-  busy_queue :
+  // Batches are read in slot turn
+  rd_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pp_obuf_busy[0] == (pp_ob_q_vld[0] && !pp_ob_q0_slot || pp_ob_q_vld[1] && !pp_ob_q1_slot) &&
-      pp_obuf_busy[1] == (pp_ob_q_vld[0] && pp_ob_q0_slot || pp_ob_q_vld[1] && pp_ob_q1_slot))
-  else $error("busy flags disagree with the read queue");
+    pp_ob_issue && pp_ob_slot_done |=> pp_ob_rd_slot != $past(pp_ob_rd_slot))
+  else $error("read slot did not change after a batch");
 
   write_free :
   assert property (@(posedge clk) disable iff (!rst_n) pp_ob_wr_en |-> !pp_obuf_busy[pp_ob_wr_slot])
@@ -88,11 +85,11 @@ module pkd_pp_obuf_chk #(
 
   close_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pp_ob_close |-> (!pp_ob_q_vld[1] || pp_ob_issue && pp_ob_slot_done) && !pp_obuf_busy[pp_ob_close_slot])
-  else $error("batch closed with no room in the read queue");
+    pp_ob_close |-> !pp_obuf_busy[pp_ob_close_slot])
+  else $error("batch closed into a slot that holds an unread batch");
 
   read_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) pp_ob_issue |-> pp_ob_q_vld[0])
+  assert property (@(posedge clk) disable iff (!rst_n) pp_ob_issue |-> pp_obuf_busy[pp_ob_rd_slot])
   else $error("read with no closed batch");
 
   fill_bound :
@@ -112,9 +109,7 @@ bind pkd_pp_obuf pkd_pp_obuf_chk #(
     .pp_ob_close     (pp_ob_close),
     .pp_ob_close_slot(pp_ob_close_slot),
     .pp_obuf_busy    (pp_obuf_busy),
-    .pp_ob_q_vld     (pp_ob_q_vld),
-    .pp_ob_q0_slot   (pp_ob_q0[0]),
-    .pp_ob_q1_slot   (pp_ob_q1[0]),
+    .pp_ob_rd_slot   (pp_ob_rd_slot),
     .pp_ob_issue     (pp_ob_issue),
     .pp_ob_slot_done (pp_ob_slot_done),
     .pp_ob_fill      (pp_ob_fill),

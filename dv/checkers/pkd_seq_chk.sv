@@ -34,7 +34,27 @@ module pkd_seq_chk #(
     input logic [$clog2(LANES+1)-1:0] tag_pop,
     input logic [LANES-1:0] tag_fstart,
     input logic [LANES-1:0] tag_flast,
-    input logic [4:0] oq_cnt
+    input logic [4:0] oq_cnt,
+    input logic [1:0] bank_valid,
+    input logic [1:0] load_req,
+    input logic take_now,
+    input logic take_bank,
+    input logic as_valid,
+    input logic as_bank,
+    input logic as_ok,
+    input logic [IDX_W-1:0] as_win,
+    input logic form_force,
+    input logic form_fb_bank,
+    input logic [15:0] form_ok,
+    input logic win_end,
+    input logic [IDX_W-1:0] win_idx,
+    input logic win_bank,
+    input logic win_ok,
+    input logic win_killed,
+    input logic fb_ovf,
+    input logic [2:0] pq_wr,
+    input logic [2:0] pq_rd,
+    input logic [1:0] bank_free
 );
 
   `include "pkd_job.vh"
@@ -118,6 +138,60 @@ module pkd_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || clr) form |-> (form_w0 == next_w0))
   else $error("pkd_seq_chk: batch does not continue the window sequence");
 
+  // A window is assigned only a usable bank
+  a_bank_usable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_now |-> bank_valid[take_bank] && !load_req[take_bank])
+  else $error("pkd_seq_chk: window assigned to an invalid bank or one under load");
+
+  // A job reads only a valid bank
+  a_job_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_take |-> bank_valid[seq_job[PKD_JOB_BANK_LSB]])
+  else $error("pkd_seq_chk: job issued on an invalid bank");
+
+  // A job's bank is held from loads while the job runs
+  a_job_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_take |-> !bank_free[seq_job[PKD_JOB_BANK_LSB]])
+  else $error("pkd_seq_chk: job issued on a bank that is marked free for a load");
+
+  // A window keeps the bank of its assignment, or the fill-mark bank of its batch
+  localparam int WIN_N = 4096;
+  logic win_bank_mem[WIN_N];
+  logic win_ok_mem  [WIN_N];
+  always_ff @(posedge clk) begin
+    if (as_valid) begin
+      win_bank_mem[as_win%WIN_N] <= as_bank;
+      win_ok_mem[as_win%WIN_N]   <= as_ok;
+    end
+    if (form && form_force) begin
+      for (int k = 0; k < 16; k++) begin
+        if (k < form_wcnt && form_ok[k]) win_bank_mem[(form_w0+k)%WIN_N] <= form_fb_bank;
+      end
+    end
+  end
+
+  a_win_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+                   win_end && !win_killed && win_ok_mem[win_idx%WIN_N] |->
+                   win_ok && (win_bank == win_bank_mem[win_idx%WIN_N]))
+  else $error("pkd_seq_chk: window left with another bank than it was assigned");
+
+  a_win_nobank :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+                   win_end && !win_ok_mem[win_idx%WIN_N] |-> !win_ok)
+  else $error("pkd_seq_chk: window without a bank left with one");
+
+  // The window metric queue and the pass order queue never overflow
+  a_metric_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) !fb_ovf)
+  else $error("pkd_seq_chk: window metric queue overflow");
+
+  a_pass_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) (pq_wr - pq_rd) <= 3'd4)
+  else $error("pkd_seq_chk: pass order queue overflow");
+
   // Tag queue handshake and capacity
   a_tag_pop :
   assert property (@(posedge clk) disable iff (!rst_n) tag_pop <= tag_cnt)
@@ -195,19 +269,41 @@ bind pkd_seq pkd_seq_chk #(
     .fetched      (seq_fetched),
     .seg_done     (seq_seg_done),
     .form         (u_bat.seq_form),
-    .form_w0      (u_bat.seq_next_win),
-    .form_wcnt    (u_bat.seq_form_w),
+    .form_w0      (u_bat.seq_ob_w0),
+    .form_wcnt    (u_bat.seq_ob_cnt),
     .clr          (seq_clr),
     .tag_cnt      (seq_tag_cnt),
     .tag_pop      (pp_tag_pop),
     .tag_fstart   (seq_tag_fstart),
     .tag_flast    (seq_tag_flast),
-    .oq_cnt       (u_tag.seq_oq_cnt)
+    .oq_cnt       (u_tag.seq_oq_cnt),
+    .bank_valid   (spad_bank_valid),
+    .load_req     (spad_load_req_bank),
+    .take_now     (u_fb.seq_take_now),
+    .take_bank    (u_fb.seq_take_bank),
+    .as_valid     (u_fb.seq_as_valid),
+    .as_bank      (u_fb.seq_as_bank),
+    .as_ok        (u_fb.seq_as_ok),
+    .as_win       (u_bat.seq_next_win),
+    .form_force   (u_bat.ob_force),
+    .form_fb_bank (u_bat.ob_fb_bank),
+    .form_ok      (u_bat.seq_ob_ok),
+    .win_end      (u_tag.seq_win_end),
+    .win_idx      (u_tag.seq_win),
+    .win_bank     (u_tag.win_bank),
+    .win_ok       (u_tag.win_ok),
+    .win_killed   (u_tag.seq_killed),
+    .fb_ovf       (u_fb.seq_fb_ovf),
+    .pq_wr        (u_bat.seq_pq_wr),
+    .pq_rd        (u_bat.seq_pq_rd),
+    .bank_free    (seq_bank_free)
 );
 
 // Formal proof properties, slip repair stage
-// Every entry pushed into the symbol queue leaves once and in order, and in lock each symbol pushes one
-// entry, a skip two and an insert none.
+// Every entry pushed into the symbol queue leaves once and in order. In lock each symbol pushes one
+// entry, a skip two and an insert none. A skip at frame position 0 after a complete frame pushes only
+// its symbol, because its missing symbol belonged to a dropped frame. An item of a dropped frame
+// (slip code 3) pushes nothing, except one placeholder when the frame before it is short.
 module pkd_seq_in_fv_chk #(
     parameter integer SYM_IN  = 2,
     parameter integer PUSH_N  = 4,
@@ -225,7 +321,9 @@ module pkd_seq_in_fv_chk #(
     input logic [1:0] state,
     input logic lock_s2,
     input logic [SYM_IN-1:0] sym_vld,
-    input logic [2*SYM_IN-1:0] sym_slip
+    input logic [2*SYM_IN-1:0] sym_slip,
+    input logic [SYM_IN-1:0] sym_pos0,
+    input logic [15:0] frame_len
 );
 
   `include "pkd_defs.vh"
@@ -237,6 +335,11 @@ module pkd_seq_in_fv_chk #(
   logic [35:0] fv_out_1;
   logic fv_pop_ok;
   int fv_expect_n;
+  int fv_pos;
+  int fv_len;
+  int fv_pos_next;
+  int fv_len_next;
+  int fv_sym_n;
 
   assign fv_out_0 = {wd_mark[1], wd_mark[0], wd_tag[1:0], wd_data[31:0]};
   assign fv_out_1 = {wd_mark[3], wd_mark[2], wd_tag[3:2], wd_data[63:32]};
@@ -244,11 +347,38 @@ module pkd_seq_in_fv_chk #(
   always_comb begin
     fv_pop_ok   = fv_queue.size() >= 2 && fv_queue[0] == fv_out_0 && fv_queue[1] == fv_out_1;
     fv_expect_n = 0;
+    fv_pos_next = fv_pos;
+    fv_len_next = fv_len;
     for (int sym = 0; sym < SYM_IN; sym++) begin
       if (sym_vld[sym]) begin
-        if (sym_slip[2*sym+:2] == PKD_SLIP_SKIP) fv_expect_n += 2;
-        else if (sym_slip[2*sym+:2] != PKD_SLIP_INSERT) fv_expect_n += 1;
+        case (sym_slip[2*sym+:2])
+          PKD_SLIP_INSERT: fv_sym_n = 0;
+          PKD_SLIP_SKIP: fv_sym_n = (sym_pos0[sym] && fv_pos_next == 0) ? 1 : 2;
+          PKD_SLIP_DROP: fv_sym_n = (fv_pos_next != 0) ? 1 : 0;
+          default: fv_sym_n = 1;
+        endcase
+        fv_expect_n += fv_sym_n;
+
+        // Advance the frame position by the entries of this symbol
+        for (int k = 0; k < fv_sym_n; k++) begin
+          if (fv_pos_next == 0) fv_len_next = int'(frame_len);
+          fv_pos_next = (fv_pos_next == fv_len_next - 1) ? 0 : fv_pos_next + 1;
+        end
       end
+    end
+  end
+
+  // Track the frame position, restarted at the first frame of each episode
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_pos <= 0;
+      fv_len <= 0;
+    end else if (state == ST_RUN && lock_s2) begin
+      fv_pos <= fv_pos_next;
+      fv_len <= fv_len_next;
+    end else begin
+      fv_pos <= int'(push_n);
+      fv_len <= int'(frame_len);
     end
   end
 
@@ -283,16 +413,47 @@ bind pkd_seq_in pkd_seq_in_fv_chk #(
     .PUSH_W (PUSH_W),
     .ENTRY_W(E_W)
 ) u_pkd_seq_in_fv_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .push_n  (rep_n),
-    .push    (rep_push),
-    .wd_valid(seq_in_wd_valid),
-    .wd_data (seq_in_wd_data),
-    .wd_tag  (seq_in_wd_tag),
-    .wd_mark (seq_in_wd_mark),
-    .state   (seq_state),
-    .lock_s2 (seq_lock_s2),
-    .sym_vld (seq_sym_vld_s2),
-    .sym_slip(seq_sym_slip_s2)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push_n   (rep_n),
+    .push     (rep_push),
+    .wd_valid (seq_in_wd_valid),
+    .wd_data  (seq_in_wd_data),
+    .wd_tag   (seq_in_wd_tag),
+    .wd_mark  (seq_in_wd_mark),
+    .state    (seq_state),
+    .lock_s2  (seq_lock_s2),
+    .sym_vld  (seq_sym_vld_s2),
+    .sym_slip (seq_sym_slip_s2),
+    .sym_pos0 (seq_sym_pos0_s2),
+    .frame_len(cfg_frame_len)
+);
+
+// A frame reported as not taken is never taken, and a frame that starts an episode is not reported
+module pkd_seq_in_untaken_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] state,
+    input logic [1:0] state_next,
+    input logic untaken
+);
+
+  localparam logic [1:0] ST_WAIT = 2'd0;
+  localparam logic [1:0] ST_RUN = 2'd1;
+
+  a_untaken_not_run :
+  assert property (@(posedge clk) disable iff (!rst_n) untaken |-> state != ST_RUN);
+
+  a_start_not_untaken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == ST_WAIT && state_next == ST_RUN) |=> !untaken);
+
+endmodule
+
+bind pkd_seq_in pkd_seq_in_untaken_chk u_pkd_seq_in_untaken_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .state     (seq_state),
+    .state_next(rep_state),
+    .untaken   (seq_in_untaken)
 );

@@ -32,9 +32,11 @@ module pkd_dmap (
     m_axis_llr_tlast,
     dmap_dist_valid,
     dmap_dist_bank,
-    dmap_dist,
+    dmap_dist_sum,
+    dmap_dist_cnt,
     dmap_frame_done,
     dmap_frame_page,
+    dmap_frame_desc,
     dmap_evt_erased,
     dmap_evt_frames
 );
@@ -120,9 +122,11 @@ module pkd_dmap (
   // Decision distance and events
   output wire dmap_dist_valid;
   output wire dmap_dist_bank;
-  output wire [15:0] dmap_dist;
+  output wire [23:0] dmap_dist_sum;
+  output wire [5:0] dmap_dist_cnt;
   output wire dmap_frame_done;
   output wire dmap_frame_page;
+  output wire [PKD_DESC_IDX_W-1:0] dmap_frame_desc;
   output wire [PKD_EVT_W-1:0] dmap_evt_erased;
   output wire [PKD_EVT_W-1:0] dmap_evt_frames;
 
@@ -132,12 +136,51 @@ module pkd_dmap (
   // Stage 0, take the beat
   wire dmap_accept = pp_eq_valid && dmap_eq_ready;
   reg [LANES-1:0] dmap_lanes_in;
+  reg dmap_needs_mode;
   integer n;
   always @(*) begin
+    dmap_needs_mode = 1'b0;
     for (n = 0; n < LANES; n = n + 1) begin
       dmap_lanes_in[n] = (n < pp_eq_cnt);
+      if (dmap_lanes_in[n] && (pp_eq_type[n*PKD_TYPE_W+:PKD_TYPE_W] >= PKD_TYPE_PILOT)) begin
+        dmap_needs_mode = 1'b1;
+      end
     end
   end
+
+  // Hold a beat with data or pilot symbols while its frame's header is still pending
+  wire dmap_room;
+  wire dmap_desc_pend = fsc_desc_tab[pp_eq_desc[PKD_DESC_IDX_W-1:0]*PKD_DESC_W+PKD_DESC_PEND_LSB];
+  assign dmap_eq_ready = dmap_room && !(pp_eq_valid && dmap_needs_mode && dmap_desc_pend);
+
+  // Remember the descriptor of every frame whose last beat is inside, to name it when it is sent
+  localparam integer DONE_N = 4;
+  reg [PKD_DESC_IDX_W-1:0] dmap_done_fifo[0:DONE_N-1];
+  reg [1:0] dmap_done_wr;
+  reg [1:0] dmap_done_rd;
+  wire dmap_done_push = dmap_accept && ((pp_eq_flast & dmap_lanes_in) != {LANES{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmap_done_wr <= 2'd0;
+      dmap_done_rd <= 2'd0;
+    end else begin
+      if (dmap_done_push) begin
+        dmap_done_wr <= dmap_done_wr + 2'd1;
+      end
+      if (dmap_frame_done) begin
+        dmap_done_rd <= dmap_done_rd + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dmap_done_push) begin
+      dmap_done_fifo[dmap_done_wr] <= pp_eq_desc[PKD_DESC_IDX_W-1:0];
+    end
+  end
+
+  assign dmap_frame_desc = dmap_done_fifo[dmap_done_rd];
 
   reg dmap_valid_s0;
   reg [LANES-1:0] dmap_lane_s0;
@@ -493,7 +536,8 @@ module pkd_dmap (
       .dmap_bank_s8   (dmap_flags_s8[FL_BANK]),
       .dmap_dist_valid(dmap_dist_valid),
       .dmap_dist_bank (dmap_dist_bank),
-      .dmap_dist      (dmap_dist)
+      .dmap_dist_sum  (dmap_dist_sum),
+      .dmap_dist_cnt  (dmap_dist_cnt)
   );
 
   // Packing and output
@@ -512,7 +556,7 @@ module pkd_dmap (
       .dmap_page_s14    (dmap_flags_s14[FL_PAGE]),
       .dmap_accept      (dmap_accept),
       .dmap_accept_last (dmap_accept && ((pp_eq_flast & dmap_lanes_in) != {LANES{1'b0}})),
-      .dmap_eq_ready    (dmap_eq_ready),
+      .dmap_eq_ready    (dmap_room),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tdata (m_axis_llr_tdata),

@@ -16,6 +16,8 @@ localparam integer PKD_SEQ_BATCH_LSB = 32 * 0 + 8;
 localparam integer PKD_SEQ_BATCH_W = 5;
 localparam integer PKD_SEQ_ERASE_REACH_LSB = 32 * 0 + 16;
 localparam integer PKD_SEQ_ERASE_REACH_W = 8;
+localparam integer PKD_SEQ_DIST_LAG_LSB = 32 * 0 + 24;
+localparam integer PKD_SEQ_DIST_LAG_W = 8;
 
 // Window geometry
 localparam integer PKD_SEQ_K1_LSB = 32 * 1 + 0;
@@ -56,7 +58,7 @@ localparam [32*PKD_SEQ_CFG_WORDS-1:0] PKD_SEQ_CFG_RESET = {
   32'h0300_0404,
   32'h4000_0100,
   32'h0010_0830,
-  32'h00FF_0028
+  32'h30FF_0028
 };
 localparam [32*PKD_SEQ_CFG_WORDS-1:0] PKD_SEQ_CFG_MASK = {
   32'hFFFF_FFFF,
@@ -64,7 +66,7 @@ localparam [32*PKD_SEQ_CFG_WORDS-1:0] PKD_SEQ_CFG_MASK = {
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,
   32'h003F_3F7F,
-  32'h00FF_1FFF
+  32'hFFFF_1FFF
 };
 
 // Control words
@@ -84,6 +86,8 @@ localparam integer PKD_SEQ_FALLBACK_LSB = 32 * 0 + 1;
 localparam integer PKD_SEQ_FALLBACK_W = 1;
 localparam integer PKD_SEQ_LOAD_HOLD_LSB = 32 * 0 + 2;
 localparam integer PKD_SEQ_LOAD_HOLD_W = 2;
+localparam integer PKD_SEQ_PRIMARY_NOW_LSB = 32 * 0 + 4;
+localparam integer PKD_SEQ_PRIMARY_NOW_W = 1;
 localparam integer PKD_SEQ_FILL_LSB = 32 * 0 + 16;
 localparam integer PKD_SEQ_FILL_W = 16;
 localparam integer PKD_SEQ_WINDOWS_LSB = 32 * 1 + 0;

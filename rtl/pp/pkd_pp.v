@@ -30,6 +30,9 @@ module pkd_pp (
     pp_done_job,
     pp_obuf_busy,
     pp_idle,
+    seq_byp_valid,
+    seq_byp_job,
+    pp_byp_ready,
     seq_tag_cnt,
     seq_tag_erase,
     seq_tag_type,
@@ -109,6 +112,11 @@ module pkd_pp (
   output wire [1:0] pp_obuf_busy;
   output wire pp_idle;
 
+  // Close of a batch that runs no job
+  input wire seq_byp_valid;
+  input wire [PKD_JOB_W-1:0] seq_byp_job;
+  output wire pp_byp_ready;
+
   // Symbol tag FIFO head
   input wire [CNT_W-1:0] seq_tag_cnt;
   input wire [LANES-1:0] seq_tag_erase;
@@ -135,6 +143,7 @@ module pkd_pp (
 
   // Header pipeline, stage s is hdr[s]
   reg [HDR_W-1:0] pp_hdr[1:STAGES];
+  reg [STAGES:1] pp_byp;
 
   // Row parameters, one copy per part so no register drives more than COLS loads
   reg [PKD_PP_BIAS_W-1:0] pp_bias_s3[0:1];
@@ -170,12 +179,23 @@ module pkd_pp (
   assign pp_par_rd_layer = mxe_drn_job[PKD_JOB_LAYER_LSB+:PKD_JOB_LAYER_W];
   assign pp_par_rd_row = mxe_drn_row;
 
+  // Take a bypass close into a free header slot as the last row of its batch
+  wire pp_byp_take = seq_byp_valid && !mxe_drn_valid;
+  wire [PKD_MXE_ROW_W-1:0] pp_byp_row = seq_byp_job[PKD_JOB_N_LSB+:PKD_MXE_ROW_W] - 1'b1;
+  assign pp_byp_ready = !mxe_drn_valid;
+
   // Delay the header to the write stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pp_hdr[1] <= {HDR_W{1'b0}};
+      pp_byp <= {STAGES{1'b0}};
     end else begin
-      pp_hdr[1] <= {mxe_drn_valid, mxe_drn_row, mxe_drn_job};
+      pp_byp <= {pp_byp[STAGES-1:1], pp_byp_take};
+      if (mxe_drn_valid) begin
+        pp_hdr[1] <= {1'b1, mxe_drn_row, mxe_drn_job};
+      end else begin
+        pp_hdr[1] <= {pp_byp_take, pp_byp_row, seq_byp_job};
+      end
     end
   end
 
@@ -226,7 +246,7 @@ module pkd_pp (
   endgenerate
 
   // Request the table five clocks after the header, so it lands at the lookup stage
-  assign pp_tab_rd_en = pp_busy[5] && (pp_act_pipe[PART_I][PKD_PP_ACT_W*2+:PKD_PP_ACT_W] ==
+  assign pp_tab_rd_en = pp_busy[5] && !pp_byp[5] && (pp_act_pipe[PART_I][PKD_PP_ACT_W*2+:PKD_PP_ACT_W] ==
       PKD_PP_ACT_TABLE);
   assign pp_tab_rd_bank = pp_job_s5[PKD_JOB_BANK_LSB];
 
@@ -304,7 +324,7 @@ module pkd_pp (
   ) u_obuf (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pp_ob_wr_en     (pp_hdr_vld_s10 && pp_job_s10[PKD_JOB_LAST_LSB]),
+      .pp_ob_wr_en     (pp_hdr_vld_s10 && pp_job_s10[PKD_JOB_LAST_LSB] && !pp_byp[10]),
       .pp_ob_wr_slot   (pp_job_s10[PKD_JOB_SLOT_LSB]),
       .pp_ob_wr_row    (pp_hdr_row_s10),
       .pp_ob_wr_mask   (pp_win_en_s10),
@@ -337,6 +357,6 @@ module pkd_pp (
   );
 
   // Report idle when no row is in the pipeline
-  assign pp_idle = !(|pp_busy) && !mxe_drn_valid;
+  assign pp_idle = !(|pp_busy) && !mxe_drn_valid && !seq_byp_valid;
 
 endmodule

@@ -61,10 +61,9 @@ module pkd_pp_obuf #(
   localparam integer E_WLAST = E_FLAST + LANES;
   localparam integer E_W = E_WLAST + LANES;
 
-  // Closed batches in read order
-  reg [1:0] pp_ob_q_vld;
-  reg [QUEUE_W-1:0] pp_ob_q0;
-  reg [QUEUE_W-1:0] pp_ob_q1;
+  // Closed batches per slot, read in slot turn because batches alternate slots
+  reg [QUEUE_W-2:0] pp_ob_slot_info[0:1];
+  reg pp_ob_rd_slot;
 
   // Read position
   reg [4:0] pp_ob_rd_win;
@@ -142,44 +141,30 @@ module pkd_pp_obuf #(
   endgenerate
 
   // Track closed batches
-  assign pp_ob_head_slot = pp_ob_q0[0];
-  assign pp_ob_head_wcnt = pp_ob_q0[5:1];
-  assign pp_ob_head_n = pp_ob_q0[11:6];
+  wire [QUEUE_W-2:0] pp_ob_head_info = pp_ob_slot_info[pp_ob_rd_slot];
+  wire pp_ob_head_valid = pp_obuf_busy[pp_ob_rd_slot];
+  assign pp_ob_head_slot = pp_ob_rd_slot;
+  assign pp_ob_head_wcnt = pp_ob_head_info[4:0];
+  assign pp_ob_head_n = pp_ob_head_info[10:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pp_ob_q_vld <= 2'b00;
-      pp_ob_q0 <= {QUEUE_W{1'b0}};
-      pp_ob_q1 <= {QUEUE_W{1'b0}};
-      pp_obuf_busy <= 2'b00;
+      pp_ob_rd_slot <= 1'b0;
+      pp_obuf_busy  <= 2'b00;
     end else begin
       if (pp_ob_issue && pp_ob_slot_done) begin
-        pp_ob_q0 <= pp_ob_q1;
-        pp_ob_q_vld <= {1'b0, pp_ob_q_vld[1]};
-        if (pp_ob_close) begin
-          if (pp_ob_q_vld[1]) begin
-            pp_ob_q1 <= {pp_ob_close_n, pp_ob_close_wcnt, pp_ob_close_slot};
-            pp_ob_q_vld[1] <= 1'b1;
-          end else begin
-            pp_ob_q0 <= {pp_ob_close_n, pp_ob_close_wcnt, pp_ob_close_slot};
-            pp_ob_q_vld[0] <= 1'b1;
-          end
-        end
-      end else if (pp_ob_close) begin
-        if (pp_ob_q_vld[0]) begin
-          pp_ob_q1 <= {pp_ob_close_n, pp_ob_close_wcnt, pp_ob_close_slot};
-          pp_ob_q_vld[1] <= 1'b1;
-        end else begin
-          pp_ob_q0 <= {pp_ob_close_n, pp_ob_close_wcnt, pp_ob_close_slot};
-          pp_ob_q_vld[0] <= 1'b1;
-        end
-      end
-      if (pp_ob_issue && pp_ob_slot_done) begin
         pp_obuf_busy[pp_ob_head_slot] <= 1'b0;
+        pp_ob_rd_slot <= ~pp_ob_rd_slot;
       end
       if (pp_ob_close) begin
         pp_obuf_busy[pp_ob_close_slot] <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pp_ob_close) begin
+      pp_ob_slot_info[pp_ob_close_slot] <= {pp_ob_close_n, pp_ob_close_wcnt};
     end
   end
 
@@ -191,7 +176,7 @@ module pkd_pp_obuf #(
 
   // Fetch only when the queue has room for every read in flight and the tags are there
   assign pp_ob_room = ({1'b0, pp_ob_fill} + {2'b00, pp_ob_vld_s1}) < FIFO_N[2:0];
-  assign pp_ob_issue = pp_ob_q_vld[0] && pp_ob_room && (seq_tag_cnt >= pp_ob_beat_cnt);
+  assign pp_ob_issue = pp_ob_head_valid && pp_ob_room && (seq_tag_cnt >= pp_ob_beat_cnt);
   assign pp_tag_pop = pp_ob_issue ? pp_ob_beat_cnt : {CNT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin

@@ -41,16 +41,49 @@ module pkd_seq (
     seq_tag_fstart,
     seq_tag_flast,
     pp_tag_pop,
+    seq_byp_valid,
+    seq_byp_job,
+    pp_byp_ready,
     dmap_dist_valid,
     dmap_dist_bank,
-    dmap_dist_value,
+    dmap_dist_sum,
+    dmap_dist_cnt,
     spad_bank_valid,
     spad_load_req_bank,
     spad_net_layers,
     spad_net_desc,
     seq_bank_free,
+    seq_primary_now,
     seq_evt_overflow,
-    seq_evt_erased
+    seq_evt_erased,
+    seq_evt_fb_window,
+    seq_evt_fb_entry,
+    seq_evt_mixed_fb,
+    seq_evt_fb_redirect,
+    seq_evt_no_bank,
+    seq_evt_swap_refused,
+    spad_cap_in_on,
+    seq_cap_valid,
+    seq_cap_data,
+    seq_cap_last,
+    seq_cap_void,
+    seq_cap_zero,
+    seq_cap_erased,
+    seq_cap_bank,
+    seq_cap_desc,
+    seq_cap_fstart,
+    spad_src_hold,
+    spad_src_run,
+    spad_src_valid,
+    spad_src_data,
+    spad_src_tag,
+    spad_src_tail,
+    spad_src_last,
+    seq_src_ready,
+    seq_src_free,
+    seq_evt_src_err,
+    seq_frame_untaken,
+    seq_untaken_desc
 );
 
   parameter integer LANES = 4;
@@ -124,11 +157,15 @@ module pkd_seq (
   output wire [LANES-1:0] seq_tag_fstart;
   output wire [LANES-1:0] seq_tag_flast;
   input wire [CNT_W-1:0] pp_tag_pop;
+  output wire seq_byp_valid;
+  output wire [PKD_JOB_W-1:0] seq_byp_job;
+  input wire pp_byp_ready;
 
-  // Decision distance, held for fallback
+  // Decision distance per finished window
   input wire dmap_dist_valid;
   input wire dmap_dist_bank;
-  input wire [15:0] dmap_dist_value;
+  input wire [23:0] dmap_dist_sum;
+  input wire [5:0] dmap_dist_cnt;
 
   // Weight banks
   input wire [1:0] spad_bank_valid;
@@ -136,20 +173,69 @@ module pkd_seq (
   input wire [5:0] spad_net_layers;
   input wire [2*4*DESC_W-1:0] spad_net_desc;
   output reg [1:0] seq_bank_free;
+  output wire seq_primary_now;
 
   // Statistics events
   output reg [PKD_EVT_W-1:0] seq_evt_overflow;
   output wire [PKD_EVT_W-1:0] seq_evt_erased;
+  output wire [PKD_EVT_W-1:0] seq_evt_fb_window;
+  output wire seq_evt_fb_entry;
+  output wire seq_evt_mixed_fb;
+  output wire seq_evt_fb_redirect;
+  output wire seq_evt_no_bank;
+  output wire seq_evt_swap_refused;
+
+  // Input-window capture
+  input wire spad_cap_in_on;
+  output wire seq_cap_valid;
+  output wire [63:0] seq_cap_data;
+  output wire seq_cap_last;
+  output wire seq_cap_void;
+  output wire seq_cap_zero;
+  output wire seq_cap_erased;
+  output wire seq_cap_bank;
+  output wire [3:0] seq_cap_desc;
+  output wire seq_cap_fstart;
+
+  // Memory-sourced windows
+  input wire spad_src_hold;
+  input wire spad_src_run;
+  input wire spad_src_valid;
+  input wire [63:0] spad_src_data;
+  input wire spad_src_tag;
+  input wire spad_src_tail;
+  input wire spad_src_last;
+  output wire seq_src_ready;
+  output wire seq_src_free;
+  output wire [PKD_EVT_W-1:0] seq_evt_src_err;
+
+  // Frames not taken, for the descriptor table
+  output wire seq_frame_untaken;
+  output wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
+
+  // A memory-sourced run uses a lead of 0 and erases whole windows
+  wire seq_src_geo;
 
   // Register fields
   wire [3:0] cfg_qshift = reg_seq_cfg[PKD_SEQ_QSHIFT_LSB+:PKD_SEQ_QSHIFT_W];
   wire [3:0] cfg_slip_erase = reg_seq_cfg[PKD_SEQ_SLIP_ERASE_LSB+:PKD_SEQ_SLIP_ERASE_W];
   wire [4:0] cfg_batch = reg_seq_cfg[PKD_SEQ_BATCH_LSB+:PKD_SEQ_BATCH_W];
-  wire [7:0] cfg_reach = reg_seq_cfg[PKD_SEQ_ERASE_REACH_LSB+:PKD_SEQ_ERASE_REACH_W];
+  wire [7:0] cfg_reach = seq_src_geo ? 8'hFF : reg_seq_cfg[PKD_SEQ_ERASE_REACH_LSB+:PKD_SEQ_ERASE_REACH_W];
   wire [6:0] cfg_k1 = reg_seq_cfg[PKD_SEQ_K1_LSB+:PKD_SEQ_K1_W];
-  wire [5:0] cfg_lead = reg_seq_cfg[PKD_SEQ_LEAD_LSB+:PKD_SEQ_LEAD_W];
+  wire [5:0] cfg_lead = seq_src_geo ? 6'd0 : reg_seq_cfg[PKD_SEQ_LEAD_LSB+:PKD_SEQ_LEAD_W];
   wire [5:0] cfg_step = reg_seq_cfg[PKD_SEQ_STEP_LSB+:PKD_SEQ_STEP_W];
   wire cfg_primary = reg_seq_ctl[PKD_SEQ_PRIMARY_LSB];
+  wire cfg_fb_en = reg_seq_ctl[PKD_SEQ_FB_EN_LSB];
+  wire [7:0] cfg_dist_lag = reg_seq_cfg[PKD_SEQ_DIST_LAG_LSB+:PKD_SEQ_DIST_LAG_W];
+  wire [15:0] cfg_pwr_lo = reg_seq_cfg[PKD_SEQ_PWR_LO_LSB+:PKD_SEQ_PWR_LO_W];
+  wire [15:0] cfg_pwr_hi = reg_seq_cfg[PKD_SEQ_PWR_HI_LSB+:PKD_SEQ_PWR_HI_W];
+  wire [7:0] cfg_hyst_enter = reg_seq_cfg[PKD_SEQ_HYST_ENTER_LSB+:PKD_SEQ_HYST_ENTER_W];
+  wire [7:0] cfg_hyst_exit = reg_seq_cfg[PKD_SEQ_HYST_EXIT_LSB+:PKD_SEQ_HYST_EXIT_W];
+  wire [15:0] cfg_fill_mark = reg_seq_cfg[PKD_SEQ_FILL_MARK_LSB+:PKD_SEQ_FILL_MARK_W];
+  wire [15:0] cfg_dist_lo0 = reg_seq_cfg[PKD_SEQ_DIST_LO0_LSB+:PKD_SEQ_DIST_LO0_W];
+  wire [15:0] cfg_dist_hi0 = reg_seq_cfg[PKD_SEQ_DIST_HI0_LSB+:PKD_SEQ_DIST_HI0_W];
+  wire [15:0] cfg_dist_lo1 = reg_seq_cfg[PKD_SEQ_DIST_LO1_LSB+:PKD_SEQ_DIST_LO1_W];
+  wire [15:0] cfg_dist_hi1 = reg_seq_cfg[PKD_SEQ_DIST_HI1_LSB+:PKD_SEQ_DIST_HI1_W];
   wire [15:0] cfg_frame_len = reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W];
   wire [7:0] cfg_uw_len = reg_fsc_cfg[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W];
   wire [3:0] cfg_hdr_rep = reg_fsc_cfg[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W];
@@ -205,6 +291,8 @@ module pkd_seq (
     end
   end
   reg [7:0] geo_hdr_g1;
+  reg [22:0] geo_pwr_lo;
+  reg [22:0] geo_pwr_hi;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +305,8 @@ module pkd_seq (
       geo_reach_log <= 4'd0;
       geo_reach_ofs <= 8'd0;
       geo_hdr_g1 <= 8'd12;
+      geo_pwr_lo <= 23'd0;
+      geo_pwr_hi <= 23'd0;
     end else begin
       geo_segw_g1 <= (cfg_step[5:1] == 5'd0) ? 5'd1 : cfg_step[5:1];
       geo_k4_g1 <= (cfg_k1[6:2] == 5'd0) ? 5'd1 : cfg_k1[6:2];
@@ -227,6 +317,8 @@ module pkd_seq (
       geo_reach_log <= reach_log;
       geo_reach_ofs <= reach_len - (8'd1 << reach_log);
       geo_hdr_g1 <= {2'd0, cfg_hdr_rep, 2'b00};
+      geo_pwr_lo <= {7'd0, cfg_pwr_lo} * {16'd0, cfg_k1};
+      geo_pwr_hi <= {7'd0, cfg_pwr_hi} * {16'd0, cfg_k1};
     end
   end
 
@@ -306,7 +398,10 @@ module pkd_seq (
   reg [1:0] seq_settle;
   reg seq_clr;
   wire seq_core_busy = seq_wr_busy || seq_era_busy || seq_bat_busy || seq_tile_busy || seq_tag_busy;
-  wire seq_restart = seq_in_end && seq_wr_done && !seq_core_busy && !seq_clr;
+  wire seq_mx_end;
+  wire seq_src_clr;
+  wire seq_src_hold;
+  wire seq_restart = seq_mx_end && seq_wr_done && !seq_core_busy && !seq_clr;
   wire seq_start_ok = !seq_core_busy && (seq_settle == 2'd0) && !seq_clr;
 
   always @(posedge clk or negedge rst_n) begin
@@ -319,7 +414,7 @@ module pkd_seq (
       end else if (seq_settle != 2'd0) begin
         seq_settle <= seq_settle - 2'd1;
       end
-      seq_clr <= (seq_settle == 2'd1) || seq_restart;
+      seq_clr <= (seq_settle == 2'd1) || seq_restart || seq_src_clr;
     end
   end
 
@@ -354,7 +449,7 @@ module pkd_seq (
       .cfg_hdr_len      (geo_hdr_g1),
       .cfg_pilot_len    (cfg_pilot_len),
       .cfg_pilot_spacing(cfg_pilot_spacing),
-      .seq_start_ok     (seq_start_ok),
+      .seq_start_ok     (seq_start_ok && !seq_src_hold),
       .seq_restart      (seq_restart),
       .seq_in_wd_valid  (seq_in_wd_valid),
       .seq_in_wd_data   (seq_in_wd_data),
@@ -367,11 +462,25 @@ module pkd_seq (
       .seq_in_end       (seq_in_end),
       .seq_in_busy      (seq_in_busy),
       .seq_in_lost      (seq_in_lost),
-      .seq_in_ovf       (seq_in_ovf)
+      .seq_in_ovf       (seq_in_ovf),
+      .seq_in_untaken   (seq_frame_untaken),
+      .seq_in_untaken_desc(seq_untaken_desc)
   );
 
-  // Store writer
+  // Memory-sourced words in place of the live input
+  wire seq_mx_wd_valid;
+  wire [63:0] seq_mx_wd_data;
+  wire [3:0] seq_mx_wd_tag;
+  wire [3:0] seq_mx_wd_type;
+  wire [3:0] seq_mx_wd_desc;
+  wire seq_mx_wd_fs;
+  wire seq_mx_wd_fl;
+  wire [3:0] seq_mx_wd_mark;
+  wire seq_mx_wd_tail;
+  wire seq_mx_busy;
   wire [IDX_W-1:0] seq_fetched;
+
+  // Store writer
   wire seq_wr_en;
   wire [1:0] seq_wr_bank;
   wire [BANK_AW-1:0] seq_wr_addr;
@@ -385,6 +494,7 @@ module pkd_seq (
   wire [3:0] seq_wm_mark;
   wire seq_wm_drop;
   wire seq_wm_pad;
+  wire seq_wm_pwr;
   wire [IDX_W-1:0] seq_seg_done;
   wire [IDX_W-1:0] seq_seg_real;
   wire [IDX_W-1:0] seq_ring_fill;
@@ -399,15 +509,19 @@ module pkd_seq (
       .geo_segw       (geo_segw_g1),
       .geo_nseg       (geo_nseg),
       .geo_lead_seg   (geo_lead_seg),
-      .seq_in_wd_valid(seq_in_wd_valid),
-      .seq_in_wd_data (seq_in_wd_data),
-      .seq_in_wd_tag  (seq_in_wd_tag),
-      .seq_in_wd_type (seq_in_wd_type),
-      .seq_in_wd_desc (seq_in_wd_desc),
-      .seq_in_wd_fs   (seq_in_wd_fs),
-      .seq_in_wd_fl   (seq_in_wd_fl),
-      .seq_in_wd_mark (seq_in_wd_mark),
-      .seq_in_end     (seq_in_end),
+      .geo_k4         (geo_k4_g1),
+      .geo_pwr_lo     (geo_pwr_lo),
+      .geo_pwr_hi     (geo_pwr_hi),
+      .seq_in_wd_valid(seq_mx_wd_valid),
+      .seq_in_wd_data (seq_mx_wd_data),
+      .seq_in_wd_tag  (seq_mx_wd_tag),
+      .seq_in_wd_type (seq_mx_wd_type),
+      .seq_in_wd_desc (seq_mx_wd_desc),
+      .seq_in_wd_fs   (seq_mx_wd_fs),
+      .seq_in_wd_fl   (seq_mx_wd_fl),
+      .seq_in_wd_mark (seq_mx_wd_mark),
+      .seq_src_tail   (seq_mx_wd_tail),
+      .seq_in_end     (seq_mx_end),
       .seq_fetched    (seq_fetched),
       .seq_wr_en      (seq_wr_en),
       .seq_wr_bank    (seq_wr_bank),
@@ -422,6 +536,7 @@ module pkd_seq (
       .seq_wm_mark    (seq_wm_mark),
       .seq_wm_drop    (seq_wm_drop),
       .seq_wm_pad     (seq_wm_pad),
+      .seq_wm_pwr     (seq_wm_pwr),
       .seq_seg_done   (seq_seg_done),
       .seq_seg_real   (seq_seg_real),
       .seq_wr_done    (seq_wr_done),
@@ -433,6 +548,8 @@ module pkd_seq (
   // Erasure records
   wire seq_rec_valid;
   wire [REC_W-1:0] seq_rec_data;
+  wire seq_rec_held;
+  wire seq_rec_pwr_in;
 
   pkd_seq_era u_era (
       .clk           (clk),
@@ -456,24 +573,131 @@ module pkd_seq (
       .seq_wm_mark   (seq_wm_mark),
       .seq_wm_drop   (seq_wm_drop),
       .seq_wm_pad    (seq_wm_pad),
+      .seq_wm_pwr    (seq_wm_pwr),
       .seq_rec_valid (seq_rec_valid),
       .seq_rec_data  (seq_rec_data),
+      .seq_rec_held  (seq_rec_held),
+      .seq_rec_pwr_in(seq_rec_pwr_in),
       .seq_era_busy  (seq_era_busy)
+  );
+
+  // Bank choice and fallback
+  wire seq_win_avail;
+  wire seq_as_ready;
+  wire seq_as_valid;
+  wire seq_as_bank;
+  wire seq_as_ok;
+  wire seq_as_prim;
+  wire seq_as_take;
+  wire [1:0] seq_head_use;
+  wire seq_fb_state;
+  wire seq_fb_ovf;
+  reg seq_fill_above;
+
+  pkd_seq_fb #(
+      .REC_DEPTH(REC_DEPTH)
+  ) u_fb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_clr             (seq_clr),
+      .reg_cmt_seq         (reg_cmt_seq),
+      .cfg_fb_en           (cfg_fb_en),
+      .cfg_ctl_primary     (cfg_primary),
+      .cfg_ctl_wr          (reg_seq_ctl_wr[0]),
+      .cfg_hyst_enter      (cfg_hyst_enter),
+      .cfg_hyst_exit       (cfg_hyst_exit),
+      .cfg_dist_lag        (cfg_dist_lag),
+      .cfg_dist_lo0        (cfg_dist_lo0),
+      .cfg_dist_hi0        (cfg_dist_hi0),
+      .cfg_dist_lo1        (cfg_dist_lo1),
+      .cfg_dist_hi1        (cfg_dist_hi1),
+      .spad_bank_valid     (spad_bank_valid),
+      .spad_load_req_bank  (spad_load_req_bank),
+      .seq_rec_valid       (seq_rec_valid),
+      .seq_rec_held        (seq_rec_held),
+      .seq_rec_pwr_in      (seq_rec_pwr_in),
+      .dmap_dist_valid     (seq_src_geo ? seq_as_take : dmap_dist_valid),
+      .dmap_dist_bank      (dmap_dist_bank),
+      .dmap_dist_sum       (dmap_dist_sum),
+      .dmap_dist_cnt       (seq_src_geo ? 6'd0 : dmap_dist_cnt),
+      .seq_win_avail       (seq_win_avail),
+      .seq_as_ready        (seq_as_ready),
+      .seq_as_valid        (seq_as_valid),
+      .seq_as_bank         (seq_as_bank),
+      .seq_as_ok           (seq_as_ok),
+      .seq_as_prim         (seq_as_prim),
+      .seq_as_take         (seq_as_take),
+      .seq_head_use        (seq_head_use),
+      .seq_fb_state        (seq_fb_state),
+      .seq_primary_now     (seq_primary_now),
+      .seq_fb_ovf          (seq_fb_ovf),
+      .seq_evt_fb_entry    (seq_evt_fb_entry),
+      .seq_evt_fb_redirect (seq_evt_fb_redirect),
+      .seq_evt_no_bank     (seq_evt_no_bank),
+      .seq_evt_swap_refused(seq_evt_swap_refused)
+  );
+
+  // Memory-sourced input
+  pkd_seq_src #(
+      .BANK_WORDS(BANK_WORDS)
+  ) u_src (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_clr        (seq_clr),
+      .spad_src_hold  (spad_src_hold),
+      .spad_src_run   (spad_src_run),
+      .spad_src_valid (spad_src_valid),
+      .spad_src_data  (spad_src_data),
+      .spad_src_tag   (spad_src_tag),
+      .spad_src_tail  (spad_src_tail),
+      .spad_src_last  (spad_src_last),
+      .seq_src_ready  (seq_src_ready),
+      .geo_segw       (geo_segw_g1),
+      .geo_nseg       (geo_nseg),
+      .seq_fetched    (seq_fetched),
+      .seq_in_wd_valid(seq_in_wd_valid),
+      .seq_in_wd_data (seq_in_wd_data),
+      .seq_in_wd_tag  (seq_in_wd_tag),
+      .seq_in_wd_type (seq_in_wd_type),
+      .seq_in_wd_desc (seq_in_wd_desc),
+      .seq_in_wd_fs   (seq_in_wd_fs),
+      .seq_in_wd_fl   (seq_in_wd_fl),
+      .seq_in_wd_mark (seq_in_wd_mark),
+      .seq_in_end     (seq_in_end),
+      .seq_in_busy    (seq_in_busy),
+      .seq_rec_valid  (seq_rec_valid),
+      .seq_rec_held   (seq_rec_held),
+      .seq_mx_wd_valid(seq_mx_wd_valid),
+      .seq_mx_wd_data (seq_mx_wd_data),
+      .seq_mx_wd_tag  (seq_mx_wd_tag),
+      .seq_mx_wd_type (seq_mx_wd_type),
+      .seq_mx_wd_desc (seq_mx_wd_desc),
+      .seq_mx_wd_fs   (seq_mx_wd_fs),
+      .seq_mx_wd_fl   (seq_mx_wd_fl),
+      .seq_mx_wd_mark (seq_mx_wd_mark),
+      .seq_mx_wd_tail (seq_mx_wd_tail),
+      .seq_mx_end     (seq_mx_end),
+      .seq_mx_busy    (seq_mx_busy),
+      .seq_src_geo    (seq_src_geo),
+      .seq_src_clr    (seq_src_clr),
+      .seq_src_hold   (seq_src_hold),
+      .seq_src_free   (seq_src_free),
+      .seq_evt_src_err(seq_evt_src_err)
   );
 
   // Batches and jobs
   wire seq_tb_ready;
   wire seq_tb_push;
   wire [4:0] seq_tb_wcnt;
-  wire seq_tb_bank;
-  wire seq_tb_ok;
-  wire seq_fq_valid;
-  wire [SLOT_W-1:0] seq_fq_slot;
-  wire [4:0] seq_fq_wcnt;
-  wire seq_fq_next_valid;
-  wire [SLOT_W-1:0] seq_fq_next_slot;
-  wire [4:0] seq_fq_next_wcnt;
-  wire seq_fq_pop;
+  wire [15:0] seq_tb_bank;
+  wire [15:0] seq_tb_ok;
+  wire seq_ps_valid;
+  wire [SLOT_W-1:0] seq_ps_slot;
+  wire [4:0] seq_ps_wcnt;
+  wire [1:0] seq_ps_idx;
+  wire seq_ps_take;
+  wire seq_pass_done;
+  wire [1:0] seq_pass_done_idx;
   wire seq_tile_armed;
   wire seq_kill_en;
   wire [IDX_W-1:0] seq_kill_from;
@@ -484,52 +708,64 @@ module pkd_seq (
       .COLS      (COLS),
       .BANK_WORDS(BANK_WORDS)
   ) u_bat (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .seq_clr           (seq_clr),
-      .geo_tail_seg      (geo_tail_seg),
-      .geo_nseg          (geo_nseg),
-      .geo_k1            (geo_k1_g1),
-      .geo_step          (geo_step_g1),
-      .cfg_batch         (cfg_batch),
-      .reg_primary       (cfg_primary),
-      .spad_bank_valid   (spad_bank_valid),
-      .spad_load_req_bank(spad_load_req_bank),
-      .spad_net_layers   (spad_net_layers),
-      .spad_net_desc     (spad_net_desc),
-      .seq_seg_done      (seq_seg_done),
-      .seq_seg_real      (seq_seg_real),
-      .seq_wr_done       (seq_wr_done),
-      .seq_in_lost       (seq_in_lost),
-      .seq_tb_ready      (seq_tb_ready),
-      .seq_tb_push       (seq_tb_push),
-      .seq_tb_wcnt       (seq_tb_wcnt),
-      .seq_tb_bank       (seq_tb_bank),
-      .seq_tb_ok         (seq_tb_ok),
-      .seq_fq_valid      (seq_fq_valid),
-      .seq_fq_slot       (seq_fq_slot),
-      .seq_fq_wcnt       (seq_fq_wcnt),
-      .seq_fq_next_valid (seq_fq_next_valid),
-      .seq_fq_next_slot  (seq_fq_next_slot),
-      .seq_fq_next_wcnt  (seq_fq_next_wcnt),
-      .seq_fq_pop        (seq_fq_pop),
-      .seq_tile_armed    (seq_tile_armed),
-      .seq_job_valid     (seq_job_valid),
-      .seq_job           (seq_job),
-      .mxe_job_ready     (mxe_job_ready),
-      .mxe_act_rd_en     (mxe_act_rd_en),
-      .pp_done_valid     (pp_done_valid),
-      .pp_done_job       (pp_done_job),
-      .pp_obuf_busy      (pp_obuf_busy),
-      .seq_kill_en       (seq_kill_en),
-      .seq_kill_from     (seq_kill_from),
-      .seq_bank_used     (seq_bank_used),
-      .seq_win_issued    (seq_win_issued),
-      .seq_bat_busy      (seq_bat_busy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_clr          (seq_clr),
+      .geo_tail_seg     (geo_tail_seg),
+      .geo_nseg         (geo_nseg),
+      .geo_step         (geo_step_g1),
+      .cfg_batch        (cfg_batch),
+      .cfg_fill_above   (seq_fill_above),
+      .spad_net_layers  (spad_net_layers),
+      .spad_net_desc    (spad_net_desc),
+      .seq_seg_done     (seq_seg_done),
+      .seq_seg_real     (seq_seg_real),
+      .seq_wr_done      (seq_wr_done),
+      .seq_in_lost      (seq_in_lost),
+      .seq_win_avail    (seq_win_avail),
+      .seq_as_ready     (seq_as_ready),
+      .seq_as_valid     (seq_as_valid),
+      .seq_as_bank      (seq_as_bank),
+      .seq_as_ok        (seq_as_ok),
+      .seq_as_prim      (seq_as_prim),
+      .seq_head_use     (seq_head_use),
+      .seq_tb_ready     (seq_tb_ready),
+      .seq_tb_push      (seq_tb_push),
+      .seq_tb_wcnt      (seq_tb_wcnt),
+      .seq_tb_bank      (seq_tb_bank),
+      .seq_tb_ok        (seq_tb_ok),
+      .seq_ps_valid     (seq_ps_valid),
+      .seq_ps_slot      (seq_ps_slot),
+      .seq_ps_wcnt      (seq_ps_wcnt),
+      .seq_ps_idx       (seq_ps_idx),
+      .seq_ps_take      (seq_ps_take),
+      .seq_pass_done    (seq_pass_done),
+      .seq_pass_done_idx(seq_pass_done_idx),
+      .seq_fetched      (seq_fetched),
+      .seq_tile_armed   (seq_tile_armed),
+      .seq_job_valid    (seq_job_valid),
+      .seq_job          (seq_job),
+      .mxe_job_ready    (mxe_job_ready),
+      .mxe_act_rd_en    (mxe_act_rd_en),
+      .pp_done_valid    (pp_done_valid),
+      .pp_done_job      (pp_done_job),
+      .pp_obuf_busy     (pp_obuf_busy),
+      .seq_byp_valid    (seq_byp_valid),
+      .seq_byp_job      (seq_byp_job),
+      .pp_byp_ready     (pp_byp_ready),
+      .seq_kill_en      (seq_kill_en),
+      .seq_kill_from    (seq_kill_from),
+      .seq_bank_used    (seq_bank_used),
+      .seq_win_issued   (seq_win_issued),
+      .seq_evt_fb_window(seq_evt_fb_window),
+      .seq_evt_mixed_fb (seq_evt_mixed_fb),
+      .seq_bat_busy     (seq_bat_busy)
   );
 
-  // Window store banks
+  // Window store banks, capture reads only in clocks the tile fetch leaves free
   wire [3:0] seq_rd_en;
+  wire [3:0] seq_cap_rd_en;
+  wire [BANK_AW-1:0] seq_cap_rd_addr;
   wire [4*BANK_AW-1:0] seq_rd_addr;
   wire [4*64-1:0] seq_rd_data;
 
@@ -545,8 +781,8 @@ module pkd_seq (
           .ram_wr_en  (seq_wr_en && (seq_wr_bank == bank)),
           .ram_wr_addr(seq_wr_addr),
           .ram_wr_data(seq_wr_data),
-          .ram_rd_en  (seq_rd_en[bank]),
-          .ram_rd_addr(seq_rd_addr[BANK_AW*bank+:BANK_AW]),
+          .ram_rd_en  (seq_rd_en[bank] || seq_cap_rd_en[bank]),
+          .ram_rd_addr(seq_rd_en[bank] ? seq_rd_addr[BANK_AW*bank+:BANK_AW] : seq_cap_rd_addr),
           .ram_rd_data(seq_rd_data[64*bank+:64])
       );
     end
@@ -565,15 +801,14 @@ module pkd_seq (
       .geo_k4           (geo_k4_g1),
       .geo_lead_seg     (geo_lead_seg),
       .geo_lead_off     (geo_lead_off),
-      .seq_fq_valid     (seq_fq_valid),
-      .seq_fq_slot      (seq_fq_slot),
-      .seq_fq_wcnt      (seq_fq_wcnt),
-      .seq_fq_next_valid(seq_fq_next_valid),
-      .seq_fq_next_slot (seq_fq_next_slot),
-      .seq_fq_next_wcnt (seq_fq_next_wcnt),
-      .seq_fq_pop       (seq_fq_pop),
+      .seq_ps_valid     (seq_ps_valid),
+      .seq_ps_slot      (seq_ps_slot),
+      .seq_ps_wcnt      (seq_ps_wcnt),
+      .seq_ps_idx       (seq_ps_idx),
+      .seq_ps_take      (seq_ps_take),
       .seq_tile_armed   (seq_tile_armed),
-      .seq_fetched      (seq_fetched),
+      .seq_pass_done    (seq_pass_done),
+      .seq_pass_done_idx(seq_pass_done_idx),
       .seq_rd_en        (seq_rd_en),
       .seq_rd_addr      (seq_rd_addr),
       .seq_rd_data      (seq_rd_data),
@@ -582,6 +817,51 @@ module pkd_seq (
       .mxe_act_rd_row   (mxe_act_rd_row),
       .seq_act_rd_data  (seq_act_rd_data),
       .seq_tile_busy    (seq_tile_busy)
+  );
+
+  // Input-window capture reader
+  // The reader's busy flag is watched by the checker only, so the sequencer never waits for capture
+  // verilator lint_off UNUSEDSIGNAL
+  wire seq_cap_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pkd_seq_cap #(
+      .BANK_WORDS(BANK_WORDS),
+      .REC_DEPTH (REC_DEPTH)
+  ) u_cap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_clr        (seq_clr),
+      .geo_segw       (geo_segw_g1),
+      .geo_nseg       (geo_nseg),
+      .geo_k4         (geo_k4_g1),
+      .geo_lead_seg   (geo_lead_seg),
+      .geo_lead_off   (geo_lead_off),
+      .spad_cap_in_on (spad_cap_in_on),
+      .seq_rec_valid  (seq_rec_valid),
+      .seq_rec_fs     (seq_rec_data[101]),
+      .seq_rec_desc   (seq_rec_data[100:97]),
+      .seq_rec_bad    (seq_rec_data[96]),
+      .seq_rec_held   (seq_rec_held),
+      .seq_tb_push    (seq_tb_push),
+      .seq_tb_wcnt    (seq_tb_wcnt),
+      .seq_tb_bank    (seq_tb_bank),
+      .seq_tb_ok      (seq_tb_ok),
+      .seq_seg_done   (seq_seg_done),
+      .seq_tile_rd    (seq_rd_en[0]),
+      .seq_rd_data    (seq_rd_data),
+      .seq_cap_rd_en  (seq_cap_rd_en),
+      .seq_cap_rd_addr(seq_cap_rd_addr),
+      .seq_cap_valid  (seq_cap_valid),
+      .seq_cap_data   (seq_cap_data),
+      .seq_cap_last   (seq_cap_last),
+      .seq_cap_void   (seq_cap_void),
+      .seq_cap_zero   (seq_cap_zero),
+      .seq_cap_erased (seq_cap_erased),
+      .seq_cap_bank   (seq_cap_bank),
+      .seq_cap_desc   (seq_cap_desc),
+      .seq_cap_fstart (seq_cap_fstart),
+      .seq_cap_busy   (seq_cap_busy)
   );
 
   // Tag queue
@@ -617,18 +897,6 @@ module pkd_seq (
       .seq_tag_busy  (seq_tag_busy)
   );
 
-  // Decision distance per bank, held for the fallback decision
-  reg [15:0] seq_dist[0:1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_dist[0] <= 16'd0;
-      seq_dist[1] <= 16'd0;
-    end else if (dmap_dist_valid) begin
-      seq_dist[dmap_dist_bank] <= dmap_dist_value;
-    end
-  end
-
   // Status, idle and events
   reg [IDX_W+1:0] seq_fill_smp;
 
@@ -639,13 +907,16 @@ module pkd_seq (
       seq_bank_free <= 2'b00;
       seq_evt_overflow <= {PKD_EVT_W{1'b0}};
       seq_fill_smp <= {(IDX_W + 2) {1'b0}};
+      seq_fill_above <= 1'b0;
     end else begin
-      seq_idle <= !seq_in_busy && !seq_core_busy;
+      seq_fill_above <= (seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] > cfg_fill_mark);
+      seq_idle <= !seq_mx_busy && !seq_core_busy;
       seq_bank_free <= ~seq_bank_used;
       seq_evt_overflow <= {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_drop};
       seq_fill_smp <= {seq_ring_fill * {{(IDX_W - 5) {1'b0}}, geo_segw_g1}, 2'b00};
       seq_stat[PKD_SEQ_IDLE_LSB] <= seq_idle;
-      seq_stat[PKD_SEQ_FALLBACK_LSB] <= 1'b0;
+      seq_stat[PKD_SEQ_FALLBACK_LSB] <= seq_fb_state;
+      seq_stat[PKD_SEQ_PRIMARY_NOW_LSB] <= seq_primary_now;
       seq_stat[PKD_SEQ_LOAD_HOLD_LSB+:PKD_SEQ_LOAD_HOLD_W] <= spad_load_req_bank;
       seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] <= (|seq_fill_smp[IDX_W+1:16]) ? 16'hFFFF :
           seq_fill_smp[15:0];
@@ -653,10 +924,10 @@ module pkd_seq (
     end
   end
 
-  // Fallback, capture and memory-sourced windows use these inputs in a later release
+  // Capture and memory-sourced windows use these inputs in a later release
   // verilator lint_off UNUSEDSIGNAL
-  wire seq_unused = ^{fsc_desc_tab, reg_seq_ctl_wr, mxe_act_rd_slot, mxe_act_rd_buf, seq_dist[0],
-                      seq_dist[1], seq_in_ovf, seq_rec_ovf, reg_seq_cfg, reg_seq_ctl, reg_fsc_cfg};
+  wire seq_unused = ^{fsc_desc_tab, reg_seq_ctl_wr, mxe_act_rd_slot, mxe_act_rd_buf, seq_in_ovf,
+                      seq_rec_ovf, seq_fb_ovf, reg_seq_cfg, reg_seq_ctl, reg_fsc_cfg};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -22,8 +22,11 @@ module pkd_seq_era (
     seq_wm_mark,
     seq_wm_drop,
     seq_wm_pad,
+    seq_wm_pwr,
     seq_rec_valid,
     seq_rec_data,
+    seq_rec_held,
+    seq_rec_pwr_in,
     seq_era_busy
 );
 
@@ -55,9 +58,12 @@ module pkd_seq_era (
   input wire [3:0] seq_wm_mark;
   input wire seq_wm_drop;
   input wire seq_wm_pad;
+  input wire seq_wm_pwr;
 
   output reg seq_rec_valid;
   output reg [REC_W-1:0] seq_rec_data;
+  output reg seq_rec_held;
+  output reg seq_rec_pwr_in;
   output wire seq_era_busy;
 
   // Forward erasure after a repaired slip
@@ -98,6 +104,7 @@ module pkd_seq_era (
   reg [4*HIST_W-1:0] seq_h_tag;
   reg [HIST_W-1:0] seq_h_drop;
   reg [HIST_W-1:0] seq_h_pad;
+  reg [HIST_W-1:0] seq_h_pwr;
   reg [HIST_W-1:0] seq_h_fs;
   reg [HIST_W-1:0] seq_h_fl;
   reg [4*HIST_W-1:0] seq_h_desc;
@@ -142,6 +149,7 @@ module pkd_seq_era (
       seq_h_fs   <= {seq_h_fs[HIST_W-2:0], seq_wm_fs};
       seq_h_fl   <= {seq_h_fl[HIST_W-2:0], seq_wm_fl};
       seq_h_desc <= {seq_h_desc[4*HIST_W-5:0], seq_wm_desc};
+      seq_h_pwr  <= {seq_h_pwr[HIST_W-2:0], seq_wm_pwr};
       seq_h_type <= {seq_h_type[4*HIST_W-5:0], seq_wm_type};
     end
   end
@@ -151,6 +159,7 @@ module pkd_seq_era (
   reg [4*HIST_W-1:0] seq_tag_s1;
   reg [HIST_W-1:0] seq_drop_s1;
   reg [HIST_W-1:0] seq_pad_s1;
+  reg [HIST_W-1:0] seq_pwr_s1;
   reg [HIST_W-1:0] seq_fs_s1;
   reg [HIST_W-1:0] seq_fl_s1;
   reg [4*HIST_W-1:0] seq_desc_s1;
@@ -170,6 +179,7 @@ module pkd_seq_era (
       seq_tag_s1  <= {seq_h_tag[4*HIST_W-5:0], word_tag} | {{(4 * HIST_W - 64) {1'b0}}, retro_mask};
       seq_drop_s1 <= {seq_h_drop[HIST_W-2:0], seq_wm_drop};
       seq_pad_s1  <= {seq_h_pad[HIST_W-2:0], seq_wm_pad};
+      seq_pwr_s1  <= {seq_h_pwr[HIST_W-2:0], seq_wm_pwr};
       seq_fs_s1   <= {seq_h_fs[HIST_W-2:0], seq_wm_fs};
       seq_fl_s1   <= {seq_h_fl[HIST_W-2:0], seq_wm_fl};
       seq_desc_s1 <= {seq_h_desc[4*HIST_W-5:0], seq_wm_desc};
@@ -182,6 +192,7 @@ module pkd_seq_era (
   reg [63:0] seq_bits_s2;
   reg seq_bad_s2;
   reg seq_pad_s2;
+  reg seq_pwr_s2;
   reg [63:0] seq_types_s2;
   reg [3:0] seq_desc_s2;
   reg seq_fs_s2;
@@ -221,6 +232,7 @@ module pkd_seq_era (
     seq_bits_s2 <= span_tags[63:0] & span_mask;
     seq_bad_s2  <= |(span_drop[15:0] & word_mask);
     seq_pad_s2  <= seq_pad_s1[geo_rec_ofs];
+    seq_pwr_s2  <= seq_pwr_s1[geo_span_age];
     seq_desc_s2 <= seq_desc_s1[{geo_rec_ofs, 2'b00}+:4];
     seq_fs_s2   <= seq_fs_s1[geo_rec_ofs];
     seq_fl_s2   <= seq_fl_s1[out_age];
@@ -239,6 +251,7 @@ module pkd_seq_era (
   reg seq_bad_s3;
   reg seq_any_s3;
   reg seq_pad_s3;
+  reg seq_pwr_s3;
   reg [63:0] seq_types_s3;
   reg [3:0] seq_desc_s3;
   reg seq_fs_s3;
@@ -269,6 +282,7 @@ module pkd_seq_era (
     seq_bad_s3 <= seq_bad_s2;
     seq_any_s3 <= |seq_bits_s2;
     seq_pad_s3 <= seq_pad_s2;
+    seq_pwr_s3 <= seq_pwr_s2;
     seq_types_s3 <= seq_types_s2;
     seq_desc_s3 <= seq_desc_s2;
     seq_fs_s3 <= seq_fs_s2;
@@ -289,6 +303,7 @@ module pkd_seq_era (
   reg seq_bad_s4;
   reg seq_any_s4;
   reg seq_pad_s4;
+  reg seq_pwr_s4;
   reg [63:0] seq_types_s4;
   reg [3:0] seq_desc_s4;
   reg seq_fs_s4;
@@ -307,6 +322,7 @@ module pkd_seq_era (
     seq_bad_s4 <= seq_bad_s3;
     seq_any_s4 <= seq_any_s3;
     seq_pad_s4 <= seq_pad_s3;
+    seq_pwr_s4 <= seq_pwr_s3;
     seq_types_s4 <= seq_types_s3;
     seq_desc_s4 <= seq_desc_s3;
     seq_fs_s4 <= seq_fs_s3;
@@ -319,6 +335,7 @@ module pkd_seq_era (
   reg seq_bad_s5;
   reg seq_any_s5;
   reg seq_pad_s5;
+  reg seq_pwr_s5;
   reg [63:0] seq_types_s5;
   reg [3:0] seq_desc_s5;
   reg seq_fs_s5;
@@ -337,6 +354,7 @@ module pkd_seq_era (
     seq_bad_s5 <= seq_bad_s4;
     seq_any_s5 <= seq_any_s4;
     seq_pad_s5 <= seq_pad_s4;
+    seq_pwr_s5 <= seq_pwr_s4;
     seq_types_s5 <= seq_types_s4;
     seq_desc_s5 <= seq_desc_s4;
     seq_fs_s5 <= seq_fs_s4;
@@ -365,6 +383,8 @@ module pkd_seq_era (
 
   always @(posedge clk) begin
     seq_rec_data <= {seq_fl_s5, seq_fs_s5, seq_desc_s5, seq_bad_s5, sel_erase, seq_types_s5};
+    seq_rec_held <= seq_any_s5 || seq_bad_s5;
+    seq_rec_pwr_in <= seq_pwr_s5;
   end
 
   assign seq_era_busy = seq_snap_s1 || seq_snap_s2 || seq_snap_s3 || seq_snap_s4 || seq_snap_s5 ||

@@ -32,7 +32,9 @@ module pkd_seq_in (
     seq_in_end,
     seq_in_busy,
     seq_in_lost,
-    seq_in_ovf
+    seq_in_ovf,
+    seq_in_untaken,
+    seq_in_untaken_desc
 );
 
   parameter integer LANES = 4;
@@ -100,6 +102,8 @@ module pkd_seq_in (
   output wire seq_in_busy;
   output reg seq_in_lost;
   output reg seq_in_ovf;
+  output reg seq_in_untaken;
+  output reg [3:0] seq_in_untaken_desc;
 
   // Round half to even and saturate to INT8
   function [7:0] quant;
@@ -318,6 +322,7 @@ module pkd_seq_in (
   reg [7:0] seq_pilot_run;
   reg [3:0] seq_last_desc;
   reg seq_ins_pend;
+  reg seq_prev_pos0;
 
   reg [FIFO_AW:0] seq_fifo_cnt;
   wire [FIFO_AW:0] seq_fifo_space = FIFO_N[FIFO_AW:0] - seq_fifo_cnt;
@@ -330,6 +335,9 @@ module pkd_seq_in (
   reg [3:0] rep_desc;
   reg rep_ins;
   reg rep_lost;
+  reg rep_untaken;
+  reg [3:0] rep_untaken_desc;
+  reg rep_prev_pos0;
   reg [PUSH_W-1:0] rep_n;
   reg [E_W*PUSH_N-1:0] rep_push;
   reg [E_W-1:0] rep_entry;
@@ -373,6 +381,9 @@ module pkd_seq_in (
     rep_desc = seq_last_desc;
     rep_ins = seq_ins_pend;
     rep_lost = 1'b0;
+    rep_untaken = 1'b0;
+    rep_untaken_desc = 4'd0;
+    rep_prev_pos0 = seq_prev_pos0;
     rep_n = {PUSH_W{1'b0}};
     rep_push = {E_W * PUSH_N{1'b0}};
     rep_entry = {E_W{1'b0}};
@@ -387,7 +398,8 @@ module pkd_seq_in (
     for (sym = 0; sym < SYM_IN; sym = sym + 1) begin
       if (seq_sym_vld_s2[sym]) begin
         if ((rep_state == ST_WAIT) && seq_start_ok && seq_lock_s2 && seq_sym_pos0_s2[sym] &&
-            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT)) begin
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
           rep_state = ST_RUN;
           rep_pos = 16'd0;
           rep_data_run = 16'd0;
@@ -395,8 +407,13 @@ module pkd_seq_in (
           rep_ins = 1'b0;
         end else if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_INSERT)) begin
           rep_ins = 1'b1;
-        end else if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_SKIP)) begin
-          // Skip placeholder at the expected position
+        end else if ((rep_state == ST_RUN) &&
+                     (((seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_SKIP) &&
+                       !(seq_sym_pos0_s2[sym] && (rep_pos == 16'd0))) ||
+                      ((seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_DROP) && (rep_pos != 16'd0)))) begin
+          // Skip placeholder at the expected position. A skip whose missing symbol ended a
+          // dropped frame needs none, and a dropped item that finds the frame before it short
+          // stands for its skipped last symbol.
           rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run, hdr_end);
           rep_entry = {E_W{1'b0}};
           rep_entry[E_TAG+:2] = 2'b11;
@@ -424,8 +441,18 @@ module pkd_seq_in (
           end
           rep_pos = (rep_entry[E_FL]) ? 16'd0 : rep_pos + 16'd1;
         end
+        // Report a frame that is not taken at its first on-time item, so that the frame unit
+        // frees its descriptor entry. Items of a dropped frame hold no entry of their own.
+        if (seq_sym_pos0_s2[sym] && !rep_prev_pos0 && (rep_state != ST_RUN) &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
+          rep_untaken = 1'b1;
+          rep_untaken_desc = seq_sym_desc_s2[4*sym+:4];
+        end
+        rep_prev_pos0 = seq_sym_pos0_s2[sym];
+
         // Push the symbol itself
-        if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT)) begin
+        if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
           rep_entry = {E_W{1'b0}};
           rep_entry[E_DATA+:32] = seq_sym_smp_s2[32*sym+:32];
           rep_entry[E_TAG+:2] = seq_sym_tag_s2[2*sym+:2];
@@ -491,7 +518,10 @@ module pkd_seq_in (
       seq_pilot_run <= 8'd0;
       seq_last_desc <= 4'd0;
       seq_ins_pend <= 1'b0;
+      seq_prev_pos0 <= 1'b0;
       seq_in_lost <= 1'b0;
+      seq_in_untaken <= 1'b0;
+      seq_in_untaken_desc <= 4'd0;
     end else begin
       seq_state <= ((seq_state == ST_END) && seq_restart) ? ST_WAIT : rep_state;
       seq_next_pos <= rep_pos;
@@ -500,7 +530,10 @@ module pkd_seq_in (
       seq_pilot_run <= rep_pilot_run;
       seq_last_desc <= rep_desc;
       seq_ins_pend <= rep_ins;
+      seq_prev_pos0 <= rep_prev_pos0;
       seq_in_lost <= rep_lost;
+      seq_in_untaken <= rep_untaken;
+      seq_in_untaken_desc <= rep_untaken_desc;
     end
   end
 

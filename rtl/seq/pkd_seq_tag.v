@@ -59,8 +59,8 @@ module pkd_seq_tag (
 
   input wire seq_tb_push;
   input wire [4:0] seq_tb_wcnt;
-  input wire seq_tb_bank;
-  input wire seq_tb_ok;
+  input wire [15:0] seq_tb_bank;
+  input wire [15:0] seq_tb_ok;
   output wire seq_tb_ready;
 
   input wire seq_kill_en;
@@ -85,9 +85,8 @@ module pkd_seq_tag (
   wire [REC_AW:0] seq_rec_cnt = seq_rec_wr - seq_rec_rd;
   wire [REC_W-1:0] seq_rec_rdata;
   reg seq_rec_fetch;
-  reg seq_rec_back;
   reg [1:0] seq_hold_n;
-  wire [2:0] seq_hold_want = {1'b0, seq_hold_n} + {2'd0, seq_rec_back} + {2'd0, seq_rec_fetch};
+  wire [2:0] seq_hold_want = {1'b0, seq_hold_n} + {2'd0, seq_rec_fetch};
   wire seq_rec_rd_en = (seq_rec_cnt != {(REC_AW + 1) {1'b0}}) && (seq_hold_want < 3'd2);
 
   pkd_ram_1r1w #(
@@ -106,8 +105,9 @@ module pkd_seq_tag (
 
   // Batch banks, one entry per batch
   reg [4:0] seq_tb_wcnt_q[0:3];
-  reg [3:0] seq_tb_bank_q;
-  reg [3:0] seq_tb_ok_q;
+  reg [15:0] seq_tb_bank_q[0:3];
+  reg [15:0] seq_tb_ok_q[0:3];
+  reg [3:0] seq_bidx;
   reg [2:0] seq_tb_wr;
   reg [2:0] seq_tb_rd;
   wire [2:0] seq_tb_cnt = seq_tb_wr - seq_tb_rd;
@@ -129,6 +129,12 @@ module pkd_seq_tag (
   wire [5:0] seq_left = geo_step - {1'b0, seq_sym};
   wire seq_win_end = seq_emit && (seq_left <= SYM_LANES);
 
+  // Bank of the current window
+  wire [15:0] head_bank = seq_tb_bank_q[seq_tb_head];
+  wire [15:0] head_ok = seq_tb_ok_q[seq_tb_head];
+  wire win_bank = head_bank[seq_bidx];
+  wire win_ok = head_ok[seq_bidx];
+
   // Entries of this clock
   wire [31:0] hold_erase = seq_hold0[R_ERASE+:32];
   wire [63:0] hold_types = seq_hold0[R_TYPES+:64];
@@ -149,11 +155,11 @@ module pkd_seq_tag (
       emit_sym = {1'b0, seq_sym} + lane[5:0];
       if (seq_emit && (emit_sym < geo_step)) begin
         emit_erase = seq_hold0[R_BAD] || hold_erase[emit_sym[4:0]] || seq_killed ||
-            !seq_tb_ok_q[seq_tb_head];
+            !win_ok;
         emit_ent[ENT_W*lane+0] = emit_erase;
         emit_ent[ENT_W*lane+1+:2] = hold_types[{emit_sym[4:0], 1'b0}+:2];
         emit_ent[ENT_W*lane+3+:4] = seq_hold0[R_DESC+:4];
-        emit_ent[ENT_W*lane+7] = seq_tb_bank_q[seq_tb_head];
+        emit_ent[ENT_W*lane+7] = win_bank;
         emit_ent[ENT_W*lane+8] = seq_hold0[R_FS] && (emit_sym == 6'd0);
         emit_ent[ENT_W*lane+9] = seq_hold0[R_FL] && (emit_sym == geo_step - 6'd1);
         emit_n = emit_n + 1'b1;
@@ -168,28 +174,26 @@ module pkd_seq_tag (
       seq_rec_wr <= {(REC_AW + 1) {1'b0}};
       seq_rec_rd <= {(REC_AW + 1) {1'b0}};
       seq_rec_fetch <= 1'b0;
-      seq_rec_back <= 1'b0;
       seq_hold_n <= 2'd0;
       seq_sym <= 5'd0;
       seq_brem <= 5'd0;
       seq_win <= {IDX_W{1'b0}};
       seq_tb_wr <= 3'd0;
       seq_tb_rd <= 3'd0;
-      seq_tb_bank_q <= 4'd0;
-      seq_tb_ok_q <= 4'd0;
+      seq_bidx <= 4'd0;
       seq_rec_ovf <= 1'b0;
       seq_evt_erased <= 3'd0;
     end else if (seq_clr) begin
       seq_rec_wr <= {(REC_AW + 1) {1'b0}};
       seq_rec_rd <= {(REC_AW + 1) {1'b0}};
       seq_rec_fetch <= 1'b0;
-      seq_rec_back <= 1'b0;
       seq_hold_n <= 2'd0;
       seq_sym <= 5'd0;
       seq_brem <= 5'd0;
       seq_win <= {IDX_W{1'b0}};
       seq_tb_wr <= 3'd0;
       seq_tb_rd <= 3'd0;
+      seq_bidx <= 4'd0;
       seq_rec_ovf <= 1'b0;
       seq_evt_erased <= 3'd0;
     end else begin
@@ -199,16 +203,13 @@ module pkd_seq_tag (
         seq_rec_wr <= seq_rec_wr + 1'b1;
       end
       seq_rec_fetch <= seq_rec_rd_en;
-      seq_rec_back  <= seq_rec_fetch;
       if (seq_rec_rd_en) begin
         seq_rec_rd <= seq_rec_rd + 1'b1;
       end
-      seq_hold_n <= seq_hold_n + {1'b0, seq_rec_back} - {1'b0, seq_win_end};
+      seq_hold_n <= seq_hold_n + {1'b0, seq_rec_fetch} - {1'b0, seq_win_end};
 
       // Batch entries
       if (seq_tb_push) begin
-        seq_tb_bank_q[seq_tb_wr[1:0]] <= seq_tb_bank;
-        seq_tb_ok_q[seq_tb_wr[1:0]] <= seq_tb_ok;
         seq_tb_wr <= seq_tb_wr + 3'd1;
       end
 
@@ -216,13 +217,16 @@ module pkd_seq_tag (
       if (seq_win_end) begin
         seq_sym <= 5'd0;
         seq_win <= seq_win + 1'b1;
+        seq_bidx <= seq_bidx + 4'd1;
         if (seq_brem == 5'd1) begin
           seq_brem  <= 5'd0;
           seq_tb_rd <= seq_tb_rd + 3'd1;
+          seq_bidx  <= 4'd0;
         end else if (seq_brem == 5'd0) begin
           seq_brem <= seq_tb_wcnt_q[seq_tb_head] - 5'd1;
           if (seq_tb_wcnt_q[seq_tb_head] == 5'd1) begin
             seq_tb_rd <= seq_tb_rd + 3'd1;
+            seq_bidx  <= 4'd0;
           end
         end else begin
           seq_brem <= seq_brem - 5'd1;
@@ -237,9 +241,11 @@ module pkd_seq_tag (
   always @(posedge clk) begin
     if (seq_tb_push) begin
       seq_tb_wcnt_q[seq_tb_wr[1:0]] <= seq_tb_wcnt;
+      seq_tb_bank_q[seq_tb_wr[1:0]] <= seq_tb_bank;
+      seq_tb_ok_q[seq_tb_wr[1:0]]   <= seq_tb_ok;
     end
     case ({
-      seq_rec_back, seq_win_end
+      seq_rec_fetch, seq_win_end
     })
       2'b10: begin
         if (seq_hold_n == 2'd0) begin
@@ -312,7 +318,7 @@ module pkd_seq_tag (
     end
   end
 
-  assign seq_tag_busy = (seq_rec_cnt != {(REC_AW + 1) {1'b0}}) || seq_rec_fetch || seq_rec_back ||
+  assign seq_tag_busy = (seq_rec_cnt != {(REC_AW + 1) {1'b0}}) || seq_rec_fetch ||
       (seq_hold_n != 2'd0) || (seq_oq_cnt != {(OQ_AW + 1) {1'b0}}) || seq_tb_any;
 
 endmodule

@@ -9,15 +9,14 @@ module pkd_seq_tile (
     geo_k4,
     geo_lead_seg,
     geo_lead_off,
-    seq_fq_valid,
-    seq_fq_slot,
-    seq_fq_wcnt,
-    seq_fq_next_valid,
-    seq_fq_next_slot,
-    seq_fq_next_wcnt,
-    seq_fq_pop,
+    seq_ps_valid,
+    seq_ps_slot,
+    seq_ps_wcnt,
+    seq_ps_idx,
+    seq_ps_take,
     seq_tile_armed,
-    seq_fetched,
+    seq_pass_done,
+    seq_pass_done_idx,
     seq_rd_en,
     seq_rd_addr,
     seq_rd_data,
@@ -33,7 +32,6 @@ module pkd_seq_tile (
 
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
-  localparam integer IDX_W = 16;
   localparam integer GROUPS = (COLS + 3) / 4;
   localparam integer GRP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam integer REL_DLY = 5;
@@ -49,16 +47,15 @@ module pkd_seq_tile (
   input wire [4:0] geo_lead_seg;
   input wire [4:0] geo_lead_off;
 
-  input wire seq_fq_valid;
-  input wire [SLOT_W-1:0] seq_fq_slot;
-  input wire [4:0] seq_fq_wcnt;
-  input wire seq_fq_next_valid;
-  input wire [SLOT_W-1:0] seq_fq_next_slot;
-  input wire [4:0] seq_fq_next_wcnt;
-  output wire seq_fq_pop;
+  input wire seq_ps_valid;
+  input wire [SLOT_W-1:0] seq_ps_slot;
+  input wire [4:0] seq_ps_wcnt;
+  input wire [1:0] seq_ps_idx;
+  output wire seq_ps_take;
 
   output reg seq_tile_armed;
-  output reg [IDX_W-1:0] seq_fetched;
+  output wire seq_pass_done;
+  output wire [1:0] seq_pass_done_idx;
 
   output reg [3:0] seq_rd_en;
   output reg [4*BANK_AW-1:0] seq_rd_addr;
@@ -77,6 +74,7 @@ module pkd_seq_tile (
   reg seq_job_act;
   reg [SLOT_W-1:0] seq_job_slot;
   reg [4:0] seq_job_wcnt;
+  reg [1:0] seq_job_idx;
   reg [4:0] seq_tile;
   reg [GRP_W-1:0] seq_grp;
   reg signed [5:0] seq_seg_ofs;
@@ -88,12 +86,12 @@ module pkd_seq_tile (
   wire seq_go = seq_job_act && (seq_ahead < 3'd2);
   wire seq_tile_end = (seq_grp == seq_grp_last);
   wire seq_job_end = seq_tile_end && (seq_tile == geo_k4 - 5'd1);
-  wire seq_load_first = !seq_job_act && seq_fq_valid;
-  wire seq_load_next = seq_go && seq_job_end && seq_fq_next_valid;
-  wire [4:0] seq_load_wcnt = seq_load_first ? seq_fq_wcnt : seq_fq_next_wcnt;
+  wire seq_load_first = !seq_job_act && seq_ps_valid;
+  wire seq_load_next = seq_go && seq_job_end && seq_ps_valid;
+  wire [4:0] seq_load_wcnt = seq_ps_wcnt;
 
-  // The head leaves the queue once its last tile is requested
-  assign seq_fq_pop = seq_go && seq_job_end;
+  // Take the next pass when it is loaded
+  assign seq_ps_take = seq_load_first || seq_load_next;
 
   // Last group of a batch of n windows
   function [GRP_W-1:0] last_group;
@@ -113,6 +111,7 @@ module pkd_seq_tile (
       seq_job_act <= 1'b0;
       seq_job_slot <= {SLOT_W{1'b0}};
       seq_job_wcnt <= 5'd0;
+      seq_job_idx <= 2'd0;
       seq_grp_last <= {GRP_W{1'b0}};
       seq_tile <= 5'd0;
       seq_grp <= {GRP_W{1'b0}};
@@ -148,8 +147,9 @@ module pkd_seq_tile (
       end
       if (seq_load_first || seq_load_next) begin
         seq_job_act <= 1'b1;
-        seq_job_slot <= seq_load_first ? seq_fq_slot : seq_fq_next_slot;
+        seq_job_slot <= seq_ps_slot;
         seq_job_wcnt <= seq_load_wcnt;
+        seq_job_idx <= seq_ps_idx;
         seq_grp_last <= last_group(seq_load_wcnt);
         seq_tile <= 5'd0;
         seq_grp <= {GRP_W{1'b0}};
@@ -369,27 +369,25 @@ module pkd_seq_tile (
     end
   end
 
-  // Release fetched windows once their reads have returned
+  // Report each pass once its reads have returned
   reg [  REL_DLY-1:0] seq_rel_pipe;
-  reg [5*REL_DLY-1:0] seq_rel_cnt;
+  reg [2*REL_DLY-1:0] seq_rel_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_rel_pipe <= {REL_DLY{1'b0}};
-      seq_rel_cnt  <= {5 * REL_DLY{1'b0}};
-      seq_fetched  <= {IDX_W{1'b0}};
+      seq_rel_idx  <= {2 * REL_DLY{1'b0}};
     end else if (seq_clr) begin
       seq_rel_pipe <= {REL_DLY{1'b0}};
-      seq_rel_cnt  <= {5 * REL_DLY{1'b0}};
-      seq_fetched  <= {IDX_W{1'b0}};
+      seq_rel_idx  <= {2 * REL_DLY{1'b0}};
     end else begin
       seq_rel_pipe <= {seq_rel_pipe[REL_DLY-2:0], seq_go && seq_job_end};
-      seq_rel_cnt  <= {seq_rel_cnt[5*REL_DLY-6:0], seq_job_wcnt};
-      if (seq_rel_pipe[REL_DLY-1]) begin
-        seq_fetched <= seq_fetched + {{(IDX_W - 5) {1'b0}}, seq_rel_cnt[5*REL_DLY-5+:5]};
-      end
+      seq_rel_idx  <= {seq_rel_idx[2*REL_DLY-3:0], seq_job_idx};
     end
   end
+
+  assign seq_pass_done = seq_rel_pipe[REL_DLY-1];
+  assign seq_pass_done_idx = seq_rel_idx[2*REL_DLY-2+:2];
 
   assign seq_tile_busy = seq_job_act || seq_f1 || seq_f2 || seq_f3 || seq_f4 || (|seq_rel_pipe);
 

@@ -7,6 +7,9 @@ module pkd_seq_wr (
     geo_segw,
     geo_nseg,
     geo_lead_seg,
+    geo_k4,
+    geo_pwr_lo,
+    geo_pwr_hi,
     seq_in_wd_valid,
     seq_in_wd_data,
     seq_in_wd_tag,
@@ -15,6 +18,7 @@ module pkd_seq_wr (
     seq_in_wd_fs,
     seq_in_wd_fl,
     seq_in_wd_mark,
+    seq_src_tail,
     seq_in_end,
     seq_fetched,
     seq_wr_en,
@@ -30,6 +34,7 @@ module pkd_seq_wr (
     seq_wm_mark,
     seq_wm_drop,
     seq_wm_pad,
+    seq_wm_pwr,
     seq_seg_done,
     seq_seg_real,
     seq_wr_done,
@@ -44,6 +49,8 @@ module pkd_seq_wr (
   localparam integer SLOT_W = BANK_AW + 2;
   localparam integer IDX_W = 16;
   localparam [6:0] PAD_LAST = 7'd47;
+  localparam integer WM_W = 20;
+  localparam integer WM_DLY = 5;
 
   input wire clk;
   input wire rst_n;
@@ -52,6 +59,9 @@ module pkd_seq_wr (
   input wire [4:0] geo_segw;
   input wire [SLOT_W:0] geo_nseg;
   input wire [4:0] geo_lead_seg;
+  input wire [4:0] geo_k4;
+  input wire [22:0] geo_pwr_lo;
+  input wire [22:0] geo_pwr_hi;
 
   input wire seq_in_wd_valid;
   input wire [63:0] seq_in_wd_data;
@@ -61,6 +71,8 @@ module pkd_seq_wr (
   input wire seq_in_wd_fs;
   input wire seq_in_wd_fl;
   input wire [3:0] seq_in_wd_mark;
+  // Memory-sourced words past the last window's own segment, kept like padding for the window count
+  input wire seq_src_tail;
   input wire seq_in_end;
 
   input wire [IDX_W-1:0] seq_fetched;
@@ -70,15 +82,16 @@ module pkd_seq_wr (
   output reg [BANK_AW-1:0] seq_wr_addr;
   output reg [63:0] seq_wr_data;
 
-  output reg seq_wm_valid;
-  output reg [3:0] seq_wm_tag;
-  output reg [3:0] seq_wm_type;
-  output reg [3:0] seq_wm_desc;
-  output reg seq_wm_fs;
-  output reg seq_wm_fl;
-  output reg [3:0] seq_wm_mark;
-  output reg seq_wm_drop;
-  output reg seq_wm_pad;
+  output wire seq_wm_valid;
+  output wire [3:0] seq_wm_tag;
+  output wire [3:0] seq_wm_type;
+  output wire [3:0] seq_wm_desc;
+  output wire seq_wm_fs;
+  output wire seq_wm_fl;
+  output wire [3:0] seq_wm_mark;
+  output wire seq_wm_drop;
+  output wire seq_wm_pad;
+  output wire seq_wm_pwr;
 
   output reg [IDX_W-1:0] seq_seg_done;
   output reg [IDX_W-1:0] seq_seg_real;
@@ -171,7 +184,7 @@ module pkd_seq_wr (
 
   always @(posedge clk) begin
     seq_drop_s1 <= seq_drop_now;
-    seq_pad_s1  <= seq_pad_word;
+    seq_pad_s1  <= seq_pad_word || (seq_in_wd_valid && seq_src_tail);
     seq_bank_s1 <= seq_slot[1:0];
     seq_base_s1 <= seq_slot[SLOT_W-1:2] * geo_segw;
     seq_off_s1  <= seq_off;
@@ -209,24 +222,68 @@ module pkd_seq_wr (
   end
 
   // Pass the word marks to the erasure tracker
+  reg seq_wq_valid;
+  reg [WM_W-1:0] seq_wq_mark;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_wm_valid <= 1'b0;
+      seq_wq_valid <= 1'b0;
     end else begin
-      seq_wm_valid <= seq_word && !seq_clr;
+      seq_wq_valid <= seq_word && !seq_clr;
     end
   end
 
   always @(posedge clk) begin
-    seq_wm_tag  <= seq_pad_word ? 4'hF : seq_in_wd_tag;
-    seq_wm_type <= seq_pad_word ? 4'd0 : seq_in_wd_type;
-    seq_wm_desc <= seq_in_wd_desc;
-    seq_wm_fs   <= seq_in_wd_fs && !seq_pad_word;
-    seq_wm_fl   <= seq_in_wd_fl && !seq_pad_word;
-    seq_wm_mark <= seq_pad_word ? 4'd0 : seq_in_wd_mark;
-    seq_wm_drop <= seq_drop_now;
-    seq_wm_pad  <= seq_pad_word;
+    seq_wq_mark <= {
+      seq_pad_word ? 4'hF : seq_in_wd_tag,
+      seq_pad_word ? 4'd0 : seq_in_wd_type,
+      seq_in_wd_desc,
+      seq_in_wd_fs && !seq_pad_word,
+      seq_in_wd_fl && !seq_pad_word,
+      seq_pad_word ? 4'd0 : seq_in_wd_mark,
+      seq_drop_now,
+      seq_pad_word || (seq_in_wd_valid && seq_src_tail)
+    };
   end
+
+  // Measure the window power beside the marks
+  pkd_seq_pwr u_pwr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_clr     (seq_clr),
+      .geo_k4      (geo_k4),
+      .geo_pwr_lo  (geo_pwr_lo),
+      .geo_pwr_hi  (geo_pwr_hi),
+      .seq_pw_valid(seq_word_s1),
+      .seq_pw_data (seq_data_s1),
+      .seq_pw_in   (seq_wm_pwr)
+  );
+
+  // Delay the marks by the power pipeline
+  reg [WM_DLY-1:0] seq_wd_valid;
+  reg [WM_W-1:0] seq_wd_mark[0:WM_DLY-1];
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_wd_valid <= {WM_DLY{1'b0}};
+    end else if (seq_clr) begin
+      seq_wd_valid <= {WM_DLY{1'b0}};
+    end else begin
+      seq_wd_valid <= {seq_wd_valid[WM_DLY-2:0], seq_wq_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    seq_wd_mark[0] <= seq_wq_mark;
+    for (stage = 1; stage < WM_DLY; stage = stage + 1) begin
+      seq_wd_mark[stage] <= seq_wd_mark[stage-1];
+    end
+  end
+
+  assign seq_wm_valid = seq_wd_valid[WM_DLY-1];
+  assign {seq_wm_tag, seq_wm_type, seq_wm_desc, seq_wm_fs, seq_wm_fl, seq_wm_mark, seq_wm_drop,
+          seq_wm_pad} = seq_wd_mark[WM_DLY-1];
 
   // Report the ring fill in segments
   always @(posedge clk or negedge rst_n) begin
@@ -237,6 +294,6 @@ module pkd_seq_wr (
     end
   end
 
-  assign seq_wr_busy = seq_word_s1 || seq_wr_en || seq_wm_valid;
+  assign seq_wr_busy = seq_word_s1 || seq_wr_en || seq_wq_valid || (|seq_wd_valid);
 
 endmodule

@@ -16,7 +16,8 @@ module pkd_seq_in_fv (
   `include "pkd_defs.vh"
 
   // Types, descriptors and frame layout only steer the tags of placeholders, which are not checked
-  // here, so they are tied to a small frame.
+  // here, so they are tied to a small frame. Its 16 symbols let a 4-bit count follow the frame
+  // position, which decides the pushes of skips and dropped items.
 
   localparam integer IDX_W = 6;
   localparam integer ENTRY_W = 36;
@@ -96,7 +97,6 @@ module pkd_seq_in_fv (
     if (item) begin
       assume (fsc_t2_mid == expect_mid);
       assume (fsc_t2_i[15:7] == {9{fsc_t2_i[7]}} && fsc_t2_q[15:7] == {9{fsc_t2_q[7]}});
-      assume (fsc_t2_slip != 2'd3);
       if (fsc_t2_mid) assume (fsc_t2_slip == PKD_SLIP_NONE);
     end
   end
@@ -110,6 +110,7 @@ module pkd_seq_in_fv (
 
   reg running;
   reg ins_pend;
+  reg [3:0] frame_pos;
   reg [15:0] on_smp;
   reg on_tag;
   reg [1:0] on_slip;
@@ -136,7 +137,7 @@ module pkd_seq_in_fv (
     next_ins = ins_pend;
     if (item && fsc_t2_mid) begin
       if (!running) begin
-        if (on_pos0 && on_slip != PKD_SLIP_INSERT) begin
+        if (on_pos0 && on_slip != PKD_SLIP_INSERT && on_slip != PKD_SLIP_DROP) begin
           next_running = 1'b1;
           next_ins = 1'b0;
           push_n = 2'd1;
@@ -144,11 +145,23 @@ module pkd_seq_in_fv (
         end
       end else if (on_slip == PKD_SLIP_INSERT) begin
         next_ins = 1'b1;
+      end else if (on_slip == PKD_SLIP_SKIP && on_pos0 && frame_pos == 4'd0) begin
+        // The missing symbol ended a dropped frame
+        push_n   = 2'd1;
+        push_0   = real_entry | {ins_pend, {(ENTRY_W - 1) {1'b0}}};
+        next_ins = 1'b0;
       end else if (on_slip == PKD_SLIP_SKIP) begin
         push_n   = 2'd2;
         push_0   = hold_entry | {ins_pend, {(ENTRY_W - 1) {1'b0}}};
         push_1   = real_entry;
         next_ins = 1'b0;
+      end else if (on_slip == PKD_SLIP_DROP) begin
+        // A dropped frame completes a short frame before it with one placeholder
+        if (frame_pos != 4'd0) begin
+          push_n   = 2'd1;
+          push_0   = hold_entry | {ins_pend, {(ENTRY_W - 1) {1'b0}}};
+          next_ins = 1'b0;
+        end
       end else begin
         push_n   = 2'd1;
         push_0   = real_entry | {ins_pend, {(ENTRY_W - 1) {1'b0}}};
@@ -174,6 +187,7 @@ module pkd_seq_in_fv (
       expect_mid <= 1'b0;
       running <= 1'b0;
       ins_pend <= 1'b0;
+      frame_pos <= 4'd0;
       in_idx <= {IDX_W{1'b0}};
       out_idx <= {IDX_W{1'b0}};
       rec_vld <= 1'b0;
@@ -190,9 +204,10 @@ module pkd_seq_in_fv (
         on_slip <= fsc_t2_slip;
         on_pos0 <= fsc_t2_pos == {PKD_POS_W{1'b0}};
       end
-      running  <= next_running;
+      running <= next_running;
       ins_pend <= next_ins;
-      in_idx   <= in_idx + {{(IDX_W - 2) {1'b0}}, push_n};
+      frame_pos <= running ? frame_pos + {2'd0, push_n} : {2'd0, push_n};
+      in_idx <= in_idx + {{(IDX_W - 2) {1'b0}}, push_n};
       if (seq_in_wd_valid) out_idx <= out_idx + 2'd2;
       if (in_hit_0) begin
         rec_vld <= 1'b1;

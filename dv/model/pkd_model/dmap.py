@@ -263,14 +263,6 @@ class NoiseEstimator:
                 | (int(self.banks[0].valid) << 32) | (int(self.banks[1].valid) << 33))
 
 
-# Decision distance
-
-def window_distance(total, count):
-    count = min(count, 63)
-    recip = int(np.floor(4096 / count + 0.5))
-    return min(65535, (total * recip + 8192) >> 14)
-
-
 # Whole unit
 
 @dataclasses.dataclass
@@ -302,7 +294,7 @@ class Demapper:
 
     beat() takes the items of one input beat and returns the LLR beats that
     it completes, each a dict with data, user, last, page and erased count,
-    and the window distance report it gives, if any.
+    and the (sum, count, bank) report of the window it finishes, if any.
     """
 
     def __init__(self, lanes, pages, descriptors):
@@ -353,8 +345,7 @@ class Demapper:
             self.held = []
         report = None
         if items[-1].wlast:
-            if self.window_count:
-                report = (window_distance(self.window_total, self.window_count), bank)
+            report = (self.window_total, self.window_count, bank)
             self.window_total = 0
             self.window_count = 0
         return out, report
@@ -372,3 +363,26 @@ class Demapper:
         self.first_beat = False
         return {"data": data, "user": user, "last": last, "page": self.frame_page,
                 "erased": bin(erase).count("1")}
+
+
+# Decision-distance report of a window
+
+def nearest_distance(symbol_i, symbol_q, page, modulation):
+    """Nearest squared distance to the modulation's points, in quarter INT8 steps squared."""
+    return min(distances(symbol_i, symbol_q, points(page, modulation)))
+
+
+def window_report(symbols, page, modulation, bank):
+    """Report (D, n, bank) of a finished window.
+
+    ``symbols`` holds (i, q, erased, kind) of the window's symbols in order. Only data symbols that
+    are not erased add to the sum and the count, so a window of pilots or erasures gives n = 0.
+    """
+    total = 0
+    count = 0
+    for symbol_i, symbol_q, erased, kind in symbols:
+        if kind != TYPE_DATA or erased:
+            continue
+        total += nearest_distance(int(symbol_i), int(symbol_q), page, modulation)
+        count += 1
+    return total, count, bank

@@ -26,7 +26,7 @@ OP_END = 0xFF
 
 CMD_BITS = 520
 EXP_BITS = 168
-DIST_BITS = 24
+DIST_BITS = 32
 READY_RANDOM = 0
 READY_ALWAYS = 1
 READY_HEAVY = 2
@@ -88,7 +88,7 @@ class Writer:
     def reset(self):
         self.cmd(OP_RESET)
         self.expected.append(1 << 167)
-        self.dists.append(1 << 23)
+        self.dists.append(1 << 31)
         self.model = dmap.Demapper(self.lanes, self.pages, self.descriptors)
         self.segment_beats = 0
 
@@ -174,7 +174,10 @@ class Writer:
             self.expected.append(word)
             self.segment_beats += 1
         if report is not None:
-            self.dists.append(report[0] | (report[1] << 16))
+            if len(report) != 3:
+                raise SystemExit("the demapper model gives no (sum, count, bank) window report")
+            total, count, bank = report
+            self.dists.append(total | (count << 24) | (bank << 30))
         self.beats += 1
 
 

@@ -64,7 +64,8 @@ module tb_dmap_model;
   logic                             m_axis_llr_tlast;
   logic                             dmap_dist_valid;
   logic                             dmap_dist_bank;
-  logic [                     15:0] dmap_dist;
+  logic [                     23:0] dmap_dist_sum;
+  logic [                      5:0] dmap_dist_cnt;
   logic                             dmap_frame_done;
   logic                             dmap_frame_page;
   logic [                      2:0] dmap_evt_erased;
@@ -104,7 +105,8 @@ module tb_dmap_model;
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .dmap_dist_valid  (dmap_dist_valid),
       .dmap_dist_bank   (dmap_dist_bank),
-      .dmap_dist        (dmap_dist),
+      .dmap_dist_sum    (dmap_dist_sum),
+      .dmap_dist_cnt    (dmap_dist_cnt),
       .dmap_frame_done  (dmap_frame_done),
       .dmap_frame_page  (dmap_frame_page),
       .dmap_evt_erased  (dmap_evt_erased),
@@ -114,7 +116,7 @@ module tb_dmap_model;
   // Vectors
   logic [519:0] cmds[MAX_CMDS];
   logic [167:0] expected[MAX_EXP];
-  logic [23:0] dists[MAX_DIST];
+  logic [31:0] dists[MAX_DIST];
   int n_cmds;
   int n_exp;
   int n_dist;
@@ -212,15 +214,17 @@ module tb_dmap_model;
         total_beats <= total_beats + 1;
       end
       if (dmap_dist_valid) begin
-        if (dist_ptr >= n_dist || dists[dist_ptr][23]) fail("distance report beyond the model");
+        if (dist_ptr >= n_dist || dists[dist_ptr][31]) fail("distance report beyond the model");
         if (dist_due.size() == 0) fail("distance report without a window end");
         if (dist_due[0] != cycle) begin
           $display("report at %0d expected at %0d", cycle, dist_due[0]);
           fail("distance report latency wrong");
         end
-        if (dmap_dist !== dists[dist_ptr][15:0] || dmap_dist_bank !== dists[dist_ptr][16]) begin
-          $display("report %0d: %0d bank %0d, expected %0d bank %0d", dist_ptr, dmap_dist,
-                   dmap_dist_bank, dists[dist_ptr][15:0], dists[dist_ptr][16]);
+        if (dmap_dist_sum !== dists[dist_ptr][23:0] || dmap_dist_cnt !== dists[dist_ptr][29:24] ||
+            dmap_dist_bank !== dists[dist_ptr][30]) begin
+          $display("report %0d: sum %0d count %0d bank %0d, expected sum %0d count %0d bank %0d",
+                   dist_ptr, dmap_dist_sum, dmap_dist_cnt, dmap_dist_bank, dists[dist_ptr][23:0],
+                   dists[dist_ptr][29:24], dists[dist_ptr][30]);
           fail("distance report differs from the model");
         end
         void'(dist_due.pop_front());
@@ -304,7 +308,7 @@ module tb_dmap_model;
     pp_eq_flast  <= p[108+:LANES];
     pp_eq_wlast  <= p[112+:LANES];
     do @(posedge clk); while (!dmap_eq_ready);
-    if (p[128]) dist_due.push_back(cycle + 15);
+    if (p[128]) dist_due.push_back(cycle + 11);
   endtask
 
   // Run the command stream
@@ -392,7 +396,7 @@ module tb_dmap_model;
           apply_reset();
           while (exp_ptr < n_exp && !expected[exp_ptr][167]) exp_ptr++;
           exp_ptr++;
-          while (dist_ptr < n_dist && !dists[dist_ptr][23]) dist_ptr++;
+          while (dist_ptr < n_dist && !dists[dist_ptr][31]) dist_ptr++;
           dist_ptr++;
         end
         OP_READY: begin

@@ -89,7 +89,8 @@ module tb_dmap_smoke;
   wire m_axis_llr_tlast;
   wire dmap_dist_valid;
   wire dmap_dist_bank;
-  wire [15:0] dmap_dist;
+  wire [23:0] dmap_dist_sum;
+  wire [5:0] dmap_dist_cnt;
   wire dmap_frame_done;
   wire dmap_frame_page;
   wire [2:0] dmap_evt_erased;
@@ -129,7 +130,8 @@ module tb_dmap_smoke;
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .dmap_dist_valid  (dmap_dist_valid),
       .dmap_dist_bank   (dmap_dist_bank),
-      .dmap_dist        (dmap_dist),
+      .dmap_dist_sum    (dmap_dist_sum),
+      .dmap_dist_cnt    (dmap_dist_cnt),
       .dmap_frame_done  (dmap_frame_done),
       .dmap_frame_page  (dmap_frame_page),
       .dmap_evt_erased  (dmap_evt_erased),
@@ -333,10 +335,8 @@ module tb_dmap_smoke;
       for (int k = pos; k < window_end; k++) begin
         if (item_kind[k] == PKD_TYPE_DATA && !item_erase[k]) window_kept = 1'b1;
       end
-      if (window_kept) begin
-        windows_kept++;
-        dist_bank_q.push_back(window_bank);
-      end
+      if (window_kept) windows_kept++;
+      dist_bank_q.push_back(window_bank);
       while (pos < window_end) begin
         chunk = 1 + ($urandom % LANES);
         if (pos + chunk > window_end) chunk = window_end - pos;
@@ -363,7 +363,7 @@ module tb_dmap_smoke;
           beat.fstart[l] = (pos + l == 0);
           beat.flast[l] = (pos + l == n_items - 1);
           beat.wlast[l] = (pos + l == window_end - 1);
-          if (pos + l == window_end - 1) beat.kept_window = window_kept;
+          if (pos + l == window_end - 1) beat.kept_window = 1'b1;
         end
         beat_q.push_back(beat);
         pos += chunk;
@@ -543,10 +543,11 @@ module tb_dmap_smoke;
     if (rst_n && checking && dmap_dist_valid) begin
       if (dist_bank_q.size() == 0) fail("distance report with no window expected");
       if (dmap_dist_bank != dist_bank_q.pop_front()) fail("distance report with the wrong bank");
-      if (window_clock_q.size() == 0 || cycle != window_clock_q.pop_front() + 15)
-        fail("distance report not 15 clocks after its window");
-      if (noise == 0 && dmap_dist > 16'd1)
-        fail($sformatf("window distance %0d for symbols on the points", dmap_dist));
+      if (window_clock_q.size() == 0 || cycle != window_clock_q.pop_front() + 11)
+        fail("distance report not 11 clocks after its window");
+      if (noise == 0 && dmap_dist_sum > {18'd0, dmap_dist_cnt} * 24'd4)
+        fail($sformatf("window distance %0d over %0d symbols on the points", dmap_dist_sum,
+                       dmap_dist_cnt));
       dist_seen++;
     end
   end

@@ -40,6 +40,53 @@ def order(lanes, rng):
     return _stream(cfg, rng, tag_prob=0.0005)
 
 
+def short(lanes, rng):
+    """Windows of four symbols over eight samples with no lead, so a large-build beat is a window."""
+    cfg = seqlib.Config(lanes, k1=8, lead=0, step=4, frame_len=256, pilot_len=4, pilot_spacing=60,
+                        qshift=4, reach=1, slip_erase=2)
+    return _stream(cfg, rng, tag_prob=0.0005)
+
+
+def check_short(out, lanes):
+    return check_stream(out, lanes)
+
+
+def step2(lanes, rng):
+    """Windows of two symbols at the full input rate, one window per clock in the large build."""
+    frames = 6
+    cfg = seqlib.Config(lanes, k1=8, lead=0, step=2, frame_len=256, pilot_len=4, pilot_spacing=60,
+                        qshift=4, reach=1, slip_erase=1)
+    total = frames * cfg.frame_len
+    skips, inserts = _slips(rng, total, cfg.step, 6)
+    print("gen: skips at %s" % skips)
+    print("gen: inserts after %s" % inserts)
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=1, skips=skips, inserts=inserts,
+                             tag_prob=0.0005)
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [ep], layers)
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    lines += seqlib.pack_items(cfg, rng, ep.items, 1, full_rate=True)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, None
+
+
+def check_step2(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    print("check: %d symbols, %d expected, longest run of assignments in consecutive clocks %d"
+          % (len(got), len(exp), stats["assign_run"]))
+    # The engine is slower than one window per clock at this size, so the backlog that is not yet
+    # issued when lock falls at the end is discarded. It may cover at most the second half.
+    allow, runs = seqlib.killed_suffix(exp, got, len(exp) // 4)
+    print("check: windows discarded at the end of the episode: %s" % runs)
+    errors = seqlib.compare(exp, got, allow=allow)
+    if stats["overflow"]:
+        errors.append("unexpected overflow of %d segments" % stats["overflow"])
+    if lanes > 1 and stats["assign_run"] < 8 * lanes:
+        errors.append("at most %d windows assigned in consecutive clocks, expected %d"
+                      % (stats["assign_run"], 8 * lanes))
+    return errors
+
+
 def reach(lanes, rng):
     """Midpoint selection, reach of 5 samples, batches of 3, three neighbours erased per slip."""
     cfg = seqlib.Config(lanes, frame_len=384, pilot_spacing=48, batch=3, slip_erase=3, reach=5,
@@ -99,14 +146,128 @@ def sched(lanes, rng):
     return cfg, lines, layers, rows, None
 
 
+def _fallback_net(cfg, rng):
+    """One-layer K1 x STEP network in bank 1, weights after the reference network's."""
+    w = np.zeros((cfg.k1, 32), dtype=np.int64)
+    wq = np.zeros((cfg.k1, 32), dtype=np.int64)
+    w[:, :cfg.step] = rng.integers(-127, 128, size=(cfg.k1, cfg.step))
+    wq[:, :cfg.step] = rng.integers(-127, 128, size=(cfg.k1, cfg.step))
+    return [dict(k=cfg.k1, n=cfg.step, act=0, shift=int(rng.integers(10, 13)), first=0, w=w, wq=wq,
+                 bias_i=rng.integers(-4000, 4000, size=32),
+                 bias_q=rng.integers(-4000, 4000, size=32),
+                 scale=rng.integers(1, 64, size=32))]
+
+
+def _loud_quiet(cfg, ep):
+    """Scale every other window step down by 8, so the window power alternates."""
+    for n, sym in enumerate(ep.symbols):
+        if (n // cfg.step) % 2 == 1:
+            for k in (2 * n, 2 * n + 1):
+                item = list(ep.items[k])
+                item[0] //= 8
+                item[1] //= 8
+                ep.items[k] = tuple(item)
+            raw = [ep.items[2 * n][0], ep.items[2 * n][1], ep.items[2 * n + 1][0],
+                   ep.items[2 * n + 1][1]]
+            sym["smp"] = [int(v) for v in seqlib.quantize(raw, cfg.qshift)]
+
+
+def _mixed_run(lanes, rng, fill_mark, dist=False):
+    frames = 10 if lanes > 1 else 3
+    stall = 1400 if lanes > 1 else 1000
+    extra = dict(dist_mode=1, dist_hi0=500, pwr_lo=256) if dist else dict(pwr_lo=5500)
+    cfg = seqlib.Config(lanes, frame_len=1024, pilot_spacing=240, net="reference",
+                        stall_at=1500, stall_len=stall, pwr_hi=16384,
+                        hyst_enter=1, hyst_exit=1, fill_mark=fill_mark, **extra)
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=0)
+    if not dist:
+        _loud_quiet(cfg, ep)
+    layers = seqlib.network(cfg, rng)
+    fb_layers = _fallback_net(cfg, rng)
+    banks = seqlib.fallback_banks(cfg, ep)
+    print("gen: %d windows, %d on the fallback bank" % (len(banks), sum(banks)))
+    rows = seqlib.expected(cfg, [ep], layers, nets=[layers, fb_layers], banks=[banks])
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    lines += seqlib.pack_items(cfg, rng, ep.items, 1)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, None, fb_layers
+
+
+def mixed(lanes, rng):
+    """Window power alternating at the range edge with hysteresis counts of 1, every batch mixed."""
+    return _mixed_run(lanes, rng, 0xFFFF)
+
+
+def mixed_dist(lanes, rng):
+    """Distance reports out of bank 0's range, so fallback and return follow DIST_LAG windows later."""
+    return _mixed_run(lanes, rng, 0xFFFF, dist=True)
+
+
+def check_mixed_dist(out, lanes):
+    return _check_banked(out, lanes, 0)
+
+
+def mixed_mark(lanes, rng):
+    """As mixed, with a fill mark of 0, so every mixed batch runs on the fallback bank alone."""
+    return _mixed_run(lanes, rng, 0)
+
+
+def _bank_run(lanes, rng, banks_of, stall_len=0, **kw):
+    """Reference network in bank 0, a one-layer network in bank 1, banks chosen by banks_of."""
+    frames = 4 if lanes > 1 else 2
+    cfg = seqlib.Config(lanes, frame_len=1024, pilot_spacing=240, net="reference",
+                        stall_at=1500 if stall_len else -1, stall_len=stall_len, **kw)
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=0)
+    layers = seqlib.network(cfg, rng)
+    fb_layers = _fallback_net(cfg, rng)
+    windows = len(ep.symbols) // cfg.step
+    banks = [banks_of(w) for w in range(windows)]
+    rows = seqlib.expected(cfg, [ep], layers, nets=[layers, fb_layers],
+                           banks=[[b if b is not None else 0 for b in banks]])
+    for row in rows:
+        if banks[row["window"]] is None:
+            row["erase"] = 1
+    if cfg.swap_at >= 0:
+        cfg.alt_rows = seqlib.expected(cfg, [ep], layers, nets=[layers, fb_layers],
+                                       banks=[[1] * windows])
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    lines += seqlib.pack_items(cfg, rng, ep.items, 1)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(windows=windows), fb_layers
+
+
+def nobank(lanes, rng):
+    """Neither bank valid, so every window bypasses the engine as an erased placeholder."""
+    return _bank_run(lanes, rng, lambda w: None, bank_valid=0)
+
+
+def redirect(lanes, rng):
+    """Primary bank 0 invalid, every window takes bank 1 and is counted."""
+    return _bank_run(lanes, rng, lambda w: 1, bank_valid=2)
+
+
+def swap_refused(lanes, rng):
+    """A swap to bank 1 while its load is requested is refused, every window stays on bank 0."""
+    return _bank_run(lanes, rng, lambda w: 0, load_req=2, swap_at=3000)
+
+
+def swap_stall(lanes, rng):
+    """A swap to bank 1 during an output stall applies only to windows assigned after it."""
+    return _bank_run(lanes, rng, lambda w: 0, stall_len=1500 if lanes > 1 else 900, swap_at=2000)
+
+
 def generate(out, lanes, seed, names):
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "scenarios.txt"), "w") as f:
         for k, name in enumerate(names):
             rng = np.random.default_rng(seed + 100 * lanes + 1000 * k)
             print("gen: scenario %s" % name)
-            cfg, lines, layers, rows, extra = globals()[name](lanes, rng)
-            seqlib.write_run(os.path.join(out, name), cfg, lines, layers, rows, extra)
+            result = globals()[name](lanes, rng)
+            cfg, lines, layers, rows, extra = result[:5]
+            fb_layers = result[5] if len(result) > 5 else None
+            seqlib.write_run(os.path.join(out, name), cfg, lines, layers, rows, extra, fb_layers)
+            if hasattr(cfg, "alt_rows"):
+                seqlib.write_rows(os.path.join(out, name, "expect1.txt"), cfg.alt_rows)
             f.write(name + "\n")
 
 
@@ -195,6 +356,113 @@ def check_sched(out, lanes):
     if best < 8:
         errors.append("backlog never ran at %d cycles per two batches (longest run %d)"
                       % (SCHED_TARGET, best))
+    return errors
+
+
+MIXED_TARGET = 2 * (112 + 48)
+
+
+def _check_banked(out, lanes, target):
+    exp, got, stats = seqlib.load(out)
+    print("check: %d symbols, %d expected, %d on the fallback bank"
+          % (len(got), len(exp), int(np.sum(exp[:, 12])) if len(exp) else 0))
+    allow, runs = seqlib.killed_suffix(exp, got, 8 * 4 * lanes)
+    print("check: windows discarded at the end: %s" % runs)
+    errors = seqlib.compare(exp, got, allow=allow, check_bank=True)
+    if stats["overflow"]:
+        errors.append("unexpected overflow of %d segments" % stats["overflow"])
+    starts = np.loadtxt(os.path.join(out, "l0.txt"), dtype=np.int64, ndmin=2)[:, 0]
+    if target:
+        # A mixed pair of batches makes four window-store passes
+        pairs = starts[4:] - starts[:-4]
+        best = 0
+        run = 0
+        for d in pairs:
+            run = run + 1 if d == target else 0
+            best = max(best, run)
+        print("check: %d window-store jobs, cycles per two mixed batches min %d median %d, "
+              "longest run at %d cycles %d" % (len(starts), pairs.min(), int(np.median(pairs)),
+                                               target, best))
+        if best < 8:
+            errors.append("backlog never ran at %d cycles per two mixed batches (longest run %d)"
+                          % (target, best))
+    else:
+        pairs = starts[2:] - starts[:-2]
+        print("check: %d window-store jobs, cycles per two batches min %d median %d"
+              % (len(starts), pairs.min(), int(np.median(pairs))))
+    return errors
+
+
+def check_mixed(out, lanes):
+    return _check_banked(out, lanes, MIXED_TARGET)
+
+
+def check_mixed_mark(out, lanes):
+    return _check_banked(out, lanes, 0)
+
+
+def _check_counts(out, lanes, want):
+    exp, got, stats = seqlib.load(out)
+    print("check: %d symbols, %d expected" % (len(got), len(exp)))
+    errors = []
+    if stats["overflow"]:
+        errors.append("unexpected overflow of %d segments" % stats["overflow"])
+    for key, value in want.items():
+        print("check: %s %d, expected %d" % (key, stats[key], value))
+        if stats[key] != value:
+            errors.append("%s %d, expected %d" % (key, stats[key], value))
+    return exp, got, stats, errors
+
+
+def check_nobank(out, lanes):
+    windows = _extra(out)["windows"]
+    exp, got, stats, errors = _check_counts(out, lanes, dict(no_bank=windows, fb_window=0))
+    errors += seqlib.compare(exp, got)
+    starts = os.path.join(out, "l0.txt")
+    if os.path.getsize(starts):
+        errors.append("a job ran although no bank is valid")
+    return errors
+
+
+def check_redirect(out, lanes):
+    windows = _extra(out)["windows"]
+    exp, got, stats, errors = _check_counts(out, lanes,
+                                            dict(fb_redirect=windows, fb_window=windows))
+    allow, runs = seqlib.killed_suffix(exp, got, 8 * 4 * lanes)
+    errors += seqlib.compare(exp, got, allow=allow, check_bank=True)
+    return errors
+
+
+def check_swap_refused(out, lanes):
+    exp, got, stats, errors = _check_counts(out, lanes, dict(swap_refused=1, fb_window=0))
+    allow, runs = seqlib.killed_suffix(exp, got, 8 * 4 * lanes)
+    errors += seqlib.compare(exp, got, allow=allow, check_bank=True)
+    return errors
+
+
+def check_swap_stall(out, lanes):
+    exp, got, stats, errors = _check_counts(out, lanes, dict(swap_refused=0))
+    alt = np.loadtxt(os.path.join(out, "expect1.txt"), dtype=np.int64, ndmin=2)
+    if len(got) != len(exp):
+        return errors + ["symbol count %d, expected %d" % (len(got), len(exp))]
+    # The tag bank switches once, at the first window assigned after the swap
+    win_bank = {}
+    for e, g in zip(exp, got):
+        win_bank.setdefault(int(e[11]), int(g[5]))
+    order = [win_bank[w] for w in sorted(win_bank)]
+    switch = order.index(1) if 1 in order else len(order)
+    print("check: swap requested with %d windows assigned, bank 1 from window %d of %d"
+          % (stats["swap_win"], switch, len(order)))
+    if any(b != 1 for b in order[switch:]):
+        errors.append("bank 0 after the swap took effect")
+    if not stats["swap_win"] <= switch <= stats["swap_win"] + 1:
+        errors.append("swap took effect at window %d, windows assigned before it %d"
+                      % (switch, stats["swap_win"]))
+    if switch >= len(order):
+        errors.append("the swap never took effect")
+    mix = np.where((exp[:, 11] >= switch)[:, None], alt, exp)
+    allow, runs = seqlib.killed_suffix(mix, got, 8 * 4 * lanes)
+    errors += seqlib.compare(mix, got, allow=allow, check_bank=True)
     return errors
 
 

@@ -29,6 +29,17 @@ class Config:
         self.stall_at = -1
         self.stall_len = 0
         self.net = "select_on"
+        self.pwr_lo = 256
+        self.pwr_hi = 16384
+        self.hyst_enter = 4
+        self.hyst_exit = 4
+        self.fill_mark = 768
+        self.bank_valid = 3
+        self.load_req = 0
+        self.swap_at = -1
+        self.dist_mode = 0
+        self.dist_lag = 48
+        self.dist_hi0 = 65535
         for key, value in kw.items():
             setattr(self, key, value)
 
@@ -197,10 +208,70 @@ def run_network(layers, xi, xq):
     return xi, xq
 
 
-def expected(cfg, episodes, layers):
-    """Expected output symbols of every episode, in stream order."""
+def fallback_banks(cfg, ep):
+    """Bank of every window of one episode from the power rule and the hysteresis.
+
+    The primary bank is 0 and both banks are usable. With dist_mode 1 the report of a window is one
+    symbol at distance 1000 on bank 0 and 0 on bank 1, against DIST_HI0 and a bank-1 range of
+    0 to 65535."""
+    banks = []
+    state, run = 0, 0
+    for w, xi, xq, wtag, bad in window_inputs(cfg, ep):
+        held = bad or bool(np.any(wtag))
+        power = int(np.sum(xi * xi + xq * xq))
+        in_range = cfg.pwr_lo * cfg.k1 <= power <= cfg.pwr_hi * cfg.k1
+        dist_out = False
+        if cfg.dist_mode and w >= cfg.dist_lag:
+            dist_out = banks[w - cfg.dist_lag] == 0 and 1000 > cfg.dist_hi0
+        out = not held and (not in_range or dist_out)
+        inside = not held and not out
+        if state == 0 and out:
+            run += 1
+            if run >= cfg.hyst_enter:
+                state, run = 1, 0
+        elif state == 0 and inside:
+            run = 0
+        elif state == 1 and inside:
+            run += 1
+            if run >= cfg.hyst_exit:
+                state, run = 0, 0
+        elif state == 1 and out:
+            run = 0
+        banks.append(state)
+    if getattr(cfg, "fill_mark", 0xFFFF) == 0:
+        size = cfg.batch if cfg.batch else cfg.cols
+        for b in range(0, len(banks), size):
+            if len(set(banks[b:b + size])) > 1:
+                banks[b:b + size] = [1] * len(banks[b:b + size])
+    return banks
+
+
+def window_inputs(cfg, ep):
+    """Inputs, tags and the lead flag of every window of one episode."""
+    count = len(ep.symbols)
+    smp = np.zeros((2 * count, 2), dtype=np.int64)
+    tag = np.zeros(2 * count, dtype=np.int64)
+    for n, s in enumerate(ep.symbols):
+        smp[2 * n] = s["smp"][0:2]
+        smp[2 * n + 1] = s["smp"][2:4]
+        tag[2 * n:2 * n + 2] = s["tag"]
+    for w in range(count // cfg.step):
+        start = 2 * cfg.step * w - cfg.lead
+        idx = np.arange(start, start + cfg.k1)
+        inside = (idx >= 0) & (idx < 2 * count)
+        bad = bool(np.any(idx < 0))
+        xi = np.where(inside, smp[np.clip(idx, 0, 2 * count - 1), 0], 0)
+        xq = np.where(inside, smp[np.clip(idx, 0, 2 * count - 1), 1], 0)
+        wtag = np.where(inside, tag[np.clip(idx, 0, 2 * count - 1)], 1)
+        yield w, xi, xq, wtag, bad
+
+
+def expected(cfg, episodes, layers, nets=None, banks=None):
+    """Expected output symbols of every episode, in stream order.
+
+    With nets and banks (one bank list per episode), window w runs nets[banks[w]]."""
     rows = []
-    for ep in episodes:
+    for e_idx, ep in enumerate(episodes):
         count = len(ep.symbols)
         smp = np.zeros((2 * count, 2), dtype=np.int64)
         tag = np.zeros(2 * count, dtype=np.int64)
@@ -217,7 +288,8 @@ def expected(cfg, episodes, layers):
             xi = np.where(inside, smp[np.clip(idx, 0, 2 * count - 1), 0], 0)
             xq = np.where(inside, smp[np.clip(idx, 0, 2 * count - 1), 1], 0)
             wtag = np.where(inside, tag[np.clip(idx, 0, 2 * count - 1)], 1)
-            yi, yq = run_network(layers, xi, xq)
+            bank = banks[e_idx][w] if banks else 0
+            yi, yq = run_network(nets[bank] if nets else layers, xi, xq)
             tagged = np.nonzero(wtag)[0]
             for j in range(cfg.step):
                 s = ep.symbols[cfg.step * w + j]
@@ -231,7 +303,7 @@ def expected(cfg, episodes, layers):
                                  desc=s["desc"], fstart=int(s["pos"] == 0),
                                  flast=int(s["pos"] == cfg.frame_len - 1),
                                  wlast=int(j == cfg.step - 1), frame=s["frame"], pos=s["pos"],
-                                 place=s["place"], window=w))
+                                 place=s["place"], window=w, bank=bank))
     return rows
 
 
@@ -266,7 +338,8 @@ def garbage_lines(cfg, rng, count, lock):
     return lines
 
 
-def write_run(out, cfg, lines, layers, expect_rows, extra=None):
+def write_run(out, cfg, lines, layers, expect_rows, extra=None, fb_layers=None):
+    """Write a scenario. Bank 1 holds fb_layers (one layer) when given, else a copy of bank 0."""
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "stim.txt"), "w") as f:
         for n, lock, chunk in lines:
@@ -283,6 +356,14 @@ def write_run(out, cfg, lines, layers, expect_rows, extra=None):
                   pilot_len=cfg.pilot_len, pilot_spacing=cfg.pilot_spacing,
                   layers=len(layers), ready_pct=cfg.ready_pct, stall_at=cfg.stall_at,
                   stall_len=cfg.stall_len, expect=len(expect_rows))
+    for key in ("pwr_lo", "pwr_hi", "hyst_enter", "hyst_exit", "fill_mark", "bank_valid",
+                "load_req", "swap_at", "dist_mode", "dist_lag", "dist_hi0"):
+        params[key] = getattr(cfg, key)
+    params["fb_layers"] = 0
+    if fb_layers:
+        fb = fb_layers[0]
+        params.update(fb_layers=1, fb_k=fb["k"], fb_n=fb["n"], fb_act=fb["act"],
+                      fb_shift=fb["shift"], fb_first=fb["first"])
     names = ["k0", "k1l", "k2", "k3"]
     for l, layer in enumerate(layers):
         params[names[l]] = layer["k"]
@@ -293,18 +374,20 @@ def write_run(out, cfg, lines, layers, expect_rows, extra=None):
     with open(os.path.join(out, "params.txt"), "w") as f:
         for key, value in params.items():
             f.write("%s %d\n" % (key, value))
-    words = np.zeros((256, 32, 2), dtype=np.int64)
-    par = [0] * 128
-    for l, layer in enumerate(layers):
-        for k in range(layer["k"]):
-            words[layer["first"] + k, :, 0] = layer["w"][k]
-            words[layer["first"] + k, :, 1] = layer["wq"][k]
-        for r in range(32):
-            par[32 * l + r] = ((int(layer["scale"][r]) & 0xFFFF) << 64) | \
-                ((int(layer["bias_q"][r]) & 0xFFFFFFFF) << 32) | \
-                (int(layer["bias_i"][r]) & 0xFFFFFFFF)
+    words = np.zeros((512, 32, 2), dtype=np.int64)
+    par = [0] * 256
+    banks = [layers, fb_layers if fb_layers else layers]
+    for b, net in enumerate(banks):
+        for l, layer in enumerate(net):
+            for k in range(layer["k"]):
+                words[256 * b + layer["first"] + k, :, 0] = layer["w"][k]
+                words[256 * b + layer["first"] + k, :, 1] = layer["wq"][k]
+            for r in range(32):
+                par[128 * b + 32 * l + r] = ((int(layer["scale"][r]) & 0xFFFF) << 64) | \
+                    ((int(layer["bias_q"][r]) & 0xFFFFFFFF) << 32) | \
+                    (int(layer["bias_i"][r]) & 0xFFFFFFFF)
     with open(os.path.join(out, "wt.hex"), "w") as f:
-        for w in range(256):
+        for w in range(512):
             value = 0
             for r in range(32):
                 part = ((int(words[w, r, 1]) & 0xFF) << 8) | (int(words[w, r, 0]) & 0xFF)
@@ -313,16 +396,22 @@ def write_run(out, cfg, lines, layers, expect_rows, extra=None):
     with open(os.path.join(out, "par.hex"), "w") as f:
         for value in par:
             f.write("%020x\n" % value)
-    keys = ["i", "q", "erase", "type", "desc", "fstart", "flast", "wlast", "frame", "pos",
-            "place", "window"]
-    with open(os.path.join(out, "expect.txt"), "w") as f:
-        for row in expect_rows:
-            f.write(" ".join(str(int(row[k])) for k in keys) + "\n")
+    write_rows(os.path.join(out, "expect.txt"), expect_rows)
     if extra:
         with open(os.path.join(out, "extra.txt"), "w") as f:
             for key, value in extra.items():
                 f.write("%s %d\n" % (key, value))
     print("gen: %d stimulus clocks, %d expected symbols" % (len(lines), len(expect_rows)))
+
+
+ROW_KEYS = ["i", "q", "erase", "type", "desc", "fstart", "flast", "wlast", "frame", "pos", "place",
+            "window", "bank"]
+
+
+def write_rows(path, rows):
+    with open(path, "w") as f:
+        for row in rows:
+            f.write(" ".join(str(int(row[k])) for k in ROW_KEYS) + "\n")
 
 
 def load(out):
@@ -336,7 +425,7 @@ def load(out):
     return exp, got, stats
 
 
-def compare(exp, got, allow_extra_erase=False, must_erase=None, allow=None):
+def compare(exp, got, allow_extra_erase=False, must_erase=None, allow=None, check_bank=False):
     """Compare output symbols with the expected rows, return a list of errors."""
     errors = []
     if len(got) != len(exp):
@@ -359,6 +448,8 @@ def compare(exp, got, allow_extra_erase=False, must_erase=None, allow=None):
                 errors.append("%s: erased, expected clean" % where)
         elif (g[0], g[1]) != (e[0], e[1]):
             errors.append("%s: value (%d, %d), expected (%d, %d)" % (where, g[0], g[1], e[0], e[1]))
+        if check_bank and g[5] != e[12]:
+            errors.append("%s: bank %d, expected %d" % (where, g[5], e[12]))
         if len(errors) > 20:
             break
     return errors

@@ -104,6 +104,35 @@ module tb_seq_harness #(
   logic [5:0] spad_net_layers;
   logic [2*4*40-1:0] spad_net_desc;
 
+  // Report every finished window to the sequencer, with no distance or with one symbol at 1000 on
+  // bank 0 and 0 on bank 1
+  logic seq_byp_valid;
+  logic [PKD_JOB_W-1:0] seq_byp_job;
+  logic pp_byp_ready;
+  logic dist_valid;
+  logic dist_bank;
+  logic [23:0] dist_sum;
+  logic [5:0] dist_cnt;
+  logic [PKD_SEQ_CTL_WORDS-1:0] reg_seq_ctl_wr;
+  logic [PKD_EVT_W-1:0] evt_fb_window;
+  logic evt_fb_entry;
+  logic evt_mixed_fb;
+  logic evt_fb_redirect;
+  logic evt_no_bank;
+  logic evt_swap_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dist_valid <= 1'b0;
+      dist_bank  <= 1'b0;
+    end else begin
+      dist_valid <= pp_eq_valid && dmap_eq_ready && (pp_eq_wlast != '0);
+      dist_bank  <= pp_eq_bank[0];
+      dist_sum   <= (p_dist_mode != 0 && !pp_eq_bank[0]) ? 24'd1000 : 24'd0;
+      dist_cnt   <= (p_dist_mode != 0) ? 6'd1 : 6'd0;
+    end
+  end
+
   pkd_seq #(
       .LANES(LANES),
       .ROWS (ROWS),
@@ -125,7 +154,7 @@ module tb_seq_harness #(
       .reg_fsc_cfg       (reg_fsc_cfg),
       .reg_seq_cfg       (reg_seq_cfg),
       .reg_seq_ctl       (reg_seq_ctl),
-      .reg_seq_ctl_wr    ('0),
+      .reg_seq_ctl_wr    (reg_seq_ctl_wr),
       .reg_cmt_seq       (1'b0),
       .seq_stat          (seq_stat),
       .seq_idle          (seq_idle),
@@ -149,16 +178,47 @@ module tb_seq_harness #(
       .seq_tag_fstart    (seq_tag_fstart),
       .seq_tag_flast     (seq_tag_flast),
       .pp_tag_pop        (pp_tag_pop),
-      .dmap_dist_valid   (1'b0),
-      .dmap_dist_bank    (1'b0),
-      .dmap_dist_value   (16'd0),
-      .spad_bank_valid   (2'b11),
-      .spad_load_req_bank(2'b00),
+      .seq_byp_valid     (seq_byp_valid),
+      .seq_byp_job       (seq_byp_job),
+      .pp_byp_ready      (pp_byp_ready),
+      .dmap_dist_valid   (dist_valid),
+      .dmap_dist_bank    (dist_bank),
+      .dmap_dist_sum     (dist_sum),
+      .dmap_dist_cnt     (dist_cnt),
+      .spad_bank_valid   (p_bank_valid[1:0]),
+      .spad_load_req_bank(p_load_req[1:0]),
       .spad_net_layers   (spad_net_layers),
       .spad_net_desc     (spad_net_desc),
       .seq_bank_free     (seq_bank_free),
+      .seq_primary_now   (),
       .seq_evt_overflow  (seq_evt_overflow),
-      .seq_evt_erased    (seq_evt_erased)
+      .seq_evt_erased    (seq_evt_erased),
+      .seq_evt_fb_window (evt_fb_window),
+      .seq_evt_fb_entry  (evt_fb_entry),
+      .seq_evt_mixed_fb  (evt_mixed_fb),
+      .seq_evt_fb_redirect(evt_fb_redirect),
+      .seq_evt_no_bank   (evt_no_bank),
+      .seq_evt_swap_refused(evt_swap_refused),
+      .spad_cap_in_on    (1'b0),
+      .seq_cap_valid     (),
+      .seq_cap_data      (),
+      .seq_cap_last      (),
+      .seq_cap_void      (),
+      .seq_cap_zero      (),
+      .seq_cap_erased    (),
+      .seq_cap_bank      (),
+      .seq_cap_desc      (),
+      .seq_cap_fstart    (),
+      .spad_src_hold     (1'b0),
+      .spad_src_run      (1'b0),
+      .spad_src_valid    (1'b0),
+      .spad_src_data     (64'd0),
+      .spad_src_tag      (1'b0),
+      .spad_src_tail     (1'b0),
+      .spad_src_last     (1'b0),
+      .seq_src_ready     (),
+      .seq_src_free      (),
+      .seq_evt_src_err   ()
   );
 
   pkd_mxe #(
@@ -224,6 +284,9 @@ module tb_seq_harness #(
       .pp_done_job     (pp_done_job),
       .pp_obuf_busy    (pp_obuf_busy),
       .pp_idle         (pp_idle),
+      .seq_byp_valid   (seq_byp_valid),
+      .seq_byp_job     (seq_byp_job),
+      .pp_byp_ready    (pp_byp_ready),
       .seq_tag_cnt     (seq_tag_cnt),
       .seq_tag_erase   (seq_tag_erase),
       .seq_tag_type    (seq_tag_type),
@@ -265,6 +328,23 @@ module tb_seq_harness #(
   int p_layer_act[4];
   int p_layer_shift[4];
   int p_layer_first[4];
+  int p_fb_layers = 0;
+  int p_fb_k = 48;
+  int p_fb_n = 16;
+  int p_fb_act = 0;
+  int p_fb_shift = 0;
+  int p_fb_first = 0;
+  int p_pwr_lo = 256;
+  int p_pwr_hi = 16384;
+  int p_hyst_enter = 4;
+  int p_hyst_exit = 4;
+  int p_fill_mark = 768;
+  int p_dist_mode = 0;
+  int p_dist_lag = 48;
+  int p_dist_hi0 = 65535;
+  int p_bank_valid = 3;
+  int p_load_req = 0;
+  int p_swap_at = -1;
   int p_ready_pct = 100;
   int p_stall_at = -1;
   int p_stall_len = 0;
@@ -322,6 +402,23 @@ module tb_seq_harness #(
         "first1": p_layer_first[1] = value;
         "first2": p_layer_first[2] = value;
         "first3": p_layer_first[3] = value;
+        "fb_layers": p_fb_layers = value;
+        "fb_k": p_fb_k = value;
+        "fb_n": p_fb_n = value;
+        "fb_act": p_fb_act = value;
+        "fb_shift": p_fb_shift = value;
+        "fb_first": p_fb_first = value;
+        "pwr_lo": p_pwr_lo = value;
+        "pwr_hi": p_pwr_hi = value;
+        "hyst_enter": p_hyst_enter = value;
+        "hyst_exit": p_hyst_exit = value;
+        "fill_mark": p_fill_mark = value;
+        "dist_mode": p_dist_mode = value;
+        "dist_lag": p_dist_lag = value;
+        "dist_hi0": p_dist_hi0 = value;
+        "bank_valid": p_bank_valid = value;
+        "load_req": p_load_req = value;
+        "swap_at": p_swap_at = value;
         "ready_pct": p_ready_pct = value;
         "stall_at": p_stall_at = value;
         "stall_len": p_stall_len = value;
@@ -346,6 +443,13 @@ module tb_seq_harness #(
     reg_seq_cfg[PKD_SEQ_K1_LSB+:PKD_SEQ_K1_W] = p_k1[PKD_SEQ_K1_W-1:0];
     reg_seq_cfg[PKD_SEQ_LEAD_LSB+:PKD_SEQ_LEAD_W] = p_lead[PKD_SEQ_LEAD_W-1:0];
     reg_seq_cfg[PKD_SEQ_STEP_LSB+:PKD_SEQ_STEP_W] = p_step[PKD_SEQ_STEP_W-1:0];
+    reg_seq_cfg[PKD_SEQ_PWR_LO_LSB+:PKD_SEQ_PWR_LO_W] = p_pwr_lo[PKD_SEQ_PWR_LO_W-1:0];
+    reg_seq_cfg[PKD_SEQ_PWR_HI_LSB+:PKD_SEQ_PWR_HI_W] = p_pwr_hi[PKD_SEQ_PWR_HI_W-1:0];
+    reg_seq_cfg[PKD_SEQ_HYST_ENTER_LSB+:PKD_SEQ_HYST_ENTER_W] = p_hyst_enter[7:0];
+    reg_seq_cfg[PKD_SEQ_HYST_EXIT_LSB+:PKD_SEQ_HYST_EXIT_W] = p_hyst_exit[7:0];
+    reg_seq_cfg[PKD_SEQ_FILL_MARK_LSB+:PKD_SEQ_FILL_MARK_W] = p_fill_mark[15:0];
+    reg_seq_cfg[PKD_SEQ_DIST_LAG_LSB+:PKD_SEQ_DIST_LAG_W] = p_dist_lag[7:0];
+    reg_seq_cfg[PKD_SEQ_DIST_HI0_LSB+:PKD_SEQ_DIST_HI0_W] = p_dist_hi0[15:0];
     reg_seq_ctl = PKD_SEQ_CTL_RESET;
     reg_fsc_cfg = '0;
     reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W] = p_frame_len[PKD_FSC_FRAME_LEN_W-1:0];
@@ -354,7 +458,7 @@ module tb_seq_harness #(
     reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W] = p_pilot_len[PKD_FSC_PILOT_LEN_W-1:0];
     reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W] =
         p_pilot_spacing[PKD_FSC_PILOT_SPACING_W-1:0];
-    spad_net_layers = {p_layers[2:0], p_layers[2:0]};
+    spad_net_layers = {(p_fb_layers != 0) ? p_fb_layers[2:0] : p_layers[2:0], p_layers[2:0]};
     spad_net_desc = '0;
     for (int bank = 0; bank < 2; bank++) begin
       for (int layer = 0; layer < 4; layer++) begin
@@ -365,31 +469,45 @@ module tb_seq_harness #(
         spad_net_desc[160*bank+40*layer+32+:8] = p_layer_first[layer][7:0];
       end
     end
+    if (p_fb_layers != 0) begin
+      spad_net_desc[160+:160] = '0;
+      spad_net_desc[160+:7] = p_fb_k[6:0];
+      spad_net_desc[160+8+:6] = p_fb_n[5:0];
+      spad_net_desc[160+16+:2] = p_fb_act[1:0];
+      spad_net_desc[160+24+:5] = p_fb_shift[4:0];
+      spad_net_desc[160+32+:8] = p_fb_first[7:0];
+    end
   endtask
 
-  // Bank model, two clocks of read latency
-  logic [16*ROWS-1:0] wt_mem[256];
-  logic [79:0] par_mem[128];
+  // Bank model, two clocks of read latency, bank 1 in the upper half
+  logic [16*ROWS-1:0] wt_mem[512];
+  logic [79:0] par_mem[256];
   logic [16*ROWS-1:0] wt_d1;
   logic [79:0] par_d1;
   logic [79:0] par_d2;
   logic [1:0] par_layer_d1;
   logic [1:0] par_layer_d2;
+  logic par_bank_d1;
+  logic par_bank_d2;
 
   always @(posedge clk) begin
-    wt_d1 <= mxe_wt_rd_en ? wt_mem[mxe_wt_rd_addr] : {ROWS{16'hDEAD}};
+    wt_d1 <= mxe_wt_rd_en ? wt_mem[{mxe_wt_rd_bank, mxe_wt_rd_addr}] : {ROWS{16'hDEAD}};
     spad_wt_rd_data <= wt_d1;
-    par_d1 <= par_mem[{pp_par_rd_layer, pp_par_rd_row}];
+    par_d1 <= par_mem[{pp_par_rd_bank, pp_par_rd_layer, pp_par_rd_row}];
     par_d2 <= par_d1;
     par_layer_d1 <= pp_par_rd_layer;
     par_layer_d2 <= par_layer_d1;
+    par_bank_d1 <= pp_par_rd_bank;
+    par_bank_d2 <= par_bank_d1;
   end
 
   assign spad_par_bias_i = par_d2[31:0];
   assign spad_par_bias_q = par_d2[63:32];
   assign spad_par_scale = par_d2[79:64];
-  assign spad_par_shift = p_layer_shift[par_layer_d2][4:0];
-  assign spad_par_act = p_layer_act[par_layer_d2][1:0];
+  assign spad_par_shift = (par_bank_d2 && (p_fb_layers != 0)) ? p_fb_shift[4:0] :
+      p_layer_shift[par_layer_d2][4:0];
+  assign spad_par_act = (par_bank_d2 && (p_fb_layers != 0)) ? p_fb_act[1:0] :
+      p_layer_act[par_layer_d2][1:0];
   assign spad_tab_rd_data = '0;
 
   // Output beats to a file
@@ -415,6 +533,52 @@ module tb_seq_harness #(
     end
     if (rst_n) begin
       overflow_count += seq_evt_overflow;
+    end
+  end
+
+  // Longest run of windows assigned in consecutive clocks
+  int assign_run = 0;
+  int assign_run_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_fb.seq_as_take) begin
+      assign_run <= assign_run + 1;
+      if (assign_run + 1 > assign_run_max) assign_run_max <= assign_run + 1;
+    end else begin
+      assign_run <= 0;
+    end
+  end
+
+  // Fallback events, and a swap to bank 1 at a set clock
+  int cnt_fb_window = 0;
+  int cnt_fb_entry = 0;
+  int cnt_mixed_fb = 0;
+  int cnt_fb_redirect = 0;
+  int cnt_no_bank = 0;
+  int cnt_swap_refused = 0;
+  int swap_win = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cnt_fb_window += evt_fb_window;
+      cnt_fb_entry += evt_fb_entry;
+      cnt_mixed_fb += evt_mixed_fb;
+      cnt_fb_redirect += evt_fb_redirect;
+      cnt_no_bank += evt_no_bank;
+      cnt_swap_refused += evt_swap_refused;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_seq_ctl_wr <= '0;
+    end else begin
+      reg_seq_ctl_wr <= '0;
+      if ((p_swap_at >= 0) && (cyc - scen_start == p_swap_at)) begin
+        reg_seq_ctl[PKD_SEQ_PRIMARY_LSB] <= 1'b1;
+        reg_seq_ctl_wr <= '1;
+        swap_win <= int'(dut.u_bat.seq_next_win) + int'(dut.u_fb.seq_as_valid);
+      end
     end
   end
 
@@ -490,6 +654,14 @@ module tb_seq_harness #(
     stim_done = 0;
     out_count = 0;
     overflow_count = 0;
+    assign_run_max = 0;
+    cnt_fb_window = 0;
+    cnt_fb_entry = 0;
+    cnt_mixed_fb = 0;
+    cnt_fb_redirect = 0;
+    cnt_no_bank = 0;
+    cnt_swap_refused = 0;
+    swap_win = -1;
     fsc_t2_cnt <= '0;
     fsc_lock <= 1'b0;
     rst_n <= 1'b0;
@@ -516,6 +688,14 @@ module tb_seq_harness #(
     $fdisplay(fd, "overflow %0d", overflow_count);
     $fdisplay(fd, "symbols %0d", out_count);
     $fdisplay(fd, "idle %0d", seq_idle);
+    $fdisplay(fd, "fb_window %0d", cnt_fb_window);
+    $fdisplay(fd, "fb_entry %0d", cnt_fb_entry);
+    $fdisplay(fd, "mixed_fb %0d", cnt_mixed_fb);
+    $fdisplay(fd, "fb_redirect %0d", cnt_fb_redirect);
+    $fdisplay(fd, "no_bank %0d", cnt_no_bank);
+    $fdisplay(fd, "swap_refused %0d", cnt_swap_refused);
+    $fdisplay(fd, "swap_win %0d", swap_win);
+    $fdisplay(fd, "assign_run %0d", assign_run_max);
     $fclose(fd);
     $display("seq harness: %0d symbols out, %0d segments dropped, idle %0d", out_count,
              overflow_count, seq_idle);

@@ -115,6 +115,23 @@ module tb_seq_model;
   logic [5:0] spad_net_layers;
   logic [2*4*40-1:0] spad_net_desc;
 
+  // Report every finished window to the sequencer with no distance
+  logic seq_byp_valid;
+  logic [PKD_JOB_W-1:0] seq_byp_job;
+  logic pp_byp_ready;
+  logic dist_valid;
+  logic dist_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dist_valid <= 1'b0;
+      dist_bank  <= 1'b0;
+    end else begin
+      dist_valid <= pp_eq_valid && dmap_eq_ready && (pp_eq_wlast != '0);
+      dist_bank  <= pp_eq_bank[0];
+    end
+  end
+
   pkd_seq #(
       .LANES(LANES),
       .ROWS (ROWS),
@@ -160,16 +177,47 @@ module tb_seq_model;
       .seq_tag_fstart    (seq_tag_fstart),
       .seq_tag_flast     (seq_tag_flast),
       .pp_tag_pop        (pp_tag_pop),
-      .dmap_dist_valid   (1'b0),
-      .dmap_dist_bank    (1'b0),
-      .dmap_dist_value   (16'd0),
+      .seq_byp_valid     (seq_byp_valid),
+      .seq_byp_job       (seq_byp_job),
+      .pp_byp_ready      (pp_byp_ready),
+      .dmap_dist_valid   (dist_valid),
+      .dmap_dist_bank    (dist_bank),
+      .dmap_dist_sum     (24'd0),
+      .dmap_dist_cnt     (6'd0),
       .spad_bank_valid   (2'b11),
       .spad_load_req_bank(2'b00),
       .spad_net_layers   (spad_net_layers),
       .spad_net_desc     (spad_net_desc),
       .seq_bank_free     (seq_bank_free),
+      .seq_primary_now   (),
       .seq_evt_overflow  (seq_evt_overflow),
-      .seq_evt_erased    (seq_evt_erased)
+      .seq_evt_erased    (seq_evt_erased),
+      .seq_evt_fb_window (),
+      .seq_evt_fb_entry  (),
+      .seq_evt_mixed_fb  (),
+      .seq_evt_fb_redirect(),
+      .seq_evt_no_bank   (),
+      .seq_evt_swap_refused(),
+      .spad_cap_in_on    (1'b0),
+      .seq_cap_valid     (),
+      .seq_cap_data      (),
+      .seq_cap_last      (),
+      .seq_cap_void      (),
+      .seq_cap_zero      (),
+      .seq_cap_erased    (),
+      .seq_cap_bank      (),
+      .seq_cap_desc      (),
+      .seq_cap_fstart    (),
+      .spad_src_hold     (1'b0),
+      .spad_src_run      (1'b0),
+      .spad_src_valid    (1'b0),
+      .spad_src_data     (64'd0),
+      .spad_src_tag      (1'b0),
+      .spad_src_tail     (1'b0),
+      .spad_src_last     (1'b0),
+      .seq_src_ready     (),
+      .seq_src_free      (),
+      .seq_evt_src_err   ()
   );
 
   pkd_mxe #(
@@ -235,6 +283,9 @@ module tb_seq_model;
       .pp_done_job     (pp_done_job),
       .pp_obuf_busy    (pp_obuf_busy),
       .pp_idle         (pp_idle),
+      .seq_byp_valid   (seq_byp_valid),
+      .seq_byp_job     (seq_byp_job),
+      .pp_byp_ready    (pp_byp_ready),
       .seq_tag_cnt     (seq_tag_cnt),
       .seq_tag_erase   (seq_tag_erase),
       .seq_tag_type    (seq_tag_type),
@@ -285,6 +336,10 @@ module tb_seq_model;
     reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W] = params[16*phase+3][7:0];
     reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W] = params[16*phase+4][15:0];
     for (int w = 0; w < PKD_SEQ_CFG_WORDS; w++) reg_seq_cfg[32*w+:32] = params[16*phase+5+w];
+    // Keep the reset distance lag when the stimulus leaves the field at 0, which commit refuses
+    if (reg_seq_cfg[PKD_SEQ_DIST_LAG_LSB+:PKD_SEQ_DIST_LAG_W] == '0)
+      reg_seq_cfg[PKD_SEQ_DIST_LAG_LSB+:PKD_SEQ_DIST_LAG_W] =
+          PKD_SEQ_CFG_RESET[PKD_SEQ_DIST_LAG_LSB+:PKD_SEQ_DIST_LAG_W];
     reg_seq_ctl = {31'd0, primary_q};
   end
 

@@ -15,7 +15,8 @@ def main():
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    scenarios.generate(args.out, args.lanes, args.seed, ["order", "reach", "lock", "overflow"])
+    scenarios.generate(args.out, args.lanes, args.seed,
+                       ["order", "reach", "lock", "overflow", "short", "step2"])
 
 
 if __name__ == "__main__":

@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 20
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . pkd_seq_bank_fv.sv pkd_seq_bat.v --top pkd_seq_bank_fv
+prep -top pkd_seq_bank_fv
+
+[files]
+dv/formal/seq_bank/pkd_seq_bank_fv.sv
+rtl/seq/pkd_seq_bat.v
+rtl/include/pkd_job.vh

@@ -1,0 +1,388 @@
+// Input-window capture reader
+
+module pkd_seq_cap #(
+    parameter integer BANK_WORDS = 256,
+    parameter integer REC_DEPTH  = 1024
+) (
+    clk,
+    rst_n,
+    seq_clr,
+    geo_segw,
+    geo_nseg,
+    geo_k4,
+    geo_lead_seg,
+    geo_lead_off,
+    spad_cap_in_on,
+    seq_rec_valid,
+    seq_rec_fs,
+    seq_rec_desc,
+    seq_rec_bad,
+    seq_rec_held,
+    seq_tb_push,
+    seq_tb_wcnt,
+    seq_tb_bank,
+    seq_tb_ok,
+    seq_seg_done,
+    seq_tile_rd,
+    seq_rd_data,
+    seq_cap_rd_en,
+    seq_cap_rd_addr,
+    seq_cap_valid,
+    seq_cap_data,
+    seq_cap_last,
+    seq_cap_void,
+    seq_cap_zero,
+    seq_cap_erased,
+    seq_cap_bank,
+    seq_cap_desc,
+    seq_cap_fstart,
+    seq_cap_busy
+);
+
+  localparam integer BANK_AW = $clog2(BANK_WORDS);
+  localparam integer SLOT_W = BANK_AW + 2;
+  localparam integer IDX_W = 16;
+  localparam integer RQ_AW = $clog2(REC_DEPTH);
+  localparam integer RQ_W = 7;
+  localparam integer BQ_N = 8;
+  localparam integer BQ_AW = 3;
+  localparam integer BQ_W = 5 + 16 + 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_clr;
+
+  // Window geometry
+  input wire [4:0] geo_segw;
+  input wire [SLOT_W:0] geo_nseg;
+  input wire [4:0] geo_k4;
+  input wire [4:0] geo_lead_seg;
+  input wire [4:0] geo_lead_off;
+  input wire spad_cap_in_on;
+
+  // Window records and batches, both in window order
+  input wire seq_rec_valid;
+  input wire seq_rec_fs;
+  input wire [3:0] seq_rec_desc;
+  input wire seq_rec_bad;
+  input wire seq_rec_held;
+  input wire seq_tb_push;
+  input wire [4:0] seq_tb_wcnt;
+  input wire [15:0] seq_tb_bank;
+  input wire [15:0] seq_tb_ok;
+
+  // Store writer progress and the shared read port
+  input wire [IDX_W-1:0] seq_seg_done;
+  input wire seq_tile_rd;
+  input wire [4*64-1:0] seq_rd_data;
+  output reg [3:0] seq_cap_rd_en;
+  output reg [BANK_AW-1:0] seq_cap_rd_addr;
+
+  // Sample words to the capture writer
+  output reg seq_cap_valid;
+  output reg [63:0] seq_cap_data;
+  output reg seq_cap_last;
+  output reg seq_cap_void;
+  output reg seq_cap_zero;
+  output reg seq_cap_erased;
+  output reg seq_cap_bank;
+  output reg [3:0] seq_cap_desc;
+  output reg seq_cap_fstart;
+  output wire seq_cap_busy;
+
+  // Queue the records, counting those that find the queue full
+  reg [RQ_AW-1:0] rq_wr;
+  reg [RQ_AW-1:0] rq_rd;
+  reg [RQ_AW:0] rq_cnt;
+  reg [IDX_W-1:0] rq_lost;
+  reg rq_pend;
+  reg rq_hv;
+  wire [RQ_W-1:0] rq_rdata;
+  wire rq_room = (rq_cnt < REC_DEPTH[RQ_AW:0]) && (rq_lost == {IDX_W{1'b0}});
+  wire rq_push = seq_rec_valid && spad_cap_in_on && rq_room;
+  wire rq_miss = seq_rec_valid && spad_cap_in_on && !rq_room;
+  wire rq_fetch = (rq_cnt != {(RQ_AW + 1) {1'b0}}) && !rq_hv && !rq_pend;
+
+  pkd_ram_1r1w #(
+      .WIDTH (RQ_W),
+      .DEPTH (REC_DEPTH),
+      .ADDR_W(RQ_AW)
+  ) u_rq (
+      .clk        (clk),
+      .ram_wr_en  (rq_push),
+      .ram_wr_addr(rq_wr),
+      .ram_wr_data({seq_rec_desc, seq_rec_fs, seq_rec_held, seq_rec_bad}),
+      .ram_rd_en  (rq_fetch),
+      .ram_rd_addr(rq_rd),
+      .ram_rd_data(rq_rdata)
+  );
+
+  // Queue the batches, counting windows of batches that find the queue full
+  reg [BQ_W-1:0] bq[0:BQ_N-1];
+  reg [BQ_AW-1:0] bq_wr;
+  reg [BQ_AW-1:0] bq_rd;
+  reg [BQ_AW:0] bq_cnt;
+  reg [IDX_W-1:0] bq_lost;
+  reg [4:0] bq_idx;
+  wire bq_room = (bq_cnt < BQ_N[BQ_AW:0]) && (bq_lost == {IDX_W{1'b0}});
+  wire bq_push = seq_tb_push && spad_cap_in_on && (seq_tb_wcnt != 5'd0) && bq_room;
+  wire bq_miss = seq_tb_push && spad_cap_in_on && !bq_room;
+  wire [BQ_W-1:0] bq_head = bq[bq_rd];
+  wire [4:0] bq_head_wcnt = bq_head[BQ_W-1-:5];
+  wire [15:0] bq_head_bank = bq_head[31:16];
+  wire [15:0] bq_head_ok = bq_head[15:0];
+
+  always @(posedge clk) begin
+    if (bq_push) begin
+      bq[bq_wr] <= {seq_tb_wcnt, seq_tb_bank, seq_tb_ok};
+    end
+  end
+
+  // Take the next window when both its record and its batch are known
+  reg  cap_act;
+  wire rq_avail = rq_hv || ((rq_cnt == {(RQ_AW + 1) {1'b0}}) && !rq_pend && (rq_lost != {IDX_W{1'b0}}));
+  wire bq_avail = (bq_cnt != {(BQ_AW + 1) {1'b0}}) || (bq_lost != {IDX_W{1'b0}});
+  wire cap_take = !cap_act && rq_avail && bq_avail && !seq_clr;
+  wire take_rec_lost = !rq_hv;
+  wire take_bat_lost = (bq_cnt == {(BQ_AW + 1) {1'b0}});
+  wire take_bat_end = !take_bat_lost && (bq_idx == bq_head_wcnt - 5'd1);
+  wire take_ok = !take_bat_lost && bq_head_ok[bq_idx[3:0]];
+  wire take_bank = !take_bat_lost && bq_head_bank[bq_idx[3:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_wr   <= {RQ_AW{1'b0}};
+      rq_rd   <= {RQ_AW{1'b0}};
+      rq_cnt  <= {(RQ_AW + 1) {1'b0}};
+      rq_lost <= {IDX_W{1'b0}};
+      rq_pend <= 1'b0;
+      rq_hv   <= 1'b0;
+      bq_wr   <= {BQ_AW{1'b0}};
+      bq_rd   <= {BQ_AW{1'b0}};
+      bq_cnt  <= {(BQ_AW + 1) {1'b0}};
+      bq_lost <= {IDX_W{1'b0}};
+      bq_idx  <= 5'd0;
+    end else if (seq_clr) begin
+      rq_wr   <= {RQ_AW{1'b0}};
+      rq_rd   <= {RQ_AW{1'b0}};
+      rq_cnt  <= {(RQ_AW + 1) {1'b0}};
+      rq_lost <= {IDX_W{1'b0}};
+      rq_pend <= 1'b0;
+      rq_hv   <= 1'b0;
+      bq_wr   <= {BQ_AW{1'b0}};
+      bq_rd   <= {BQ_AW{1'b0}};
+      bq_cnt  <= {(BQ_AW + 1) {1'b0}};
+      bq_lost <= {IDX_W{1'b0}};
+      bq_idx  <= 5'd0;
+    end else begin
+      if (rq_push) begin
+        rq_wr <= rq_wr + 1'b1;
+      end
+      if (rq_fetch) begin
+        rq_rd <= rq_rd + 1'b1;
+      end
+      rq_cnt  <= rq_cnt + {{RQ_AW{1'b0}}, rq_push} - {{RQ_AW{1'b0}}, rq_fetch};
+      rq_pend <= rq_fetch;
+      if (rq_pend) begin
+        rq_hv <= 1'b1;
+      end else if (cap_take && !take_rec_lost) begin
+        rq_hv <= 1'b0;
+      end
+      rq_lost <= rq_lost + {{(IDX_W - 1) {1'b0}}, rq_miss}
+               - {{(IDX_W - 1) {1'b0}}, cap_take && take_rec_lost};
+
+      if (bq_push) begin
+        bq_wr <= bq_wr + 1'b1;
+      end
+      if (cap_take && take_bat_end) begin
+        bq_rd  <= bq_rd + 1'b1;
+        bq_idx <= 5'd0;
+      end else if (cap_take && !take_bat_lost) begin
+        bq_idx <= bq_idx + 5'd1;
+      end
+      bq_cnt <= bq_cnt + {{BQ_AW{1'b0}}, bq_push} - {{BQ_AW{1'b0}}, cap_take && take_bat_end};
+      bq_lost <= bq_lost + (bq_miss ? {{(IDX_W - 5) {1'b0}}, seq_tb_wcnt} : {IDX_W{1'b0}})
+               - {{(IDX_W - 1) {1'b0}}, cap_take && take_bat_lost};
+    end
+  end
+
+  // Hold the head record
+  reg [RQ_W-1:0] rq_head;
+
+  always @(posedge clk) begin
+    if (rq_pend) begin
+      rq_head <= rq_rdata;
+    end
+  end
+
+  wire [3:0] head_desc = rq_head[6:3];
+  wire head_fs = rq_head[2];
+  wire head_held = rq_head[1];
+  wire head_bad = rq_head[0];
+
+  // Window number and ring slot of the window's own segment
+  reg [IDX_W-1:0] cap_win;
+  reg [SLOT_W-1:0] cap_own;
+  wire [SLOT_W-1:0] own_inc = ({1'b0, cap_own} == geo_nseg - 1'b1) ? {SLOT_W{1'b0}} : cap_own + 1'b1;
+  wire [SLOT_W:0] first_raw = {1'b0, cap_own} - {{(SLOT_W - 4) {1'b0}}, geo_lead_seg};
+  // The wrapped slot is below the ring size
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SLOT_W:0] first_wrap = first_raw[SLOT_W] ? first_raw + geo_nseg : first_raw;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_win <= {IDX_W{1'b0}};
+      cap_own <= {SLOT_W{1'b0}};
+    end else if (seq_clr) begin
+      cap_win <= {IDX_W{1'b0}};
+      cap_own <= {SLOT_W{1'b0}};
+    end else if (cap_take) begin
+      cap_win <= cap_win + 1'b1;
+      cap_own <= own_inc;
+    end
+  end
+
+  // Set up the window, then walk its words one read at a time
+  reg cap_setup;
+  reg cap_void;
+  reg cap_zero;
+  reg cap_erased;
+  reg cap_bank;
+  reg [3:0] cap_desc;
+  reg cap_fs;
+  reg [IDX_W-1:0] cap_limit;
+  reg [SLOT_W-1:0] cap_slot;
+  reg [1:0] cap_rbank;
+  reg [BANK_AW-1:0] cap_base;
+  reg [4:0] cap_word;
+  reg [4:0] cap_left;
+  // The segment base lies inside its bank
+  // verilator lint_off UNUSEDSIGNAL
+  reg [BANK_AW+4:0] setup_base;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin
+    setup_base = cap_slot[SLOT_W-1:2] * geo_segw;
+  end
+
+  // The oldest slot of the window is rewritten only once the writer reaches segment cap_limit
+  wire [IDX_W-1:0] cap_margin = cap_limit - seq_seg_done;
+  wire cap_safe = (cap_margin != {IDX_W{1'b0}}) && !cap_margin[IDX_W-1];
+  wire cap_walk = cap_act && !cap_setup;
+  wire cap_last_now = cap_void || (cap_left == 5'd1);
+  wire cap_go = cap_walk && (cap_void || cap_zero || !seq_tile_rd);
+  wire cap_read = cap_go && !cap_void && !cap_zero;
+  wire seg_end = (cap_word == geo_segw - 5'd1);
+  wire slot_end = ({1'b0, cap_slot} == geo_nseg - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_act   <= 1'b0;
+      cap_setup <= 1'b0;
+    end else if (seq_clr) begin
+      cap_act   <= 1'b0;
+      cap_setup <= 1'b0;
+    end else begin
+      if (cap_take) begin
+        cap_act   <= 1'b1;
+        cap_setup <= 1'b1;
+      end else if (cap_setup) begin
+        cap_setup <= 1'b0;
+      end else if (cap_go && cap_last_now) begin
+        cap_act <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_take) begin
+      cap_void <= take_rec_lost || take_bat_lost;
+      cap_zero <= head_bad || !take_ok;
+      cap_erased <= head_held || !take_ok;
+      cap_bank <= take_bank;
+      cap_desc <= head_desc;
+      cap_fs <= head_fs;
+      cap_limit <= cap_win - {{(IDX_W - 5) {1'b0}}, geo_lead_seg} + {{(IDX_W - SLOT_W - 1) {1'b0}}, geo_nseg};
+      cap_slot <= first_wrap[SLOT_W-1:0];
+    end else if (cap_setup) begin
+      cap_void  <= cap_void || (!cap_zero && !cap_safe);
+      cap_rbank <= cap_slot[1:0];
+      cap_base  <= setup_base[BANK_AW-1:0];
+      cap_word  <= geo_lead_off;
+      cap_left  <= geo_k4;
+    end else if (cap_go) begin
+      cap_left <= cap_left - 5'd1;
+      if (seg_end) begin
+        cap_word <= 5'd0;
+        if (slot_end) begin
+          cap_slot  <= {SLOT_W{1'b0}};
+          cap_rbank <= 2'd0;
+          cap_base  <= {BANK_AW{1'b0}};
+        end else begin
+          cap_slot  <= cap_slot + 1'b1;
+          cap_rbank <= cap_rbank + 2'd1;
+          if (cap_rbank == 2'd3) begin
+            cap_base <= cap_base + {{(BANK_AW - 5) {1'b0}}, geo_segw};
+          end
+        end
+      end else begin
+        cap_word <= cap_word + 5'd1;
+      end
+    end
+  end
+
+  // Drive the store read in clocks the tile fetch leaves free
+  integer bank;
+
+  always @(*) begin
+    for (bank = 0; bank < 4; bank = bank + 1) begin
+      seq_cap_rd_en[bank] = cap_read && (cap_rbank == bank[1:0]);
+    end
+    seq_cap_rd_addr = cap_base + {{(BANK_AW - 5) {1'b0}}, cap_word};
+  end
+
+  // Stage of the read, the late check drops the window whole at its last word
+  reg p_valid;
+  reg p_last;
+  reg p_void;
+  reg [1:0] p_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_valid <= 1'b0;
+    end else begin
+      p_valid <= cap_go && !seq_clr;
+    end
+  end
+
+  always @(posedge clk) begin
+    p_last <= cap_last_now;
+    p_void <= cap_void || (cap_last_now && cap_read && !cap_safe);
+    p_bank <= cap_rbank;
+  end
+
+  // Register the word and its window fields
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cap_valid <= 1'b0;
+    end else begin
+      seq_cap_valid <= p_valid && !seq_clr;
+    end
+  end
+
+  always @(posedge clk) begin
+    seq_cap_data   <= seq_rd_data[64*p_bank+:64];
+    seq_cap_last   <= p_last;
+    seq_cap_void   <= p_void;
+    seq_cap_zero   <= cap_zero;
+    seq_cap_erased <= cap_erased;
+    seq_cap_bank   <= cap_bank;
+    seq_cap_desc   <= cap_desc;
+    seq_cap_fstart <= cap_fs;
+  end
+
+  assign seq_cap_busy = cap_act || p_valid || seq_cap_valid || rq_avail || rq_pend
+                      || (rq_cnt != {(RQ_AW + 1) {1'b0}}) || bq_avail;
+
+endmodule
