@@ -6,8 +6,12 @@ from a bank image in memory through the AXI4 manager. The engine reads one weigh
 post-processing reads row parameters and the activation table, all with a fixed latency of two clocks. A
 bank is owned either by these readers or by the loader, never by both. The sequencer gives a bank up when a
 load is requested and the loader hands it back, valid or invalid, when the load ends. The window store
-belongs to the sequencer and the hidden and output buffers to post-processing. Capture and memory-sourced
-windows are not built in this release, so the manager's write channels stay idle.
+belongs to the sequencer and the hidden and output buffers to post-processing. The capture writer
+``pkd_spad_cap`` writes records into a memory ring through the manager's write channels, from the
+equalized symbols that leave the output buffer (``CAP_MODE`` 2) or from the window-store words that the
+sequencer's capture reader ``pkd_seq_cap`` fetches (``CAP_MODE`` 1). For a memory-sourced run the stream
+reader ``pkd_spad_src`` reads the sample stream on ID 1 and hands its words to ``pkd_seq_src`` in the
+sequencer, which puts them in place of the live input.
 
 Parameters and ports
 --------------------
@@ -20,7 +24,7 @@ Parameters and ports
      - Meaning
    * - ``LANES``
      - 4
-     - Build lane count, taken for uniformity and not used
+     - Build lane count, the width of the output-buffer stream that capture taps
    * - ``ROWS``
      - 32
      - Output rows of the engine. A weight word keeps its low ``16 * ROWS`` bits.
@@ -42,8 +46,8 @@ Parameters and ports
      - AXI4 manager, all five channels as in the interface specification
    * - ``reg_spad_cfg``, ``reg_spad_ctl``, ``reg_spad_ctl_wr``
      - in
-     - 160, 64, 2
-     - Configuration (capture, unused in this release), control words and their write strobes
+     - 160, 128, 4
+     - Active SEQ-group capture settings, control words and their write strobes
    * - ``spad_stat``
      - out
      - 96
@@ -52,6 +56,21 @@ Parameters and ports
      - in
      - 7, 6, 1
      - Active ``K1`` and ``STEP`` of the sequencer, and its ``PRIMARY`` control bit
+   * - ``reg_cmt_seq``
+     - in
+     - 1
+     - SEQ commit pulse, which restarts the capture ring and sequence numbers
+   * - ``fsc_desc_tab``
+     - in
+     - ``PKD_DESC_N * PKD_DESC_W``
+     - Frame descriptors, for the frame number of each record
+   * - ``pp_eq_valid``, ``dmap_eq_ready``, ``pp_eq_cnt``, ``_i``, ``_q``, ``_erase``, ``_desc``, ``_bank``,
+       ``_fstart``, ``_wlast``
+     - in
+     - as in the post-processing section
+     - The output-buffer stream to the demapper, tapped where ``pp_eq_valid`` and ``dmap_eq_ready`` are
+       both high. Only lane 0 of the descriptor, bank and frame-start tags is used, because a beat never
+       spans two windows.
    * - ``spad_load_busy``
      - out
      - 1
@@ -64,6 +83,41 @@ Parameters and ports
      - out
      - 1 each
      - Interrupt pulses, in the same clock as the events
+   * - ``spad_evt_cap_written``, ``spad_evt_cap_drop``, ``spad_evt_cap_err``
+     - out
+     - 3 each
+     - Capture counter increments, up to three drops in one clock
+   * - ``spad_irq_cap_drop``, ``spad_irq_cap_err``, ``spad_irq_src_err``, ``spad_irq_src_done``
+     - out
+     - 1 each
+     - Interrupt pulses in the clock of the matching event, ``spad_irq_src_err`` one clock after a refused
+       ``SRC_START`` is decided
+   * - ``seq_cap_valid``, ``_data``, ``_last``, ``_void``, ``_zero``, ``_erased``, ``_bank``, ``_desc``,
+       ``_fstart``
+     - in
+     - 1, 64, 1, 1, 1, 1, 1, 4, 1
+     - Store words of input capture, one per clock, with the window's flags (see Input capture)
+   * - ``spad_cap_in_on``
+     - out
+     - 1
+     - ``CAP_MODE`` is 1, so the sequencer offers its windows
+   * - ``seq_idle``, ``seq_src_free``
+     - in
+     - 1, 1
+     - Sequencer idle, and its input stage is waiting with no run in progress
+   * - ``spad_src_hold``, ``spad_src_run``
+     - out
+     - 1, 1
+     - A start is being decided, and a run is active
+   * - ``spad_src_valid``, ``_data``, ``_tag``, ``_tail``, ``_last``, ``seq_src_ready``
+     - out, in
+     - 1, 64, 1, 1, 1, 1
+     - Store words of a run, taken where valid and ready are both high
+   * - ``spad_eq_valid``, ``spad_eq_ready``
+     - out
+     - 1, 1
+     - Output-buffer handshake passed on to the demapper and back to post-processing, cut from the
+       demapper and tied to capture during a run
 
 The weight, parameter and table read ports and the bank ownership signals are listed in their sections
 below.
@@ -146,7 +200,7 @@ Loader
 ------
 
 A write of the ``LOAD_START`` control word requests a load. The request is refused when the bank is the
-current ``PRIMARY`` bank of the sequencer, or when a load is already waiting or running. An accepted request
+current ``PRIMARY`` bank of the sequencer and valid, or when a load is already waiting or running. An accepted request
 moves the loader through four states.
 
 .. list-table::
@@ -238,14 +292,134 @@ valid. Because every engine and post-processing read of bank ``b`` belongs to a 
 it, no read of bank ``b`` is requested while the loader owns it. When the load ends, ``spad_load_req_bank[b]``
 falls in the clock in which ``spad_bank_valid[b]`` takes its new value.
 
+Capture writer
+--------------
+
+``pkd_spad_cap`` has three parts: record assembly, the capture buffer and the write engine. It sees the
+output-buffer stream only where the demapper takes a beat, so it never holds the live path back.
+
+Record assembly decides at the first beat of each window. The window takes the next sequence number, and
+it is kept when capture is on and not stopped and the buffer has room for its data beats and its header.
+Otherwise it is dropped and counted at once. The symbols of a kept window are packed eight to a 128-bit
+data beat at their position in the window (erased ones as zero), and each full beat, and the last partial
+one, is written into the data RAM. The header (sequence number, frame number from the descriptor table,
+window index, bank and erased flag) is written into the record RAM with the window's last beat, so a
+record is visible to the write engine only when all its data is in place. The window index restarts at
+0 on a beat with ``pp_eq_fstart`` set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Implementation
+   * - Data beats
+     - 32 x 128 bits (``PKD_SPAD_CAP_BEATS``)
+     - ``pkd_ram_1r1w``
+   * - Record headers
+     - 16 x 70 bits (``PKD_SPAD_CAP_RECS``), header, data beat count, line count and epoch bit
+     - ``pkd_ram_1r1w``
+   * - Records in flight
+     - 4 x 28 bits (``PKD_SPAD_CAP_OUT``)
+     - registers
+
+Room is counted by reservation. A kept window reserves its data beats and a header entry at its first
+beat, and they are released when the write engine reads the beat or drops the record. The check therefore
+never depends on how far the window has been packed.
+
+The write engine takes the head record one clock after its header is read. A plan stage places the
+record by the ring rule of the interface specification against the write position ``P`` of the records
+already started and ``CAP_RD``, and registers the fit, the next position, the line address and the 4 KB
+split, so the ring arithmetic has a clock of its own and the record is decided in the next clock. When the record fits, the engine issues one address (two when the record
+crosses a 4 KB page) and then generates the record's beats, the header beat, the data beats from the RAM
+and zero padding, into a three-entry queue in front of the data channel, one beat per clock. The next
+record is placed in the clock after the last beat of the current one is generated, so a one-line record
+takes five clocks when the channels do not stall. When the record does not fit, or capture is stopped, it
+is dropped and its data beats are skipped. Up to four records wait for their responses. ``wvalid`` does
+not wait for ``awready``, as AXI4 requires. The memory models of the testbenches take a burst's data only
+after its address, and the protocol checker flags data that comes first.
+
+Write responses are matched to the records in flight in order. The last response of a record publishes it
+(``CAP_PTR`` moves to the position after it) when every response of the record was OKAY and capture is not
+stopped. An error response is counted, stops capture and leaves ``CAP_PTR`` at the failed record. A
+record whose responses return after the stop is counted as dropped.
+
+A SEQ commit toggles an epoch bit that every buffered and in-flight record carries. Records of the old
+epoch are discarded without a count when they reach the head, and their responses are taken without
+effect, so the commit needs no flush of the RAMs. It also clears ``CAP_STOPPED`` and sets ``CAP_PTR``,
+``P`` and ``CAP_SEQ`` to 0.
+
+Input capture
+-------------
+
+The capture reader ``pkd_seq_cap`` sits in the sequencer beside the window store. It queues the erasure
+record of every window (descriptor, frame start, held and bad bits) in a ``pkd_ram_1r1w`` of the record
+depth, and the bank vectors of every batch as it is formed in an eight-entry queue. A window is taken
+when both its record and its batch are known, so its bank is the one its tags carry, fill-mark rule
+included. When either queue is full, the windows that do not fit are counted and later taken as void
+windows, so the order between the two queues is kept.
+
+A window walks its ``K1 / 4`` words from the first word of its span, one word per clock. A read is
+issued only in a clock in which the tile fetch does not read the store, and the store bank's read port
+is switched to capture for that clock. The tile fetch reads all four banks together and uses the data
+in the next clock only after its own read, so capture data and tile data never mix. A window with no
+bank, or whose span touches a dropped segment or lies before the episode, reads nothing and sends zero
+words. For window ``w`` with ``a`` lead segments in a ring of ``S`` segments, the writer rewrites the
+window's oldest slot only when it reaches segment ``w - a + S``, so a read is safe while
+``seq_seg_done`` is below that limit. The limit is
+checked before the first read and at the last one, because the segment count only grows, and a window
+that fails it is sent void, which drops it whole in ``pkd_spad_cap``. Each word is registered and sent
+two clocks after its read.
+
+``pkd_spad_cap`` takes these words in place of the output-buffer beats. Four samples fill half a data
+beat, the record has ``K1`` samples, and the header takes the bank, descriptor and erased flag of the
+window. A void window is refused at its first word (counted in ``CAP_DROP``), or, when it becomes void at
+its last word, its header is written with a void bit and the write engine drops it at the head.
+
+Memory-sourced runs
+-------------------
+
+A write of ``SRC_START`` sets ``spad_src_hold`` for one clock, and the start is decided in that clock from
+``seq_idle`` and ``seq_src_free``. The hold also keeps the sequencer from starting a lock episode, so
+the two never meet. An accepted start raises ``spad_src_run`` and starts ``pkd_spad_src``, which sizes the
+run in three clocks (own-segment words ``SRC_COUNT * STEP / 2``, stream words
+``(2 * STEP * (SRC_COUNT - 1) + K1) / 4``, and the larger of the two to send). It issues bursts that end
+at 256-byte boundaries when its 32-beat buffer has room for them, keeps the error flag of each burst in a
+four-entry queue, and hands out a burst's beats only when its last beat has arrived, so a read error tags
+every word of the burst. Words past the stream are zero, and words past the last window's own segment
+carry ``spad_src_tail``.
+
+``pkd_seq_src`` clears the sequencer three clocks after the run starts, once the geometry with a lead of
+0 and a whole-window reach has settled, and then passes the words to the store writer in place of the
+live input. It takes a word only when the writer will not drop its segment, by the writer's own rule on
+its own count of segments. Tail words are written but marked like padding, so they make no window, and
+``SRC_COUNT`` windows are built. After the last word it signals the end of the episode, the writer pads
+as after a loss of lock, and the sequencer restarts. While the run is active the bank choice receives a
+distance report of "none" for every assigned window, because the demapper sees nothing. When the run
+ends, ``pkd_seq_src`` clears the sequencer again with the live geometry before the input stage may start.
+
+During the run ``spad_eq_valid`` is held low, and ``spad_eq_ready`` comes from capture, which is ready at
+a window's first beat only when its buffer has room for the record. The write engine waits while the ring
+is full instead of dropping. The run ends when ``SRC_COUNT`` windows have been offered to capture, no
+record is buffered or in flight and the reader is idle. ``SRC_ERR`` counts records of the run whose held
+bit is set, in the sequencer.
+
 Verification
 ------------
 
 The bound checker ``pkd_spad_chk`` checks the AR channel (stable while waiting, fixed size, burst type,
-cache and ID, at most 16 beats, no 4 KB crossing, at most four bursts outstanding), idle write channels,
+cache and ID, at most 16 beats, no 4 KB crossing, at most four bursts of each ID outstanding), the fixed fields and
+strobes of the write channels,
 that the loader writes a bank only while it owns it, that no read of an owned bank is requested, that a
 read names a valid bank, that ``RUN`` begins only after ``spad_load_req_bank`` was high and ``seq_bank_free``
-seen high, and one-clock event pulses.
+seen high, and one-clock event pulses. Its module ``pkd_spad_cap_chk``, bound to ``pkd_spad_cap``,
+checks that the address and data channels hold while they wait, that every burst is whole lines inside
+one 4 KB page with as many beats as its address asked for, the buffer bounds, that data is written only for
+a kept window, that responses come only for records in flight, that ``CAP_PTR`` and the write position stay
+inside the ring, and the event ranges. ``pkd_spad_src_chk`` checks the source buffer and burst queue
+bounds, that beats arrive only during a run and that a word holds until the sequencer takes it, and
+``pkd_seq_cap_chk`` that capture reads one store bank only in clocks without a tile fetch. The
+memory-sourced runs are exercised at the top level by ``top_capture_src``.
 
 The tests below run both builds under ``make test``. Their images come from ``gen.py``, which writes them
 in the format of the interface specification, and the testbench compares every read-back against the image
@@ -265,5 +439,30 @@ latency per burst and random gaps between beats, and fails on a burst that cross
        completes within the bound, while the other bank is read throughout
    * - ``spad_fault``
      - SLVERR and DECERR injected at random beats (load aborted, bank invalid, outstanding bursts drained,
-       interrupt), a good load afterwards, and reset in the middle of a load with every output checked in
-       reset and a complete load after it
+       interrupt), a good load afterwards, reset in the middle of a load with every output checked in
+       reset, and after reset a load of the invalid primary bank (accepted) and a second one once it is
+       valid (refused)
+   * - ``spad_cap``
+     - Output-mode capture from an output-buffer stream with random gaps, ready, erasures, banks and frame
+       starts, against an AXI4 memory model with random ready on both write channels and random response
+       latency, and a software reader that checks every record (header, symbols, zero padding) in ring
+       order and advances ``CAP_RD``. Scenarios: capture off, a moderate rate with no drop, full rate with
+       write backpressure (drops), two-line records across 4 KB boundaries (split bursts), a seven-line
+       ring with a slow reader (wrap with a skipped tail, ring full), a ring too small for any record,
+       SLVERR after 20 records and DECERR on the first (capture stopped until a commit, counts), a refused
+       ``SRC_START``, reset under traffic, and a commit while records are buffered and in flight (none
+       of them published or counted). Every written, dropped and failed record is counted against
+       the windows offered, and the memory model fails a write into a record that is published and not yet
+       read. ``pkd_axi4_chk`` runs on all five channels.
+   * - ``spad_cap_input``
+     - Input capture on the whole chain, because the records come from the sequencer's window store: 12
+       frames of the four modulations at 4 samples per symbol, a ring of 48 records read by software, 10%
+       output backpressure. Every record's mode, bank, sequence and ring offset, the shared samples of
+       neighbouring windows, and the LLRs of every fully captured frame computed from the captured inputs
+       through the bank's network against the LLR port, bit for bit, and ``CAP_WRITTEN`` and ``CAP_DROP``
+       against ``CAP_SEQ``. It does not reach drops, placeholders or void windows.
+   * - ``spad_cap_sched``
+     - The schedule test of the sequencer (reference network, a stall to build a backlog) with input
+       capture forced on, so the capture reader reads the window store in every clock the tile fetch
+       leaves free. Its own check still requires every symbol bit-exact and 224 clocks per two batches,
+       and the bench fails if capture read no store word.

@@ -1,8 +1,10 @@
-The manager reads weight-bank images and, in a later release, writes captured windows. Every transaction
-is an INCR burst of full 128-bit beats (``awsize`` and ``arsize`` of 4, all strobes set) that never crosses
-a 4 KB boundary. ``arcache`` and ``awcache`` are ``4'b0011`` and the protection bits are ``3'b000``. Loads
-use ID 0 and capture uses ID 1. Reads may be outstanding several at a time and their data may return in any
-order of IDs, but a load's own bursts return in order because they share one ID.
+The manager reads weight-bank images and memory-sourced sample streams and writes capture records. Every
+transaction is an INCR burst of full 128-bit beats (``awsize`` and ``arsize`` of 4, all strobes set) that
+never crosses a 4 KB boundary. ``arcache`` and ``awcache`` are ``4'b0011`` and the protection bits are
+``3'b000``. Loads read with ID 0. Memory-source reads and capture writes use ID 1. Read bursts may be
+outstanding several at a time and their data may return in any order of IDs, but the bursts of one ID
+return in order. The write channels carry only capture, so their bursts and responses are in order. The
+read and write channels are independent, and neither waits for the other.
 
 Bank image
 ~~~~~~~~~~
@@ -74,13 +76,11 @@ a load completes and marks the bank invalid if they are wrong.
 Capture ring
 ~~~~~~~~~~~~
 
-Capture is not built in this release, and the manager never writes. The format below is the one that capture
-will use, so that software can be written against it.
-
-The ring is ``CAP_SIZE`` bytes at ``CAP_BASE``. Each captured window is one record of whole 64-byte lines written
-at ``CAP_PTR``, which advances by the record length and wraps to the base when the record would not fit before
-the end of the ring. A record never wraps inside itself, and the tail of the ring that it skips is left as it
-was.
+The ring is ``CAP_SIZE`` bytes at ``CAP_BASE``. Each window offered to capture becomes one record of whole
+64-byte lines, and the rules for placing and publishing records are given in the scratchpad section
+(Capture). A record is written with one burst, or with two when it crosses a 4 KB boundary, and its
+bursts are issued in order with their data. Up to four records can be in flight. A record never wraps
+inside itself, and the tail of the ring that it skips is left as it was.
 
 .. list-table::
    :header-rows: 1
@@ -88,14 +88,14 @@ was.
    * - Bytes of a record
      - Content
    * - 0 to 3
-     - Window sequence number, counting every window since the last SEQ commit
+     - Window sequence number, counting every window offered since the last SEQ commit from 0
    * - 4 to 5
-     - Frame number of the window's frame, from its descriptor
+     - Frame number of the window's frame, from its descriptor (0 for a memory-sourced window)
    * - 6
-     - Window index in its frame
+     - Window index in its frame, modulo 256 (window index of the run for a memory-sourced window)
    * - 7
-     - Bits 1 to 0 the capture mode (1 input window, 2 output symbols), bit 2 the bank, bit 3 set when any
-       sample or symbol of the record is erased
+     - Bits 1 to 0 the capture mode (1 input window, 2 output symbols), bit 2 the bank of the window's
+       tags, bit 3 set when any sample or symbol of the record is erased, bits 7 to 4 zero
    * - 8 to 15
      - Zero
    * - 16 onwards
@@ -103,5 +103,23 @@ was.
        ``K1`` T/2 samples for an input window and ``STEP`` symbols for an output window, padded with zeros to
        the next 64-byte line
 
-A window that cannot be written before the next one is ready is not written. It is counted as a dropped capture,
-the capture-dropped interrupt is raised, and the sequence number still counts it, so software sees the gap.
+The record length is therefore ``R = 64 * ceil((16 + 2 * n) / 64)`` bytes for ``n`` samples or symbols,
+64 bytes for an output record at ``STEP`` 16 and 128 bytes for an input record at ``K1`` 48. An erased
+symbol of an output record is written as zero, and so is every sample or symbol of a placeholder window
+(a window with no bank, a dropped segment, a loss of lock or a memory-source read error). An input record
+holds the INT8 samples as stored, with the erased bit set when any sample of the window is tagged. Its
+samples are zero and its erased bit is set when the window has no bank or its span touches a dropped
+segment or lies before the lock episode.
+
+Memory-sourced stream
+~~~~~~~~~~~~~~~~~~~~~
+
+A memory-sourced run reads a contiguous T/2 sample stream at ``SRC_BASE``. Each sample is two bytes, the
+INT8 real part in the low byte and the imaginary part in the high byte, so a beat holds eight samples and
+sample ``s`` lies at byte ``SRC_BASE + 2 * s``. Window ``w`` of the run (0 to ``SRC_COUNT - 1``) takes the
+samples ``2 * STEP * w`` to ``2 * STEP * w + K1 - 1``, so the stream holds
+``2 * STEP * (SRC_COUNT - 1) + K1`` samples, and the reads cover it in whole beats. The samples need no
+quantization and carry no erasure tag. Bursts end at the next 256-byte boundary or at the end of the
+stream, so a burst holds at most 16 beats. Up to four bursts of a run are outstanding, and a burst is
+issued only when the reader's 32-beat buffer has room for all of it, so ``rready`` never falls. A
+burst that returns SLVERR or DECERR on any beat erases every window that takes a sample from it.

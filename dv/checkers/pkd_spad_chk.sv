@@ -12,9 +12,16 @@ module pkd_spad_chk (
     input logic [2:0] m_axi_arprot,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
+    input logic [3:0] m_axi_rid,
     input logic m_axi_rvalid,
     input logic m_axi_rready,
     input logic m_axi_rlast,
+    input logic [3:0] m_axi_awid,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic [3:0] m_axi_awcache,
+    input logic [2:0] m_axi_awprot,
+    input logic [15:0] m_axi_wstrb,
     input logic m_axi_awvalid,
     input logic m_axi_wvalid,
     input logic [1:0] spad_state,
@@ -42,14 +49,19 @@ module pkd_spad_chk (
   localparam logic [1:0] ST_RUN = 2'd2;
   localparam int OUT_MAX = 4;
 
-  // Track outstanding bursts
+  // Track outstanding bursts of the loader (ID 0) and the memory source (ID 1)
   int outstanding;
+  int outstanding_src;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= 0;
+      outstanding_src <= 0;
     end else begin
-      outstanding <= outstanding + int'(m_axi_arvalid && m_axi_arready)
-                   - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      outstanding <= outstanding + int'(m_axi_arvalid && m_axi_arready && m_axi_arid == 4'd0)
+                   - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 4'd0);
+      outstanding_src <= outstanding_src
+                       + int'(m_axi_arvalid && m_axi_arready && m_axi_arid == 4'd1)
+                       - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 4'd1);
     end
   end
 
@@ -71,15 +83,17 @@ module pkd_spad_chk (
       m_axi_araddr
   ) && $stable(
       m_axi_arlen
+  ) && $stable(
+      m_axi_arid
   ))
   else $error("AR request changed before it was accepted");
 
-  // Every burst is a load burst of full beats
+  // Every burst is a load or memory-source burst of full beats
   ar_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> m_axi_arid == 4'd0 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01
+    m_axi_arvalid |-> m_axi_arid <= 4'd1 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01
       && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 && m_axi_araddr[3:0] == 4'd0)
-  else $error("AR fields differ from a load burst");
+  else $error("AR fields differ from a load or memory-source burst");
 
   ar_len :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen < 8'd16)
@@ -91,17 +105,25 @@ module pkd_spad_chk (
   else $error("burst crosses a 4 KB boundary");
 
   ar_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUT_MAX && outstanding >= 0)
-  else $error("more than %0d bursts outstanding", OUT_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding <= OUT_MAX && outstanding >= 0 && outstanding_src <= OUT_MAX && outstanding_src >= 0)
+  else $error("more than %0d bursts of one ID outstanding", OUT_MAX);
 
   r_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding > 0 |-> m_axi_rready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding > 0 || outstanding_src > 0 |-> m_axi_rready)
   else $error("data outstanding while rready is low");
 
-  // Write channels stay idle
-  w_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_awvalid && !m_axi_wvalid)
-  else $error("write channel active");
+  // Every write burst is a capture burst of full beats
+  aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awid == 4'd1 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01
+      && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000)
+  else $error("AW fields differ from a capture burst");
+
+  w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == 16'hFFFF)
+  else $error("write beat with strobes cleared");
 
   // Ownership
   own_one :
@@ -181,9 +203,16 @@ bind pkd_spad pkd_spad_chk u_pkd_spad_chk (
     .m_axi_arprot       (m_axi_arprot),
     .m_axi_arvalid      (m_axi_arvalid),
     .m_axi_arready      (m_axi_arready),
+    .m_axi_rid          (m_axi_rid),
     .m_axi_rvalid       (m_axi_rvalid),
     .m_axi_rready       (m_axi_rready),
     .m_axi_rlast        (m_axi_rlast),
+    .m_axi_awid         (m_axi_awid),
+    .m_axi_awsize       (m_axi_awsize),
+    .m_axi_awburst      (m_axi_awburst),
+    .m_axi_awcache      (m_axi_awcache),
+    .m_axi_awprot       (m_axi_awprot),
+    .m_axi_wstrb        (m_axi_wstrb),
     .m_axi_awvalid      (m_axi_awvalid),
     .m_axi_wvalid       (m_axi_wvalid),
     .spad_state         (spad_state),
@@ -205,4 +234,261 @@ bind pkd_spad pkd_spad_chk u_pkd_spad_chk (
     .spad_par_rd_bank_s1(spad_par_rd_bank_s1),
     .spad_irq_load_done (spad_irq_load_done),
     .spad_irq_load_err  (spad_irq_load_err)
+);
+
+// Capture writer checker
+
+module pkd_spad_cap_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] spad_cap_mode,
+    input logic [25:0] spad_cap_size,
+    input logic [31:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [127:0] m_axi_wdata,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [25:0] spad_cap_ptr,
+    input logic [25:0] spad_cap_wpos,
+    input logic [5:0] spad_cap_dres,
+    input logic [4:0] spad_cap_rres,
+    input logic [4:0] spad_cap_rcnt,
+    input logic [2:0] spad_cap_fcnt,
+    input logic [1:0] spad_cap_wq_cnt,
+    input logic spad_cap_dpush,
+    input logic spad_cap_kept,
+    input logic spad_cap_take,
+    input logic spad_cap_open,
+    input logic spad_cap_go,
+    input logic spad_cap_gen,
+    input logic [2:0] spad_cap_evt_written,
+    input logic [2:0] spad_cap_evt_drop,
+    input logic [2:0] spad_cap_evt_err
+);
+
+  localparam int BEATS = 32;
+  localparam int RECS = 16;
+  localparam int OUT_MAX = 4;
+
+  // Count the beats of the burst on the data channel
+  int w_beats;
+  int aw_len_q[$];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_beats <= 0;
+      aw_len_q.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) aw_len_q.push_back(int'(m_axi_awlen));
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (m_axi_wlast) begin
+          if (aw_len_q.size() > 0 && w_beats != aw_len_q[0])
+            $error(
+                "burst of %0d beats where the address asked for %0d", w_beats + 1, aw_len_q[0] + 1
+            );
+          if (aw_len_q.size() > 0) void'(aw_len_q.pop_front());
+          w_beats <= 0;
+        end else begin
+          w_beats <= w_beats + 1;
+        end
+      end
+    end
+  end
+
+  // Address and data hold while waiting
+  aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ))
+  else $error("AW request changed before it was accepted");
+
+  w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ))
+  else $error("W beat changed before it was accepted");
+
+  // Bursts of whole lines inside one 4 KB page
+  aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen[1:0] == 2'b11 && m_axi_awlen < 8'd16
+      && 13'(m_axi_awaddr[11:0]) + 13'((m_axi_awlen + 9'd1) * 16) <= 13'd4096)
+  else $error("capture burst not of whole lines inside a 4 KB page");
+
+  // Buffer bounds
+  buf_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_cap_dres <= BEATS && spad_cap_rres <= RECS && spad_cap_rcnt <= spad_cap_rres
+      && spad_cap_fcnt <= OUT_MAX && spad_cap_wq_cnt <= 2'd3)
+  else $error("capture buffer bound exceeded");
+
+  // Data is written only for a kept window
+  dpush_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_cap_dpush |-> spad_cap_take && spad_cap_kept)
+  else $error("capture data written for a window that was not kept");
+
+  // One record is generated at a time
+  go_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_cap_go |-> !spad_cap_gen)
+  else $error("record started while another one is generated");
+
+  // Responses only for bursts in flight
+  b_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> spad_cap_fcnt != 3'd0)
+  else $error("write response with no record in flight");
+
+  // Published pointer lies inside the ring
+  ptr_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_cap_mode != 2'd0 && spad_cap_size != 26'd0 && $stable(
+      spad_cap_size
+  ) |-> spad_cap_ptr < spad_cap_size && spad_cap_wpos < spad_cap_size)
+  else $error("capture pointer outside the ring");
+
+  // One record outcome of each kind per clock, drops at most three
+  evt_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_cap_evt_written <= 3'd1 && spad_cap_evt_err <= 3'd1 && spad_cap_evt_drop <= 3'd3)
+  else $error("capture event out of range");
+
+endmodule
+
+bind pkd_spad_cap pkd_spad_cap_chk u_pkd_spad_cap_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .spad_cap_mode       (spad_cap_mode),
+    .spad_cap_size       (spad_cap_size),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_wdata         (m_axi_wdata),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .spad_cap_ptr        (spad_cap_ptr),
+    .spad_cap_wpos       (spad_cap_wpos),
+    .spad_cap_dres       (spad_cap_dres),
+    .spad_cap_rres       (spad_cap_rres),
+    .spad_cap_rcnt       (spad_cap_rcnt),
+    .spad_cap_fcnt       (spad_cap_fcnt),
+    .spad_cap_wq_cnt     (spad_cap_wq_cnt),
+    .spad_cap_dpush      (spad_cap_dpush),
+    .spad_cap_kept       (spad_cap_kept),
+    .spad_cap_take       (spad_cap_u_take),
+    .spad_cap_open       (spad_cap_open),
+    .spad_cap_go         (spad_cap_go),
+    .spad_cap_gen        (spad_cap_gen),
+    .spad_cap_evt_written(spad_cap_evt_written),
+    .spad_cap_evt_drop   (spad_cap_evt_drop),
+    .spad_cap_evt_err    (spad_cap_evt_err)
+);
+
+// Memory-source reader checker
+
+module pkd_spad_src_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic spad_src_active,
+    input logic spad_src_valid,
+    input logic seq_src_ready,
+    input logic [63:0] spad_src_data,
+    input logic spad_src_last,
+    input logic [5:0] src_rsv,
+    input logic [2:0] src_bq_cnt,
+    input logic src_r_hs,
+    input logic src_fetch,
+    input logic src_hb_pend
+);
+
+  // Reserved beats bound the buffer, so read data never waits
+  src_room :
+  assert property (@(posedge clk) disable iff (!rst_n) src_rsv <= 6'd32 && src_bq_cnt <= 3'd4)
+  else $error("memory-source buffer or burst queue over its bound");
+
+  src_beat_active :
+  assert property (@(posedge clk) disable iff (!rst_n) src_r_hs |-> spad_src_active)
+  else $error("memory-source beat outside a run");
+
+  src_fetch_once :
+  assert property (@(posedge clk) disable iff (!rst_n) src_fetch |-> !src_hb_pend)
+  else $error("memory-source buffer read while a read is pending");
+
+  // A word waits with its data until the sequencer takes it
+  src_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_src_valid && !seq_src_ready |=> spad_src_valid && $stable(
+      spad_src_data
+  ) && $stable(
+      spad_src_last
+  ))
+  else $error("memory-source word changed before it was taken");
+
+endmodule
+
+bind pkd_spad_src pkd_spad_src_chk u_pkd_spad_src_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .spad_src_active(spad_src_active),
+    .spad_src_valid (spad_src_valid),
+    .seq_src_ready  (seq_src_ready),
+    .spad_src_data  (spad_src_data),
+    .spad_src_last  (spad_src_last),
+    .src_rsv        (src_rsv),
+    .src_bq_cnt     (src_bq_cnt),
+    .src_r_hs       (src_r_hs),
+    .src_fetch      (src_fetch),
+    .src_hb_pend    (src_hb_pend)
+);
+
+// Input-capture store reader checker
+
+module pkd_seq_cap_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic seq_tile_rd,
+    input logic [3:0] seq_cap_rd_en,
+    input logic cap_take,
+    input logic cap_act,
+    input logic bq_push,
+    input logic [3:0] bq_cnt
+);
+
+  // Capture reads a store bank only in clocks the tile fetch leaves free
+  cap_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_cap_rd_en != 4'd0 |-> !seq_tile_rd && $onehot(seq_cap_rd_en))
+  else $error("capture read of the window store in a tile-fetch clock");
+
+  cap_one_window :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_take |-> !cap_act)
+  else $error("capture took a window while one is open");
+
+  cap_batches :
+  assert property (@(posedge clk) disable iff (!rst_n) bq_cnt <= 4'd8)
+  else $error("capture batch queue over its bound");
+
+endmodule
+
+bind pkd_seq_cap pkd_seq_cap_chk u_pkd_seq_cap_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .seq_tile_rd  (seq_tile_rd),
+    .seq_cap_rd_en(seq_cap_rd_en),
+    .cap_take     (cap_take),
+    .cap_act      (cap_act),
+    .bq_push      (bq_push),
+    .bq_cnt       (bq_cnt)
 );

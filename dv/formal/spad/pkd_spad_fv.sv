@@ -123,6 +123,12 @@ module pkd_spad_fv (
   wire spad_irq_load_done;
   wire spad_irq_load_err;
   wire spad_irq_load_refused;
+  wire [PKD_EVT_W-1:0] spad_evt_cap_written;
+  wire [PKD_EVT_W-1:0] spad_evt_cap_drop;
+  wire [PKD_EVT_W-1:0] spad_evt_cap_err;
+  wire spad_irq_cap_drop;
+  wire spad_irq_cap_err;
+  wire spad_irq_src_err;
 
   pkd_spad #(
       .LANES(1),
@@ -170,6 +176,41 @@ module pkd_spad_fv (
       .reg_seq_k1           (reg_seq_k1),
       .reg_seq_step         (reg_seq_step),
       .reg_seq_primary      (reg_seq_primary),
+      .reg_cmt_seq          (1'b0),
+      .fsc_desc_tab         ({(PKD_DESC_N * PKD_DESC_W) {1'b0}}),
+      .pp_eq_valid          (1'b0),
+      .dmap_eq_ready        (1'b0),
+      .pp_eq_cnt            (1'b0),
+      .pp_eq_i              ({PKD_EQ_W{1'b0}}),
+      .pp_eq_q              ({PKD_EQ_W{1'b0}}),
+      .pp_eq_erase          (1'b0),
+      .pp_eq_desc           ({PKD_DESC_IDX_W{1'b0}}),
+      .pp_eq_bank           (1'b0),
+      .pp_eq_fstart         (1'b0),
+      .pp_eq_wlast          (1'b0),
+      .seq_cap_valid        (1'b0),
+      .seq_cap_data         (64'd0),
+      .seq_cap_last         (1'b0),
+      .seq_cap_void         (1'b0),
+      .seq_cap_zero         (1'b0),
+      .seq_cap_erased       (1'b0),
+      .seq_cap_bank         (1'b0),
+      .seq_cap_desc         ({PKD_DESC_IDX_W{1'b0}}),
+      .seq_cap_fstart       (1'b0),
+      .spad_cap_in_on       (),
+      .seq_idle             (1'b0),
+      .seq_src_free         (1'b0),
+      .seq_src_ready        (1'b0),
+      .spad_src_hold        (),
+      .spad_src_run         (),
+      .spad_src_valid       (),
+      .spad_src_data        (),
+      .spad_src_tag         (),
+      .spad_src_tail        (),
+      .spad_src_last        (),
+      .spad_eq_valid        (),
+      .spad_eq_ready        (),
+      .spad_irq_src_done    (),
       .mxe_wt_rd_en         (mxe_wt_rd_en),
       .mxe_wt_rd_bank       (mxe_wt_rd_bank),
       .mxe_wt_rd_addr       (mxe_wt_rd_addr),
@@ -197,7 +238,13 @@ module pkd_spad_fv (
       .spad_evt_load_refused(spad_evt_load_refused),
       .spad_irq_load_done   (spad_irq_load_done),
       .spad_irq_load_err    (spad_irq_load_err),
-      .spad_irq_load_refused(spad_irq_load_refused)
+      .spad_irq_load_refused(spad_irq_load_refused),
+      .spad_evt_cap_written (spad_evt_cap_written),
+      .spad_evt_cap_drop    (spad_evt_cap_drop),
+      .spad_evt_cap_err     (spad_evt_cap_err),
+      .spad_irq_cap_drop    (spad_irq_cap_drop),
+      .spad_irq_cap_err     (spad_irq_cap_err),
+      .spad_irq_src_err     (spad_irq_src_err)
   );
 
   // Start in reset

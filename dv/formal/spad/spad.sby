@@ -7,16 +7,19 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . pkd_spad_fv.sv pkd_spad.v pkd_spad_rd.v pkd_spad_bank.v pkd_spad_chkimg.v pkd_ram_1p.v --top pkd_spad_fv
+read_slang -I . pkd_spad_fv.sv pkd_spad.v pkd_spad_rd.v pkd_spad_src.v pkd_spad_bank.v pkd_spad_chkimg.v pkd_spad_cap.v pkd_ram_1p.v pkd_ram_1r1w.v --top pkd_spad_fv
 prep -top pkd_spad_fv
 
 [files]
 dv/formal/spad/pkd_spad_fv.sv
 rtl/spad/pkd_spad.v
 rtl/spad/pkd_spad_rd.v
+rtl/spad/pkd_spad_src.v
 rtl/spad/pkd_spad_bank.v
 rtl/spad/pkd_spad_chkimg.v
+rtl/spad/pkd_spad_cap.v
 rtl/common/pkd_ram_1p.v
+rtl/common/pkd_ram_1r1w.v
 rtl/include/pkd_defs.vh
 rtl/include/pkd_job.vh
 rtl/include/pkd_bank.vh

@@ -96,6 +96,12 @@ module spad_harness #(
   logic spad_irq_load_done;
   logic spad_irq_load_err;
   logic spad_irq_load_refused;
+  logic [2:0] spad_evt_cap_written;
+  logic [2:0] spad_evt_cap_drop;
+  logic [2:0] spad_evt_cap_err;
+  logic spad_irq_cap_drop;
+  logic spad_irq_cap_err;
+  logic spad_irq_src_err;
 
   spad_axi_mem #(
       .LAT_MAX(LAT_MAX),
@@ -165,6 +171,18 @@ module spad_harness #(
       .reg_seq_k1           (reg_seq_k1),
       .reg_seq_step         (reg_seq_step),
       .reg_seq_primary      (reg_seq_primary),
+      .reg_cmt_seq          (1'b0),
+      .fsc_desc_tab         ('0),
+      .pp_eq_valid          (1'b0),
+      .dmap_eq_ready        (1'b0),
+      .pp_eq_cnt            ('0),
+      .pp_eq_i              ('0),
+      .pp_eq_q              ('0),
+      .pp_eq_erase          ('0),
+      .pp_eq_desc           ('0),
+      .pp_eq_bank           ('0),
+      .pp_eq_fstart         ('0),
+      .pp_eq_wlast          ('0),
       .mxe_wt_rd_en         (mxe_wt_rd_en),
       .mxe_wt_rd_bank       (mxe_wt_rd_bank),
       .mxe_wt_rd_addr       (mxe_wt_rd_addr),
@@ -192,7 +210,36 @@ module spad_harness #(
       .spad_evt_load_refused(spad_evt_load_refused),
       .spad_irq_load_done   (spad_irq_load_done),
       .spad_irq_load_err    (spad_irq_load_err),
-      .spad_irq_load_refused(spad_irq_load_refused)
+      .spad_irq_load_refused(spad_irq_load_refused),
+      .spad_evt_cap_written (spad_evt_cap_written),
+      .spad_evt_cap_drop    (spad_evt_cap_drop),
+      .spad_evt_cap_err     (spad_evt_cap_err),
+      .spad_irq_cap_drop    (spad_irq_cap_drop),
+      .spad_irq_cap_err     (spad_irq_cap_err),
+      .seq_cap_valid        (1'b0),
+      .seq_cap_data         (64'd0),
+      .seq_cap_last         (1'b0),
+      .seq_cap_void         (1'b0),
+      .seq_cap_zero         (1'b0),
+      .seq_cap_erased       (1'b0),
+      .seq_cap_bank         (1'b0),
+      .seq_cap_desc         (4'd0),
+      .seq_cap_fstart       (1'b0),
+      .spad_cap_in_on       (),
+      .seq_idle             (1'b0),
+      .seq_src_free         (1'b0),
+      .seq_src_ready        (1'b0),
+      .spad_src_hold        (),
+      .spad_src_run         (),
+      .spad_src_valid       (),
+      .spad_src_data        (),
+      .spad_src_tag         (),
+      .spad_src_tail        (),
+      .spad_src_last        (),
+      .spad_eq_valid        (),
+      .spad_eq_ready        (),
+      .spad_irq_src_done    (),
+      .spad_irq_src_err     (spad_irq_src_err)
   );
 
   // Images and the bank contents they should leave
@@ -328,10 +375,10 @@ module spad_harness #(
       reg_seq_step <= image_step[image];
     end
     @(posedge clk);
-    reg_spad_ctl <= {23'd0, 1'b1, 7'd0, bank[0], image_base[image][31:6], 6'd0};
-    reg_spad_ctl_wr <= 2'b10;
+    reg_spad_ctl[63:0] <= {23'd0, 1'b1, 7'd0, bank[0], image_base[image][31:6], 6'd0};
+    reg_spad_ctl_wr <= 4'b0010;
     @(posedge clk);
-    reg_spad_ctl_wr <= 2'b00;
+    reg_spad_ctl_wr <= 4'b0000;
   endtask
 
   // Wait for the running load to end and check its outcome
@@ -472,8 +519,9 @@ module spad_harness #(
     $display("  up to %0d bursts outstanding", u_mem.max_outstanding);
     read_back(1);
 
-    $display("phase 2: a load of the primary bank is refused");
-    refuse(0, 1, PKD_SPAD_LOAD_REF_PRIMARY);
+    $display("phase 2: a load of the primary bank is refused while that bank is valid");
+    reg_seq_primary <= 1'b1;
+    refuse(1, 1, PKD_SPAD_LOAD_REF_PRIMARY);
 
     $display("phase 3: load bank 0, and a request during the load is refused");
     reg_seq_primary <= 1'b1;
@@ -564,9 +612,10 @@ module spad_harness #(
     check_reset(3);
     seq_bank_free <= 2'b11;
 
-    $display("phase 4: both banks load after reset");
-    reg_seq_primary <= 1'b1;
+    $display("phase 4: both banks load after reset, the invalid primary bank first");
+    reg_seq_primary <= 1'b0;
     load(0, 0, image_expect[0]);
+    refuse(0, 0, PKD_SPAD_LOAD_REF_PRIMARY);
     reg_seq_primary <= 1'b0;
     load(1, 1, image_expect[1]);
     read_back(0);

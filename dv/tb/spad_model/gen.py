@@ -78,7 +78,7 @@ def main():
     # List the requests: name, bank, primary, K1, STEP, kind, error beat, error response, hold
     ops = [
         ("good3", 1, 0, 48, 16, OP_LOAD, -1, 0, 0),
-        ("good1", 0, 0, 48, 16, OP_LOAD, -1, 0, 0),
+        ("good1", 1, 1, 48, 16, OP_LOAD, -1, 0, 0),
         ("good1", 0, 1, 48, 16, OP_BUSY, -1, 0, 300),
         ("magic", 0, 1, 48, 16, OP_LOAD, -1, 0, 0),
         ("good3", 1, 0, 48, 16, OP_LOAD, int(rng.integers(0, 1280)), RESP_SLVERR, 0),

@@ -133,6 +133,18 @@ module tb_spad_model;
       .reg_seq_k1           (reg_seq_k1),
       .reg_seq_step         (reg_seq_step),
       .reg_seq_primary      (reg_seq_primary),
+      .reg_cmt_seq          (1'b0),
+      .fsc_desc_tab         ('0),
+      .pp_eq_valid          (1'b0),
+      .dmap_eq_ready        (1'b0),
+      .pp_eq_cnt            ('0),
+      .pp_eq_i              ('0),
+      .pp_eq_q              ('0),
+      .pp_eq_erase          ('0),
+      .pp_eq_desc           ('0),
+      .pp_eq_bank           ('0),
+      .pp_eq_fstart         ('0),
+      .pp_eq_wlast          ('0),
       .mxe_wt_rd_en         (mxe_wt_rd_en),
       .mxe_wt_rd_bank       (mxe_wt_rd_bank),
       .mxe_wt_rd_addr       (mxe_wt_rd_addr),
@@ -160,7 +172,36 @@ module tb_spad_model;
       .spad_evt_load_refused(spad_evt_load_refused),
       .spad_irq_load_done   (spad_irq_load_done),
       .spad_irq_load_err    (spad_irq_load_err),
-      .spad_irq_load_refused(spad_irq_load_refused)
+      .spad_irq_load_refused(spad_irq_load_refused),
+      .spad_evt_cap_written (),
+      .spad_evt_cap_drop    (),
+      .spad_evt_cap_err     (),
+      .spad_irq_cap_drop    (),
+      .spad_irq_cap_err     (),
+      .seq_cap_valid        (1'b0),
+      .seq_cap_data         (64'd0),
+      .seq_cap_last         (1'b0),
+      .seq_cap_void         (1'b0),
+      .seq_cap_zero         (1'b0),
+      .seq_cap_erased       (1'b0),
+      .seq_cap_bank         (1'b0),
+      .seq_cap_desc         (4'd0),
+      .seq_cap_fstart       (1'b0),
+      .spad_cap_in_on       (),
+      .seq_idle             (1'b0),
+      .seq_src_free         (1'b0),
+      .seq_src_ready        (1'b0),
+      .spad_src_hold        (),
+      .spad_src_run         (),
+      .spad_src_valid       (),
+      .spad_src_data        (),
+      .spad_src_tag         (),
+      .spad_src_tail        (),
+      .spad_src_last        (),
+      .spad_eq_valid        (),
+      .spad_eq_ready        (),
+      .spad_irq_src_done    (),
+      .spad_irq_src_err     ()
   );
 
   task automatic fail(input string reason);
@@ -409,12 +450,12 @@ module tb_spad_model;
   task automatic request(input int bank, input int base);
     @(negedge clk);
     reg_spad_ctl[31:0] = base & 32'hFFFF_FFC0;
-    reg_spad_ctl_wr = 2'b01;
+    reg_spad_ctl_wr = 4'b0001;
     @(negedge clk);
     reg_spad_ctl[63:32] = 32'h100 | bank;
-    reg_spad_ctl_wr = 2'b10;
+    reg_spad_ctl_wr = 4'b0010;
     @(negedge clk);
-    reg_spad_ctl_wr = 2'b00;
+    reg_spad_ctl_wr = 4'b0000;
   endtask
 
   function automatic int result();
