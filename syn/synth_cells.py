@@ -1,38 +1,54 @@
 #!/usr/bin/env python3
-"""Tabulate the unit synthesis runs and check each against the cell limit."""
+"""Tabulate the unit synthesis and timing runs and check each against the cell limit and the clock."""
 
 import argparse
 import os
 import re
 import sys
 
-CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells\s*$")
 MACRO = re.compile(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$")
+TIMING_KEYS = ("cells", "area", "wns", "tns", "start", "end", "depth")
 
 
-def read_stat(path, top):
-    """Return (cells, {macro: count}) of the top module in a Yosys stat report."""
-    cells = None
+def read_macros(path, top):
+    """Return {macro: count} of the top module in a Yosys stat report."""
     macros = {}
     inside = False
     with open(path) as handle:
         for line in handle:
             if line.startswith("=== "):
                 inside = line.strip() == f"=== {top} ==="
-                continue
-            if not inside:
-                continue
-            match = CELLS.match(line)
-            if match and cells is None:
-                cells = int(match.group(1))
-            match = MACRO.match(line)
-            if match:
-                macros[match.group(2)] = int(match.group(1))
-    return cells, macros
+            elif inside:
+                match = MACRO.match(line)
+                if match:
+                    macros[match.group(2)] = int(match.group(1))
+    return macros
+
+
+def read_timing(path):
+    """Return the figures of a timing report, or a reason why it cannot be used."""
+    figures = {}
+    with open(path) as handle:
+        for line in handle:
+            key, _, value = line.strip().partition(" ")
+            if key not in TIMING_KEYS or not value or key in figures:
+                return f"unparsed timing line '{line.strip()}'"
+            figures[key] = value
+    missing = [key for key in TIMING_KEYS if key not in figures]
+    if missing:
+        return "timing report lacks " + ", ".join(missing)
+    try:
+        figures["cells"] = int(figures["cells"])
+        figures["depth"] = int(figures["depth"])
+        for key in ("area", "wns", "tns"):
+            figures[key] = float(figures[key])
+    except ValueError:
+        return "timing report has a malformed number"
+    return figures
 
 
 def first_error(path):
-    """Return the flow's own error message, or else the first error line."""
+    """Return the tool's own error message, or else the first error line."""
     with open(path, errors="replace") as handle:
         lines = [line.strip() for line in handle]
     for marker in ("Error: ", "ERROR: "):
@@ -42,55 +58,75 @@ def first_error(path):
     for line in lines:
         if "ERROR" in line or "Error" in line:
             return line
-    return "no error line in the flow log"
+    return "no error line in the log"
+
+
+def read_run(run, top):
+    """Return the figures of one run, or a reason for its failure."""
+    for step, log in (("flow", "flow.log"), ("sta", "sta.log")):
+        rc_path = os.path.join(run, f"{step}.rc")
+        rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
+        if rc != "0":
+            log_path = os.path.join(run, log)
+            return f"{step} exit code {rc}: " + (
+                first_error(log_path) if os.path.exists(log_path) else "not run")
+    stat = os.path.join(run, "reports", "asap7", top, "base", "synth_stat.txt")
+    timing = os.path.join(run, "timing.txt")
+    for path in (stat, timing):
+        if not os.path.exists(path):
+            return f"no report {os.path.basename(path)}"
+    figures = read_timing(timing)
+    if isinstance(figures, str):
+        return figures
+    figures["macros"] = read_macros(stat, top)
+    return figures
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True)
     parser.add_argument("--limit", type=int, required=True)
+    parser.add_argument("--period", type=float, required=True)
     parser.add_argument("--units", required=True)
     parser.add_argument("--builds", required=True)
     args = parser.parse_args()
 
+    # Collect one row per unit and build
     failed = 0
     rows = []
     for build in args.builds.split():
         for unit in args.units.split():
-            top = f"pkd_{unit}"
-            run = os.path.join(args.dir, f"{unit}_{build}")
-            stat = os.path.join(run, "reports", "asap7", top, "base", "synth_stat.txt")
-            rc_path = os.path.join(run, "flow.rc")
-            rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
-            if rc != "0" or not os.path.exists(stat):
-                log = os.path.join(run, "flow.log")
-                reason = first_error(log) if os.path.exists(log) else "not run"
-                rows.append((unit, build, "-", "-", f"FAIL ({reason})"))
+            print(f"synth: reading {unit} {build}")
+            figures = read_run(os.path.join(args.dir, f"{unit}_{build}"), f"pkd_{unit}")
+            if isinstance(figures, str):
+                rows.append([unit, build] + ["-"] * 8 + [f"FAIL ({figures})"])
                 failed += 1
                 continue
-            cells, macros = read_stat(stat, top)
-            if cells is None:
-                rows.append((unit, build, "-", "-", "FAIL (no cell count in report)"))
-                failed += 1
-                continue
-            macro_text = " ".join(f"{count}x{name}" for name, count in sorted(macros.items()))
-            if cells < args.limit:
-                status = "under limit"
-            else:
-                status = f"OVER {args.limit}"
-                failed += 1
-            rows.append((unit, build, str(cells), macro_text or "none", status))
+            status = []
+            if figures["cells"] >= args.limit:
+                status.append(f"over {args.limit} cells")
+            if figures["wns"] < 0:
+                status.append(f"slack below 0 at {args.period:.0f} ps")
+            failed += bool(status)
+            macros = " ".join(f"{count}x{name}" for name, count in sorted(figures["macros"].items()))
+            rows.append([unit, build, str(figures["cells"]), f"{figures['area']:.0f}",
+                         f"{figures['wns']:.0f}", f"{figures['tns']:.0f}", str(figures["depth"]),
+                         figures["start"], figures["end"], macros or "none",
+                         "FAIL (" + ", ".join(status) + ")" if status else "pass"])
 
-    print(f"{'unit':6} {'build':6} {'cells':>8}  {'macros':40} status")
-    for unit, build, cells, macros, status in rows:
-        print(f"{unit:6} {build:6} {cells:>8}  {macros:40} {status}")
+    # Print the table and keep a copy beside the runs
+    print(f"{'unit':5} {'build':6} {'cells':>7} {'area':>7} {'wns':>6} {'tns':>10} {'depth':>5}  path, status")
+    for row in rows:
+        unit, build, cells, area, wns, tns, depth = row[:7]
+        print(f"{unit:5} {build:6} {cells:>7} {area:>7} {wns:>6} {tns:>10} {depth:>5}  "
+              + ", ".join(row[7:]))
     with open(os.path.join(args.dir, "summary.txt"), "w") as handle:
         for row in rows:
             handle.write("\t".join(row) + "\n")
     if failed:
-        print(f"synth: {failed} of {len(rows)} runs failed or exceeded {args.limit} cells")
+        print(f"synth: {failed} of {len(rows)} runs failed, exceeded {args.limit} cells or missed timing")
         return 1
-    print(f"synth: all {len(rows)} runs under {args.limit} cells")
+    print(f"synth: all {len(rows)} runs under {args.limit} cells with slack at or above 0")
     return 0
 
 

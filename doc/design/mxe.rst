@@ -251,7 +251,8 @@ loads. The weight word is registered per row, and the row's pre-additions are re
 the ``COLS`` PEs of that row. The activation mux and the column sum are registered per column and then
 copied into groups of 16 rows, each copy feeding 16 PEs of its column. The step controls travel with the
 groups. Inside a PE the three products are registered before the accumulator adders, so no stage holds
-more than one multiply or two adds.
+more than one multiply or two adds. Outside a step the two terms are forced to zero and the accumulators
+add zero, so they need no load enable.
 
 The shadow chain moves each column up by one row per clock during a drain. The shadows load in the clock
 after the last accumulation from the same adder outputs, and the load and the shift never meet because of

@@ -49,6 +49,8 @@ module pkd_mf #(
   localparam [POS_W-1:0] COEF_EDGE = COEF_EDGE_I[POS_W-1:0];
   localparam [POS_W-1:0] OUT_EDGE = OUT_EDGE_I[POS_W-1:0];
   localparam [POS_W-1:0] CMUL_BACK = CMUL_BACK_I[POS_W-1:0];
+  localparam integer LINE_DEPTH = 128 / PATHS;
+  localparam integer LINE_W = $clog2(LINE_DEPTH);
 
   // Configuration, the upper bits of the word are reserved
   // verilator lint_off UNUSEDSIGNAL
@@ -91,6 +93,13 @@ module pkd_mf #(
   wire [POS_W-1:0] mf_time_pos;
   wire [PATHS*16-1:0] mf_time_re;
   wire [PATHS*16-1:0] mf_time_im;
+
+  // Stage 1 feedback lines of both transforms
+  reg [LINE_W-1:0] mf_line_ptr;
+  wire [PATHS*32-1:0] mf_fft_line_wr;
+  wire [PATHS*32-1:0] mf_fft_line_rd;
+  wire [PATHS*32-1:0] mf_ifft_line_wr;
+  wire [PATHS*32-1:0] mf_ifft_line_rd;
 
   // Block records, index k holds the block that entered the transform k + 1 slots ago
   reg [RECS-1:0] mf_rec_valid;
@@ -179,6 +188,32 @@ module pkd_mf #(
 
   assign mf_idle = ~|mf_rec_valid;
 
+  // Keep the distance-128 lines of both transforms in one RAM
+  // Together they are over 4,096 bits, so they map to a macro instead of 8,192 flip-flops. Both lines
+  // advance every clock, so one pointer serves both. The word read at pointer + 1 arrives one clock later,
+  // exactly LINE_DEPTH clocks after it was written.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_line_ptr <= {LINE_W{1'b0}};
+    end else begin
+      mf_line_ptr <= mf_line_ptr + 1'b1;
+    end
+  end
+
+  pkd_ram_1r1w #(
+      .WIDTH (64 * PATHS),
+      .DEPTH (LINE_DEPTH),
+      .ADDR_W(LINE_W)
+  ) u_line (
+      .clk        (clk),
+      .ram_wr_en  (1'b1),
+      .ram_wr_addr(mf_line_ptr),
+      .ram_wr_data({mf_ifft_line_wr, mf_fft_line_wr}),
+      .ram_rd_en  (1'b1),
+      .ram_rd_addr(mf_line_ptr + 1'b1),
+      .ram_rd_data({mf_ifft_line_rd, mf_fft_line_rd})
+  );
+
   pkd_mf_fft #(
       .PATHS(PATHS),
       .POS_W(POS_W)
@@ -188,6 +223,8 @@ module pkd_mf #(
       .mf_pos_in (mf_fft_pos),
       .mf_re_in  (mf_fft_re),
       .mf_im_in  (mf_fft_im),
+      .mf_line_wr(mf_fft_line_wr),
+      .mf_line_rd(mf_fft_line_rd),
       .mf_pos_out(mf_spec_pos),
       .mf_re_out (mf_spec_re),
       .mf_im_out (mf_spec_im)
@@ -254,6 +291,8 @@ module pkd_mf #(
       .mf_pos_in (mf_prod_pos),
       .mf_re_in  (mf_prod_re),
       .mf_im_in  (mf_prod_im),
+      .mf_line_wr(mf_ifft_line_wr),
+      .mf_line_rd(mf_ifft_line_rd),
       .mf_pos_out(mf_time_pos),
       .mf_re_out (mf_time_re),
       .mf_im_out (mf_time_im)

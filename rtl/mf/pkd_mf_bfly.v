@@ -3,14 +3,17 @@
 module pkd_mf_bfly #(
     parameter integer PATHS = 8,
     parameter integer POS_W = 5,
-    parameter integer DIST  = 128,
-    parameter integer SHIFT = 1
+    parameter integer DIST = 128,
+    parameter integer SHIFT = 1,
+    parameter integer EXT_LINE = 0
 ) (
     input  wire                clk,
     input  wire                rst_n,
     input  wire [   POS_W-1:0] mf_pos_in,
     input  wire [PATHS*16-1:0] mf_re_in,
     input  wire [PATHS*16-1:0] mf_im_in,
+    output wire [PATHS*32-1:0] mf_line_wr,
+    input  wire [PATHS*32-1:0] mf_line_rd,
     output reg  [   POS_W-1:0] mf_pos_out,
     output wire [PATHS*16-1:0] mf_re_out,
     output wire [PATHS*16-1:0] mf_im_out
@@ -57,20 +60,30 @@ module pkd_mf_bfly #(
     if (DELAY > 0) begin : g_sdf
       for (path = 0; path < PATHS; path = path + 1) begin : g_path
         pkd_mf_sdf #(
-            .DELAY(DELAY),
-            .SHIFT(SHIFT)
+            .DELAY   (DELAY),
+            .SHIFT   (SHIFT),
+            .EXT_LINE(EXT_LINE)
         ) u_sdf (
             .clk       (clk),
             .mf_half_in(mf_pos_in[HALF_BIT]),
             .mf_re_in  (mf_re_in[16*path+:16]),
             .mf_im_in  (mf_im_in[16*path+:16]),
+            .mf_line_wr(mf_line_wr[32*path+:32]),
+            .mf_line_rd(mf_line_rd[32*path+:32]),
             .mf_re_out (mf_re_out[16*path+:16]),
             .mf_im_out (mf_im_out[16*path+:16])
         );
       end
     end else begin : g_spatial
-      reg [PATHS*16-1:0] mf_re_s1;
-      reg [PATHS*16-1:0] mf_im_s1;
+      reg  [PATHS*16-1:0] mf_re_s1;
+      reg  [PATHS*16-1:0] mf_im_s1;
+
+      // A spatial stage has no line
+      // verilator lint_off UNUSEDSIGNAL
+      wire [PATHS*32-1:0] mf_line_idle = mf_line_rd;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign mf_line_wr = {PATHS * 32{1'b0}};
       for (path = 0; path < PATHS; path = path + 1) begin : g_path
         if ((path & DIST) == 0) begin : g_pair
           wire signed [15:0] mf_ur = mf_re_in[16*path+:16];

@@ -9,6 +9,8 @@ module pkd_mf_fft #(
     input  wire [   POS_W-1:0] mf_pos_in,
     input  wire [PATHS*16-1:0] mf_re_in,
     input  wire [PATHS*16-1:0] mf_im_in,
+    output wire [PATHS*32-1:0] mf_line_wr,
+    input  wire [PATHS*32-1:0] mf_line_rd,
     output wire [   POS_W-1:0] mf_pos_out,
     output wire [PATHS*16-1:0] mf_re_out,
     output wire [PATHS*16-1:0] mf_im_out
@@ -21,6 +23,11 @@ module pkd_mf_fft #(
   wire [PATHS*16-1:0] mf_re [0:NODES-1];
   wire [PATHS*16-1:0] mf_im [0:NODES-1];
 
+  // Stages 2 to 8 keep their own lines, so the words entering them are not read here
+  // verilator lint_off UNUSEDSIGNAL
+  wire [PATHS*32-1:0] mf_local_wr[2:8];
+  // verilator lint_on UNUSEDSIGNAL
+
   assign mf_pos[0] = mf_pos_in;
   assign mf_re[0]  = mf_re_in;
   assign mf_im[0]  = mf_im_in;
@@ -29,14 +36,17 @@ module pkd_mf_fft #(
   pkd_mf_bfly #(
       .PATHS(PATHS),
       .POS_W(POS_W),
-      .DIST (128),
-      .SHIFT(SHIFT)
+      .DIST(128),
+      .SHIFT(SHIFT),
+      .EXT_LINE(1)
   ) u_s1 (
       .clk       (clk),
       .rst_n     (rst_n),
       .mf_pos_in (mf_pos[0]),
       .mf_re_in  (mf_re[0]),
       .mf_im_in  (mf_im[0]),
+      .mf_line_wr(mf_line_wr),
+      .mf_line_rd(mf_line_rd),
       .mf_pos_out(mf_pos[1]),
       .mf_re_out (mf_re[1]),
       .mf_im_out (mf_im[1])
@@ -71,6 +81,8 @@ module pkd_mf_fft #(
       .mf_pos_in (mf_pos[2]),
       .mf_re_in  (mf_re[2]),
       .mf_im_in  (mf_im[2]),
+      .mf_line_wr(mf_local_wr[2]),
+      .mf_line_rd({PATHS * 32{1'b0}}),
       .mf_pos_out(mf_pos[3]),
       .mf_re_out (mf_re[3]),
       .mf_im_out (mf_im[3])
@@ -104,6 +116,8 @@ module pkd_mf_fft #(
       .mf_pos_in (mf_pos[4]),
       .mf_re_in  (mf_re[4]),
       .mf_im_in  (mf_im[4]),
+      .mf_line_wr(mf_local_wr[3]),
+      .mf_line_rd({PATHS * 32{1'b0}}),
       .mf_pos_out(mf_pos[5]),
       .mf_re_out (mf_re[5]),
       .mf_im_out (mf_im[5])
@@ -136,6 +150,8 @@ module pkd_mf_fft #(
       .mf_pos_in (mf_pos[6]),
       .mf_re_in  (mf_re[6]),
       .mf_im_in  (mf_im[6]),
+      .mf_line_wr(mf_local_wr[4]),
+      .mf_line_rd({PATHS * 32{1'b0}}),
       .mf_pos_out(mf_pos[7]),
       .mf_re_out (mf_re[7]),
       .mf_im_out (mf_im[7])
@@ -170,6 +186,8 @@ module pkd_mf_fft #(
       .mf_pos_in (mf_pos[8]),
       .mf_re_in  (mf_re[8]),
       .mf_im_in  (mf_im[8]),
+      .mf_line_wr(mf_local_wr[5]),
+      .mf_line_rd({PATHS * 32{1'b0}}),
       .mf_pos_out(mf_pos[9]),
       .mf_re_out (mf_re[9]),
       .mf_im_out (mf_im[9])
@@ -203,6 +221,8 @@ module pkd_mf_fft #(
       .mf_pos_in (mf_pos[10]),
       .mf_re_in  (mf_re[10]),
       .mf_im_in  (mf_im[10]),
+      .mf_line_wr(mf_local_wr[6]),
+      .mf_line_rd({PATHS * 32{1'b0}}),
       .mf_pos_out(mf_pos[11]),
       .mf_re_out (mf_re[11]),
       .mf_im_out (mf_im[11])
@@ -236,6 +256,8 @@ module pkd_mf_fft #(
       .mf_pos_in (mf_pos[12]),
       .mf_re_in  (mf_re[12]),
       .mf_im_in  (mf_im[12]),
+      .mf_line_wr(mf_local_wr[7]),
+      .mf_line_rd({PATHS * 32{1'b0}}),
       .mf_pos_out(mf_pos[13]),
       .mf_re_out (mf_re[13]),
       .mf_im_out (mf_im[13])
@@ -270,6 +292,8 @@ module pkd_mf_fft #(
       .mf_pos_in (mf_pos[14]),
       .mf_re_in  (mf_re[14]),
       .mf_im_in  (mf_im[14]),
+      .mf_line_wr(mf_local_wr[8]),
+      .mf_line_rd({PATHS * 32{1'b0}}),
       .mf_pos_out(mf_pos[15]),
       .mf_re_out (mf_re[15]),
       .mf_im_out (mf_im[15])

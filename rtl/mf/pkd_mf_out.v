@@ -89,32 +89,20 @@ module pkd_mf_out #(
     end
   end
 
+  // Keep both halves of a burst word in one row, so the buffer is one array of over 4,096 bits and
+  // maps to a macro, and read the whole row for either half
   pkd_ram_1r1w #(
-      .WIDTH (ENTRY_W),
+      .WIDTH (2 * ENTRY_W),
       .DEPTH (1 << ROW_W),
       .ADDR_W(ROW_W)
-  ) u_even (
+  ) u_pair (
       .clk        (clk),
       .ram_wr_en  (mf_wr_en),
       .ram_wr_addr(mf_wr_word[WORD_W-1:1]),
-      .ram_wr_data(mf_even_wr),
-      .ram_rd_en  (mf_rd_en & ~mf_rd_word[0]),
+      .ram_wr_data({mf_odd_wr, mf_even_wr}),
+      .ram_rd_en  (mf_rd_en),
       .ram_rd_addr(mf_rd_word[WORD_W-1:1]),
-      .ram_rd_data(mf_even_rd)
-  );
-
-  pkd_ram_1r1w #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (1 << ROW_W),
-      .ADDR_W(ROW_W)
-  ) u_odd (
-      .clk        (clk),
-      .ram_wr_en  (mf_wr_en),
-      .ram_wr_addr(mf_wr_word[WORD_W-1:1]),
-      .ram_wr_data(mf_odd_wr),
-      .ram_rd_en  (mf_rd_en & mf_rd_word[0]),
-      .ram_rd_addr(mf_rd_word[WORD_W-1:1]),
-      .ram_rd_data(mf_odd_rd)
+      .ram_rd_data({mf_odd_rd, mf_even_rd})
   );
 
   assign mf_pick = mf_rd_odd_s1 ? mf_odd_rd : mf_even_rd;

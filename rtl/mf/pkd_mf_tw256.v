@@ -32,16 +32,35 @@ module pkd_mf_tw256 #(
     for (path = 0; path < PATHS; path = path + 1) begin : g_path
       localparam [PATH_W-1:0] PATH_ID = path;
       wire [INDEX_W-1:0] mf_n = {mf_pos_in, PATH_ID};
-      wire [        7:0] mf_idx = {mf_n[5], mf_n[6], mf_n[7], mf_n[4:0]};
-      wire [       31:0] mf_cd;
+      wire [        2:0] mf_row = {mf_n[5], mf_n[6], mf_n[7]};
+      wire [INDEX_W-1:0] mf_exp = mf_row * mf_n[4:0];
+      wire [        1:0] mf_quad = mf_exp[7:6];
+      wire [        5:0] mf_ang = mf_exp[5:0];
+      wire               mf_upper = mf_ang > 6'd32;
+      wire [        5:0] mf_fold = mf_upper ? 6'd0 - mf_ang : mf_ang;
+      wire [       31:0] mf_cs;
+      wire [       15:0] mf_cos = mf_upper ? mf_cs[15:0] : mf_cs[31:16];
+      wire [       15:0] mf_sin = mf_upper ? mf_cs[31:16] : mf_cs[15:0];
+      reg  [       31:0] mf_cd;
       reg  [       31:0] mf_cd_s1;
       reg  [       15:0] mf_re_s1;
       reg  [       15:0] mf_im_s1;
 
+      // Look up the angle inside its quarter turn, folded onto the first eighth
       pkd_mf_twid u_twid (
-          .mf_twid_idx(mf_idx),
-          .mf_twid_cd (mf_cd)
+          .mf_twid_idx(mf_fold),
+          .mf_twid_cs (mf_cs)
       );
+
+      // Turn the pair into {cos, -sin} of the whole exponent
+      always @(*) begin
+        case (mf_quad)
+          2'd0: mf_cd = {mf_cos, 16'd0 - mf_sin};
+          2'd1: mf_cd = {16'd0 - mf_sin, 16'd0 - mf_cos};
+          2'd2: mf_cd = {16'd0 - mf_cos, mf_sin};
+          default: mf_cd = {mf_sin, mf_cos};
+        endcase
+      end
 
       // Register the table word beside the data
       always @(posedge clk) begin

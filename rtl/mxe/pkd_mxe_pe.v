@@ -43,18 +43,18 @@ module pkd_mxe_pe #(
   end
 
   // Combine the products and accumulate
-  assign mxe_pe_term_re = mxe_pe_p1_s5 - mxe_pe_p2_s5;
-  assign mxe_pe_term_im = mxe_pe_p1_s5 + mxe_pe_p3_s5;
-  assign mxe_pe_base_re = mxe_first_s5 ? {ACC_W{1'b0}} : mxe_pe_acc_re;
-  assign mxe_pe_base_im = mxe_first_s5 ? {ACC_W{1'b0}} : mxe_pe_acc_im;
+  // The terms are forced to zero outside a step, so the accumulators load every clock and hold by
+  // adding zero. That costs 36 AND gates instead of 64 enable multiplexers per element.
+  assign mxe_pe_term_re = mxe_vld_s5 ? mxe_pe_p1_s5 - mxe_pe_p2_s5 : 18'sd0;
+  assign mxe_pe_term_im = mxe_vld_s5 ? mxe_pe_p1_s5 + mxe_pe_p3_s5 : 18'sd0;
+  assign mxe_pe_base_re = (mxe_vld_s5 && mxe_first_s5) ? {ACC_W{1'b0}} : mxe_pe_acc_re;
+  assign mxe_pe_base_im = (mxe_vld_s5 && mxe_first_s5) ? {ACC_W{1'b0}} : mxe_pe_acc_im;
   assign mxe_pe_sum_re  = mxe_pe_base_re + {{(ACC_W - 18) {mxe_pe_term_re[17]}}, mxe_pe_term_re};
   assign mxe_pe_sum_im  = mxe_pe_base_im + {{(ACC_W - 18) {mxe_pe_term_im[17]}}, mxe_pe_term_im};
 
   always @(posedge clk) begin
-    if (mxe_vld_s5) begin
-      mxe_pe_acc_re <= mxe_pe_sum_re;
-      mxe_pe_acc_im <= mxe_pe_sum_im;
-    end
+    mxe_pe_acc_re <= mxe_pe_sum_re;
+    mxe_pe_acc_im <= mxe_pe_sum_im;
   end
 
   // Load the shadows at the last step, otherwise shift up the column

@@ -1,0 +1,54 @@
+# Slow-corner timing of one synthesized unit
+
+# Read the slow-corner libraries and the netlist
+foreach lib $::env(PKD_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(PKD_NETLIST)
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(PKD_SDC)
+
+# Leave out the reset tree, which has no buffers before placement
+set_false_path -from [get_ports rst_n]
+
+# Sum cells and area over the flat netlist
+set cells 0
+set area 0.0
+foreach inst [get_cells *] {
+  incr cells
+  set area [expr {$area + [get_property [get_property $inst liberty_cell] area]}]
+}
+
+# Find the worst setup path and its logic depth
+set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
+if {[llength $ends] == 0} {
+  puts "timing: no constrained path"
+  exit 1
+}
+set worst [lindex $ends 0]
+set start [get_full_name [get_property $worst startpoint]]
+set end [get_full_name [get_property $worst endpoint]]
+set depth [expr {[llength [get_ports -quiet $start]] ? 0 : -1}]
+foreach point [get_property $worst points] {
+  set pin [get_property $point pin]
+  set name [get_full_name $pin]
+  if {[get_property $pin direction] == "output" && [llength [get_ports -quiet $name]] == 0} {
+    incr depth
+  }
+}
+
+# Write one line per figure for the tabulator
+# The slack queries update timing and free the path found above, so it is not read again.
+set report [open $::env(PKD_REPORT) w]
+puts $report "cells $cells"
+puts $report [format "area %.1f" $area]
+puts $report [format "wns %.1f" [worst_slack -max]]
+puts $report [format "tns %.1f" [total_negative_slack -max]]
+puts $report "start $start"
+puts $report "end $end"
+puts $report "depth $depth"
+close $report
+
+report_checks -path_delay max -format full -fields {fanout cap slew} -digits 1
+puts "timing: wrote $::env(PKD_REPORT)"
+exit 0
