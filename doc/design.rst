@@ -40,7 +40,8 @@ Streams between units
    * - Symbol-tagged T/2
      - fsc to seq
      - ``fsc_t2_*``, ``fsc_desc_tab``
-     - as above, derotated, frame position, symbol type, descriptor index
+     - as above, derotated, frame position, symbol type, descriptor index, slip code 3 on every item of a
+       dropped frame
    * - Equalized symbol
      - pp to dmap
      - ``pp_eq_*``, ``dmap_eq_ready``

@@ -287,7 +287,10 @@ The frame-level settings in the ``dmap`` block (mode table, constellation, bit l
 in two pages. A frame takes the active page at its start and keeps it until its last LLR has left the
 block. A FRAME commit makes the shadow the new active page. While frames of the page that would be
 overwritten are still in flight, the commit is pending with the busy bit of ``COMMIT_STATUS`` set, and it
-completes at the first frame start after they have drained. The commit writes the shadow into the page
+completes at the first frame start after they have drained. A frame is in flight for its page from its
+header decision until its last beat leaves the LLR port, or until the sequencer reports that it does not
+take the frame (see the sequencer and frame unit sections), so a frame that never reaches the demapper
+does not hold the commit. The commit writes the shadow into the page
 that new frames do not use and then flips ``FRAME_PAGE`` in ``STATUS``, so frames that start from then on
 take the new page.
 

@@ -41,6 +41,7 @@ rtl/str/pkd_str_nco.v
 rtl/fsc/pkd_fsc.v
 rtl/fsc/pkd_fsc_car.v
 rtl/fsc/pkd_fsc_corr.v
+rtl/fsc/pkd_fsc_fine.v
 rtl/fsc/pkd_fsc_out.v
 rtl/fsc/pkd_fsc_rot.v
 rtl/fsc/pkd_fsc_snr.v
@@ -49,8 +50,12 @@ rtl/fsc/pkd_fsc_tree.v
 rtl/fsc/pkd_fsc_vec.v
 rtl/seq/pkd_seq.v
 rtl/seq/pkd_seq_bat.v
+rtl/seq/pkd_seq_cap.v
 rtl/seq/pkd_seq_era.v
+rtl/seq/pkd_seq_fb.v
 rtl/seq/pkd_seq_in.v
+rtl/seq/pkd_seq_pwr.v
+rtl/seq/pkd_seq_src.v
 rtl/seq/pkd_seq_tag.v
 rtl/seq/pkd_seq_tile.v
 rtl/seq/pkd_seq_wr.v
@@ -58,6 +63,8 @@ rtl/spad/pkd_spad.v
 rtl/spad/pkd_spad_bank.v
 rtl/spad/pkd_spad_chkimg.v
 rtl/spad/pkd_spad_rd.v
+rtl/spad/pkd_spad_src.v
+rtl/spad/pkd_spad_cap.v
 rtl/mxe/pkd_mxe.v
 rtl/mxe/pkd_mxe_ctl.v
 rtl/mxe/pkd_mxe_pe.v

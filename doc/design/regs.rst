@@ -106,7 +106,8 @@ flop of its group, so it is the one combinational path from a unit input to seve
 safe-point inputs must therefore come straight from unit flops. At 3,125 ps that leaves room for a buffer tree
 after one AND gate. The FRAME safe point also needs the frame count of the page to be overwritten to be zero.
 Those counts are five bits per page, incremented by ``fsc_frame_start`` and decremented by
-``dmap_frame_done`` with their page inputs.
+``dmap_frame_done`` and by ``fsc_frame_untaken`` (a frame the sequencer does not take) with their page
+inputs. The finish and the untaken pulse can meet in one clock, so the count can fall by two.
 
 Counters and interrupts
 -----------------------

@@ -38,11 +38,11 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
    * - ``0x018``
      - ``FB_WINDOW``
      - ``seq``
-     - Windows assigned to the fallback bank.
+     - Windows that ran on the bank other than the primary bank of their assignment.
    * - ``0x01C``
      - ``FB_ENTRY``
      - ``seq``
-     - Changes from the primary bank to fallback.
+     - Changes of the hysteresis state from NEURAL to FALLBACK.
    * - ``0x020``
      - ``OVERFLOW_SEG``
      - ``seq``
@@ -78,7 +78,7 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
    * - ``0x040``
      - ``FB_REDIRECT``
      - ``seq``
-     - Windows that would have fallen back to a bank under load and used the primary bank.
+     - Windows whose desired bank was not usable and which took the other bank.
    * - ``0x044``
      - ``LOAD_DONE``
      - ``spad``

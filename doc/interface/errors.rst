@@ -78,6 +78,9 @@ broken, the lowest code is reported. Field names are those of the unit tables.
    * - SEQ
      - 7
      - ``HYST_ENTER`` or ``HYST_EXIT`` is 0.
+   * - SEQ
+     - 8
+     - ``DIST_LAG`` is not larger than the batch size (``BATCH``, or ``COLS`` when ``BATCH`` is 0).
 
 Codes not listed are reserved for rules of the units that own them. They are given in those units' tables.
 
@@ -113,7 +116,7 @@ the disable lands.
      - A carrier cycle slip was detected.
    * - 5
      - ``OVERFLOW``
-     - The window store dropped a segment.
+     - The window store dropped a segment, or a frame was dropped because its descriptor entry was held.
    * - 6
      - ``LOAD_DONE``
      - A bank load completed with a valid image.

@@ -99,6 +99,8 @@ module pkd_regs_commit_chk (
     input logic       fsc_frame_page,
     input logic       dmap_frame_done,
     input logic       dmap_frame_page,
+    input logic       fsc_frame_untaken,
+    input logic       fsc_untaken_page,
     input logic       reg_frame_page,
     input logic [2:0] cmt_apply
 );
@@ -120,12 +122,21 @@ module pkd_regs_commit_chk (
   assert property (cmt_req[2] && !cmt_hold[2] |=> cmt_checking[2]);
 
   // Frame counts per page never wrap
+  logic [1:0] page_up[2];
+  logic [1:0] page_down[2];
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      page_up[p] = {1'b0, fsc_frame_start && (fsc_frame_page == p[0])};
+      page_down[p] = {1'b0, dmap_frame_done && (dmap_frame_page == p[0])}
+          + {1'b0, fsc_frame_untaken && (fsc_untaken_page == p[0])};
+    end
+  end
+
   a_page0_low :
-  assert property (page_cnt0 == 5'd0 |-> !(dmap_frame_done && !dmap_frame_page
-                                            && !(fsc_frame_start && !fsc_frame_page)));
+  assert property ({5'd0, page_down[0]} <= {2'd0, page_cnt0} + {5'd0, page_up[0]});
   a_page1_low :
-  assert property (page_cnt1 == 5'd0 |-> !(dmap_frame_done && dmap_frame_page
-                                            && !(fsc_frame_start && fsc_frame_page)));
+  assert property ({5'd0, page_down[1]} <= {2'd0, page_cnt1} + {5'd0, page_up[1]});
   a_page0_high :
   assert property (page_cnt0 <= 5'd16);
   a_page1_high :
@@ -254,6 +265,8 @@ bind pkd_regs_commit pkd_regs_commit_chk u_pkd_regs_commit_chk (
     .fsc_frame_page (fsc_frame_page),
     .dmap_frame_done(dmap_frame_done),
     .dmap_frame_page(dmap_frame_page),
+    .fsc_frame_untaken(fsc_frame_untaken),
+    .fsc_untaken_page(fsc_untaken_page),
     .reg_frame_page (reg_frame_page),
     .cmt_apply      (cmt_apply)
 );

@@ -82,6 +82,7 @@ localparam [3:0] PKD_ERR_SEQ_BATCH = 4'd4;
 localparam [3:0] PKD_ERR_SEQ_FRAME_STEP = 4'd5;
 localparam [3:0] PKD_ERR_SEQ_CAP_SIZE = 4'd6;
 localparam [3:0] PKD_ERR_SEQ_HYST = 4'd7;
+localparam [3:0] PKD_ERR_SEQ_DIST_LAG = 4'd8;
 
 // Statistics counter indices (word offset in the counter block)
 localparam integer PKD_CNT_FRAME_LOCK = 0;

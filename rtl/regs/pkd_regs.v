@@ -71,6 +71,8 @@ module pkd_regs #(
     fsc_frame_page,
     dmap_frame_done,
     dmap_frame_page,
+    fsc_frame_untaken,
+    fsc_untaken_page,
     cnt_evt,
     irq_src,
     str_lock,
@@ -198,6 +200,8 @@ module pkd_regs #(
   input wire fsc_frame_page;
   input wire dmap_frame_done;
   input wire dmap_frame_page;
+  input wire fsc_frame_untaken;
+  input wire fsc_untaken_page;
 
   // Events and levels
   input wire [PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt;
@@ -793,6 +797,7 @@ module pkd_regs #(
       .rule_batch        (reg_seq_shadow[PKD_SEQ_BATCH_LSB+:PKD_SEQ_BATCH_W]),
       .rule_hyst_enter   (reg_seq_shadow[PKD_SEQ_HYST_ENTER_LSB+:PKD_SEQ_HYST_ENTER_W]),
       .rule_hyst_exit    (reg_seq_shadow[PKD_SEQ_HYST_EXIT_LSB+:PKD_SEQ_HYST_EXIT_W]),
+      .rule_dist_lag     (reg_seq_shadow[PKD_SEQ_DIST_LAG_LSB+:PKD_SEQ_DIST_LAG_W]),
       .rule_cap_mode     (reg_spad_shadow[PKD_SPAD_CAP_MODE_LSB+:PKD_SPAD_CAP_MODE_W]),
       .rule_cap_size     (reg_spad_shadow[PKD_SPAD_CAP_SIZE_LSB+:PKD_SPAD_CAP_SIZE_W]),
       .rule_front        (reg_rule_front),
@@ -829,6 +834,8 @@ module pkd_regs #(
       .fsc_frame_page      (fsc_frame_page),
       .dmap_frame_done     (dmap_frame_done),
       .dmap_frame_page     (dmap_frame_page),
+      .fsc_frame_untaken   (fsc_frame_untaken),
+      .fsc_untaken_page    (fsc_untaken_page),
       .cmt_hold            (cmt_hold),
       .cmt_busy            (cmt_busy),
       .cmt_err_front       (cmt_err_front),

@@ -25,6 +25,8 @@ module pkd_regs_commit #(
     input wire fsc_frame_page,
     input wire dmap_frame_done,
     input wire dmap_frame_page,
+    input wire fsc_frame_untaken,
+    input wire fsc_untaken_page,
 
     // State seen by software
     output wire [2:0] cmt_hold,
@@ -183,14 +185,18 @@ module pkd_regs_commit #(
       localparam PAGE = page;
       wire cmt_page_start = fsc_frame_start && (fsc_frame_page == PAGE);
       wire cmt_page_done = dmap_frame_done && (dmap_frame_page == PAGE);
+      wire cmt_page_untaken = fsc_frame_untaken && (fsc_untaken_page == PAGE);
+      wire [PKD_PAGE_CNT_W-1:0] cmt_page_up = cmt_page_start ? PAGE_ONE : {PKD_PAGE_CNT_W{1'b0}};
+      wire [PKD_PAGE_CNT_W-1:0] cmt_page_down = (cmt_page_done ? PAGE_ONE : {PKD_PAGE_CNT_W{1'b0}})
+          + (cmt_page_untaken ? PAGE_ONE : {PKD_PAGE_CNT_W{1'b0}});
       reg [PKD_PAGE_CNT_W-1:0] cmt_page_cnt_q;
+
+      // Count a frame that the sequencer does not take as done
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cmt_page_cnt_q <= {PKD_PAGE_CNT_W{1'b0}};
-        end else if (cmt_page_start && !cmt_page_done) begin
-          cmt_page_cnt_q <= cmt_page_cnt_q + PAGE_ONE;
-        end else if (!cmt_page_start && cmt_page_done) begin
-          cmt_page_cnt_q <= cmt_page_cnt_q - PAGE_ONE;
+        end else begin
+          cmt_page_cnt_q <= cmt_page_cnt_q + cmt_page_up - cmt_page_down;
         end
       end
       assign cmt_page_cnt[page] = cmt_page_cnt_q;

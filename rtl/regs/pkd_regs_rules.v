@@ -18,6 +18,7 @@ module pkd_regs_rules #(
     input wire [ 4:0] rule_batch,
     input wire [ 7:0] rule_hyst_enter,
     input wire [ 7:0] rule_hyst_exit,
+    input wire [ 7:0] rule_dist_lag,
     input wire [ 1:0] rule_cap_mode,
     input wire [25:0] rule_cap_size,
 
@@ -41,6 +42,9 @@ module pkd_regs_rules #(
   localparam [5:0] STEP_MAX = 6'd32;
   localparam [4:0] BATCH_MAX = COLS[4:0];
   localparam [1:0] CAP_MODE_BAD = 2'd3;
+
+  // Batch size as the sequencer forms it
+  wire [4:0] rule_batch_size = ((rule_batch == 5'd0) || (rule_batch > BATCH_MAX)) ? BATCH_MAX : rule_batch;
 
   // Unique word and header must fit inside the frame
   wire [16:0] rule_hdr_len = {11'd0, rule_hdr_rep, 2'b00};
@@ -76,6 +80,7 @@ module pkd_regs_rules #(
     rule_seq_bits[PKD_ERR_SEQ_CAP_SIZE-1] = (rule_cap_mode == CAP_MODE_BAD)
         || ((rule_cap_mode != 2'd0) && (rule_cap_size == 26'd0));
     rule_seq_bits[PKD_ERR_SEQ_HYST-1] = (rule_hyst_enter == 8'd0) || (rule_hyst_exit == 8'd0);
+    rule_seq_bits[PKD_ERR_SEQ_DIST_LAG-1] = (rule_dist_lag <= {3'd0, rule_batch_size});
   end
 
   assign rule_front = rule_front_bits;

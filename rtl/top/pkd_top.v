@@ -220,6 +220,7 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] fe_evt_clip;
   wire [PKD_EVT_W-1:0] fe_evt_impulse;
   wire [PKD_EVT_W-1:0] fe_evt_dropout;
+  wire [PKD_EVT_W-1:0] fe_evt_relearn;
   wire [CNT_W-1:0] dec_smp_cnt;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_i;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_q;
@@ -259,12 +260,15 @@ module pkd_top #(
   wire fsc_frame_safe;
   wire fsc_frame_start;
   wire fsc_frame_page;
+  wire fsc_frame_untaken;
+  wire fsc_untaken_page;
   wire [15:0] fsc_nvar;
   wire fsc_nvar_valid;
   wire [PKD_EVT_W-1:0] fsc_evt_lock;
   wire [PKD_EVT_W-1:0] fsc_evt_unlock;
   wire [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
   wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
+  wire [PKD_EVT_W-1:0] fsc_evt_frame_drop;
 
   // Sequencer
   wire seq_idle;
@@ -279,6 +283,18 @@ module pkd_top #(
   wire [LANES-1:0] seq_tag_fstart;
   wire [LANES-1:0] seq_tag_flast;
   wire [1:0] seq_bank_free;
+  wire seq_primary_now;
+  wire seq_byp_valid;
+  wire [PKD_JOB_W-1:0] seq_byp_job;
+  wire pp_byp_ready;
+  wire [PKD_EVT_W-1:0] seq_evt_fb_window;
+  wire seq_evt_fb_entry;
+  wire seq_evt_mixed_fb;
+  wire seq_evt_fb_redirect;
+  wire seq_evt_no_bank;
+  wire seq_evt_swap_refused;
+  wire seq_frame_untaken;
+  wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
   wire [PKD_EVT_W-1:0] seq_evt_overflow;
   wire [32*SEQ_STAT_N-1:0] seq_stat;
 
@@ -302,6 +318,27 @@ module pkd_top #(
   wire spad_irq_load_done;
   wire spad_irq_load_err;
   wire spad_irq_load_refused;
+  wire [PKD_EVT_W-1:0] spad_evt_cap_written;
+  wire [PKD_EVT_W-1:0] spad_evt_cap_drop;
+  wire [PKD_EVT_W-1:0] spad_evt_cap_err;
+  wire spad_irq_cap_drop;
+  wire spad_irq_cap_err;
+  wire spad_irq_src_err;
+
+  // Memory-sourced runs between the scratchpad and the sequencer
+  wire spad_src_hold;
+  wire spad_src_run;
+  wire spad_src_valid;
+  wire [63:0] spad_src_data;
+  wire spad_src_tag;
+  wire spad_src_tail;
+  wire spad_src_last;
+  wire seq_src_ready;
+  wire seq_src_free;
+  wire [PKD_EVT_W-1:0] seq_evt_src_err;
+  wire spad_eq_valid;
+  wire spad_eq_ready;
+  wire spad_irq_src_done;
 
   // Matrix engine and post-processing
   wire mxe_wt_rd_en;
@@ -347,7 +384,8 @@ module pkd_top #(
   wire reg_cmt_seq;
   wire dmap_dist_valid;
   wire dmap_dist_bank;
-  wire [15:0] dmap_dist;
+  wire [23:0] dmap_dist_sum;
+  wire [5:0] dmap_dist_cnt;
   wire [1:0] spad_load_req_bank;
   wire [2*PKD_BANK_LAYERS_W-1:0] spad_net_layers;
   wire [2*PKD_BANK_DESCS_W-1:0] spad_net_desc;
@@ -371,6 +409,7 @@ module pkd_top #(
   // Demapper events
   wire dmap_frame_done;
   wire dmap_frame_page;
+  wire [PKD_DESC_IDX_W-1:0] dmap_frame_desc;
   wire [PKD_EVT_W-1:0] dmap_evt_erased;
   wire [PKD_EVT_W-1:0] dmap_evt_frames;
 
@@ -386,27 +425,27 @@ module pkd_top #(
   assign cnt_evt[PKD_EVT_W*PKD_CNT_TIMING_INSERT+:PKD_EVT_W] = str_evt_insert;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_CYCLE_SLIP+:PKD_EVT_W] = fsc_evt_cycle_slip;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_ERASED_SYM+:PKD_EVT_W] = dmap_evt_erased;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_WINDOW+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_ENTRY+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_WINDOW+:PKD_EVT_W] = seq_evt_fb_window;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_ENTRY+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_fb_entry};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_OVERFLOW_SEG+:PKD_EVT_W] = seq_evt_overflow;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_DROP+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_DROP+:PKD_EVT_W] = spad_evt_cap_drop;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_UW_UNCONFIRMED+:PKD_EVT_W] = fsc_evt_unconfirmed;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_CLIP+:PKD_EVT_W] = fe_evt_clip;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_IMPULSE+:PKD_EVT_W] = fe_evt_impulse;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_DROPOUT+:PKD_EVT_W] = fe_evt_dropout;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_OUT+:PKD_EVT_W] = dmap_evt_frames;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_MIXED_FB+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_REDIRECT+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_MIXED_FB+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_mixed_fb};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_REDIRECT+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_fb_redirect};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_DONE+:PKD_EVT_W] = spad_evt_load_done;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_ERR+:PKD_EVT_W] = spad_evt_load_err;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_REFUSED+:PKD_EVT_W] = spad_evt_load_refused;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_NO_BANK+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_WRITTEN+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_ERR+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_SRC_ERR+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = {PKD_EVT_W{1'b0}};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_NO_BANK+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_no_bank};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_WRITTEN+:PKD_EVT_W] = spad_evt_cap_written;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_ERR+:PKD_EVT_W] = spad_evt_cap_err;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_SRC_ERR+:PKD_EVT_W] = seq_evt_src_err;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_swap_refused};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = fsc_evt_frame_drop;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = fe_evt_relearn;
 
   // Route interrupt sources
   assign irq_src[PKD_IRQ_CMT_ERR] = 1'b0;
@@ -414,18 +453,18 @@ module pkd_top #(
   assign irq_src[PKD_IRQ_FRAME_LOST] = |fsc_evt_unlock;
   assign irq_src[PKD_IRQ_TIMING_LOST] = str_lock_s1 & ~str_lock;
   assign irq_src[PKD_IRQ_CYCLE_SLIP] = |fsc_evt_cycle_slip;
-  assign irq_src[PKD_IRQ_OVERFLOW] = |seq_evt_overflow;
+  assign irq_src[PKD_IRQ_OVERFLOW] = |seq_evt_overflow || |fsc_evt_frame_drop;
   assign irq_src[PKD_IRQ_LOAD_DONE] = spad_irq_load_done;
   assign irq_src[PKD_IRQ_LOAD_ERR] = spad_irq_load_err;
   assign irq_src[PKD_IRQ_LOAD_REFUSED] = spad_irq_load_refused;
-  assign irq_src[PKD_IRQ_CAP_DROP] = 1'b0;
+  assign irq_src[PKD_IRQ_CAP_DROP] = spad_irq_cap_drop;
   assign irq_src[PKD_IRQ_BUSY_CLEAR] = 1'b0;
-  assign irq_src[PKD_IRQ_FALLBACK] = 1'b0;
-  assign irq_src[PKD_IRQ_CAP_ERR] = 1'b0;
-  assign irq_src[PKD_IRQ_SRC_DONE] = 1'b0;
-  assign irq_src[PKD_IRQ_SRC_ERR] = 1'b0;
-  assign irq_src[PKD_IRQ_SWAP_REFUSED] = 1'b0;
-  assign irq_src[PKD_IRQ_AGC_RELEARN] = 1'b0;
+  assign irq_src[PKD_IRQ_FALLBACK] = seq_evt_fb_entry;
+  assign irq_src[PKD_IRQ_CAP_ERR] = spad_irq_cap_err;
+  assign irq_src[PKD_IRQ_SRC_DONE] = spad_irq_src_done;
+  assign irq_src[PKD_IRQ_SRC_ERR] = spad_irq_src_err || (|seq_evt_src_err);
+  assign irq_src[PKD_IRQ_SWAP_REFUSED] = seq_evt_swap_refused;
+  assign irq_src[PKD_IRQ_AGC_RELEARN] = |fe_evt_relearn;
 
   // Detect the fall of timing lock for its interrupt
   always @(posedge clk or negedge rst_sync_n) begin
@@ -515,6 +554,8 @@ module pkd_top #(
       .fsc_frame_page (fsc_frame_page),
       .dmap_frame_done(dmap_frame_done),
       .dmap_frame_page(dmap_frame_page),
+      .fsc_frame_untaken(fsc_frame_untaken),
+      .fsc_untaken_page(fsc_untaken_page),
       .cnt_evt        (cnt_evt),
       .irq_src        (irq_src),
       .str_lock       (str_lock),
@@ -542,7 +583,8 @@ module pkd_top #(
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
-      .fe_evt_dropout(fe_evt_dropout)
+      .fe_evt_dropout(fe_evt_dropout),
+      .fe_evt_relearn(fe_evt_relearn)
   );
 
   // Decimation
@@ -650,8 +692,27 @@ module pkd_top #(
       .fsc_evt_lock       (fsc_evt_lock),
       .fsc_evt_unlock     (fsc_evt_unlock),
       .fsc_evt_cycle_slip (fsc_evt_cycle_slip),
-      .fsc_evt_unconfirmed(fsc_evt_unconfirmed)
+      .fsc_evt_unconfirmed(fsc_evt_unconfirmed),
+      .fsc_evt_frame_drop (fsc_evt_frame_drop),
+      .dmap_frame_done    (dmap_frame_done),
+      .dmap_frame_desc    (dmap_frame_desc),
+      .seq_frame_untaken  (seq_frame_untaken),
+      .seq_untaken_desc   (seq_untaken_desc),
+      .fsc_frame_untaken  (fsc_frame_untaken),
+      .fsc_untaken_page   (fsc_untaken_page)
   );
+
+  // Input-window capture between the sequencer and the scratchpad
+  wire spad_cap_in_on;
+  wire seq_cap_valid;
+  wire [63:0] seq_cap_data;
+  wire seq_cap_last;
+  wire seq_cap_void;
+  wire seq_cap_zero;
+  wire seq_cap_erased;
+  wire seq_cap_bank;
+  wire [PKD_DESC_IDX_W-1:0] seq_cap_desc;
+  wire seq_cap_fstart;
 
   // Inference sequencer
   pkd_seq #(
@@ -699,16 +760,49 @@ module pkd_top #(
       .seq_tag_fstart    (seq_tag_fstart),
       .seq_tag_flast     (seq_tag_flast),
       .pp_tag_pop        (pp_tag_pop),
+      .seq_byp_valid     (seq_byp_valid),
+      .seq_byp_job       (seq_byp_job),
+      .pp_byp_ready      (pp_byp_ready),
       .dmap_dist_valid   (dmap_dist_valid),
       .dmap_dist_bank    (dmap_dist_bank),
-      .dmap_dist_value   (dmap_dist),
+      .dmap_dist_sum     (dmap_dist_sum),
+      .dmap_dist_cnt     (dmap_dist_cnt),
       .spad_bank_valid   (spad_bank_valid),
       .spad_load_req_bank(spad_load_req_bank),
       .spad_net_layers   (spad_net_layers),
       .spad_net_desc     (spad_net_desc),
       .seq_bank_free     (seq_bank_free),
+      .seq_primary_now   (seq_primary_now),
       .seq_evt_overflow  (seq_evt_overflow),
-      .seq_evt_erased    (seq_evt_erased)
+      .seq_evt_erased    (seq_evt_erased),
+      .seq_evt_fb_window (seq_evt_fb_window),
+      .seq_evt_fb_entry  (seq_evt_fb_entry),
+      .seq_evt_mixed_fb  (seq_evt_mixed_fb),
+      .seq_evt_fb_redirect(seq_evt_fb_redirect),
+      .seq_evt_no_bank   (seq_evt_no_bank),
+      .seq_evt_swap_refused(seq_evt_swap_refused),
+      .spad_cap_in_on    (spad_cap_in_on),
+      .seq_cap_valid     (seq_cap_valid),
+      .seq_cap_data      (seq_cap_data),
+      .seq_cap_last      (seq_cap_last),
+      .seq_cap_void      (seq_cap_void),
+      .seq_cap_zero      (seq_cap_zero),
+      .seq_cap_erased    (seq_cap_erased),
+      .seq_cap_bank      (seq_cap_bank),
+      .seq_cap_desc      (seq_cap_desc),
+      .seq_cap_fstart    (seq_cap_fstart),
+      .spad_src_hold     (spad_src_hold),
+      .spad_src_run      (spad_src_run),
+      .spad_src_valid    (spad_src_valid),
+      .spad_src_data     (spad_src_data),
+      .spad_src_tag      (spad_src_tag),
+      .spad_src_tail     (spad_src_tail),
+      .spad_src_last     (spad_src_last),
+      .seq_src_ready     (seq_src_ready),
+      .seq_src_free      (seq_src_free),
+      .seq_evt_src_err   (seq_evt_src_err),
+      .seq_frame_untaken (seq_frame_untaken),
+      .seq_untaken_desc  (seq_untaken_desc)
   );
 
   // Scratchpad and loader
@@ -757,7 +851,42 @@ module pkd_top #(
       .spad_stat            (spad_stat),
       .reg_seq_k1           (reg_seq_cfg[PKD_SEQ_K1_LSB+:PKD_SEQ_K1_W]),
       .reg_seq_step         (reg_seq_cfg[PKD_SEQ_STEP_LSB+:PKD_SEQ_STEP_W]),
-      .reg_seq_primary      (reg_seq_ctl[PKD_SEQ_PRIMARY_LSB]),
+      .reg_seq_primary      (seq_primary_now),
+      .reg_cmt_seq          (reg_cmt_seq),
+      .fsc_desc_tab         (fsc_desc_tab),
+      .pp_eq_valid          (pp_eq_valid),
+      .dmap_eq_ready        (dmap_eq_ready),
+      .pp_eq_cnt            (pp_eq_cnt),
+      .pp_eq_i              (pp_eq_i),
+      .pp_eq_q              (pp_eq_q),
+      .pp_eq_erase          (pp_eq_erase),
+      .pp_eq_desc           (pp_eq_desc),
+      .pp_eq_bank           (pp_eq_bank),
+      .pp_eq_fstart         (pp_eq_fstart),
+      .pp_eq_wlast          (pp_eq_wlast),
+      .seq_cap_valid        (seq_cap_valid),
+      .seq_cap_data         (seq_cap_data),
+      .seq_cap_last         (seq_cap_last),
+      .seq_cap_void         (seq_cap_void),
+      .seq_cap_zero         (seq_cap_zero),
+      .seq_cap_erased       (seq_cap_erased),
+      .seq_cap_bank         (seq_cap_bank),
+      .seq_cap_desc         (seq_cap_desc),
+      .seq_cap_fstart       (seq_cap_fstart),
+      .spad_cap_in_on       (spad_cap_in_on),
+      .seq_idle             (seq_idle),
+      .seq_src_free         (seq_src_free),
+      .seq_src_ready        (seq_src_ready),
+      .spad_src_hold        (spad_src_hold),
+      .spad_src_run         (spad_src_run),
+      .spad_src_valid       (spad_src_valid),
+      .spad_src_data        (spad_src_data),
+      .spad_src_tag         (spad_src_tag),
+      .spad_src_tail        (spad_src_tail),
+      .spad_src_last        (spad_src_last),
+      .spad_eq_valid        (spad_eq_valid),
+      .spad_eq_ready        (spad_eq_ready),
+      .spad_irq_src_done    (spad_irq_src_done),
       .mxe_wt_rd_en         (mxe_wt_rd_en),
       .mxe_wt_rd_bank       (mxe_wt_rd_bank),
       .mxe_wt_rd_addr       (mxe_wt_rd_addr),
@@ -785,7 +914,13 @@ module pkd_top #(
       .spad_evt_load_refused(spad_evt_load_refused),
       .spad_irq_load_done   (spad_irq_load_done),
       .spad_irq_load_err    (spad_irq_load_err),
-      .spad_irq_load_refused(spad_irq_load_refused)
+      .spad_irq_load_refused(spad_irq_load_refused),
+      .spad_evt_cap_written (spad_evt_cap_written),
+      .spad_evt_cap_drop    (spad_evt_cap_drop),
+      .spad_evt_cap_err     (spad_evt_cap_err),
+      .spad_irq_cap_drop    (spad_irq_cap_drop),
+      .spad_irq_cap_err     (spad_irq_cap_err),
+      .spad_irq_src_err     (spad_irq_src_err)
   );
 
   // Matrix engine
@@ -853,6 +988,9 @@ module pkd_top #(
       .pp_done_job     (pp_done_job),
       .pp_obuf_busy    (pp_obuf_busy),
       .pp_idle         (pp_idle),
+      .seq_byp_valid   (seq_byp_valid),
+      .seq_byp_job     (seq_byp_job),
+      .pp_byp_ready    (pp_byp_ready),
       .seq_tag_cnt     (seq_tag_cnt),
       .seq_tag_erase   (seq_tag_erase),
       .seq_tag_type    (seq_tag_type),
@@ -862,7 +1000,7 @@ module pkd_top #(
       .seq_tag_flast   (seq_tag_flast),
       .pp_tag_pop      (pp_tag_pop),
       .pp_eq_valid     (pp_eq_valid),
-      .dmap_eq_ready   (dmap_eq_ready),
+      .dmap_eq_ready   (spad_eq_ready),
       .pp_eq_cnt       (pp_eq_cnt),
       .pp_eq_i         (pp_eq_i),
       .pp_eq_q         (pp_eq_q),
@@ -881,7 +1019,7 @@ module pkd_top #(
   ) u_dmap (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .pp_eq_valid      (pp_eq_valid),
+      .pp_eq_valid      (spad_eq_valid),
       .dmap_eq_ready    (dmap_eq_ready),
       .pp_eq_cnt        (pp_eq_cnt),
       .pp_eq_i          (pp_eq_i),
@@ -910,9 +1048,11 @@ module pkd_top #(
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .dmap_dist_valid  (dmap_dist_valid),
       .dmap_dist_bank   (dmap_dist_bank),
-      .dmap_dist        (dmap_dist),
+      .dmap_dist_sum    (dmap_dist_sum),
+      .dmap_dist_cnt    (dmap_dist_cnt),
       .dmap_frame_done  (dmap_frame_done),
       .dmap_frame_page  (dmap_frame_page),
+      .dmap_frame_desc  (dmap_frame_desc),
       .dmap_evt_erased  (dmap_evt_erased),
       .dmap_evt_frames  (dmap_evt_frames)
   );

@@ -14,7 +14,7 @@ OP_LABEL, OP_WRITE, OP_READ, OP_WRITE_READ, OP_LEVEL, OP_PULSE, OP_IRQ = 0, 1, 2
 OP_EVENTS, OP_WAIT, OP_ACTIVE, OP_CTL, OP_IRQ_LEVEL, OP_READY = 7, 8, 9, 10, 11, 12
 OP_STAT, OP_PULSES, OP_RESET = 14, 15, 16
 OP_PWRITE, OP_PREAD, OP_PIN, OP_PCHECK, OP_PRUN, OP_DEPTH = 20, 21, 22, 23, 24, 25
-IN_IRQ, IN_EVT, IN_STAT, IN_SAFE, IN_START, IN_DONE = 0, 1, 2, 3, 4, 5
+IN_IRQ, IN_EVT, IN_STAT, IN_SAFE, IN_START, IN_DONE, IN_UNTAKEN = 0, 1, 2, 3, 4, 5, 6
 CHK_IRQ, CHK_CMT, CHK_PAGE, CHK_CTL_WR, CHK_FE_CTL, CHK_ACTIVE = 0, 1, 2, 3, 4, 5
 ACTIVE_UNITS = {"fe": 0, "dec": 1, "seq": 2, "fsc": 3, "mf": 4, "str": 5, "spad": 6, "dmap_p0": 7,
                 "dmap_p1": 8}
@@ -132,13 +132,23 @@ class Program:
     def done(self, clock, page):
         self.inputs.setdefault(clock, {})["done"] = page
 
+    def untaken(self, clock, page):
+        self.inputs.setdefault(clock, {})["untaken"] = page
+
     def run(self, extra=2):
         script = self.script
         last = max([clock + 4 for clock in self.writes] + [clock + 5 for clock in self.reads] +
                    [clock + 2 for clock in self.inputs] + [0])
         length = last + extra
         timed = regs.Timed(script.model)
-        responses, results, expect = timed.run(length, self.writes, self.reads, self.inputs,
+        # A frame that the sequencer does not take is done for its page
+        model_inputs = {}
+        for clock, slot in self.inputs.items():
+            model_inputs[clock] = dict(slot)
+            if "untaken" in slot:
+                assert "done" not in slot, "a finish and an untaken frame in one clock"
+                model_inputs[clock]["done"] = slot["untaken"]
+        responses, results, expect = timed.run(length, self.writes, self.reads, model_inputs,
                                                script.safe_level)
         for clock, (addr, data, strb) in sorted(self.writes.items()):
             script.emit(OP_PWRITE, clock, addr, data, strb, responses[clock], self.splits[clock])
@@ -158,6 +168,8 @@ class Program:
                 script.emit(OP_PIN, clock, IN_START, slot["start"])
             if "done" in slot:
                 script.emit(OP_PIN, clock, IN_DONE, slot["done"])
+            if "untaken" in slot:
+                script.emit(OP_PIN, clock, IN_UNTAKEN, slot["untaken"])
         for clock in range(length):
             slot = expect[clock]
             script.emit(OP_PCHECK, clock, CHK_IRQ, slot["irq"])
@@ -668,6 +680,39 @@ def frame_pages(script):
         prog.read(clock, regs.GLB_COMMIT_STATUS)
     prog.run()
     assert model.page != page and model.frames == [0, 0], "last FRAME commit not applied"
+    script.active("dmap")
+    script.read(regs.GLB_IRQ_STATUS)
+    script.write(regs.GLB_IRQ_STATUS, 0x7FF)
+    script.emit(OP_PULSES, *script.pulses)
+
+    prog = script.program("frames on the new page before a FRAME commit")
+    page = model.page
+    prog.start(0, page)
+    prog.start(1, page)
+    prog.write(3, cfg_address("dmap", scale), model.shadow["dmap"][scale] ^ 0x88)
+    prog.write(4, regs.GLB_COMMIT, 1 << regs.GROUP_FRAME, 0x1)
+    prog.safe(14, regs.SAFE_FRAME)
+    for clock in range(0, 18):
+        prog.read(clock, regs.GLB_COMMIT_STATUS)
+    prog.run()
+    assert model.page != page, "FRAME commit before the untaken frames not applied"
+    script.active("dmap")
+
+    prog = script.program("frames the sequencer does not take release a busy FRAME commit")
+    page = model.page
+    prog.write(0, cfg_address("dmap", scale), model.shadow["dmap"][scale] ^ 0x33)
+    prog.write(1, regs.GLB_COMMIT, 1 << regs.GROUP_FRAME, 0x1)
+    prog.safe(12, regs.SAFE_FRAME)
+    prog.untaken(14, 1 - page)
+    prog.start(15, page)
+    prog.untaken(15, page)
+    prog.safe(17, regs.SAFE_FRAME)
+    prog.untaken(19, 1 - page)
+    prog.safe(22, regs.SAFE_FRAME)
+    for clock in range(0, 26):
+        prog.read(clock, regs.GLB_COMMIT_STATUS if clock % 2 else regs.GLB_STATUS)
+    prog.run()
+    assert model.page != page and model.frames == [0, 0], "commit after untaken frames not applied"
     script.active("dmap")
     script.read(regs.GLB_IRQ_STATUS)
     script.write(regs.GLB_IRQ_STATUS, 0x7FF)

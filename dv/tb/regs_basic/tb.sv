@@ -91,6 +91,8 @@ module tb_regs_basic #(
   logic                              fsc_frame_page;
   logic                              dmap_frame_done;
   logic                              dmap_frame_page;
+  logic                              fsc_frame_untaken;
+  logic                              fsc_untaken_page;
   logic [   PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt;
   logic [             PKD_IRQ_N-1:0] irq_src;
   logic                              str_lock;
@@ -167,6 +169,8 @@ module tb_regs_basic #(
       .fsc_frame_page (fsc_frame_page),
       .dmap_frame_done(dmap_frame_done),
       .dmap_frame_page(dmap_frame_page),
+      .fsc_frame_untaken(fsc_frame_untaken),
+      .fsc_untaken_page(fsc_untaken_page),
       .cnt_evt        (cnt_evt),
       .irq_src        (irq_src),
       .str_lock       (str_lock),
@@ -296,6 +300,7 @@ module tb_regs_basic #(
   logic [2:0] pi_safe[int];
   logic pi_start[int];
   logic pi_done[int];
+  logic pi_untaken[int];
   prog_check_t pc[int][$];
   string check_names[4] = '{"irq", "commit pulses", "reg_frame_page", "reg_fe_ctl_wr"};
 
@@ -346,6 +351,8 @@ module tb_regs_basic #(
       fsc_frame_page <= pi_start.exists(k) ? pi_start[k] : 1'b0;
       dmap_frame_done <= pi_done.exists(k);
       dmap_frame_page <= pi_done.exists(k) ? pi_done[k] : 1'b0;
+      fsc_frame_untaken <= pi_untaken.exists(k);
+      fsc_untaken_page <= pi_untaken.exists(k) ? pi_untaken[k] : 1'b0;
       @(negedge clk);
 
       // Every transfer is taken in its own clock
@@ -470,6 +477,7 @@ module tb_regs_basic #(
     {seq_idle, fsc_frame_safe, mf_blk} <= held_safe;
     fsc_frame_start <= 1'b0;
     dmap_frame_done <= 1'b0;
+    fsc_frame_untaken <= 1'b0;
     if (write_issue.size() != 0 || read_issue.size() != 0)
       fail($sformatf(
            "%s: %0d write and %0d read responses missing at the end",
@@ -495,6 +503,7 @@ module tb_regs_basic #(
     pi_safe.delete();
     pi_start.delete();
     pi_done.delete();
+    pi_untaken.delete();
     pc.delete();
     @(posedge clk);
   endtask
@@ -590,6 +599,8 @@ module tb_regs_basic #(
     fsc_frame_page = 1'b0;
     dmap_frame_done = 1'b0;
     dmap_frame_page = 1'b0;
+    fsc_frame_untaken = 1'b0;
+    fsc_untaken_page = 1'b0;
     cnt_evt = '0;
     irq_src = '0;
     str_lock = 1'b0;
@@ -788,6 +799,7 @@ module tb_regs_basic #(
             3: pi_safe[int'(f1)] = f3[2:0];
             4: pi_start[int'(f1)] = f3[0];
             5: pi_done[int'(f1)] = f3[0];
+            6: pi_untaken[int'(f1)] = f3[0];
             default: fail("bad program input");
           endcase
         end

@@ -143,6 +143,8 @@ module tb_regs_smoke #(
   logic fsc_frame_page = 1'b0;
   logic dmap_frame_done = 1'b0;
   logic dmap_frame_page = 1'b0;
+  logic fsc_frame_untaken = 1'b0;
+  logic fsc_untaken_page = 1'b0;
   logic [PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt = '0;
   logic [PKD_IRQ_N-1:0] irq_src = '0;
   logic str_lock = 1'b0;
@@ -221,6 +223,8 @@ module tb_regs_smoke #(
       .fsc_frame_page (fsc_frame_page),
       .dmap_frame_done(dmap_frame_done),
       .dmap_frame_page(dmap_frame_page),
+      .fsc_frame_untaken(fsc_frame_untaken),
+      .fsc_untaken_page(fsc_untaken_page),
       .cnt_evt        (cnt_evt),
       .irq_src        (irq_src),
       .str_lock       (str_lock),
