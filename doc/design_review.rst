@@ -20,7 +20,7 @@ finding is also in the known-issues list of the README.
        overlap-save cannot run at the large build's 4 samples per clock (nor a 1-path one at 1).
      - high
      - The filter has 2 x ``LANES`` paths, 8 and 2.
-     - ``mf_stream`` (20 blocks at 4 and 1 samples per clock, no output gap). The top-level sustained-rate test is not written yet.
+     - ``mf_stream`` (20 blocks at 4 and 1 samples per clock, no output gap) and ``top_rate`` (600 Mbaud large and 150 Mbaud small through the whole chain)
    * - DR-1
      - Layer 1 of a 16-window batch needs one sample from each of 16 windows per step. With four samples per
        word in four banks a row takes 4 clocks, layer 1 takes 192 cycles and the large build falls to about
@@ -35,19 +35,19 @@ finding is also in the known-issues list of the README.
      - medium
      - A mixed batch issued while the window store is above a programmed fill mark runs on the fallback set
        alone and is counted.
-     - Not built yet (fallback is not in this release)
+     - ``seq_mixed`` (a mixed batch costs 112 + 48 cycles per batch, one bank stays at 224 per two), ``seq_fallback`` (fill mark at both ends, every split) and ``top_fallback`` (chatter at a range edge with counts of one at 600 and 150 Mbaud, no overflow, forced batches counted)
    * - DR-3
      - One decision-distance range for both banks keeps the fallback's worse output out of range, so the
        neural set is never restored after a short disturbance.
      - medium
      - Distances are tagged with their bank and compared against a per-bank range.
-     - Not built yet (fallback is not in this release)
+     - ``seq_fallback`` (distance metric with ``DIST_LAG``, entry and return against each bank's range) and ``top_fallback`` (distortion step out of the neural range and return)
    * - DR-4
      - The demapper's noise variance comes from neural-equalized pilots, so fallback windows get LLRs at least
        1.58 times over-confident and neural windows after return under-confident.
      - medium
      - One variance estimate per bank, updated by pilots of that bank, chosen by the symbol's bank tag.
-     - ``dmap_model`` (per-bank estimates, seeds and selection by the bank tag). A test across a real fallback transition needs fallback, which is not built.
+     - ``dmap_model`` (per-bank estimates, seeds and selection by the bank tag) and ``top_fallback`` (LLRs of both banks' windows across real fallback transitions bit-exact to the model once each bank's estimate has closed a pilot block)
    * - DR-5
      - The mode is known only a few clocks after the last header symbol, so about four data symbols at
        600 Mbaud leave the frame unit with the previous frame's mode.
@@ -96,7 +96,7 @@ finding is also in the known-issues list of the README.
      - medium
      - The specification states the tolerated ``tready``-low run (512 clocks at 600 Mbaud), the window store
        holds about 4,096 T/2 samples, and the FEC model uses runs up to that length.
-     - ``top_e2e`` holds ``tready`` low on 10% of clocks in runs of up to 512 clocks with no overflow, at the test's symbol rate. The sustained-rate test at 600 Mbaud is not written yet.
+     - ``top_rate`` (600 Mbaud 32APSK large over 40,000 symbols, ``tready`` low on 10% of clocks in runs of up to 512 clocks, no overflow). The small build's tolerated run is not specified, see the README.
    * - DR-12
      - At 640 Mbaud the NCO is capped at one strobe per sample, so a fast symbol clock or loop jitter drops
        symbols.
@@ -104,3 +104,65 @@ finding is also in the known-issues list of the README.
      - The supported range is 10 to 600 Mbaud (150 small), and at exactly 2 samples per symbol every drop is a
        marked skip.
      - ``str_track`` (exactly 2 samples per symbol at +100 and +500 ppm with noise, every drop marked, no broken pair, items plus skips equal the symbols sent)
+
+Second review
+-------------
+
+A second review worked further cases through the plan and the requirements. Every case below held for the
+plan, and the design was changed as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - SR-1
+     - A lasting 20 dB rise of the input level below clipping makes every sample exceed the impulse limit
+       of ten times the AGC estimate. The AGC holds on tagged samples, so the estimate never moves and the
+       receiver stays blanked until software steps in.
+     - high
+     - When clip or impulse tagging lasts longer than ``4 * RELEARN`` samples (longer than the clipping
+       bursts of the recovery target), the AGC estimate is updated from the unblanked input until tagging
+       stops, counted in ``AGC_RELEARN``. The other loops stay held.
+     - ``fe_agc_step`` (rise and fall of 20 dB, short bursts do not relearn) and ``top_agc_step`` (lock
+       returns after a lasting step at the top rate)
+   * - SR-2
+     - With a 32-symbol unique word at 10 dB Es/N0 the lag-1 differential angle has about 0.016 rad per
+       symbol rms error, while a loop updated once per 400-symbol pilot period resolves only 0.0079. Most
+       acquisitions can settle a whole turn per pilot period away with every lock indicator good.
+     - high
+     - A fine frequency stage between the coarse estimate and tracking averages the unique-word-to-header
+       angle and then the pilot-to-pilot angle over several frames before tracking starts.
+     - ``fsc_fine`` (24 acquisitions and 4 relocks at 10 dB) and ``top_freq`` (8 acquisitions through the
+       whole chain)
+   * - SR-3
+     - At 10 Mbaud window 0 can reach the demapper before the header is decided, so a change from QPSK to
+       32APSK is demapped with the previous mode and no flag.
+     - medium
+     - Each descriptor has a pending bit from the frame start to the header decision, and the demapper reads
+       the mode at the frame's first data or pilot symbol and waits while the entry is pending.
+     - ``fsc_desc`` (a header decided 400 clocks late) and ``top_range`` (a QPSK to 32APSK change at
+       10 Mbaud)
+   * - SR-4
+     - A 20,000-clock LLR stall at 600 Mbaud with 1,024-symbol frames wraps the 16-entry descriptor table
+       twice, so stored frames are demapped with later frames' modes and no flag.
+     - high
+     - An entry is freed only when the demapper has sent its frame. A frame whose entry is still busy is
+       dropped whole, marked on the item stream and discarded by the sequencer, and counted in
+       ``FRAME_DROP``.
+     - ``fsc_drop`` (two table wraps), ``fsc_seqdrop`` (the sequencer's discard), ``top_stall`` (a
+       20,000-clock stall at 600 Mbaud) and ``fsc_untaken`` (frames the sequencer does not take free their
+       entries)
+   * - SR-5
+     - A swap to a bank that is loading or invalid leaves windows with no usable bank, the model and the RTL
+       can read the rule differently, and after reset the initial primary bank cannot be loaded.
+     - medium
+     - A swap to an invalid or loading bank is refused and counted in ``SWAP_REFUSED``. A load into the
+       primary bank is allowed while that bank is invalid. Windows with no usable bank bypass the engine as
+       erased placeholders, counted in ``NO_BANK``.
+     - ``seq_banks``, ``seq_fallback`` (swaps, refused swaps, loads, no usable bank) and ``spad_load``
+       (load of an invalid primary bank)

@@ -52,15 +52,28 @@ two cores.
      - full (induction depth 4)
      - pass, 1 s
      - ``make formal-spad``
-   * - Across skips and inserts every kept symbol leaves the repair stage exactly once and in order, with
-       its samples and tags, each skip places one erased placeholder before its symbol, each insert drops
-       its symbol and marks the next entry, and the symbol queue never overflows
+   * - Across skips, inserts and dropped frames every kept symbol leaves the repair stage exactly once
+       and in order, with its samples and tags, each skip places one erased placeholder before its symbol
+       (none when its missing symbol ended a dropped frame), each insert drops its symbol and marks the
+       next entry, an item of a dropped frame places nothing or the one placeholder that completes a short
+       frame before it, and the symbol queue never overflows
      - ``pkd_seq_in``
      - ``LANES`` 1
      - smtbmc bitwuzla, BMC
      - bounded, 30 clocks from reset
      - pass, 2 min
      - ``make formal-seq_in``
+   * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
+       open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
+       size, every job is for an active slot that has windows on the job's bank and shows that
+       bank in use, a last-layer job writes only windows of its bank, and a batch without a bank closes
+       only by a bypass that writes nothing
+     - ``pkd_seq_bat``
+     - ``COLS`` 2, 16 segments, networks of 1 or 2 layers
+     - smtbmc bitwuzla, BMC
+     - bounded, 20 clocks from reset
+     - pass, 2 min
+     - ``make formal-seq_bank``
 
 Assumptions and scope
 ~~~~~~~~~~~~~~~~~~~~~
@@ -95,12 +108,26 @@ INT8, and items alternate between on-time and midpoint as the timing unit delive
 followed by index, so a loss, a duplicate or a reordering shows as a mismatch at some index. In
 simulation, ``fv_queue_order`` and ``fv_repair_count`` of ``pkd_seq_in_fv_chk`` (in the sequencer's
 checker file, bound to ``pkd_seq_in``) check that the symbol queue gives its entries back in order and that
-each symbol in lock pushes the number of entries its slip code gives. Symbol types,
+each symbol in lock pushes the number of entries its slip code and the frame position give. Items may
+carry every slip code, code 3 of a dropped frame included. The harness follows the frame position with a
+4-bit count over its 16-symbol frame, and the checker follows it over ``FRAME_LEN``. Symbol types,
 descriptors and frame flags are not checked, and the frame layout is tied to a small constant frame. The
 proof is bounded, because the queue can hold an odd entry for as long as the input pauses and that state
 needs invariants the harness does not state. The window store, batches and the tag queue after this stage
 are covered by the ``seq_stream`` and ``seq_model`` tests only, and the large build's repair stage, which
 can take two symbols and two placeholders per clock, is not proved.
+
+The bank proof drives the batch former alone. A window assignment can arrive in any clock with any bank,
+has-bank bit and primary bank, and it is held until the batch former takes it, as the bank choice holds
+it. Segments complete one at a time, the tile fetch takes any
+offered pass and reports it done in the next clock, the engine takes jobs at any time, and a slot closes
+only after its last job was taken or its bypass was accepted. The fill-mark input and the output-buffer
+busy flags are free. Mixed batches, fill-mark batches and bypass closes are reached within the depth (a
+cover run reaches the second network's last layer at clock 12). The bank choice itself (a window takes
+only a usable bank) is not in the proof. It is asserted in simulation by ``a_bank_usable``, and the
+window-to-exit bank rule by ``a_win_bank``, ``a_win_nobank``, ``a_job_bank`` and ``a_job_owned`` of
+``pkd_seq_chk``. The proof is bounded, and the scratchpad's read-valid rule is proved only with the
+scratchpad harness's model of the sequencer.
 
 Networks in onnxruntime
 -----------------------
@@ -121,3 +148,79 @@ below 2^53, which the test checks on every window. The activation table is compu
 ``Gather`` from the 64 base and slope bytes, as in the post-processing design. ``QLinearMatMul`` is not
 used, because it requantizes with a float32 multiplier and adds no bias in the accumulator domain, so it
 would round some results differently from the block. The test tolerates no difference.
+
+Equalizer gain
+--------------
+
+The equalizer-gain target compares the EVM of the trained network with that of the linear fallback on
+32APSK sent through the transponder model of ``pkd_model.amp``: RRC shaping of roll-off 0.2, a
+fourth-order Chebyshev input filter (0.5 dB ripple, band edge 0.55 times the symbol rate), a Saleh
+travelling-wave tube at 2 dB input back-off, a fourth-order Chebyshev output filter (0.3 dB ripple, band
+edge 0.7 times the symbol rate) and noise at Es/N0 of 30 dB. EVM is taken on data symbols against the
+demapper's reset 32APSK points in INT8 units, with the pilot at ``PILOT_AMP`` 64.
+
+Training
+~~~~~~~~
+
+``make train`` (outside CI, about 30 minutes) runs ``pkd_model.train`` and writes both bank images to
+``dv/tests/cases/equalizer``. The training windows come from 2,048-symbol frames of the reset layout, all
+of the 32APSK mode, sent through the transponder at 4 samples per symbol and received by a model of the
+chain with its loops settled:
+
+* the AGC gain brings the input to ``AGC_TARGET`` 838, and the chip's RRC filter of roll-off 0.2 and DC
+  gain 1 follows,
+* the on-time sample sits where the mean Gardner detector output is zero, which is where the timing loop
+  settles,
+* the carrier phase is a line through each frame's pilot blocks, as the pilot loop tracks it,
+* ``QSHIFT`` 8 quantizes the T/2 samples, which puts them at an rms of 28 per complex sample.
+
+The targets are the sent symbols of every type, so the network also equalizes the pilots that the
+demapper's noise estimate uses. The neural bank has 48 inputs and layers of 32, 32 and 16 with the
+activation table in both hidden layers. The linear bank is one layer fitted by least squares to the same
+16,000 windows. The model run is a behavioural stand-in for the loops, and the top-level figures below
+stay within 0.2 dB of it on the same frames.
+
+Measurement
+~~~~~~~~~~~
+
+``eq_gain`` runs both images in the model on 4,000 windows that the training did not see.
+``top_eq_gain`` runs them in the whole chain from the ADC bus. The bench loads the neural network into
+bank 0 and the linear one into bank 1, with ``FB_EN`` 0, ``AGC_TARGET`` 838, ``QSHIFT`` and
+``NVAR_SHIFT`` 8, filter roll-off 0.2 and the reset demapper page. It plays 13 frames at 4 samples per
+symbol (80 Mbaud small, 320 Mbaud large): five for lock, three measured on bank 0, one in which
+``PRIMARY`` is set to bank 1, the same three payloads again on bank 1, and one more. Output symbols are
+captured with ``CAP_MODE`` 2 into a 16 KB ring that the bench reads as ``CAP_PTR`` advances, and each
+record is placed in its sent frame by its frame number and window index. The test fails when a measured
+window is erased or ran on the other bank, when fewer than 90% of the measured data symbols were captured,
+or when the difference is below 2 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Path
+     - Data symbols per bank
+     - EVM neural
+     - EVM linear
+     - Difference (target at least 2 dB)
+   * - ``eq_gain``
+     - model
+     - 60,080
+     - -17.12 dB
+     - -14.57 dB
+     - 2.55 dB
+   * - ``top_eq_gain``, small build
+     - RTL
+     - 5,772
+     - -16.77 dB
+     - -14.47 dB
+     - 2.30 dB
+   * - ``top_eq_gain``, large build
+     - RTL
+     - 5,772
+     - -16.75 dB
+     - -14.47 dB
+     - 2.28 dB
+
+The chain model gives -16.96 dB and -14.61 dB (2.35 dB) on the frames of ``top_eq_gain``. Only the reset
+channel has been run: the back-off, noise level and symbol rate are not swept.

@@ -155,8 +155,11 @@ def main():
         print("no tests selected")
         return 1
 
-    workers = max(1, min(len(runs), args.jobs // 2 or 1))
-    compile_jobs = max(1, args.jobs // workers)
+    # Simulations run on one core, so one run per core keeps the machine busy; the longest runs
+    # start first, and the compile steps share the cores with two jobs each
+    workers = max(1, min(len(runs), args.jobs))
+    compile_jobs = 2
+    runs.sort(key=lambda run: -int(run[2].get("timeout", "600")))
     print(f"running {len(runs)} test runs, {workers} at a time", flush=True)
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
@@ -176,8 +179,8 @@ def main():
                       f"{cfg['known_issue']})", flush=True)
             else:
                 failed += 1
-                print(f"FAIL  {label}  {reason}  see build/test/"
-                      f"{name}_{build}/run.log", flush=True)
+                log = os.path.join(BUILD_ROOT, "test", f"{name}_{build}", "run.log")
+                print(f"FAIL  {label}  {reason}  see {os.path.relpath(log, ROOT)}", flush=True)
     if known:
         print(f"{known} known issues failed as listed")
     print(f"{passed} passed, {failed} failed")

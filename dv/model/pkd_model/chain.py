@@ -266,3 +266,11 @@ def bit_errors(received, sent, bits):
     diff = np.bitwise_xor(np.asarray(received, np.int64), np.asarray(sent, np.int64))
     diff &= (1 << bits) - 1
     return int(sum(bin(int(value)).count("1") for value in diff))
+
+
+def on_time_gain(result, wave, skip_frames, frame_len):
+    """Complex gain from the sent symbols to the on-time INT8 samples, after skip_frames frames."""
+    on = result["t2_int8"][0::2]
+    sent = wave["symbols"][:len(on)]
+    keep = slice(skip_frames * frame_len, len(on) - frame_len)
+    return complex(np.sum(on[keep] * np.conj(sent[keep])) / np.sum(np.abs(sent[keep]) ** 2))

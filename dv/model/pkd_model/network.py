@@ -210,3 +210,42 @@ def read_memfile(path):
                 memory[address] = int(line, 16)
                 address += 1
     return memory
+
+
+def _unit_layer(n, k, taps, unit=64):
+    """Layer whose row r copies input taps[r] exactly (weight 64, shift 6)."""
+    weights = np.zeros((n, k), dtype=complex)
+    for row, tap in enumerate(taps):
+        weights[row, tap] = unit
+    shift = int(np.log2(unit))
+    return Layer(weights=weights, bias_i=np.zeros(n, np.int64), bias_q=np.zeros(n, np.int64),
+                 scale=np.ones(n, np.int64), shift=shift)
+
+
+def reference_network(gain, k1=48, lead=8, step=16, hidden=32):
+    """Three layers of K1, hidden, hidden and STEP outputs that pass the on-time samples through.
+
+    Layer 1 row r takes the on-time sample of output symbol r (rows below STEP) or the midpoint of
+    symbol r - STEP, times the complex factor 1 / gain, so an input of gain times a symbol leaves as
+    the symbol at unit amplitude (64). Layers 2 and 3 copy their inputs unchanged.
+    """
+    factor = 64.0 / complex(gain)
+    weight = WEIGHT_MAX * np.exp(1j * np.angle(factor))
+    weight = np.round(weight.real) + 1j * np.round(weight.imag)
+    magnitude = abs(factor) / abs(weight)
+    shift = SHIFT_MAX
+    while shift > 0 and round(magnitude * (1 << shift)) > SCALE_MAX:
+        shift -= 1
+    scale = int(round(magnitude * (1 << shift)))
+    first = np.zeros((hidden, k1), dtype=complex)
+    for row in range(hidden):
+        symbol = row % step
+        tap = lead + 2 * symbol + (row >= step)
+        if tap < k1:
+            first[row, tap] = weight
+    layer1 = Layer(weights=first, bias_i=np.zeros(hidden, np.int64),
+                   bias_q=np.zeros(hidden, np.int64), scale=np.full(hidden, scale, np.int64),
+                   shift=shift)
+    layer2 = _unit_layer(hidden, hidden, range(hidden))
+    layer3 = _unit_layer(step, hidden, range(step))
+    return Network(layers=[layer1, layer2, layer3])

@@ -140,7 +140,7 @@ def quantize(model):
 
 def train(channel, log=print):
     rng = np.random.default_rng(TRAIN_SEED)
-    inputs, targets = amp.windows(TRAIN_WINDOWS, channel, TRAIN_SEED)
+    inputs, targets, _ = amp.chain_windows(TRAIN_WINDOWS, channel, TRAIN_SEED)
     model = Model(inputs, targets)
     for epoch in range(EPOCHS):
         rate = RATE * 0.5 * (1.0 + np.cos(np.pi * epoch / EPOCHS))
@@ -156,10 +156,10 @@ def train(channel, log=print):
 
 
 def evaluate(neural, linear, channel):
-    """INT8 EVM of both banks on windows the training never saw."""
-    inputs, targets = amp.windows(TEST_WINDOWS, channel, TEST_SEED)
-    return (amp.evm_db(network.forward(neural, inputs), targets),
-            amp.evm_db(network.forward(linear, inputs), targets))
+    """INT8 EVM of both banks on the data symbols of windows the training never saw."""
+    inputs, targets, data = amp.chain_windows(TEST_WINDOWS, channel, TEST_SEED)
+    return (amp.evm_db(network.forward(neural, inputs)[data], targets[data]),
+            amp.evm_db(network.forward(linear, inputs)[data], targets[data]))
 
 
 def channel():

@@ -29,13 +29,14 @@ def main():
     geometry = [(layer.k, layer.n) for layer in neural.layers]
     print("[eq] neural bank layers %s, linear bank layers %s"
           % (geometry, [(layer.k, layer.n) for layer in linear.layers]), flush=True)
-    inputs, targets = amp.windows(train.TEST_WINDOWS, train.channel(), args.seed)
-    evm_neural = amp.evm_db(network.forward(neural, inputs), targets)
-    evm_linear = amp.evm_db(network.forward(linear, inputs), targets)
+    inputs, targets, data = amp.chain_windows(train.TEST_WINDOWS, train.channel(), args.seed)
+    evm_neural = amp.evm_db(network.forward(neural, inputs)[data], targets[data])
+    evm_linear = amp.evm_db(network.forward(linear, inputs)[data], targets[data])
     gain = evm_linear - evm_neural
-    print("[eq] 32APSK, input back-off %.1f dB, %d windows: EVM neural %.2f dB, linear %.2f dB, "
-          "difference %.2f dB (target at least %.1f dB)"
-          % (train.INPUT_BACKOFF_DB, len(inputs), evm_neural, evm_linear, gain, TARGET_DB))
+    print("[eq] 32APSK frames, input back-off %.1f dB, %d windows through the chain model: EVM "
+          "neural %.2f dB, linear %.2f dB on data symbols, difference %.2f dB (target at least "
+          "%.1f dB)" % (train.INPUT_BACKOFF_DB, len(inputs), evm_neural, evm_linear, gain,
+                         TARGET_DB))
     ok = geometry == [(48, 32), (32, 32), (32, 16)] and gain >= TARGET_DB
     print("TEST PASSED" if ok else "TEST FAILED")
     return 0 if ok else 1

@@ -63,6 +63,8 @@ module pkd_tb_axi_mem #(
   int latency_max = 40;
   int ready_percent = 70;
   int valid_percent = 80;
+  // Write channels take ready_percent unless this is set (0 to 100)
+  int write_ready_percent = -1;
 
   // Error ranges
   error_t errors[$];
@@ -136,6 +138,10 @@ module pkd_tb_axi_mem #(
     ready_percent = ready_pct;
     valid_percent = valid_pct;
   endtask
+
+  function automatic int write_ready();
+    return (write_ready_percent >= 0) ? write_ready_percent : ready_percent;
+  endfunction
 
   function automatic logic [1:0] response_at(input logic [ADDR_W-1:0] addr);
     foreach (errors[k]) begin
@@ -238,7 +244,7 @@ module pkd_tb_axi_mem #(
         writes.push_back(burst);
         write_bursts++;
       end
-      m_axi_awready <= (writes.size() < MAX_READS) && ($urandom_range(99) < ready_percent);
+      m_axi_awready <= (writes.size() < MAX_READS) && ($urandom_range(99) < write_ready());
       if (m_axi_wvalid && m_axi_wready && writes.size() != 0) begin
         longint index;
         logic [DATA_W-1:0] word;
@@ -260,7 +266,7 @@ module pkd_tb_axi_mem #(
       end
       m_axi_wready <= (writes.size() != 0 || (m_axi_awvalid && m_axi_awready)) && ($urandom_range(
           99
-      ) < ready_percent);
+      ) < write_ready());
 
       // Write responses in completion order
       if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;

@@ -27,12 +27,15 @@ module pkd_tb_fec_sink #(
   longint clocks = 0;
   int longest_run = 0;
   int run_now = 0;
+  bit tracked = 1'b0;
+  bit first_run = 1'b0;
 
   // Expected frames: mode, data symbol count and labels
   int exp_mode[$];
   int exp_count[$];
   int exp_first[$];
   int exp_label[$];
+  int exp_bits[$];
   int mod_bits[16];
 
   // Received frame under assembly
@@ -62,6 +65,21 @@ module pkd_tb_fec_sink #(
   int mode_errors = 0;
   bit fatal_on_count = 1'b1;
   bit verbose = 1'b1;
+  // Leave frame checks to the test, which then only counts frames here
+  bit scoreboard = 1'b1;
+
+  // Frames dropped whole: how many expected frames a received one may skip, and how many it did
+  int max_skip = 0;
+  longint frames_skipped = 0;
+
+  // Checked frames in a row, up to the last one, with no erased symbol
+  int clean_run = 0;
+
+  // Forced stall: clocks of tready low still to come
+  int hold_left = 0;
+
+  // Received frames written out for a later check, when the file is open
+  int dump_file = 0;
 
   // Load the expected file: per frame a line "frame MODE COUNT BITS" and COUNT label lines
   task automatic load(input string path);
@@ -80,6 +98,7 @@ module pkd_tb_fec_sink #(
     exp_count.delete();
     exp_first.delete();
     exp_label.delete();
+    exp_bits.delete();
     while ($fscanf(
         file, "%s %d %d %d\n", word, mode, count, bits
     ) == 4) begin
@@ -90,6 +109,7 @@ module pkd_tb_fec_sink #(
       exp_mode.push_back(mode);
       exp_count.push_back(count);
       exp_first.push_back(exp_label.size());
+      exp_bits.push_back(bits);
       mod_bits[mode] = bits;
       for (int n = 0; n < count; n++) begin
         if ($fscanf(file, "%h\n", label) != 1) begin
@@ -107,6 +127,39 @@ module pkd_tb_fec_sink #(
   task automatic set_backpressure(input int permille, input int longest);
     stall_permille = permille;
     run_max = (longest < 1) ? 1 : longest;
+    tracked = 1'b0;
+  endtask
+
+  // Backpressure whose low fraction follows the target over any long window
+  task automatic set_backpressure_tracked(input int permille, input int longest);
+    set_backpressure(permille, longest);
+    tracked = 1'b1;
+    first_run = 1'b1;
+  endtask
+
+  // Hold tready low for a number of clocks from the next one
+  task automatic hold(input int count);
+    hold_left = count;
+  endtask
+
+  // Clear the results and frame statistics
+  task automatic clear_results();
+    beats = 0;
+    symbols = 0;
+    frames = 0;
+    erased = 0;
+    bits_checked = 0;
+    bit_errors = 0;
+    zero_llrs = 0;
+    erased_late = 0;
+    frame_errors = 0;
+    count_errors = 0;
+    mode_errors = 0;
+    frames_skipped = 0;
+    clean_run = 0;
+    longest_run = 0;
+    low_clocks = 0;
+    clocks = 0;
   endtask
 
   // Forget the frame under assembly and the alignment, for a restart after reset
@@ -125,7 +178,7 @@ module pkd_tb_fec_sink #(
     int bits;
     errors = 0;
     checked = 0;
-    bits = mod_bits[exp_mode[f]];
+    bits = exp_bits[f];
     for (int n = 0; n < rx_label.size() && n < exp_count[f]; n++) begin
       if (rx_erase[n]) continue;
       for (int k = 0; k < bits; k++) begin
@@ -144,6 +197,7 @@ module pkd_tb_fec_sink #(
     longint best_checked;
     int f;
     frames++;
+    if (!scoreboard) return;
     if (!aligned) begin
       best = -1;
       best_checked = 0;
@@ -167,6 +221,22 @@ module pkd_tb_fec_sink #(
             best,
             best_checked
         );
+    end else if (max_skip > 0) begin
+      // Take the nearest following expected frame that matches best, since frames can be dropped
+      f = align + 1;
+      best = -1;
+      for (int c = align + 1; c <= align + 1 + max_skip && c < exp_mode.size(); c++) begin
+        errors = compare(c, checked);
+        if (checked != 0 && (best < 0 || errors < best)) begin
+          best = errors;
+          f = c;
+        end
+      end
+      if (f > align + 1) begin
+        frames_skipped += f - align - 1;
+        if (verbose) $display("[fec] %0d expected frames missing before frame %0d", f - align - 1, f);
+      end
+      align = f;
     end else begin
       align++;
     end
@@ -199,6 +269,14 @@ module pkd_tb_fec_sink #(
     errors = compare(f, checked);
     checked_frames++;
     if (checked_frames > 1) erased_late += rx_erase.sum() with (longint'(item));
+    clean_run = (rx_erase.sum() with (int'(item)) == 0) ? clean_run + 1 : 0;
+    if (dump_file != 0) begin
+      $fdisplay(dump_file, "frame %0d %0d %0d %0d", f, rx_mode, rx_label.size(), errors);
+      for (int n = 0; n < rx_label.size(); n++)
+        $fdisplay(dump_file, "%0d %0d %0d", rx_erase[n],
+                  (n < exp_count[f]) ? rx_label[n] : -1,
+                  (n < exp_count[f]) ? exp_label[exp_first[f]+n] : -1);
+    end
     bits_checked += checked;
     bit_errors += errors;
     if (errors != 0) frame_errors++;
@@ -225,9 +303,24 @@ module pkd_tb_fec_sink #(
         // Start a run with the probability that gives the average low fraction
         longint start_ppm;
         start_ppm = (64'd2000000 * stall_permille) / ((1000 - stall_permille) * (run_max + 1));
-        if (longint'($urandom_range(999999)) < start_ppm) run_left = $urandom_range(run_max, 1);
+        if (!tracked) begin
+          if (longint'($urandom_range(999999)) < start_ppm) run_left = $urandom_range(run_max, 1);
+        end else if (1000 * low_clocks < longint'(stall_permille) * clocks ||
+                     (1000 * low_clocks < longint'(stall_permille) * clocks + 500 * run_max &&
+                      longint'($urandom_range(999999)) < 2 * start_ppm)) begin
+          // A tracked run starts at once when the low clocks fall behind the target, and at
+          // random while they are less than half a long run ahead, so the fraction never ends
+          // below the target. The first run is the longest allowed.
+          run_left = first_run ? run_max : $urandom_range(run_max, 1);
+          first_run = 1'b0;
+        end
       end
-      if (run_left > 0) begin
+      if (hold_left > 0) begin
+        hold_left--;
+        run_now++;
+        if (run_now > longest_run) longest_run = run_now;
+        m_axis_llr_tready <= 1'b0;
+      end else if (run_left > 0) begin
         run_left--;
         run_now++;
         if (run_now > longest_run) longest_run = run_now;

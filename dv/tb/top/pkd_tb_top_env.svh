@@ -35,6 +35,14 @@ logic clk = 1'b0;
 logic rst_n = 1'b0;
 always #1.5625ns clk = ~clk;
 
+// Give rst_n a falling edge before the first clock, so asynchronous resets act at once on the
+// random initial state instead of at the first clock edge
+initial begin
+  rst_n = 1'b1;
+  #100ps;
+  rst_n = 1'b0;
+end
+
 // ADC bus
 wire adc_valid;
 wire [PKD_ADC_W*LANES-1:0] adc_i;

@@ -9,7 +9,6 @@ module tb_top_e2e #(
   // Unit registers used here
   localparam logic [15:0] A_STR_STEP = BASE_STR + 16'h000;
   localparam logic [15:0] A_STR_WORD1 = BASE_STR + 16'h004;
-  localparam logic [15:0] A_STR_LOCK = BASE_STR + 16'h00C;
   localparam logic [15:0] A_MF_COEF_ADDR = BASE_MF + SEC_CTL + 16'h000;
   localparam logic [15:0] A_MF_COEF_DATA = BASE_MF + SEC_CTL + 16'h004;
   localparam logic [15:0] A_MF_STATUS = BASE_MF + SEC_STAT + 16'h000;
@@ -27,8 +26,6 @@ module tb_top_e2e #(
   localparam int PILOT_SPACING = 128;
   localparam int QSHIFT = 7;
   localparam int KI_SHIFT = 21;
-  localparam int LOCK_ON = 16;
-  localparam int LOCK_OFF = 8;
   localparam int LOAD_OK = 1;
   localparam int LOAD_READ_ERROR = 2;
   localparam int LOAD_REFUSED_PRIMARY = 5;
@@ -110,10 +107,6 @@ module tb_top_e2e #(
     reg_write(A_STR_STEP, str_step);
     reg_read(A_STR_WORD1, word);
     reg_write(A_STR_WORD1, {word[31:26], 5'(KI_SHIFT), word[20:16], str_recip[15:0]});
-    // Lower the lock thresholds, because pilot and header runs and the roll-off of 0.25 leave the
-    // energy contrast near 0.1, close to the reset LOCK_ON
-    reg_read(A_STR_LOCK, word);
-    reg_write(A_STR_LOCK, {word[31:16], 8'(LOCK_OFF), 8'(LOCK_ON)});
     reg_write(A_MF_COEF_ADDR, 32'h0);
     for (int m = 0; m < 256; m++) reg_write(A_MF_COEF_DATA, coef[m]);
     commit_groups(3'b001, 4000, clocks);
@@ -127,7 +120,7 @@ module tb_top_e2e #(
     commit_groups(3'b010, 4000, clocks);
 
     $display("[e2e] SEQ group: quantization shift");
-    reg_write(A_SEQ_WORD0, 32'h00FF_0020 | 32'(QSHIFT));
+    reg_write(A_SEQ_WORD0, 32'h30FF_0020 | 32'(QSHIFT));
     commit_groups(3'b100, 4000, clocks);
     axil_expect(A_CST, 32'h0, 32'h000F_FF00, "no commit refused");
 

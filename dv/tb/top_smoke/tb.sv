@@ -56,7 +56,7 @@ module tb_top_smoke #(
     axil_expect(A_IRQ_ENABLE, 32'h0, 32'hFFFF_FFFF, "IRQ_ENABLE");
     axil_expect(A_STATUS, 32'h0, 32'h0000_007A, "STATUS lock, bank and page bits");
     axil_expect(BASE_DEC, 32'h0, 32'hFFFF_FFFF, "dec DEC_STAGES shadow");
-    axil_expect(BASE_FE, 32'h0008_080F, 32'hFFFF_FFFF, "fe word 0 shadow");
+    axil_expect(BASE_FE, 32'h0008_200F, 32'hFFFF_FFFF, "fe word 0 shadow");
     for (int c = 0; c < PKD_CNT_N; c++) begin
       if (c == PKD_CNT_CLIP || c == PKD_CNT_IMPULSE || c == PKD_CNT_DROPOUT) continue;
       axil_expect(BASE_CNT + 16'(4 * c), 32'h0, 32'hFFFF_FFFF, $sformatf("counter %0d", c));

@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Timing corners: exactly 2 samples per symbol at the top rate, and slips swept across windows."""
+
+import argparse
+import math
+import os
+import sys
+import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
+
+import scenario  # noqa: E402
+from pkd_model import dmap, waveform  # noqa: E402
+
+BETA = 0.25
+FORMAT = dict(frame_len=512, uw_len=64, hdr_rep=3, pilot_len=16, pilot_spacing=128)
+CYCLE = [0, 4, 8, 12]
+SLIP_ERASE = 2
+
+# Exactly 2 samples per symbol with the symbol clock a little fast, so the strobe limit is reached
+EDGE_SPS = 2.0
+EDGE_PPM = 300.0
+EDGE_FRAMES = 34
+# Isolated errors from timing jitter without strobe headroom, in ppm of checked bits
+EDGE_BER = 1000
+
+# Skips and inserts alternate, one a frame, and each kind moves on by one symbol every time
+SLIP_BAUD = {1: 80e6, 4: 300e6}
+PER_KIND = 20
+SLIP_FRAMES = 8 + 2 * PER_KIND + 4
+STEP_SKIP = 2
+STEP_INSERT = 4
+
+
+def edge_part(script, out, lanes, seed, fmt):
+    modes = [CYCLE[n % 4] for n in range(EDGE_FRAMES)]
+    print("edge: %.0f Mbaud, exactly %.1f samples per symbol, symbol clock %+.0f ppm" % (
+        scenario.ADC_RATE[lanes] / EDGE_SPS / 1e6, EDGE_SPS, EDGE_PPM), flush=True)
+    scenario.write_network(out, EDGE_SPS, BETA, lanes, seed + 100)
+    wave = scenario.make_wave(out, "edge", fmt, modes, EDGE_SPS, lanes, seed, beta=BETA,
+                              symbol_ppm=EDGE_PPM)
+    script.add("section", "edge")
+    script.phase("edge configure", 300000)
+    scenario.configure(script, lanes, EDGE_SPS, BETA, fmt, dmap.page_from_words(dmap.CFG_RESET),
+                       erase_reach=0, slip_erase=SLIP_ERASE)
+    script.phase("edge frames", 3 * wave["clocks"])
+    script.add("fec", "expected_edge.txt", 0)
+    script.add("dump", "frames_edge.txt")
+    script.add("play", "adc_edge.hex")
+    script.add("lock", wave["clocks"])
+    script.add("frames", 1, wave["clocks"])
+    script.add("mark")
+    script.add("locked")
+    script.add("drain", 6000)
+    script.add("report", fmt.frame_len)
+    script.add("check", EDGE_BER, EDGE_FRAMES * fmt.frame_len)
+    script.counter("TIMING_SKIP", "ge", 0)
+    script.counter("TIMING_INSERT", "ge", 0)
+    for name in ("OVERFLOW_SEG", "FRAME_LOST", "FRAME_DROP", "NO_BANK"):
+        script.counter(name, "eq", 0)
+    script.counter("ERASED_SYM", "erased")
+    script.counter("FRAME_OUT", "frames")
+
+
+def slip_part(script, out, lanes, seed, fmt):
+    sps = scenario.ADC_RATE[lanes] / SLIP_BAUD[lanes]
+    modes = [CYCLE[n % 4] for n in range(SLIP_FRAMES)]
+    print("slips: %.0f Mbaud, %d skips and %d inserts" % (SLIP_BAUD[lanes] / 1e6, PER_KIND,
+                                                         PER_KIND), flush=True)
+    base = scenario.IMAGE_BASE + 0x10000
+    scenario.write_network(out, sps, BETA, lanes, seed + 101, base=base, fresh=False)
+    wave = scenario.make_wave(out, "slip", fmt, modes, sps, lanes, seed + 1, beta=BETA)
+    script.add("section", "slip")
+    script.phase("slip configure", 300000)
+    scenario.configure(script, lanes, sps, BETA, fmt, dmap.page_from_words(dmap.CFG_RESET),
+                       erase_reach=0, slip_erase=SLIP_ERASE, image=base)
+    script.phase("slip acquisition", 2 * wave["clocks"])
+    script.add("fec", "expected_slip.txt", 0)
+    script.add("dump", "frames_slip.txt")
+    script.add("bp", 100, 512, 1)
+    script.add("play", "adc_slip.hex")
+    script.add("lock", wave["clocks"])
+    script.add("frames", 1, wave["clocks"])
+
+    # Clock ceil(x * sps / LANES) presents the samples of symbol x whatever the rounding, so each
+    # kind moves on by exactly one symbol
+    script.phase("slips", 2 * wave["clocks"])
+    script.add("clear", scenario.CNT["TIMING_SKIP"])
+    script.add("clear", scenario.CNT["TIMING_INSERT"])
+    script.add("adcbase")
+    for k in range(2 * PER_KIND):
+        script.add("adcat", math.ceil((k * fmt.frame_len + k // 2) * sps / lanes))
+        script.wr(scenario.A_STR_CTL, STEP_SKIP if k % 2 == 0 else STEP_INSERT)
+    script.add("locked")
+    script.add("drain", 6000)
+    # Decisions near the repairs are judged by the post check, which knows where they are
+    script.add("check", 1000000, 2 * PER_KIND * (2 * SLIP_ERASE + 1))
+    script.counter("TIMING_SKIP", "eq", PER_KIND)
+    script.counter("TIMING_INSERT", "eq", PER_KIND)
+    for name in ("OVERFLOW_SEG", "FRAME_LOST", "FRAME_DROP", "NO_BANK"):
+        script.counter(name, "eq", 0)
+    script.counter("ERASED_SYM", "erased")
+    script.counter("FRAME_OUT", "frames")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    started = time.time()
+    fmt = waveform.FrameFormat(**FORMAT)
+    script = scenario.Script()
+    script.add("mem", "mem.hex")
+    edge_part(script, args.out, args.lanes, args.seed, fmt)
+    slip_part(script, args.out, args.lanes, args.seed, fmt)
+    script.save(os.path.join(args.out, "script.txt"))
+    print("generated in %.1f s" % (time.time() - started), flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

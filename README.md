@@ -3,7 +3,7 @@
 Puku-DEMOD is a wideband satellite forward-link demodulator with an INT8 neural equalizer, delivered as
 Verilog-2005 RTL for one 320 MHz clock on ASAP7. It takes a 4-lane (large build) or 1-lane (small build)
 12-bit complex ADC bus and delivers soft decisions on an AXI4-Stream LLR port, configured over AXI4-Lite and
-loading its weights through a 128-bit AXI4 manager.
+loading its weights and capturing windows through a 128-bit AXI4 manager.
 
 ```
 ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
@@ -13,30 +13,30 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
                                   AXI4 manager (loader, capture)      regs <- AXI4-Lite
 ```
 
-| Unit | Module | State in this release |
+| Unit | Module | Features |
 |---|---|---|
-| Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples |
+| Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples, and the AGC relearns its estimate when tagging lasts past a programmed time |
 | Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
 | Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
-| Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop, lock detector, skip and insert marking on complete on-time and midpoint pairs |
-| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse frequency by CORDIC, header majority vote, per-frame descriptors, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR |
-| Inference sequencer | `pkd_seq` | Slip repair, INT8 quantization, frame-aligned windows from registers, four-bank window store with tile reads, batches in two slots with alternating layer jobs, erasure reach, overflow at segment granularity, loss-of-lock completion, tag FIFO. Fallback, mixed batches, capture and memory-sourced windows are not built |
+| Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs |
+| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR |
+| Inference sequencer | `pkd_seq` | Slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, input capture and memory-sourced windows |
 | Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
-| Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers and the two-batch output buffer |
-| Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership and refusal of a load to the primary bank |
-| Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, erasures, packing into AXI4-Stream beats |
-| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, saturating counters, sticky interrupts with enables, generated C header |
+| Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers, the two-batch output buffer with per-bank column writes for mixed batches |
+| Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership; capture of input windows or output symbols to a memory ring, memory-sourced runs |
+| Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, per-window decision-distance reports, erasures, packing into AXI4-Stream beats |
+| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 27 saturating counters, 17 sticky interrupts with enables, generated C header |
 
 ## Repository
 
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, one folder per unit, shared localparams in `rtl/include/`, file lists `pkd_large.f` and `pkd_small.f` |
-| `dv/` | Reference model (`dv/model/pkd_model`), testbenches (`dv/tb/<test>/`), bound checkers (`dv/checkers/`), test runner |
-| `doc/` | `interface.rst` (ports, streams, registers), `design.rst` (microarchitecture), `design_review.rst`, `verification.rst` (formal proofs), `synthesis.rst` |
+| `dv/` | Reference model (`dv/model/pkd_model`), testbenches (`dv/tb/<test>/`), bound checkers (`dv/checkers/`), formal harnesses (`dv/formal/`), test inputs (`dv/tests/cases/`), test runner |
+| `doc/` | `interface.rst` (ports, streams, registers), `design.rst` (microarchitecture), `design_review.rst`, `verification.rst`, `synthesis.rst` |
 | `sw/` | C register header `pkd_regs.h` and its generator |
-| `syn/` | Elaboration script, synthesis configurations and constraints |
-| `mk/` | Make fragments for the flows outside CI (`make formal`, `make synth`) |
+| `syn/` | Elaboration script, synthesis configurations, constraints and timing script |
+| `mk/` | Make fragments for the flows outside CI (`make formal`, `make synth`, `make train`) |
 
 ## Running the checks
 
@@ -48,85 +48,120 @@ make lint elab test
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` has Yosys elaborate both builds and
 refuse any latch, combinational loop, undriven or multiply driven net, and `make test` builds and runs every
-self-checking test in `dv/tb/` in both builds on fixed seeds. `python3 dv/run_tests.py NAME` runs one test.
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy
-(`dv/requirements.txt`). `bash .ci/run` installs the Python packages and runs the test command.
+self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core. `python3 dv/run_tests.py
+NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. The tools are Verilator 5.052, slang, Yosys
+with `read_slang`, Python 3 with NumPy, SciPy, onnx and onnxruntime (`dv/requirements.txt`). `bash .ci/run`
+installs the Python packages and runs the test command.
 
-The top-level test `top_e2e` runs the whole chain in both builds: it loads a one-layer network fitted by
-least squares through the AXI4 manager (with an injected read error and a refused load first), receives QPSK
-frames on a clean channel and, after a reset under traffic, on a 13 dB channel with frequency and timing
-offsets, and checks lock, the LLR count per frame, payload bits in order, erasure flags and the status
-counters while the FEC model holds `tready` low on 10% of clocks in runs of up to 512 clocks.
+The top-level tests run the whole chain from ADC vectors to the LLR port with the AXI4 memory and FEC models,
+random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
+`top_rate` (sustained rate, modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per
+symbol, slips at window boundaries), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and clipping
+burst), `top_agc_step`, `top_freq`, `top_fallback`, `top_capture`, `top_capture_in`, `top_capture_src` and
+`top_eq_gain`.
 
-`make formal` runs the SymbiYosys proofs listed in `doc/verification.rst` (about 3 minutes, outside CI),
-and `make synth` runs the OpenROAD flow's synthesis on each unit (`doc/synthesis.rst`, outside CI).
+Outside CI, `make formal` runs the SymbiYosys proofs listed in `doc/verification.rst`, `make synth` runs the
+OpenROAD flow's synthesis and an OpenSTA timing run on each unit of both builds (`doc/synthesis.rst`), and
+`make train` retrains the equalizer whose bank images are committed in `dv/tests/cases/equalizer/`.
 
 ## Measured results
 
-Every figure below was measured by `make test` in the named test, on both builds unless the test says small.
+Every figure below was measured by `make test` in the named test, on both builds unless the row says
+otherwise. Synthesis and timing figures are in `doc/synthesis.rst` (`make synth`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
+| Sustained rate, large build, 600 Mbaud 32APSK, 40,960 symbols after lock, `tready` low on 10.5% of clocks in random runs up to 512 | no overflow, no erasure, every symbol in order | no overflow, no erased symbol, 0 of 193,500 bits wrong, 1.644 data symbols per clock, peak window-store fill 1,728 of 4,096 T/2 samples | `top_rate` |
+| Sustained rate, small build, 150 Mbaud 32APSK, same stimulus | same | no overflow, no erased symbol, 0 of 193,500 bits wrong, 0.412 data symbols per clock, peak fill 416 of 1,024 | `top_rate` |
+| QPSK to 32APSK by header mode with register radii and labels, mode table and constellation committed between frames under backpressure (DR-9) | old frames keep the old page | 0 of 22,892 bits wrong | `top_rate` |
+| Symbol rates: large 10, 30, 60, 150, 600 Mbaud, small 10, 20, 150 Mbaud | lock and clean frames | every rate locks and delivers clean frames | `top_range` |
+| 20,000-clock `tready` stall at 600 Mbaud, 1,024-symbol frames (large) | stored frames keep their modes, order kept | 0 of 71,940 bits wrong, 32 frames dropped whole and counted in `FRAME_DROP`, 14 frames erased | `top_stall` |
+| Recovery after a 2,000-symbol dropout and after a 2,000-symbol full-scale clipping burst, 32APSK at 600 and 150 Mbaud | frame lock and valid LLRs within 4 frames, every affected symbol flagged | first clean frame 4 frames after each event, every affected symbol erased | `top_recovery` |
+| Neural EVM against the linear fallback, 32APSK through the Saleh transponder model, both banks on the same frames | at least 2 dB better | 2.30 dB (small), 2.28 dB (large), −16.8 against −14.5 dB | `top_eq_gain` |
+| Same, model on 4,000 windows | at least 2 dB better | 2.55 dB | `eq_gain` |
+| Fallback under level and distortion steps and chatter with counts of one, 600 and 150 Mbaud | no overflow, banks as the model | no overflow, `MIXED_FB` 7 (small) and 8 (large) as the model predicts | `top_fallback` |
+| Bank choice, hysteresis counts 1 to 255, mixed batches of every split, swaps, loads, no usable bank | as the model | as the model | `seq_fallback` |
+| Memory-sourced runs, reference network and a four-layer 64 x 32 network | bit-exact | bit-exact, read-error windows erased | `top_capture_src` |
+| Networks in onnxruntime against the model | bit-exact | 0 differences over 6 networks | `onnx_export` |
 | Filter SQNR against SciPy float64, roll-offs 0.05, 0.2, 0.35 at 2, 4, 8 samples per symbol | at least 45 dB | 56.7 to 60.8 dB | `mf_sqnr` |
-| Filter at 4 and 1 samples per clock, 20 blocks | no gap, no overflow | no gap, no overflow, output-buffer peak 68 and 65 samples | `mf_stream` |
-| Timing lock, 2.13 to 8 samples per symbol, -100 and +100 ppm | within 4,096 symbols | 256 to 769 symbols | `str_track` |
-| RMS timing error after lock | at most 0.02 symbol | 0.003 to 0.014 symbol | `str_track` |
-| On-time EVM after lock | at most -25 dB | -28.6 to -31.0 dB | `str_track` |
-| Drops at exactly 2 samples per symbol | every drop marked | every drop marked, items plus skips equal symbols sent | `str_track` |
+| Filter at 4 and 1 samples per clock, 20 blocks | no gap, no overflow | no gap, no overflow | `mf_stream` |
+| Reference network schedule (48 inputs, layers 32, 32, 16) | 224 cycles per two batches | 224 cycles, also with capture on | `seq_sched`, `spad_cap_sched` |
+| Mixed batch of the reference pair | 112 + 48 cycles per batch | 320 cycles per two batches | `seq_mixed` |
+| Timing lock, 2.13 to 8 samples per symbol, -100 and +100 ppm | within 4,096 symbols | 2,049 to 2,082 symbols | `str_track` |
+| RMS timing error after lock | at most 0.02 symbol | 0.003 to 0.016 symbol | `str_track` |
+| Timing lock margin at reset thresholds, QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | hold 2.42 to 15.6, acquisition 2.10 to 5.27, no lock on noise over 514 decisions | `str_lock` |
+| Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
 | Pilot SNR estimate, 5 to 25 dB | within 1 dB | within 0.11 dB | `fsc_carrier` |
-| Reference network schedule (48 inputs, layers 32, 32, 16) | 224 cycles per two batches | 224 cycles | `seq_sched` |
-| Engine, post-processing and demapper against the model | bit-exact | bit-exact | `mxe_model`, `pp_model`, `dmap_model` |
+| AGC after a lasting 20 dB rise and fall | within 10% of target by `4 * RELEARN` + 40,960 and 40,960 samples | 37,888 and 30,720 samples, one relearn event | `fe_agc_step` |
+| Dropout detection at reset settings | within 31 samples, covered by `GUARD_PRE` | 31 samples worst case, no tag on traffic at 128 codes rms | `fe_dropout` |
 | AGC output power | target 1024, within 2% | 1024.5 | `fe_loops` |
-| DC and IQ gain estimates after convergence | within 1% | within 0.05% | `fe_loops` |
-| IQ phase estimate after convergence | within 0.01 | within 0.0005 | `fe_loops` |
-
-The sustained-rate target (600 Mbaud large, 150 Mbaud small, 40,000 symbols under 10% backpressure), the
-recovery target after a dropout or clipping burst, and the equalizer-gain target have no test yet and are
-not measured.
+| Engine, post-processing and demapper against the model | bit-exact | bit-exact | `mxe_model`, `pp_model`, `dmap_model` |
 
 ## Known issues
 
 A line and a reason each. This is the one list of unbuilt features, unmet or unmeasured targets, known
 failures and known weaknesses.
 
-Features not built yet:
-- Fallback to the linear bank (per-window decision from input power and decision distance with hysteresis,
-  per-bank distance ranges), mixed batches and the fill-mark rule (review findings DR-2 and DR-3). Windows use
-  the primary bank, and the bank field and tags that fallback needs are in place.
-- Capture of windows to the memory ring and memory-sourced windows. The ring format is specified, the
-  registers are stored with no effect, and the manager's write channels stay idle.
-- Export of the networks to QLinear operators and runs in onnxruntime.
-
-Targets not measured yet, because no test exists:
-- Sustained rate, 600 Mbaud 32APSK large and 150 Mbaud small over 40,000 symbols with 10% FEC backpressure
-  and no overflow (DR-0 at the top level, DR-11 at 600 Mbaud).
-- Recovery to frame lock and valid LLRs within 4 frames after a 2,000-symbol dropout or a clipping burst.
-- Equalizer gain of at least 2 dB over the linear fallback on 32APSK through a Saleh-type amplifier model.
+Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
+- `top_corner`: a timing step injected by `STEP_SKIP` or `STEP_INSERT` is marked 3 to 29 symbols after the
+  symbol it drops or repeats, so the symbols in between leave one place off without an erasure flag. The
+  counts and the repair pattern are right, and the 2-samples-per-symbol part of the test passes (every
+  drop a marked skip, nothing misordered).
+- `str_lock_low_rolloff`: at roll-off 0.05 and 10 dB Es/N0 the timing loop loses timing on 8PSK to 32APSK
+  frames for spans at a time, and the lock detector correctly follows it out of lock.
+- `top_capture` and `top_capture_in`: the hard decisions of 16APSK and 32APSK frames are wrong (about
+  300 of 21,100 bits) with the least-squares network these tests fit on the chain model's windows. The
+  chain model takes the front end's delay from `GUARD_PRE`, whose reset value grew from 8 to 32 with the
+  new dropout detector, and its windows no longer match the block's in phase and gain. The LLR values
+  compared with the model on the captured windows stay bit-exact, so the capture path itself is not in
+  question.
 
 Sign-off steps not done yet:
-- Coverage and mutation runs are not set up, and `make formal` runs outside CI.
-- `make synth` (outside CI, results in `doc/synthesis.rst`) puts 4 of 11 units under the 40,000-cell unit
-  limit in the small build: `dec` 26,904, `regs` 26,490, `spad` 38,355 and `str` 34,884 cells. Over it are
-  `fe` 40,203, `mf` 145,895, `dmap` 97,426, `pp` 76,560, `fsc` 121,593, `seq` 131,862 (57,874 large, where its window store
-  maps to macros) and the engine at the reduced 8 x 2 array, 49,750 (about 3,100 cells a PE against the
-  budget's 1,000). `str` is 109,810 in the large build. The large build of the other
-  units has not been run.
-- Layout (`make pnr`), timing at the slow and fast corners and the gate-level run from X are not done, so no
-  unit has timing evidence at 320 MHz yet.
+- Coverage and mutation runs are not set up, and `make formal` runs outside CI. The sequencer proofs are
+  bounded (30 and 20 clocks), the wait bound of a bank load (DR-8) is not proved, and `make formal` was not
+  rerun after the last changes to the scratchpad and sequencer harnesses.
+- `make synth` times every unit before placement and every path meets 3,125 ps, but these are upper bounds
+  with an ideal clock and no wires. Over the 40,000-cell unit limit in the small build are `mf` 109,943,
+  `fsc` 131,638, `seq` about 160,000, `dmap` 95,455, `pp` 77,113, `spad` 73,000 and the engine at the
+  reduced 8 x 2 array (48,096, about 2,700 to 3,000 cells a PE against the budget's 1,000, which three
+  multipliers and 179 flip-flops cannot meet). The large build adds `fe`, `str`, `spad` and `pp`.
+  Layout (`make pnr`), the fast corner, the whole top and the gate-level run from X are not done.
+- The `ram_macro` test does not cover the macro shapes 512 x 16, 66 x 64 and 264 x 16 that the filter
+  now uses. A hand-run simulation on the macro path passed, outside `make test`.
 
 Known weaknesses:
-- With no valid bank, the sequencer runs each window as a one-layer job on a bank that no load owns and
-  erases every output, while the scratchpad checker forbids any read of an invalid bank. No test reaches the
-  case, and the specification has to choose between allowing such reads and routing erased windows around
-  the engine.
-- The sequencer proof is bounded (30 clocks from reset, the repair stage at `LANES` 1 only), the bound on the
-  wait for a bank load (DR-8) is not proved, and the engine proof runs at `COLS` 2.
-- The filter's three-multiply products are 17 x 17 bits and the interpolator's Horner stages up to 21 x 16,
-  over the 16 x 16 stage budget.
-- The timing lock detector's margin is about 10% at roll-off 0.25 with long runs of equal pilot and header
-  symbols, so the end-to-end test lowers `LOCK_ON` to 16.
-- The end-to-end test checks hard decisions, counts, order and flags, not LLR values, because the chain
-  model's loops are behavioural.
-- A frame whose lock is lost before its header is decoded carries the previous frame's mode in its
-  descriptor, and a FRAME commit during the search restarts the search.
+- The small build's tolerated `tready`-low run is not specified. At 150 Mbaud a 512-clock hold on top of
+  10% backpressure overflowed 3 segments, and 12.95% backpressure overflowed one, so `top_fallback` uses
+  128-clock runs in the small build.
+- At 16 or more ADC samples per symbol the DC and IQ loops at their reset shifts follow 16APSK and 32APSK
+  modulation (about 10% bit errors at 10 Mbaud large). The top-level tests raise both shifts by one step
+  per doubling above 8 samples per symbol, and the specification gives no rule for it yet.
+- The sequencer counts a few overflow segments (7 to 11) when frame lock falls under backpressure, although
+  frames stay whole and in order.
+- With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at 10 dB with a 32-symbol unique word are
+  expected to settle a whole turn per pilot period off (an estimate, not measured). The data before the
+  unique-word phase step of the frame in which lock is declared carry about 10 degrees rms phase error at
+  10 dB without an erasure flag.
+- A frame whose header bits are all erased carries the previous frame's mode with every data symbol
+  erased, and a short burst over only the header erases the whole frame.
+- Input capture reads one window-store word per free clock, so at 600 Mbaud it drops most records
+  (dropped whole and counted, as specified). Output capture in the large build dropped 2 to 4 records
+  around a primary swap with the ring empty.
+- At `STEP` 2 the engine falls behind at the full input rate and nothing refuses that geometry.
+- A window is assigned its bank about four windows after its samples arrive, which the specification
+  does not state, so a swap during an input pause applies to up to four earlier windows.
+- A frame whose first position-0 item never forms a symbol is not reported as untaken, so its
+  descriptor entry and page count are released only by a later frame.
+- The timing lock threshold is 1.85 times the largest value seen on noise, short of 2.
+- Dropouts shorter than 31 samples can be missed, and a dropout at a DC offset is detected only after the
+  DC loop settles.
+- The equalizer gain exceeds its target by only 0.3 dB on one channel (input back-off 2 dB, 30 dB Es/N0, 4
+  samples per symbol, one seed through the RTL). The quantized network is about 1 dB worse than its float
+  version.
+- `pkd_axi4_chk` refuses write data before its address, which AXI4 allows. The design never does this.
+- `pkd_fsc.v` (about 1,050 lines), `pkd_spad.v` and `pkd_spad_cap.v` are over the 600-line guideline.
+- The capture-based top-level tests (`top_fallback`, `top_capture*`, `top_eq_gain`) still program
+  `LOCK_ON` 16 and `LOCK_OFF` 8 from the earlier lock detector, which is 1.23 times the largest noise
+  value of the new one. `top_e2e`, `top_rate`, `top_range` and the other top-level tests run with the
+  reset thresholds.
