@@ -156,9 +156,15 @@ Known weaknesses:
 - The timing lock threshold is 1.85 times the largest value seen on noise, short of 2.
 - Dropouts shorter than 31 samples can be missed, and a dropout at a DC offset is detected only after the
   DC loop settles.
+- `top_eq_gain` measures EVM on the captured output symbols, but it does not run the model on the same
+  windows bit for bit (that needs the input windows of the same frames), and its chain-matched training
+  windows come from a behavioural receiver model.
 - The equalizer gain exceeds its target by only 0.3 dB on one channel (input back-off 2 dB, 30 dB Es/N0, 4
   samples per symbol, one seed through the RTL). The quantized network is about 1 dB worse than its float
   version.
+- The normalizing-shift reciprocal with its 64-entry table is written twice, in the frame unit's fine
+  frequency stage and in the demapper's noise-variance path, and the top level has three script-driven
+  benches (`pkd_tb_chain`, `tb_top_player`, `tb_cap_player`) with overlapping tasks. Both should be merged.
 - `pkd_axi4_chk` refuses write data before its address, which AXI4 allows. The design never does this.
 - `pkd_fsc.v` (about 1,050 lines), `pkd_spad.v` and `pkd_spad_cap.v` are over the 600-line guideline.
 - The capture-based top-level tests (`top_fallback`, `top_capture*`, `top_eq_gain`) still program
