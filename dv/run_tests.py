@@ -132,6 +132,8 @@ def run_one(name, build, cfg, jobs):
             return "FAIL", "time-out", start
         except OSError as error:
             return "FAIL", str(error), start
+    # Drop the compiled model of a passing run, because a full run would otherwise hold tens of GB
+    shutil.rmtree(os.path.join(out, "obj"), ignore_errors=True)
     return "PASS", "", start
 
 
