@@ -5,8 +5,10 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import hashlib
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -53,17 +55,105 @@ def filelist_sources(path):
     return sources
 
 
-def run_step(command, cwd, log, timeout):
+def run_step(command, cwd, log, timeout, env=None):
     log.write("$ " + " ".join(command) + "\n")
     log.flush()
     result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True,
-                            timeout=timeout)
+                            timeout=timeout, env=env)
     log.write(result.stdout)
     return result.returncode, result.stdout
 
 
-def run_one(name, build, cfg, jobs):
+SOURCE_EXTS = (".v", ".sv", ".svh", ".vh", ".h")
+
+
+def compile_command(name, build, cfg, jobs):
+    """Verilator command of a run, without its output folder."""
+    test_dir = os.path.join(TB_DIR, name)
+    sources = []
+    if "filelist" in cfg:
+        sources += [os.path.join(ROOT, s) for s in filelist_sources(cfg["filelist"])]
+    sources += [os.path.join(ROOT, s) for s in cfg.get("rtl", "").split()]
+    sources += [os.path.join(ROOT, s) for s in cfg.get("checkers", "").split()]
+    sources += [os.path.normpath(os.path.join(test_dir, s)) for s in cfg["tb"].split()]
+    command = ["verilator", "--binary", "--timing", "--assert",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique",
+               "-j", str(jobs), "-O2",
+               # The benches are compile bound, so the C++ is built unoptimized
+               "--MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+               "-I" + os.path.join(ROOT, "rtl", "include"),
+               "-I" + os.path.join(ROOT, "dv", "checkers"),
+               "-I" + test_dir,
+               "--top-module", cfg["top"], f"-GLANES={BUILD_LANES[build]}"]
+    command += ["+define+" + d for d in cfg.get("defines", "").split()]
+    command += sources
+    return command
+
+
+def model_key(name, build, cfg, jobs):
+    """Key of a compiled model that runs of several tests can share, or None.
+
+    A test folder that holds its own source or include file may change what the bench includes, so
+    its runs get a model of their own."""
+    test_dir = os.path.join(TB_DIR, name)
+    listed = {os.path.normpath(os.path.join(test_dir, s)) for s in cfg["tb"].split()}
+    for entry in os.listdir(test_dir):
+        path = os.path.join(test_dir, entry)
+        if entry.endswith(SOURCE_EXTS) and path not in listed:
+            return None
+    command = [part for part in compile_command(name, build, cfg, jobs)
+               if part != "-I" + test_dir]
+    return hashlib.sha1("\0".join(command).encode()).hexdigest()[:12]
+
+
+class Models:
+    """Compiled models shared between runs, each built once by the first run that needs it."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.entries = {}
+
+    def users(self, key, count):
+        self.entries[key] = {"lock": threading.Lock(), "code": None, "left": count, "ok": True}
+
+    def build(self, key, command, log, timeout):
+        folder = os.path.join(BUILD_ROOT, "test", "_model", key)
+        entry = self.entries[key]
+        with entry["lock"]:
+            if entry["code"] is None:
+                shutil.rmtree(folder, ignore_errors=True)
+                os.makedirs(folder)
+                with open(os.path.join(folder, "build.log"), "w") as build_log:
+                    try:
+                        entry["code"], _ = run_step(
+                            command + ["--Mdir", os.path.join(folder, "obj"), "-o", "sim"],
+                            folder, build_log, timeout)
+                    except subprocess.TimeoutExpired:
+                        entry["code"] = "time-out"
+            log.write("shared model %s, built by the first run that needed it, log %s\n" % (
+                os.path.relpath(folder, ROOT), os.path.join(folder, "build.log")))
+            return entry["code"], os.path.join(folder, "obj", "sim")
+
+    def done(self, key, passed):
+        """Remove a shared model once every run of it is over and all of them passed."""
+        with self.lock:
+            entry = self.entries[key]
+            entry["left"] -= 1
+            entry["ok"] = entry["ok"] and passed
+            if entry["left"] == 0 and entry["ok"]:
+                shutil.rmtree(os.path.join(BUILD_ROOT, "test", "_model", key), ignore_errors=True)
+
+
+def run_one(name, build, cfg, jobs, models=None, key=None):
+    status, reason, start = run_test(name, build, cfg, jobs, models, key)
+    if key is not None:
+        models.done(key, status == "PASS")
+    return status, reason, start
+
+
+def run_test(name, build, cfg, jobs, models, key):
     lanes = BUILD_LANES[build]
     seed = cfg.get("seed", "1")
     timeout = int(cfg.get("timeout", "600"))
@@ -89,32 +179,18 @@ def run_one(name, build, cfg, jobs):
                 if code or "TEST FAILED" in text or "TEST PASSED" not in text:
                     return "FAIL", "script check failed", start
                 return "PASS", "", start
-            sources = []
-            if "filelist" in cfg:
-                sources += [os.path.join(ROOT, s)
-                            for s in filelist_sources(cfg["filelist"])]
-            sources += [os.path.join(ROOT, s) for s in cfg.get("rtl", "").split()]
-            sources += [os.path.join(ROOT, s)
-                        for s in cfg.get("checkers", "").split()]
-            sources += [os.path.join(test_dir, s) for s in cfg["tb"].split()]
-            command = ["verilator", "--binary", "--timing", "--assert",
-                       "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                       "--x-assign", "unique", "--x-initial", "unique",
-                       "-j", str(jobs), "-O2",
-                       # The benches are compile bound, so the C++ is built unoptimized
-                       "--MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-                       "-I" + os.path.join(ROOT, "rtl", "include"),
-                       "-I" + os.path.join(ROOT, "dv", "checkers"),
-                       "-I" + test_dir,
-                       "--top-module", cfg["top"], f"-GLANES={lanes}",
-                       "--Mdir", os.path.join(out, "obj"), "-o", "sim"]
-            command += ["+define+" + d for d in cfg.get("defines", "").split()]
-            command += sources
-            code, _ = run_step(command, out, log, timeout)
+            command = compile_command(name, build, cfg, jobs)
+            if key is None:
+                sim = os.path.join(out, "obj", "sim")
+                code, _ = run_step(command + ["--Mdir", os.path.join(out, "obj"), "-o", "sim"],
+                                   out, log, timeout)
+            else:
+                code, sim = models.build(key, command, log, timeout)
+                if code == "time-out":
+                    return "FAIL", "time-out of the shared model build", start
             if code:
-                return "FAIL", "verilator exited %d" % code, start
-            command = [os.path.join(out, "obj", "sim"),
-                       "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+                return "FAIL", "verilator exited %s" % code, start
+            command = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
             command += cfg.get("plusargs", "").split()
             code, text = run_step(command, out, log, timeout)
             if code:
@@ -122,10 +198,12 @@ def run_one(name, build, cfg, jobs):
             if "TEST FAILED" in text or "TEST PASSED" not in text:
                 return "FAIL", "no TEST PASSED line", start
             if "post" in cfg:
+                # Give the post step the simulation command, so it can run the same model again
+                env = dict(os.environ, PKD_SIM_COMMAND=" ".join(command))
                 code, text = run_step([sys.executable,
                                        os.path.join(test_dir, cfg["post"]),
                                        "--out", out, "--lanes", str(lanes),
-                                       "--seed", seed], test_dir, log, timeout)
+                                       "--seed", seed], test_dir, log, timeout, env=env)
                 if code or "TEST PASSED" not in text:
                     return "FAIL", "post check failed", start
         except subprocess.TimeoutExpired:
@@ -161,12 +239,37 @@ def main():
     # start first, and the compile steps share the cores with two jobs each
     workers = max(1, min(len(runs), args.jobs))
     compile_jobs = 2
-    runs.sort(key=lambda run: -int(run[2].get("timeout", "600")))
-    print(f"running {len(runs)} test runs, {workers} at a time", flush=True)
+    # Runs that share a model with an earlier run start after the first runs of every model, so
+    # they rarely wait for its build
+    models = Models()
+    keys = [model_key(n, b, c, compile_jobs) for n, b, c in runs]
+    counts = {}
+    for key in keys:
+        if key is not None:
+            counts[key] = counts.get(key, 0) + 1
+    for key, count in counts.items():
+        models.users(key, count)
+    order = sorted(range(len(runs)), key=lambda i: -int(runs[i][2].get("timeout", "600")))
+    seen = set()
+    first, later = [], []
+    for i in order:
+        if keys[i] is None or keys[i] not in seen:
+            first.append(i)
+            seen.add(keys[i])
+        else:
+            later.append(i)
+    shared = sum(1 for count in counts.values() if count > 1)
+    print(f"running {len(runs)} test runs, {workers} at a time, "
+          f"{len(runs) - len(first)} of them on {shared} shared models", flush=True)
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {pool.submit(run_one, n, b, c, compile_jobs): (n, b, c)
-                   for n, b, c in runs}
+        futures = {}
+        for i in first + later:
+            name, build, cfg = runs[i]
+            key = keys[i] if counts.get(keys[i], 0) > 1 else None
+            if keys[i] is not None and key is None:
+                models.entries.pop(keys[i], None)
+            futures[pool.submit(run_one, name, build, cfg, compile_jobs, models, key)] = runs[i]
         for future in concurrent.futures.as_completed(futures):
             name, build, cfg = futures[future]
             status, reason, start = future.result()
