@@ -97,6 +97,8 @@ def model_key(name, build, cfg, jobs):
 
     A test folder that holds its own source or include file may change what the bench includes, so
     its runs get a model of their own."""
+    if "script" in cfg:
+        return None
     test_dir = os.path.join(TB_DIR, name)
     listed = {os.path.normpath(os.path.join(test_dir, s)) for s in cfg["tb"].split()}
     for entry in os.listdir(test_dir):
