@@ -17,7 +17,8 @@ BUILD_LANES = {"small": 1, "large": 4}
 # A separate build folder lets several test runs share one checkout
 BUILD_ROOT = os.environ.get("PKD_BUILD_DIR", os.path.join(ROOT, "build"))
 KNOWN_KEYS = {"top", "builds", "rtl", "filelist", "tb", "checkers", "seed",
-              "timeout", "known_issue", "post", "plusargs", "defines", "script"}
+              "timeout", "known_issue", "post", "plusargs", "defines", "script",
+              "cases"}
 
 
 def read_cfg(name):
@@ -148,19 +149,25 @@ class Models:
                 shutil.rmtree(os.path.join(BUILD_ROOT, "test", "_model", key), ignore_errors=True)
 
 
-def run_one(name, build, cfg, jobs, models=None, key=None):
-    status, reason, start = run_test(name, build, cfg, jobs, models, key)
+def run_name(name, case):
+    return f"{name}_{case}" if case else name
+
+
+def run_one(name, build, cfg, jobs, models=None, key=None, case=None):
+    status, reason, start = run_test(name, build, cfg, jobs, models, key, case)
     if key is not None:
         models.done(key, status == "PASS")
     return status, reason, start
 
 
-def run_test(name, build, cfg, jobs, models, key):
+def run_test(name, build, cfg, jobs, models, key, case):
     lanes = BUILD_LANES[build]
     seed = cfg.get("seed", "1")
     timeout = int(cfg.get("timeout", "600"))
     test_dir = os.path.join(TB_DIR, name)
-    out = os.path.join(BUILD_ROOT, "test", f"{name}_{build}")
+    out = os.path.join(BUILD_ROOT, "test", f"{run_name(name, case)}_{build}")
+    # A test with cases runs once per case, each step told its case
+    case_args = ["--case", case] if case else []
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
     start = time.time()
@@ -169,7 +176,7 @@ def run_test(name, build, cfg, jobs, models, key):
             gen = os.path.join(test_dir, "gen.py")
             if os.path.exists(gen):
                 code, _ = run_step([sys.executable, gen, "--out", out,
-                                    "--lanes", str(lanes), "--seed", seed],
+                                    "--lanes", str(lanes), "--seed", seed] + case_args,
                                    test_dir, log, timeout)
                 if code:
                     return "FAIL", "generator exited %d" % code, start
@@ -177,7 +184,7 @@ def run_test(name, build, cfg, jobs, models, key):
                 code, text = run_step([sys.executable,
                                        os.path.join(test_dir, cfg["script"]),
                                        "--out", out, "--lanes", str(lanes),
-                                       "--seed", seed], test_dir, log, timeout)
+                                       "--seed", seed] + case_args, test_dir, log, timeout)
                 if code or "TEST FAILED" in text or "TEST PASSED" not in text:
                     return "FAIL", "script check failed", start
                 return "PASS", "", start
@@ -205,7 +212,8 @@ def run_test(name, build, cfg, jobs, models, key):
                 code, text = run_step([sys.executable,
                                        os.path.join(test_dir, cfg["post"]),
                                        "--out", out, "--lanes", str(lanes),
-                                       "--seed", seed], test_dir, log, timeout, env=env)
+                                       "--seed", seed] + case_args, test_dir, log, timeout,
+                                      env=env)
                 if code or "TEST PASSED" not in text:
                     return "FAIL", "post check failed", start
         except subprocess.TimeoutExpired:
@@ -232,7 +240,8 @@ def main():
         cfg = read_cfg(name)
         for build in cfg["builds"].split():
             if build in args.builds.split():
-                runs.append((name, build, cfg))
+                for case in cfg.get("cases", "").split() or [None]:
+                    runs.append((name, build, cfg, case))
     if not runs:
         print("no tests selected")
         return 1
@@ -244,7 +253,7 @@ def main():
     # Runs that share a model with an earlier run start after the first runs of every model, so
     # they rarely wait for its build
     models = Models()
-    keys = [model_key(n, b, c, compile_jobs) for n, b, c in runs]
+    keys = [model_key(n, b, c, compile_jobs) for n, b, c, _ in runs]
     counts = {}
     for key in keys:
         if key is not None:
@@ -267,16 +276,17 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         futures = {}
         for i in first + later:
-            name, build, cfg = runs[i]
+            name, build, cfg, case = runs[i]
             key = keys[i] if counts.get(keys[i], 0) > 1 else None
             if keys[i] is not None and key is None:
                 models.entries.pop(keys[i], None)
-            futures[pool.submit(run_one, name, build, cfg, compile_jobs, models, key)] = runs[i]
+            futures[pool.submit(run_one, name, build, cfg, compile_jobs, models, key,
+                                case)] = runs[i]
         for future in concurrent.futures.as_completed(futures):
-            name, build, cfg = futures[future]
+            name, build, cfg, case = futures[future]
             status, reason, start = future.result()
             seconds = time.time() - start
-            label = f"{name} [{build}]"
+            label = f"{run_name(name, case)} [{build}]"
             if status == "PASS":
                 passed += 1
                 print(f"PASS  {label}  {seconds:.0f} s", flush=True)
@@ -286,7 +296,8 @@ def main():
                       f"{cfg['known_issue']})", flush=True)
             else:
                 failed += 1
-                log = os.path.join(BUILD_ROOT, "test", f"{name}_{build}", "run.log")
+                log = os.path.join(BUILD_ROOT, "test", f"{run_name(name, case)}_{build}",
+                                   "run.log")
                 print(f"FAIL  {label}  {reason}  see {os.path.relpath(log, ROOT)}", flush=True)
     if known:
         print(f"{known} known issues failed as listed")

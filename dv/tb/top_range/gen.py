@@ -25,8 +25,8 @@ SLOW_FRAMES = 18
 SLOW_CHECKED = 4
 
 # Baud rates after the lowest: three, two and one halfband stages and no decimation (large), one
-# stage and no decimation (small)
-RATES = {4: [30e6, 60e6, 150e6, 600e6], 1: [20e6, 150e6]}
+# stage and no decimation (small), split into cases that run in parallel
+RATES = {4: {"mid": [30e6, 60e6], "fast": [150e6, 600e6]}, 1: {"mid": [20e6], "fast": [150e6]}}
 
 
 def main():
@@ -34,15 +34,21 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", choices=("slow", "mid", "fast"), required=True)
     args = parser.parse_args()
     started = time.time()
-    slow_fmt = waveform.FrameFormat(**SLOW_FORMAT)
-    runs = [("10M", SLOW, slow_fmt, [SLOW_CYCLE[n % 2] for n in range(SLOW_FRAMES)],
-             SLOW_CHECKED)]
-    fmt = waveform.FrameFormat(**FORMAT)
-    modes = [CYCLE[n % 4] for n in range(FRAMES)]
-    runs += [("%dM" % int(baud / 1e6), baud, fmt, modes, CHECKED) for baud in RATES[args.lanes]]
-    scenario.rate_runs(args.out, args.lanes, args.seed, runs)
+    if args.case == "slow":
+        slow_fmt = waveform.FrameFormat(**SLOW_FORMAT)
+        runs = [("10M", SLOW, slow_fmt, [SLOW_CYCLE[n % 2] for n in range(SLOW_FRAMES)],
+                 SLOW_CHECKED)]
+    else:
+        fmt = waveform.FrameFormat(**FORMAT)
+        modes = [CYCLE[n % 4] for n in range(FRAMES)]
+        runs = [("%dM" % int(baud / 1e6), baud, fmt, modes, CHECKED)
+                for baud in RATES[args.lanes][args.case]]
+    # Each case keeps the seeds its rates had in one run of all of them
+    offset = {"slow": 0, "mid": 1, "fast": 1 + len(RATES[args.lanes]["mid"])}[args.case]
+    scenario.rate_runs(args.out, args.lanes, args.seed + offset, runs)
     print("generated in %.1f s" % (time.time() - started), flush=True)
     return 0
 
