@@ -82,7 +82,7 @@ finding is also in the known-issues list of the README.
      - medium
      - Two pages of frame-level settings selected through the frame descriptor, and the commit is busy until
        the old page drains.
-     - ``dmap_model`` (a page rewritten while old-page frames are in flight, old frames bit-exact) and ``regs_basic`` (FRAME commit busy until the old page drains)
+     - ``dmap_model`` (a page rewritten while old-page frames are in flight, old frames bit-exact), ``regs_basic`` (FRAME commit busy until the old page drains) and ``top_capture_page`` (two commits of new mode table, rings, labels and LLR scale at the top level under backpressure, every frame bit-exact on its own page)
    * - DR-10
      - A PE is about 1,000 cells, so even the small array is over 100,000 cells, 3 to 4 times the layout
        limit, and ``LANES`` was the only size parameter.

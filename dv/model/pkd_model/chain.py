@@ -11,6 +11,13 @@ pilots. A T/2 sample of the RTL can therefore differ from the model by the
 filter's rounding and by the residual timing and phase error of the loops,
 so top-level checks compare hard decisions, counts, order and flags, never
 LLR values.
+
+The symbols sit in the filtered stream at the sent time plus the front
+end's GUARD_PRE, the centre taps of the halfband stages and the filter's
+centre tap h[64]. Strobes whose interpolator taps fall outside the stream
+give zero, so the last symbols of a waveform that ends right after its
+last frame are missing. Such items are marked outside, the carrier fit
+leaves them out, and a window that reads one is not complete.
 """
 
 import dataclasses
@@ -86,6 +93,17 @@ def front(adc_i, adc_q, cfg):
     return dec.chain(out_i.ravel(), out_q.ravel(), tags.ravel(), cfg.dec_stages), events
 
 
+def front_delay(stages):
+    """Delay of the front end and the halfband stages in samples at the filter's input rate.
+
+    A halfband output m is centred on input 2m - 6, so each stage maps input time t to t/2 + 3.
+    """
+    delay = float(fe.config()["GUARD_PRE"])
+    for _ in range(dec.effective_stages(stages)):
+        delay = delay / 2 + (dec.HB_TAPS - 3) // 4
+    return delay
+
+
 # Timing, behavioural
 
 def strobe_times(symbols, period, offset, lead_symbols, delay=0):
@@ -93,6 +111,12 @@ def strobe_times(symbols, period, offset, lead_symbols, delay=0):
     k = np.arange(lead_symbols, lead_symbols + symbols)
     on_time = (k + offset) * period + MF_DELAY + delay
     return np.stack([on_time, on_time + period / 2.0], axis=1).ravel()
+
+
+def inside_stream(times, length):
+    """True for every strobe time whose four interpolator taps lie in a stream of ``length``."""
+    base = np.floor(np.asarray(times, float)).astype(np.int64)
+    return (base - 1 >= 0) & (base + 2 <= length - 1)
 
 
 def interpolate(samples_i, samples_q, times):
@@ -112,19 +136,28 @@ def interpolate(samples_i, samples_q, times):
 
 # Carrier, behavioural
 
-def derotate(t2, fmt, frames):
-    """Remove one phase line per frame fitted to its unique word and pilots."""
+def derotate(t2, fmt, frames, inside=None):
+    """Remove one phase line per frame fitted to its unique word and pilots.
+
+    Known blocks with an on-time item outside the stream are left out of the fit.
+    """
     layout = fmt.layout()
     reference = np.zeros(fmt.frame_len, dtype=complex)
     reference[:fmt.uw_len] = fmt.uw_symbols()
     reference[layout == waveform.TYPE_PILOT] = 1.0
     known = np.flatnonzero(reference != 0)
     out = np.array(t2, dtype=complex)
+    if inside is None:
+        inside = np.ones(len(out), dtype=bool)
     for frame in range(frames):
         symbols = out[2 * frame * fmt.frame_len:2 * (frame + 1) * fmt.frame_len:2]
+        present = inside[2 * frame * fmt.frame_len:2 * (frame + 1) * fmt.frame_len:2]
         if len(symbols) < fmt.frame_len:
             break
-        blocks = np.split(known, np.flatnonzero(np.diff(known) > 1) + 1)
+        blocks = [block for block in np.split(known, np.flatnonzero(np.diff(known) > 1) + 1)
+                  if np.all(present[block])]
+        if not blocks:
+            continue
         centres, angles = [], []
         for block in blocks:
             centres.append(np.mean(block))
@@ -158,6 +191,22 @@ def windows(t2_int8, cfg, frames):
     return out
 
 
+def window_complete(inside, cfg, frames):
+    """True for every window whose K1 inputs are all strobes inside the stream.
+
+    The first window of the first frame reads LEAD items before the frame, which the model
+    fills with zeros, so it is never complete.
+    """
+    per_frame = cfg.fmt.frame_len // cfg.step
+    padded = np.concatenate([np.zeros(cfg.lead, bool), np.asarray(inside, bool),
+                             np.zeros(2 * cfg.k1, bool)])
+    out = np.zeros(frames * per_frame, dtype=bool)
+    for index in range(frames * per_frame):
+        start = 2 * cfg.step * index
+        out[index] = bool(np.all(padded[start:start + cfg.k1]))
+    return out
+
+
 # Demapper, hard decisions
 
 def hard_labels(symbols, page, modulation):
@@ -173,25 +222,35 @@ def hard_labels(symbols, page, modulation):
 
 # Whole chain
 
-def receive_t2(wave, cfg, frames):
-    """Derotated 16-bit T/2 samples of the frames, two per symbol from frame 0 position 0."""
+def receive_items(wave, cfg, frames):
+    """Derotated 16-bit T/2 samples of the frames and whether each lies inside the stream."""
     (smp_i, smp_q, _), _ = front(wave["adc_i"], wave["adc_q"], cfg)
     words = rrc_coefficients(cfg.beta, cfg.sps / (1 << cfg.dec_stages))[1]
     filt_i, filt_q = matched_filter(smp_i, smp_q, words)
     period = wave["period"] / (1 << cfg.dec_stages)
-    delay = fe.config()["GUARD_PRE"] / (1 << cfg.dec_stages)
+    delay = front_delay(cfg.dec_stages)
     times = strobe_times(frames * cfg.fmt.frame_len, period, wave["timing_offset"],
                          wave["lead_symbols"], delay)
     t2 = interpolate(filt_i, filt_q, times)
-    return derotate(t2, cfg.fmt, frames)
+    inside = inside_stream(times, len(filt_i))
+    return derotate(t2, cfg.fmt, frames, inside), inside
+
+
+def receive_t2(wave, cfg, frames):
+    """Derotated 16-bit T/2 samples of the frames, two per symbol from frame 0 position 0."""
+    return receive_items(wave, cfg, frames)[0]
 
 
 def run(wave, cfg, net=None, page=None):
-    """Equalized symbols and hard decisions of every frame in a generated waveform."""
+    """Equalized symbols and hard decisions of every frame in a generated waveform.
+
+    ``complete`` marks the windows whose inputs all lie inside the received stream.
+    """
     frames = len(wave["modes"])
-    t2 = receive_t2(wave, cfg, frames)
+    t2, inside = receive_items(wave, cfg, frames)
     t2_int8 = quantize(t2, cfg.qshift)
-    result = {"t2": t2, "t2_int8": t2_int8, "windows": windows(t2_int8, cfg, frames)}
+    result = {"t2": t2, "t2_int8": t2_int8, "windows": windows(t2_int8, cfg, frames),
+              "inside": inside, "complete": window_complete(inside, cfg, frames)}
     if net is None:
         return result
     page = page or dmap.page_from_words(dmap.CFG_RESET)

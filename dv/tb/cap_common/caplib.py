@@ -1,6 +1,7 @@
 """Scripts, networks, trace parsing and capture-based checks of the top-level capture tests"""
 
 import argparse
+import copy
 import os
 import pickle
 import sys
@@ -125,8 +126,8 @@ class Script:
 class Setup:
     """Chain settings of one top-level run."""
 
-    def __init__(self, lanes, sps, fmt, beta=0.25, qshift=7, ki_shift=21, lock_on=16, lock_off=8,
-                 fe_fields=None):
+    def __init__(self, lanes, sps, fmt, beta=0.25, qshift=7, ki_shift=21, lock_on=None,
+                 lock_off=None, fe_fields=None):
         self.lanes = lanes
         self.sps = sps
         self.fmt = fmt
@@ -190,9 +191,12 @@ def fit_linear(setup, seed, frames=6):
     wave["period"] = setup.sps / (1.0 + 40e-6)
     wave["timing_offset"] = 0.2
     model = chain.run(wave, cfg)
-    skip = fmt.frame_len // cfg.step
-    inputs = model["windows"][skip:]
-    targets = chain.training_targets(wave, cfg)[skip:]
+
+    # Fit on complete windows after the first frame, because the waveform ends with its last frame
+    keep = model["complete"].copy()
+    keep[:fmt.frame_len // cfg.step] = False
+    inputs = model["windows"][keep]
+    targets = chain.training_targets(wave, cfg)[keep]
     return network.linear_network(inputs, targets, ridge=1e-2), model
 
 
@@ -268,8 +272,8 @@ def window_power(setup, model, skip_frames=2):
 # Trace
 
 def read_trace(path):
-    trace = {"beats": [], "records": [], "reads": [], "counters": {}, "bursts": [], "marks": [],
-             "holds": [], "rings": [], "status": [], "end": None}
+    trace = {"beats": [], "records": [], "reads": [], "read_adc": {}, "counters": {}, "bursts": [],
+             "marks": [], "holds": [], "rings": [], "status": [], "end": None}
     with open(path) as handle:
         for line in handle:
             parts = line.split()
@@ -284,6 +288,7 @@ def read_trace(path):
             elif kind == "R":
                 trace["reads"].append((int(parts[1]), int(parts[3], 16), int(parts[4], 16),
                                        parts[5] if len(parts) > 5 else ""))
+                trace["read_adc"][parts[5] if len(parts) > 5 else ""] = int(parts[2])
             elif kind == "K":
                 trace["counters"].setdefault(parts[3], {})[COUNTERS[int(parts[1])]] = int(parts[2])
             elif kind == "A":
@@ -322,7 +327,7 @@ def llr_frames(trace, lanes, first_clock=0, last_clock=None):
     frames = []
     faults = []
     current = None
-    for clock, _, user, data, last in trace["beats"]:
+    for clock, adc_clock, user, data, last in trace["beats"]:
         if clock < first_clock or (last_clock is not None and clock > last_clock):
             continue
         if user & start_bit:
@@ -346,6 +351,7 @@ def llr_frames(trace, lanes, first_clock=0, last_clock=None):
             current["erased"].append(erased)
         if last:
             current["end"] = clock
+            current["end_adc"] = adc_clock
             frames.append(current)
             current = None
     return frames, faults
@@ -484,9 +490,9 @@ class LiveModel:
             out.append((int(value.real), int(value.imag), bool(erased), kind))
         return out
 
-    def demap_window(self, symbols, bank_index, modulation):
+    def demap_window(self, symbols, bank_index, modulation, page=None):
         """Slot word, erasure and estimate validity of every data symbol of a window."""
-        page = self.setup.page
+        page = self.setup.page if page is None else page
         out = []
         for first in range(0, len(symbols), self.lanes):
             beat = symbols[first:first + self.lanes]
@@ -781,6 +787,19 @@ def frame_errors(frames, sent, bits):
     return out
 
 
+def hard_decisions(frames, sent, bits=5):
+    """Wrong and checked label bits of the port frames after the first.
+
+    The first frame after lock still carries the acquisition of the carrier loop.
+    """
+    errors = checked_bits = 0
+    for position, (index, wrong, checked) in enumerate(frame_errors(frames, sent, bits)):
+        if position:
+            errors += wrong
+            checked_bits += checked
+    return errors, checked_bits
+
+
 # Live capture runs
 
 LIVE_SPS = 4.0
@@ -962,12 +981,7 @@ def check_live(chk, exp, trace, ring, lanes):
         chk.error("%s: only %d LLR slots compared" % (what, compared))
 
     # Hard decisions of every frame against the sent bits
-    errors = bits = 0
-    for position, (index, wrong, checked) in enumerate(frame_errors(frames, exp["sent"], 5)):
-        # The first frame after lock still carries the acquisition of the carrier loop
-        if position:
-            errors += wrong
-            bits += checked
+    errors, bits = hard_decisions(frames, exp["sent"])
     print("check: live run, %d frames on the LLR port, %d of %d label bits differ from the sent "
           "labels" % (len(frames), errors, bits))
     if bits == 0 or errors > 1e-3 * bits:
@@ -1054,3 +1068,396 @@ def check_live_capture(description):
     print("check: %d write bursts, every one on ID 1 inside a 4 KB page" % len(trace["bursts"]))
     return chk.finish("capture")
 
+
+
+# Page change runs
+
+PAGE_FRAMES = 22
+PAGE_SWITCH = 12
+PAGE_IMAGE = (0x0001_0000, 0x0002_0000)
+PAGE_SEED = 7
+
+# Rings of about unit mean energy with other ratios and phases than at reset
+PAGE_RINGS = {
+    "QPSK_RAD": 124, "QPSK_PHASE": 30, "8PSK_RAD": 132, "8PSK_PHASE": 12,
+    "16APSK_RAD1": 46, "16APSK_PHASE1": 0, "16APSK_RAD2": 145, "16APSK_PHASE2": 16,
+    "32APSK_RAD1": 35, "32APSK_PHASE1": 12, "32APSK_RAD2": 92, "32APSK_PHASE2": 4,
+    "32APSK_RAD3": 162, "32APSK_PHASE3": 6,
+}
+
+
+def mode_word(table):
+    word = 0
+    for mode, modulation in enumerate(table):
+        word |= int(modulation) << (2 * mode)
+    return word
+
+
+def page_set(seed):
+    """Pages A, B and C of a page change run.
+
+    A and B differ in mode table, rings, labels and LLR scale. C is B with another LLR scale,
+    so frames sent for B decode on either and only the LLR values tell the two apart.
+    """
+    rng = np.random.default_rng(seed)
+    reset = dmap.page_from_words(dmap.CFG_RESET)
+
+    # Draw the labels of every modulation as a permutation of the points
+    def labelled(page):
+        for modulation in range(4):
+            order = rng.permutation(dmap.MOD_POINTS[modulation])
+            page = dmap.set_labels(page, modulation, [int(v) for v in order])
+        return page
+
+    page_a = dmap.set_field(reset, "MODE_MOD", mode_word([1, 2, 3, 0] * 4))
+    page_a = dmap.set_field(labelled(page_a), "LLR_SCALE", 40)
+    page_b = dmap.set_field(reset, "MODE_MOD", mode_word([3, 0, 1, 2] * 4))
+    for name, value in PAGE_RINGS.items():
+        page_b = dmap.set_field(page_b, name, value)
+    page_b = dmap.set_field(labelled(page_b), "LLR_SCALE", 16)
+    page_c = dmap.set_field(page_b, "LLR_SCALE", 6)
+    return {"A": page_a, "B": page_b, "C": page_c}
+
+
+def page_waveform(fmt, plan, sps, beta, seed, channel, lead_symbols=64, **shaping):
+    """Frames of their own mode and constellation, [(mode, points by label)], to ADC codes."""
+    rng = np.random.default_rng(seed)
+    layout = fmt.layout()
+    data = layout == waveform.TYPE_DATA
+    header_end = fmt.uw_len + 4 * fmt.hdr_rep
+    symbols = []
+    labels = []
+    for mode, points in plan:
+        frame = np.zeros(fmt.frame_len, dtype=complex)
+        frame_labels = np.full(fmt.frame_len, -1, dtype=np.int16)
+        frame[:fmt.uw_len] = fmt.uw_symbols()
+        frame[fmt.uw_len:header_end] = fmt.header_symbols(mode)
+        frame[layout == waveform.TYPE_PILOT] = 1.0
+        drawn = rng.integers(0, len(points), size=int(np.count_nonzero(data)))
+        frame[data] = points[drawn]
+        frame_labels[data] = drawn
+        symbols.append(frame)
+        labels.append(frame_labels)
+    lead = np.exp(1j * np.pi / 4) * (1 - 2 * rng.integers(0, 2, lead_symbols))
+    sent = np.concatenate([lead] + symbols)
+    x = waveform.shape(sent, sps, beta, int(np.ceil(len(sent) * sps)), **shaping)
+    adc_i, adc_q, events = waveform.apply_channel(x, sps, channel, rng)
+    return {"symbols": np.concatenate(symbols), "labels": np.concatenate(labels),
+            "modes": np.array([mode for mode, _ in plan]), "adc_i": adc_i, "adc_q": adc_q,
+            "events": events, "lead_symbols": lead_symbols}
+
+
+def write_page(script, page):
+    for index in range(dmap.CFG_WORDS):
+        script.write(BASE_DMAP + 4 * index, (page >> (32 * index)) & 0xFFFFFFFF)
+
+
+def fsc_latency(lanes):
+    """Clocks from an ADC group to the frame unit's input, the lower bound the units state.
+
+    Front end 12, filter 510 (small) or 174 (large) plus its 64-sample centre tap, the front
+    end's 32-sample guard delay and timing recovery 15.
+    """
+    filter_clocks = 510 if lanes == 1 else 174
+    return 12 + filter_clocks + (fe.config()["GUARD_PRE"] + chain.MF_DELAY) // lanes + 15
+
+
+def page_capture(ring, description):
+    """Write the script, vectors and settings of a page change run with output capture."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    started = time.time()
+    lanes = args.lanes
+    fmt = waveform.FrameFormat(**LIVE_FORMAT)
+    setup = Setup(lanes, LIVE_SPS, fmt)
+    pages = page_set(PAGE_SEED)
+    setup.page = pages["A"]
+    mode = capture.MODE_OUTPUT
+    length = capture.record_length(16)
+
+    # Reference-shaped network in bank 0, a linear one of another fit in bank 1
+    print("gen: fitting the networks", flush=True)
+    linear, train = fit_linear(setup, args.seed + 100)
+    other, _ = fit_linear(setup, args.seed + 200)
+    nets = {0: composite(linear), 1: other}
+    write_memory(args.out, [(PAGE_IMAGE[0], nets[0]), (PAGE_IMAGE[1], nets[1])])
+
+    # Frames for page A up to the switch and for page B after it
+    modes = [n % 4 for n in range(PAGE_FRAMES)]
+    plan = []
+    sent_pages = []
+    for frame, frame_mode in enumerate(modes):
+        name = "A" if frame < PAGE_SWITCH else "B"
+        page = pages[name]
+        modulation = dmap.modulation_of_mode(page, frame_mode)
+        plan.append((frame_mode, waveform.constellation(modulation, page)))
+        sent_pages.append(name)
+    channel = waveform.Channel(esn0_db=28.0, freq=1.0e-4, phase=0.4)
+    wave = page_waveform(fmt, plan, LIVE_SPS, 0.25, args.seed, channel, symbol_ppm=40.0,
+                         timing_offset=0.3)
+    clocks = waveform.write_adc(os.path.join(args.out, "adc.hex"), wave["adc_i"], wave["adc_q"],
+                                lanes)
+    power = window_power(setup, train)
+    pwr_lo, pwr_hi = max(1, int(power / 16)), min(0xFFFF, int(power * 16))
+    frame_clocks = fmt.frame_len * LIVE_SPS / (1.0 + 40e-6) / lanes
+    lead_clocks = (wave["lead_symbols"] + 0.3) * LIVE_SPS / (1.0 + 40e-6) / lanes
+    print("gen: %d frames, %d ADC clocks, page B from frame %d" % (PAGE_FRAMES, clocks,
+                                                                   PAGE_SWITCH), flush=True)
+    layout = fmt.layout()
+    count = int(np.count_nonzero(layout == waveform.TYPE_DATA))
+    with open(os.path.join(args.out, "expected.txt"), "w") as handle:
+        for frame, frame_mode in enumerate(modes):
+            modulation = dmap.modulation_of_mode(pages[sent_pages[frame]], frame_mode)
+            labels = wave["labels"][frame * fmt.frame_len:(frame + 1) * fmt.frame_len]
+            handle.write("frame %d %d %d\n" % (frame_mode, count, waveform.MOD_BITS[modulation]))
+            for label in labels[layout == waveform.TYPE_DATA]:
+                handle.write("%x\n" % label)
+
+    # Configure page A and load both banks
+    s = Script()
+    s.add("memory", "mem.hex")
+    s.add("expected", "expected.txt")
+    configure_chain(s, setup)
+    s.say("SEQ group: quantization, power range, output capture")
+    s.seq("QSHIFT", setup.qshift)
+    s.seq("PWR_LO", pwr_lo)
+    s.seq("PWR_HI", pwr_hi)
+    s.spad("CAP_BASE", ring[0])
+    s.spad("CAP_SIZE", ring[1])
+    s.spad("CAP_MODE", mode)
+    s.commit(SEQ)
+    s.expect(A_CST, 0, 0x000FFF00, "no_commit_refused")
+    s.add("load", "%x" % PAGE_IMAGE[0], 0, LOAD_OK)
+    s.add("load", "%x" % PAGE_IMAGE[1], 1, LOAD_OK)
+    s.expect(A_STATUS, 0x18, 0x38, "both_banks_valid")
+    s.write(A_IRQ_STATUS, 0xFFFFFFFF)
+    s.read(A_STATUS, "status_page_a")
+
+    # Live run under backpressure, page B committed as frame PAGE_SWITCH enters
+    s.add("capture", "%x" % ring[0], "%x" % ring[1], "%x" % length)
+    s.add("poll", 200)
+    s.add("backpressure", 100, 512)
+    s.add("memtiming", 12, 85, 85)
+    s.add("play", "adc.hex")
+    marks = {}
+
+    def at_frame(frame, name):
+        clock = int(lead_clocks + frame * frame_clocks)
+        marks[name] = clock
+        s.at(clock, name)
+
+    at_frame(PAGE_SWITCH - 1.5, "page_b_written")
+    write_page(s, pages["B"])
+    at_frame(PAGE_SWITCH, "commit_b")
+    s.commit(FRAME)
+    s.read(A_CST, "cst_b")
+    s.read(A_STATUS, "status_page_b")
+
+    # Page C overwrites the page of the frames still in flight, so it waits with BUSY set
+    s.say("page C requested while page A frames are in flight, LLR port held")
+    write_page(s, pages["C"])
+    s.add("hold", int(0.5 * frame_clocks))
+    s.write(A_COMMIT, FRAME)
+    s.add("wait", 24)
+    s.read(A_CST, "cst_c_pending")
+    s.read(A_IRQ_STATUS, "irq_c_pending")
+    s.add("drain", 20000)
+
+    # Drop lock so the sequencer flushes the last frame, which the ADC file cuts short
+    s.write(BASE_FSC + SEC_CTL, 1)
+    s.add("wait_bit", "%04x" % A_SEQ_STATUS, 0, 1, 200000, "sequencer_idle")
+    s.add("wait", 2000)
+    s.read(A_CST, "cst_c_done")
+    s.read(A_STATUS, "status_page_c")
+    s.counters("live")
+    s.save(os.path.join(args.out, "script.txt"))
+
+    expected = {"lanes": lanes, "fmt": LIVE_FORMAT, "sps": LIVE_SPS, "nets": nets, "marks": marks,
+                "ring": ring, "modes": modes, "sent": sent_labels(fmt, wave), "mode": mode,
+                "pages": pages, "sent_pages": sent_pages, "frame_clocks": frame_clocks,
+                "lead_clocks": lead_clocks}
+    with open(os.path.join(args.out, "expected.pkl"), "wb") as handle:
+        pickle.dump(expected, handle)
+    print("gen: script of %d lines, generated in %.1f s" % (len(s.lines), time.time() - started))
+    return 0
+
+
+def frame_pages(chk, model, records, frames, pages, what):
+    """Page of every port frame whose windows were all captured, by bit-exact LLRs.
+
+    Returns one (page names that match, slots compared) per port frame, with no names for a
+    frame whose windows were not all captured. The noise estimate runs on in every case.
+    """
+    groups = group_frames(records)
+    per_frame = len(model.layout) // model.step
+    out = []
+    for index in range(min(len(groups), len(frames))):
+        number, group = groups[index]
+        frame = frames[index]
+        whole = [r.window for r in group] == list(range(per_frame))
+        names = []
+        compared = 0
+        after = None
+        for name, page in pages.items():
+            noise = model.noise
+            model.noise = copy.deepcopy(noise)
+            modulation = dmap.modulation_of_mode(page, frame["mode"])
+            results = []
+            for record in group:
+                first = index == 0 and record.window == 0
+                symbols = model.window_symbols(record, modulation, first)
+                results += model.demap_window(symbols, record.bank, modulation, page)
+            trial, model.noise = model.noise, noise
+            after = after or trial
+            if not whole or len(results) != len(frame["words"]):
+                continue
+            used = [(want, got) for (want, erased, valid), got, got_erased
+                    in zip(results, frame["words"], frame["erased"])
+                    if valid and erased == got_erased and not erased]
+            flags = all(erased == got_erased for (_, erased, _), got_erased
+                        in zip(results, frame["erased"]))
+            if flags and used and all(want == got for want, got in used):
+                names.append(name)
+                compared = len(used)
+                after = trial
+        model.noise = after
+        out.append((names, compared) if whole else ([], 0))
+        if whole and not names:
+            chk.error("%s: port frame %d (record frame %d, mode %d) matches no page bit for bit"
+                      % (what, index, number, frame["mode"]))
+    return out
+
+
+def check_page_capture(description):
+    """Check a page change run from its trace, return the exit code."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    lanes = args.lanes
+    with open(os.path.join(args.out, "expected.pkl"), "rb") as handle:
+        exp = pickle.load(handle)
+    trace = read_trace(os.path.join(args.out, "trace.txt"))
+    chk = Checker()
+    if trace["end"] is None:
+        chk.error("the trace has no end mark")
+    rings = split_rings(trace)
+    if len(rings) != 1:
+        chk.error("%d rings read, expected 1" % len(rings))
+        return chk.finish("page change")
+    ring = rings[0]
+    pages = exp["pages"]
+    what = "page run"
+
+    # Records of every window
+    records = parse_records(ring["raw"], 16)
+    print("check: %d output records read from the ring" % len(records), flush=True)
+    gaps = check_sequence(chk, records, what, first=0)
+    check_offsets(chk, ring, records, what)
+
+    # Page of every port frame from its LLRs
+    setup = Setup(lanes, exp["sps"], waveform.FrameFormat(**exp["fmt"]))
+    setup.page = pages["A"]
+    model = LiveModel(setup, exp["nets"], lanes=lanes, mode=exp["mode"])
+    frames, faults = llr_frames(trace, lanes)
+    for fault in faults[:10]:
+        chk.error("LLR stream: " + fault)
+    found = frame_pages(chk, model, records, frames, pages, what)
+    sent = [index for index, _, _ in frame_errors(frames, exp["sent"], 5)]
+    switch = PAGE_SWITCH
+    rows = []
+    for position, (names, compared) in enumerate(found):
+        index = sent[position]
+        if index is None:
+            chk.error("%s: port frame %d matches no sent frame" % (what, position))
+            continue
+        rows.append((index, names, compared, frames[position]))
+        print("check: port frame %d, sent frame %d, mode %d, pages %s, %d LLR slots"
+              % (position, index, frames[position]["mode"], "".join(names) or "-", compared))
+
+    # The commit of C applies at the first frame start after the last frame of A has left
+    latest = max((frame["end_adc"] for index, _, _, frame in rows if index < switch), default=None)
+    requested = trace["read_adc"].get("cst_c_pending")
+    if latest is None or requested is None:
+        chk.error("%s: no frame of A or no request of C to time the change" % what)
+        return chk.finish("page change")
+    drained = max(latest + 1, requested)
+    low = fsc_latency(lanes)
+    high = low + 48
+    start = [exp["lead_clocks"] + f * exp["frame_clocks"] for f in range(len(exp["sent"]))]
+    earliest = min([f for f in range(len(start)) if start[f] + high > drained] + [len(start)])
+    last_start = min([f for f in range(len(start)) if start[f] + low > drained] + [len(start)])
+    print("check: page A drained at ADC clock %d, C requested at %d, C expected from frame %d "
+          "to %d" % (latest + 1, requested, earliest, last_start))
+    if latest + 1 <= exp["marks"]["commit_b"]:
+        chk.error("%s: page A had drained before B was committed" % what)
+
+    # Frames decode on A before the switch, then on B, then on C from the frame above on
+    # B and C differ only in LLR_SCALE, so a frame whose LLRs all saturate matches both.
+    only_b = [index for index, names, _, _ in rows if names == ["B"]]
+    only_c = [index for index, names, _, _ in rows if names == ["C"]]
+    for index, names, compared, _ in rows:
+        if not names:
+            continue
+        if index < switch:
+            allowed = [["A"]]
+        elif index < earliest:
+            allowed = [["B"], ["B", "C"]]
+        elif index >= last_start:
+            allowed = [["C"], ["B", "C"]]
+        else:
+            allowed = [["B"], ["C"], ["B", "C"]]
+        if names not in allowed:
+            chk.error("%s: sent frame %d matched pages %s" % (what, index, "".join(names)))
+    if only_b and only_c and max(only_b) > min(only_c):
+        chk.error("%s: frame %d on page B after frame %d on page C" % (what, max(only_b),
+                                                                       min(only_c)))
+    if not [r for r in rows if r[0] == switch and "B" in r[1]]:
+        chk.error("%s: frame %d, the first sent for page B, was not compared on B" % (what,
+                                                                                    switch))
+    if not only_c:
+        chk.error("%s: no frame told page C from page B" % what)
+
+    # Every modulation compared bit for bit on the reset rings and on the new rings
+    for label, names in (("A", ("A",)), ("B and C", ("B", "C"))):
+        covered = set()
+        slots = 0
+        for _, found_names, compared, frame in rows:
+            if any(n in found_names for n in names):
+                covered.add(dmap.modulation_of_mode(pages[found_names[0]], frame["mode"]))
+                slots += compared
+        print("check: page %s: %d LLR slots bit-exact, modulations %s" % (label, slots,
+                                                                         sorted(covered)))
+        if covered != {0, 1, 2, 3}:
+            chk.error("%s: page %s compared on modulations %s only" % (what, label,
+                                                                        sorted(covered)))
+
+    # Commit status, page flips and counters
+    cst = one(trace, "cst_c_pending")
+    if not (cst & FRAME and cst & (1 << 3)):
+        chk.error("COMMIT_STATUS 0x%08x after the request of C: FRAME not pending with BUSY" % cst)
+    for name in ("cst_b", "cst_c_done"):
+        value = one(trace, name)
+        if value & 0x000FFF0F:
+            chk.error("COMMIT_STATUS 0x%08x at %s: pending or refused" % (value, name))
+    flips = [(one(trace, name) >> 6) & 1 for name in ("status_page_a", "status_page_b",
+                                                      "status_page_c")]
+    if flips[0] == flips[1] or flips[1] == flips[2]:
+        chk.error("FRAME_PAGE reads %s after the commits of A, B and C" % flips)
+    if one(trace, "irq_c_pending") & (1 << IRQ["CMT_ERR"]):
+        chk.error("commit-error interrupt raised")
+    counts = trace["counters"]["live"]
+    for name in ("OVERFLOW_SEG", "FRAME_DROP", "FB_WINDOW"):
+        chk.expect(counts[name], 0, "%s of the page run" % name)
+
+    # Hard decisions on the constellation each frame was sent with
+    errors, bits = hard_decisions(frames, exp["sent"])
+    print("check: %d frames on the LLR port, %d of %d label bits differ from the sent labels, "
+          "%d gaps in the record sequence" % (len(frames), errors, bits, gaps))
+    if bits == 0 or errors > 1e-3 * bits:
+        chk.error("%s: %d of %d hard-decision bits wrong" % (what, errors, bits))
+    return chk.finish("page change")
