@@ -2,6 +2,7 @@
 
 .PHONY: train
 
-# Regenerate the committed bank images of the trained equalizer and its linear fallback
+# Regenerate the committed bank images of the trained equalizer and its linear fallback. BLAS runs
+# on one thread, because the products are small and threads only contend on a shared machine.
 train:
-	cd dv/model && $(PYTHON) -m pkd_model.train --out ../tests/cases/equalizer
+	cd dv/model && OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 $(PYTHON) -m pkd_model.train --out ../tests/cases/equalizer

@@ -13,13 +13,17 @@ K1 = 48
 HIDDEN = 32
 STEP = 16
 INPUT_BACKOFF_DB = 2.0
-TRAIN_WINDOWS = 16000
+TRAIN_WINDOWS = 96000
 TEST_WINDOWS = 4000
 TRAIN_SEED = 11
 TEST_SEED = 12
-EPOCHS = 100
+EPOCHS = 60
 BATCH = 256
 RATE = 1e-2
+# Quantization-aware fine-tuning through the bank's integer forward pass
+FINE_EPOCHS = 30
+FINE_RATE = 3e-4
+FINE_SEED = 13
 # Output level of the per-symbol estimates in the hidden layers, relative to the targets
 HIDDEN_GAIN = 1.2
 # Rotations of each symbol's estimate in the two hidden layers, in quarter turns
@@ -83,14 +87,69 @@ class Model:
     def step(self, x, target, rate):
         """One Adam step of complex backpropagation on the mean squared output error."""
         out, (x, h1, s1, h2, s2) = self.forward(x)
-        grad = 2.0 * (out - target) / len(x)
+        self._backward(out - target, x, h1, s1, h2, s2, rate, self.weights)
+
+    def integer_layer(self, index):
+        """INT8 weights [N, K], row scales, shift and biases of one layer as the bank holds it."""
+        return quantize_rows(self.weights[index], self.biases[index])
+
+    def integer_table(self):
+        """Base and slope bytes of the bank's 64 activation entries."""
+        base = np.clip(np.round(self.knots[:64]), -128, 127).astype(np.int64)
+        slope = np.clip(np.round(self.knots[1:65]) - base, -128, 127).astype(np.int64)
+        return base, slope
+
+    def _integer_table(self, v):
+        """Table output of INT8 inputs as the post-processing computes it, and the STE state."""
+        base, slope = self.integer_table()
+        entry = (v + 128) >> 2
+        raw = base[entry] + ((slope[entry] * (v & 3)) >> 2)
+        inside = (raw >= -128) & (raw <= 127)
+        return np.clip(raw, -128, 127), (entry, (v & 3) / 4.0, slope[entry] / 4.0 * inside)
+
+    def _integer_layer(self, x, index, table):
+        weights, scale, shift, bias_i, bias_q = self.integer_layer(index)
+        acc = x @ weights.T
+        real, real_in = requantize(acc.real, bias_i, scale, shift)
+        imag, imag_in = requantize(acc.imag, bias_q, scale, shift)
+        if not table:
+            return real + 1j * imag, (real_in, imag_in)
+        real, (entry_r, frac_r, slope_r) = self._integer_table(real)
+        imag, (entry_i, frac_i, slope_i) = self._integer_table(imag)
+        return real + 1j * imag, ((entry_r, frac_r, slope_r * real_in),
+                                  (entry_i, frac_i, slope_i * imag_in))
+
+    def integer_forward(self, x):
+        """Outputs of the bank network, bit-exact to network.forward of quantize(self)."""
+        h1, s1 = self._integer_layer(x, 0, True)
+        h2, s2 = self._integer_layer(h1, 1, True)
+        out, inside = self._integer_layer(h2, 2, False)
+        return out, (x, h1, s1, h2, s2, inside)
+
+    def fine_step(self, x, target, rate):
+        """One Adam step through the integer forward pass.
+
+        Rounding passes the gradient straight through, saturation stops it, and the table
+        passes the slope of its entry. The gradient reaches the float weights by the effective
+        weights of the quantized layers.
+        """
+        out, (x, h1, s1, h2, s2, inside) = self.integer_forward(x)
+        error = (out - target).real * inside[0] + 1j * (out - target).imag * inside[1]
+        effective = []
+        for index in range(len(self.weights)):
+            weights, scale, shift, _, _ = self.integer_layer(index)
+            effective.append(weights * (scale / float(1 << shift))[:, None])
+        self._backward(error, x, h1, s1, h2, s2, rate, effective)
+
+    def _backward(self, error, x, h1, s1, h2, s2, rate, weights):
+        grad = 2.0 * error / len(x)
         knot_grad = np.zeros_like(self.knots)
         g3 = grad.T @ h2.conj()
         b3 = grad.sum(axis=0)
-        grad = self._table_back(grad @ self.weights[2].conj(), s2, knot_grad)
+        grad = self._table_back(grad @ weights[2].conj(), s2, knot_grad)
         g2 = grad.T @ h1.conj()
         b2 = grad.sum(axis=0)
-        grad = self._table_back(grad @ self.weights[1].conj(), s1, knot_grad)
+        grad = self._table_back(grad @ weights[1].conj(), s1, knot_grad)
         g1 = grad.T @ x.conj()
         b1 = grad.sum(axis=0)
         self.steps += 1
@@ -111,6 +170,44 @@ class Model:
                 param -= rate * 100.0 * first / (np.sqrt(second) + 1e-12)
                 np.clip(param, -128, 127, out=param)
 
+    def restart(self):
+        """Clear the Adam moments before a new phase of training."""
+        self.moments = [[np.zeros_like(p), np.zeros_like(p)] for p in self.params]
+        self.steps = 0
+
+
+def requantize(acc, bias, scale, shift):
+    """Bias, per-row scale and shift with round half to even and saturation, on [windows, rows].
+
+    Also returns where the result was not saturated.
+    """
+    product = (np.round(acc).astype(np.int64) + bias) * scale
+    low = product >> shift
+    rest = product - (low << shift)
+    half = 1 << (shift - 1)
+    value = low + ((rest > half) | ((rest == half) & (low & 1 == 1)))
+    return np.clip(value, -128, 127), (value >= -128) & (value <= 127)
+
+
+def quantize_rows(weights, bias):
+    """INT8 weights with a scale per row and one shift, and the biases in accumulator units.
+
+    Each row uses the whole weight range, and the shift is the largest that keeps every scale in
+    16 bits.
+    """
+    peak = np.maximum(np.abs(weights.real), np.abs(weights.imag)).max(axis=1)
+    peak = np.maximum(peak, 1e-6 * max(peak.max(), 1e-12))
+    gain = network.WEIGHT_MAX / peak
+    integer = np.round(weights.real * gain[:, None]) + 1j * np.round(weights.imag * gain[:, None])
+    shift = network.SHIFT_MAX
+    while shift > 1 and np.max(np.round((1 << shift) / gain)) > network.SCALE_MAX:
+        shift -= 1
+    scale = np.round((1 << shift) / gain).astype(np.int64)
+    units = (1 << shift) / np.maximum(scale, 1)
+    bias_i = np.round(bias.real * units).astype(np.int64)
+    bias_q = np.round(bias.imag * units).astype(np.int64)
+    return integer, scale, shift, bias_i, bias_q
+
 
 def activation_table(knots):
     """The bank's 64 entries from the knots, base and slope bytes over each run of four inputs."""
@@ -122,25 +219,31 @@ def activation_table(knots):
     return table
 
 
-def _quantized(weights, bias, act):
-    layer = network.quantize_layer(weights)
-    gain = (1 << layer.shift) / layer.scale[0]
-    layer.bias_i = np.round(bias.real * gain).astype(np.int64)
-    layer.bias_q = np.round(bias.imag * gain).astype(np.int64)
-    layer.act = act
-    return layer
+def _layer(weights, bias, act):
+    integer, scale, shift, bias_i, bias_q = quantize_rows(weights, bias)
+    return network.Layer(weights=integer, bias_i=bias_i, bias_q=bias_q, scale=scale, shift=shift,
+                         act=act)
 
 
 def quantize(model):
-    """INT8 bank network of the float model."""
+    """INT8 bank network of the model."""
     acts = (pp.ACT_TABLE, pp.ACT_TABLE, pp.ACT_NONE)
-    layers = [_quantized(w, b, a) for w, b, a in zip(model.weights, model.biases, acts)]
+    layers = [_layer(w, b, a) for w, b, a in zip(model.weights, model.biases, acts)]
     return network.Network(layers=layers, table=activation_table(model.knots))
 
 
+def linear_bank(inputs, targets):
+    """One-layer least-squares equalizer, quantized with the same per-row scales."""
+    weights = network.fit_linear(inputs, targets)
+    return network.Network(layers=[_layer(weights, np.zeros(len(weights), complex),
+                                          pp.ACT_NONE)])
+
+
 def train(channel, log=print):
+    """Float training, then quantization-aware fine-tuning, both from fixed seeds."""
     rng = np.random.default_rng(TRAIN_SEED)
     inputs, targets, _ = amp.chain_windows(TRAIN_WINDOWS, channel, TRAIN_SEED)
+    log("[train] %d windows through the transponder and the chain model" % len(inputs), flush=True)
     model = Model(inputs, targets)
     for epoch in range(EPOCHS):
         rate = RATE * 0.5 * (1.0 + np.cos(np.pi * epoch / EPOCHS))
@@ -148,11 +251,31 @@ def train(channel, log=print):
         for start in range(0, len(inputs), BATCH):
             pick = order[start:start + BATCH]
             model.step(inputs[pick], targets[pick], rate)
-        if epoch % 20 == 19:
-            log("[train] epoch %d: float EVM %.2f dB" % (epoch + 1,
-                                                         amp.evm_db(model.forward(inputs)[0], targets)),
-                flush=True)
-    return quantize(model), network.linear_network(inputs, targets)
+        if epoch % 10 == 9:
+            log("[train] epoch %d: float EVM %.2f dB"
+                % (epoch + 1, amp.evm_db(model.forward(inputs)[0], targets)), flush=True)
+    log("[train] INT8 EVM before fine-tuning %.2f dB"
+        % amp.evm_db(model.integer_forward(inputs)[0], targets), flush=True)
+
+    # Fine-tune through the integer forward pass of the bank
+    rng = np.random.default_rng(FINE_SEED)
+    model.restart()
+    for epoch in range(FINE_EPOCHS):
+        rate = FINE_RATE * 0.5 * (1.0 + np.cos(np.pi * epoch / FINE_EPOCHS))
+        order = rng.permutation(len(inputs))
+        for start in range(0, len(inputs), BATCH):
+            pick = order[start:start + BATCH]
+            model.fine_step(inputs[pick], targets[pick], rate)
+        if epoch % 10 == 9:
+            log("[train] fine-tuning epoch %d: INT8 EVM %.2f dB"
+                % (epoch + 1, amp.evm_db(model.integer_forward(inputs)[0], targets)), flush=True)
+
+    # Check the fine-tuning forward pass against the bank model
+    neural = quantize(model)
+    sample = inputs[:256]
+    if not np.array_equal(network.forward(neural, sample), model.integer_forward(sample)[0]):
+        raise RuntimeError("the fine-tuning forward pass differs from the bank network")
+    return neural, linear_bank(inputs, targets)
 
 
 def evaluate(neural, linear, channel):

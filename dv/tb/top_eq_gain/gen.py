@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and script of the top-level equalizer gain test"""
+"""Stimulus and the two scripts of the top-level equalizer gain test"""
 
 import argparse
 import os
@@ -23,6 +23,8 @@ RING = (0x0008_0000, 64 * 256)
 LOCK_FRAMES = 5
 MEASURED_FRAMES = 3
 POLL_CLOCKS = 200
+# Folder of the input-capture run, which the check runs on the same model
+INPUT_RUN = "inputs"
 
 
 def load(name):
@@ -51,6 +53,43 @@ def model_evm(wave, fmt, nets, frames):
         symbols = network.forward(net, windows[pick])
         out[bank] = amp.evm_db(symbols[data[pick]], sent[pick][data[pick]])
     return out, level
+
+
+def run_script(setup, mode, swap_clock, prefix):
+    """Script of one run: configure, load both banks, no fallback, capture in the given mode."""
+    count = 16 if mode == capture.MODE_OUTPUT else 48
+    s = caplib.Script()
+    s.add("memory", prefix + "mem.hex")
+    s.add("expected", prefix + "expected.txt")
+    caplib.configure_chain(s, setup)
+    s.say("SEQ group: quantization, capture mode %d" % mode)
+    s.seq("QSHIFT", setup.qshift)
+    s.spad("CAP_BASE", RING[0])
+    s.spad("CAP_SIZE", RING[1])
+    s.spad("CAP_MODE", mode)
+    s.commit(caplib.SEQ)
+    s.expect(caplib.A_CST, 0, 0x000FFF00, "no_commit_refused")
+    s.say("bank loads: neural into bank 0, linear into bank 1")
+    s.add("load", "%x" % IMAGE[0], 0, caplib.LOAD_OK)
+    s.add("load", "%x" % IMAGE[1], 1, caplib.LOAD_OK)
+    s.expect(caplib.A_STATUS, 0x18, 0x38, "both_banks_valid")
+    s.write(caplib.A_SEQ_CTL, 0x0)
+    s.write(caplib.A_IRQ_STATUS, 0xFFFFFFFF)
+
+    # Run on the neural bank, swap in the guard frame, then run the payload again on the linear bank
+    s.say("live run, neural bank")
+    s.add("capture", "%x" % RING[0], "%x" % RING[1], "%x" % capture.record_length(count))
+    s.add("poll", POLL_CLOCKS)
+    s.add("play", prefix + "adc.hex")
+    s.at(swap_clock, "swap_to_linear")
+    s.write(caplib.A_SEQ_CTL, 0x1)
+    s.read(caplib.A_SEQ_STATUS, "seq_status_swap")
+    s.say("live run, linear bank")
+    s.add("drain", 20000)
+    s.add("serve")
+    s.read(caplib.A_CAP_SEQ, "cap_seq_end")
+    s.counters("end")
+    return s
 
 
 def main():
@@ -104,49 +143,24 @@ def main():
             for label in labels[layout == waveform.TYPE_DATA]:
                 handle.write("%x\n" % label)
 
-    # Configure, load both banks, no fallback, capture of output symbols
-    s = caplib.Script()
-    s.add("memory", "mem.hex")
-    s.add("expected", "expected.txt")
-    caplib.configure_chain(s, setup)
-    s.say("SEQ group: quantization, capture of output symbols")
-    s.seq("QSHIFT", setup.qshift)
-    s.spad("CAP_BASE", RING[0])
-    s.spad("CAP_SIZE", RING[1])
-    s.spad("CAP_MODE", capture.MODE_OUTPUT)
-    s.commit(caplib.SEQ)
-    s.expect(caplib.A_CST, 0, 0x000FFF00, "no_commit_refused")
-    s.say("bank loads: neural into bank 0, linear into bank 1")
-    s.add("load", "%x" % IMAGE[0], 0, caplib.LOAD_OK)
-    s.add("load", "%x" % IMAGE[1], 1, caplib.LOAD_OK)
-    s.expect(caplib.A_STATUS, 0x18, 0x38, "both_banks_valid")
-    s.write(caplib.A_SEQ_CTL, 0x0)
-    s.write(caplib.A_IRQ_STATUS, 0xFFFFFFFF)
-
-    # Run on the neural bank, swap in the guard frame, then run the payload again on the linear bank
+    # Write the two scripts, identical but for the capture mode
     frame_clocks = fmt.frame_len * amp.CHAIN_SPS / lanes
     lead_clocks = wave["lead_symbols"] * amp.CHAIN_SPS / lanes
     swap_clock = int(lead_clocks + (neural_frames[-1] + 1.5) * frame_clocks)
-    s.say("live run, neural bank")
-    s.add("capture", "%x" % RING[0], "%x" % RING[1], "%x" % capture.record_length(16))
-    s.add("poll", POLL_CLOCKS)
-    s.add("play", "adc.hex")
-    s.at(swap_clock, "swap_to_linear")
-    s.write(caplib.A_SEQ_CTL, 0x1)
-    s.read(caplib.A_SEQ_STATUS, "seq_status_swap")
-    s.say("live run, linear bank")
-    s.add("drain", 20000)
-    s.add("serve")
-    s.counters("end")
+    s = run_script(setup, capture.MODE_OUTPUT, swap_clock, "")
     s.save(os.path.join(args.out, "script.txt"))
+    os.makedirs(os.path.join(args.out, INPUT_RUN), exist_ok=True)
+    run_script(setup, capture.MODE_INPUT, swap_clock, "../").save(
+        os.path.join(args.out, INPUT_RUN, "script.txt"))
 
     expected = {"lanes": lanes, "frame_len": fmt.frame_len, "symbols": wave["symbols"],
                 "types": wave["types"], "frames": len(wave["modes"]), "neural": neural_frames,
                 "linear": linear_frames, "model": evm, "level": level,
-                "backoff": channel.input_backoff_db}
+                "backoff": channel.input_backoff_db, "nets": nets, "input_run": INPUT_RUN}
     with open(os.path.join(args.out, "expected.pkl"), "wb") as handle:
         pickle.dump(expected, handle)
-    print("gen: script of %d lines, generated in %.1f s" % (len(s.lines), time.time() - started))
+    print("gen: two scripts of %d lines, generated in %.1f s"
+          % (len(s.lines), time.time() - started))
     return 0
 
 
