@@ -58,8 +58,8 @@ The top-level tests run the whole chain from ADC vectors to the LLR port with th
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
 `top_rate` (sustained rate, modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per
 symbol, slips at window boundaries), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and clipping
-burst), `top_agc_step`, `top_freq`, `top_fallback`, `top_capture`, `top_capture_in`, `top_capture_src` and
-`top_eq_gain`.
+burst), `top_agc_step`, `top_freq`, `top_fallback`, `top_capture`, `top_capture_in`, `top_capture_page`,
+`top_capture_src` and `top_eq_gain`.
 
 Outside CI, `make formal` runs the SymbiYosys proofs listed in `doc/verification.rst`, `make synth` runs the
 OpenROAD flow's synthesis and an OpenSTA timing run on each unit of both builds (`doc/synthesis.rst`), and
@@ -78,8 +78,9 @@ otherwise. Synthesis and timing figures are in `doc/synthesis.rst` (`make synth`
 | Symbol rates: large 10, 30, 60, 150, 600 Mbaud, small 10, 20, 150 Mbaud | lock and clean frames | every rate locks and delivers clean frames | `top_range` |
 | 20,000-clock `tready` stall at 600 Mbaud, 1,024-symbol frames (large) | stored frames keep their modes, order kept | 0 of 71,940 bits wrong, 32 frames dropped whole and counted in `FRAME_DROP`, 14 frames erased | `top_stall` |
 | Recovery after a 2,000-symbol dropout and after a 2,000-symbol full-scale clipping burst, 32APSK at 600 and 150 Mbaud | frame lock and valid LLRs within 4 frames, every affected symbol flagged | first clean frame 4 frames after each event, every affected symbol erased | `top_recovery` |
-| Neural EVM against the linear fallback, 32APSK through the Saleh transponder model, both banks on the same frames | at least 2 dB better | 2.30 dB (small), 2.28 dB (large), −16.8 against −14.5 dB | `top_eq_gain` |
-| Same, model on 4,000 windows | at least 2 dB better | 2.55 dB | `eq_gain` |
+| Neural EVM against the linear fallback, 32APSK through the Saleh transponder model, both banks on the same frames, output symbols bit-exact to the model on the input windows of a second run | at least 2 dB better | 2.84 dB (small), 2.79 dB (large), −17.3 against −14.5 dB | `top_eq_gain` |
+| Same, model on 4,000 windows, two seeds | at least 2 dB better | 2.98 and 3.07 dB | `eq_gain` |
+| QPSK to 32APSK with new mode table, rings, phases, labels and LLR scale in two FRAME commits under backpressure, the second pending until the old page drains (DR-9) | every frame bit-exact on its own page | 0 LLR differences, 1,684 slots on the old page and 3,656 to 3,832 on the new ones, 0 of 26,040 to 26,920 bits wrong | `top_capture_page` |
 | Fallback under level and distortion steps and chatter with counts of one, 600 and 150 Mbaud | no overflow, banks as the model | no overflow, `MIXED_FB` 7 (small) and 8 (large) as the model predicts | `top_fallback` |
 | Bank choice, hysteresis counts 1 to 255, mixed batches of every split, swaps, loads, no usable bank | as the model | as the model | `seq_fallback` |
 | Memory-sourced runs, reference network and a four-layer 64 x 32 network | bit-exact | bit-exact, read-error windows erased | `top_capture_src` |
@@ -111,12 +112,6 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
   drop a marked skip, nothing misordered).
 - `str_lock_low_rolloff`: at roll-off 0.05 and 10 dB Es/N0 the timing loop loses timing on 8PSK to 32APSK
   frames for spans at a time, and the lock detector correctly follows it out of lock.
-- `top_capture` and `top_capture_in`: the hard decisions of 16APSK and 32APSK frames are wrong (about
-  300 of 21,100 bits) with the least-squares network these tests fit on the chain model's windows. The
-  chain model takes the front end's delay from `GUARD_PRE`, whose reset value grew from 8 to 32 with the
-  new dropout detector, and its windows no longer match the block's in phase and gain. The LLR values
-  compared with the model on the captured windows stay bit-exact, so the capture path itself is not in
-  question.
 
 Sign-off steps not done yet:
 - Coverage and mutation runs are not set up, and `make formal` runs outside CI. The sequencer proofs are
@@ -157,18 +152,19 @@ Known weaknesses:
 - The timing lock threshold is 1.85 times the largest value seen on noise, short of 2.
 - Dropouts shorter than 31 samples can be missed, and a dropout at a DC offset is detected only after the
   DC loop settles.
-- `top_eq_gain` measures EVM on the captured output symbols, but it does not run the model on the same
-  windows bit for bit (that needs the input windows of the same frames), and its chain-matched training
-  windows come from a behavioural receiver model.
-- The equalizer gain exceeds its target by only 0.3 dB on one channel (input back-off 2 dB, 30 dB Es/N0, 4
-  samples per symbol, one seed through the RTL). The quantized network is about 1 dB worse than its float
-  version.
+- The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
+  samples per symbol (two seeds, 0.79 to 0.88 dB over the target), and the banks are trained at that
+  back-off only. In the model the gain is 1.67 dB at 1 dB back-off. The training windows come from a
+  behavioural receiver model.
+- In the large build at 320 Mbaud, input capture falls behind the window rate with the bench memory's
+  60-clock write latency and drops records (10 to 11 in `top_eq_gain`), as the capture-buffer rule allows.
+- The clock count from the T/2 stream to the frame start is not stated, and `top_capture_page` assumes at
+  most 48 clocks beyond the front-end, filter and timing latencies. The specification does not say what
+  happens to a frame in flight when the ADC input stops without a loss of lock. It stays open, and holds
+  its page, until `RELOCK`.
 - The normalizing-shift reciprocal with its 64-entry table is written twice, in the frame unit's fine
   frequency stage and in the demapper's noise-variance path, and the top level has three script-driven
   benches (`pkd_tb_chain`, `tb_top_player`, `tb_cap_player`) with overlapping tasks. Both should be merged.
 - `pkd_axi4_chk` refuses write data before its address, which AXI4 allows. The design never does this.
 - `pkd_fsc.v` (about 1,050 lines), `pkd_spad.v` and `pkd_spad_cap.v` are over the 600-line guideline.
-- The capture-based top-level tests (`top_fallback`, `top_capture*`, `top_eq_gain`) still program
-  `LOCK_ON` 16 and `LOCK_OFF` 8 from the earlier lock detector, which is 1.23 times the largest noise
-  value of the new one. `top_e2e`, `top_rate`, `top_range` and the other top-level tests run with the
-  reset thresholds.
+
