@@ -4,6 +4,7 @@
 rtl/common/pkd_rst_sync.v
 rtl/common/pkd_ram_1p.v
 rtl/common/pkd_ram_1r1w.v
+rtl/common/pkd_recip.v
 rtl/regs/pkd_regs.v
 rtl/regs/pkd_regs_axi.v
 rtl/regs/pkd_regs_bank.v
@@ -41,8 +42,10 @@ rtl/str/pkd_str_nco.v
 rtl/fsc/pkd_fsc.v
 rtl/fsc/pkd_fsc_car.v
 rtl/fsc/pkd_fsc_corr.v
+rtl/fsc/pkd_fsc_desc.v
 rtl/fsc/pkd_fsc_fine.v
 rtl/fsc/pkd_fsc_out.v
+rtl/fsc/pkd_fsc_pos.v
 rtl/fsc/pkd_fsc_rot.v
 rtl/fsc/pkd_fsc_snr.v
 rtl/fsc/pkd_fsc_sync.v

@@ -14,11 +14,13 @@ input item leaves the unit, in order, 19 clocks after it arrived.
                                    (trees, CORDIC)   |                                        |
                                                      +----> descriptors <---------------------+
 
-The unit is built from ``pkd_fsc`` (input, tagging, NCO, descriptors), ``pkd_fsc_corr`` (correlator and
-coarse frequency), ``pkd_fsc_tree`` (pipelined adder tree), ``pkd_fsc_sync`` (lock state),
-``pkd_fsc_rot`` (rotator), ``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and header
-vote), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power estimates) and
-``pkd_fsc_out`` (output delay).
+The unit is built from ``pkd_fsc`` (configuration, rotator side path, unit wiring), ``pkd_fsc_pos``
+(input register, flywheel, tagging, NCO), ``pkd_fsc_desc`` (descriptor table), ``pkd_fsc_corr``
+(correlator and coarse frequency), ``pkd_fsc_tree`` (pipelined adder tree), ``pkd_fsc_sync`` (lock
+state), ``pkd_fsc_rot`` (rotator), ``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and
+header vote), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power estimates) and
+``pkd_fsc_out`` (output delay). The fine frequency stage shares the reciprocal ``pkd_recip`` with the
+demapper.
 
 Ports
 -----
@@ -124,15 +126,16 @@ For every symbol ``n`` the unit forms, with ``L = UW_LEN`` and ``u_k`` the patte
 ``C_n = sum over k = 1..L-1 of u_k u_(k-1) d_(n-L+1+k)``, ``E_n = sum over k = 0..L-1 of e_(n-L+1+k)``
 
 through three pipelined 128-input adder trees per symbol position (real, imaginary, energy), so every
-position is tested. ``E_n`` is normalized by a shift ``m`` that places it in ``[2^14, 2^15)``, and the same
+position is tested. Each level of a tree is one bit wider than the level below it, which keeps every
+partial sum exact with the least adder width. ``E_n`` is normalized by a shift ``m`` that places it in ``[2^14, 2^15)``, and the same
 shift is applied to ``C_n`` with saturation to 16 bits. With ``P = Cr^2 + Ci^2`` and
 ``Qh = floor(En^2 / 2^14)`` the peak is accepted when ``4 P > ACCEPT_FRAC * Qh`` and ``E_n`` is not zero.
 This is ``|C|^2 > ACCEPT_FRAC / 2^16 * E^2`` to within the truncation of ``Qh``. A window is counted only
 when none of its ``L`` symbols was erased since reset, so neither a dropout nor the empty history after
 reset can pass the test.
 
-The angle of the first accepted window of a clock is taken by a 16-iteration vectoring CORDIC. Its
-result, in ``2^-16`` turn per symbol, is the coarse frequency, because the differential product removes
+The angle of the first accepted window of a clock is taken by a 16-iteration vectoring CORDIC on 19
+bits, the 16-bit normalized sum and room for the CORDIC gain. Its result, in ``2^-16`` turn per symbol, is the coarse frequency, because the differential product removes
 the modulation and leaves ``exp(j 2 pi f)``.
 
 Lock rules
@@ -325,7 +328,7 @@ The header symbols of each mode bit are summed, ``H_b``, and the bit is 1 when
 The unique word is the phase reference, so the header decodes right after acquisition, before the loop has
 settled. When the frame's unique word was missed, the loop phase is the reference instead. Erased header
 symbols add nothing. ``pkd_fsc_car`` also keeps two flags per mode bit, one set by an untagged and one by a tagged
-symbol, and reports the header as erased when a bit has only tagged symbols. ``pkd_fsc`` then writes the previous decided mode
+symbol, and reports the header as erased when a bit has only tagged symbols. ``pkd_fsc_desc`` then writes the previous decided mode
 into the entry and holds the entry index in a register, and ``pkd_fsc_out`` sets the tag of every data
 item of that index as it leaves. The descriptor is written before the frame's first data item reaches the
 output, so every data item of the frame is caught. The register is cleared by the next descriptor write or

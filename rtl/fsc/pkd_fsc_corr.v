@@ -620,15 +620,17 @@ module pkd_fsc_corr (
     end
   end
 
+  // The CORDIC grows a 16-bit input by less than two bits, so its 19-bit datapath gives the
+  // same angle as a wider one
   pkd_fsc_vec #(
-      .W_IN (24),
+      .W_IN (16),
       .TAG_W(ANG_TAG_W)
   ) u_vec (
       .clk(clk),
       .rst_n(rst_n),
       .fsc_vec_valid(fsc_corr_pick),
-      .fsc_vec_x({{8{fsc_corr_pick_i[15]}}, fsc_corr_pick_i}),
-      .fsc_vec_y({{8{fsc_corr_pick_q[15]}}, fsc_corr_pick_q}),
+      .fsc_vec_x(fsc_corr_pick_i),
+      .fsc_vec_y(fsc_corr_pick_q),
       .fsc_vec_tag(fsc_corr_pick_tag),
       .fsc_vec_out_valid(fsc_corr_ang_valid),
       .fsc_vec_angle(fsc_corr_ang),

@@ -264,10 +264,10 @@ module tb_fsc_harness #(
       done_due.delete();
       done_idx.delete();
     end else begin
-      if (u_dut.fsc_frame_lock_start) lock_starts++;
+      if (u_dut.u_desc.fsc_frame_lock_start) lock_starts++;
       if (fsc_frame_start) begin
         done_due.push_back(cycle + done_delay);
-        done_idx.push_back(u_dut.fsc_pend_frame[3:0]);
+        done_idx.push_back(u_dut.u_desc.fsc_pend_frame[3:0]);
       end
       if (fsc_frame_untaken) begin
         $fwrite(ev_fd, "%0d untaken_done %0d\n", cycle, fsc_untaken_page);

@@ -134,7 +134,7 @@ module tb_fsc_model #(
       if (fsc_evt_frame_drop != 0) fail("frame dropped with no downstream stall");
       if (fsc_frame_start) begin
         done_due.push_back(cycle + 1000);
-        done_idx.push_back(u_dut.fsc_pend_frame[3:0]);
+        done_idx.push_back(u_dut.u_desc.fsc_pend_frame[3:0]);
       end
       if (done_due.size() != 0 && int'(cycle) >= done_due[0]) begin
         dmap_frame_done <= 1'b1;

@@ -1,0 +1,239 @@
+// Frame descriptor table
+
+module pkd_fsc_desc (
+    clk,
+    rst_n,
+    fsc_cnt_t,
+    fsc_mid_t,
+    fsc_type_t,
+    fsc_info_t,
+    fsc_fnum_t,
+    fsc_state,
+    fsc_frame_start_s1,
+    fsc_frame_num,
+    fsc_unlock,
+    fsc_car_hdr_valid,
+    fsc_car_hdr_mode,
+    fsc_car_hdr_erased,
+    reg_frame_page,
+    fsc_mode_tab,
+    dmap_frame_done,
+    dmap_frame_desc,
+    seq_frame_untaken,
+    seq_untaken_desc,
+    fsc_desc_tab,
+    fsc_drop_next,
+    fsc_erase_valid,
+    fsc_erase_desc,
+    fsc_frame_start,
+    fsc_frame_page,
+    fsc_frame_untaken,
+    fsc_untaken_page,
+    fsc_evt_frame_drop,
+    fsc_last_mode
+);
+
+  parameter integer LANES = 4;
+
+  // The shared definitions are used only in part here
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_defs.vh"
+  `include "pkd_fsc_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer CNT_W = $clog2(LANES + 1);
+  localparam integer INFO_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CNT_W-1:0] fsc_cnt_t;
+  input wire [LANES-1:0] fsc_mid_t;
+  input wire [2*LANES-1:0] fsc_type_t;
+  input wire [LANES*INFO_W-1:0] fsc_info_t;
+  input wire [15:0] fsc_fnum_t;
+  input wire [1:0] fsc_state;
+  input wire fsc_frame_start_s1;
+  input wire [15:0] fsc_frame_num;
+  input wire fsc_unlock;
+  input wire fsc_car_hdr_valid;
+  input wire [3:0] fsc_car_hdr_mode;
+  input wire fsc_car_hdr_erased;
+  input wire reg_frame_page;
+  input wire [31:0] fsc_mode_tab;
+  input wire dmap_frame_done;
+  input wire [PKD_DESC_IDX_W-1:0] dmap_frame_desc;
+  input wire seq_frame_untaken;
+  input wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
+  output reg [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  output wire fsc_drop_next;
+  output reg fsc_erase_valid;
+  output reg [3:0] fsc_erase_desc;
+  output reg fsc_frame_start;
+  output reg fsc_frame_page;
+  output reg fsc_frame_untaken;
+  output reg fsc_untaken_page;
+  output reg [PKD_EVT_W-1:0] fsc_evt_frame_drop;
+  output reg [3:0] fsc_last_mode;
+
+  integer l;
+
+  // Entries that frames in flight still hold
+  reg [PKD_DESC_N-1:0] fsc_desc_busy;
+  wire [3:0] fsc_next_desc = fsc_frame_num[3:0] + 4'd1;
+  assign fsc_drop_next = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_desc_busy[fsc_next_desc];
+
+  // Note the frame of the header passing the tap
+  reg [15:0] fsc_hdr_frame;
+  reg fsc_hdr_seen;
+
+  always @(*) begin
+    fsc_hdr_seen = 1'b0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      if ((l < fsc_cnt_t) && !fsc_mid_t[l] && fsc_info_t[INFO_W*l]
+          && (fsc_type_t[2*l+:2] == PKD_TYPE_HDR)) begin
+        fsc_hdr_seen = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_hdr_frame <= 16'd0;
+    end else if (fsc_hdr_seen) begin
+      fsc_hdr_frame <= fsc_fnum_t;
+    end
+  end
+
+  // Allocate an entry at each frame start in lock, or drop the frame when its entry is busy
+  wire fsc_frame_lock_start = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_frame_start_s1;
+  wire fsc_alloc = fsc_frame_lock_start && !fsc_drop_next;
+  wire fsc_drop = fsc_frame_lock_start && fsc_drop_next;
+
+  // Write a descriptor at the header decision, or at loss of lock before it. A frame that did
+  // not start in lock writes only an entry that no frame in flight holds.
+  reg fsc_desc_pend;
+  reg [15:0] fsc_pend_frame;
+  wire fsc_hdr_write = fsc_car_hdr_valid && (fsc_state != PKD_FSC_STATE_SEARCH);
+  wire fsc_hdr_pulse = fsc_hdr_write && fsc_desc_pend && (fsc_pend_frame == fsc_hdr_frame);
+  wire fsc_force_write = fsc_unlock && fsc_desc_pend && !fsc_hdr_pulse;
+  wire fsc_free_write = fsc_hdr_write && !fsc_hdr_pulse && !fsc_desc_busy[fsc_hdr_frame[3:0]];
+  wire fsc_desc_we = fsc_hdr_pulse || fsc_force_write || fsc_free_write;
+  // A header voted on erased symbols keeps the previous mode, and its frame's data is erased
+  wire fsc_wr_erased = fsc_car_hdr_erased && !fsc_force_write;
+  wire [3:0] fsc_wr_mode = (fsc_force_write || fsc_car_hdr_erased) ? fsc_last_mode
+      : fsc_car_hdr_mode;
+  wire [15:0] fsc_wr_frame = fsc_force_write ? fsc_pend_frame : fsc_hdr_frame;
+  wire [1:0] fsc_wr_mod = fsc_mode_tab[2*fsc_wr_mode+:2];
+  wire [PKD_DESC_W-1:0] fsc_wr_desc = {1'b0, reg_frame_page, fsc_wr_mod, fsc_wr_mode, fsc_wr_frame};
+  wire [15:0] fsc_new_frame = fsc_frame_num + 16'd1;
+  wire [PKD_DESC_W-1:0] fsc_new_desc = {
+    1'b1, {(PKD_DESC_W - 1 - PKD_DESC_FRAME_W) {1'b0}}, fsc_new_frame
+  };
+
+  // Free the finished frame's entry and every older one. Frames leave the demapper in order, so
+  // an older entry still held belongs to a frame that never reached it.
+  reg fsc_done_r;
+  reg fsc_untaken_r;
+  reg [3:0] fsc_untaken_desc_r;
+  reg [3:0] fsc_done_desc_r;
+  reg [PKD_DESC_N-1:0] fsc_free;
+  // Only the sign of the frame distance is used
+  // verilator lint_off UNUSEDSIGNAL
+  reg [15:0] fsc_age;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [15:0] fsc_done_frame = fsc_desc_tab[PKD_DESC_W*fsc_done_desc_r+PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
+
+  // Free the entry of a frame that the sequencer does not take. The entry must still hold that
+  // frame, which a frame number less than 16 frames old shows, because a frame started out of
+  // lock or dropped shares its index with an older frame in flight.
+  wire [PKD_DESC_W-1:0] fsc_untaken_entry = fsc_desc_tab[PKD_DESC_W*fsc_untaken_desc_r+:PKD_DESC_W];
+  // Only an age of 16 frames or more is tested
+  // verilator lint_off UNUSEDSIGNAL
+  wire [15:0] fsc_untaken_age = fsc_frame_num
+      - fsc_untaken_entry[PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
+  // verilator lint_on UNUSEDSIGNAL
+  wire fsc_untaken_hit = fsc_untaken_r && fsc_desc_busy[fsc_untaken_desc_r]
+      && (fsc_untaken_age[15:4] == 12'd0);
+  wire fsc_untaken_now = (fsc_hdr_pulse || fsc_force_write)
+      && (fsc_wr_frame[3:0] == fsc_untaken_desc_r);
+
+  // Count the frame as done when its descriptor pulse has gone out, else cancel the pulse
+  wire fsc_untaken_started = !fsc_untaken_entry[PKD_DESC_PEND_LSB] || fsc_untaken_now;
+  wire fsc_untaken_cancel = fsc_untaken_hit && !fsc_untaken_started && fsc_desc_pend
+      && (fsc_pend_frame[3:0] == fsc_untaken_desc_r);
+
+  reg [PKD_DESC_N-1:0] fsc_busy_next;
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < PKD_DESC_N; e = e + 1) begin
+      fsc_age = fsc_done_frame - fsc_desc_tab[PKD_DESC_W*e+PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
+      fsc_free[e] = fsc_done_r && !fsc_age[15];
+      fsc_busy_next[e] = (fsc_alloc && (fsc_new_frame[3:0] == e[3:0]))
+          || (fsc_desc_busy[e] && !fsc_free[e]
+              && !(fsc_untaken_hit && (fsc_untaken_desc_r == e[3:0])));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_done_r <= 1'b0;
+      fsc_done_desc_r <= 4'd0;
+      fsc_untaken_r <= 1'b0;
+      fsc_untaken_desc_r <= 4'd0;
+      fsc_desc_busy <= {PKD_DESC_N{1'b0}};
+      fsc_evt_frame_drop <= {PKD_EVT_W{1'b0}};
+    end else begin
+      fsc_done_r <= dmap_frame_done;
+      fsc_done_desc_r <= dmap_frame_desc;
+      fsc_untaken_r <= seq_frame_untaken;
+      fsc_untaken_desc_r <= seq_untaken_desc;
+      fsc_desc_busy <= fsc_busy_next;
+      fsc_evt_frame_drop <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_drop};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_desc_tab <= {PKD_DESC_N * PKD_DESC_W{1'b0}};
+      fsc_desc_pend <= 1'b0;
+      fsc_pend_frame <= 16'd0;
+      fsc_last_mode <= 4'd0;
+      fsc_erase_valid <= 1'b0;
+      fsc_erase_desc <= 4'd0;
+      fsc_frame_start <= 1'b0;
+      fsc_frame_page <= 1'b0;
+      fsc_frame_untaken <= 1'b0;
+      fsc_untaken_page <= 1'b0;
+    end else begin
+      if (fsc_desc_we) begin
+        fsc_desc_tab[PKD_DESC_W*fsc_wr_frame[3:0]+:PKD_DESC_W] <= fsc_wr_desc;
+      end
+      if (fsc_alloc) begin
+        fsc_desc_tab[PKD_DESC_W*fsc_new_frame[3:0]+:PKD_DESC_W] <= fsc_new_desc;
+      end
+      if (fsc_hdr_write || fsc_force_write) begin
+        fsc_last_mode <= fsc_wr_mode;
+      end
+      if (fsc_desc_we) begin
+        fsc_erase_valid <= fsc_wr_erased;
+        fsc_erase_desc  <= fsc_wr_frame[3:0];
+      end else if (fsc_unlock) begin
+        fsc_erase_valid <= 1'b0;
+      end
+      fsc_frame_start   <= fsc_hdr_pulse || fsc_force_write;
+      fsc_frame_untaken <= fsc_untaken_hit && fsc_untaken_started;
+      fsc_untaken_page  <= fsc_untaken_now ? reg_frame_page : fsc_untaken_entry[PKD_DESC_PAGE_LSB];
+      if (fsc_hdr_pulse || fsc_force_write) begin
+        fsc_frame_page <= reg_frame_page;
+      end
+      if (fsc_alloc) begin
+        fsc_desc_pend  <= 1'b1;
+        fsc_pend_frame <= fsc_new_frame;
+      end else if (fsc_hdr_pulse || fsc_force_write || fsc_untaken_cancel) begin
+        fsc_desc_pend <= 1'b0;
+      end
+    end
+  end
+
+endmodule
