@@ -52,6 +52,7 @@ rtl/fsc/pkd_fsc_sync.v
 rtl/fsc/pkd_fsc_tree.v
 rtl/fsc/pkd_fsc_vec.v
 rtl/seq/pkd_seq.v
+rtl/seq/pkd_seq_geo.v
 rtl/seq/pkd_seq_bat.v
 rtl/seq/pkd_seq_cap.v
 rtl/seq/pkd_seq_era.v
@@ -59,6 +60,7 @@ rtl/seq/pkd_seq_fb.v
 rtl/seq/pkd_seq_in.v
 rtl/seq/pkd_seq_pwr.v
 rtl/seq/pkd_seq_src.v
+rtl/seq/pkd_seq_store.v
 rtl/seq/pkd_seq_tag.v
 rtl/seq/pkd_seq_tile.v
 rtl/seq/pkd_seq_wr.v

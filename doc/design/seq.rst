@@ -20,6 +20,10 @@ of every equalized symbol come from the sequencer.
                                                      |  one window at a time
                                             pkd_seq_bat (batches, passes, slots, jobs) -> seq_job -> mxe
 
+The window store banks, the tile fetch and the capture reader (``pkd_seq_cap``) sit together in
+``pkd_seq_store``. ``pkd_seq_geo`` derives the window geometry from the active configuration in two
+register stages, and ``pkd_seq_src`` places memory-sourced words in front of the writer.
+
 .. list-table::
    :header-rows: 1
 
@@ -110,6 +114,33 @@ A window's span covers ``a = ceil(LEAD / (2 * STEP))`` segments before its own a
 complete, and a segment is released when every window that reads it has been fetched. The oldest
 segment still needed is therefore ``F - a``, where ``F`` is the count of windows fetched.
 
+Window and segment numbers
+--------------------------
+
+Window and segment numbers grow through a lock episode and wrap. They are ``IDX_W`` bits wide
+(parameter of ``pkd_seq``, 16 by default) and cover the completed and real segment counts, the writer's
+segment, the next window to assign, the windows released to the writer, the first window of every batch,
+the first window discarded on loss of lock, the tag queue's window, the capture reader's window and
+limit, the memory-sourced segment, and the assignment and distance report counts of ``pkd_seq_fb``. Two
+of them are compared only by the sign of their difference, which is correct while they lie less than
+``2^(IDX_W - 1)`` apart. A lock episode can therefore run for any length of time.
+
+Within an episode the distance between two compared numbers is bounded by what the store can hold. The
+windows that wait for assignment have records (1,024 in the large build, 256 in the small one), the
+windows between assignment and release sit in at most eight batches of ``COLS`` windows, and a ring
+distance is at most the ring size (1,024 and 256 segments at ``STEP`` 2). The sum stays below
+``2^(SLOT_W + 1)``, which is 2,048 in the large build and 512 in the small one, with ``SLOT_W`` the ring
+slot width (10 and 8). A distance report lags its window's assignment by ``DIST_LAG`` (at most 255)
+plus the windows in flight, which is below the same bound. The capture reader is the exception. In
+input mode it takes three clocks for each window it drops, so when windows arrive faster than that
+(``STEP`` 4 or below in the large build near the top rate) its backlog grows through the episode and can
+pass half the range of its window number and of its lost-window counts. ``IDX_W`` must be at least ``SLOT_W + 2`` (12 in the large build, 10 in the small one),
+which the ``seq_wrap`` test uses to cross the wrap five times in one episode. At the default width half
+the range is 32,768.
+
+The window number since the last flush, which the distance rule compares with ``DIST_LAG``, is kept on
+its own and stops at 255, so it is never confused with an early window after a wrap.
+
 Tile reads
 ----------
 
@@ -118,6 +149,11 @@ step tile ``t`` and window group ``j``, windows ``4j`` to ``4j + 3`` of the batc
 segments, hence in four different banks, and each bank returns one word. A tile of 16 windows takes four
 clocks to fetch and feeds four rows, so the engine gets one row per clock. Columns at and above the
 batch's window count are zero.
+
+In the small build a tile is one group of four windows, so the fetch needs only one clock of the four that
+the engine spends on a tile. There banks 0 and 1 share one RAM of 128 words, and banks 2 and 3 another,
+and each group is read in two clocks, banks 0 and 2 first and then banks 1 and 3. Both RAMs are then large
+enough to be macros. Capture reads still take only clocks in which the tile fetch reads no bank.
 
 The fetch of a tile into a buffer entry starts in the clock after the engine requests the first row of
 the tile that the entry holds, because its first write lands after that tile's last read. The fetch of
@@ -265,8 +301,15 @@ because that window can take either of them in the clock. The flag is therefore 
 a window takes the bank, and the bank decision is not on the flag's path. A
 batch slot releases its banks when post-processing has written the last row of its closing job, so every
 parameter read of the bank has been answered. The scratchpad may start writing the bank in any clock in
-which ``seq_bank_free[b]`` is high and it holds ``spad_load_req_bank[b]`` high. The wait is at most the
-open batch, the two batches in the slots and up to four queued batches.
+which ``seq_bank_free[b]`` is high and it holds ``spad_load_req_bank[b]`` high.
+
+The wait is bounded by batch closes. At the request up to eight batches can still use the bank: the two
+batches in the slots, up to four queued batches, the open batch and the next batch, which the window in
+the assignment register starts when the open batch closes in the same clock. Batches alternate between
+the slots, so four of them go to each slot. The flag is high from the second clock after the later of
+the two slots has closed its fourth batch since the request, and the loader starts one clock after that.
+With the reference network and no output stall this is about 960 clocks, computed from the schedule and
+not measured. The ``seq_load`` proof (``make formal``) shows the bound.
 
 Ports
 -----
@@ -395,7 +438,9 @@ every frame leaves with exactly ``FRAME_LEN`` tag entries. Its repair-count prop
 including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises. For the banks it asserts that a window is only
 assigned a bank that is valid and not under load, that every job is issued on a valid bank, that each
 window leaves with the bank of its assignment (or the fill-mark bank of its batch) and a window without a
-bank leaves without one, and that the metric and pass-order queues never overflow. The tests below run both builds under
+bank leaves without one, and that the metric and pass-order queues never overflow. For the store it asserts
+that the tile fetch never reads both banks of a shared RAM in one clock and that a capture read takes one
+bank in a clock without a tile read. The tests below run both builds under
 ``make test`` with ``pkd_mxe`` and ``pkd_pp`` instantiated and a bank model in the testbench. Each runs
 its scenarios in turn from reset in one simulation. Their stimulus and expected symbols come from NumPy
 (``dv/tb/seq_common``).
@@ -430,6 +475,11 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        32 windows assigned in consecutive clocks in the large build (48 measured). The first-layer jobs
        of this network start 24 clocks apart in the large build, so batches of 16 windows run at 0.67
        windows per clock and a backlog builds up.
+   * - ``seq_wrap``
+     - ``IDX_W`` of 12 (10 small), ``K1`` 8, ``LEAD`` 0, ``STEP`` 4 for 20,480 windows (5,120 small) in
+       one episode, which wraps the window numbers five times, with 40 slips, output readiness of 90% and
+       a 600-clock stall
+     - As in order, and at least four wraps' worth of windows with clean symbols
    * - ``seq_sched``
      - Reference network with random weights, a 700-clock stall to build a backlog
      - Every symbol bit-exact, and 224 clocks per two batches in at least eight consecutive pairs

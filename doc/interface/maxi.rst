@@ -88,7 +88,8 @@ inside itself, and the tail of the ring that it skips is left as it was.
    * - Bytes of a record
      - Content
    * - 0 to 3
-     - Window sequence number, counting every window offered since the last SEQ commit from 0
+     - Window sequence number, counting every window offered since the last SEQ commit from 0, modulo 2
+       to the 32
    * - 4 to 5
      - Frame number of the window's frame, from its descriptor (0 for a memory-sourced window)
    * - 6

@@ -117,9 +117,12 @@ module pkd_seq_chk #(
                    wr_word && wr_first && !wr_full |-> (wr_occ < {5'd0, nseg}))
   else $error("pkd_seq_chk: segment written into a slot still in use");
 
+  // Window and segment numbers wrap, so only the sign of their difference counts
+  logic [IDX_W-1:0] fetch_lead;
+  assign fetch_lead = seg_done - fetched;
+
   a_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n || clr)
-                   !fetched[IDX_W-1] && ((seg_done - fetched) < 16'h8000))
+  assert property (@(posedge clk) disable iff (!rst_n || clr) !fetch_lead[IDX_W-1])
   else $error("pkd_seq_chk: a window was fetched before its segments were written");
 
   // Batches are consecutive windows
@@ -157,7 +160,7 @@ module pkd_seq_chk #(
   else $error("pkd_seq_chk: job issued on a bank that is marked free for a load");
 
   // A window keeps the bank of its assignment, or the fill-mark bank of its batch
-  localparam int WIN_N = 4096;
+  localparam int WIN_N = (IDX_W < 12) ? (1 << IDX_W) : 4096;
   logic win_bank_mem[WIN_N];
   logic win_ok_mem  [WIN_N];
   always_ff @(posedge clk) begin
@@ -167,7 +170,7 @@ module pkd_seq_chk #(
     end
     if (form && form_force) begin
       for (int k = 0; k < 16; k++) begin
-        if (k < form_wcnt && form_ok[k]) win_bank_mem[(form_w0+k)%WIN_N] <= form_fb_bank;
+        if (k < form_wcnt && form_ok[k]) win_bank_mem[IDX_W'(form_w0+k)%WIN_N] <= form_fb_bank;
       end
     end
   end
@@ -245,7 +248,8 @@ module pkd_seq_chk #(
 endmodule
 
 bind pkd_seq pkd_seq_chk #(
-    .LANES(LANES)
+    .LANES(LANES),
+    .IDX_W(IDX_W)
 ) u_pkd_seq_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -456,4 +460,174 @@ bind pkd_seq_in pkd_seq_in_untaken_chk u_pkd_seq_in_untaken_chk (
     .state     (seq_state),
     .state_next(rep_state),
     .untaken   (seq_in_untaken)
+);
+
+// Formal proof properties, bank load wait
+// From the first clock of a load request no window takes the bank, so a free bank stays free, and the
+// bank is free once each batch slot has closed four batches, the most that can use it at the request.
+module pkd_seq_load_fv_chk #(
+    parameter integer JOB_W = 51
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] load_req,
+    input logic [1:0] bank_free,
+    input logic done_valid,
+    input logic [JOB_W-1:0] done_job,
+    input logic [1:0] bank_valid,
+    input logic primary_now
+);
+
+  `include "pkd_job.vh"
+
+  logic [1:0] req_q;
+  logic [1:0] free_seen;
+  logic [1:0] usable_q;
+  logic [2:0] close_cnt[2][2];
+  logic [1:0] closes_done;
+  wire [1:0] close_slot = {
+    done_valid && done_job[PKD_JOB_CLOSE_LSB] && done_job[PKD_JOB_SLOT_LSB],
+    done_valid && done_job[PKD_JOB_CLOSE_LSB] && !done_job[PKD_JOB_SLOT_LSB]
+  };
+
+  // Count closes per slot while each bank waits for its free flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= 2'b00;
+      free_seen <= 2'b00;
+      usable_q <= 2'b00;
+      closes_done <= 2'b00;
+      for (int bank = 0; bank < 2; bank++) begin
+        close_cnt[bank][0] <= 3'd0;
+        close_cnt[bank][1] <= 3'd0;
+      end
+    end else begin
+      req_q <= load_req;
+      usable_q <= bank_valid & ~load_req;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (!load_req[bank]) begin
+          free_seen[bank] <= 1'b0;
+          closes_done[bank] <= 1'b0;
+          close_cnt[bank][0] <= 3'd0;
+          close_cnt[bank][1] <= 3'd0;
+        end else begin
+          if (bank_free[bank]) free_seen[bank] <= 1'b1;
+          for (int slot = 0; slot < 2; slot++) begin
+            if (close_slot[slot] && close_cnt[bank][slot] != 3'd7) begin
+              close_cnt[bank][slot] <= close_cnt[bank][slot] + 3'd1;
+            end
+          end
+          closes_done[bank] <= (close_cnt[bank][0] >= 3'd4) && (close_cnt[bank][1] >= 3'd4);
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    fv_free_by_closes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     load_req[bank] && closes_done[bank] && !free_seen[bank] |-> bank_free[bank])
+    else $error("bank %0d still in use after four batch closes per slot since its load request", bank);
+
+    fv_free_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     load_req[bank] && req_q[bank] && free_seen[bank] |-> bank_free[bank])
+    else $error("bank %0d taken again while its load request is pending", bank);
+  end
+
+  fv_swap_usable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   primary_now != $past(primary_now) |-> usable_q[primary_now])
+  else $error("primary bank swapped to a bank that is invalid or under load");
+
+endmodule
+
+bind pkd_seq pkd_seq_load_fv_chk u_pkd_seq_load_fv_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .load_req   (spad_load_req_bank),
+    .bank_free  (seq_bank_free),
+    .done_valid (pp_done_valid),
+    .done_job   (pp_done_job),
+    .bank_valid (spad_bank_valid),
+    .primary_now(seq_primary_now)
+);
+
+// Formal proof properties, bank choice
+module pkd_seq_fb_fv_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] bank_valid,
+    input logic [1:0] load_req,
+    input logic as_take,
+    input logic as_ok,
+    input logic as_bank,
+    input logic [1:0] head_use
+);
+
+  logic [1:0] usable_q;
+  wire  [1:0] usable = bank_valid & ~load_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usable_q <= 2'b00;
+    end else begin
+      usable_q <= usable;
+    end
+  end
+
+  fv_as_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) as_take && as_ok |-> usable_q[as_bank])
+  else $error("window assigned to bank %0d while it was invalid or under load", as_bank);
+
+  fv_head_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_use & ~usable) == 2'b00)
+  else $error("waiting head window holds a bank that is invalid or under load");
+
+endmodule
+
+bind pkd_seq_fb pkd_seq_fb_fv_chk u_pkd_seq_fb_fv_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .bank_valid(spad_bank_valid),
+    .load_req  (spad_load_req_bank),
+    .as_take   (seq_as_take),
+    .as_ok     (seq_as_ok),
+    .as_bank   (seq_as_bank),
+    .head_use  (seq_head_use)
+);
+
+// Store read ports, the tile fetch never reads two banks of one shared RAM, and capture reads one
+// bank only in clocks the tile fetch leaves free
+module pkd_seq_store_chk #(
+    parameter integer PAIRED = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] tile_rd,
+    input logic [3:0] cap_rd
+);
+
+  a_pair_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      PAIRED != 0 |-> !(tile_rd[0] && tile_rd[1]) && !(tile_rd[2] && tile_rd[3]))
+  else $error("tile fetch reads both banks of one store RAM");
+
+  a_cap_free_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) |cap_rd |-> tile_rd == 4'd0)
+  else $error("capture read in a clock of a tile read");
+
+  a_cap_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cap_rd))
+  else $error("capture reads more than one bank");
+
+endmodule
+
+bind pkd_seq_store pkd_seq_store_chk #(
+    .PAIRED(PAIRED)
+) u_pkd_seq_store_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .tile_rd(seq_rd_en),
+    .cap_rd (seq_cap_rd_en)
 );

@@ -92,6 +92,8 @@ module pkd_seq (
   parameter integer ROWS = 32;
   // verilator lint_on UNUSEDPARAM
   parameter integer COLS = 4 * LANES;
+  // Window and segment number width, at least the ring slot width plus 2 (12 large, 10 small)
+  parameter integer IDX_W = 16;
 
   `include "pkd_defs.vh"
   `include "pkd_job.vh"
@@ -103,11 +105,8 @@ module pkd_seq (
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
   localparam integer REC_DEPTH = (LANES > 1) ? 1024 : 256;
-  localparam integer IDX_W = 16;
   localparam integer REC_W = 103;
   localparam integer DESC_W = 40;
-  localparam integer REC_LAG = 8;
-  localparam integer RESET_NSEG = 4 * BANK_WORDS / 8;
 
   input wire clk;
   input wire rst_n;
@@ -242,147 +241,54 @@ module pkd_seq (
   wire [7:0] cfg_pilot_len = reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W];
   wire [15:0] cfg_pilot_spacing = reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W];
 
-  // Slots per bank for a segment of n words
-  function integer bank_slots;
-    input [4:0] segw;
-    begin
-      case (segw)
-        5'd2: bank_slots = BANK_WORDS / 2;
-        5'd3: bank_slots = BANK_WORDS / 3;
-        5'd4: bank_slots = BANK_WORDS / 4;
-        5'd5: bank_slots = BANK_WORDS / 5;
-        5'd6: bank_slots = BANK_WORDS / 6;
-        5'd7: bank_slots = BANK_WORDS / 7;
-        5'd8: bank_slots = BANK_WORDS / 8;
-        5'd9: bank_slots = BANK_WORDS / 9;
-        5'd10: bank_slots = BANK_WORDS / 10;
-        5'd11: bank_slots = BANK_WORDS / 11;
-        5'd12: bank_slots = BANK_WORDS / 12;
-        5'd13: bank_slots = BANK_WORDS / 13;
-        5'd14: bank_slots = BANK_WORDS / 14;
-        5'd15: bank_slots = BANK_WORDS / 15;
-        5'd16: bank_slots = BANK_WORDS / 16;
-        default: bank_slots = BANK_WORDS;
-      endcase
-    end
-  endfunction
+  // Window geometry
+  wire [4:0] geo_segw_g1;
+  wire [4:0] geo_k4_g1;
+  wire [6:0] geo_k1_g1;
+  wire [5:0] geo_step_g1;
+  wire [8:0] geo_sel_g1;
+  wire [3:0] geo_reach_log;
+  wire [7:0] geo_reach_ofs;
+  wire [7:0] geo_hdr_g1;
+  wire [22:0] geo_pwr_lo;
+  wire [22:0] geo_pwr_hi;
+  wire [4:0] geo_lead_seg;
+  wire [4:0] geo_tail_seg;
+  wire [4:0] geo_lead_off;
+  wire [SLOT_W:0] geo_nseg;
+  wire [5:0] geo_rec_ofs;
+  wire [5:0] geo_span_age;
 
-  // Geometry derived from the active configuration, stage one
-  reg [4:0] geo_segw_g1;
-  reg [4:0] geo_k4_g1;
-  reg [3:0] geo_l4_g1;
-  reg [6:0] geo_k1_g1;
-  reg [5:0] geo_step_g1;
-  reg [8:0] geo_sel_g1;
-  reg [3:0] geo_reach_log;
-  reg [7:0] geo_reach_ofs;
-  reg [7:0] reach_len;
-  reg [3:0] reach_log;
-  integer bit_idx;
+  pkd_seq_geo #(
+      .BANK_WORDS(BANK_WORDS)
+  ) u_geo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_k1       (cfg_k1),
+      .cfg_lead     (cfg_lead),
+      .cfg_step     (cfg_step),
+      .cfg_reach    (cfg_reach[6:0]),
+      .cfg_hdr_rep  (cfg_hdr_rep),
+      .cfg_pwr_lo   (cfg_pwr_lo),
+      .cfg_pwr_hi   (cfg_pwr_hi),
+      .geo_segw_g1  (geo_segw_g1),
+      .geo_k4_g1    (geo_k4_g1),
+      .geo_k1_g1    (geo_k1_g1),
+      .geo_step_g1  (geo_step_g1),
+      .geo_sel_g1   (geo_sel_g1),
+      .geo_reach_log(geo_reach_log),
+      .geo_reach_ofs(geo_reach_ofs),
+      .geo_hdr_g1   (geo_hdr_g1),
+      .geo_pwr_lo   (geo_pwr_lo),
+      .geo_pwr_hi   (geo_pwr_hi),
+      .geo_lead_seg (geo_lead_seg),
+      .geo_tail_seg (geo_tail_seg),
+      .geo_lead_off (geo_lead_off),
+      .geo_nseg     (geo_nseg),
+      .geo_rec_ofs  (geo_rec_ofs),
+      .geo_span_age (geo_span_age)
+  );
 
-  // Window of 2 x reach + 1 samples as two overlapping windows of 2^m samples
-  always @(*) begin
-    reach_len = {cfg_reach[6:0], 1'b1};
-    reach_log = 4'd0;
-    for (bit_idx = 1; bit_idx < 8; bit_idx = bit_idx + 1) begin
-      if (reach_len[bit_idx]) begin
-        reach_log = bit_idx[3:0];
-      end
-    end
-  end
-  reg [7:0] geo_hdr_g1;
-  reg [22:0] geo_pwr_lo;
-  reg [22:0] geo_pwr_hi;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geo_segw_g1 <= 5'd8;
-      geo_k4_g1 <= 5'd12;
-      geo_l4_g1 <= 4'd2;
-      geo_k1_g1 <= 7'd48;
-      geo_step_g1 <= 6'd16;
-      geo_sel_g1 <= 9'd0;
-      geo_reach_log <= 4'd0;
-      geo_reach_ofs <= 8'd0;
-      geo_hdr_g1 <= 8'd12;
-      geo_pwr_lo <= 23'd0;
-      geo_pwr_hi <= 23'd0;
-    end else begin
-      geo_segw_g1 <= (cfg_step[5:1] == 5'd0) ? 5'd1 : cfg_step[5:1];
-      geo_k4_g1 <= (cfg_k1[6:2] == 5'd0) ? 5'd1 : cfg_k1[6:2];
-      geo_l4_g1 <= cfg_lead[5:2];
-      geo_k1_g1 <= cfg_k1;
-      geo_step_g1 <= cfg_step;
-      geo_sel_g1 <= 9'd193 + {2'd0, cfg_k1} - {3'd0, cfg_lead} - {2'd0, cfg_reach[6:0]};
-      geo_reach_log <= reach_log;
-      geo_reach_ofs <= reach_len - (8'd1 << reach_log);
-      geo_hdr_g1 <= {2'd0, cfg_hdr_rep, 2'b00};
-      geo_pwr_lo <= {7'd0, cfg_pwr_lo} * {16'd0, cfg_k1};
-      geo_pwr_hi <= {7'd0, cfg_pwr_hi} * {16'd0, cfg_k1};
-    end
-  end
-
-  // Stage two, segment counts of the lead and the tail
-  reg [4:0] geo_lead_seg;
-  reg [4:0] geo_tail_seg;
-  reg [4:0] geo_lead_off;
-  reg [SLOT_W:0] geo_nseg;
-  reg [5:0] geo_rec_ofs;
-  reg [5:0] geo_span_age;
-  reg [4:0] lead_cnt;
-  reg [4:0] tail_cnt;
-  // Only the offset inside one segment is kept
-  // verilator lint_off UNUSEDSIGNAL
-  reg [8:0] lead_span;
-  // verilator lint_on UNUSEDSIGNAL
-  reg signed [6:0] after_lead;
-  reg [5:0] out_last;
-  reg [5:0] rec_ofs;
-  integer mult;
-  // The slot count never exceeds the bank depth
-  // verilator lint_off UNUSEDSIGNAL
-  integer geo_slots;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(*) begin
-    lead_cnt   = 5'd0;
-    tail_cnt   = 5'd0;
-    after_lead = $signed({2'b00, geo_k4_g1}) - $signed({3'b000, geo_l4_g1}) - 7'sd1;
-    for (mult = 1; mult <= 16; mult = mult + 1) begin
-      if ((mult - 1) * geo_segw_g1 < geo_l4_g1) begin
-        lead_cnt = lead_cnt + 5'd1;
-      end
-      if ((after_lead >= 0) && (mult * geo_segw_g1 <= after_lead)) begin
-        tail_cnt = tail_cnt + 5'd1;
-      end
-    end
-    geo_slots = bank_slots(geo_segw_g1);
-    lead_span = lead_cnt * geo_segw_g1;
-    out_last  = {1'b0, geo_segw_g1} - 6'd1;
-    if ((after_lead >= 0) && (after_lead[5:0] > out_last)) begin
-      rec_ofs = after_lead[5:0] + REC_LAG[5:0];
-    end else begin
-      rec_ofs = out_last + REC_LAG[5:0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geo_lead_seg <= 5'd1;
-      geo_tail_seg <= 5'd0;
-      geo_lead_off <= 5'd6;
-      geo_nseg <= RESET_NSEG[SLOT_W:0];
-      geo_rec_ofs <= 6'd15;
-      geo_span_age <= 6'd14;
-    end else begin
-      geo_lead_seg <= lead_cnt;
-      geo_tail_seg <= tail_cnt;
-      geo_lead_off <= lead_span[4:0] - {1'b0, geo_l4_g1};
-      geo_nseg <= {geo_slots[BANK_AW:0], 2'b00};
-      geo_rec_ofs <= rec_ofs;
-      geo_span_age <= rec_ofs - after_lead[5:0];
-    end
-  end
 
   // Sequencer restart and clear
   wire seq_in_end;
@@ -431,39 +337,39 @@ module pkd_seq (
   pkd_seq_in #(
       .LANES(LANES)
   ) u_in (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .fsc_t2_cnt       (fsc_t2_cnt),
-      .fsc_t2_i         (fsc_t2_i),
-      .fsc_t2_q         (fsc_t2_q),
-      .fsc_t2_tag       (fsc_t2_tag),
-      .fsc_t2_mid       (fsc_t2_mid),
-      .fsc_t2_slip      (fsc_t2_slip),
-      .fsc_t2_type      (fsc_t2_type),
-      .fsc_t2_pos       (fsc_t2_pos),
-      .fsc_t2_desc      (fsc_t2_desc),
-      .fsc_lock         (fsc_lock),
-      .cfg_qshift       (cfg_qshift),
-      .cfg_frame_len    (cfg_frame_len),
-      .cfg_uw_len       (cfg_uw_len),
-      .cfg_hdr_len      (geo_hdr_g1),
-      .cfg_pilot_len    (cfg_pilot_len),
-      .cfg_pilot_spacing(cfg_pilot_spacing),
-      .seq_start_ok     (seq_start_ok && !seq_src_hold),
-      .seq_restart      (seq_restart),
-      .seq_in_wd_valid  (seq_in_wd_valid),
-      .seq_in_wd_data   (seq_in_wd_data),
-      .seq_in_wd_tag    (seq_in_wd_tag),
-      .seq_in_wd_type   (seq_in_wd_type),
-      .seq_in_wd_desc   (seq_in_wd_desc),
-      .seq_in_wd_fs     (seq_in_wd_fs),
-      .seq_in_wd_fl     (seq_in_wd_fl),
-      .seq_in_wd_mark   (seq_in_wd_mark),
-      .seq_in_end       (seq_in_end),
-      .seq_in_busy      (seq_in_busy),
-      .seq_in_lost      (seq_in_lost),
-      .seq_in_ovf       (seq_in_ovf),
-      .seq_in_untaken   (seq_frame_untaken),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fsc_t2_cnt         (fsc_t2_cnt),
+      .fsc_t2_i           (fsc_t2_i),
+      .fsc_t2_q           (fsc_t2_q),
+      .fsc_t2_tag         (fsc_t2_tag),
+      .fsc_t2_mid         (fsc_t2_mid),
+      .fsc_t2_slip        (fsc_t2_slip),
+      .fsc_t2_type        (fsc_t2_type),
+      .fsc_t2_pos         (fsc_t2_pos),
+      .fsc_t2_desc        (fsc_t2_desc),
+      .fsc_lock           (fsc_lock),
+      .cfg_qshift         (cfg_qshift),
+      .cfg_frame_len      (cfg_frame_len),
+      .cfg_uw_len         (cfg_uw_len),
+      .cfg_hdr_len        (geo_hdr_g1),
+      .cfg_pilot_len      (cfg_pilot_len),
+      .cfg_pilot_spacing  (cfg_pilot_spacing),
+      .seq_start_ok       (seq_start_ok && !seq_src_hold),
+      .seq_restart        (seq_restart),
+      .seq_in_wd_valid    (seq_in_wd_valid),
+      .seq_in_wd_data     (seq_in_wd_data),
+      .seq_in_wd_tag      (seq_in_wd_tag),
+      .seq_in_wd_type     (seq_in_wd_type),
+      .seq_in_wd_desc     (seq_in_wd_desc),
+      .seq_in_wd_fs       (seq_in_wd_fs),
+      .seq_in_wd_fl       (seq_in_wd_fl),
+      .seq_in_wd_mark     (seq_in_wd_mark),
+      .seq_in_end         (seq_in_end),
+      .seq_in_busy        (seq_in_busy),
+      .seq_in_lost        (seq_in_lost),
+      .seq_in_ovf         (seq_in_ovf),
+      .seq_in_untaken     (seq_frame_untaken),
       .seq_in_untaken_desc(seq_untaken_desc)
   );
 
@@ -501,7 +407,8 @@ module pkd_seq (
   wire seq_evt_drop;
 
   pkd_seq_wr #(
-      .BANK_WORDS(BANK_WORDS)
+      .BANK_WORDS(BANK_WORDS),
+      .IDX_W     (IDX_W)
   ) u_wr (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -595,7 +502,8 @@ module pkd_seq (
   reg seq_fill_above;
 
   pkd_seq_fb #(
-      .REC_DEPTH(REC_DEPTH)
+      .REC_DEPTH(REC_DEPTH),
+      .IDX_W    (IDX_W)
   ) u_fb (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -639,7 +547,8 @@ module pkd_seq (
 
   // Memory-sourced input
   pkd_seq_src #(
-      .BANK_WORDS(BANK_WORDS)
+      .BANK_WORDS(BANK_WORDS),
+      .IDX_W     (IDX_W)
   ) u_src (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -706,7 +615,8 @@ module pkd_seq (
 
   pkd_seq_bat #(
       .COLS      (COLS),
-      .BANK_WORDS(BANK_WORDS)
+      .BANK_WORDS(BANK_WORDS),
+      .IDX_W     (IDX_W)
   ) u_bat (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -762,106 +672,58 @@ module pkd_seq (
       .seq_bat_busy     (seq_bat_busy)
   );
 
-  // Window store banks, capture reads only in clocks the tile fetch leaves free
-  wire [3:0] seq_rd_en;
-  wire [3:0] seq_cap_rd_en;
-  wire [BANK_AW-1:0] seq_cap_rd_addr;
-  wire [4*BANK_AW-1:0] seq_rd_addr;
-  wire [4*64-1:0] seq_rd_data;
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-      pkd_ram_1r1w #(
-          .WIDTH (64),
-          .DEPTH (BANK_WORDS),
-          .ADDR_W(BANK_AW)
-      ) u_store (
-          .clk        (clk),
-          .ram_wr_en  (seq_wr_en && (seq_wr_bank == bank)),
-          .ram_wr_addr(seq_wr_addr),
-          .ram_wr_data(seq_wr_data),
-          .ram_rd_en  (seq_rd_en[bank] || seq_cap_rd_en[bank]),
-          .ram_rd_addr(seq_rd_en[bank] ? seq_rd_addr[BANK_AW*bank+:BANK_AW] : seq_cap_rd_addr),
-          .ram_rd_data(seq_rd_data[64*bank+:64])
-      );
-    end
-  endgenerate
-
-  // Tile fetch and row port
-  pkd_seq_tile #(
+  // Window store, tile fetch and capture reader
+  pkd_seq_store #(
       .COLS      (COLS),
-      .BANK_WORDS(BANK_WORDS)
-  ) u_tile (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .seq_clr          (seq_clr),
-      .geo_segw         (geo_segw_g1),
-      .geo_nseg         (geo_nseg),
-      .geo_k4           (geo_k4_g1),
-      .geo_lead_seg     (geo_lead_seg),
-      .geo_lead_off     (geo_lead_off),
-      .seq_ps_valid     (seq_ps_valid),
-      .seq_ps_slot      (seq_ps_slot),
-      .seq_ps_wcnt      (seq_ps_wcnt),
-      .seq_ps_idx       (seq_ps_idx),
-      .seq_ps_take      (seq_ps_take),
-      .seq_tile_armed   (seq_tile_armed),
-      .seq_pass_done    (seq_pass_done),
-      .seq_pass_done_idx(seq_pass_done_idx),
-      .seq_rd_en        (seq_rd_en),
-      .seq_rd_addr      (seq_rd_addr),
-      .seq_rd_data      (seq_rd_data),
-      .mxe_act_rd_en    (mxe_act_rd_en),
-      .mxe_act_rd_hid   (mxe_act_rd_hid),
-      .mxe_act_rd_row   (mxe_act_rd_row),
-      .seq_act_rd_data  (seq_act_rd_data),
-      .seq_tile_busy    (seq_tile_busy)
-  );
-
-  // Input-window capture reader
-  // The reader's busy flag is watched by the checker only, so the sequencer never waits for capture
-  // verilator lint_off UNUSEDSIGNAL
-  wire seq_cap_busy;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pkd_seq_cap #(
       .BANK_WORDS(BANK_WORDS),
-      .REC_DEPTH (REC_DEPTH)
-  ) u_cap (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_clr        (seq_clr),
-      .geo_segw       (geo_segw_g1),
-      .geo_nseg       (geo_nseg),
-      .geo_k4         (geo_k4_g1),
-      .geo_lead_seg   (geo_lead_seg),
-      .geo_lead_off   (geo_lead_off),
-      .spad_cap_in_on (spad_cap_in_on),
-      .seq_rec_valid  (seq_rec_valid),
-      .seq_rec_fs     (seq_rec_data[101]),
-      .seq_rec_desc   (seq_rec_data[100:97]),
-      .seq_rec_bad    (seq_rec_data[96]),
-      .seq_rec_held   (seq_rec_held),
-      .seq_tb_push    (seq_tb_push),
-      .seq_tb_wcnt    (seq_tb_wcnt),
-      .seq_tb_bank    (seq_tb_bank),
-      .seq_tb_ok      (seq_tb_ok),
-      .seq_seg_done   (seq_seg_done),
-      .seq_tile_rd    (seq_rd_en[0]),
-      .seq_rd_data    (seq_rd_data),
-      .seq_cap_rd_en  (seq_cap_rd_en),
-      .seq_cap_rd_addr(seq_cap_rd_addr),
-      .seq_cap_valid  (seq_cap_valid),
-      .seq_cap_data   (seq_cap_data),
-      .seq_cap_last   (seq_cap_last),
-      .seq_cap_void   (seq_cap_void),
-      .seq_cap_zero   (seq_cap_zero),
-      .seq_cap_erased (seq_cap_erased),
-      .seq_cap_bank   (seq_cap_bank),
-      .seq_cap_desc   (seq_cap_desc),
-      .seq_cap_fstart (seq_cap_fstart),
-      .seq_cap_busy   (seq_cap_busy)
+      .REC_DEPTH (REC_DEPTH),
+      .IDX_W     (IDX_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_clr(seq_clr),
+      .geo_segw(geo_segw_g1),
+      .geo_nseg(geo_nseg),
+      .geo_k4(geo_k4_g1),
+      .geo_lead_seg(geo_lead_seg),
+      .geo_lead_off(geo_lead_off),
+      .seq_wr_en(seq_wr_en),
+      .seq_wr_bank(seq_wr_bank),
+      .seq_wr_addr(seq_wr_addr),
+      .seq_wr_data(seq_wr_data),
+      .seq_ps_valid(seq_ps_valid),
+      .seq_ps_slot(seq_ps_slot),
+      .seq_ps_wcnt(seq_ps_wcnt),
+      .seq_ps_idx(seq_ps_idx),
+      .seq_ps_take(seq_ps_take),
+      .seq_tile_armed(seq_tile_armed),
+      .seq_pass_done(seq_pass_done),
+      .seq_pass_done_idx(seq_pass_done_idx),
+      .mxe_act_rd_en(mxe_act_rd_en),
+      .mxe_act_rd_hid(mxe_act_rd_hid),
+      .mxe_act_rd_row(mxe_act_rd_row),
+      .seq_act_rd_data(seq_act_rd_data),
+      .seq_tile_busy(seq_tile_busy),
+      .spad_cap_in_on(spad_cap_in_on),
+      .seq_rec_valid(seq_rec_valid),
+      .seq_rec_fs(seq_rec_data[101]),
+      .seq_rec_desc(seq_rec_data[100:97]),
+      .seq_rec_bad(seq_rec_data[96]),
+      .seq_rec_held(seq_rec_held),
+      .seq_tb_push(seq_tb_push),
+      .seq_tb_wcnt(seq_tb_wcnt),
+      .seq_tb_bank(seq_tb_bank),
+      .seq_tb_ok(seq_tb_ok),
+      .seq_seg_done(seq_seg_done),
+      .seq_cap_valid(seq_cap_valid),
+      .seq_cap_data(seq_cap_data),
+      .seq_cap_last(seq_cap_last),
+      .seq_cap_void(seq_cap_void),
+      .seq_cap_zero(seq_cap_zero),
+      .seq_cap_erased(seq_cap_erased),
+      .seq_cap_bank(seq_cap_bank),
+      .seq_cap_desc(seq_cap_desc),
+      .seq_cap_fstart(seq_cap_fstart)
   );
 
   // Tag queue
@@ -869,7 +731,8 @@ module pkd_seq (
 
   pkd_seq_tag #(
       .LANES    (LANES),
-      .REC_DEPTH(REC_DEPTH)
+      .REC_DEPTH(REC_DEPTH),
+      .IDX_W    (IDX_W)
   ) u_tag (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -898,7 +761,7 @@ module pkd_seq (
   );
 
   // Status, idle and events
-  reg [IDX_W+1:0] seq_fill_smp;
+  reg [IDX_W+6:0] seq_fill_smp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -906,19 +769,19 @@ module pkd_seq (
       seq_stat <= {32 * PKD_SEQ_STAT_WORDS{1'b0}};
       seq_bank_free <= 2'b00;
       seq_evt_overflow <= {PKD_EVT_W{1'b0}};
-      seq_fill_smp <= {(IDX_W + 2) {1'b0}};
+      seq_fill_smp <= {(IDX_W + 7) {1'b0}};
       seq_fill_above <= 1'b0;
     end else begin
       seq_fill_above <= (seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] > cfg_fill_mark);
       seq_idle <= !seq_mx_busy && !seq_core_busy;
       seq_bank_free <= ~seq_bank_used;
       seq_evt_overflow <= {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_drop};
-      seq_fill_smp <= {seq_ring_fill * {{(IDX_W - 5) {1'b0}}, geo_segw_g1}, 2'b00};
+      seq_fill_smp <= {{5'd0, seq_ring_fill} * {{IDX_W{1'b0}}, geo_segw_g1}, 2'b00};
       seq_stat[PKD_SEQ_IDLE_LSB] <= seq_idle;
       seq_stat[PKD_SEQ_FALLBACK_LSB] <= seq_fb_state;
       seq_stat[PKD_SEQ_PRIMARY_NOW_LSB] <= seq_primary_now;
       seq_stat[PKD_SEQ_LOAD_HOLD_LSB+:PKD_SEQ_LOAD_HOLD_W] <= spad_load_req_bank;
-      seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] <= (|seq_fill_smp[IDX_W+1:16]) ? 16'hFFFF :
+      seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] <= (|seq_fill_smp[IDX_W+6:16]) ? 16'hFFFF :
           seq_fill_smp[15:0];
       seq_stat[PKD_SEQ_WINDOWS_LSB+:PKD_SEQ_WINDOWS_W] <= seq_win_issued;
     end

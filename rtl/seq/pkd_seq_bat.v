@@ -57,12 +57,12 @@ module pkd_seq_bat (
 
   parameter integer COLS = 16;
   parameter integer BANK_WORDS = 256;
+  parameter integer IDX_W = 16;
 
   `include "pkd_job.vh"
 
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
-  localparam integer IDX_W = 16;
   localparam integer BQ_N = 4;
   localparam integer TQ_N = 4;
   localparam integer PQ_N = 4;
@@ -138,11 +138,13 @@ module pkd_seq_bat (
   output wire seq_bat_busy;
 
   // Windows ready for assignment
+  // Window and segment numbers wrap, so they are only compared by the sign of their difference. Before
+  // the first ready window the ready number is negative, which keeps every window back.
   reg [IDX_W-1:0] seq_next_win;
   reg [SLOT_W-1:0] seq_next_slot;
-  wire [IDX_W-1:0] seq_ready_raw = seq_seg_done - {{(IDX_W - 5) {1'b0}}, geo_tail_seg};
-  wire [IDX_W-1:0] seq_ready = seq_ready_raw[IDX_W-1] ? {IDX_W{1'b0}} : seq_ready_raw;
-  wire [IDX_W-1:0] seq_avail = (seq_ready < seq_seg_real) ? seq_ready : seq_seg_real;
+  wire [IDX_W-1:0] seq_ready = seq_seg_done - {{(IDX_W - 5) {1'b0}}, geo_tail_seg};
+  wire [IDX_W-1:0] seq_ready_ahead = seq_ready - seq_seg_real;
+  wire [IDX_W-1:0] seq_avail = seq_ready_ahead[IDX_W-1] ? seq_ready : seq_seg_real;
   wire [4:0] seq_target = ((cfg_batch == 5'd0) || (cfg_batch > COLS_W)) ? COLS_W : cfg_batch;
   reg [IDX_W-1:0] seq_avail_r;
 
@@ -158,7 +160,9 @@ module pkd_seq_bat (
   end
 
   // The window in the assignment register is the next to join, so the one offered now follows it
-  assign seq_win_avail = (seq_next_win + {{(IDX_W - 1) {1'b0}}, seq_as_valid} < seq_avail_r);
+  wire [IDX_W-1:0] seq_offer = seq_next_win + {{(IDX_W - 1) {1'b0}}, seq_as_valid};
+  wire [IDX_W-1:0] seq_offer_ahead = seq_offer - seq_avail_r;
+  assign seq_win_avail = seq_offer_ahead[IDX_W-1];
 
   // Open batch, filled one window at a time
   reg [4:0] seq_ob_cnt;

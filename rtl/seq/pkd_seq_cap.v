@@ -2,7 +2,8 @@
 
 module pkd_seq_cap #(
     parameter integer BANK_WORDS = 256,
-    parameter integer REC_DEPTH  = 1024
+    parameter integer REC_DEPTH  = 1024,
+    parameter integer IDX_W      = 16
 ) (
     clk,
     rst_n,
@@ -41,7 +42,6 @@ module pkd_seq_cap #(
 
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
-  localparam integer IDX_W = 16;
   localparam integer RQ_AW = $clog2(REC_DEPTH);
   localparam integer RQ_W = 7;
   localparam integer BQ_N = 8;
@@ -139,7 +139,7 @@ module pkd_seq_cap #(
   end
 
   // Take the next window when both its record and its batch are known
-  reg  cap_act;
+  reg cap_act;
   wire rq_avail = rq_hv || ((rq_cnt == {(RQ_AW + 1) {1'b0}}) && !rq_pend && (rq_lost != {IDX_W{1'b0}}));
   wire bq_avail = (bq_cnt != {(BQ_AW + 1) {1'b0}}) || (bq_lost != {IDX_W{1'b0}});
   wire cap_take = !cap_act && rq_avail && bq_avail && !seq_clr;

@@ -154,36 +154,15 @@ module pkd_seq_era (
     end
   end
 
-  // Snapshot the window at its record time
+  // Mark the record time. The histories in the next clock hold the window with its last word
+  // shifted in, because a record is taken only with a word, so they serve as the snapshot.
   reg seq_snap_s1;
-  reg [4*HIST_W-1:0] seq_tag_s1;
-  reg [HIST_W-1:0] seq_drop_s1;
-  reg [HIST_W-1:0] seq_pad_s1;
-  reg [HIST_W-1:0] seq_pwr_s1;
-  reg [HIST_W-1:0] seq_fs_s1;
-  reg [HIST_W-1:0] seq_fl_s1;
-  reg [4*HIST_W-1:0] seq_desc_s1;
-  reg [4*HIST_W-1:0] seq_type_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_snap_s1 <= 1'b0;
     end else begin
       seq_snap_s1 <= seq_rec_now && !seq_clr;
-    end
-  end
-
-  // The snapshot is taken after the word has shifted in
-  always @(posedge clk) begin
-    if (seq_rec_now) begin
-      seq_tag_s1  <= {seq_h_tag[4*HIST_W-5:0], word_tag} | {{(4 * HIST_W - 64) {1'b0}}, retro_mask};
-      seq_drop_s1 <= {seq_h_drop[HIST_W-2:0], seq_wm_drop};
-      seq_pad_s1  <= {seq_h_pad[HIST_W-2:0], seq_wm_pad};
-      seq_pwr_s1  <= {seq_h_pwr[HIST_W-2:0], seq_wm_pwr};
-      seq_fs_s1   <= {seq_h_fs[HIST_W-2:0], seq_wm_fs};
-      seq_fl_s1   <= {seq_h_fl[HIST_W-2:0], seq_wm_fl};
-      seq_desc_s1 <= {seq_h_desc[4*HIST_W-5:0], seq_wm_desc};
-      seq_type_s1 <= {seq_h_type[4*HIST_W-5:0], seq_wm_type};
     end
   end
 
@@ -207,17 +186,20 @@ module pkd_seq_era (
   // verilator lint_off UNUSEDSIGNAL
   reg [HIST_W-1:0] span_drop;
   // verilator lint_on UNUSEDSIGNAL
-  reg [4*HIST_W-1:0] out_types;
+  // Only the 16 words of the window's output are kept
+  // verilator lint_off UNUSEDSIGNAL
+  reg [4*HIST_W+63:0] out_words;
+  // verilator lint_on UNUSEDSIGNAL
   reg [5:0] out_age;
   integer sym;
 
   always @(*) begin
     span_mask = ~(64'hFFFF_FFFF_FFFF_FFFF << geo_k1);
     word_mask = ~(16'hFFFF << geo_k1[6:2]);
-    span_tags = seq_tag_s1 >> {geo_span_age, 2'b00};
-    span_drop = seq_drop_s1 >> geo_span_age;
+    span_tags = seq_h_tag >> {geo_span_age, 2'b00};
+    span_drop = seq_h_drop >> geo_span_age;
     out_age   = geo_rec_ofs - {1'b0, geo_segw} + 6'd1;
-    out_types = seq_type_s1 >> {out_age, 2'b00};
+    out_words = {seq_h_type, 64'd0} >> {{1'b0, geo_rec_ofs} + 7'd1, 2'b00};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -231,14 +213,15 @@ module pkd_seq_era (
   always @(posedge clk) begin
     seq_bits_s2 <= span_tags[63:0] & span_mask;
     seq_bad_s2  <= |(span_drop[15:0] & word_mask);
-    seq_pad_s2  <= seq_pad_s1[geo_rec_ofs];
-    seq_pwr_s2  <= seq_pwr_s1[geo_span_age];
-    seq_desc_s2 <= seq_desc_s1[{geo_rec_ofs, 2'b00}+:4];
-    seq_fs_s2   <= seq_fs_s1[geo_rec_ofs];
-    seq_fl_s2   <= seq_fl_s1[out_age];
+    seq_pad_s2  <= seq_h_pad[geo_rec_ofs];
+    seq_pwr_s2  <= seq_h_pwr[geo_span_age];
+    seq_desc_s2 <= seq_h_desc[{geo_rec_ofs, 2'b00}+:4];
+    seq_fs_s2   <= seq_h_fs[geo_rec_ofs];
+    seq_fl_s2   <= seq_h_fl[out_age];
+    // Symbol pair j of the output lies in the word of age rec_ofs - j, word 15 - j of out_words
     for (sym = 0; sym < 32; sym = sym + 1) begin
       if (sym < {geo_segw, 1'b0}) begin
-        seq_types_s2[2*sym+:2] <= out_types[4*({1'b0, geo_segw}-6'd1-sym[6:1])+2*sym[0]+:2];
+        seq_types_s2[2*sym+:2] <= out_words[4*(15-sym/2)+2*(sym%2)+:2];
       end else begin
         seq_types_s2[2*sym+:2] <= 2'd0;
       end
@@ -382,8 +365,8 @@ module pkd_seq_era (
   end
 
   always @(posedge clk) begin
-    seq_rec_data <= {seq_fl_s5, seq_fs_s5, seq_desc_s5, seq_bad_s5, sel_erase, seq_types_s5};
-    seq_rec_held <= seq_any_s5 || seq_bad_s5;
+    seq_rec_data   <= {seq_fl_s5, seq_fs_s5, seq_desc_s5, seq_bad_s5, sel_erase, seq_types_s5};
+    seq_rec_held   <= seq_any_s5 || seq_bad_s5;
     seq_rec_pwr_in <= seq_pwr_s5;
   end
 

@@ -42,9 +42,9 @@ module pkd_seq_fb (
 );
 
   parameter integer REC_DEPTH = 1024;
+  parameter integer IDX_W = 16;
 
   localparam integer REC_AW = $clog2(REC_DEPTH);
-  localparam integer IDX_W = 16;
   localparam integer HIST_N = 256;
   localparam [1:0] DIST_NONE = 2'd0;
   localparam [1:0] DIST_IN = 2'd1;
@@ -195,7 +195,7 @@ module pkd_seq_fb (
   reg [1:0] seq_hist[0:HIST_N-1];
   reg [IDX_W-1:0] seq_rep_cnt;
   reg [IDX_W-1:0] seq_asg_cnt;
-  reg [IDX_W-1:0] seq_asg_base;
+  reg [7:0] seq_win_early;
   integer entry;
 
   always @(posedge clk or negedge rst_n) begin
@@ -211,13 +211,15 @@ module pkd_seq_fb (
   end
 
   // Report used by the head window and the one after it, and whether each has arrived
-  wire [IDX_W-1:0] seq_win_idx = seq_asg_cnt - seq_asg_base;
-  wire [IDX_W-1:0] seq_lag_idx0 = seq_asg_cnt - {8'd0, cfg_dist_lag};
+  // The counts since reset wrap and are compared by the sign of their difference. The window number
+  // since the flush is only compared with DIST_LAG, so it stops at 255 instead of wrapping.
+  wire [IDX_W-1:0] seq_lag_idx0 = seq_asg_cnt - {{(IDX_W - 8) {1'b0}}, cfg_dist_lag};
   wire [IDX_W-1:0] seq_lag_idx1 = seq_lag_idx0 + 1'b1;
   wire [IDX_W-1:0] seq_lag_ahead0 = seq_rep_cnt - seq_lag_idx0;
   wire [IDX_W-1:0] seq_lag_ahead1 = seq_rep_cnt - seq_lag_idx1;
-  wire seq_no_lag0 = (seq_win_idx < {8'd0, cfg_dist_lag});
-  wire seq_no_lag1 = (seq_win_idx + 1'b1 < {8'd0, cfg_dist_lag});
+  wire [8:0] seq_win_early1 = {1'b0, seq_win_early} + 9'd1;
+  wire seq_no_lag0 = (seq_win_early < cfg_dist_lag);
+  wire seq_no_lag1 = (seq_win_early1 < {1'b0, cfg_dist_lag});
   wire seq_no_lag_clr = (cfg_dist_lag != 8'd0);
   wire seq_here0 = seq_lag_ahead0 != {IDX_W{1'b0}} && !seq_lag_ahead0[IDX_W-1];
   wire seq_here1 = seq_lag_ahead1 != {IDX_W{1'b0}} && !seq_lag_ahead1[IDX_W-1];
@@ -313,7 +315,7 @@ module pkd_seq_fb (
       seq_fb_state <= 1'b0;
       seq_run <= 8'd0;
       seq_asg_cnt <= {IDX_W{1'b0}};
-      seq_asg_base <= {IDX_W{1'b0}};
+      seq_win_early <= 8'd0;
       seq_evt_fb_entry <= 1'b0;
       seq_evt_fb_redirect <= 1'b0;
       seq_evt_no_bank <= 1'b0;
@@ -339,9 +341,12 @@ module pkd_seq_fb (
         seq_as_ok   <= seq_take_now;
         seq_as_prim <= seq_primary_now;
         seq_asg_cnt <= seq_asg_cnt + 1'b1;
+        if (seq_win_early != 8'hFF) begin
+          seq_win_early <= seq_win_early + 8'd1;
+        end
       end
       if (seq_clr) begin
-        seq_asg_base <= seq_asg_cnt;
+        seq_win_early <= 8'd0;
       end
     end
   end

@@ -1,7 +1,8 @@
 // Memory-sourced window input
 
 module pkd_seq_src #(
-    parameter integer BANK_WORDS = 256
+    parameter integer BANK_WORDS = 256,
+    parameter integer IDX_W      = 16
 ) (
     clk,
     rst_n,
@@ -51,7 +52,6 @@ module pkd_seq_src #(
 
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
-  localparam integer IDX_W = 16;
 
   // Run states
   localparam [2:0] ST_IDLE = 3'd0;

@@ -29,13 +29,13 @@ module pkd_seq_tag (
 
   parameter integer LANES = 4;
   parameter integer REC_DEPTH = 1024;
+  parameter integer IDX_W = 16;
 
   `include "pkd_defs.vh"
 
   localparam integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1;
   localparam integer REC_W = 103;
   localparam integer REC_AW = $clog2(REC_DEPTH);
-  localparam integer IDX_W = 16;
   localparam integer OQ_N = 16;
   localparam integer OQ_AW = 4;
   localparam integer ENT_W = 10;
@@ -154,8 +154,7 @@ module pkd_seq_tag (
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       emit_sym = {1'b0, seq_sym} + lane[5:0];
       if (seq_emit && (emit_sym < geo_step)) begin
-        emit_erase = seq_hold0[R_BAD] || hold_erase[emit_sym[4:0]] || seq_killed ||
-            !win_ok;
+        emit_erase = seq_hold0[R_BAD] || hold_erase[emit_sym[4:0]] || seq_killed || !win_ok;
         emit_ent[ENT_W*lane+0] = emit_erase;
         emit_ent[ENT_W*lane+1+:2] = hold_types[{emit_sym[4:0], 1'b0}+:2];
         emit_ent[ENT_W*lane+3+:4] = seq_hold0[R_DESC+:4];
@@ -215,8 +214,8 @@ module pkd_seq_tag (
 
       // Symbols of the current window
       if (seq_win_end) begin
-        seq_sym <= 5'd0;
-        seq_win <= seq_win + 1'b1;
+        seq_sym  <= 5'd0;
+        seq_win  <= seq_win + 1'b1;
         seq_bidx <= seq_bidx + 4'd1;
         if (seq_brem == 5'd1) begin
           seq_brem  <= 5'd0;

@@ -29,6 +29,8 @@ module pkd_seq_tile (
 
   parameter integer COLS = 16;
   parameter integer BANK_WORDS = 256;
+  // Banks 2k and 2k + 1 share a RAM, so a group is read in two halves, even banks first
+  parameter integer PAIRED = 0;
 
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
@@ -82,12 +84,14 @@ module pkd_seq_tile (
   reg [2:0] seq_ftile;
   reg [2:0] seq_cstart;
   reg [GRP_W-1:0] seq_grp_last;
+  reg seq_half;
   wire [2:0] seq_ahead = seq_ftile - seq_cstart;
   wire seq_go = seq_job_act && (seq_ahead < 3'd2);
+  wire seq_adv = seq_go && ((PAIRED == 0) || seq_half);
   wire seq_tile_end = (seq_grp == seq_grp_last);
   wire seq_job_end = seq_tile_end && (seq_tile == geo_k4 - 5'd1);
   wire seq_load_first = !seq_job_act && seq_ps_valid;
-  wire seq_load_next = seq_go && seq_job_end && seq_ps_valid;
+  wire seq_load_next = seq_adv && seq_job_end && seq_ps_valid;
   wire [4:0] seq_load_wcnt = seq_ps_wcnt;
 
   // Take the next pass when it is loaded
@@ -118,6 +122,7 @@ module pkd_seq_tile (
       seq_seg_ofs <= 6'sd0;
       seq_word_ofs <= 5'd0;
       seq_ftile <= 3'd0;
+      seq_half <= 1'b0;
       seq_tile_armed <= 1'b0;
     end else if (seq_clr) begin
       seq_job_act <= 1'b0;
@@ -126,12 +131,16 @@ module pkd_seq_tile (
       seq_seg_ofs <= 6'sd0;
       seq_word_ofs <= 5'd0;
       seq_ftile <= 3'd0;
+      seq_half <= 1'b0;
       seq_tile_armed <= 1'b0;
     end else begin
-      seq_tile_armed <= seq_go && seq_tile_end && (seq_tile == 5'd0);
-      if (seq_go && !seq_tile_end) begin
+      seq_tile_armed <= seq_adv && seq_tile_end && (seq_tile == 5'd0);
+      if (seq_go && (PAIRED != 0)) begin
+        seq_half <= !seq_half;
+      end
+      if (seq_adv && !seq_tile_end) begin
         seq_grp <= seq_grp + 1'b1;
-      end else if (seq_go) begin
+      end else if (seq_adv) begin
         seq_grp   <= {GRP_W{1'b0}};
         seq_ftile <= seq_ftile + 3'd1;
         seq_tile  <= seq_tile + 5'd1;
@@ -155,6 +164,7 @@ module pkd_seq_tile (
         seq_grp <= {GRP_W{1'b0}};
         seq_seg_ofs <= -$signed({1'b0, geo_lead_seg});
         seq_word_ofs <= geo_lead_off;
+        seq_half <= 1'b0;
       end
     end
   end
@@ -166,6 +176,7 @@ module pkd_seq_tile (
   reg [4:0] seq_word_f1;
   reg [4:0] seq_wcnt_f1;
   reg seq_entry_f1;
+  reg seq_half_f1;
   reg signed [SLOT_W+2:0] g0_sum;
   // The wrapped slot is below the ring size
   // verilator lint_off UNUSEDSIGNAL
@@ -198,6 +209,7 @@ module pkd_seq_tile (
     seq_word_f1 <= seq_word_ofs;
     seq_wcnt_f1 <= seq_job_wcnt;
     seq_entry_f1 <= seq_ftile[0];
+    seq_half_f1 <= seq_half;
   end
 
   // Stage f2, the bank slot of every bank
@@ -208,6 +220,7 @@ module pkd_seq_tile (
   reg [GRP_W-1:0] seq_grp_f2;
   reg [4:0] seq_wcnt_f2;
   reg seq_entry_f2;
+  reg seq_half_f2;
   reg [SLOT_W:0] bank_g;
   // The bank comes from the slot order and the slot is below the ring size
   // verilator lint_off UNUSEDSIGNAL
@@ -240,6 +253,7 @@ module pkd_seq_tile (
     seq_grp_f2 <= seq_grp_f1;
     seq_wcnt_f2 <= seq_wcnt_f1;
     seq_entry_f2 <= seq_entry_f1;
+    seq_half_f2 <= seq_half_f1;
   end
 
   // Stage f3, bank word addresses into the RAMs
@@ -247,6 +261,7 @@ module pkd_seq_tile (
   reg [1:0] seq_g0_f3;
   reg [4:0] seq_wcnt_f3;
   reg seq_entry_f3;
+  reg seq_half_f3;
   reg seq_f3;
   // A segment base lies inside its bank
   // verilator lint_off UNUSEDSIGNAL
@@ -268,7 +283,9 @@ module pkd_seq_tile (
       seq_rd_en <= 4'd0;
       seq_f3 <= 1'b0;
     end else begin
-      seq_rd_en <= {4{seq_f2 && !seq_clr}};
+      for (bank = 0; bank < 4; bank = bank + 1) begin
+        seq_rd_en[bank] <= seq_f2 && !seq_clr && ((PAIRED == 0) || (bank[0] == seq_half_f2));
+      end
       seq_f3 <= seq_f2 && !seq_clr;
     end
   end
@@ -279,6 +296,7 @@ module pkd_seq_tile (
     seq_g0_f3 <= seq_g0_f2;
     seq_wcnt_f3 <= seq_wcnt_f2;
     seq_entry_f3 <= seq_entry_f2;
+    seq_half_f3 <= seq_half_f2;
   end
 
   // Stage f4, RAM data returns
@@ -287,6 +305,7 @@ module pkd_seq_tile (
   reg [1:0] seq_g0_f4;
   reg [4:0] seq_wcnt_f4;
   reg seq_entry_f4;
+  reg seq_half_f4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,11 +320,13 @@ module pkd_seq_tile (
     seq_g0_f4 <= seq_g0_f3;
     seq_wcnt_f4 <= seq_wcnt_f3;
     seq_entry_f4 <= seq_entry_f3;
+    seq_half_f4 <= seq_half_f3;
   end
 
   // Write the words into the tile, window 4j + i from bank g0 + i
   reg [16*COLS-1:0] seq_tile_row[0:7];
   reg [1:0] lane_bank;
+  reg [3:0] lane_bank_f4;
   reg [4*64-1:0] lane_word;
   reg [4*6-1:0] lane_col;
   integer lane;
@@ -314,6 +335,7 @@ module pkd_seq_tile (
   always @(*) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
       lane_bank = seq_g0_f4 + lane[1:0];
+      lane_bank_f4[lane] = lane_bank[0];
       lane_word[64*lane+:64] = seq_rd_data[64*lane_bank+:64];
       lane_col[6*lane+:6] = {{(4 - GRP_W) {1'b0}}, seq_grp_f4, 2'b00} + lane[5:0];
     end
@@ -322,7 +344,7 @@ module pkd_seq_tile (
   always @(posedge clk) begin
     if (seq_f4) begin
       for (lane = 0; lane < 4; lane = lane + 1) begin
-        if (lane_col[6*lane+:6] < COLS_W) begin
+        if ((lane_col[6*lane+:6] < COLS_W) && ((PAIRED == 0) || (lane_bank_f4[lane] == seq_half_f4))) begin
           for (row = 0; row < 4; row = row + 1) begin
             seq_tile_row[{
               seq_entry_f4, row[1:0]
@@ -381,7 +403,7 @@ module pkd_seq_tile (
       seq_rel_pipe <= {REL_DLY{1'b0}};
       seq_rel_idx  <= {2 * REL_DLY{1'b0}};
     end else begin
-      seq_rel_pipe <= {seq_rel_pipe[REL_DLY-2:0], seq_go && seq_job_end};
+      seq_rel_pipe <= {seq_rel_pipe[REL_DLY-2:0], seq_adv && seq_job_end};
       seq_rel_idx  <= {seq_rel_idx[2*REL_DLY-3:0], seq_job_idx};
     end
   end

@@ -44,10 +44,10 @@ module pkd_seq_wr (
 );
 
   parameter integer BANK_WORDS = 256;
+  parameter integer IDX_W = 16;
 
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
-  localparam integer IDX_W = 16;
   localparam [6:0] PAD_LAST = 7'd47;
   localparam integer WM_W = 20;
   localparam integer WM_DLY = 5;

@@ -22,13 +22,15 @@ module pkd_seq_bank_fv (
 
   `include "pkd_job.vh"
 
-  // Two windows per batch and a ring of 16 segments keep the state small. The engine, the tile
-  // fetch and post-processing are free inputs, so completion and pass timing are arbitrary.
+  // Two windows per batch, a ring of 16 segments and 8-bit window numbers keep the state small, and
+  // the numbers wrap every 256 windows. The engine, the tile fetch and post-processing are free
+  // inputs, so completion and pass timing are arbitrary.
 
   localparam integer COLS = 2;
   localparam integer BANK_WORDS = 16;
   localparam integer SLOT_W = $clog2(BANK_WORDS) + 2;
-  localparam integer IDX_W = 16;
+  localparam integer IDX_W = 8;
+  localparam [IDX_W-1:0] REC_N = 8'd32;
   localparam integer WV_W = PKD_MXE_COLS_MAX;
 
   input wire clk;
@@ -74,14 +76,26 @@ module pkd_seq_bank_fv (
     end
   end
 
-  // Segments arrive one at a time
+  // Segments arrive one at a time until the writer is done, each one real and complete one segment
+  // after its own. The count wraps. As in the sequencer, where the window records bound the windows
+  // that wait for assignment, the writer stays less than REC_N segments ahead of the next window.
   reg [IDX_W-1:0] seg_done;
+  reg input_done;
+  reg seg_any;
+  wire [IDX_W-1:0] seg_real = seg_any ? seg_done - 1'b1 : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] seg_ahead = seg_done - u_bat.seq_next_win;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seg_done <= {IDX_W{1'b0}};
-    end else if (seg_done_step && (seg_done < 16'd12)) begin
-      seg_done <= seg_done + 1'b1;
+      seg_done   <= {IDX_W{1'b0}};
+      seg_any    <= 1'b0;
+      input_done <= 1'b0;
+    end else begin
+      if (wr_done) input_done <= 1'b1;
+      if (seg_done_step && !input_done && !wr_done && (seg_ahead < REC_N)) begin
+        seg_done <= seg_done + 1'b1;
+        seg_any  <= 1'b1;
+      end
     end
   end
 
@@ -130,7 +144,8 @@ module pkd_seq_bank_fv (
 
   pkd_seq_bat #(
       .COLS      (COLS),
-      .BANK_WORDS(BANK_WORDS)
+      .BANK_WORDS(BANK_WORDS),
+      .IDX_W     (IDX_W)
   ) u_bat (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -143,8 +158,8 @@ module pkd_seq_bank_fv (
       .spad_net_layers  (layers),
       .spad_net_desc    ({2 * 4 * 40{1'b0}} | {8{40'h00_0000_1008}}),
       .seq_seg_done     (seg_done),
-      .seq_seg_real     (16'd10),
-      .seq_wr_done      (wr_done),
+      .seq_seg_real     (seg_real),
+      .seq_wr_done      (input_done),
       .seq_in_lost      (1'b0),
       .seq_win_avail    (seq_win_avail),
       .seq_as_ready     (seq_as_ready),
@@ -222,6 +237,56 @@ module pkd_seq_bank_fv (
     end
   end
 
+  // A batch record is consistent when its network flags match the banks of its windows
+  function automatic record_ok(input [WV_W-1:0] bank, input [WV_W-1:0] ok, input net, input mixed,
+                               input null_batch);
+    reg [WV_W-1:0] on_net;
+    reg [WV_W-1:0] on_other;
+    begin
+      on_net = ok & (net ? bank : ~bank);
+      on_other = ok & (net ? ~bank : bank);
+      record_ok = (null_batch == (ok == {WV_W{1'b0}})) &&
+          (null_batch || (on_net != {WV_W{1'b0}})) &&
+          (mixed ? (on_other != {WV_W{1'b0}}) : (on_other == {WV_W{1'b0}})) &&
+          !(mixed && null_batch);
+    end
+  endfunction
+
+  // Every queued batch record is consistent
+  reg queue_ok;
+  reg [2:0] lemma_idx;
+  integer lemma_entry;
+
+  always @(*) begin
+    queue_ok = 1'b1;
+    for (lemma_entry = 0; lemma_entry < 4; lemma_entry = lemma_entry + 1) begin
+      lemma_idx = u_bat.seq_bq_srd + lemma_entry[2:0];
+      if ((lemma_entry[2:0] < u_bat.seq_bq_slag) && !record_ok(
+              u_bat.seq_bq_bank[lemma_idx[1:0]],
+              u_bat.seq_bq_ok[lemma_idx[1:0]],
+              u_bat.seq_bq_net[lemma_idx[1:0]],
+              u_bat.seq_bq_mixed[lemma_idx[1:0]],
+              u_bat.seq_bq_null[lemma_idx[1:0]]
+          )) begin
+        queue_ok = 1'b0;
+      end
+    end
+  end
+
+  // Last window whose segments were complete in the clock before, -1 before the first one,
+  // against the window after the assignment register
+  reg  [IDX_W-1:0] avail_q;
+  wire [IDX_W-1:0] offer = u_bat.seq_next_win + {{(IDX_W - 1) {1'b0}}, as_valid};
+  wire [IDX_W-1:0] real_gap = avail_q - offer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q <= {IDX_W{1'b0}};
+    end else begin
+      avail_q <= seg_any ? seg_real : {IDX_W{1'b1}};
+    end
+  end
+
   // Bank of every window, as assigned, kept beside the design
   reg [WV_W-1:0] fv_bank[0:1];
   reg [WV_W-1:0] fv_ok[0:1];
@@ -296,8 +361,62 @@ module pkd_seq_bank_fv (
         )) && (u_bat.seq_ob_cnt == 5'd1));
       end
 
+      // A window is offered exactly when its last real segment was complete one clock earlier, also
+      // after the numbers wrap
+      fv_avail_count : assert (u_bat.seq_avail_r == avail_q);
+      fv_win_offered : assert (seq_win_avail == (real_gap != {IDX_W{1'b0}} && !real_gap[IDX_W-1]));
+
       // The open batch never holds more than its size
       fv_open_size : assert (u_bat.seq_ob_cnt <= COLS);
+
+      // Relate the held job and the batch records to the windows they carry
+      if (seq_job_valid) begin
+        fv_held_slot : assert (u_bat.seq_act[job_slot] && !u_bat.seq_snull[job_slot]);
+        fv_held_net : assert (job_bank == u_bat.seq_snet[job_slot] || u_bat.seq_smixed[job_slot]);
+        fv_held_owned : assert (slot_on_bank != {WV_W{1'b0}});
+        if (seq_job[PKD_JOB_LAST_LSB]) begin
+          fv_held_mask : assert ((job_mask & ~slot_on_bank) == {WV_W{1'b0}});
+        end
+      end
+      if (u_bat.seq_act[0]) begin
+        fv_slot0_record :
+        assert (record_ok(
+            u_bat.seq_sbank[0],
+            u_bat.seq_sok[0],
+            u_bat.seq_snet[0],
+            u_bat.seq_smixed[0],
+            u_bat.seq_snull[0]
+        ));
+      end
+      if (u_bat.seq_act[1]) begin
+        fv_slot1_record :
+        assert (record_ok(
+            u_bat.seq_sbank[1],
+            u_bat.seq_sok[1],
+            u_bat.seq_snet[1],
+            u_bat.seq_smixed[1],
+            u_bat.seq_snull[1]
+        ));
+      end
+      fv_queue_records : assert (queue_ok);
+      if (seq_byp_valid) begin
+        fv_byp_held :
+        assert (u_bat.seq_act[seq_byp_job[PKD_JOB_SLOT_LSB]] &&
+                              u_bat.seq_sbyp[seq_byp_job[PKD_JOB_SLOT_LSB]]);
+      end
+      if (u_bat.seq_act[0] && !u_bat.seq_snull[0]) begin
+        fv_slot0_count :
+        assert (u_bat.seq_smixed[0] ?
+            (u_bat.seq_stotal[0] > {1'b0, u_bat.seq_sla[0]}) :
+            (u_bat.seq_stotal[0] == {1'b0, u_bat.seq_sla[0]}));
+      end
+      if (u_bat.seq_act[1] && !u_bat.seq_snull[1]) begin
+        fv_slot1_count :
+        assert (u_bat.seq_smixed[1] ?
+            (u_bat.seq_stotal[1] > {1'b0, u_bat.seq_sla[1]}) :
+            (u_bat.seq_stotal[1] == {1'b0, u_bat.seq_sla[1]}));
+      end
+      fv_queue_size : assert (u_bat.seq_bq_slag <= 3'd4);
     end
   end
 

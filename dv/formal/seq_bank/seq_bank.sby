@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 20
+mode prove
+depth 6
 timeout 300
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -I . pkd_seq_bank_fv.sv pkd_seq_bat.v --top pkd_seq_bank_fv

@@ -87,6 +87,51 @@ def check_step2(out, lanes):
     return errors
 
 
+def wrap_width(lanes):
+    """Window number width of the wrap bench, the ring slot width plus 2."""
+    return 12 if lanes > 1 else 10
+
+
+def wrap(lanes, rng):
+    """More than four wraps of a reduced window numbering, with slips, a stall and backpressure."""
+    cfg = seqlib.Config(lanes, k1=8, lead=0, step=4, frame_len=256, pilot_len=4, pilot_spacing=60,
+                        qshift=4, reach=1, slip_erase=1, ready_pct=90, stall_at=6000,
+                        stall_len=600)
+    windows = 5 << wrap_width(lanes)
+    frames = windows * cfg.step // cfg.frame_len
+    total = frames * cfg.frame_len
+    skips, inserts = _slips(rng, total, cfg.step, 40)
+    print("gen: %d frames, %d windows, numbering wraps every %d windows"
+          % (frames, windows, 1 << wrap_width(lanes)))
+    print("gen: %d skips, %d inserts" % (len(skips), len(inserts)))
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=1, skips=skips, inserts=inserts,
+                             tag_prob=0.0002)
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [ep], layers)
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    if lanes > 1:
+        lines += seqlib.pack_items(cfg, rng, ep.items, 1, full_rate=True)
+    else:
+        lines += seqlib.pack_items(cfg, rng, ep.items, 1, idle_prob=0.2)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(windows=windows)
+
+
+def check_wrap(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    windows = _extra(out)["windows"]
+    wraps = windows >> wrap_width(lanes)
+    print("check: %d symbols, %d expected, %d windows, %d wraps of the window numbering"
+          % (len(got), len(exp), windows, wraps))
+    errors = check_stream(out, lanes)
+    if len(got) == len(exp):
+        done = len(set(exp[got[:, 2] == 0, 11]))
+        print("check: %d windows left with clean symbols" % done)
+        if done < (4 << wrap_width(lanes)):
+            errors.append("only %d windows left with clean symbols" % done)
+    return errors
+
+
 def reach(lanes, rng):
     """Midpoint selection, reach of 5 samples, batches of 3, three neighbours erased per slip."""
     cfg = seqlib.Config(lanes, frame_len=384, pilot_spacing=48, batch=3, slip_erase=3, reach=5,

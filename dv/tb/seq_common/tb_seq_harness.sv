@@ -1,7 +1,8 @@
 // Sequencer harness with the engine, post-processing and a bank model
 
 module tb_seq_harness #(
-    parameter integer LANES = 4
+    parameter integer LANES = 4,
+    parameter integer IDX_W = 16
 );
 
   localparam integer ROWS = 32;
@@ -136,7 +137,8 @@ module tb_seq_harness #(
   pkd_seq #(
       .LANES(LANES),
       .ROWS (ROWS),
-      .COLS (COLS)
+      .COLS (COLS),
+      .IDX_W(IDX_W)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
