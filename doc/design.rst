@@ -90,5 +90,5 @@ Memories and wrappers
 
 Every memory sits behind ``pkd_ram_1p`` (one port) or ``pkd_ram_1r1w`` (one read and one write port).
 Both read with one clock of latency. The 1R1W wrapper returns the old word when a read and a write meet on
-one address in one clock. Their bodies are behavioural arrays. In synthesis, arrays of more than 4,096 bits
+one address in one clock. Their bodies are behavioural arrays. In synthesis, arrays of 4,096 bits or more
 map to the ASAP7 macros and smaller ones become flip-flops.

@@ -70,6 +70,9 @@ rtl/spad/pkd_spad_chkimg.v
 rtl/spad/pkd_spad_rd.v
 rtl/spad/pkd_spad_src.v
 rtl/spad/pkd_spad_cap.v
+rtl/spad/pkd_spad_cap_pack.v
+rtl/spad/pkd_spad_cap_write.v
+rtl/spad/pkd_spad_store.v
 rtl/mxe/pkd_mxe.v
 rtl/mxe/pkd_mxe_ctl.v
 rtl/mxe/pkd_mxe_pe.v

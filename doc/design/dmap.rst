@@ -28,9 +28,9 @@ Pipeline
    * - ``s2``
      - Page select: 32 points, labels and mask of the modulation, pilot offset ``y_i - A``
    * - ``s3``, ``s4``
-     - Offsets to every point, then their squares. Pilot error squares
+     - Offsets to every point, then squared distances. Pilot error squares
    * - ``s5``
-     - Squared distances, one shared comparison per point pair. Pilot error prefix sums
+     - Masked squared distances, one shared comparison per point pair. Pilot error prefix sums
    * - ``s6``, ``s7``
      - Minimum trees for each label bit and value, two levels per stage
    * - ``s8``
@@ -114,6 +114,9 @@ for the ``M`` points of the frame's modulation (4, 8, 16 or 32). For label bit `
 bit count ``K`` (2, 3, 4 or 5) the lane takes ``D0_k``, the minimum over the points whose label has bit
 ``k`` equal to 0, and ``D1_k`` over those with bit ``k`` equal to 1. A set with no point gives 524,287.
 The comparison of each point pair is shared by all ten trees, which roughly halves the comparators.
+An offset lies in -511 to 510, so each square is formed from the 9-bit magnitude with every partial product
+of two different bits taken once, which needs about half the adders of a general 10 x 10 multiply. Both
+squares of a point are summed in the same clock, so only the 19-bit distance is registered.
 The lane then forms ``m_k = |D1_k - D0_k|`` and the sign, negative when ``D1_k < D0_k``.
 
 LLR scale
@@ -121,7 +124,8 @@ LLR scale
 
 The scale comes from the noise variance ``v`` of the beat's bank (16 bits, INT8 squared per complex symbol)
 and ``LLR_SCALE`` ``S`` of the frame's page, through a normalizing shift and two small tables. No divider
-is used. With ``v' = max(v, 1)``:
+is used. The shift and the table ``T`` are the module ``pkd_recip``, which the fine frequency stage of the
+frame unit uses for its lags as well. With ``v' = max(v, 1)``:
 
 .. list-table::
    :header-rows: 1

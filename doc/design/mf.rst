@@ -200,9 +200,12 @@ Storage
 
 The distance-128 feedback lines of the forward and inverse transforms (stage 1 of each) are kept together in one
 ``pkd_ram_1r1w`` of 128 / P words of 64 P bits, written and read in every clock at a free-running pointer. The read
-at pointer + 1 returns the word written 128 / P clocks before, which is exactly the line delay. The shorter lines stay
+at pointer + 1 returns the word written 128 / P clocks before, which is exactly the line delay. In the small build
+the distance-64 lines of both transforms (32 words each) share a second ``pkd_ram_1r1w`` of 32 words of 64 P
+bits, read and written the same way. The large build keeps its
+8-word distance-64 lines as shift registers, because a RAM of that depth saves no area. The shorter lines stay
 shift registers. The output buffer keeps the even and odd ``LANES``-sample words of a burst side by side in one row of
-a single ``pkd_ram_1r1w`` and reads the whole row for either word. Both arrays hold more than 4,096 bits, so synthesis
+a single ``pkd_ram_1r1w`` and reads the whole row for either word. All three arrays hold at least 4,096 bits, so synthesis
 maps them to register-file macros, as described in the synthesis chapter.
 
 Measured accuracy

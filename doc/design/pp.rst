@@ -188,8 +188,9 @@ Clocks count from the drain header of a row, called ``h``.
    * - ``h + 10``
      - Row written to its buffer, ``pp_done_valid`` for a job's last row (``PKD_PP_WR_OFS``)
 
-The parameters and the table are copied once per part type, so no register drives more than ``COLS``
-lanes. A row written in clock ``h + 10`` can be read by an engine request from clock ``h + 11`` on. A
+The parameters are copied once per part type, so no register drives more than ``COLS`` lanes. The table is
+copied once for every 16 lookups, so the small build keeps one copy for its eight lookups and the large build
+one per part type. A row written in clock ``h + 10`` can be read by an engine request from clock ``h + 11`` on. A
 request in clock ``h + 10`` to the same row returns the old row, which the schedule must avoid.
 
 Hidden buffers

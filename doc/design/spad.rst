@@ -11,7 +11,8 @@ belongs to the sequencer and the hidden and output buffers to post-processing. T
 equalized symbols that leave the output buffer (``CAP_MODE`` 2) or from the window-store words that the
 sequencer's capture reader ``pkd_seq_cap`` fetches (``CAP_MODE`` 1). For a memory-sourced run the stream
 reader ``pkd_spad_src`` reads the sample stream on ID 1 and hands its words to ``pkd_seq_src`` in the
-sequencer, which puts them in place of the live input.
+sequencer, which puts them in place of the live input. The banks and their read ports are in
+``pkd_spad_store``, and the loader and its read engine ``pkd_spad_rd`` in ``pkd_spad`` itself.
 
 Parameters and ports
 --------------------
@@ -157,7 +158,9 @@ Read ports
 Every read port registers its request, reads the RAM or the registers in the next clock and presents the
 data in the second clock after the request. The data holds until the next request of the same port. The
 bank select that steers the output multiplexers is copied into one register per 16 output bits, so no
-select drives more than 16 loads.
+select drives more than 16 loads. The table port registers only its select and multiplexes the two table
+registers behind it, because a table changes only while the loader owns its bank, and post-processing
+registers the table it receives.
 
 .. list-table::
    :header-rows: 1
@@ -283,8 +286,10 @@ The sequencer must follow three rules:
   ``spad_load_req_bank``.
 * It drives ``seq_bank_free[b]`` low in the clock after it assigns a window to bank ``b`` and keeps it low
   until the last job of that window has been written by post-processing.
-* It raises ``seq_bank_free[b]`` within two batches plus the job completion bound of the rise of
-  ``spad_load_req_bank[b]``.
+* It raises ``seq_bank_free[b]`` once each of its two batch slots has closed four batches after the rise
+  of ``spad_load_req_bank[b]``, from the second clock after the later slot's fourth close. The loader
+  then starts one clock later. With the reference network and no output stall this is about 960 clocks,
+  computed and not measured.
 
 The loader samples ``seq_bank_free`` from the second clock of ``WAIT`` on and enters ``RUN`` in the clock
 after it sees the bit high. The bank's valid bit falls as ``RUN`` begins, so a bank under load is never
@@ -295,7 +300,8 @@ falls in the clock in which ``spad_bank_valid[b]`` takes its new value.
 Capture writer
 --------------
 
-``pkd_spad_cap`` has three parts: record assembly, the capture buffer and the write engine. It sees the
+``pkd_spad_cap`` has three parts: record assembly (``pkd_spad_cap_pack``), the capture buffer and the write
+engine (``pkd_spad_cap_write``). It sees the
 output-buffer stream only where the demapper takes a beat, so it never holds the live path back.
 
 Record assembly decides at the first beat of each window. The window takes the next sequence number, and

@@ -228,10 +228,10 @@ bind pkd_spad pkd_spad_chk u_pkd_spad_chk (
     .pp_par_rd_bank     (pp_par_rd_bank),
     .pp_tab_rd_en       (pp_tab_rd_en),
     .pp_tab_rd_bank     (pp_tab_rd_bank),
-    .spad_wt_rd_en_s1   (spad_wt_rd_en_s1),
-    .spad_wt_rd_bank_s1 (spad_wt_rd_bank_s1),
-    .spad_par_rd_en_s1  (spad_par_rd_en_s1),
-    .spad_par_rd_bank_s1(spad_par_rd_bank_s1),
+    .spad_wt_rd_en_s1   (u_store.spad_wt_rd_en_s1),
+    .spad_wt_rd_bank_s1 (u_store.spad_wt_rd_bank_s1),
+    .spad_par_rd_en_s1  (u_store.spad_par_rd_en_s1),
+    .spad_par_rd_bank_s1(u_store.spad_par_rd_bank_s1),
     .spad_irq_load_done (spad_irq_load_done),
     .spad_irq_load_err  (spad_irq_load_err)
 );
@@ -379,18 +379,18 @@ bind pkd_spad_cap pkd_spad_cap_chk u_pkd_spad_cap_chk (
     .m_axi_bvalid        (m_axi_bvalid),
     .m_axi_bready        (m_axi_bready),
     .spad_cap_ptr        (spad_cap_ptr),
-    .spad_cap_wpos       (spad_cap_wpos),
+    .spad_cap_wpos       (u_write.spad_cap_wpos),
     .spad_cap_dres       (spad_cap_dres),
     .spad_cap_rres       (spad_cap_rres),
     .spad_cap_rcnt       (spad_cap_rcnt),
-    .spad_cap_fcnt       (spad_cap_fcnt),
-    .spad_cap_wq_cnt     (spad_cap_wq_cnt),
+    .spad_cap_fcnt       (u_write.spad_cap_fcnt),
+    .spad_cap_wq_cnt     (u_write.spad_cap_wq_cnt),
     .spad_cap_dpush      (spad_cap_dpush),
-    .spad_cap_kept       (spad_cap_kept),
-    .spad_cap_take       (spad_cap_u_take),
-    .spad_cap_open       (spad_cap_open),
-    .spad_cap_go         (spad_cap_go),
-    .spad_cap_gen        (spad_cap_gen),
+    .spad_cap_kept       (u_pack.spad_cap_kept),
+    .spad_cap_take       (u_pack.spad_cap_u_take),
+    .spad_cap_open       (u_pack.spad_cap_open),
+    .spad_cap_go         (u_write.spad_cap_go),
+    .spad_cap_gen        (u_write.spad_cap_gen),
     .spad_cap_evt_written(spad_cap_evt_written),
     .spad_cap_evt_drop   (spad_cap_evt_drop),
     .spad_cap_evt_err    (spad_cap_evt_err)
@@ -491,4 +491,42 @@ bind pkd_seq_cap pkd_seq_cap_chk u_pkd_seq_cap_chk (
     .cap_act      (cap_act),
     .bq_push      (bq_push),
     .bq_cnt       (bq_cnt)
+);
+
+// Formal proof properties, load of the primary bank
+module pkd_spad_load_fv_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] spad_state,
+    input logic spad_target,
+    input logic reg_seq_primary,
+    input logic [1:0] spad_bank_valid
+);
+
+  localparam logic [1:0] ST_IDLE = 2'd0;
+  localparam logic [1:0] ST_WAIT = 2'd1;
+
+  logic primary_q;
+  logic primary_live_q;
+
+  always_ff @(posedge clk) begin
+    primary_q <= reg_seq_primary;
+    primary_live_q <= spad_bank_valid[reg_seq_primary];
+  end
+
+  fv_primary_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_state == ST_IDLE ##1 spad_state == ST_WAIT |->
+      !(spad_target == primary_q && primary_live_q))
+  else $error("load of the valid primary bank %0d accepted", spad_target);
+
+endmodule
+
+bind pkd_spad pkd_spad_load_fv_chk u_pkd_spad_load_fv_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .spad_state     (spad_state),
+    .spad_target    (spad_target),
+    .reg_seq_primary(reg_seq_primary),
+    .spad_bank_valid(spad_bank_valid)
 );

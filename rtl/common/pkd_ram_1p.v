@@ -14,10 +14,11 @@ module pkd_ram_1p #(
 );
 
   // Map to macros only in synthesis, simulation keeps the behavioural array.
-  // Arrays above FLOP_BITS must be macros, because the flow refuses them as flip-flops.
+  // Arrays of FLOP_BITS and more are macros. The flow refuses larger arrays as flip-flops, and an
+  // array of exactly FLOP_BITS is still far smaller as a macro.
 `ifdef PKD_SYNTH_MACROS
   localparam integer FLOP_BITS = 4096;
-  localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_BITS) ? 1 : 0;
+  localparam integer USE_MACRO = (WIDTH * DEPTH >= FLOP_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif

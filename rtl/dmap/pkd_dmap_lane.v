@@ -25,6 +25,7 @@ module pkd_dmap_lane (
   localparam integer COORD_W = 9;
   localparam integer POINT_W = 2 * COORD_W;
   localparam integer DIFF_W = COORD_W + 1;
+  localparam integer MAG_W = COORD_W;
   localparam integer SQUARE_W = 18;
   localparam integer DIST_W = 19;
   localparam integer SCALED_W = 12;
@@ -58,6 +59,30 @@ module pkd_dmap_lane (
     end
   endfunction
 
+  // Square an offset from its folded magnitude
+  // An offset never reaches -512, so u = |d| - s fits in MAG_W bits for the sign s, and
+  // |d|^2 = u^2 + s (2 u + 1). The partial products of u^2 are formed once per pair of bits,
+  // which halves the array of a general multiply.
+  function [SQUARE_W-1:0] square;
+    input [DIFF_W-1:0] offset;
+    reg negative;
+    reg [MAG_W-1:0] folded;
+    reg [SQUARE_W-1:0] total;
+    reg [SQUARE_W-1:0] row;
+    integer bit_idx;
+    begin
+      negative = offset[DIFF_W-1];
+      folded = offset[MAG_W-1:0] ^ {MAG_W{negative}};
+      total = negative ? {{(SQUARE_W - MAG_W - 1) {1'b0}}, folded, 1'b1} : {SQUARE_W{1'b0}};
+      for (bit_idx = 0; bit_idx < MAG_W; bit_idx = bit_idx + 1) begin
+        row = (({{(SQUARE_W - MAG_W) {1'b0}}, folded} >> (bit_idx + 1)) << (2 * bit_idx + 2)) |
+            ({{(SQUARE_W - 1) {1'b0}}, 1'b1} << (2 * bit_idx));
+        total = total + ({SQUARE_W{folded[bit_idx]}} & row);
+      end
+      square = total;
+    end
+  endfunction
+
   genvar p;
   genvar k;
   genvar v;
@@ -79,31 +104,23 @@ module pkd_dmap_lane (
     end
   endgenerate
 
-  // Square the offsets
-  reg [SQUARE_W-1:0] dmap_sx_s4[0:POINTS-1];
-  reg [SQUARE_W-1:0] dmap_sy_s4[0:POINTS-1];
-  generate
-    for (p = 0; p < POINTS; p = p + 1) begin : g_square
-      // The squares stay below 2^18, so the upper product bits are zero
-      // verilator lint_off UNUSEDSIGNAL
-      wire signed [2*DIFF_W-1:0] sx = dmap_dx_s3[p] * dmap_dx_s3[p];
-      wire signed [2*DIFF_W-1:0] sy = dmap_dy_s3[p] * dmap_dy_s3[p];
-      // verilator lint_on UNUSEDSIGNAL
-      always @(posedge clk) begin
-        dmap_sx_s4[p] <= sx[SQUARE_W-1:0];
-        dmap_sy_s4[p] <= sy[SQUARE_W-1:0];
-      end
-    end
-  endgenerate
-
-  // Sum to squared distances and compare neighbours once for every bit
-  reg [DIST_W-1:0] dmap_dist_s5[0:POINTS-1];
-  reg [PAIRS-1:0] dmap_pair_lo_s5;
+  // Square the offsets and sum them to squared distances
+  reg [DIST_W-1:0] dmap_sum_s4[0:POINTS-1];
   wire [DIST_W-1:0] dmap_dist_next[0:POINTS-1];
   generate
     for (p = 0; p < POINTS; p = p + 1) begin : g_dist
-      assign dmap_dist_next[p] = dmap_mask_s4[p] ?
-          {1'b0, dmap_sx_s4[p]} + {1'b0, dmap_sy_s4[p]} : DIST_MAX;
+      always @(posedge clk) begin
+        dmap_sum_s4[p] <= {1'b0, square(dmap_dx_s3[p])} + {1'b0, square(dmap_dy_s3[p])};
+      end
+      assign dmap_dist_next[p] = dmap_mask_s4[p] ? dmap_sum_s4[p] : DIST_MAX;
+    end
+  endgenerate
+
+  // Compare neighbours once for every bit
+  reg [DIST_W-1:0] dmap_dist_s5[0:POINTS-1];
+  reg [PAIRS-1:0] dmap_pair_lo_s5;
+  generate
+    for (p = 0; p < POINTS; p = p + 1) begin : g_dist_reg
       always @(posedge clk) begin
         dmap_dist_s5[p] <= dmap_dist_next[p];
       end

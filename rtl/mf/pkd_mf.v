@@ -51,6 +51,11 @@ module pkd_mf #(
   localparam [POS_W-1:0] CMUL_BACK = CMUL_BACK_I[POS_W-1:0];
   localparam integer LINE_DEPTH = 128 / PATHS;
   localparam integer LINE_W = $clog2(LINE_DEPTH);
+  localparam integer LINE2_DELAY = 64 / PATHS;
+  localparam integer LINE2_EXT = (LINE2_DELAY >= 32) ? 1 : 0;
+  localparam integer LINE2_DEPTH = LINE2_DELAY;
+  localparam integer LINE2_W = $clog2(LINE2_DEPTH);
+  localparam [LINE2_W-1:0] LINE2_LEAD = 1;
 
   // Configuration, the upper bits of the word are reserved
   // verilator lint_off UNUSEDSIGNAL
@@ -100,6 +105,10 @@ module pkd_mf #(
   wire [PATHS*32-1:0] mf_fft_line_rd;
   wire [PATHS*32-1:0] mf_ifft_line_wr;
   wire [PATHS*32-1:0] mf_ifft_line_rd;
+  wire [PATHS*32-1:0] mf_fft_line2_wr;
+  wire [PATHS*32-1:0] mf_fft_line2_rd;
+  wire [PATHS*32-1:0] mf_ifft_line2_wr;
+  wire [PATHS*32-1:0] mf_ifft_line2_rd;
 
   // Block records, index k holds the block that entered the transform k + 1 slots ago
   reg [RECS-1:0] mf_rec_valid;
@@ -214,20 +223,64 @@ module pkd_mf #(
       .ram_rd_data({mf_ifft_line_rd, mf_fft_line_rd})
   );
 
+  // Keep the distance-64 lines of both transforms in one RAM where they are long
+  // The read runs one word ahead of the write, so with the read register the delay is LINE2_DELAY.
+  generate
+    if (LINE2_EXT != 0) begin : g_line2
+      reg [LINE2_W-1:0] mf_line2_wr_ptr;
+      reg [LINE2_W-1:0] mf_line2_rd_ptr;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mf_line2_wr_ptr <= {LINE2_W{1'b0}};
+          mf_line2_rd_ptr <= LINE2_LEAD;
+        end else begin
+          mf_line2_wr_ptr <= mf_line2_wr_ptr + 1'b1;
+          mf_line2_rd_ptr <= mf_line2_rd_ptr + 1'b1;
+        end
+      end
+
+      pkd_ram_1r1w #(
+          .WIDTH (64 * PATHS),
+          .DEPTH (LINE2_DEPTH),
+          .ADDR_W(LINE2_W)
+      ) u_line2 (
+          .clk        (clk),
+          .ram_wr_en  (1'b1),
+          .ram_wr_addr(mf_line2_wr_ptr),
+          .ram_wr_data({mf_ifft_line2_wr, mf_fft_line2_wr}),
+          .ram_rd_en  (1'b1),
+          .ram_rd_addr(mf_line2_rd_ptr),
+          .ram_rd_data({mf_ifft_line2_rd, mf_fft_line2_rd})
+      );
+    end else begin : g_line2_flop
+      // The transforms keep their own distance-64 lines
+      // verilator lint_off UNUSEDSIGNAL
+      wire [PATHS*64-1:0] mf_line2_idle = {mf_ifft_line2_wr, mf_fft_line2_wr};
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign mf_fft_line2_rd  = {PATHS * 32{1'b0}};
+      assign mf_ifft_line2_rd = {PATHS * 32{1'b0}};
+    end
+  endgenerate
+
   pkd_mf_fft #(
       .PATHS(PATHS),
-      .POS_W(POS_W)
+      .POS_W(POS_W),
+      .LINE2_EXT(LINE2_EXT)
   ) u_fft (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .mf_pos_in (mf_fft_pos),
-      .mf_re_in  (mf_fft_re),
-      .mf_im_in  (mf_fft_im),
-      .mf_line_wr(mf_fft_line_wr),
-      .mf_line_rd(mf_fft_line_rd),
-      .mf_pos_out(mf_spec_pos),
-      .mf_re_out (mf_spec_re),
-      .mf_im_out (mf_spec_im)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mf_pos_in  (mf_fft_pos),
+      .mf_re_in   (mf_fft_re),
+      .mf_im_in   (mf_fft_im),
+      .mf_line_wr (mf_fft_line_wr),
+      .mf_line_rd (mf_fft_line_rd),
+      .mf_line2_wr(mf_fft_line2_wr),
+      .mf_line2_rd(mf_fft_line2_rd),
+      .mf_pos_out (mf_spec_pos),
+      .mf_re_out  (mf_spec_re),
+      .mf_im_out  (mf_spec_im)
   );
 
   pkd_mf_coef #(
@@ -284,18 +337,21 @@ module pkd_mf #(
 
   pkd_mf_ifft #(
       .PATHS(PATHS),
-      .POS_W(POS_W)
+      .POS_W(POS_W),
+      .LINE2_EXT(LINE2_EXT)
   ) u_ifft (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .mf_pos_in (mf_prod_pos),
-      .mf_re_in  (mf_prod_re),
-      .mf_im_in  (mf_prod_im),
-      .mf_line_wr(mf_ifft_line_wr),
-      .mf_line_rd(mf_ifft_line_rd),
-      .mf_pos_out(mf_time_pos),
-      .mf_re_out (mf_time_re),
-      .mf_im_out (mf_time_im)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mf_pos_in  (mf_prod_pos),
+      .mf_re_in   (mf_prod_re),
+      .mf_im_in   (mf_prod_im),
+      .mf_line_wr (mf_ifft_line_wr),
+      .mf_line_rd (mf_ifft_line_rd),
+      .mf_line2_wr(mf_ifft_line2_wr),
+      .mf_line2_rd(mf_ifft_line2_rd),
+      .mf_pos_out (mf_time_pos),
+      .mf_re_out  (mf_time_re),
+      .mf_im_out  (mf_time_im)
   );
 
   pkd_mf_out #(

@@ -2,7 +2,8 @@
 
 module pkd_mf_fft #(
     parameter integer PATHS = 8,
-    parameter integer POS_W = 5
+    parameter integer POS_W = 5,
+    parameter integer LINE2_EXT = 0
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -11,6 +12,8 @@ module pkd_mf_fft #(
     input  wire [PATHS*16-1:0] mf_im_in,
     output wire [PATHS*32-1:0] mf_line_wr,
     input  wire [PATHS*32-1:0] mf_line_rd,
+    output wire [PATHS*32-1:0] mf_line2_wr,
+    input  wire [PATHS*32-1:0] mf_line2_rd,
     output wire [   POS_W-1:0] mf_pos_out,
     output wire [PATHS*16-1:0] mf_re_out,
     output wire [PATHS*16-1:0] mf_im_out
@@ -23,9 +26,9 @@ module pkd_mf_fft #(
   wire [PATHS*16-1:0] mf_re [0:NODES-1];
   wire [PATHS*16-1:0] mf_im [0:NODES-1];
 
-  // Stages 2 to 8 keep their own lines, so the words entering them are not read here
+  // Stages 3 to 8 keep their own lines, so the words entering them are not read here
   // verilator lint_off UNUSEDSIGNAL
-  wire [PATHS*32-1:0] mf_local_wr[2:8];
+  wire [PATHS*32-1:0] mf_local_wr[3:8];
   // verilator lint_on UNUSEDSIGNAL
 
   assign mf_pos[0] = mf_pos_in;
@@ -73,16 +76,17 @@ module pkd_mf_fft #(
   pkd_mf_bfly #(
       .PATHS(PATHS),
       .POS_W(POS_W),
-      .DIST (64),
-      .SHIFT(SHIFT)
+      .DIST(64),
+      .SHIFT(SHIFT),
+      .EXT_LINE(LINE2_EXT)
   ) u_s2 (
       .clk       (clk),
       .rst_n     (rst_n),
       .mf_pos_in (mf_pos[2]),
       .mf_re_in  (mf_re[2]),
       .mf_im_in  (mf_im[2]),
-      .mf_line_wr(mf_local_wr[2]),
-      .mf_line_rd({PATHS * 32{1'b0}}),
+      .mf_line_wr(mf_line2_wr),
+      .mf_line_rd(mf_line2_rd),
       .mf_pos_out(mf_pos[3]),
       .mf_re_out (mf_re[3]),
       .mf_im_out (mf_im[3])

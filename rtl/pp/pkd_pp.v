@@ -69,6 +69,8 @@ module pkd_pp (
   localparam integer STAGES = PKD_PP_WR_OFS;
   localparam integer PART_I = 0;
   localparam integer PART_Q = 1;
+  localparam integer TAB_COPIES = (2 * COLS > 16) ? 2 : 1;
+  localparam integer TAB_Q = TAB_COPIES - 1;
 
   input wire clk;
   input wire rst_n;
@@ -154,7 +156,7 @@ module pkd_pp (
   reg [PKD_PP_SHIFT_W-1:0] pp_shift_s5[0:1];
   reg [PKD_PP_SHIFT_W-1:0] pp_shift_s6[0:1];
   reg [PKD_PP_ACT_W*7-1:0] pp_act_pipe[0:1];
-  reg [PKD_PP_TAB_W-1:0] pp_tab_s8[0:1];
+  reg [PKD_PP_TAB_W-1:0] pp_tab_s8[0:TAB_COPIES-1];
 
   reg pp_done_s9;
   reg pp_close_s10;
@@ -237,8 +239,10 @@ module pkd_pp (
         pp_shift_s6[p] <= pp_shift_s5[p];
         pp_act_pipe[p] <= {pp_act_pipe[p][PKD_PP_ACT_W*6-1:0], spad_par_act};
       end
+    end
 
-      // Copy the activation table per part
+    // Copy the activation table once for every 16 lookups
+    for (p = 0; p < TAB_COPIES; p = p + 1) begin : g_tab
       always @(posedge clk) begin
         pp_tab_s8[p] <= spad_tab_rd_data;
       end
@@ -271,7 +275,7 @@ module pkd_pp (
           .pp_scale_s4(pp_scale_s4[PART_Q]),
           .pp_shift_s6(pp_shift_s6[PART_Q]),
           .pp_act_s9  (pp_act_pipe[PART_Q][PKD_PP_ACT_W*6+:PKD_PP_ACT_W]),
-          .pp_tab_s8  (pp_tab_s8[PART_Q]),
+          .pp_tab_s8  (pp_tab_s8[TAB_Q]),
           .pp_z_s10   (pp_z_s10[16*c+8+:8])
       );
 

@@ -313,13 +313,22 @@ module pkd_spad_fv (
   wire loader_write = u_spad.spad_rd_beat_s1;
 
   reg go_seen;
+  reg idle_seen;
+  reg primary_live;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       go_seen <= 1'b0;
+      idle_seen <= 1'b0;
+      primary_live <= 1'b0;
     end else begin
       go_seen <= (state == ST_WAIT) && armed && ((seq_bank_free & target_bit) != 2'b00);
+      idle_seen <= (state == ST_IDLE);
+      primary_live <= spad_bank_valid[reg_seq_primary];
     end
   end
+
+  reg primary_q;
+  always @(posedge clk) primary_q <= reg_seq_primary;
 
   // Properties
   always @(posedge clk) begin
@@ -335,6 +344,11 @@ module pkd_spad_fv (
       assert ((own & in_use) == 2'b00);
       assert ((own & spad_bank_valid) == 2'b00);
       assert ((read_now & ~spad_bank_valid) == 2'b00);
+
+      // A load of the valid primary bank is refused
+      if (idle_seen && state == ST_WAIT) begin
+        fv_primary_refused : assert (!(target == primary_q && primary_live));
+      end
 
       // The load starts in the clock after the bank is seen free from the second clock of WAIT
       if (go_seen) assert (state == ST_RUN);
