@@ -12,9 +12,10 @@ reset. The properties on the unit's own ports and state are also written as conc
 checker (named below) and run in every simulation under ``make test``.
 
 You run every proof with ``make formal``, or one of them with ``make formal-<name>``. The results and logs
-are placed in ``build/formal``. A proof that fails, stays undecided or runs past its time-out of 5 minutes
-fails the target. The run times below come from one run of ``make formal``, and each proof uses at most
-two cores.
+are placed in ``build/formal`` (``BUILD_DIR/formal`` when you set ``BUILD_DIR``). A proof that fails, stays
+undecided or runs past its time-out of 5 minutes fails the target. The run times below come from one run of
+``make formal`` with three proofs at a time on a shared machine (``seq_in`` from a run of
+``make formal-seq_in`` alone after its depth was set), and each proof uses one solver process.
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +34,7 @@ two cores.
      - ``ROWS`` 32, ``COLS`` 2, ``K`` 1 to 64
      - smtbmc yices, k-induction
      - full (induction depth 6)
-     - pass, 7 s
+     - pass, 20 s
      - ``make formal-mxe``
    * - Each of the three products is at most 32,512 in magnitude, every partial sum of a job of up to 64
        steps equals the exact sum of its terms and stays below 2^22, and the shadow takes that sum
@@ -41,16 +42,16 @@ two cores.
      - ``ACC_W`` 32, one element
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 26 s
+     - pass, 56 s
      - ``make formal-mxe_pe``
    * - The loader never owns, and so never writes, a bank that has a read at a port or in the first read
-       stage, a bank it owns is invalid and has no window in flight, and a load starts in the clock after
-       the bank is seen free
+       stage, a bank it owns is invalid and has no window in flight, a load of the valid primary bank is
+       refused, and a load starts in the clock after the bank is seen free
      - ``pkd_spad``
      - ``ROWS`` 2
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 1 s
+     - pass, 2 s
      - ``make formal-spad``
    * - Across skips, inserts and dropped frames every kept symbol leaves the repair stage exactly once
        and in order, with its samples and tags, each skip places one erased placeholder before its symbol
@@ -61,19 +62,38 @@ two cores.
      - ``LANES`` 1
      - smtbmc bitwuzla, BMC
      - bounded, 30 clocks from reset
-     - pass, 2 min
+     - pass, 167 s
      - ``make formal-seq_in``
    * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
        open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
        size, every job is for an active slot that has windows on the job's bank and shows that
        bank in use, a last-layer job writes only windows of its bank, and a batch without a bank closes
-       only by a bypass that writes nothing
+       only by a bypass that writes nothing, and a window is offered for assignment exactly when its
+       segments were complete in the clock before, across the wrap of the window numbers
+     - ``pkd_seq_bat``
+     - ``COLS`` 2, 16 segments, ``IDX_W`` 8, networks of 1 or 2 layers
+     - smtbmc yices, k-induction
+     - full (induction depth 6)
+     - pass, 2 s
+     - ``make formal-seq_bank``
+   * - A window is assigned only a bank that is valid and not under load request in its assignment
+       clock, a window waiting at the head holds only such banks, and the primary bank changes only to
+       such a bank
+     - ``pkd_seq_fb``
+     - ``REC_DEPTH`` 4
+     - smtbmc yices, k-induction
+     - full (induction depth 3)
+     - pass, 4 s
+     - ``make formal-seq_fb``
+   * - From the first clock of a load request, a bank that no window uses stays unused and a bank seen
+       free stays free until the load ends, and the bank is free (``seq_bank_free`` high) once each batch
+       slot has closed four batches since the request
      - ``pkd_seq_bat``
      - ``COLS`` 2, 16 segments, networks of 1 or 2 layers
-     - smtbmc bitwuzla, BMC
-     - bounded, 20 clocks from reset
-     - pass, 2 min
-     - ``make formal-seq_bank``
+     - smtbmc yices, k-induction
+     - full (induction depth 4)
+     - pass, 3 s
+     - ``make formal-seq_load``
 
 Assumptions and scope
 ~~~~~~~~~~~~~~~~~~~~~
@@ -97,37 +117,84 @@ The scratchpad harness replaces the sequencer, the engine and post-processing by
 the three ownership rules of the scratchpad design: no window is assigned to a bank after the first clock
 of its load request or while it is invalid, ``seq_bank_free`` is low from the clock after an assignment
 until the window is released, and every read of a bank falls while one of its windows is in flight. The
-free bit may also be low at other times. The AXI4 inputs, the control words and the image contents are
-unconstrained, and reset may be asserted in any clock. The properties run in simulation as ``own_no_read``, ``own_req``, ``own_invalid``,
-``read_valid``, ``start_prompt``, ``fv_write_no_read`` and ``fv_owner_request`` of ``pkd_spad_chk``. The
-sequencer's own compliance with the three rules is not proved.
+free bit may also be low at other times. The AXI4 inputs, the control words, the primary bank and the
+image contents are unconstrained, and reset may be asserted in any clock. The properties run in
+simulation as ``own_no_read``, ``own_req``, ``own_invalid``, ``read_valid``, ``start_prompt``,
+``fv_write_no_read`` and ``fv_owner_request`` of ``pkd_spad_chk``, and ``fv_primary_refused`` of
+``pkd_spad_load_fv_chk`` (in the scratchpad's checker file). The sequencer's side of the first rule is
+proved by the bank choice and load wait proofs below. The other two rules are not proved on the
+sequencer.
 
-The sequencer proof covers the repair stage and its symbol queue in the small build, the part that
-handles slips. Reset is applied only at the start, lock and the start permission are held high, the quantizer shift is 0 with samples inside
-INT8, and items alternate between on-time and midpoint as the timing unit delivers them. Every entry is
-followed by index, so a loss, a duplicate or a reordering shows as a mismatch at some index. In
-simulation, ``fv_queue_order`` and ``fv_repair_count`` of ``pkd_seq_in_fv_chk`` (in the sequencer's
-checker file, bound to ``pkd_seq_in``) check that the symbol queue gives its entries back in order and that
-each symbol in lock pushes the number of entries its slip code and the frame position give. Items may
-carry every slip code, code 3 of a dropped frame included. The harness follows the frame position with a
-4-bit count over its 16-symbol frame, and the checker follows it over ``FRAME_LEN``. Symbol types,
-descriptors and frame flags are not checked, and the frame layout is tied to a small constant frame. The
-proof is bounded, because the queue can hold an odd entry for as long as the input pauses and that state
-needs invariants the harness does not state. The window store, batches and the tag queue after this stage
-are covered by the ``seq_stream`` and ``seq_model`` tests only, and the large build's repair stage, which
-can take two symbols and two placeholders per clock, is not proved.
+The sequencer proof covers the repair stage and its symbol queue in the small build, the part that handles
+slips. Reset is applied only at the start, lock and the start permission are held high, the quantizer
+shift is 0 with samples inside INT8, and items alternate between on-time and midpoint as the timing unit
+delivers them. Every entry is followed by index, so a loss, a duplicate or a reordering shows as a
+mismatch at some index. In simulation, ``fv_queue_order`` and ``fv_repair_count`` of ``pkd_seq_in_fv_chk``
+(in the sequencer's checker file, bound to ``pkd_seq_in``) check that the symbol queue gives its entries
+back in order and that each symbol in lock pushes the number of entries its slip code and the frame
+position give. Items may carry every slip code, code 3 of a dropped frame included. The harness follows
+the frame position with a 4-bit count over its 16-symbol frame, and the checker follows it over
+``FRAME_LEN``. Symbol types, descriptors and frame flags are not checked, and the frame layout is tied to
+a small constant frame. The proof is bounded, because the queue can hold an odd entry for as long as the
+input pauses and that state needs invariants the harness does not state. A depth of 32 clocks also passes,
+but took 270 s in one run of ``make formal`` on a loaded machine, too close to the time-out, so the depth
+stays at 30. In one trial each, abc bmc3 reached 21 clocks and abc pdr decided nothing within the
+time-out. The window store, batches and the tag queue after this stage are covered by the ``seq_stream``
+and ``seq_model`` tests only, and the large build's repair stage, which can take two symbols and two
+placeholders per clock, is not proved.
 
 The bank proof drives the batch former alone. A window assignment can arrive in any clock with any bank,
 has-bank bit and primary bank, and it is held until the batch former takes it, as the bank choice holds
-it. Segments complete one at a time, the tile fetch takes any
-offered pass and reports it done in the next clock, the engine takes jobs at any time, and a slot closes
-only after its last job was taken or its bypass was accepted. The fill-mark input and the output-buffer
-busy flags are free. Mixed batches, fill-mark batches and bypass closes are reached within the depth (a
-cover run reaches the second network's last layer at clock 12). The bank choice itself (a window takes
-only a usable bank) is not in the proof. It is asserted in simulation by ``a_bank_usable``, and the
-window-to-exit bank rule by ``a_win_bank``, ``a_win_nobank``, ``a_job_bank`` and ``a_job_owned`` of
-``pkd_seq_chk``. The proof is bounded, and the scratchpad's read-valid rule is proved only with the
-scratchpad harness's model of the sequencer.
+it. Segments complete one at a time and each is real until the writer reports the end of the episode,
+after which no segment completes. The tile fetch takes any offered pass and reports it done in the next
+clock, the engine takes jobs at any time, and a slot closes only after its last job was taken or its
+bypass was accepted. The fill-mark input and the output-buffer busy flags are free. Reset is applied only
+at the start. The harness asserts, beside the properties, that the held job and the bypass close belong
+to an active slot and that every slot and queued batch record matches the banks of its windows, which
+makes the proof inductive. A cover run of the same harness (``mode cover``, depth 16, not part of
+``make formal``) reaches a bypass close at clock 10 and the second network's last layer of a mixed batch
+at clock 12. Window numbers are 8 bits wide in this harness, so they wrap every 256 windows. The
+segment count wraps with them and stays less than 32 segments ahead of the next window to assign, as the
+window records bound it in the sequencer. The window-to-exit bank rule is also asserted in
+simulation by ``a_win_bank``, ``a_win_nobank``, ``a_job_bank`` and ``a_job_owned`` of ``pkd_seq_chk``.
+
+Bank load wait
+~~~~~~~~~~~~~~
+
+A bank load waits in ``WAIT`` until ``seq_bank_free`` of its bank is high. At the request the bank can be
+in use by at most eight batches: the two in the batch slots, four in the batch queue, the open batch, and
+the batch that a window held in the assignment register starts when the open batch is full. Batches enter
+the slots in turn, so four of them are bound for each slot, and from the first clock of the request no
+window takes the bank. The bank is therefore free from the second clock after the fourth close of the
+later slot, counted from the request, and the loader enters ``RUN`` one clock later. The bound is exact at
+this size. A run of the same harness with three closes per slot in place of four (abc bmc3, not part of
+``make formal``) fails at clock 27 with the bank still in use. Two batches plus the job completion bound,
+as the scratchpad design states, are not enough when the batch queue is full.
+
+The proof is in two parts. The bank choice proof drives ``pkd_seq_fb`` with free inputs and shows that no
+window takes a bank that is invalid or under load request in its assignment clock, and that the primary
+bank changes only to such a bank. The load wait proof drives the batch former with an assignment model
+that follows that rule, a loader model with the states ``IDLE``, ``WAIT`` and ``RUN`` of the scratchpad
+design (a request of any bank in any clock while idle, ``RUN`` in the clock after the bank is seen free
+from the second clock of ``WAIT``, and a free load length and outcome), and ``seq_bank_free`` registered
+from ``seq_bank_used`` as the sequencer does. Every segment of an episode of 32,752 windows is complete
+from reset, so a window waits only for the assignment and the batch former. The tile fetch, the engine and
+post-processing are free as in the bank proof, so the bound holds for every job and close timing. The
+harness states the position of the last batch that uses the bank in each slot's order and asserts that it
+plus the closes counted since the request never exceed four, which makes the proof inductive. A
+reachability run of the same harness (abc bmc3, not part of ``make formal``) reaches a wait with four
+closes in each slot at clock 32.
+
+In clocks, the wait is the time that each slot needs to close four batches. Under a backlog with the
+reference network the batches of one slot start 224 clocks apart (``seq_sched``), so a load waits about
+four such periods plus the completion of the last job (``A + K + N + 13``, 61 clocks for the reference
+network's last layer), roughly 960 clocks, once the output buffer is read without stalls and windows
+arrive as fast as the batches are taken. That figure is computed from the schedule and is neither proved
+nor measured. The wait has no bound in clocks while the output buffer is held full, because a slot closes
+only when its output buffer slot is free. In simulation, ``fv_free_by_closes``, ``fv_free_holds`` and
+``fv_swap_usable`` of ``pkd_seq_load_fv_chk`` (bound to ``pkd_seq``) and ``fv_as_usable`` and
+``fv_head_usable`` of ``pkd_seq_fb_fv_chk`` (bound to ``pkd_seq_fb``) check the same rules, beside
+``a_bank_usable`` of ``pkd_seq_chk``.
 
 Networks in onnxruntime
 -----------------------
@@ -162,10 +229,10 @@ demapper's reset 32APSK points in INT8 units, with the pilot at ``PILOT_AMP`` 64
 Training
 ~~~~~~~~
 
-``make train`` (outside CI, about 30 minutes) runs ``pkd_model.train`` and writes both bank images to
-``dv/tests/cases/equalizer``. The training windows come from 2,048-symbol frames of the reset layout, all
-of the 32APSK mode, sent through the transponder at 4 samples per symbol and received by a model of the
-chain with its loops settled:
+``make train`` (outside CI) runs ``pkd_model.train`` and writes both bank images to
+``dv/tests/cases/equalizer``. It runs BLAS on one thread and took 441 s on a shared 8-core machine. The
+training windows come from 2,048-symbol frames of the reset layout, all of the 32APSK mode, sent through
+the transponder at 4 samples per symbol and received by a model of the chain with its loops settled:
 
 * the AGC gain brings the input to ``AGC_TARGET`` 838, and the chip's RRC filter of roll-off 0.2 and DC
   gain 1 follows,
@@ -176,51 +243,83 @@ chain with its loops settled:
 
 The targets are the sent symbols of every type, so the network also equalizes the pilots that the
 demapper's noise estimate uses. The neural bank has 48 inputs and layers of 32, 32 and 16 with the
-activation table in both hidden layers. The linear bank is one layer fitted by least squares to the same
-16,000 windows. The model run is a behavioural stand-in for the loops, and the top-level figures below
-stay within 0.2 dB of it on the same frames.
+activation table in both hidden layers. It is trained in float on 96,000 windows for 60 epochs and then
+fine-tuned for 30 epochs through the bank's own integer forward pass: INT8 weights, the row scale and
+shift with round half to even and saturation, and the 64-entry table with its base and slope bytes.
+Rounding passes the gradient straight through and saturation stops it. The training checks that this
+forward pass equals the model's bank network bit for bit. Each row of every layer gets its own scale, so
+every row uses the whole INT8 weight range. The linear bank is one layer fitted by least squares to the
+same windows and quantized the same way. Every step runs from a fixed seed, so ``make train`` rewrites the
+committed images byte for byte. The model run is a behavioural stand-in for the loops, and the top-level
+figures below stay within 0.3 dB of it on the same frames.
 
 Measurement
 ~~~~~~~~~~~
 
-``eq_gain`` runs both images in the model on 4,000 windows that the training did not see.
+``eq_gain`` runs both images in the model on 4,000 windows that the training did not see, from the test
+seed and from a second seed, and fails when either difference is below 2 dB. It also reports the figures
+at 1 dB and 3 dB input back-off, which are not checked because the banks were trained at 2 dB.
+
 ``top_eq_gain`` runs them in the whole chain from the ADC bus. The bench loads the neural network into
 bank 0 and the linear one into bank 1, with ``FB_EN`` 0, ``AGC_TARGET`` 838, ``QSHIFT`` and
-``NVAR_SHIFT`` 8, filter roll-off 0.2 and the reset demapper page. It plays 13 frames at 4 samples per
-symbol (80 Mbaud small, 320 Mbaud large): five for lock, three measured on bank 0, one in which
-``PRIMARY`` is set to bank 1, the same three payloads again on bank 1, and one more. Output symbols are
-captured with ``CAP_MODE`` 2 into a 16 KB ring that the bench reads as ``CAP_PTR`` advances, and each
-record is placed in its sent frame by its frame number and window index. The test fails when a measured
-window is erased or ran on the other bank, when fewer than 90% of the measured data symbols were captured,
-or when the difference is below 2 dB.
+``NVAR_SHIFT`` 8, filter roll-off 0.2, the reset lock thresholds and the reset demapper page. It plays 13
+frames at 4 samples per symbol (80 Mbaud small, 320 Mbaud large): five for lock, three measured on bank 0,
+one in which ``PRIMARY`` is set to bank 1, the same three payloads again on bank 1, and one more. Output
+symbols are captured with ``CAP_MODE`` 2 into a 16 KB ring that the bench reads as ``CAP_PTR`` advances.
+
+A ring holds either input windows or output symbols, so the check step runs the same compiled model a
+second time, with the same seed and so the same random initial state, on a script that differs only in
+``CAP_MODE`` 1. Capture never holds the live path back, so both runs see the same windows. The test
+requires identical LLR streams from the two runs and the same frame number, window index and bank in the
+records of each sequence number. It then runs the model's bank network on every captured input window and
+requires the output record of the same sequence number to equal it symbol for symbol. Every record
+missing from either ring must be counted in ``CAP_DROP``, and the bench must never let the ring fill.
+Each output record is placed in its sent frame by its frame number and window index, and EVM is taken on
+the proven output symbols. The test fails when a measured window is erased or ran on the other bank, when
+fewer than 90% of the measured data symbols were captured and proven, or when the difference is below
+2 dB.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Path
+     - Seed
      - Data symbols per bank
      - EVM neural
      - EVM linear
      - Difference (target at least 2 dB)
    * - ``eq_gain``
      - model
+     - 12
      - 60,080
-     - -17.12 dB
-     - -14.57 dB
-     - 2.55 dB
+     - -17.57 dB
+     - -14.60 dB
+     - 2.98 dB
+   * - ``eq_gain``
+     - model
+     - 14
+     - 60,080
+     - -17.67 dB
+     - -14.60 dB
+     - 3.07 dB
    * - ``top_eq_gain``, small build
      - RTL
+     - 1
      - 5,772
-     - -16.77 dB
-     - -14.47 dB
-     - 2.30 dB
+     - -17.34 dB
+     - -14.49 dB
+     - 2.84 dB
    * - ``top_eq_gain``, large build
      - RTL
+     - 1
      - 5,772
-     - -16.75 dB
-     - -14.47 dB
-     - 2.28 dB
+     - -17.30 dB
+     - -14.50 dB
+     - 2.79 dB
 
-The chain model gives -16.96 dB and -14.61 dB (2.35 dB) on the frames of ``top_eq_gain``. Only the reset
-channel has been run: the back-off, noise level and symbol rate are not swept.
+The chain model gives -17.61 dB and -14.63 dB (2.98 dB) on the frames of ``top_eq_gain``. The same test
+run once by hand with seed 2 in both builds gave 2.88 dB (small, -17.21 against -14.33 dB) and 2.82 dB
+(large, -17.16 against -14.34 dB). Only the 2 dB back-off, 30 dB Es/N0 and 4 samples per symbol have
+been run at the top level.
+

@@ -2,7 +2,7 @@
 # sby exits non-zero on a failed, undecided or timed-out proof, so each of them fails the target.
 
 FORMAL_PROOFS := $(notdir $(wildcard dv/formal/*))
-FORMAL_DIR ?= build/formal
+FORMAL_DIR ?= $(BUILD_DIR)/formal
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
