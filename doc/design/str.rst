@@ -20,7 +20,8 @@ The unit is split into five modules.
    * - Module
      - Contents
    * - ``pkd_str``
-     - Configuration registers, the interpolator lanes, the label delay line, output registers, status
+     - Configuration registers, the interpolator lanes, the label delay line and the monitor's slip
+       marks, output registers, status
    * - ``pkd_str_nco``
      - Input register, sample history, NCO, strobe selection and slip codes, lane packing, fractional
        interval
@@ -56,7 +57,7 @@ Clock numbers count from the clock in which a sample is presented on ``mf_smp_*`
    * - 6
      - Fractional interval ``mu`` saturated or forced
    * - 7 to 14
-     - Farrow interpolator
+     - Farrow interpolator. At clock 8 the phase monitor's slip codes join the labels.
    * - 15
      - Item on ``str_t2_*``
 
@@ -124,10 +125,13 @@ handled in order.
      - midpoint
      - Emit the midpoint unless the drop flag is set, drop the on-time strobe, set the drop flag, count one
        pending skip
+   * - 1
+     - on-time, with a label swap pending
+     - Drop it and keep the parity, so the next strobe is on-time (Lock detector, below)
 
-Every emitted on-time item takes one pending skip if there is one, otherwise one pending insert from the
-phase monitor, and carries it as its slip code. Two drops in a row therefore mark two consecutive on-time
-items. At exactly 2 samples per symbol the step sits at the strobe limit, so a fast symbol clock or loop
+Every emitted on-time item takes one pending skip if there is one and carries it as its slip code, so
+two drops in a row mark two consecutive on-time items. The monitor's slips join the labels later (Phase
+monitor and slips, below). At exactly 2 samples per symbol the step sits at the strobe limit, so a fast symbol clock or loop
 jitter makes the NCO overrun now and then. Every such drop is a marked skip, and the number of on-time items
 plus marked skips equals the number of symbols sent (``make test``, ``str_track``).
 
@@ -232,26 +236,40 @@ Phase monitor and slips
 -----------------------
 
 The monitor tracks the loop's phase against a slow second-order reference of its own. Per clock it adds
-the phase that the loop applied beyond the reference frequency,
+the phase that the NCO applied beyond the reference frequency,
 
-``x = c * (W - STEP - g / 2^16) + K``
+``x = c * (W - STEP - g / 2^16) + K + R``
 
 to its phase ``theta``, subtracts ``theta / 2^MON_SHIFT`` (taken two clocks late) and adds
-``theta * 2^16 / 2^(2*MON_SHIFT + 2)`` to its frequency ``g``. A constant clock offset is absorbed by
-``g``, and a phase step shorter than a symbol decays away. When ``theta`` reaches ``+SLIP_THR / 64``
-strobes the NCO has run a whole symbol ahead, an insert is counted and ``theta`` drops by one symbol (two
-strobes). When it reaches ``-SLIP_THR / 64`` strobes a skip is counted and ``theta`` rises by one symbol.
-The monitor runs only while ``str_lock`` is high. While unlocked, ``theta`` is zero and ``g`` follows the
-loop frequency, so lock starts the monitor from the current state. A threshold between a half and a whole
-symbol (the reset value is 0.75 symbol) keeps a half-symbol step, which the loop resolves either way, from
-being counted.
+``theta * 2^16 / 2^(2*MON_SHIFT + 2)`` to its frequency ``g``. ``R`` is the phase that an injected step
+(below) added in the clock. A constant clock offset is absorbed by ``g``, and a phase excursion that
+returns decays away. The monitor runs only while ``str_lock`` is high. While unlocked, ``theta`` is zero
+and ``g`` follows the loop frequency, so lock starts the monitor from the current state.
+
+``theta`` is kept within the sector of half a symbol (one strobe) on either side of the reference. An
+on-time strobe more than half a symbol from the symbol it sampled before belongs to the neighbouring
+symbol, so the symbol concerned by a slip is the one whose strobe first lies beyond the sector edge.
+When ``theta`` reaches ``+1`` strobe the NCO has run half a symbol ahead, an insert is counted and
+``theta`` drops by one symbol (two strobes). When it reaches ``-1`` strobe a skip is counted and
+``theta`` rises by one symbol. The edge that was just crossed then moves out to ``SLIP_THR / 64``
+strobes, so a crossing back counts the opposite slip only once ``theta`` is that far beyond it. The
+edge returns to one strobe when ``theta`` comes within half a strobe of the reference. A phase that
+hovers on the edge therefore gives matched skip and insert pairs, one pair for each swing wider than
+``SLIP_THR / 64 - 1`` strobes, and never a pair per clock. Values of ``SLIP_THR`` below 64 act as 64.
+
+The monitor decides six clocks after the NCO clock whose phase it has just added (the monitor
+pipeline, the reference and the edge compare). The items of that NCO clock are then one stage into
+the interpolator, and the slip code is written there, on the first on-time item of that clock that
+carries no overrun skip. A clock without such an item passes the code to the next on-time items, in
+the same order as overrun skips, and up to seven codes of each kind can wait. Overrun skips are marked
+earlier, in strobe selection.
 
 ``MON_SHIFT`` trades two errors. The reference must follow the loop's own frequency changes, or a
 frequency transient after lock builds up phase in ``theta`` (about ``dW * sqrt(c) * 2^(MON_SHIFT+1)``
 strobes for a step ``dW`` per sample at ``c`` samples per clock, so 0.5 strobe for 500 ppm at 2 samples per
-symbol in the large build). It must also be slow against the slips it is meant to catch, which therefore
-have to complete within a few hundred clocks. The monitor cannot tell a loop slip from a channel delay
-change of a whole symbol that is that fast, and it reports both.
+symbol in the large build). It must also be slow against the slips it is meant to catch. The monitor
+cannot tell a loop slip from a channel delay change of a whole symbol that is that fast, and it reports
+both.
 
 .. list-table::
    :header-rows: 1
@@ -260,18 +278,106 @@ change of a whole symbol that is that fast, and it reports both.
      - Cause
      - Meaning downstream
    * - ``PKD_SLIP_SKIP``
-     - NCO overrun drop, or monitor phase at ``-SLIP_THR``
+     - NCO overrun drop, or monitor phase at the lower sector edge
      - One symbol is missing before this one
    * - ``PKD_SLIP_INSERT``
-     - Monitor phase at ``+SLIP_THR``
+     - Monitor phase at the upper sector edge
      - This symbol is extra
 
+Mark placement
+~~~~~~~~~~~~~~
+
+A mark can land away from the symbol concerned for three reasons.
+
+* The crossing can fall on a later sample of its clock than the first on-time item, so the mark can be
+  up to one on-time item of the clock early. This happens only when a clock holds two on-time items,
+  below 4 samples per symbol in the large build.
+* The reference moves with the loop during the excursion, so ``theta`` reaches the edge after the
+  strobes have. For an excursion that takes ``t`` clocks from the stable point to the sector edge the
+  delay is about ``t^2 / 2^(MON_SHIFT+1)`` clocks, which is below half a clock for ``t`` up to 16 clocks
+  at the reset ``MON_SHIFT`` of 8.
+* A code that waits for an on-time item lands on the next symbol, which is the symbol concerned when
+  the clock had none.
+
+The bound below holds for injected steps, and for loop slips whose delay stays below one symbol. It is
+the number of on-time items between the mark and the first item past the sector edge, negative when the
+mark is early. The sequencer erases ``SLIP_ERASE`` symbols on each
+side of a repair, and its reset value of 2 covers every entry. The estimate of the first item past the
+edge is taken from the decisions on either side of the mark, so it is exact only where the ramp is
+short (``make test``, ``str_events``, which fails when a mark lies more than 2 items from it).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, samples per symbol
+     - Bound, on-time items
+     - Measured, injected skip and insert (``str_events``)
+   * - small, 2 to 8 (150 Mbaud at 2.13)
+     - 0 to +1
+     - 0 and +2 at 2.13, 0 and 0 at 4, 0 and 0 at 8
+   * - large, 2 to 4 (600 Mbaud at 2.13)
+     - -1 to +1
+     - 0 and -2 at 2.13, 0 and -1 at 4
+   * - large, 4 to 8
+     - 0 to +1
+     - 0 and 0 at 8
+
+The two entries beyond the bound are the inserts at 2.13 samples per symbol, whose ramp lasts 30 symbols.
+Their strobes move by only 1/30 symbol per symbol, so several items near the edge fit both alignments
+almost equally, and the estimate of the first item past the edge is uncertain by about 2 items there.
+No decision near those marks was left wrong outside the repair's erasures.
+
+A loop slip that creeps across the edge over many clocks is marked later, by the delay above, and its
+symbols near the edge are sampled close to half a symbol off, so they can be decided wrong whatever the
+mark. This holds for injected inserts below 2.29 samples per symbol too, because their ramp lasts about
+30 symbols (below). The sequencer erases only ``SLIP_ERASE`` symbols on each side.
+
+Injected steps
+~~~~~~~~~~~~~~
+
 ``STEP_SKIP`` and ``STEP_INSERT`` inject a one-symbol timing step for test. The NCO phase then moves by
-one symbol (``2^31``) in 32 equal parts over the next 32 clocks that carry samples, later (skip) or
-earlier (insert), and the loop discards errors for those clocks and 64 clocks more, so it resumes at the
-new stable point. The ramp is short against the monitor's reference at the reset ``MON_SHIFT`` of 8, so
-the monitor sees nearly the whole symbol. The stream then really lacks or repeats a symbol, and the monitor marks it once
-(``make test``, ``str_events``). A request while an injection runs is ignored.
+one symbol (``2^31``) in equal parts of ``2^(28 - r)`` on each of the next ``2^(3 + r)`` samples, later
+(skip) or earlier (insert). The ramp is added to the step multiples of the lanes, so the strobes of a
+clock stay evenly spread. The rate ``r`` is the fastest that keeps every sample between no strobe and
+one strobe, so the NCO does not overrun on the ramp from about 2.07 samples per symbol up. It is chosen
+from ``STEP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - ``STEP``
+     - ``r``
+     - Ramp, samples
+   * - skip
+     - below ``0x1000_0000``
+     - 1
+     - 16
+   * - skip
+     - ``0x1000_0000`` and above
+     - 0
+     - 8
+   * - insert
+     - up to ``0x2000_0000`` (4 samples per symbol and above)
+     - 0
+     - 8
+   * - insert
+     - up to ``0x3000_0000`` (2.67 and above)
+     - 1
+     - 16
+   * - insert
+     - up to ``0x3800_0000`` (2.29 and above)
+     - 2
+     - 32
+   * - insert
+     - above ``0x3800_0000``
+     - 3
+     - 64
+
+The loop discards errors while the ramp runs and for 64 clocks more, so it resumes at the new stable
+point. The stream then really lacks or repeats a symbol, and the monitor marks it once (``make test``,
+``str_events``). A request while a ramp runs is ignored. Below about 2.07 samples per symbol an injected
+insert can make the NCO overrun, and each overrun is a marked skip.
 
 Lock detector
 -------------
@@ -310,11 +416,23 @@ then restart, and the two averages take the span's sums as
 * ``A_mid = A_mid - (A_mid >> LOCK_AVG) + (S_mid >> LOCK_AVG)``
 
 so that the decision looks at about ``2^(LOCK_AVG+1)`` spans. Reset and ``RESTART`` set both averages to
-zero. ``SPREAD_ON`` and ``SPREAD_MID`` read ``A_on`` and ``A_mid``. From the ``2^LOCK_AVG``-th span after
-reset or ``RESTART`` on, every span closes with a lock decision, compared exactly:
+zero. ``SPREAD_ON`` and ``SPREAD_MID`` read ``A_on`` and ``A_mid``. From the span in which the run has used
+2,048 on-time terms on (span ``2^(11 - LOCK_SPAN)`` with ``LOCK_SPAN`` taken as at least 4, or the first
+span from ``LOCK_SPAN`` 11 up), every span closes with a lock decision, compared exactly:
 
 * unlocked to locked when ``256 * (A_mid - A_on) >= LOCK_ON * A_mid``
 * locked to unlocked when ``256 * (A_mid - A_on) < LOCK_OFF * A_mid``
+
+A decision with ``256 * (A_mid - A_on) + LOCK_ON * A_mid <= 0``, a measure at or below ``-LOCK_ON``,
+means that the on-time strobes sit more than about a quarter symbol from the symbol centres. The loop
+pulls in slowly from there at low roll-off, because the detector slope near half a symbol is as small as
+near the stable point. Unless ``OPEN_LOOP`` is set, the unit then swaps the strobe labels. The next
+on-time strobe is dropped and the parity kept, so the strobe after it, half a symbol later, becomes
+on-time, and ``A_on`` and ``A_mid`` swap their values in the clock after the decision. The stream keeps
+complete pairs, and the dropped strobe carries no slip code, because such a decision always leaves the
+unit unlocked. On noise alone the measure reaches ``-LOCK_ON`` as rarely as ``+LOCK_ON``. The slowest
+case below (QPSK at roll-off 0.05 and 10 dB) locks after 2,563 symbols in the small build, against 3,843
+in a run without the swap at the lower ``LOCK_ON`` of 21.
 
 ``SPANS`` counts the decisions. Earlier spans only fill the averages, because a single span on noise
 alone can come close to ``LOCK_ON``. ``SPREAD_ON`` and ``SPREAD_MID`` take their new values four clocks
@@ -323,14 +441,17 @@ after that. Each sum and each average is below ``2^32``. The products are formed
 halves of ``A_mid`` in four registered 16 x 8 multiplies. The error products are 16 x 16 bits because the
 difference ``d`` is halved.
 
-The reset values are ``LOCK_SPAN`` 8 (256 symbols), ``LOCK_AVG`` 3, ``LOCK_ON`` 24 (0.094) and
-``LOCK_OFF`` 8 (0.031), so the first decision comes 2,048 used symbols after the run starts. After lock the
+The reset values are ``LOCK_SPAN`` 8 (256 symbols), ``LOCK_AVG`` 4, ``LOCK_ON`` 23 (0.090) and
+``LOCK_OFF`` 8 (0.031), so the first decision comes 2,048 used symbols after the run starts and the
+decisions look at about 8,000 symbols. The start of the decisions does not depend on ``LOCK_AVG``,
+because a longer average would otherwise delay the first decision past the lock time bound, while the
+longer average is what keeps the measure on noise alone below half of ``LOCK_ON``. After lock the
 measure ``(A_mid - A_on) / A_mid`` is about 0.3 to 0.5 for QPSK and 8PSK at Es/N0 of 10 dB, and about
 0.2 to 0.35 for 16APSK and 32APSK. On noise alone its mean is zero. The margins below are the
 lowest measure after lock divided by ``LOCK_OFF`` (hold), the lowest measure from the ``2^LOCK_AVG``-th
 decision after lock on divided by ``LOCK_ON`` (acquisition, once the average no longer holds spans from
 before the loop settled), and for noise alone ``LOCK_ON`` divided by the largest measure. Every case runs
-10,240 symbols of 512-symbol frames with a 64-symbol unique word, header runs of 3 and 16 pilots after
+12,800 symbols of 512-symbol frames with a 64-symbol unique word, header runs of 3 and 16 pilots after
 every 128 data symbols, with a clock offset of 100 ppm (``make test``, ``str_lock``). The bound for every
 margin is 2, and the lock time bound is 4,096 symbols.
 
@@ -342,73 +463,79 @@ margin is 2, and the lock time bound is 4,096 symbols.
      - Hold margin
      - Acquisition margin
    * - QPSK, 0.05, 10 dB, 4
-     - 3,843 and 3,849
-     - 4.79 and 4.92
-     - 3.38 and 3.38
+     - 2,563 and 2,569
+     - 5.83 and 5.41
+     - 4.11 and 3.94
    * - QPSK, 0.20, 10 dB, 2.13
      - 2,055 and 2,081
-     - 12.49 and 14.55
-     - 4.85 and 4.85
+     - 11.71 and 14.76
+     - 5.09 and 5.13
    * - QPSK, 0.35, 10 dB, 8
      - 2,050 and 2,053
-     - 15.12 and 15.61
-     - 5.09 and 5.24
+     - 15.27 and 15.57
+     - 5.38 and 5.45
    * - QPSK, 0.05, 13 dB, 4
      - 2,050 and 2,055
-     - 10.58 and 10.94
-     - 3.53 and 4.59
+     - 11.98 and 9.84
+     - 4.17 and 4.79
    * - 8PSK, 0.20, 10 dB, 3
      - 2,052 and 2,057
-     - 14.76 and 14.42
-     - 4.99 and 5.05
+     - 14.94 and 14.58
+     - 5.26 and 5.27
    * - 8PSK, 0.35, 10 dB, 4
      - 2,052 and 2,063
-     - 15.40 and 15.56
-     - 5.13 and 5.27
+     - 15.65 and 15.66
+     - 5.44 and 5.57
    * - 16APSK, 0.05, 16 dB, 2.13
      - 2,055 and 2,079
-     - 8.85 and 2.42
-     - 3.74 and 2.69
+     - 8.49 and 3.40
+     - 4.23 and 3.68
    * - 16APSK, 0.20, 10 dB, 4
      - 2,050 and 2,057
-     - 10.49 and 7.10
-     - 3.50 and 3.23
+     - 10.20 and 6.37
+     - 3.69 and 3.60
    * - 16APSK, 0.35, 10 dB, 3
      - 2,053 and 2,060
-     - 10.41 and 8.81
-     - 3.56 and 3.27
+     - 10.54 and 8.45
+     - 3.78 and 3.57
    * - 32APSK, 0.05, 20 dB, 4
-     - 2,051 and 2,567
-     - 5.18 and 4.24
-     - 2.64 and 2.59
+     - 2,051 and 3,338
+     - 5.30 and 3.82
+     - 2.91 and 3.18
    * - 32APSK, 0.20, 10 dB, 8
      - 2,049 and 2,051
-     - 5.87 and 7.44
-     - 2.35 and 2.48
+     - 5.48 and 7.61
+     - 2.43 and 2.70
    * - 32APSK, 0.35, 10 dB, 2.13
      - 2,055 and 2,080
-     - 4.87 and 6.56
-     - 2.10 and 2.40
+     - 5.05 and 6.14
+     - 2.25 and 2.50
    * - 32APSK, 0.35, 10 dB, 4
      - 2,050 and 2,058
-     - 6.72 and 6.48
-     - 2.24 and 2.16
+     - 6.92 and 6.75
+     - 2.42 and 2.45
    * - 32APSK, 0.35, 20 dB, 4
      - 2,050 and 2,056
-     - 9.17 and 8.91
-     - 3.06 and 2.97
-   * - Noise alone through the matched filter (roll-off 0.2, 2.13 samples per symbol), 514 and 512
+     - 9.41 and 9.35
+     - 3.30 and 3.25
+   * - Noise alone through the matched filter (roll-off 0.2, 2.13 samples per symbol), 513 and 511
        decisions
      - never locked
      - not applicable
-     - ``LOCK_ON`` is 1.85 and 1.91 times the largest measure (13.0 and 12.6 in 1/256)
+     - ``LOCK_ON`` is 2.20 and 2.61 times the largest measure (10.4 and 8.8 in 1/256)
 
-At roll-off 0.05 and Es/N0 of 10 dB the Gardner loop itself holds timing poorly on 8PSK to 32APSK data,
-because its detector slope falls with the roll-off while the self-noise of the ring changes does not. The
-measure then sinks for several spans at a time, and on 32APSK it turns negative, which happens only when
-the strobes sit near the midpoints, so the detector follows the loop out of lock. These cases are kept in
-their own test as a known issue (``make test``, ``str_lock_low_rolloff``), with the same bounds and
-settings.
+The largest measure on noise alone changes with the noise draw. It lay between 8.2 and 10.7 (in 1/256)
+in the four draws run while these settings were chosen, so ``LOCK_ON`` keeps a margin of at least 2.15
+over all of them.
+
+At roll-off 0.05 and Es/N0 of 10 dB the Gardner loop itself holds timing poorly on 16APSK and 32APSK
+data. The detector's S-curve falls in proportion to the roll-off (a slope of 0.13 against 0.91 per
+symbol at 0.35, for a signal of unit power), while the noise in its output near zero frequency, which is
+what the loop integrates, is set by the thermal noise and stays the same. Its ratio to the slope is
+about 7 times that at roll-off 0.35, so at the settings above the timing wanders by 0.1 to 0.27 symbol
+rms in 64-symbol blocks, and the measure sinks whenever the strobes pass a quarter symbol. These cases
+are kept in their own test as a known issue (``make test``, ``str_lock_low_rolloff``), with the same
+bounds and settings.
 
 .. list-table::
    :header-rows: 1
@@ -419,20 +546,29 @@ settings.
      - Acquisition margin
    * - 8PSK, 0.05, 10 dB, 3
      - 2,051 and 2,062
-     - 5.69 and 6.41
-     - 1.90 and 2.14
+     - 7.97 and 8.46
+     - 2.80 and 3.33
    * - 16APSK, 0.05, 10 dB, 2.13
-     - 2,056 and 3,106
-     - 8.53 and 4.11
-     - 3.02 and 2.46
+     - 2,056 and 2,337
+     - 6.13 and -1.75
+     - 2.13 and 0.77, lock lost 0 and 1 times
    * - 32APSK, 0.05, 10 dB, 4
-     - 2,050 and 2,056
-     - -1.08 and 1.79
-     - 0.02 and 1.57, lock lost 2 and 0 times
+     - 2,050 and 3,847
+     - 0.16 and 3.30
+     - 0.09 and 2.43, lock lost 2 and 0 times
    * - 32APSK, 0.05, 10 dB, 2.13
-     - 2,055 and 4,905
-     - -2.33 and 3.12
-     - -0.78 and 1.98, lock lost 1 and 0 times
+     - 2,055 and 2,339
+     - -0.68 and -2.55
+     - -0.24 and -0.82, lock lost 1 and 1 times
+
+Runs of this test with other loop shifts did not remove the failures. ``KI_SHIFT`` 2 larger cut the
+wander to 0.07 to 0.1 symbol rms on most cases, but a loop that narrow takes longer than the lock time
+bound to pull in from some starting phases, and ``KP_SHIFT`` 1 and ``KI_SHIFT`` 3 larger failed in the
+same way. A trial version of the unit that narrowed the loop by 1 or 2 steps of ``KP_SHIFT`` (and
+twice that of ``KI_SHIFT``) once locked failed on the same test. A prefilter ``(1 - z^-2)^k`` before the
+detector lowers the ratio of noise to slope by only 20 to 35 percent in a NumPy evaluation, so it was
+not built. A narrow tracking loop needs an
+acquisition that does not depend on the loop, such as a timing estimate from the unique word.
 
 Erasures, reset and restart
 ---------------------------

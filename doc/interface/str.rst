@@ -90,26 +90,31 @@ Offsets are from the block base ``0x0800``.
    * - ``0x008``
      - 27:20
      - ``SLIP_THR``
-     - 96
+     - 80
      - RW
      - FRONT
-     - Phase monitor threshold in 1/64 strobe. The reset value is 1.5 strobes, 0.75 symbol. Use 65
-       to 127.
+     - Phase monitor threshold for crossing back over the sector edge of the last slip, in 1/64
+       strobe. The reset value is 1.25 strobes, so a swing of a quarter strobe on the edge counts no
+       pair. Use 64 to 127, and values below 64 act as 64.
    * - ``0x008``
      - 30:28
      - ``LOCK_AVG``
-     - 3
+     - 4
      - RW
      - FRONT
      - Averaging shift of the lock detector. Each span moves the averages by ``2^-LOCK_AVG`` of the
-       way to the span's sums, and decisions start at the ``2^LOCK_AVG``-th span of a run.
+       way to the span's sums. Decisions start at the span in which the run has used 2,048 on-time
+       symbols, whatever ``LOCK_AVG``.
    * - ``0x00C``
      - 7:0
      - ``LOCK_ON``
-     - 24
+     - 23
      - RW
      - FRONT
      - Lock is gained when ``256 * (SPREAD_MID - SPREAD_ON) >= LOCK_ON * SPREAD_MID`` at a decision.
+       When ``256 * (SPREAD_MID - SPREAD_ON) + LOCK_ON * SPREAD_MID <= 0`` and ``OPEN_LOOP`` is
+       clear, the on-time and midpoint labels swap (one on-time strobe is dropped) and ``SPREAD_ON``
+       and ``SPREAD_MID`` swap values.
    * - ``0x00C``
      - 15:8
      - ``LOCK_OFF``
@@ -169,14 +174,16 @@ Offsets are from the block base ``0x0800``.
      - 0
      - RO
      - status
-     - Average of the timing error magnitude at the on-time phase, updated at every span.
+     - Average of the timing error magnitude at the on-time phase, updated at every span and
+       swapped with the labels.
    * - ``0x18C``
      - 31:0
      - ``SPREAD_MID``
      - 0
      - RO
      - status
-     - Average of the timing error magnitude at the midpoint phase, updated at every span.
+     - Average of the timing error magnitude at the midpoint phase, updated at every span and
+       swapped with the labels.
    * - ``0x190``
      - 0
      - ``LOCK``

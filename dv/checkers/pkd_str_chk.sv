@@ -15,17 +15,22 @@ module pkd_str_chk #(
     input logic        [         2:0] str_evt_skip,
     input logic        [         2:0] str_evt_insert,
     input logic        [   CNT_W-1:0] str_cnt_s5,
-    input logic        [LANES*33-1:0] str_step_mult,
+    input logic        [        30:0] str_step_used,
     input logic signed [        28:0] str_kick,
     input logic                       str_restart_r,
     input logic                       str_mon_skip,
     input logic                       str_mon_insert,
+    input logic                       str_mon_back_up,
+    input logic                       str_mon_back_down,
+    input logic        [         2:0] str_mon_skip_pend,
+    input logic        [         2:0] str_mon_ins_pend,
     input logic                       str_lock,
     input logic        [         7:0] str_spans,
     input logic        [   CNT_W-1:0] str_lock_used,
     input logic                       str_lock_update,
     input logic        [        31:0] str_spread_on,
-    input logic        [        31:0] str_spread_mid
+    input logic        [        31:0] str_spread_mid,
+    input logic                       str_swap
 );
 
   localparam logic [30:0] STEP_MIN = 31'h0C00_0000;
@@ -99,8 +104,7 @@ module pkd_str_chk #(
 
   a_step_clamped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_step_mult[30:0] >= STEP_MIN && str_step_mult[30:0] <= STEP_MAX && !str_step_mult[32] &&
-      !str_step_mult[31]);
+      str_step_used >= STEP_MIN && str_step_used <= STEP_MAX);
 
   a_kick_clamped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,6 +112,14 @@ module pkd_str_chk #(
 
   a_monitor_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) !(str_mon_skip && str_mon_insert));
+
+  // Only the edge of the last slip is moved out, and monitor marks find an item before they pile up
+  a_monitor_one_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) !(str_mon_back_up && str_mon_back_down));
+
+  a_marks_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_mon_skip_pend != 3'd7 && str_mon_ins_pend != 3'd7);
 
   // Lock moves only with a span decision or a restart, and a clock completes at most half its items
   a_lock_at_span :
@@ -117,37 +129,42 @@ module pkd_str_chk #(
   a_lock_symbols :
   assert property (@(posedge clk) disable iff (!rst_n) str_lock_used <= (LANES + 1) / 2);
 
-  // The averages move only at a span update or a restart
+  // The averages move only at a span update, a label swap or a restart
   a_average_at_span :
   assert property (@(posedge clk) disable iff (!rst_n)
       $changed(str_spread_on) || $changed(str_spread_mid) |-> $past(str_lock_update) ||
-      $past(str_restart_r));
+      $past(str_swap) || $past(str_restart_r));
 
 endmodule
 
 bind pkd_str pkd_str_chk #(
     .LANES(LANES)
 ) u_pkd_str_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .str_t2_cnt     (str_t2_cnt),
-    .str_t2_i       (str_t2_i),
-    .str_t2_q       (str_t2_q),
-    .str_t2_tag     (str_t2_tag),
-    .str_t2_mid     (str_t2_mid),
-    .str_t2_slip    (str_t2_slip),
-    .str_evt_skip   (str_evt_skip),
-    .str_evt_insert (str_evt_insert),
-    .str_cnt_s5     (str_cnt_s5),
-    .str_step_mult  (str_step_mult),
-    .str_kick       (str_kick),
-    .str_restart_r  (str_restart_r),
-    .str_mon_skip   (str_mon_skip),
-    .str_mon_insert (str_mon_insert),
-    .str_lock       (str_lock),
-    .str_spans      (u_lock.str_spans),
-    .str_lock_used  (u_lock.str_n_l4),
-    .str_lock_update(u_lock.str_close_l7),
-    .str_spread_on  (u_lock.str_spread_on),
-    .str_spread_mid (u_lock.str_spread_mid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .str_t2_cnt       (str_t2_cnt),
+    .str_t2_i         (str_t2_i),
+    .str_t2_q         (str_t2_q),
+    .str_t2_tag       (str_t2_tag),
+    .str_t2_mid       (str_t2_mid),
+    .str_t2_slip      (str_t2_slip),
+    .str_evt_skip     (str_evt_skip),
+    .str_evt_insert   (str_evt_insert),
+    .str_cnt_s5       (str_cnt_s5),
+    .str_step_used    (u_loop.str_step_used),
+    .str_kick         (str_kick),
+    .str_restart_r    (str_restart_r),
+    .str_mon_skip     (str_mon_skip),
+    .str_mon_insert   (str_mon_insert),
+    .str_mon_back_up  (u_loop.str_mon_back_up),
+    .str_mon_back_down(u_loop.str_mon_back_down),
+    .str_mon_skip_pend(str_mon_skip_pend),
+    .str_mon_ins_pend (str_mon_ins_pend),
+    .str_lock         (str_lock),
+    .str_spans        (u_lock.str_spans),
+    .str_lock_used    (u_lock.str_n_l4),
+    .str_lock_update  (u_lock.str_close_l7),
+    .str_spread_on    (u_lock.str_spread_on),
+    .str_spread_mid   (u_lock.str_spread_mid),
+    .str_swap         (str_swap)
 );

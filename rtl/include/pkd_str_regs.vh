@@ -48,8 +48,8 @@ localparam integer PKD_STR_PHASE_INIT_W = 16;
 
 // Configuration reset values and defined bits, word 0 in the low bits
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_RESET = {
-  32'h0000_0818,
-  32'h3608_0000,
+  32'h0000_0817,
+  32'h4508_0000,
   32'h828A_2000,
   32'h4000_0000
 };

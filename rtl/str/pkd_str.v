@@ -58,6 +58,14 @@ module pkd_str (
   localparam integer STEP_MUL_W = 33;
   localparam integer KICK_W = 29;
   localparam integer FARROW_DEPTH = 8;
+  localparam integer MARK_STAGE = 1;
+  localparam integer INJ_W = 8;
+  localparam [31:0] INJ_STEP_QUARTER = 32'h1000_0000;
+  localparam [31:0] INJ_STEP_HALF = 32'h2000_0000;
+  localparam [31:0] INJ_STEP_3_4 = 32'h3000_0000;
+  localparam [31:0] INJ_STEP_7_8 = 32'h3800_0000;
+  localparam integer PEND_W = 3;
+  localparam [PEND_W-1:0] PEND_MAX = 3'd7;
 
   integer j;
   genvar lane;
@@ -112,13 +120,35 @@ module pkd_str (
     end
   end
 
+  // Choose the ramp rates of injected steps, the fastest that keep every sample between zero and
+  // one strobe, so the NCO cannot overrun on an insert ramp above 2 samples per symbol
+  reg [1:0] str_inj_rate_skip_r;
+  reg [1:0] str_inj_rate_insert_r;
+
+  always @(posedge clk) begin
+    str_inj_rate_skip_r <= (str_step_nom_r < INJ_STEP_QUARTER) ? 2'd1 : 2'd0;
+    if (str_step_nom_r <= INJ_STEP_HALF) begin
+      str_inj_rate_insert_r <= 2'd0;
+    end else if (str_step_nom_r <= INJ_STEP_3_4) begin
+      str_inj_rate_insert_r <= 2'd1;
+    end else if (str_step_nom_r <= INJ_STEP_7_8) begin
+      str_inj_rate_insert_r <= 2'd2;
+    end else begin
+      str_inj_rate_insert_r <= 2'd3;
+    end
+  end
+
   // NCO, strobe selection and packing
-  wire [LANES*STEP_MUL_W-1:0] str_step_mult;
+  wire str_swap;
+  wire [LANES*STEP_MUL_W-1:0] str_nco_mult;
   wire signed [KICK_W-1:0] str_kick;
   wire str_mon_skip;
   wire str_mon_insert;
   wire [CNT_W-1:0] str_nco_cnt_s1;
-  wire signed [KICK_W-1:0] str_nco_kick_s1;
+  wire signed [KICK_W+2:0] str_nco_kick_s1;
+  wire [INJ_W-1:0] str_inj_next;
+  wire str_inj_dir_next;
+  wire [1:0] str_inj_rate_next;
   wire str_hold;
   wire [CNT_W-1:0] str_cnt_s5;
   wire [LANES*64-1:0] str_tap_i_s5;
@@ -132,35 +162,40 @@ module pkd_str (
       .LANES(LANES),
       .CNT_W(CNT_W),
       .STEP_MUL_W(STEP_MUL_W),
-      .KICK_W(KICK_W)
+      .KICK_W(KICK_W),
+      .INJ_W(INJ_W)
   ) u_nco (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .mf_smp_cnt       (mf_smp_cnt),
-      .mf_smp_i         (mf_smp_i),
-      .mf_smp_q         (mf_smp_q),
-      .mf_smp_tag       (mf_smp_tag),
-      .str_restart      (str_restart_r),
-      .str_inject_skip  (str_inject_skip_r),
-      .str_inject_insert(str_inject_insert_r),
-      .str_phase_init   (str_phase_init_r),
-      .str_recip        (str_recip_r),
-      .str_mu_force     (str_mu_force_r),
-      .str_mu_value     (str_mu_value_r),
-      .str_step_mult    (str_step_mult),
-      .str_kick         (str_kick),
-      .str_mon_skip     (str_mon_skip),
-      .str_mon_insert   (str_mon_insert),
-      .str_nco_cnt_s1   (str_nco_cnt_s1),
-      .str_nco_kick_s1  (str_nco_kick_s1),
-      .str_hold         (str_hold),
-      .str_cnt_s5       (str_cnt_s5),
-      .str_tap_i_s5     (str_tap_i_s5),
-      .str_tap_q_s5     (str_tap_q_s5),
-      .str_mu_s5        (str_mu_s5),
-      .str_tag_s5       (str_tag_s5),
-      .str_mid_s5       (str_mid_s5),
-      .str_slip_s5      (str_slip_s5)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mf_smp_cnt         (mf_smp_cnt),
+      .mf_smp_i           (mf_smp_i),
+      .mf_smp_q           (mf_smp_q),
+      .mf_smp_tag         (mf_smp_tag),
+      .str_restart        (str_restart_r),
+      .str_inject_skip    (str_inject_skip_r),
+      .str_inject_insert  (str_inject_insert_r),
+      .str_swap           (str_swap),
+      .str_phase_init     (str_phase_init_r),
+      .str_recip          (str_recip_r),
+      .str_mu_force       (str_mu_force_r),
+      .str_mu_value       (str_mu_value_r),
+      .str_inj_rate_skip  (str_inj_rate_skip_r),
+      .str_inj_rate_insert(str_inj_rate_insert_r),
+      .str_nco_mult       (str_nco_mult),
+      .str_kick           (str_kick),
+      .str_nco_cnt_s1     (str_nco_cnt_s1),
+      .str_nco_kick_s1    (str_nco_kick_s1),
+      .str_inj_next       (str_inj_next),
+      .str_inj_dir_next   (str_inj_dir_next),
+      .str_inj_rate_next  (str_inj_rate_next),
+      .str_hold           (str_hold),
+      .str_cnt_s5         (str_cnt_s5),
+      .str_tap_i_s5       (str_tap_i_s5),
+      .str_tap_q_s5       (str_tap_q_s5),
+      .str_mu_s5          (str_mu_s5),
+      .str_tag_s5         (str_tag_s5),
+      .str_mid_s5         (str_mid_s5),
+      .str_slip_s5        (str_slip_s5)
   );
 
   // Interpolate I and Q in every lane
@@ -204,6 +239,52 @@ module pkd_str (
     end
   end
 
+  // Mark monitor slips on the items of the NCO clock whose phase crossed the sector edge. The
+  // monitor decides MARK_STAGE + 6 clocks after that NCO clock, when its items sit in this stage.
+  wire [31:0] str_mark_cnt = {{(32 - CNT_W) {1'b0}}, str_cnt_pipe[CNT_W*MARK_STAGE+:CNT_W]};
+  reg [PEND_W-1:0] str_mon_skip_pend;
+  reg [PEND_W-1:0] str_mon_ins_pend;
+  reg [PEND_W-1:0] str_mon_skip_v;
+  reg [PEND_W-1:0] str_mon_ins_v;
+  reg [2*LANES-1:0] str_mark_slip_v;
+
+  always @(*) begin
+    str_mon_skip_v  = str_mon_skip_pend;
+    str_mon_ins_v   = str_mon_ins_pend;
+    str_mark_slip_v = str_slip_dly[MARK_STAGE];
+    if (str_mon_skip && (str_mon_skip_v != PEND_MAX)) begin
+      str_mon_skip_v = str_mon_skip_v + 1'b1;
+    end
+    if (str_mon_insert && (str_mon_ins_v != PEND_MAX)) begin
+      str_mon_ins_v = str_mon_ins_v + 1'b1;
+    end
+    for (j = 0; j < LANES; j = j + 1) begin
+      if ((j < str_mark_cnt) && !str_mid_dly[MARK_STAGE][j] &&
+          (str_mark_slip_v[2*j+:2] == PKD_SLIP_NONE)) begin
+        if (str_mon_skip_v != {PEND_W{1'b0}}) begin
+          str_mark_slip_v[2*j+:2] = PKD_SLIP_SKIP;
+          str_mon_skip_v = str_mon_skip_v - 1'b1;
+        end else if (str_mon_ins_v != {PEND_W{1'b0}}) begin
+          str_mark_slip_v[2*j+:2] = PKD_SLIP_INSERT;
+          str_mon_ins_v = str_mon_ins_v - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_mon_skip_pend <= {PEND_W{1'b0}};
+      str_mon_ins_pend  <= {PEND_W{1'b0}};
+    end else if (str_restart_r) begin
+      str_mon_skip_pend <= {PEND_W{1'b0}};
+      str_mon_ins_pend  <= {PEND_W{1'b0}};
+    end else begin
+      str_mon_skip_pend <= str_mon_skip_v;
+      str_mon_ins_pend  <= str_mon_ins_v;
+    end
+  end
+
   always @(posedge clk) begin
     str_tag_dly[0]  <= str_tag_s5;
     str_mid_dly[0]  <= str_mid_s5;
@@ -211,7 +292,7 @@ module pkd_str (
     for (j = 1; j < FARROW_DEPTH; j = j + 1) begin
       str_tag_dly[j]  <= str_tag_dly[j-1];
       str_mid_dly[j]  <= str_mid_dly[j-1];
-      str_slip_dly[j] <= str_slip_dly[j-1];
+      str_slip_dly[j] <= (j == MARK_STAGE + 1) ? str_mark_slip_v : str_slip_dly[j-1];
     end
   end
 
@@ -289,35 +370,39 @@ module pkd_str (
       .LANES(LANES),
       .CNT_W(CNT_W),
       .STEP_MUL_W(STEP_MUL_W),
-      .KICK_W(KICK_W)
+      .KICK_W(KICK_W),
+      .INJ_W(INJ_W)
   ) u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .str_restart    (str_restart_r),
-      .str_step_nom   (str_step_nom_r),
-      .str_kp_shift   (str_kp_shift_r),
-      .str_ki_shift   (str_ki_shift_r),
-      .str_open_loop  (str_open_loop_r),
-      .str_mon_shift  (str_mon_shift_r),
-      .str_slip_thr   (str_slip_thr_r),
-      .str_hold       (str_hold),
-      .str_out_cnt    (str_t2_cnt),
-      .str_out_i      (str_t2_i),
-      .str_out_q      (str_t2_q),
-      .str_out_tag    (str_t2_tag),
-      .str_out_mid    (str_t2_mid),
-      .str_out_slip   (str_t2_slip),
-      .str_nco_cnt_s1 (str_nco_cnt_s1),
-      .str_nco_kick_s1(str_nco_kick_s1),
-      .str_step_mult  (str_step_mult),
-      .str_kick       (str_kick),
-      .str_mon_skip   (str_mon_skip),
-      .str_mon_insert (str_mon_insert),
-      .str_lock       (str_lock),
-      .str_freq       (str_freq),
-      .str_step_now   (str_step_now),
-      .str_monitor    (str_monitor),
-      .str_error      (str_error)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .str_restart      (str_restart_r),
+      .str_step_nom     (str_step_nom_r),
+      .str_kp_shift     (str_kp_shift_r),
+      .str_ki_shift     (str_ki_shift_r),
+      .str_open_loop    (str_open_loop_r),
+      .str_mon_shift    (str_mon_shift_r),
+      .str_slip_thr     (str_slip_thr_r),
+      .str_hold         (str_hold),
+      .str_out_cnt      (str_t2_cnt),
+      .str_out_i        (str_t2_i),
+      .str_out_q        (str_t2_q),
+      .str_out_tag      (str_t2_tag),
+      .str_out_mid      (str_t2_mid),
+      .str_out_slip     (str_t2_slip),
+      .str_nco_cnt_s1   (str_nco_cnt_s1),
+      .str_nco_kick_s1  (str_nco_kick_s1),
+      .str_inj_next     (str_inj_next),
+      .str_inj_dir_next (str_inj_dir_next),
+      .str_inj_rate_next(str_inj_rate_next),
+      .str_nco_mult     (str_nco_mult),
+      .str_kick         (str_kick),
+      .str_mon_skip     (str_mon_skip),
+      .str_mon_insert   (str_mon_insert),
+      .str_lock         (str_lock),
+      .str_freq         (str_freq),
+      .str_step_now     (str_step_now),
+      .str_monitor      (str_monitor),
+      .str_error        (str_error)
   );
 
   // Compare the timing error at the on-time and midpoint phases
@@ -328,6 +413,7 @@ module pkd_str (
       .clk           (clk),
       .rst_n         (rst_n),
       .str_restart   (str_restart_r),
+      .str_open_loop (str_open_loop_r),
       .str_lock_span (str_lock_span_r),
       .str_lock_avg  (str_lock_avg_r),
       .str_lock_on   (str_lock_on_r),
@@ -341,7 +427,8 @@ module pkd_str (
       .str_lock      (str_lock),
       .str_spread_on (str_spread_on),
       .str_spread_mid(str_spread_mid),
-      .str_spans     (str_spans)
+      .str_spans     (str_spans),
+      .str_swap      (str_swap)
   );
 
   // Pack the status words

@@ -7,6 +7,7 @@ module pkd_str_lock #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                str_restart,
+    input  wire                str_open_loop,
     input  wire [         3:0] str_lock_span,
     input  wire [         2:0] str_lock_avg,
     input  wire [         7:0] str_lock_on,
@@ -20,7 +21,8 @@ module pkd_str_lock #(
     output reg                 str_lock,
     output reg  [        31:0] str_spread_on,
     output reg  [        31:0] str_spread_mid,
-    output reg  [         7:0] str_spans
+    output reg  [         7:0] str_spans,
+    output reg                 str_swap
 );
 
   // The shared definitions are used only in part here
@@ -39,6 +41,7 @@ module pkd_str_lock #(
   localparam integer PAIR_W = 17;
   localparam [3:0] SPAN_MIN = 4'd4;
   localparam integer WARM_W = 8;
+  localparam [3:0] WARM_LOG = 4'd11;
   localparam integer THR_W = 8;
   localparam integer HALF_W = 16;
   localparam integer MUL_W = HALF_W + THR_W;
@@ -387,7 +390,9 @@ module pkd_str_lock #(
   wire [ACC_W:0] str_avg_on_next = $signed({1'b0, str_spread_on}) + str_step_on_l7;
   wire [ACC_W:0] str_avg_mid_next = $signed({1'b0, str_spread_mid}) + str_step_mid_l7;
   // verilator lint_on UNUSEDSIGNAL
-  wire [WARM_W-1:0] str_warm_need = {{(WARM_W - 1) {1'b0}}, 1'b1} << str_lock_avg;
+  // Decisions start once 2^WARM_LOG on-time terms have been used, whatever the averaging shift
+  wire [WARM_W-1:0] str_warm_need = (str_span_eff >= WARM_LOG) ? {{(WARM_W - 1) {1'b0}}, 1'b1} :
+      ({{(WARM_W - 1) {1'b0}}, 1'b1} << (WARM_LOG - str_span_eff));
   wire str_warm_full = &str_warm;
 
   always @(posedge clk or negedge rst_n) begin
@@ -406,6 +411,10 @@ module pkd_str_lock #(
       str_spread_mid <= str_avg_mid_next[ACC_W-1:0];
       str_warm       <= str_warm_full ? str_warm : str_warm + 1'b1;
       str_eval_l8    <= str_warm_full || (str_warm + 1'b1 >= str_warm_need);
+    end else if (str_swap) begin
+      str_spread_on  <= str_spread_mid;
+      str_spread_mid <= str_spread_on;
+      str_eval_l8    <= 1'b0;
     end else begin
       str_eval_l8 <= 1'b0;
     end
@@ -433,6 +442,9 @@ module pkd_str_lock #(
   reg str_gain_l12;
   reg str_gain_l13;
   reg str_gain_l14;
+  reg str_swap_l12;
+  reg str_swap_l13;
+  reg str_swap_l14;
   reg [CMP_W-1:0] str_off_l13;
   reg str_loss_l14;
 
@@ -465,32 +477,42 @@ module pkd_str_lock #(
 
     str_diff_l12 <= str_diff_l11;
     str_gain_l12 <= str_diff_l11 >= $signed(str_on_l11);
+    str_swap_l12 <= str_diff_l11 + $signed(str_on_l11) <= $signed({CMP_W{1'b0}});
     str_off_lo_l12 <= str_off_lo_l11;
     str_off_hi_l12 <= str_hi_l11 * str_lock_off;
 
     str_diff_l13 <= str_diff_l12;
     str_gain_l13 <= str_gain_l12;
+    str_swap_l13 <= str_swap_l12;
     str_off_l13 <= {1'b0, str_off_hi_l12, 16'd0} + {{(CMP_W - MUL_W) {1'b0}}, str_off_lo_l12};
 
     str_gain_l14 <= str_gain_l13;
+    str_swap_l14 <= str_swap_l13;
     str_loss_l14 <= str_diff_l13 < $signed(str_off_l13);
   end
 
-  // Decide lock with hysteresis
+  // Decide lock with hysteresis. A measure at or below -LOCK_ON means the on-time strobes sit more
+  // than a quarter symbol off, so the strobe labels swap, which moves the timing by half a symbol,
+  // and the averages swap with them. An open loop keeps the strobe sequence of the NCO alone.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       str_lock  <= 1'b0;
       str_spans <= 8'd0;
+      str_swap  <= 1'b0;
     end else if (str_restart) begin
       str_lock  <= 1'b0;
       str_spans <= 8'd0;
+      str_swap  <= 1'b0;
     end else if (str_eval_pipe[5]) begin
       str_spans <= str_spans + 1'b1;
+      str_swap  <= str_swap_l14 && !str_open_loop;
       if (!str_lock && str_gain_l14) begin
         str_lock <= 1'b1;
       end else if (str_lock && str_loss_l14) begin
         str_lock <= 1'b0;
       end
+    end else begin
+      str_swap <= 1'b0;
     end
   end
 

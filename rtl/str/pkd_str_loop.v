@@ -4,7 +4,8 @@ module pkd_str_loop #(
     parameter integer LANES = 4,
     parameter integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1,
     parameter integer STEP_MUL_W = 33,
-    parameter integer KICK_W = 29
+    parameter integer KICK_W = 29,
+    parameter integer INJ_W = 8
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -23,8 +24,11 @@ module pkd_str_loop #(
     input  wire        [           LANES-1:0] str_out_mid,
     input  wire        [         2*LANES-1:0] str_out_slip,
     input  wire        [           CNT_W-1:0] str_nco_cnt_s1,
-    input  wire signed [          KICK_W-1:0] str_nco_kick_s1,
-    output reg         [LANES*STEP_MUL_W-1:0] str_step_mult,
+    input  wire signed [          KICK_W+2:0] str_nco_kick_s1,
+    input  wire        [           INJ_W-1:0] str_inj_next,
+    input  wire                               str_inj_dir_next,
+    input  wire        [                 1:0] str_inj_rate_next,
+    output reg         [LANES*STEP_MUL_W-1:0] str_nco_mult,
     output reg signed  [          KICK_W-1:0] str_kick,
     output reg                                str_mon_skip,
     output reg                                str_mon_insert,
@@ -56,6 +60,10 @@ module pkd_str_loop #(
   localparam [STEP_W-1:0] STEP_MIN = 31'h0C00_0000;
   localparam [STEP_W-1:0] STEP_MAX = 31'h6FFF_FFFF;
   localparam signed [MON_W-1:0] MON_SYMBOL = 36'sh0_8000_0000;
+  localparam signed [MON_W-1:0] MON_HALF = 36'sh0_4000_0000;
+  localparam signed [MON_W-1:0] MON_SETTLED = 36'sh0_2000_0000;
+  localparam [7:0] MON_THR_MIN = 8'd64;
+  localparam [4:0] INJ_LOG = 5'd28;
   localparam signed [ERR_W+7:0] KICK_FULL_MAX = 44'sd134217727;
   localparam signed [ERR_W+7:0] KICK_FULL_MIN = -44'sd134217728;
   localparam signed [ERR_W+15:0] INC_FULL_MAX = 52'sh07_FFFF_FFFF;
@@ -328,47 +336,80 @@ module pkd_str_loop #(
     end
   end
 
-  // Form the step multiples for the lanes
+  // Form the step multiples for the lanes, and add the injected ramp for the NCO
+  reg [STEP_W-1:0] str_step_used;
   reg [LANES*STEP_MUL_W-1:0] str_step_mult_v;
   reg [LANES*STEP_MUL_W-1:0] str_step_mult_min_v;
+  reg [LANES*STEP_MUL_W-1:0] str_nco_mult_v;
+  reg [INJ_W-1:0] str_inj_lanes_v;
+  reg [STEP_MUL_W-1:0] str_inj_add_v;
 
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin
       str_step_mult_v[STEP_MUL_W*k+:STEP_MUL_W] = str_step_g7 * (k + 1);
       str_step_mult_min_v[STEP_MUL_W*k+:STEP_MUL_W] = STEP_MIN * (k + 1);
+      if (str_inj_next > k[INJ_W-1:0]) begin
+        str_inj_lanes_v = k[INJ_W-1:0] + 1'b1;
+      end else begin
+        str_inj_lanes_v = str_inj_next;
+      end
+      str_inj_add_v = {{(STEP_MUL_W - INJ_W) {1'b0}}, str_inj_lanes_v} <<
+          (INJ_LOG - {3'd0, str_inj_rate_next});
+      if (str_inj_dir_next) begin
+        str_nco_mult_v[STEP_MUL_W*k+:STEP_MUL_W] = str_step_mult_v[STEP_MUL_W*k+:STEP_MUL_W] +
+            str_inj_add_v;
+      end else begin
+        str_nco_mult_v[STEP_MUL_W*k+:STEP_MUL_W] = str_step_mult_v[STEP_MUL_W*k+:STEP_MUL_W] -
+            str_inj_add_v;
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      str_step_mult <= str_step_mult_min_v;
+      str_step_used <= STEP_MIN;
+      str_nco_mult  <= str_step_mult_min_v;
     end else begin
-      str_step_mult <= str_step_mult_v;
+      str_step_used <= str_step_g7;
+      str_nco_mult  <= str_nco_mult_v;
     end
   end
 
-  assign str_step_now = {1'b0, str_step_mult[STEP_W-1:0]};
+  assign str_step_now = {1'b0, str_step_used};
 
   // Phase monitor against a slow second-order reference
   reg signed [STEP_MUL_W:0] str_mon_dev_m1;
   reg [CNT_W-1:0] str_mon_cnt_m1;
-  reg signed [KICK_W-1:0] str_mon_kick_m1;
+  reg signed [KICK_W+2:0] str_mon_kick_m1;
   reg signed [MON_W-1:0] str_mon_adv_m2;
-  reg signed [KICK_W-1:0] str_mon_kick_m2;
+  reg signed [KICK_W+2:0] str_mon_kick_m2;
   reg signed [MON_W-1:0] str_mon_x_m3;
   reg signed [MON_W-1:0] str_mon_leak;
   reg signed [MON_W-1:0] str_mon_y_m4;
   reg signed [MON_W-1:0] str_mon_phase;
   reg signed [FRQ_W-1:0] str_mon_freq;
   wire signed [STEP_MUL_W:0] str_mon_used = $signed(
-      {2'b00, str_step_mult[STEP_W-1:0]}
+      {2'b00, str_step_used}
   ) - $signed(
       {2'b00, str_step_nom}
   );
   wire [5:0] str_mon_fshift = {1'b0, str_mon_shift, 1'b0} + 6'd2;
-  wire signed [MON_W-1:0] str_mon_thr = $signed({4'd0, str_slip_thr, 24'd0});
-  wire str_mon_up = str_mon_phase >= str_mon_thr;
-  wire str_mon_down = str_mon_phase <= -str_mon_thr;
+
+  // Count a slip where the phase leaves the sector of half a symbol around the reference. Crossing
+  // back over the edge of the last slip takes SLIP_THR, so that a phase hovering on the edge gives
+  // matched pairs rather than a pair every clock.
+  reg str_mon_back_up;
+  reg str_mon_back_down;
+  wire [7:0] str_mon_thr_back = (str_slip_thr < MON_THR_MIN) ? MON_THR_MIN : str_slip_thr;
+  wire signed [MON_W-1:0] str_mon_thr_up = str_mon_back_up ? $signed(
+      {4'd0, str_mon_thr_back, 24'd0}
+  ) : MON_HALF;
+  wire signed [MON_W-1:0] str_mon_thr_down = str_mon_back_down ? $signed(
+      {4'd0, str_mon_thr_back, 24'd0}
+  ) : MON_HALF;
+  wire str_mon_up = str_mon_phase >= str_mon_thr_up;
+  wire str_mon_down = str_mon_phase <= -str_mon_thr_down;
+  wire str_mon_settled = (str_mon_phase < MON_SETTLED) && (str_mon_phase > -MON_SETTLED);
   wire signed [MON_W-1:0] str_mon_wrap = str_mon_up ? -MON_SYMBOL :
       str_mon_down ? MON_SYMBOL : {MON_W{1'b0}};
   // The increment is the phase shifted down by at least two, so its top bits are sign copies
@@ -382,27 +423,34 @@ module pkd_str_loop #(
     str_mon_kick_m1 <= str_nco_kick_s1;
     str_mon_adv_m2 <= str_mon_dev_m1 * $signed({1'b0, str_mon_cnt_m1});
     str_mon_kick_m2 <= str_mon_kick_m1;
-    str_mon_x_m3    <= str_mon_adv_m2 + {{(MON_W - KICK_W) {str_mon_kick_m2[KICK_W-1]}}, str_mon_kick_m2};
+    str_mon_x_m3    <= str_mon_adv_m2 +
+        {{(MON_W - KICK_W - 3) {str_mon_kick_m2[KICK_W+2]}}, str_mon_kick_m2};
     str_mon_leak <= str_mon_phase >>> str_mon_shift;
     str_mon_y_m4 <= str_mon_x_m3 - str_mon_leak;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      str_mon_phase  <= {MON_W{1'b0}};
-      str_mon_freq   <= {FRQ_W{1'b0}};
-      str_mon_skip   <= 1'b0;
-      str_mon_insert <= 1'b0;
+      str_mon_phase     <= {MON_W{1'b0}};
+      str_mon_freq      <= {FRQ_W{1'b0}};
+      str_mon_skip      <= 1'b0;
+      str_mon_insert    <= 1'b0;
+      str_mon_back_up   <= 1'b0;
+      str_mon_back_down <= 1'b0;
     end else if (str_restart || !str_lock) begin
-      str_mon_phase  <= {MON_W{1'b0}};
-      str_mon_freq   <= {str_mon_used, 16'd0};
-      str_mon_skip   <= 1'b0;
-      str_mon_insert <= 1'b0;
+      str_mon_phase     <= {MON_W{1'b0}};
+      str_mon_freq      <= {str_mon_used, 16'd0};
+      str_mon_skip      <= 1'b0;
+      str_mon_insert    <= 1'b0;
+      str_mon_back_up   <= 1'b0;
+      str_mon_back_down <= 1'b0;
     end else begin
-      str_mon_phase  <= str_mon_phase + str_mon_y_m4 + str_mon_wrap;
-      str_mon_freq   <= str_mon_freq + str_mon_finc[FRQ_W-1:0];
-      str_mon_skip   <= str_mon_down;
-      str_mon_insert <= str_mon_up;
+      str_mon_phase     <= str_mon_phase + str_mon_y_m4 + str_mon_wrap;
+      str_mon_freq      <= str_mon_freq + str_mon_finc[FRQ_W-1:0];
+      str_mon_skip      <= str_mon_down;
+      str_mon_insert    <= str_mon_up;
+      str_mon_back_up   <= str_mon_down || (str_mon_back_up && !str_mon_up && !str_mon_settled);
+      str_mon_back_down <= str_mon_up || (str_mon_back_down && !str_mon_down && !str_mon_settled);
     end
   end
 

@@ -4,7 +4,8 @@ module pkd_str_nco #(
     parameter integer LANES = 4,
     parameter integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1,
     parameter integer STEP_MUL_W = 33,
-    parameter integer KICK_W = 29
+    parameter integer KICK_W = 29,
+    parameter integer INJ_W = 8
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -15,16 +16,20 @@ module pkd_str_nco #(
     input  wire                                 str_restart,
     input  wire                                 str_inject_skip,
     input  wire                                 str_inject_insert,
+    input  wire                                 str_swap,
     input  wire        [                  15:0] str_phase_init,
     input  wire        [                  15:0] str_recip,
     input  wire                                 str_mu_force,
     input  wire        [                  14:0] str_mu_value,
-    input  wire        [LANES*(STEP_MUL_W)-1:0] str_step_mult,
+    input  wire        [                   1:0] str_inj_rate_skip,
+    input  wire        [                   1:0] str_inj_rate_insert,
+    input  wire        [LANES*(STEP_MUL_W)-1:0] str_nco_mult,
     input  wire signed [            KICK_W-1:0] str_kick,
-    input  wire                                 str_mon_skip,
-    input  wire                                 str_mon_insert,
     output reg         [             CNT_W-1:0] str_nco_cnt_s1,
-    output reg signed  [            KICK_W-1:0] str_nco_kick_s1,
+    output reg signed  [            KICK_W+2:0] str_nco_kick_s1,
+    output reg         [             INJ_W-1:0] str_inj_next,
+    output reg                                  str_inj_dir_next,
+    output reg         [                   1:0] str_inj_rate_next,
     output wire                                 str_hold,
     output reg         [             CNT_W-1:0] str_cnt_s5,
     output reg         [          LANES*64-1:0] str_tap_i_s5,
@@ -46,11 +51,10 @@ module pkd_str_nco #(
   localparam integer FL_W = 5;
   localparam integer WIN = LANES + 3;
   localparam integer PEND_W = 3;
-  localparam integer INJ_W = 8;
   localparam integer HOLD_W = 7;
-  localparam [INJ_W-1:0] INJ_CLOCKS = 8'd32;
+  localparam [4:0] INJ_LOG = 5'd28;
+  localparam [INJ_W-1:0] INJ_SAMPLES = 8;
   localparam [HOLD_W-1:0] HOLD_CLOCKS = 7'd64;
-  localparam signed [KICK_W-1:0] INJ_STEP = 29'sd67108864;
   localparam signed [KICK_W-1:0] KICK_ZERO = 29'sd0;
   localparam signed [KICK_W-1:0] KICK_MAX = 29'sd134217727;
   localparam signed [KICK_W-1:0] KICK_MIN = -29'sd134217728;
@@ -119,38 +123,55 @@ module pkd_str_nco #(
     end
   end
 
-  // Injected timing step and loop hold
+  // Injected timing step and loop hold. The ramp moves the phase of every sample by
+  // 2^(INJ_LOG - rate) until one symbol has been added, and the loop places it in the step
+  // multiples, so the strobes of a clock stay evenly spread across its lanes.
   reg [INJ_W-1:0] str_inj_left;
   reg str_inj_dir;
+  reg [1:0] str_inj_rate_r;
   reg [HOLD_W-1:0] str_hold_left;
-  wire str_inj_apply = (str_inj_left != {INJ_W{1'b0}}) && (str_cnt_s0 != {CNT_W{1'b0}});
-  wire signed [KICK_W-1:0] str_inj_kick = !str_inj_apply ? KICK_ZERO : str_inj_dir ? INJ_STEP : -INJ_STEP;
+  wire [INJ_W-1:0] str_cnt_inj_s0 = {{(INJ_W - CNT_W) {1'b0}}, str_cnt_s0};
+  wire [INJ_W-1:0] str_inj_take = (str_cnt_inj_s0 < str_inj_left) ? str_cnt_inj_s0 : str_inj_left;
+  wire str_inj_start = (str_inject_skip || str_inject_insert) && (str_inj_left == {INJ_W{1'b0}});
+
+  always @(*) begin
+    str_inj_next      = str_inj_left - str_inj_take;
+    str_inj_dir_next  = str_inj_dir;
+    str_inj_rate_next = str_inj_rate_r;
+    if (str_restart) begin
+      str_inj_next      = {INJ_W{1'b0}};
+      str_inj_dir_next  = 1'b0;
+      str_inj_rate_next = 2'd0;
+    end else if (str_inj_start) begin
+      str_inj_dir_next  = str_inject_insert;
+      str_inj_rate_next = str_inject_insert ? str_inj_rate_insert : str_inj_rate_skip;
+      str_inj_next      = INJ_SAMPLES << str_inj_rate_next;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      str_inj_left  <= {INJ_W{1'b0}};
-      str_inj_dir   <= 1'b0;
-      str_hold_left <= {HOLD_W{1'b0}};
-    end else if (str_restart) begin
-      str_inj_left  <= {INJ_W{1'b0}};
-      str_inj_dir   <= 1'b0;
-      str_hold_left <= {HOLD_W{1'b0}};
-    end else if ((str_inject_skip || str_inject_insert) && (str_inj_left == {INJ_W{1'b0}})) begin
-      str_inj_left  <= INJ_CLOCKS;
-      str_inj_dir   <= str_inject_insert;
-      str_hold_left <= HOLD_CLOCKS;
-    end else if (str_inj_left != {INJ_W{1'b0}}) begin
-      if (str_inj_apply) begin
-        str_inj_left <= str_inj_left - 1'b1;
+      str_inj_left   <= {INJ_W{1'b0}};
+      str_inj_dir    <= 1'b0;
+      str_inj_rate_r <= 2'd0;
+      str_hold_left  <= {HOLD_W{1'b0}};
+    end else begin
+      str_inj_left   <= str_inj_next;
+      str_inj_dir    <= str_inj_dir_next;
+      str_inj_rate_r <= str_inj_rate_next;
+      if (str_restart) begin
+        str_hold_left <= {HOLD_W{1'b0}};
+      end else if (str_inj_start) begin
+        str_hold_left <= HOLD_CLOCKS;
+      end else if ((str_inj_left == {INJ_W{1'b0}}) && (str_hold_left != {HOLD_W{1'b0}})) begin
+        str_hold_left <= str_hold_left - 1'b1;
       end
-    end else if (str_hold_left != {HOLD_W{1'b0}}) begin
-      str_hold_left <= str_hold_left - 1'b1;
     end
   end
 
   assign str_hold = (str_inj_left != {INJ_W{1'b0}}) || (str_hold_left != {HOLD_W{1'b0}});
 
-  // Add the loop kick and the injected step
+  // Register the loop kick
   reg signed [KICK_W:0] str_kick_in;
 
   always @(posedge clk or negedge rst_n) begin
@@ -159,7 +180,7 @@ module pkd_str_nco #(
     end else if (str_restart) begin
       str_kick_in <= {(KICK_W + 1) {1'b0}};
     end else begin
-      str_kick_in <= {str_kick[KICK_W-1], str_kick} + {str_inj_kick[KICK_W-1], str_inj_kick};
+      str_kick_in <= {str_kick[KICK_W-1], str_kick};
     end
   end
 
@@ -179,7 +200,7 @@ module pkd_str_nco #(
     str_e_s0[0] = $signed({{(E_W - PH_F) {1'b0}}, str_eta});
     for (j = 1; j <= LANES; j = j + 1) begin
       str_e_s0[j] = str_base_s0 -
-          $signed({{(E_W - STEP_MUL_W) {1'b0}}, str_step_mult[STEP_MUL_W*(j-1)+:STEP_MUL_W]});
+          $signed({{(E_W - STEP_MUL_W) {1'b0}}, str_nco_mult[STEP_MUL_W*(j-1)+:STEP_MUL_W]});
     end
     str_kick_base_s0 = (str_cnt_s0 != {CNT_W{1'b0}}) ? KICK_ZERO : str_kick_pend;
     str_kick_sum_s0 = {{2{str_kick_base_s0[KICK_W-1]}}, str_kick_base_s0} +
@@ -193,22 +214,33 @@ module pkd_str_nco #(
     end
   end
 
+  // Phase the kick and the ramp add in this clock, for the phase monitor
+  wire [KICK_W+1:0] str_inj_amount = {{(KICK_W + 2 - INJ_W) {1'b0}}, str_inj_take} <<
+      (INJ_LOG - {3'd0, str_inj_rate_r});
+  wire signed [KICK_W+2:0] str_kick_used_s0 = (str_cnt_s0 != {CNT_W{1'b0}}) ?
+      {{3{str_kick_pend[KICK_W-1]}}, str_kick_pend} : {(KICK_W + 3) {1'b0}};
+  wire signed [KICK_W+2:0] str_nco_kick_s0 = str_inj_dir ? str_kick_used_s0 + $signed(
+      {1'b0, str_inj_amount}
+  ) : str_kick_used_s0 - $signed(
+      {1'b0, str_inj_amount}
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       str_eta         <= {PH_F{1'b0}};
       str_kick_pend   <= {KICK_W{1'b0}};
       str_nco_cnt_s1  <= {CNT_W{1'b0}};
-      str_nco_kick_s1 <= {KICK_W{1'b0}};
+      str_nco_kick_s1 <= {(KICK_W + 3) {1'b0}};
     end else if (str_restart) begin
       str_eta         <= {str_phase_init, {(PH_F - 16) {1'b0}}};
       str_kick_pend   <= {KICK_W{1'b0}};
       str_nco_cnt_s1  <= {CNT_W{1'b0}};
-      str_nco_kick_s1 <= {KICK_W{1'b0}};
+      str_nco_kick_s1 <= {(KICK_W + 3) {1'b0}};
     end else begin
-      str_eta         <= str_e_s0[str_cnt_s0][PH_F-1:0];
-      str_kick_pend   <= str_kick_next_s0;
-      str_nco_cnt_s1  <= str_cnt_s0;
-      str_nco_kick_s1 <= (str_cnt_s0 != {CNT_W{1'b0}}) ? str_kick_pend : KICK_ZERO;
+      str_eta <= str_e_s0[str_cnt_s0][PH_F-1:0];
+      str_kick_pend <= str_kick_next_s0;
+      str_nco_cnt_s1 <= str_cnt_s0;
+      str_nco_kick_s1 <= str_nco_kick_s0;
     end
   end
 
@@ -245,12 +277,12 @@ module pkd_str_nco #(
   // Select strobes by parity and drop whole symbols on overrun
   reg str_par;
   reg str_sup;
+  reg str_swap_pend;
+  reg str_swap_v;
   reg [PEND_W-1:0] str_skip_pend;
-  reg [PEND_W-1:0] str_ins_pend;
   reg str_par_v;
   reg str_sup_v;
   reg [PEND_W-1:0] str_skip_v;
-  reg [PEND_W-1:0] str_ins_v;
   reg [1:0] str_strobes;
   reg [LANES-1:0] str_emit_v;
   reg [LANES-1:0] str_mid_v;
@@ -259,14 +291,8 @@ module pkd_str_nco #(
   always @(*) begin
     str_par_v  = str_par;
     str_sup_v  = str_sup;
+    str_swap_v = str_swap_pend || str_swap;
     str_skip_v = str_skip_pend;
-    str_ins_v  = str_ins_pend;
-    if (str_mon_skip && (str_skip_v != PEND_MAX)) begin
-      str_skip_v = str_skip_v + 1'b1;
-    end
-    if (str_mon_insert && (str_ins_v != PEND_MAX)) begin
-      str_ins_v = str_ins_v + 1'b1;
-    end
     str_emit_v = {LANES{1'b0}};
     str_mid_v  = {LANES{1'b0}};
     str_slip_v = {2 * LANES{1'b0}};
@@ -278,21 +304,23 @@ module pkd_str_nco #(
       end
       case (str_strobes)
         2'd1: begin
-          if (!str_par_v) begin
-            str_emit_v[j] = 1'b1;
-            if (str_skip_v != {PEND_W{1'b0}}) begin
-              str_slip_v[2*j+:2] = PKD_SLIP_SKIP;
-              str_skip_v = str_skip_v - 1'b1;
-            end else if (str_ins_v != {PEND_W{1'b0}}) begin
-              str_slip_v[2*j+:2] = PKD_SLIP_INSERT;
-              str_ins_v = str_ins_v - 1'b1;
+          if (!str_par_v && str_swap_v) begin
+            // Drop this on-time strobe and keep the parity, so the next strobe becomes on-time
+            str_swap_v = 1'b0;
+          end else begin
+            if (!str_par_v) begin
+              str_emit_v[j] = 1'b1;
+              if (str_skip_v != {PEND_W{1'b0}}) begin
+                str_slip_v[2*j+:2] = PKD_SLIP_SKIP;
+                str_skip_v = str_skip_v - 1'b1;
+              end
+            end else if (!str_sup_v) begin
+              str_emit_v[j] = 1'b1;
+              str_mid_v[j]  = 1'b1;
             end
-          end else if (!str_sup_v) begin
-            str_emit_v[j] = 1'b1;
-            str_mid_v[j]  = 1'b1;
+            str_sup_v = 1'b0;
+            str_par_v = !str_par_v;
           end
-          str_sup_v = 1'b0;
-          str_par_v = !str_par_v;
         end
         2'd2: begin
           if (str_par_v && !str_sup_v) begin
@@ -315,17 +343,17 @@ module pkd_str_nco #(
       str_par       <= 1'b0;
       str_sup       <= 1'b0;
       str_skip_pend <= {PEND_W{1'b0}};
-      str_ins_pend  <= {PEND_W{1'b0}};
+      str_swap_pend <= 1'b0;
     end else if (str_restart) begin
       str_par       <= 1'b0;
       str_sup       <= 1'b0;
       str_skip_pend <= {PEND_W{1'b0}};
-      str_ins_pend  <= {PEND_W{1'b0}};
+      str_swap_pend <= 1'b0;
     end else begin
       str_par       <= str_par_v;
       str_sup       <= str_sup_v;
       str_skip_pend <= str_skip_v;
-      str_ins_pend  <= str_ins_v;
+      str_swap_pend <= str_swap_v;
     end
   end
 

@@ -170,11 +170,15 @@ class LockDetector:
 
     clock() takes the items of one clock in stream order and returns the lock level after the
     clock. A span closes at the end of the clock in which its on-time term count reaches
-    2^LOCK_SPAN, and the level changes with it here, ahead of the unit's decision latency.
+    2^LOCK_SPAN, and the level changes with it here, ahead of the unit's decision latency. swap
+    is set after a decision that swaps the strobe labels, which the caller applies to the stream.
     """
 
-    def __init__(self, lock_span=8, lock_avg=3, lock_on=24, lock_off=8):
+    WARM_TERMS = 1 << 11
+
+    def __init__(self, lock_span=8, lock_avg=4, lock_on=23, lock_off=8):
         self.span = 1 << max(lock_span, 4)
+        self.warm = max(1, self.WARM_TERMS // self.span)
         self.avg = lock_avg
         self.lock_on = lock_on
         self.lock_off = lock_off
@@ -193,6 +197,7 @@ class LockDetector:
         self.average_on = self.average_mid = 0
         self.spans = 0
         self.decisions = 0
+        self.swap = False
 
     @staticmethod
     def term(newest, middle, oldest):
@@ -202,6 +207,7 @@ class LockDetector:
         return min(65535, (e if e >= 0 else -e - 1) >> 15)
 
     def clock(self, items):
+        self.swap = False
         for item in items:
             self.history = (self.history + [item])[-3:]
             if len(self.history) < 3:
@@ -225,9 +231,12 @@ class LockDetector:
             self.average_mid += (self.sum_mid >> self.avg) - (self.average_mid >> self.avg)
             self.sum_on = self.sum_mid = self.count = 0
             self.spans += 1
-            if self.spans >= 1 << self.avg:
+            if self.spans >= self.warm:
                 contrast = 256 * (self.average_mid - self.average_on)
                 threshold = self.lock_off if self.lock else self.lock_on
                 self.lock = contrast >= threshold * self.average_mid
                 self.decisions = (self.decisions + 1) & 0xFF
+                if contrast + self.lock_on * self.average_mid <= 0:
+                    self.swap = True
+                    self.average_on, self.average_mid = self.average_mid, self.average_on
         return self.lock

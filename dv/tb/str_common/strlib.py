@@ -22,7 +22,7 @@ def cfg_values(**values):
     """Every configuration field, the given ones over the test defaults."""
     defaults = dict(step=ONE, recip=1 << 13, kp_shift=10, ki_shift=20,
                     open_loop=0, mu_force=0, mon_shift=8, mu_value=0,
-                    lock_span=8, lock_avg=3, slip_thr=96, lock_on=24, lock_off=8,
+                    lock_span=8, lock_avg=4, slip_thr=80, lock_on=23, lock_off=8,
                     phase_init=0x8000)
     defaults.update(values)
     return defaults

@@ -14,6 +14,11 @@ SETTLE_SYMBOLS = 1024
 LOCK_SYMBOLS_MAX = 4096
 STEP_WINDOW_CLOCKS = 480
 DECISION_ERRORS_MAX = 0.001
+# Symbols the sequencer erases on each side of a repair at its reset SLIP_ERASE
+SLIP_ERASE = 2
+SPLIT_REACH = 48
+SPLIT_TOLERANCE = 1e-3
+RAMP_COVERED = 8.0
 
 
 def aligned_errors(rows, symbols, skip_clocks=()):
@@ -29,30 +34,89 @@ def aligned_errors(rows, symbols, skip_clocks=()):
     return int(wrong.sum()), int(use.sum())
 
 
-def check_step(res, start, end, symbols, failures):
+def split_point(y, symbols, index_old, shift):
+    """Range of first items that fit the shifted alignment best, by squared distance."""
+    d_old = np.abs(y - symbols[index_old]) ** 2
+    d_new = np.abs(y - symbols[index_old + shift]) ** 2
+    cost = np.concatenate(([0.0], np.cumsum(d_old))) + np.concatenate(
+        (np.cumsum(d_new[::-1])[::-1], [0.0]))
+    best = np.flatnonzero(cost <= cost.min() + SPLIT_TOLERANCE)
+    return int(best[0]), int(best[-1])
+
+
+def repaired_errors(slip, wrong):
+    """Decision errors left unerased by the sequencer's repair of every mark."""
+    erased = np.zeros(len(slip), dtype=bool)
+    for m in np.flatnonzero(slip != 0):
+        hi = m + SLIP_ERASE if slip[m] == strlib.SLIP_SKIP else m + SLIP_ERASE + 1
+        erased[max(0, m - SLIP_ERASE):hi] = True
+    return int((wrong & ~erased).sum())
+
+
+def ramp_symbols(step, kind, sps):
+    """Length of an injected ramp in symbols, from the rate rule of the design section."""
+    if kind == "skip":
+        rate = 1 if step < 0x1000_0000 else 0
+    else:
+        rate = next(r for r, top in enumerate((0x2000_0000, 0x3000_0000, 0x3800_0000, 1 << 32))
+                    if step <= top)
+    return (8 << rate) / sps
+
+
+def check_step(res, name, meta, start, end, symbols, failures):
     got = res.between(start, end)
     on = got[got[:, 5] == 0]
     lock_at = strlib.first_lock(res, start, end)
     if lock_at is None:
-        failures.append("step: never locked")
+        failures.append("%s: never locked" % name)
         return
-    windows = []
-    for mark, code in (("inject_skip", strlib.SLIP_SKIP), ("inject_insert", strlib.SLIP_INSERT)):
-        clock = res.mark_clock(mark)
-        windows.append((clock, clock + STEP_WINDOW_CLOCKS))
-        inside = on[(on[:, 0] >= clock) & (on[:, 0] < clock + STEP_WINDOW_CLOCKS)]
-        marked = int((inside[:, 6] == code).sum())
-        print("check: %s at clock %d, %d matching marks in the window" % (mark, clock, marked))
-        if marked != 1:
-            failures.append("%s: %d marks of the right kind" % (mark, marked))
-    total = {code: int((on[:, 6] == code).sum()) for code in (1, 2)}
-    if total[1] != 1 or total[2] != 1:
-        failures.append("step: %d skips and %d inserts in the run" % (total[1], total[2]))
     first = int((on[:, 0] < lock_at).sum()) + SETTLE_SYMBOLS
+    rows = on[first:]
+    rows = rows[strlib.clean_start(rows[:, 6], 64):]
+    y = strlib.complex_items(rows)
+    k0 = strlib.align(y[:64], symbols, 0, len(symbols) - 64)
+    index_of, extra = strlib.walk(rows[:, 6], k0)
+    windows = []
+    for kind, code, shift in (("skip", strlib.SLIP_SKIP, 1), ("insert", strlib.SLIP_INSERT, -1)):
+        clock = res.mark_clock("%s_%s" % (name, kind))
+        windows.append((clock, clock + STEP_WINDOW_CLOCKS))
+        inside = (rows[:, 0] >= clock) & (rows[:, 0] < clock + STEP_WINDOW_CLOCKS)
+        marks = np.flatnonzero(inside & (rows[:, 6] == code))
+        others = int((inside & (rows[:, 6] != 0)).sum()) - len(marks)
+        print("check: %s %s at clock %d, %d matching and %d other marks in the window" % (
+            name, kind, clock, len(marks), others))
+        if len(marks) != 1 or others:
+            failures.append("%s %s: %d marks of the right kind, %d others" % (
+                name, kind, len(marks), others))
+            continue
+        m = int(marks[0])
+        lo, hi = m - SPLIT_REACH, m + SPLIT_REACH
+        before = index_of[lo:hi] - np.where(np.arange(lo, hi) >= m, shift, 0)
+        first_new, last_new = split_point(y[lo:hi], symbols, before, shift)
+        first_new += lo
+        last_new += lo
+        offset = 0 if first_new <= m <= last_new else (
+            m - last_new if m > last_new else m - first_new)
+        near = slice(m - SPLIT_REACH, m + SPLIT_REACH)
+        wrong = strlib.decisions_wrong(y[near], symbols[index_of[near]]) & ~extra[near]
+        left = repaired_errors(rows[near, 6], wrong)
+        ramp = ramp_symbols(meta["step"], kind, 2.0 * strlib.ONE / meta["step"])
+        print("check: %s %s ramp of %.1f symbols, marked %+d items from the first item of the new "
+              "alignment (items %d to %d fit it equally), %d decision errors near it, %d left "
+              "unerased" % (name, kind, ramp, offset, first_new - m, last_new - m,
+                            int(wrong.sum()), left))
+        if abs(offset) > SLIP_ERASE:
+            failures.append("%s %s: marked %+d items away from the symbol it concerns" % (
+                name, kind, offset))
+        # A longer ramp leaves strobes near the half-symbol point outside the erasures
+        if left and ramp <= RAMP_COVERED:
+            failures.append("%s %s: %d decision errors outside the repair's erasures" % (
+                name, kind, left))
     wrong, used = aligned_errors(on[first:], symbols, windows)
-    print("check: step, %d decision errors in %d aligned items" % (wrong, used))
+    print("check: %s, %d decision errors in %d aligned items" % (name, wrong, used))
     if wrong > DECISION_ERRORS_MAX * used:
-        failures.append("step: %d decision errors, the marks do not follow the symbols" % wrong)
+        failures.append("%s: %d decision errors, the marks do not follow the symbols" % (
+            name, wrong))
 
 
 def stat_at(res, clock):
@@ -138,7 +202,8 @@ def main():
     for index, m in enumerate(meta):
         start, end = marks[index], marks[index + 1]
         if m["kind"] == "step":
-            check_step(res, start, end, np.load(os.path.join(args.out, "step.npy")), failures)
+            check_step(res, m["name"], m, start, end,
+                       np.load(os.path.join(args.out, m["name"] + ".npy")), failures)
         elif m["kind"] == "hold":
             check_hold(res, start, end, np.load(os.path.join(args.out, "hold.npy")), failures)
         elif m["kind"] == "nolock":

@@ -10,6 +10,13 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "str_common"))
 import strlib  # noqa: E402
 
+# name, samples per symbol, clock offset in ppm, symbols, input pattern
+STEP_RUNS = [
+    ("step", 4.0, 50, 9000, "random"),
+    ("step_fast", 2.13, -100, 9000, "full"),
+    ("step_slow", 8.0, 100, 9000, "sparse"),
+]
+
 
 def signal(rng, sps, ppm, count, esn0=30.0):
     period = sps / (1.0 + ppm * 1e-6)
@@ -52,21 +59,23 @@ def main():
     meta = []
     stim.idle(8)
 
-    # Inject one-symbol steps, first a skip then an insert
-    print("gen: injected steps at 4 samples per symbol")
-    symbols, i, q, period = signal(rng, 4.0, 50, 12000)
-    values = start(stim, rng, "step", 4.0)
-    t = np.zeros(len(i), dtype=int)
-    cut1, cut2 = int(4000 * period), int(8000 * period)
-    send(stim, rng, lanes, i[:cut1], q[:cut1], t[:cut1], "random")
-    stim.mark("inject_skip")
-    stim.ctl(strlib.CTL_STEP_SKIP)
-    send(stim, rng, lanes, i[cut1:cut2], q[cut1:cut2], t[cut1:cut2], "random")
-    stim.mark("inject_insert")
-    stim.ctl(strlib.CTL_STEP_INSERT)
-    send(stim, rng, lanes, i[cut2:], q[cut2:], t[cut2:], "random")
-    np.save(os.path.join(args.out, "step.npy"), symbols)
-    meta.append(dict(name="step", kind="step", **values))
+    # Inject one-symbol steps, first a skip then an insert, at the lowest, a middle and the highest
+    # rate per sample
+    for name, sps, ppm, count, pattern in STEP_RUNS:
+        print("gen: injected steps at %g samples per symbol" % sps)
+        symbols, i, q, period = signal(rng, sps, ppm, count)
+        values = start(stim, rng, name, sps)
+        t = np.zeros(len(i), dtype=int)
+        cut1, cut2 = int(count * 0.45 * period), int(count * 0.72 * period)
+        send(stim, rng, lanes, i[:cut1], q[:cut1], t[:cut1], pattern)
+        stim.mark(name + "_skip")
+        stim.ctl(strlib.CTL_STEP_SKIP)
+        send(stim, rng, lanes, i[cut1:cut2], q[cut1:cut2], t[cut1:cut2], pattern)
+        stim.mark(name + "_insert")
+        stim.ctl(strlib.CTL_STEP_INSERT)
+        send(stim, rng, lanes, i[cut2:], q[cut2:], t[cut2:], pattern)
+        np.save(os.path.join(args.out, name + ".npy"), symbols)
+        meta.append(dict(name=name, kind="step", **values))
 
     # Replace 2000 samples by a tagged burst of large noise
     print("gen: tagged burst at 3 samples per symbol")
@@ -95,7 +104,7 @@ def main():
     # Lock on a signal, then lose it on noise alone
     print("gen: signal then noise")
     symbols, i, q, period = signal(rng, 2.5, 0, 4000)
-    values = start(stim, rng, "unlock", 2.5, lock_span=7, lock_on=32, lock_off=16)
+    values = start(stim, rng, "unlock", 2.5, lock_span=7, lock_avg=3, lock_on=32, lock_off=16)
     send(stim, rng, lanes, i, q, np.zeros(len(i), dtype=int), "full")
     stim.mark("noise")
     n = 8000

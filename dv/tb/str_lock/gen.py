@@ -35,6 +35,9 @@ RUNS = [
     (3, 0.35, 20.0, 4.0, -100, "random"),
 ]
 SYMBOLS = 10240
+# Frames appended to every run from a second generator, so the first 10,240 symbols and the noise run
+# keep their draws, and an average of 2^LOCK_AVG spans still leaves enough decisions after lock
+EXTRA_SYMBOLS = 2560
 NOISE_SPANS = 520
 NOISE_SPS = 2.13
 
@@ -79,6 +82,7 @@ def generate(runs, noise_spans):
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    extra_rng = np.random.default_rng(args.seed + 1000)
     stim = strlib.Stim(os.path.join(args.out, "stim.txt"), args.lanes)
     meta = []
     stim.idle(8)
@@ -92,6 +96,14 @@ def generate(runs, noise_spans):
         values = begin(stim, rng, name, sps)
         print("gen: %s, %+d ppm, %d samples, %s input" % (name, ppm, n, pattern), flush=True)
         stim.samples(i, q, np.zeros(n, dtype=int), strlib.counts_for(n, args.lanes, rng, pattern))
+
+        # Continue the same waveform with the appended frames
+        longer = np.concatenate([symbols, framed(extra_rng, EXTRA_SYMBOLS, mode)])
+        n_all = int((SYMBOLS + EXTRA_SYMBOLS - 24) * period)
+        i, q = strlib.matched_signal(longer, n_all, period, offset, beta=beta, esn0_db=esn0,
+                                     rng=extra_rng)
+        stim.samples(i[n:], q[n:], np.zeros(n_all - n, dtype=int),
+                     strlib.counts_for(n_all - n, args.lanes, extra_rng, pattern))
         meta.append(dict(name=name, kind="signal", mode=MODE_NAMES[mode], beta=beta, esn0=esn0,
                          sps=sps, lock_on=values["lock_on"], lock_off=values["lock_off"],
                          lock_span=values["lock_span"], lock_avg=values["lock_avg"]))

@@ -30,6 +30,9 @@ PER_KIND = 20
 SLIP_FRAMES = 8 + 2 * PER_KIND + 4
 STEP_SKIP = 2
 STEP_INSERT = 4
+# Symbols by which the injections are moved so that the marks of both kinds sweep across a window
+# start inside a block of data symbols
+SLIP_SHIFT = {1: 30, 4: 16}
 
 
 def edge_part(script, out, lanes, seed, fmt):
@@ -89,7 +92,8 @@ def slip_part(script, out, lanes, seed, fmt):
     script.add("clear", scenario.CNT["TIMING_INSERT"])
     script.add("adcbase")
     for k in range(2 * PER_KIND):
-        script.add("adcat", math.ceil((k * fmt.frame_len + k // 2) * sps / lanes))
+        symbol = k * fmt.frame_len + k // 2 + SLIP_SHIFT[lanes]
+        script.add("adcat", math.ceil(symbol * sps / lanes))
         script.wr(scenario.A_STR_CTL, STEP_SKIP if k % 2 == 0 else STEP_INSERT)
     script.add("locked")
     script.add("drain", 6000)
