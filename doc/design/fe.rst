@@ -118,6 +118,10 @@ valid and none of its ``LANES`` samples is tagged. The sums run over the lanes o
 ``*_FREEZE`` bit stops the loop's updates. Writing control word 0 with a ``*_LOAD`` bit set copies the
 load words into the loop's state in the next clock, and a load takes precedence over an update in the
 same clock. Every state saturates at the limits of its format rather than wrapping.
+The shifts in the table are the values in use, each the field plus the halfband stage count (the loop
+scaling rule of the front-end interface section). The front end registers the stage count from
+``reg_dec_stages``, clamped to 4, and from it registers the four shifts in use and the relearn length, so
+a FRONT commit reaches the loops within two clocks.
 
 .. list-table::
    :header-rows: 1
@@ -152,8 +156,8 @@ which is 4,096 samples at the reset values.
 tagged clocks like every loop, except while relearning is active (the AGC relearning rule of the front-end
 interface section). The guard stage keeps a second run counter that sees only clip and impulse
 detections and gives a burst tag per lane beside the tag. The loop stage counts burst-tagged samples in a
-19-bit saturating register that adds ``LANES`` for a fully burst-tagged group and otherwise restarts at the
-number of trailing burst-tagged lanes. Relearning is the compare of that register with ``4 * RELEARN`` in
+23-bit saturating register that adds ``LANES`` for a fully burst-tagged group and otherwise restarts at the
+number of trailing burst-tagged lanes. Relearning is the compare of that register with the relearn length in
 ``s11``, where it joins the ``AGC_PWR`` update qualifier, and its first group gives ``fe_evt_relearn``
 one clock later.
 
@@ -275,6 +279,20 @@ The directed test ``fe_dropout`` (``make test``) runs the reset settings with 32
 per symbol, with random gaps in the input. It places 2,000-symbol dropouts after traffic at 800 and 400
 codes and at a DC offset of (60, -40) codes, a dropout of 31 samples that starts one sample into a block,
 and 120,000 samples at 128 codes. It checks every bound of the dropout table in the interface section.
+
+The directed test ``fe_rates`` (``make test``) checks loop scaling against the model. From reset, with short
+shifts (``DC_SHIFT`` 9, ``IQ_SHIFT`` 6, ``AGC_SHIFT`` 4, ``PWR_SHIFT`` 8, ``RELEARN`` 16) and
+``DEC_STAGES`` 0, 1, 3 and 7 (which acts as 4), it runs noise with a DC offset of (400, -300) codes and a
+Q branch with 1.25 gain and 10 degrees of phase error, then a clip burst. Each DC, IQ and AGC state must
+stay within 8% of its step of the model's range over a window of 16 groups plus ``GUARD_PRE`` samples
+either side, because the model applies every update at once. The DC time constant must be within 15% of
+``2^(DC_SHIFT + DEC_STAGES)`` samples (measured 460 to 8,245 against 512 to 8,192), and the first relearn
+event must fall on the model's output group (it does, exactly). The test then runs 16APSK and 32APSK at
+16, 32, 64 and 128 ADC samples per symbol with 1 to 4 stages and the reset fields, from loaded settled
+states, and checks the wander limits of the loop scaling table in the interface section, the wander
+against the model (within 10%, measured within 1%) and the mean states. A last run at 128 samples per
+symbol with ``DEC_STAGES`` 0 must exceed the DC and IQ limits, which shows that the limits tell scaled
+from unscaled loops.
 
 Every multiplier has registers on both sides. The largest are the 16 x 16 products of the IQ and AGC steps
 and the 16 x 18 product of the AGC update.

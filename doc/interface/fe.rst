@@ -101,36 +101,38 @@ section. Offsets are from the block base ``0x0200``.
      - 7
      - RW
      - FRONT
-     - Step shift of the AGC gain loop.
+     - Step shift of the AGC gain loop, before loop scaling (below).
    * - ``0x00C``
      - 28:24
      - ``PWR_SHIFT``
      - 10
      - RW
      - FRONT
-     - Averaging shift of ``AGC_PWR``, in clocks.
+     - Averaging shift of ``AGC_PWR``, in clocks, before loop scaling.
    * - ``0x010``
      - 4:0
      - ``DC_SHIFT``
      - 12
      - RW
      - FRONT
-     - Step shift of the DC loop. The time constant is about ``2^DC_SHIFT`` samples.
+     - Step shift of the DC loop, before loop scaling. The time constant is about
+       ``2^(DC_SHIFT + DEC_STAGES)`` samples.
    * - ``0x010``
      - 12:8
      - ``IQ_SHIFT``
      - 11
      - RW
      - FRONT
-     - Step shift of the IQ gain and phase loops.
+     - Step shift of the IQ gain and phase loops, before loop scaling.
    * - ``0x010``
      - 31:16
      - ``RELEARN``
      - 6144
      - RW
      - FRONT
-     - Length, in units of 4 samples, that a run of clip and impulse tags must exceed before
-       ``AGC_PWR`` relearns from tagged groups (AGC relearning, below). 0 turns relearning off.
+     - Length, in units of ``4 * 2^DEC_STAGES`` samples, that a run of clip and impulse tags must
+       exceed before ``AGC_PWR`` relearns from tagged groups (AGC relearning, below). 0 turns
+       relearning off.
    * - ``0x100``
      - 0
      - ``DC_FREEZE``
@@ -291,6 +293,67 @@ The front end drives four event counts to the statistics block. ``fe_evt_clip``,
 ``fe_evt_relearn`` is 1 in the clock after the first output group of each relearning episode. It feeds the
 ``AGC_RELEARN`` counter and raises the ``AGC_RELEARN`` interrupt.
 
+Loop scaling
+~~~~~~~~~~~~
+
+The front end runs at the ADC rate, ahead of the halfband stages, so a loop time constant that is fixed
+in ADC samples gets shorter in symbols as the symbol rate falls. At the reset shifts and 16 or more ADC
+samples per symbol, the DC and IQ loops and the AGC would then follow 16APSK and 32APSK modulation. The
+front end therefore scales its loops by ``DEC_STAGES``, the active stage count of the decimation block
+(values above 4 act as 4). Every stage in use adds one to ``DC_SHIFT``, ``IQ_SHIFT``, ``AGC_SHIFT`` and
+``PWR_SHIFT`` and doubles the relearn length, so the fields count samples at the filter input rather than
+at the ADC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value in use
+   * - DC, IQ, AGC and ``AGC_PWR`` shifts
+     - field + ``DEC_STAGES``
+   * - Relearn length (burst run that must be exceeded)
+     - ``4 * RELEARN * 2^DEC_STAGES`` samples
+   * - Dropout reference shift
+     - ``DC_SHIFT + DEC_STAGES + 2 - log2(LANES)``
+
+Everywhere in the front-end design section and below, a shift stands for the value in use and
+``4 * RELEARN`` for the relearn length. With ``DEC_STAGES`` at 0 the fields have their plain meaning. The
+dropout blocks, the guards and the clip, impulse and dropout levels are not scaled. ``DEC_STAGES`` and the
+front-end fields are in the FRONT commit group, so one commit changes them together, and the values in use
+follow a commit within two clocks.
+
+When you choose the fewest stages that bring the filter input to 8 or fewer samples per symbol, the reset
+fields give the same loop time constants in symbols at every rate: at least 512 symbols for the DC loop
+and the AGC gain, 4,096 for the IQ gain loop and 8,192 for the IQ phase loop. The reset relearn length
+then exceeds a 2,000-symbol burst plus both guards at every rate, and the 40,960-sample terms of the AGC
+bounds below scale by ``2^DEC_STAGES`` (``fe_agc_step`` measures them at ``DEC_STAGES`` 0 only).
+
+On 16APSK and 32APSK at 16 to 128 ADC samples per symbol, with those stages, the reset fields, 400 ADC
+codes complex RMS, 30 dB Es/N0 and a carrier offset of 0.01 cycles per symbol, the loop states must wander
+by no more than the limits below (RMS over 4,096 times ``2^DEC_STAGES`` samples, from loaded settled
+states). The values in parentheses are from the same input at 128 samples per symbol with ``DEC_STAGES``
+at 0, which leaves the loops unscaled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Limit
+     - Measured, small and large build (``fe_rates``)
+   * - ``DC_I``, ``DC_Q`` (RMS of both, against the signal RMS)
+     - 0.04
+     - 0.021 to 0.026 (0.057 at ``DEC_STAGES`` 0)
+   * - ``IQ_GAIN`` (relative) and ``IQ_PHASE`` (radians)
+     - 0.006
+     - 0.0010 to 0.0026 (0.017 and 0.010 at ``DEC_STAGES`` 0)
+   * - ``AGC_GAIN`` (relative)
+     - 0.015
+     - 0.0016 to 0.0095
+
+The carrier offset keeps the unique word, header and pilots from adding a fixed offset. With no carrier
+offset, these real-valued BPSK and pilot symbols have a nonzero mean and unequal I and Q power, which the
+DC and IQ loops remove as if they were impairments, whatever the rate.
+
 Dropout detection
 ~~~~~~~~~~~~~~~~~
 
@@ -315,7 +378,12 @@ the DC state. With the DC loop frozen, ``REF[31:20]`` is the applied DC value di
 A dropout is an input whose codes stay within about ``sqrt(DROP_LEVEL)`` (22 at reset) of the reference,
 such as code 0 when the input has no DC offset, or the ADC's offset itself when the signal is lost and the
 offset remains. An offset counts only once the DC loop and the reference have settled on it, which takes
-about ``5 * (2^DC_SHIFT + 2^(DC_SHIFT+2))`` samples (100,000 at reset) after reset or a DC load.
+about ``5 * (2^DC_SHIFT + 2^(DC_SHIFT+2))`` samples (100,000 at reset and ``DEC_STAGES`` 0, the shifts
+being the values in use) after reset or a DC load. Until then the detector cannot tell a dropout at the
+offset from a steady stretch of signal at that level, because the DC estimate is its only knowledge of
+the offset. The raw codes would miss every dropout at an offset beyond ``sqrt(DROP_LEVEL)``, and a block
+variance would fire on pilot blocks. If you know the offset, load it with ``DC_LOAD``, which sets the
+reference at once.
 
 A dropout that starts at sample ``s`` and lasts at least ``2B - 1`` samples contains a whole block, so
 detection starts no later than sample ``s + 2B - 1``. Shorter dropouts can go undetected, and dropouts of
@@ -328,8 +396,9 @@ Two levels limit the detector. Traffic is tagged when one of its blocks falls be
 sets the lowest level you can receive. For 32APSK a block can hold only inner-ring symbols, and on the
 demapper's reset rings that ring lies 12.3 dB below the mean power, so at 128 codes such a block still has
 a power of about 970. A dropout is missed when the reference jitter left by the traffic before it exceeds
-``DROP_LEVEL``. This jitter grows with the traffic level and with the samples per symbol. The reset values
-meet the bounds below at the top symbol rate of each build (2.133 samples per symbol).
+``DROP_LEVEL``. This jitter grows with the traffic level and with the samples per symbol at the filter
+input, and loop scaling keeps it from growing with the halfband stages. The reset values meet the bounds
+below at the top symbol rate of each build (2.133 samples per symbol).
 
 .. list-table::
    :header-rows: 1
@@ -350,8 +419,12 @@ meet the bounds below at the top symbol rate of each build (2.133 samples per sy
      - at most 40 samples (``2B + GUARD_POST``)
      - at most 24 samples
 
-At more samples per symbol, raise ``DC_SHIFT`` to cut the jitter and ``DROP_SHIFT`` to steady the block
-power, and keep ``GUARD_PRE >= 2^(DROP_SHIFT+1) - 1``. The guard covers ``DROP_SHIFT`` up to 5.
+The blocks are not scaled, so at 64 or more ADC samples per symbol a block of 16 samples spans a small
+part of a symbol and can fall into a low point of the waveform between symbols. On 32APSK at 128 ADC
+samples per symbol and 128 codes, 18 of 82,432 blocks of the waveform model fall below the reset level,
+which would tag traffic (a count on the model waveform, not a test of the block). At such rates, keep the
+traffic above the floor with margin or raise ``DROP_SHIFT``, and keep ``GUARD_PRE >= 2^(DROP_SHIFT+1) - 1``.
+The guard covers ``DROP_SHIFT`` up to 5.
 
 AGC relearning
 ~~~~~~~~~~~~~~
@@ -364,7 +437,7 @@ An output sample is burst-tagged when a clip or impulse detection lies in its gu
 window rule as the tag (``n - GUARD_POST <= m <= n + GUARD_PRE``). Dropout detections and fill do not
 burst-tag a sample. The burst run ``R`` is the number of consecutive burst-tagged output samples up to and
 including the newest sample of the group, counted across invalid clocks, and it is 0 when that sample is
-not burst-tagged. ``R`` saturates at 524,287. Relearning is active for a valid output group when
+not burst-tagged. ``R`` saturates at 8,388,607. Relearning is active for a valid output group when
 ``RELEARN`` is not 0 and ``R > 4 * RELEARN``. In such a group ``AGC_PWR`` takes its usual update from the lane mean of
 ``p`` of the delayed (unblanked) group even though the group is tagged, unless ``AGC_FREEZE`` is set. The
 AGC gain, the DC and IQ loops and every downstream loop still hold on the group, and the samples stay
@@ -372,13 +445,12 @@ tagged and blanked. Relearning stops at the first group whose newest sample is n
 normally follows within a few hundred samples, once ``AGC_PWR`` has risen so far that the new level is no
 longer an impulse. From then on the loops update as usual.
 
-The reset value of 6,144 (24,576 samples) exceeds the 2,000-symbol clipping burst of the recovery target
-at up to 12 ADC samples per symbol (16,000 samples at 8 samples per symbol, plus both guards), so such a
-burst, and every shorter one, never relearns. At lower symbol rates the burst spans more ADC samples, and
-you should set ``4 * RELEARN`` above ``2000 * s + GUARD_PRE + GUARD_POST`` for ``s`` ADC samples per
-symbol. The largest value, 65,535 (262,140 samples), covers 128 ADC samples per symbol, which is 10 Mbaud
-in the large build. A lasting clip (an input level beyond
-``CLIP_LEVEL``) stays tagged after relearning, because clipping is decided on the ADC codes.
+The reset value of 6,144 (24,576 samples at ``DEC_STAGES`` 0) exceeds the 2,000-symbol clipping burst of
+the recovery target at up to 12 samples per symbol at the filter input (16,000 samples at 8 samples per
+symbol, plus both guards), so such a burst, and every shorter one, never relearns. Loop scaling doubles
+the length with every halfband stage, so the reset value covers every rate when the filter input has 8 or
+fewer samples per symbol. A lasting clip (an input level beyond ``CLIP_LEVEL``) stays tagged after
+relearning, because clipping is decided on the ADC codes.
 
 A lasting fall in level raises no tags while the level stays above the dropout threshold, and the AGC
 follows it with its own time constant. A level whose block power falls below ``DROP_LEVEL`` is a

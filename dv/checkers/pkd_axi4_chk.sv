@@ -67,6 +67,9 @@ module pkd_axi4_chk #(
   logic [ID_W-1:0] aw_id_q[$];
   int w_beat;
 
+  // Last beat index of each write burst whose data closed before its address arrived
+  int w_early_q[$];
+
   // Write responses due per ID
   int b_due[IDS];
 
@@ -76,7 +79,8 @@ module pkd_axi4_chk #(
 
   // Protocol errors found by the bookkeeping
   logic bad_wlast;
-  logic bad_w_without_aw;
+  logic bad_w_long;
+  logic w_ahead;
   logic bad_bid;
   logic bad_rid;
   logic bad_rlast;
@@ -89,6 +93,7 @@ module pkd_axi4_chk #(
     if (!rst_n) begin
       aw_len_q.delete();
       aw_id_q.delete();
+      w_early_q.delete();
       for (int id = 0; id < IDS; id++) begin
         ar_len_q[id].delete();
         r_beat[id] = 0;
@@ -96,14 +101,16 @@ module pkd_axi4_chk #(
       end
       w_beat = 0;
       bad_wlast <= 1'b0;
-      bad_w_without_aw <= 1'b0;
+      bad_w_long <= 1'b0;
+      w_ahead <= 1'b0;
       bad_bid <= 1'b0;
       bad_rid <= 1'b0;
       bad_rlast <= 1'b0;
       outstanding_reads <= 0;
     end else begin
       bad_wlast <= 1'b0;
-      bad_w_without_aw <= 1'b0;
+      bad_w_long <= 1'b0;
+      w_ahead <= 1'b0;
       bad_bid <= 1'b0;
       bad_rid <= 1'b0;
       bad_rlast <= 1'b0;
@@ -114,21 +121,39 @@ module pkd_axi4_chk #(
         else b_due[m_axi_bid] = b_due[m_axi_bid] - 1;
       end
 
-      // Queue the write address, which may arrive with its first data beat
-      if (aw_fire) begin
-        aw_len_q.push_back(m_axi_awlen);
-        aw_id_q.push_back(m_axi_awid);
-      end
-
-      // Count write data against the oldest address
+      // Take the write address, which may close a burst whose data came first
       w_done = 1'b0;
       w_id   = '0;
+      if (aw_fire) begin
+        if (w_early_q.size() != 0) begin
+          if (w_early_q[0] != int'(m_axi_awlen)) bad_wlast <= 1'b1;
+          void'(w_early_q.pop_front());
+          w_done = 1'b1;
+          w_id   = m_axi_awid;
+        end else begin
+          // Beats of an open burst taken before its address count against it
+          if (w_beat > int'(m_axi_awlen)) bad_wlast <= 1'b1;
+          aw_len_q.push_back(m_axi_awlen);
+          aw_id_q.push_back(m_axi_awid);
+        end
+      end
+      if (w_done) b_due[w_id] = b_due[w_id] + 1;
+
+      // Count write data against the oldest address, or ahead of it
+      w_done = 1'b0;
       if (w_fire) begin
         if (aw_len_q.size() == 0) begin
-          bad_w_without_aw <= 1'b1;
+          w_ahead <= 1'b1;
+          if (!m_axi_wlast && w_beat == 255) bad_w_long <= 1'b1;
+          if (m_axi_wlast) begin
+            w_early_q.push_back(w_beat);
+            w_beat = 0;
+          end else begin
+            w_beat = w_beat + 1;
+          end
         end else begin
           if (m_axi_wlast != (w_beat == int'(aw_len_q[0]))) bad_wlast <= 1'b1;
-          if (m_axi_wlast || w_beat == int'(aw_len_q[0])) begin
+          if (m_axi_wlast || w_beat >= int'(aw_len_q[0])) begin
             w_done = 1'b1;
             w_id   = aw_id_q[0];
             void'(aw_len_q.pop_front());
@@ -330,9 +355,9 @@ module pkd_axi4_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !bad_wlast)
   else $error("axi4: wlast does not close the burst at awlen");
 
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_w_without_aw)
-  else $error("axi4: write data with no write address accepted");
+  a_w_burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_w_long)
+  else $error("axi4: write data ahead of its address runs past 256 beats without wlast");
 
   a_bid :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_bid)
@@ -359,5 +384,7 @@ module pkd_axi4_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
   c_r_error :
   cover property (@(posedge clk) disable iff (!rst_n) r_fire && m_axi_rresp[1]);
+  c_w_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) w_ahead);
 
 endmodule

@@ -40,7 +40,9 @@ module pkd_fe_chk #(
     input logic [5:0] fe_drop_pos,
     input logic [5:0] fe_drop_mask,
     input logic [31:0] fe_drop_ref_i,
-    input logic [31:0] fe_drop_ref_q
+    input logic [31:0] fe_drop_ref_q,
+    input logic [2:0] fe_scale,
+    input logic [5:0] fe_dc_shift
 );
 
   localparam int LATENCY = 12;
@@ -204,6 +206,19 @@ module pkd_fe_chk #(
       fe_drop_ref_q
   ));
 
+  // Loop scale is the clamped stage count, and the DC shift in use follows field plus scale
+  a_scale_max :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_scale <= 3'd4);
+
+  a_dc_shift_scaled :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> fe_dc_shift == 6'($past(
+      reg_fe_cfg[132:128]
+  )) + 6'($past(
+      fe_scale
+  )));
+
   a_drop_pos_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fe_drop_restart || fe_drop_pos <= fe_drop_mask);
 
@@ -249,5 +264,7 @@ bind pkd_fe pkd_fe_chk #(
     .fe_drop_mask     (fe_drop_mask),
     .fe_drop_ref_i    (fe_drop_ref_i),
     .fe_drop_ref_q    (fe_drop_ref_q),
-    .fe_agc_pwr_state (u_loop.fe_agc_pwr_state)
+    .fe_agc_pwr_state (u_loop.fe_agc_pwr_state),
+    .fe_scale         (fe_scale),
+    .fe_dc_shift      (u_loop.fe_dc_shift)
 );

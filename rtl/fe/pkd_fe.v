@@ -13,6 +13,7 @@ module pkd_fe (
     reg_fe_cfg,
     reg_fe_ctl,
     reg_fe_ctl_wr,
+    reg_dec_stages,
     fe_stat,
     fe_evt_clip,
     fe_evt_impulse,
@@ -26,6 +27,7 @@ module pkd_fe (
   // verilator lint_off UNUSEDPARAM
   `include "pkd_defs.vh"
   `include "pkd_fe_regs.vh"
+  `include "pkd_dec_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam integer CNT_W = $clog2(LANES + 1);
@@ -52,6 +54,7 @@ module pkd_fe (
   // verilator lint_off UNUSEDSIGNAL
   input wire [PKD_FE_CTL_WORDS-1:0] reg_fe_ctl_wr;
   // verilator lint_on UNUSEDSIGNAL
+  input wire [PKD_DEC_STAGES_W-1:0] reg_dec_stages;
   output wire [32*PKD_FE_STAT_WORDS-1:0] fe_stat;
   output wire [PKD_EVT_W-1:0] fe_evt_clip;
   output wire [PKD_EVT_W-1:0] fe_evt_impulse;
@@ -95,6 +98,18 @@ module pkd_fe (
   endfunction
 
   integer lane;
+
+  // Loop scale, the halfband stages in use
+  localparam [PKD_DEC_STAGES_W-1:0] SCALE_MAX = PKD_DEC_STAGE_N[PKD_DEC_STAGES_W-1:0];
+  reg [PKD_DEC_STAGES_W-1:0] fe_scale;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_scale <= {PKD_DEC_STAGES_W{1'b0}};
+    end else begin
+      fe_scale <= (reg_dec_stages > SCALE_MAX) ? SCALE_MAX : reg_dec_stages;
+    end
+  end
 
   // Stage 0, ADC register
   reg fe_valid_s0;
@@ -276,6 +291,7 @@ module pkd_fe (
   // jitter about 7 dB below that of the DC state.
   wire [PKD_FE_DC_SHIFT_W-1:0] cfg_dc_shift = reg_fe_cfg[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W];
   wire [PKD_FE_DC_SHIFT_W:0] fe_drop_ref_shift = {1'b0, cfg_dc_shift} +
+      {{(PKD_FE_DC_SHIFT_W + 1 - PKD_DEC_STAGES_W) {1'b0}}, fe_scale} +
       PKD_FE_DROP_REF_LAG[PKD_FE_DC_SHIFT_W:0] - LANE_SHIFT[PKD_FE_DC_SHIFT_W:0];
   reg signed [STATE_W-1:0] fe_drop_ref_i;
   reg signed [STATE_W-1:0] fe_drop_ref_q;
@@ -481,6 +497,7 @@ module pkd_fe (
       .reg_fe_cfg    (reg_fe_cfg),
       .reg_fe_ctl    (reg_fe_ctl),
       .ctl_word0_wr  (reg_fe_ctl_wr[0]),
+      .fe_scale      (fe_scale),
       .fe_valid_s8   (fe_valid_s8),
       .fe_y_i_s8     (fe_y_i_s8),
       .fe_y_q_s8     (fe_y_q_s8),

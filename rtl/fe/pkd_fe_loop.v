@@ -6,6 +6,7 @@ module pkd_fe_loop (
     reg_fe_cfg,
     reg_fe_ctl,
     ctl_word0_wr,
+    fe_scale,
     fe_valid_s8,
     fe_y_i_s8,
     fe_y_q_s8,
@@ -32,6 +33,7 @@ module pkd_fe_loop (
   // verilator lint_off UNUSEDPARAM
   `include "pkd_defs.vh"
   `include "pkd_fe_regs.vh"
+  `include "pkd_dec_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam integer CNT_W = $clog2(LANES + 1);
@@ -47,7 +49,9 @@ module pkd_fe_loop (
   localparam integer AERR_W = SMP_W + 2;
   localparam integer APROD_W = AERR_W + SMP_W + 1;
   localparam integer RELEARN_UNIT = 2;
-  localparam integer RUN_W = PKD_FE_RELEARN_W + RELEARN_UNIT + 1;
+  localparam integer SCALE_W = PKD_DEC_STAGES_W;
+  localparam integer LEN_W = PKD_FE_RELEARN_W + RELEARN_UNIT + PKD_DEC_STAGE_N;
+  localparam integer RUN_W = LEN_W + 1;
   localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
   localparam [RUN_W-1:0] RUN_LANES = LANES[RUN_W-1:0];
   localparam integer TRAIL_W = $clog2(LANES + 1);
@@ -57,6 +61,7 @@ module pkd_fe_loop (
   input wire [32*PKD_FE_CFG_WORDS-1:0] reg_fe_cfg;
   input wire [32*PKD_FE_CTL_WORDS-1:0] reg_fe_ctl;
   input wire ctl_word0_wr;
+  input wire [SCALE_W-1:0] fe_scale;
   input wire fe_valid_s8;
   input wire [SMP_W*LANES-1:0] fe_y_i_s8;
   input wire [SMP_W*LANES-1:0] fe_y_q_s8;
@@ -86,6 +91,44 @@ module pkd_fe_loop (
   wire [PKD_FE_DC_SHIFT_W-1:0] cfg_dc_shift = reg_fe_cfg[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W];
   wire [PKD_FE_IQ_SHIFT_W-1:0] cfg_iq_shift = reg_fe_cfg[PKD_FE_IQ_SHIFT_LSB+:PKD_FE_IQ_SHIFT_W];
   wire [PKD_FE_RELEARN_W-1:0] cfg_relearn = reg_fe_cfg[PKD_FE_RELEARN_LSB+:PKD_FE_RELEARN_W];
+
+  // Loop shifts and relearn length in samples of the decimated stream
+  // Each halfband stage in use adds one to every shift and doubles the relearn length, so the
+  // register values keep their meaning in symbols at every rate.
+  localparam [PKD_FE_DC_SHIFT_W-1:0] DC_SHIFT_RESET =
+      PKD_FE_CFG_RESET[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W];
+  localparam [PKD_FE_IQ_SHIFT_W-1:0] IQ_SHIFT_RESET =
+      PKD_FE_CFG_RESET[PKD_FE_IQ_SHIFT_LSB+:PKD_FE_IQ_SHIFT_W];
+  localparam [PKD_FE_AGC_SHIFT_W-1:0] AGC_SHIFT_RESET =
+      PKD_FE_CFG_RESET[PKD_FE_AGC_SHIFT_LSB+:PKD_FE_AGC_SHIFT_W];
+  localparam [PKD_FE_PWR_SHIFT_W-1:0] PWR_SHIFT_RESET =
+      PKD_FE_CFG_RESET[PKD_FE_PWR_SHIFT_LSB+:PKD_FE_PWR_SHIFT_W];
+  localparam [PKD_FE_RELEARN_W-1:0] RELEARN_RESET =
+      PKD_FE_CFG_RESET[PKD_FE_RELEARN_LSB+:PKD_FE_RELEARN_W];
+  reg [PKD_FE_DC_SHIFT_W:0] fe_dc_shift;
+  reg [PKD_FE_IQ_SHIFT_W:0] fe_iq_shift;
+  reg [PKD_FE_AGC_SHIFT_W:0] fe_agc_shift;
+  reg [PKD_FE_PWR_SHIFT_W:0] fe_pwr_shift;
+  reg [LEN_W-1:0] fe_relearn_len;
+  wire [LEN_W-1:0] fe_relearn_base = {{PKD_DEC_STAGE_N{1'b0}}, cfg_relearn, {RELEARN_UNIT{1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_dc_shift <= {1'b0, DC_SHIFT_RESET};
+      fe_iq_shift <= {1'b0, IQ_SHIFT_RESET};
+      fe_agc_shift <= {1'b0, AGC_SHIFT_RESET};
+      fe_pwr_shift <= {1'b0, PWR_SHIFT_RESET};
+      fe_relearn_len <= {{PKD_DEC_STAGE_N{1'b0}}, RELEARN_RESET, {RELEARN_UNIT{1'b0}}};
+    end else begin
+      fe_dc_shift <= {1'b0, cfg_dc_shift} + {{(PKD_FE_DC_SHIFT_W + 1 - SCALE_W) {1'b0}}, fe_scale};
+      fe_iq_shift <= {1'b0, cfg_iq_shift} + {{(PKD_FE_IQ_SHIFT_W + 1 - SCALE_W) {1'b0}}, fe_scale};
+      fe_agc_shift <= {1'b0, cfg_agc_shift} +
+          {{(PKD_FE_AGC_SHIFT_W + 1 - SCALE_W) {1'b0}}, fe_scale};
+      fe_pwr_shift <= {1'b0, cfg_pwr_shift} +
+          {{(PKD_FE_PWR_SHIFT_W + 1 - SCALE_W) {1'b0}}, fe_scale};
+      fe_relearn_len <= fe_relearn_base << fe_scale;
+    end
+  end
 
   // Control fields
   wire ctl_dc_freeze = reg_fe_ctl[PKD_FE_DC_FREEZE_LSB];
@@ -330,7 +373,7 @@ module pkd_fe_loop (
   reg fe_valid_s11;
   reg fe_relearn_act;
   wire fe_relearn = (cfg_relearn != {PKD_FE_RELEARN_W{1'b0}}) &&
-      (fe_burst_run > {1'b0, cfg_relearn, {RELEARN_UNIT{1'b0}}});
+      (fe_burst_run > {1'b0, fe_relearn_len});
   wire fe_pwr_upd = fe_valid_s11 && (!fe_tagged_s11 || fe_relearn);
 
   always @(posedge clk or negedge rst_n) begin
@@ -394,8 +437,8 @@ module pkd_fe_loop (
   end
 
   // Loop steps
-  wire signed [SUM_W+15:0] fe_dc_step_i = ($signed({fe_dc_sum_i_s11, 16'h0000})) >>> cfg_dc_shift;
-  wire signed [SUM_W+15:0] fe_dc_step_q = ($signed({fe_dc_sum_q_s11, 16'h0000})) >>> cfg_dc_shift;
+  wire signed [SUM_W+15:0] fe_dc_step_i = ($signed({fe_dc_sum_i_s11, 16'h0000})) >>> fe_dc_shift;
+  wire signed [SUM_W+15:0] fe_dc_step_q = ($signed({fe_dc_sum_q_s11, 16'h0000})) >>> fe_dc_shift;
   wire signed [ERR_W+1:0] fe_dc_next_i = $signed(
       {{(ERR_W + 2 - STATE_W) {fe_dc_i_state[STATE_W-1]}}, fe_dc_i_state}
   ) + $signed(
@@ -406,15 +449,15 @@ module pkd_fe_loop (
   ) + $signed(
       {{(ERR_W - SUM_W - 14) {fe_dc_step_q[SUM_W+15]}}, fe_dc_step_q}
   );
-  wire signed [ERR_W+1:0] fe_gain_step = fe_gain_sum_s13 >>> cfg_iq_shift;
-  wire signed [ERR_W+1:0] fe_phase_step = fe_phase_sum_s13 >>> cfg_iq_shift;
+  wire signed [ERR_W+1:0] fe_gain_step = fe_gain_sum_s13 >>> fe_iq_shift;
+  wire signed [ERR_W+1:0] fe_phase_step = fe_phase_sum_s13 >>> fe_iq_shift;
   wire signed [ERR_W+1:0] fe_iq_gain_next = $signed(
       {{(ERR_W + 2 - STATE_W) {fe_iq_gain_state[STATE_W-1]}}, fe_iq_gain_state}
   ) - fe_gain_step;
   wire signed [ERR_W+1:0] fe_iq_phase_next = $signed(
       {{(ERR_W + 2 - STATE_W) {fe_iq_phase_state[STATE_W-1]}}, fe_iq_phase_state}
   ) - fe_phase_step;
-  wire signed [APROD_W+1:0] fe_agc_step = fe_agc_prod_s14 >>> cfg_agc_shift;
+  wire signed [APROD_W+1:0] fe_agc_step = fe_agc_prod_s14 >>> fe_agc_shift;
   wire signed [APROD_W+2:0] fe_agc_next = $signed(
       {{(APROD_W + 3 - STATE_W) {1'b0}}, fe_agc_gain_state}
   ) + fe_agc_step;
@@ -425,7 +468,7 @@ module pkd_fe_loop (
   );
   // The step never exceeds the difference, so its sign bit is not needed after the add
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [PWR_W:0] fe_pwr_step = fe_pwr_diff >>> cfg_pwr_shift;
+  wire signed [PWR_W:0] fe_pwr_step = fe_pwr_diff >>> fe_pwr_shift;
   // verilator lint_on UNUSEDSIGNAL
 
   // DC state

@@ -580,6 +580,7 @@ module pkd_top #(
       .reg_fe_cfg    (reg_fe_cfg),
       .reg_fe_ctl    (reg_fe_ctl),
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
+      .reg_dec_stages(reg_dec_cfg[PKD_DEC_STAGES_LSB+:PKD_DEC_STAGES_W]),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),

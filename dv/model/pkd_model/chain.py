@@ -87,7 +87,7 @@ def matched_filter(samples_i, samples_q, words):
 # Front end and decimation
 
 def front(adc_i, adc_q, cfg):
-    unit = fe.FrontEnd(cfg.lanes)
+    unit = fe.FrontEnd(cfg.lanes, stages=cfg.dec_stages)
     count = len(adc_i) - len(adc_i) % cfg.lanes
     out_i, out_q, tags, events = unit.run_groups(adc_i[:count], adc_q[:count])
     return dec.chain(out_i.ravel(), out_q.ravel(), tags.ravel(), cfg.dec_stages), events

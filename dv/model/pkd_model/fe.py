@@ -7,6 +7,9 @@ instead of after the pipeline delay, so the loops are behavioural. Their toleran
 The dropout reference REF is stepped the same way, so dropout decisions are exact only while REF sits on
 the DC state (after reset with no DC, or after a DC load with the loop frozen). A change of DROP_SHIFT
 or GUARD_PRE while running is not modelled.
+
+The halfband stage count of the decimation unit scales the loops: each stage in use adds one to DC_SHIFT,
+IQ_SHIFT, AGC_SHIFT and PWR_SHIFT and doubles the relearn length, up to four stages.
 """
 
 import numpy as np
@@ -18,7 +21,8 @@ ADC_W = 12
 STATE_W = 32
 GUARD_PRE_MAX = 64
 RUN_MAX = 511
-BURST_MAX = (1 << 19) - 1
+BURST_MAX = (1 << 23) - 1
+STAGES_MAX = 4
 DROP_SHIFT_MIN = 2
 DROP_SHIFT_MAX = 6
 LATENCY = 12
@@ -116,20 +120,33 @@ def unpack_config(words):
     return cfg
 
 
+# Plain integers take a scalar path, which keeps the per-group model fast
+def _clamp(value, low, high):
+    if isinstance(value, (int, np.integer)):
+        return max(low, min(high, int(value)))
+    return None
+
+
 def sat16(value):
-    return saturate(value, SMP_W)
+    clamped = _clamp(value, -(1 << (SMP_W - 1)), (1 << (SMP_W - 1)) - 1)
+    return saturate(value, SMP_W) if clamped is None else clamped
 
 
 def sat_s32(value):
-    return saturate(value, STATE_W)
+    clamped = _clamp(value, -(1 << (STATE_W - 1)), (1 << (STATE_W - 1)) - 1)
+    return saturate(value, STATE_W) if clamped is None else clamped
 
 
 def sat_u32(value):
-    return saturate_unsigned(value, STATE_W)
+    clamped = _clamp(value, 0, (1 << STATE_W) - 1)
+    return saturate_unsigned(value, STATE_W) if clamped is None else clamped
 
 
 def applied(state):
     """Upper 16 bits of a 32-bit state, signed."""
+    if isinstance(state, (int, np.integer)):
+        upper = (int(state) >> 16) & 0xFFFF
+        return upper - (1 << 16) if upper >= (1 << 15) else upper
     return wrap((state >> 16) & 0xFFFF, 16)
 
 
@@ -140,10 +157,11 @@ def applied_unsigned(state):
 class FrontEnd:
     """Front end from reset, one call of step per valid group."""
 
-    def __init__(self, lanes, cfg=None):
+    def __init__(self, lanes, cfg=None, stages=0):
         if lanes not in (1, 2, 4):
             raise ValueError("lanes must be 1, 2 or 4")
         self.lanes = lanes
+        self.stages = min(int(stages), STAGES_MAX)
         self.log2_lanes = lanes.bit_length() - 1
         self.cfg = config() if cfg is None else dict(cfg)
         self.dc_i = 0
@@ -218,8 +236,15 @@ class FrontEnd:
     def drop_shift(self):
         return min(max(self.cfg["DROP_SHIFT"], DROP_SHIFT_MIN), DROP_SHIFT_MAX)
 
+    def shift(self, name):
+        """Loop shift in use, the field plus the halfband stages."""
+        return self.cfg[name] + self.stages
+
+    def relearn_len(self):
+        return (4 * self.cfg["RELEARN"]) << self.stages
+
     def drop_ref_shift(self):
-        return max(self.cfg["DC_SHIFT"] + 2 - self.log2_lanes, 0)
+        return max(self.shift("DC_SHIFT") + 2 - self.log2_lanes, 0)
 
     def drop_residual(self, adc_i, adc_q):
         """Summed squared distance of a group's ADC codes from REF[31:20]."""
@@ -324,7 +349,7 @@ class FrontEnd:
         self.groups += 1
 
         # Relearn while the burst run is longer than 4 * RELEARN
-        relearn = cfg["RELEARN"] != 0 and self.burst_len > 4 * cfg["RELEARN"]
+        relearn = cfg["RELEARN"] != 0 and self.burst_len > self.relearn_len()
         if relearn and not self.relearn_act:
             events["relearn"] = 1
             self.relearn_events += 1
@@ -359,21 +384,24 @@ class FrontEnd:
             sum_diff = sum(item[3] * item[3] - item[2] * item[2] for item in terms)
             sum_agc = sum(cfg["AGC_TARGET"] - ((item[2] * item[2] + item[3] * item[3]) >> 16)
                           for item in terms)
+            dc_shift = self.shift("DC_SHIFT")
+            iq_shift = self.shift("IQ_SHIFT")
             if not self.dc_freeze:
-                self.dc_i = sat_s32(self.dc_i + ((sum_y_i << 16) >> cfg["DC_SHIFT"]))
-                self.dc_q = sat_s32(self.dc_q + ((sum_y_q << 16) >> cfg["DC_SHIFT"]))
+                self.dc_i = sat_s32(self.dc_i + ((sum_y_i << 16) >> dc_shift))
+                self.dc_q = sat_s32(self.dc_q + ((sum_y_q << 16) >> dc_shift))
             if not self.iq_freeze:
-                self.iq_phase = sat_s32(self.iq_phase - (sum_cross >> cfg["IQ_SHIFT"]))
-                self.iq_gain = sat_s32(self.iq_gain - (sum_diff >> cfg["IQ_SHIFT"]))
+                self.iq_phase = sat_s32(self.iq_phase - (sum_cross >> iq_shift))
+                self.iq_gain = sat_s32(self.iq_gain - (sum_diff >> iq_shift))
             if not self.agc_freeze:
-                self.agc_gain = sat_u32(self.agc_gain + ((k_a * sum_agc) >> cfg["AGC_SHIFT"]))
+                self.agc_gain = sat_u32(self.agc_gain +
+                                        ((k_a * sum_agc) >> self.shift("AGC_SHIFT")))
 
         # Power estimate, which also relearns on tagged groups during a long burst
         if self.agc_freeze:
             return
         mean = sum(item[4] for item in terms) >> self.log2_lanes
         if not tagged or self.relearn_act:
-            self.agc_pwr = sat_u32(self.agc_pwr + ((mean - self.agc_pwr) >> cfg["PWR_SHIFT"]))
+            self.agc_pwr = sat_u32(self.agc_pwr + ((mean - self.agc_pwr) >> self.shift("PWR_SHIFT")))
 
     def run_groups(self, adc_i, adc_q):
         """Run a block of groups, arrays of shape (groups, lanes)."""
@@ -455,7 +483,7 @@ class FrontEnd:
             self.burst_len = min(count - 1 - int(breaks[-1]), BURST_MAX)
         else:
             self.burst_len = min(self.burst_len + count, BURST_MAX)
-        self.relearn_act = cfg["RELEARN"] != 0 and self.burst_len > 4 * cfg["RELEARN"]
+        self.relearn_act = cfg["RELEARN"] != 0 and self.burst_len > self.relearn_len()
 
         # Delay, gain and blank
         pre = self.guard_pre()

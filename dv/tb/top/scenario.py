@@ -15,14 +15,11 @@ ADC_RATE = {1: 320e6, 4: 1280e6}
 STORE_SIZE = {1: 1024, 4: 4096}
 IMAGE_BASE = 0x0001_0000
 QSHIFT = 7
-DC_SHIFT = 12
-IQ_SHIFT = 11
 
 # Register addresses
 A_COMMIT = 0x000C
 A_CST = 0x0010
 A_STATUS = 0x001C
-A_FE_LOOPS = 0x0210
 A_DEC = 0x0400
 A_MF_COEF_ADDR = 0x0700
 A_MF_COEF_DATA = 0x0704
@@ -165,11 +162,6 @@ def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, sli
     script.say("FRONT group: %d halfband stages, %.4f samples per symbol at the filter" %
                (stages, post))
     script.wr(A_DEC, stages)
-    # Slow the DC and IQ loops in proportion above 8 ADC samples per symbol, and by one more step
-    # once a halfband stage is in use, because at the reset time constants (4,096 and 2,048
-    # samples) they follow the modulation of a slow carrier
-    extra = max(0, int(np.ceil(np.log2(sps / 8.0) - 0.1))) + (1 if sps > 9.0 else 0)
-    script.rmw(A_FE_LOOPS, 0x1F1F, (DC_SHIFT + extra) | ((IQ_SHIFT + extra) << 8))
     script.wr(A_STR_STEP, timing_model.step_for(post))
     script.rmw(A_STR_WORD1, 0xFFFF, timing_model.recip_for(post))
     script.wr(A_MF_COEF_ADDR, 0)
