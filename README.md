@@ -68,7 +68,9 @@ OpenROAD flow's synthesis and an OpenSTA timing run on each unit of both builds 
 ## Measured results
 
 Every figure below was measured by `make test` in the named test, on both builds unless the row says
-otherwise. Synthesis and timing figures are in `doc/synthesis.rst` (`make synth`).
+otherwise. Synthesis and timing figures are in `doc/synthesis.rst` (`make synth`). `make formal` runs
+seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, `seq_fb`, `seq_load`) and
+`seq_in` bounded at 30 clocks, and all pass (`doc/verification.rst`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -91,14 +93,17 @@ otherwise. Synthesis and timing figures are in `doc/synthesis.rst` (`make synth`
 | Mixed batch of the reference pair | 112 + 48 cycles per batch | 320 cycles per two batches | `seq_mixed` |
 | Timing lock, 2.13 to 8 samples per symbol, -100 and +100 ppm | within 4,096 symbols | 2,049 to 2,082 symbols | `str_track` |
 | RMS timing error after lock | at most 0.02 symbol | 0.003 to 0.016 symbol | `str_track` |
-| Timing lock margin at reset thresholds, QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | hold 2.42 to 15.6, acquisition 2.10 to 5.27, no lock on noise over 514 decisions | `str_lock` |
+| Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.20 (small) and 2.61 (large) times the largest value on noise, acquisition 2.25 and 2.45, hold 5.05 and 3.40, lock within 3,338 symbols | `str_lock` |
+| Slip mark placement, injected skips and inserts at 2.13 to 8 samples per symbol | within the reset `SLIP_ERASE` of 2 | 0 or -1 items off, +2 and -2 on the 30-symbol insert ramps, no unerased wrong decision on any ramp | `str_events` |
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
 | Pilot SNR estimate, 5 to 25 dB | within 1 dB | within 0.11 dB | `fsc_carrier` |
 | AGC after a lasting 20 dB rise and fall | within 10% of target by `4 * RELEARN` + 40,960 and 40,960 samples | 37,888 and 30,720 samples, one relearn event | `fe_agc_step` |
 | Dropout detection at reset settings | within 31 samples, covered by `GUARD_PRE` | 31 samples worst case, no tag on traffic at 128 codes rms | `fe_dropout` |
 | AGC output power | target 1024, within 2% | 1024.5 | `fe_loops` |
+| Front-end loop wander, 16APSK and 32APSK at 16 to 128 ADC samples per symbol, reset fields, 1 to 4 halfband stages | DC at most 0.04 of RMS, IQ 0.006, AGC 0.015 | DC 0.021 to 0.026, IQ 0.0010 to 0.0026, AGC 0.0016 to 0.0095 (unscaled at 128 samples per symbol DC 0.057, IQ 0.017) | `fe_rates` |
 | Engine, post-processing and demapper against the model | bit-exact | bit-exact | `mxe_model`, `pp_model`, `dmap_model` |
+| Window numbering wrap in one lock episode, window numbers of 12 bits (10 small), 20,480 windows (5,120 small), slips, a 600-clock stall | windows assigned without end, order and count kept | 5 wraps, every symbol exact, 20,463 of 20,480 (5,104 of 5,120) windows clean, the rest discarded at the final loss of lock | `seq_wrap` |
 
 ## Known issues
 
@@ -106,33 +111,34 @@ A line and a reason each. This is the one list of unbuilt features, unmet or unm
 failures and known weaknesses.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
-- `top_corner`: a timing step injected by `STEP_SKIP` or `STEP_INSERT` is marked 3 to 29 symbols after the
-  symbol it drops or repeats, so the symbols in between leave one place off without an erasure flag. The
-  counts and the repair pattern are right, and the 2-samples-per-symbol part of the test passes (every
-  drop a marked skip, nothing misordered).
-- `str_lock_low_rolloff`: at roll-off 0.05 and 10 dB Es/N0 the timing loop loses timing on 8PSK to 32APSK
-  frames for spans at a time, and the lock detector correctly follows it out of lock.
+- `top_corner` (large build only): 4 data symbols of one 32APSK frame of the slip part are decided as a
+  neighbouring point of the same ring, 9 to 155 symbols from the nearest repair. Two of them were there
+  before the slip-marking change, so the carrier phase after a slip is suspected. Slip marks, repairs and
+  erasures are right in both builds, and the small build passes.
+- `str_lock_low_rolloff`: at roll-off 0.05 and 10 dB Es/N0 the Gardner loop wanders by 0.1 to 0.27 symbol
+  rms on 16APSK and 32APSK, because the detector slope falls with the roll-off while its noise does not.
+  8PSK passes.
 
 Sign-off steps not done yet:
-- Coverage and mutation runs are not set up, and `make formal` runs outside CI. The sequencer proofs are
-  bounded (30 and 20 clocks), the wait bound of a bank load (DR-8) is not proved, and `make formal` was not
-  rerun after the last changes to the scratchpad and sequencer harnesses.
-- `make synth` times every unit before placement and every path meets 3,125 ps, but these are upper bounds
-  with an ideal clock and no wires. Over the 40,000-cell unit limit in the small build are `mf` 109,943,
-  `fsc` 131,638, `seq` about 160,000, `dmap` 95,455, `pp` 77,113, `spad` 73,000 and the engine at the
-  reduced 8 x 2 array (48,096, about 2,700 to 3,000 cells a PE against the budget's 1,000, which three
-  multipliers and 179 flip-flops cannot meet). The large build adds `fe`, `str`, `spad` and `pp`.
-  Layout (`make pnr`), the fast corner, the whole top and the gate-level run from X are not done.
-- The `ram_macro` test does not cover the macro shapes 512 x 16, 66 x 64 and 264 x 16 that the filter
-  now uses. A hand-run simulation on the macro path passed, outside `make test`.
+- Coverage and mutation runs are not set up, and `make formal` runs outside CI. The slip-repair proof
+  (`seq_in`) is bounded at 30 clocks, and the large build's repair stage, the window store and the tag
+  queue are not proved. The bank-load wait (DR-8) is proved in batches (the bank is free once each batch
+  slot has closed four batches after the request). Its clock bound, about 960 clocks with the reference
+  network and no output stall, is computed, not proved or measured, and there is no bound while the output
+  buffer is held full.
+- `make synth` times every unit before placement, with an ideal clock and no wires. Several units are
+  over the 40,000-cell unit limit (figures in `doc/synthesis.rst`). Layout (`make pnr`), the fast corner,
+  the whole top and the gate-level run from X are not done.
+- The `ram_macro` test does not cover every macro shape that the design's wrappers now use. A hand-run
+  simulation on the macro path passed for the filter's shapes, outside `make test`.
 
 Known weaknesses:
 - The small build's tolerated `tready`-low run is not specified. At 150 Mbaud a 512-clock hold on top of
   10% backpressure overflowed 3 segments, and 12.95% backpressure overflowed one, so `top_fallback` uses
   128-clock runs in the small build.
-- At 16 or more ADC samples per symbol the DC and IQ loops at their reset shifts follow 16APSK and 32APSK
-  modulation (about 10% bit errors at 10 Mbaud large). The top-level tests raise both shifts by one step
-  per doubling above 8 samples per symbol, and the specification gives no rule for it yet.
+- An injected insert below 2.29 samples per symbol, and a slow real loop slip, move the strobes through the
+  half-symbol point over many symbols. A few symbols there can be decided wrong outside the `SLIP_ERASE`
+  neighbourhood, whatever the mark.
 - The sequencer counts a few overflow segments (7 to 11) when frame lock falls under backpressure, although
   frames stay whole and in order.
 - With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at 10 dB with a 32-symbol unique word are
@@ -142,29 +148,36 @@ Known weaknesses:
 - A frame whose header bits are all erased carries the previous frame's mode with every data symbol
   erased, and a short burst over only the header erases the whole frame.
 - Input capture reads one window-store word per free clock, so at 600 Mbaud it drops most records
-  (dropped whole and counted, as specified). Output capture in the large build dropped 2 to 4 records
-  around a primary swap with the ring empty.
+  (dropped whole and counted, as specified). In the large build at 320 Mbaud it also falls behind with the
+  bench memory's 60-clock write latency and drops records (10 to 11 in `top_eq_gain`), as the
+  capture-buffer rule allows.
+- In input capture mode the capture reader takes three clocks per dropped window. At `STEP` 4 or below near
+  the top rate of the large build its lost-window counts grow through a lock episode, and after about
+  32,768 windows the record numbering and the overwrite check can go wrong.
 - At `STEP` 2 the engine falls behind at the full input rate and nothing refuses that geometry.
 - A window is assigned its bank about four windows after its samples arrive, which the specification
   does not state, so a swap during an input pause applies to up to four earlier windows.
 - A frame whose first position-0 item never forms a symbol is not reported as untaken, so its
   descriptor entry and page count are released only by a later frame.
-- The timing lock threshold is 1.85 times the largest value seen on noise, short of 2.
-- Dropouts shorter than 31 samples can be missed, and a dropout at a DC offset is detected only after the
-  DC loop settles.
+- Dropouts shorter than 31 samples can be missed, because the detector works on fixed 16-sample blocks. A
+  dropout at a DC offset is detected only after the DC loop and the dropout reference settle on it (about
+  100,000 x 2^`DEC_STAGES` samples after reset), unless the offset is loaded with `DC_LOAD`. At 64 or more
+  ADC samples per symbol, 16-sample blocks of 32APSK at 128 codes can fall below the reset `DROP_LEVEL`
+  (18 of 82,432 blocks at 128 samples per symbol, counted on the model waveform), and `fe_dropout`
+  measures the floor only at 2.133 samples per symbol.
+- With no carrier offset, the real-valued unique word, header and pilots bias the DC and IQ loops at every
+  rate (in a simulation of the loop equations with the top-level frame formats the DC settled about 8% of
+  RMS off and the IQ gain 10 to 20% off). All top-level tests run with zero carrier offset. The AGC step
+  bounds are measured at `DEC_STAGES` 0 only.
 - The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
   samples per symbol (two seeds, 0.79 to 0.88 dB over the target), and the banks are trained at that
   back-off only. In the model the gain is 1.67 dB at 1 dB back-off. The training windows come from a
   behavioural receiver model.
-- In the large build at 320 Mbaud, input capture falls behind the window rate with the bench memory's
-  60-clock write latency and drops records (10 to 11 in `top_eq_gain`), as the capture-buffer rule allows.
 - The clock count from the T/2 stream to the frame start is not stated, and `top_capture_page` assumes at
   most 48 clocks beyond the front-end, filter and timing latencies. The specification does not say what
   happens to a frame in flight when the ADC input stops without a loss of lock. It stays open, and holds
   its page, until `RELOCK`.
-- The normalizing-shift reciprocal with its 64-entry table is written twice, in the frame unit's fine
-  frequency stage and in the demapper's noise-variance path, and the top level has three script-driven
-  benches (`pkd_tb_chain`, `tb_top_player`, `tb_cap_player`) with overlapping tasks. Both should be merged.
-- `pkd_axi4_chk` refuses write data before its address, which AXI4 allows. The design never does this.
-- `pkd_fsc.v` (about 1,050 lines), `pkd_spad.v` and `pkd_spad_cap.v` are over the 600-line guideline.
-
+- The top level has three script-driven benches (`pkd_tb_chain`, `tb_top_player`, `tb_cap_player`) with
+  overlapping tasks, which should be merged.
+- `pkd_fsc_car.v` (884 lines), `pkd_seq_bat.v` (789) and `pkd_fsc_corr.v` (644) are over the 600-line
+  guideline.
