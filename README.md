@@ -112,9 +112,12 @@ failures and known weaknesses.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 - `top_corner` (large build only): 4 data symbols of one 32APSK frame of the slip part are decided as a
-  neighbouring point of the same ring, 9 to 155 symbols from the nearest repair. Two of them were there
-  before the slip-marking change, so the carrier phase after a slip is suspected. Slip marks, repairs and
-  erasures are right in both builds, and the small build passes.
+  neighbouring point of the same ring. The cause is the front end, not the slips or the carrier loop. With
+  no carrier offset the DC and IQ loops settle on the real-valued unique word, header and pilots (24% of
+  this format's symbols) at an IQ gain of about 1.18 and phase -0.15, which leaves an image near -20 dB and
+  a DC offset near -22 dB, so the symbols reach the frame unit at 17 to 20 dB MER against a 35 dB channel.
+  The small build has the same impairment with no symbol that close to a boundary. With a carrier offset
+  of 0.002 turn per symbol the test passes. Slip marks, repairs and erasures are right in both builds.
 - `str_lock_low_rolloff`: at roll-off 0.05 and 10 dB Es/N0 the Gardner loop wanders by 0.1 to 0.27 symbol
   rms on 16APSK and 32APSK, because the detector slope falls with the roll-off while its noise does not.
   8PSK passes.
@@ -167,7 +170,9 @@ Known weaknesses:
   measures the floor only at 2.133 samples per symbol.
 - With no carrier offset, the real-valued unique word, header and pilots bias the DC and IQ loops at every
   rate (in a simulation of the loop equations with the top-level frame formats the DC settled about 8% of
-  RMS off and the IQ gain 10 to 20% off). All top-level tests run with zero carrier offset. The AGC step
+  RMS off and the IQ gain 10 to 20% off), because a blind estimate cannot tell these improper symbols from
+  an impairment. Most top-level tests run with zero carrier offset, and `top_corner` fails on it. A fix
+  would gate the loops over the reference symbols from the frame unit. The AGC step
   bounds are measured at `DEC_STAGES` 0 only.
 - The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
   samples per symbol (two seeds, 0.79 to 0.88 dB over the target), and the banks are trained at that
