@@ -103,8 +103,11 @@ class Script:
     def expect(self, addr, value, mask, what):
         self.add("expect", "%04x" % addr, "%08x" % (value & 0xFFFFFFFF), "%08x" % mask, what)
 
-    def read(self, addr, name):
-        self.add("read", "%04x" % addr, name)
+    def read(self, addr, name=None):
+        if name is None:
+            self.add("read", "%04x" % addr)
+        else:
+            self.add("read", "%04x" % addr, name)
 
     def commit(self, groups):
         self.add("commit", "%x" % groups)
@@ -150,7 +153,15 @@ class Setup:
 
 def configure_chain(script, setup):
     """Commit the FRONT and FRAME groups for a run."""
-    fmt = setup.fmt
+    commit_front(script, setup)
+    write_frame_layout(script, setup)
+    for index in range(dmap.CFG_WORDS):
+        script.write(BASE_DMAP + 4 * index, (setup.page >> (32 * index)) & 0xFFFFFFFF)
+    script.commit(FRAME)
+
+
+def commit_front(script, setup):
+    """Commit the FRONT group: timing step, front end and filter coefficients."""
     script.say("FRONT group: timing step, front end, filter coefficients")
     script.write(BASE_STR + 0x000, timing_model.step_for(setup.sps))
     script.field(BASE_STR + 0x004, 0, 16, timing_model.recip_for(setup.sps))
@@ -166,17 +177,20 @@ def configure_chain(script, setup):
     for ci, cq in chain.rrc_coefficients(setup.beta, setup.sps)[1]:
         script.write(BASE_MF + SEC_CTL + 0x004, ((cq & 0xFFFF) << 16) | (ci & 0xFFFF))
     script.commit(FRONT)
+
+
+def write_frame_layout(script, setup, extra_fields=None):
+    """Write the frame unit's layout fields of the FRAME group, and any extra frame-unit fields."""
+    fmt = setup.fmt
     script.say("FRAME group: frame layout, demapper page")
     fields = dict(UW_PAT0=fmt.uw_pattern & 0xFFFFFFFF, UW_PAT1=(fmt.uw_pattern >> 32) & 0xFFFFFFFF,
                   UW_LEN=fmt.uw_len, HDR_REP=fmt.hdr_rep, FRAME_LEN=fmt.frame_len,
                   PILOT_LEN=fmt.pilot_len, PILOT_SPACING=fmt.pilot_spacing,
                   NVAR_SHIFT=setup.qshift)
+    fields.update(extra_fields or {})
     for name, value in fields.items():
         lsb, width = frame_model.FIELDS[name]
         script.field(BASE_FSC + 4 * (lsb // 32), lsb % 32, width, value)
-    for index in range(dmap.CFG_WORDS):
-        script.write(BASE_DMAP + 4 * index, (setup.page >> (32 * index)) & 0xFFFFFFFF)
-    script.commit(FRAME)
 
 
 # Networks
@@ -273,7 +287,8 @@ def window_power(setup, model, skip_frames=2):
 
 def read_trace(path):
     trace = {"beats": [], "records": [], "reads": [], "read_adc": {}, "counters": {}, "bursts": [],
-             "marks": [], "holds": [], "rings": [], "status": [], "end": None}
+             "marks": [], "holds": [], "rings": [], "status": [], "polls": [], "play": None,
+             "end": None}
     with open(path) as handle:
         for line in handle:
             parts = line.split()
@@ -290,7 +305,8 @@ def read_trace(path):
                                        parts[5] if len(parts) > 5 else ""))
                 trace["read_adc"][parts[5] if len(parts) > 5 else ""] = int(parts[2])
             elif kind == "K":
-                trace["counters"].setdefault(parts[3], {})[COUNTERS[int(parts[1])]] = int(parts[2])
+                name = parts[3] if len(parts) > 3 else ""
+                trace["counters"].setdefault(name, {})[COUNTERS[int(parts[1])]] = int(parts[2])
             elif kind == "A":
                 trace["bursts"].append((int(parts[1]), int(parts[2]), int(parts[3], 16),
                                         int(parts[4])))
@@ -302,6 +318,10 @@ def read_trace(path):
                 trace["rings"].append((int(parts[1]), int(parts[2]), int(parts[3]), int(parts[4])))
             elif kind == "S":
                 trace["status"].append((int(parts[1]), int(parts[3], 16)))
+                trace["polls"].append((int(parts[1]), int(parts[2]))
+                                      + tuple(int(v, 16) for v in parts[3:]))
+            elif kind == "V":
+                trace["play"] = int(parts[1])
             elif kind == "E":
                 trace["end"] = [int(p) for p in parts[1:]]
             else:
@@ -333,10 +353,12 @@ def llr_frames(trace, lanes, first_clock=0, last_clock=None):
         if user & start_bit:
             if current is not None:
                 faults.append("frame start at clock %d inside a frame" % clock)
-            current = dict(clock=clock, mode=(user >> (2 * lanes + 1)) & 0xF, words=[], erased=[])
+            current = dict(clock=clock, adc=adc_clock, mode=(user >> (2 * lanes + 1)) & 0xF,
+                           words=[], erased=[], beats=0)
         if current is None:
             faults.append("beat at clock %d outside a frame" % clock)
             continue
+        current["beats"] += 1
         for slot in range(lanes):
             word = (data >> (SLOT_W * slot)) & ((1 << SLOT_W) - 1)
             if not (user >> slot) & 1:

@@ -14,13 +14,20 @@ module tb_cap_player #(
   localparam logic [15:0] A_SEQ_STATUS = BASE_SEQ + SEC_STAT + 16'h000;
   localparam int SRC_BUSY_BIT = 14;
   localparam int BEAT_BYTES = PKD_MAXI_DATA_W / 8;
+  localparam int RESET_CHECKED = 8;
 
   int trace;
   int poll_period = 0;
+  logic [15:0] poll_extra[$];
   longint poll_next = 0;
   longint clock = 0;
   longint beats_logged = 0;
   string phase = "start";
+
+  // Run options
+  int reset_clocks = 10;
+  int commit_budget = 200000;
+  longint watchdog_margin = 200000;
 
   always @(posedge clk) clock <= clock + 1;
 
@@ -96,13 +103,19 @@ module tb_cap_player #(
     reg_write(A_SPAD_CAP_RD, 32'(cap_rd));
   endtask
 
-  // Read STATUS and serve the ring when a poll is due
+  // Read STATUS and the watched registers, then serve the ring, when a poll is due
   task automatic poll_status();
     logic [31:0] value;
+    string line;
     if (poll_period == 0 || clock < poll_next) return;
     poll_next = clock + poll_period;
     reg_read(A_STATUS, value);
-    $fdisplay(trace, "S %0d %0d %h", clock, u_adc.clocks_sent, value);
+    line = $sformatf("S %0d %0d %h", clock, u_adc.clocks_sent, value);
+    foreach (poll_extra[k]) begin
+      reg_read(poll_extra[k], value);
+      line = {line, $sformatf(" %h", value)};
+    end
+    $fdisplay(trace, "%s", line);
     cap_service();
   endtask
 
@@ -129,7 +142,7 @@ module tb_cap_player #(
       if (!status[4] && status[11:8] != 4'd0) break;
       if (waited > 40000) fail($sformatf("load of bank %0d without result", bank));
     end
-    $display("[cap] bank %0d load result %0d after %0d clocks", bank, status[11:8], waited);
+    $display("[player] bank %0d load result %0d after %0d clocks", bank, status[11:8], waited);
     if (int'(status[11:8]) != expected)
       fail($sformatf("load of bank %0d gave LOAD_RESULT %0d, expected %0d", bank, status[11:8],
                      expected));
@@ -148,7 +161,7 @@ module tb_cap_player #(
                                                  addr, level));
       wait_polled(64);
     end
-    $display("[cap] %s after %0d clocks", what, clock - start);
+    $display("[player] %s after %0d clocks", what, clock - start);
   endtask
 
   // Run the script line by line
@@ -186,13 +199,17 @@ module tb_cap_player #(
           axil_expect(a[15:0], b, c, name);
         end
         "read": begin
+          name = "";
           void'($sscanf(line, "%s %h %s", command, a, name));
           reg_read(a[15:0], value);
-          $fdisplay(trace, "R %0d %0d %h %h %s", clock, u_adc.clocks_sent, a[15:0], value, name);
+          if (name == "")
+            $fdisplay(trace, "R %0d %0d %h %h", clock, u_adc.clocks_sent, a[15:0], value);
+          else
+            $fdisplay(trace, "R %0d %0d %h %h %s", clock, u_adc.clocks_sent, a[15:0], value, name);
         end
         "commit": begin
           void'($sscanf(line, "%s %h", command, a));
-          commit_groups(a[2:0], 200000, clocks);
+          commit_groups(a[2:0], commit_budget, clocks);
         end
         "load": begin
           void'($sscanf(line, "%s %h %d %d", command, a, b, c));
@@ -206,6 +223,7 @@ module tb_cap_player #(
           void'($sscanf(line, "%s %s", command, name));
           u_fec.load(name);
           u_fec.resync();
+          u_fec.scoreboard = 1'b1;
         end
         "backpressure": begin
           void'($sscanf(line, "%s %d %d", command, a, b));
@@ -230,6 +248,10 @@ module tb_cap_player #(
           poll_period = int'(a);
           poll_next = clock;
         end
+        "watch": begin
+          void'($sscanf(line, "%s %h", command, a));
+          poll_extra.push_back(a[15:0]);
+        end
         "capture": begin
           void'($sscanf(line, "%s %h %h %h", command, a, b, c));
           cap_base = longint'(a);
@@ -249,32 +271,33 @@ module tb_cap_player #(
         end
         "play": begin
           void'($sscanf(line, "%s %s", command, name));
-          $display("[cap] playing %s from clock %0d", name, clock);
+          $display("[player] playing %s from clock %0d", name, clock);
           u_adc.play(name, 1'b0, 0);
+          $fdisplay(trace, "V %0d", clock);
         end
         "stop": u_adc.stop();
         "at": begin
           void'($sscanf(line, "%s %d %s", command, count, name));
           phase = name;
-          u_watchdog.arm(name, 4 * count + 200000);
+          u_watchdog.arm(name, 4 * count + watchdog_margin);
           while (u_adc.running && u_adc.clocks_sent < count) begin
             poll_status();
             @(posedge clk);
           end
           if (u_adc.clocks_sent < count)
             fail($sformatf("the ADC file ended at clock %0d before %0d", u_adc.clocks_sent, count));
-          $display("[cap] %s at ADC clock %0d, %0d LLR beats, %0d records", name,
+          $display("[player] %s at ADC clock %0d, %0d LLR beats, %0d records", name,
                    u_adc.clocks_sent, beats_logged, cap_records);
         end
         "wait": begin
           void'($sscanf(line, "%s %d", command, count));
-          u_watchdog.arm("wait", count + 200000);
+          u_watchdog.arm("wait", count + watchdog_margin);
           wait_polled(count);
         end
         "wait_bit": begin
           void'($sscanf(line, "%s %h %d %d %d %s", command, a, b, c, count, name));
           phase = name;
-          u_watchdog.arm(name, count + 200000);
+          u_watchdog.arm(name, count + watchdog_margin);
           wait_bit(a[15:0], int'(b), c[0], count, name);
         end
         "drain": begin
@@ -284,19 +307,21 @@ module tb_cap_player #(
             poll_status();
             @(posedge clk);
           end
-          $display("[cap] ADC file played, %0d clocks, draining %0d clocks", u_adc.clocks_sent,
+          $display("[player] ADC file played, %0d clocks, draining %0d clocks", u_adc.clocks_sent,
                    count);
           wait_polled(count);
         end
         "counters": begin
+          name = "";
           void'($sscanf(line, "%s %s", command, name));
           for (int index = 0; index < PKD_CNT_N; index++) begin
             read_counter(index, value);
-            $fdisplay(trace, "K %0d %0d %s", index, value, name);
+            if (name == "") $fdisplay(trace, "K %0d %0d", index, value);
+            else $fdisplay(trace, "K %0d %0d %s", index, value, name);
           end
         end
         "say": begin
-          $display("[cap] %s", line.substr(4, line.len() - 2));
+          $display("[player] %s", line.substr(4, line.len() - 2));
           $fdisplay(trace, "M %0d %s", clock, line.substr(4, line.len() - 2));
         end
         "done": break;
@@ -307,24 +332,38 @@ module tb_cap_player #(
   endtask
 
   initial begin
+    logic [15:0] address;
+
+    // Take the run options
+    void'($value$plusargs("reset_clocks=%d", reset_clocks));
+    void'($value$plusargs("commit_budget=%d", commit_budget));
+    void'($value$plusargs("watchdog_margin=%d", watchdog_margin));
+    if ($value$plusargs("watch=%h", address)) poll_extra.push_back(address);
+    if (reset_clocks < RESET_CHECKED) fail($sformatf("reset of %0d clocks", reset_clocks));
+
     trace = $fopen("trace.txt", "w");
     u_mem.set_timing(4, 60, 60, 75);
     u_fec.verbose = 1'b0;
     u_fec.fatal_on_count = 1'b0;
+    // Keep the sink scoreboard off until a script loads an expected file, because most scripts
+    // leave the frame checks to their post step
+    u_fec.scoreboard = 1'b0;
     u_watchdog.arm("reset", 2000);
-    $display("[cap] LANES=%0d: reset", LANES);
+    $display("[player] LANES=%0d: reset for %0d clocks", LANES, reset_clocks);
     axil_idle();
     rst_n <= 1'b0;
-    wait_clocks(2);
-    expect_reset_idle(8, "at power-up");
+    wait_clocks(reset_clocks - RESET_CHECKED);
+    expect_reset_idle(RESET_CHECKED, "at power-up");
     rst_n <= 1'b1;
     wait_clocks(4);
     u_watchdog.arm("script", 400000);
     run_script("script.txt");
     $fdisplay(trace, "E %0d %0d %0d %0d", clock, u_adc.clocks_sent, beats_logged, cap_records);
     $fclose(trace);
-    $display("[cap] script done at clock %0d, %0d LLR beats, %0d capture records, %0d write beats",
-             clock, beats_logged, cap_records, write_beats_seen);
+    $display("[player] script done at clock %0d, %0d LLR beats, %0d capture records", clock,
+             beats_logged, cap_records);
+    $display("[player] %0d write beats, longest tready-low run %0d", write_beats_seen,
+             u_fec.longest_run);
     $display("TEST PASSED");
     $finish;
   end

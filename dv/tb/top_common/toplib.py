@@ -7,44 +7,22 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "cap_common"))
 
-from pkd_model import chain, dmap, fe, network, waveform  # noqa: E402
-from pkd_model import fsc as frame_model  # noqa: E402
-from pkd_model import str as timing_model  # noqa: E402
+import caplib  # noqa: E402
+from caplib import (A_CST, A_STATUS, BASE_DMAP, BASE_FE, BASE_FSC, BASE_MF,  # noqa: E402,F401
+                    BASE_SEQ, COUNTERS, LOAD_OK, SEC_CTL, SEC_STAT, Script, sent_labels)
+from pkd_model import chain, dmap, fe, network, waveform  # noqa: E402,F401
+from pkd_model import fsc as frame_model  # noqa: E402,F401
 
-# Block bases and sections
-BASE_FE = 0x0200
-BASE_MF = 0x0600
-BASE_STR = 0x0800
-BASE_FSC = 0x0A00
-BASE_SEQ = 0x0C00
-BASE_SPAD = 0x0E00
-BASE_DMAP = 0x1000
-BASE_CNT = 0x1200
-SEC_CTL = 0x100
-SEC_STAT = 0x180
-A_COMMIT = 0x000C
-A_CST = 0x0010
-A_STATUS = 0x001C
-GROUP_FRONT = 1
-GROUP_FRAME = 2
-GROUP_SEQ = 4
+GROUP_FRONT = caplib.FRONT
+GROUP_FRAME = caplib.FRAME
+GROUP_SEQ = caplib.SEQ
 
 STATUS_TIMING_LOCK = 1 << 0
 STATUS_FRAME_LOCK = 1 << 1
 
-COUNTERS = ("FRAME_LOCK", "FRAME_LOST", "TIMING_SKIP", "TIMING_INSERT", "CYCLE_SLIP",
-            "ERASED_SYM", "FB_WINDOW", "FB_ENTRY", "OVERFLOW_SEG", "CAP_DROP", "UW_UNCONFIRMED",
-            "CLIP", "IMPULSE", "DROPOUT", "FRAME_OUT", "MIXED_FB", "FB_REDIRECT", "LOAD_DONE",
-            "LOAD_ERR", "LOAD_REFUSED", "NO_BANK", "CAP_WRITTEN", "CAP_ERR", "SRC_ERR",
-            "SWAP_REFUSED", "FRAME_DROP", "AGC_RELEARN")
-
 IMAGE_BASE = 0x0001_0000
-LOAD_OK = 1
-SLOT_W = 36
-LLR_W = 6
-ADC_RATE = 1.28e9
 
 
 def parse_args(description):
@@ -63,42 +41,6 @@ def fail(reason):
 def symbol_rate(sps, lanes):
     """Symbol rate in Mbaud of a build at the given samples per symbol."""
     return 320.0 * lanes / sps
-
-
-# Script for the player bench
-
-class Script:
-    def __init__(self):
-        self.lines = []
-
-    def add(self, *words):
-        self.lines.append(" ".join(str(word) for word in words))
-
-    def write(self, addr, data):
-        self.add("write", "%04x" % addr, "%08x" % (data & 0xFFFFFFFF))
-
-    def modify(self, addr, mask, value):
-        self.add("modify", "%04x" % addr, "%08x" % mask, "%08x" % (value & mask))
-
-    def field(self, addr, lsb, width, value):
-        mask = ((1 << width) - 1) << lsb
-        self.modify(addr, mask, int(value) << lsb)
-
-    def expect(self, addr, value, mask, what):
-        self.add("expect", "%04x" % addr, "%08x" % value, "%08x" % mask, what)
-
-    def read(self, addr):
-        self.add("read", "%04x" % addr)
-
-    def commit(self, groups):
-        self.add("commit", "%x" % groups)
-
-    def say(self, text):
-        self.add("say", text)
-
-    def save(self, path):
-        with open(path, "w") as handle:
-            handle.write("\n".join(self.lines + ["done"]) + "\n")
 
 
 @dataclasses.dataclass
@@ -128,44 +70,17 @@ class Setup:
 
 
 def mode_word(fmt):
-    word = 0
-    for mode, modulation in enumerate(fmt.mode_table):
-        word |= int(modulation) << (2 * mode)
-    return word
+    return caplib.mode_word(fmt.mode_table)
 
 
 def configure(script, setup):
     """Commit the three groups and load the same image into both banks."""
-    fmt = setup.fmt
-
     # Commit timing, front end and filter
-    script.say("FRONT group: timing step, front end, filter coefficients")
-    script.write(BASE_STR + 0x000, timing_model.step_for(setup.sps))
-    script.field(BASE_STR + 0x004, 0, 16, timing_model.recip_for(setup.sps))
-    script.field(BASE_STR + 0x004, 21, 5, setup.ki_shift)
-    if setup.lock_on is not None:
-        script.field(BASE_STR + 0x00C, 0, 8, setup.lock_on)
-    if setup.lock_off is not None:
-        script.field(BASE_STR + 0x00C, 8, 8, setup.lock_off)
-    for name, value in setup.fe_fields.items():
-        word, lsb, width = fe.CFG_FIELDS[name]
-        script.field(BASE_FE + 4 * word, lsb, width, value)
-    script.write(BASE_MF + SEC_CTL + 0x000, 0)
-    for ci, cq in chain.rrc_coefficients(setup.beta, setup.sps)[1]:
-        script.write(BASE_MF + SEC_CTL + 0x004, ((cq & 0xFFFF) << 16) | (ci & 0xFFFF))
-    script.commit(GROUP_FRONT)
+    caplib.commit_front(script, setup)
     script.expect(BASE_MF + SEC_STAT, 0x1, 0x5, "filter_page")
 
-    # Commit the frame layout and demapper page
-    script.say("FRAME group: frame layout, demapper page")
-    fields = dict(UW_PAT0=fmt.uw_pattern & 0xFFFFFFFF, UW_PAT1=(fmt.uw_pattern >> 32) & 0xFFFFFFFF,
-                  UW_LEN=fmt.uw_len, HDR_REP=fmt.hdr_rep, FRAME_LEN=fmt.frame_len,
-                  PILOT_LEN=fmt.pilot_len, PILOT_SPACING=fmt.pilot_spacing,
-                  NVAR_SHIFT=setup.qshift)
-    fields.update(setup.fsc_fields)
-    for name, value in fields.items():
-        lsb, width = frame_model.FIELDS[name]
-        script.field(BASE_FSC + 4 * (lsb // 32), lsb % 32, width, value)
+    # Commit the frame layout and only the demapper fields that differ from reset
+    caplib.write_frame_layout(script, setup, setup.fsc_fields)
     reset_page = dmap.page_from_words(dmap.CFG_RESET)
     page = setup.demap_page()
     for name, (lsb, width) in dmap.FIELDS.items():
@@ -195,14 +110,6 @@ def write_image(out, net):
     return beats
 
 
-def sent_labels(fmt, wave):
-    """Data labels of every sent frame, [frames, data symbols]."""
-    layout = fmt.layout()
-    frames = len(wave["modes"])
-    labels = wave["labels"][:frames * fmt.frame_len].reshape(frames, fmt.frame_len)
-    return labels[:, layout == waveform.TYPE_DATA].astype(np.int64)
-
-
 def on_time_pilot_amplitude(wave, setup, first_frame=2):
     """Mean INT8 amplitude of the on-time pilots that the chain model gives after its loops settle."""
     result = chain.run(wave, setup.chain_config())
@@ -217,72 +124,19 @@ def on_time_pilot_amplitude(wave, setup, first_frame=2):
 # Trace of the player bench
 
 def read_trace(path):
-    trace = {"beats": [], "polls": [], "reads": [], "counters": {}, "end": None, "play": None}
-    with open(path) as handle:
-        for line in handle:
-            parts = line.split()
-            if not parts:
-                continue
-            kind = parts[0]
-            if kind == "B":
-                trace["beats"].append((int(parts[1]), int(parts[2]), int(parts[3], 16),
-                                       int(parts[4], 16), int(parts[5])))
-            elif kind == "S":
-                trace["polls"].append((int(parts[1]), int(parts[2]), int(parts[3], 16),
-                                       int(parts[4])) + tuple(int(v, 16) for v in parts[5:]))
-            elif kind == "R":
-                trace["reads"].append((int(parts[1]), int(parts[2]), int(parts[3], 16),
-                                       int(parts[4], 16)))
-            elif kind == "K":
-                trace["counters"][COUNTERS[int(parts[1])]] = int(parts[2])
-            elif kind == "P":
-                trace["play"] = int(parts[1])
-            elif kind == "E":
-                trace["end"] = (int(parts[1]), int(parts[2]), int(parts[3]))
-            else:
-                raise ValueError("unparsed trace line: %s" % line.strip())
+    """Player trace with the counters of the script's unnamed counters command."""
+    trace = caplib.read_trace(path)
+    trace["counters"] = trace["counters"].get("", {})
     return trace
 
 
 def frames_from_beats(beats, lanes):
     """Received frames with labels, erasure flags and protocol faults found on the way."""
-    start_bit = 1 << (2 * lanes)
-    frames = []
-    faults = []
-    current = None
-    for clock, adc_clock, user, data, last in beats:
-        if user & start_bit:
-            if current is not None:
-                faults.append("frame start at clock %d inside the frame started at clock %d"
-                              % (clock, current["clock"]))
-            current = dict(clock=clock, adc=adc_clock, mode=(user >> (2 * lanes + 1)) & 0xF,
-                           labels=[], erased=[], beats=0, end=None)
-        if current is None:
-            faults.append("beat at clock %d outside a frame" % clock)
-            continue
-        current["beats"] += 1
-        for slot in range(lanes):
-            word = (data >> (SLOT_W * slot)) & ((1 << SLOT_W) - 1)
-            if not (user >> slot) & 1:
-                if word or (user >> (lanes + slot)) & 1:
-                    faults.append("empty slot %d at clock %d carries LLRs or a flag" % (slot, clock))
-                continue
-            erased = bool((user >> (lanes + slot)) & 1)
-            if erased and word:
-                faults.append("erased slot %d at clock %d has nonzero LLRs" % (slot, clock))
-            label = 0
-            for k in range(6):
-                if (word >> (LLR_W * k + LLR_W - 1)) & 1:
-                    label |= 1 << k
-            current["labels"].append(label)
-            current["erased"].append(erased)
-        if last:
-            current["end"] = clock
-            current["end_adc"] = adc_clock
-            current["labels"] = np.array(current["labels"], dtype=np.int64)
-            current["erased"] = np.array(current["erased"], dtype=bool)
-            frames.append(current)
-            current = None
+    frames, faults = caplib.llr_frames({"beats": beats}, lanes)
+    for frame in frames:
+        frame["labels"] = np.array([caplib.word_label(word) for word in frame["words"]],
+                                   dtype=np.int64)
+        frame["erased"] = np.array(frame["erased"], dtype=bool)
     return frames, faults
 
 

@@ -42,10 +42,10 @@ def main():
     print("%d frames received, %d LLR beats" % (len(frames), len(trace["beats"])), flush=True)
 
     # Read back the loop frequency of each acquisition
-    reads = [r for r in trace["reads"] if r[2] in (toplib.BASE_FSC + toplib.SEC_STAT,
+    reads = [r for r in trace["reads"] if r[1] in (toplib.BASE_FSC + toplib.SEC_STAT,
                                                  toplib.BASE_FSC + toplib.SEC_STAT + 4)]
-    states = [r[3] for r in reads if r[2] == toplib.BASE_FSC + toplib.SEC_STAT]
-    freqs = [r[3] for r in reads if r[2] == toplib.BASE_FSC + toplib.SEC_STAT + 4]
+    states = [r[2] for r in reads if r[1] == toplib.BASE_FSC + toplib.SEC_STAT]
+    freqs = [r[2] for r in reads if r[1] == toplib.BASE_FSC + toplib.SEC_STAT + 4]
     acquisitions = setup["acquisitions"]
     if len(freqs) != len(acquisitions) or len(states) != len(acquisitions):
         return toplib.fail("%d frequency reads for %d acquisitions" % (len(freqs),
