@@ -131,8 +131,9 @@ module pkd_axi4_chk #(
           w_done = 1'b1;
           w_id   = m_axi_awid;
         end else begin
-          // Beats of an open burst taken before its address count against it
-          if (w_beat > int'(m_axi_awlen)) bad_wlast <= 1'b1;
+          // Beats of an open burst taken before its address count against it, but only when no
+          // earlier address is still waiting for its data
+          if (aw_len_q.size() == 0 && w_beat > int'(m_axi_awlen)) bad_wlast <= 1'b1;
           aw_len_q.push_back(m_axi_awlen);
           aw_id_q.push_back(m_axi_awid);
         end
