@@ -18,7 +18,7 @@ BUILD_LANES = {"small": 1, "large": 4}
 BUILD_ROOT = os.environ.get("PKD_BUILD_DIR", os.path.join(ROOT, "build"))
 KNOWN_KEYS = {"top", "builds", "rtl", "filelist", "tb", "checkers", "seed",
               "timeout", "known_issue", "post", "plusargs", "defines", "script",
-              "cases"}
+              "cases", "cxx_opt"}
 
 
 def read_cfg(name):
@@ -82,8 +82,10 @@ def compile_command(name, build, cfg, jobs):
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique",
                "-j", str(jobs), "-O2",
-               # The benches are compile bound, so the C++ is built unoptimized
-               "--MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+               # Most benches are compile bound, so their C++ is built unoptimized unless the
+               # test asks for more
+               "--MAKEFLAGS", "OPT_FAST={0} OPT_SLOW=-O0 OPT_GLOBAL={0}".format(
+                   cfg.get("cxx_opt", "-O0")),
                "-I" + os.path.join(ROOT, "rtl", "include"),
                "-I" + os.path.join(ROOT, "dv", "checkers"),
                "-I" + test_dir,
