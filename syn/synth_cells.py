@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Tabulate the unit synthesis and timing runs and check each against the cell limit and the clock."""
+"""Tabulate the unit synthesis and timing runs and check each against the cell limit, the clock and the
+boundary budget."""
 
 import argparse
 import os
@@ -7,7 +8,8 @@ import re
 import sys
 
 MACRO = re.compile(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$")
-TIMING_KEYS = ("cells", "area", "wns", "tns", "start", "end", "depth")
+TIMING_KEYS = ("cells", "area", "wns", "tns", "start", "end", "depth",
+               "port_wns", "port_start", "port_end", "port_depth")
 
 
 def read_macros(path, top):
@@ -39,8 +41,9 @@ def read_timing(path):
         return "timing report lacks " + ", ".join(missing)
     try:
         figures["cells"] = int(figures["cells"])
-        figures["depth"] = int(figures["depth"])
-        for key in ("area", "wns", "tns"):
+        for key in ("depth", "port_depth"):
+            figures[key] = int(figures[key])
+        for key in ("area", "wns", "tns", "port_wns"):
             figures[key] = float(figures[key])
     except ValueError:
         return "timing report has a malformed number"
@@ -62,8 +65,8 @@ def first_error(path):
 
 
 def read_run(run, top):
-    """Return the figures of one run, or a reason for its failure."""
-    for step, log in (("flow", "flow.log"), ("sta", "sta.log")):
+    """Return the unit and boundary figures of one run, or a reason for its failure."""
+    for step, log in (("flow", "flow.log"), ("timing", "timing.log"), ("boundary", "boundary.log")):
         rc_path = os.path.join(run, f"{step}.rc")
         rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
         if rc != "0":
@@ -71,13 +74,18 @@ def read_run(run, top):
             return f"{step} exit code {rc}: " + (
                 first_error(log_path) if os.path.exists(log_path) else "not run")
     stat = os.path.join(run, "reports", "asap7", top, "base", "synth_stat.txt")
-    timing = os.path.join(run, "timing.txt")
-    for path in (stat, timing):
+    for path in (stat, os.path.join(run, "timing.txt"), os.path.join(run, "boundary.txt")):
         if not os.path.exists(path):
             return f"no report {os.path.basename(path)}"
-    figures = read_timing(timing)
+    figures = read_timing(os.path.join(run, "timing.txt"))
     if isinstance(figures, str):
         return figures
+    boundary = read_timing(os.path.join(run, "boundary.txt"))
+    if isinstance(boundary, str):
+        return "boundary " + boundary
+    if boundary["cells"] != figures["cells"]:
+        return "boundary report is of another netlist"
+    figures["boundary"] = boundary
     figures["macros"] = read_macros(stat, top)
     return figures
 
@@ -99,34 +107,42 @@ def main():
             print(f"synth: reading {unit} {build}")
             figures = read_run(os.path.join(args.dir, f"{unit}_{build}"), f"pkd_{unit}")
             if isinstance(figures, str):
-                rows.append([unit, build] + ["-"] * 8 + [f"FAIL ({figures})"])
+                rows.append([unit, build] + ["-"] * 12 + [f"FAIL ({figures})"])
                 failed += 1
                 continue
+            boundary = figures["boundary"]
             status = []
             if figures["cells"] >= args.limit:
                 status.append(f"over {args.limit} cells")
             if figures["wns"] < 0:
                 status.append(f"slack below 0 at {args.period:.0f} ps")
+            if boundary["port_wns"] < 0:
+                status.append("boundary slack below 0")
             failed += bool(status)
             macros = " ".join(f"{count}x{name}" for name, count in sorted(figures["macros"].items()))
             rows.append([unit, build, str(figures["cells"]), f"{figures['area']:.0f}",
                          f"{figures['wns']:.0f}", f"{figures['tns']:.0f}", str(figures["depth"]),
                          figures["start"], figures["end"], macros or "none",
+                         f"{boundary['port_wns']:.0f}", str(boundary["port_depth"]),
+                         boundary["port_start"], boundary["port_end"],
                          "FAIL (" + ", ".join(status) + ")" if status else "pass"])
 
-    # Print the table and keep a copy beside the runs
-    print(f"{'unit':5} {'build':6} {'cells':>7} {'area':>7} {'wns':>6} {'tns':>10} {'depth':>5}  path, status")
+    # Print the tables and keep a copy beside the runs
+    print(f"{'unit':5} {'build':6} {'cells':>7} {'area':>7} {'wns':>6} {'tns':>10} {'depth':>5}  path, macros, status")
     for row in rows:
         unit, build, cells, area, wns, tns, depth = row[:7]
         print(f"{unit:5} {build:6} {cells:>7} {area:>7} {wns:>6} {tns:>10} {depth:>5}  "
-              + ", ".join(row[7:]))
+              + ", ".join(row[7:10] + row[14:]))
+    print(f"{'unit':5} {'build':6} {'boundary wns':>12} {'depth':>5}  worst boundary path")
+    for row in rows:
+        print(f"{row[0]:5} {row[1]:6} {row[10]:>12} {row[11]:>5}  " + ", ".join(row[12:14]))
     with open(os.path.join(args.dir, "summary.txt"), "w") as handle:
         for row in rows:
             handle.write("\t".join(row) + "\n")
     if failed:
         print(f"synth: {failed} of {len(rows)} runs failed, exceeded {args.limit} cells or missed timing")
         return 1
-    print(f"synth: all {len(rows)} runs under {args.limit} cells with slack at or above 0")
+    print(f"synth: all {len(rows)} runs under {args.limit} cells with unit and boundary slack at or above 0")
     return 0
 
 

@@ -19,26 +19,53 @@ foreach inst [get_cells *] {
   set area [expr {$area + [get_property [get_property $inst liberty_cell] area]}]
 }
 
+# Return slack, start, end and cell depth of a path
+proc path_figures {path} {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  set depth [expr {[llength [get_ports -quiet $start]] ? 0 : -1}]
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    set name [get_full_name $pin]
+    if {[get_property $pin direction] == "output" && [llength [get_ports -quiet $name]] == 0} {
+      incr depth
+    }
+  }
+  return [list [get_property $path slack] $start $end $depth]
+}
+
 # Find the worst setup path and its logic depth
 set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
 if {[llength $ends] == 0} {
   puts "timing: no constrained path"
   exit 1
 }
-set worst [lindex $ends 0]
-set start [get_full_name [get_property $worst startpoint]]
-set end [get_full_name [get_property $worst endpoint]]
-set depth [expr {[llength [get_ports -quiet $start]] ? 0 : -1}]
-foreach point [get_property $worst points] {
-  set pin [get_property $point pin]
-  set name [get_full_name $pin]
-  if {[get_property $pin direction] == "output" && [llength [get_ports -quiet $name]] == 0} {
-    incr depth
+lassign [path_figures [lindex $ends 0]] path_slack start end depth
+
+# Find the worst path that starts at an input port or ends at an output port
+# Read each path before the next search, which frees it.
+set port {}
+foreach side {-from -to} {
+  if {$side == "-from"} {
+    set paths [find_timing_paths -from [all_inputs -no_clocks] -path_delay max -group_path_count 1]
+  } else {
+    set paths [find_timing_paths -to [all_outputs] -path_delay max -group_path_count 1]
+  }
+  if {[llength $paths] > 0} {
+    set figures [path_figures [lindex $paths 0]]
+    if {$port == {} || [lindex $figures 0] < [lindex $port 0]} {
+      set port $figures
+    }
   }
 }
+if {$port == {}} {
+  puts "timing: no constrained port path"
+  exit 1
+}
+lassign $port port_slack port_start port_end port_depth
 
 # Write one line per figure for the tabulator
-# The slack queries update timing and free the path found above, so it is not read again.
+# The slack queries update timing and free the paths found above, so they are not read again.
 set report [open $::env(PKD_REPORT) w]
 puts $report "cells $cells"
 puts $report [format "area %.1f" $area]
@@ -47,8 +74,14 @@ puts $report [format "tns %.1f" [total_negative_slack -max]]
 puts $report "start $start"
 puts $report "end $end"
 puts $report "depth $depth"
+puts $report [format "port_wns %.1f" $port_slack]
+puts $report "port_start $port_start"
+puts $report "port_end $port_end"
+puts $report "port_depth $port_depth"
 close $report
 
 report_checks -path_delay max -format full -fields {fanout cap slew} -digits 1
+report_checks -from [all_inputs -no_clocks] -path_delay max -format full -fields {fanout cap slew} -digits 1
+report_checks -to [all_outputs] -path_delay max -format full -fields {fanout cap slew} -digits 1
 puts "timing: wrote $::env(PKD_REPORT)"
 exit 0

@@ -400,24 +400,41 @@ module pkd_fsc_car (
       fsc_car_s1_q <= fsc_car_a_h1_q + fsc_car_c_h1_q;
       fsc_car_s2_i <= fsc_car_a_h2_i + fsc_car_c_h2_i;
       fsc_car_s2_q <= fsc_car_a_h2_q + fsc_car_c_h2_q;
-      fsc_car_su_ok <= (fsc_car_k_uw != 8'd0) || (fsc_car_n_uw != 3'd0);
-      fsc_car_sf_ok <= ((fsc_car_k_h1 != 8'd0) || (fsc_car_n_h1 != 3'd0))
-          && ((fsc_car_k_h2 != 8'd0) || (fsc_car_n_h2 != 3'd0)) && !fsc_car_mixed_b;
     end
     if (fsc_car_close_b[2]) begin
       fsc_car_sp_i <= fsc_car_a_pil_i + fsc_car_c_pil_i;
       fsc_car_sp_q <= fsc_car_a_pil_q + fsc_car_c_pil_q;
-      fsc_car_sp_ok <= (fsc_car_k_pil != 8'd0) || (fsc_car_n_pil != 3'd0);
-      fsc_car_sp_use <= (({1'b0, fsc_car_k_pil} + {6'd0, fsc_car_n_pil}) == {1'b0, fsc_car_pilot_len})
-          && !fsc_car_pil_bad_b;
-      fsc_car_sp_par <= fsc_car_pil_par_b;
     end
     if (fsc_car_close_b[1]) begin
       fsc_car_sh_i <= fsc_car_s_hdr_i;
       fsc_car_sh_q <= fsc_car_s_hdr_q;
     end
-    if (fsc_car_close_b[0] || fsc_car_close_b[2]) begin
-      fsc_car_snap_lock <= fsc_car_lock_b;
+  end
+
+  // Snapshot flags, reset so that a header closed before any unique word has no reference
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_car_su_ok <= 1'b0;
+      fsc_car_sf_ok <= 1'b0;
+      fsc_car_sp_ok <= 1'b0;
+      fsc_car_sp_use <= 1'b0;
+      fsc_car_sp_par <= 1'b0;
+      fsc_car_snap_lock <= 1'b0;
+    end else begin
+      if (fsc_car_close_b[0]) begin
+        fsc_car_su_ok <= (fsc_car_k_uw != 8'd0) || (fsc_car_n_uw != 3'd0);
+        fsc_car_sf_ok <= ((fsc_car_k_h1 != 8'd0) || (fsc_car_n_h1 != 3'd0))
+            && ((fsc_car_k_h2 != 8'd0) || (fsc_car_n_h2 != 3'd0)) && !fsc_car_mixed_b;
+      end
+      if (fsc_car_close_b[2]) begin
+        fsc_car_sp_ok <= (fsc_car_k_pil != 8'd0) || (fsc_car_n_pil != 3'd0);
+        fsc_car_sp_use <= (({1'b0, fsc_car_k_pil} + {6'd0, fsc_car_n_pil}) == {1'b0, fsc_car_pilot_len})
+            && !fsc_car_pil_bad_b;
+        fsc_car_sp_par <= fsc_car_pil_par_b;
+      end
+      if (fsc_car_close_b[0] || fsc_car_close_b[2]) begin
+        fsc_car_snap_lock <= fsc_car_lock_b;
+      end
     end
   end
 
