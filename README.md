@@ -48,7 +48,9 @@ make lint elab test
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` has Yosys elaborate both builds and
 refuse any latch, combinational loop, undriven or multiply driven net, and `make test` builds and runs every
-self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core. `python3 dv/run_tests.py
+self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core. Runs of tests that share
+a bench, sources and build share one compiled model, a test with `cases` in its `test.cfg` runs each case
+as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized. `python3 dv/run_tests.py
 NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. The tools are Verilator 5.052, slang, Yosys
 with `read_slang`, Python 3 with NumPy, SciPy, onnx and onnxruntime (`dv/requirements.txt`). `bash .ci/run`
 installs the Python packages and runs the test command. On a clean clone with 8 cores it took 17 minutes
@@ -129,9 +131,20 @@ Sign-off steps not done yet:
   slot has closed four batches after the request). Its clock bound, about 960 clocks with the reference
   network and no output stall, is computed, not proved or measured, and there is no bound while the output
   buffer is held full.
-- `make synth` times every unit before placement, with an ideal clock and no wires. Several units are
-  over the 40,000-cell unit limit (figures in `doc/synthesis.rst`). Layout (`make pnr`), the fast corner,
-  the whole top and the gate-level run from X are not done.
+- `make synth` times every unit before placement, with an ideal clock and no wires, and every unit meets
+  3,125 ps. Against half-period port budgets (`syn/boundary.sdc`), which a path between two units needs,
+  five units fail and need registered ports before the top can meet the clock: `dmap` (`pp_eq_desc` to
+  `dmap_eq_ready`, -383 and -434 ps), `spad` small (`reg_spad_cfg` to `spad_eq_ready`, -542), `pp` small
+  (`mxe_drn_valid` to `pp_idle`, -117), `seq` large (`reg_fsc_cfg` to the repair stage, -623) and `fe`
+  small (`reg_fe_cfg` to the impulse threshold, -106). The ready path from `pp` through `dmap` and back
+  through `spad` crosses three units in one clock. These figures were measured before the latest area
+  changes, and the large build's `fe`, `dec`, `mf`, `str`, `regs`, `spad`, `mxe` and `pp` and the small
+  build's `mf` and `str` have no boundary figure yet.
+- Most units are over the 40,000-cell unit limit, in the small build `fsc` 130,228, `mf` 109,943, `spad`
+  101,130, `dmap` 88,201, `pp` 77,113, `seq` 67,642, `mxe` 48,096 at 8 x 2 and `fe` 42,618, and more in
+  the large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells
+  with 1,723 ps of slack. Layout (`make pnr`), the fast corner, the whole top and the gate-level run from X
+  are not done.
 - The `ram_macro` test does not cover every macro shape that the design's wrappers now use. A hand-run
   simulation on the macro path passed for the filter's shapes, outside `make test`.
 
@@ -182,7 +195,11 @@ Known weaknesses:
   most 48 clocks beyond the front-end, filter and timing latencies. The specification does not say what
   happens to a frame in flight when the ADC input stops without a loss of lock. It stays open, and holds
   its page, until `RELOCK`.
-- The top level has three script-driven benches (`pkd_tb_chain`, `tb_top_player`, `tb_cap_player`) with
-  overlapping tasks, which should be merged.
+- The top level has two script-driven benches with overlapping tasks, `pkd_tb_chain` (`top_rate`,
+  `top_range`, `top_stall`, `top_corner`), which checks results inside the bench, and `tb_cap_player`
+  (every other script test), which writes a trace for a post step. They should be merged.
+- On the merged player one AXI4-Lite read of the frame unit's status took 6 clocks where the old player
+  took 5, with the same inputs, which moves one frame of `top_freq` large by a clock. The cause is not
+  found.
 - `pkd_fsc_car.v` (884 lines), `pkd_seq_bat.v` (789) and `pkd_fsc_corr.v` (644) are over the 600-line
   guideline.
