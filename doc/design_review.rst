@@ -89,7 +89,7 @@ finding is also in the known-issues list of the README.
      - high
      - Separate ``ROWS`` and ``COLS`` parameters and one reduced-size layout configuration. Units are checked
        against 40,000 cells.
-     - ``make synth`` at the reduced 8 x 2 array gives 49,750 cells for the engine, still over the limit, so the finding is not yet closed. Units of both builds are listed in the synthesis document, and ``make pnr`` is not written.
+     - ``make synth`` at the reduced 8 x 2 array gives 48,096 cells for the engine, still over the limit, and the full 32 x 4 array of the small build is 343,579 cells, so the finding is not yet closed. Units of both builds are listed in the synthesis document, and ``make pnr`` is not written.
    * - DR-11
      - 10% backpressure in runs of 1,000 clocks overflows the store, and the plan budgeted only the average
        rate.
