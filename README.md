@@ -54,7 +54,8 @@ as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized. `py
 NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. The tools are Verilator 5.052, slang, Yosys
 with `read_slang`, Python 3 with NumPy, SciPy, onnx and onnxruntime (`dv/requirements.txt`). `bash .ci/run`
 installs the Python packages and runs the test command. On a clean clone with 8 cores it took 17 minutes
-(127 test runs), over the 10-minute aim, and the longest single run is `top_range` in the large build.
+(137 test runs on about 100 compiled models), over the 10-minute aim. The longest single run is the 10 Mbaud
+case of `top_range` in the large build (349 s), so the time is set by the number of compiled models.
 
 The top-level tests run the whole chain from ADC vectors to the LLR port with the AXI4 memory and FEC models,
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
