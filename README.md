@@ -78,7 +78,7 @@ seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Sustained rate, large build, 600 Mbaud 32APSK, 40,960 symbols after lock, `tready` low on 10.5% of clocks in random runs up to 512 | no overflow, no erasure, every symbol in order | no overflow, no erased symbol, 0 of 193,500 bits wrong, 1.644 data symbols per clock, peak window-store fill 1,728 of 4,096 T/2 samples | `top_rate` |
-| Sustained rate, small build, 150 Mbaud 32APSK, same stimulus | same | no overflow, no erased symbol, 0 of 193,500 bits wrong, 0.412 data symbols per clock, peak fill 416 of 1,024 | `top_rate` |
+| Sustained rate, small build, 150 Mbaud 32APSK, same stimulus | same | no overflow, no erased symbol, 0 of 193,500 bits wrong, 0.412 data symbols per clock, peak fill 480 of 1,024 | `top_rate` |
 | QPSK to 32APSK by header mode with register radii and labels, mode table and constellation committed between frames under backpressure (DR-9) | old frames keep the old page | 0 of 22,892 bits wrong | `top_rate` |
 | Symbol rates: large 10, 30, 60, 150, 600 Mbaud, small 10, 20, 150 Mbaud | lock and clean frames | every rate locks and delivers clean frames | `top_range` |
 | 20,000-clock `tready` stall at 600 Mbaud, 1,024-symbol frames (large) | stored frames keep their modes, order kept | 0 of 71,940 bits wrong, 32 frames dropped whole and counted in `FRAME_DROP`, 14 frames erased | `top_stall` |
