@@ -199,6 +199,9 @@ Known weaknesses:
 - The top level has two script-driven benches with overlapping tasks, `pkd_tb_chain` (`top_rate`,
   `top_range`, `top_stall`, `top_corner`), which checks results inside the bench, and `tb_cap_player`
   (every other script test), which writes a trace for a post step. They should be merged.
+- Before the first lock the frame unit's status `MODE` read a value that depended on the simulator's
+  initial values in one `top_freq` run, where the specification gives 0. The carrier unit's snapshot flags,
+  the suspected cause, are now reset, but that run was not repeated to confirm it.
 - On the merged player one AXI4-Lite read of the frame unit's status took 6 clocks where the old player
   took 5, with the same inputs, which moves one frame of `top_freq` large by a clock. The cause is not
   found.
