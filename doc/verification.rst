@@ -1,6 +1,83 @@
 Verification
 ============
 
+Simulation tests
+----------------
+
+``make test`` runs ``dv/run_tests.py``, which builds and runs every test in ``dv/tb/`` in both builds on
+fixed seeds. ``python3 dv/run_tests.py NAME ...`` runs the named tests, ``--builds small`` (or ``large``,
+or both) limits the builds, ``-j N`` sets the number of runs at a time (one per core by default), and
+``PKD_BUILD_DIR`` moves the build folder. A test folder holds a ``test.cfg`` with these keys.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``top``, ``tb``
+     - Top module and bench files, relative to the test folder
+   * - ``rtl``, ``filelist``, ``checkers``
+     - Design files, a ``.f`` file list and the bound checkers
+   * - ``builds``
+     - Builds the test runs in (``small``, ``large``)
+   * - ``seed``, ``plusargs``, ``defines``
+     - Simulator seed, run-time plusargs and compile-time defines
+   * - ``cases``
+     - Names of independent parts, each run as a run of its own with ``--case NAME``
+   * - ``cxx_opt``
+     - C++ optimization of the model (``-O0`` unless set)
+   * - ``post``, ``script``
+     - Python check after the simulation, or a Python check that replaces it
+   * - ``timeout``
+     - Limit in seconds of each step of a run
+   * - ``known_issue``
+     - Reason why the test is expected to fail
+
+A run passes when its simulation prints ``TEST PASSED`` and no ``TEST FAILED``, and its post step (if
+any) prints ``TEST PASSED``. An optional ``gen.py`` writes the stimulus first. A step that runs past the
+time-out is stopped with all its child processes and fails the run. The runner prints one line per run
+with its step times, then ``N passed, N failed``, and writes the wall and CPU seconds of every step to
+``test/times.tsv`` in the build folder.
+
+Runs share a compiled model when their bench, sources, defines, C++ optimization and build are the same.
+Seeds, plusargs and cases are given at run time, so the two script dialects of ``tb_cap_player``
+(player scripts that write a trace for a post step, and chain scripts with ``+chain`` that check results
+in the bench) run on one model per build. A test folder that holds a source file of its own that is not
+listed in ``tb`` gets a model of its own. Every model also links the Verilator runtime objects, which
+ccache (Verilator's ``OBJCACHE``) compiles once per run and reuses in the other models. The cache lives in the
+run's build folder, so every run of ``make test`` starts from an empty cache.
+
+A model without ``cxx_opt`` is compiled as one C++ file, which takes the least CPU time because the
+headers are parsed once. A model with ``cxx_opt`` is split into files that two jobs compile. A run
+builds its model while its generator runs.
+
+The runs start longest time-out first. A run whose model another run is still building waits in the
+queue and not on a worker, and it starts as soon as the model is built. ``.ci/run`` runs ``make lint
+elab`` beside ``make test``, because each of the four lint and elaboration steps runs on one core while
+the first models compile.
+
+One run of ``bash .ci/run`` on the 8-core machine, shared with other jobs at a load average of 20 to 35,
+took 1,011 s, of which ``make test`` took 999 s for 137 runs on 98 compiled models (46 runs share 9 of
+them). The CPU time of ``make test`` was spent as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+   * - Model builds
+     - 1,789 s
+   * - Simulations
+     - 1,128 s
+   * - Generators
+     - 623 s
+   * - Post steps and script checks
+     - 204 s
+
+The optimized player model of the large build is the longest build (about 260 s of CPU time, 648 s on
+the loaded machine), and 16 other runs wait for it. The longest generator is that of ``fsc_fine`` in the
+small build (113 s). The run time on an idle machine was not measured.
+
 Formal proofs
 -------------
 

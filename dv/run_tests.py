@@ -2,10 +2,11 @@
 """Build and run the self-checking tests under dv/tb."""
 
 import argparse
-import concurrent.futures
 import os
+import queue
 import shutil
 import hashlib
+import signal
 import subprocess
 import sys
 import threading
@@ -56,17 +57,75 @@ def filelist_sources(path):
     return sources
 
 
-def run_step(command, cwd, log, timeout, env=None):
+def run_step(command, cwd, log, timeout, env=None, times=None, phase=None):
     log.write("$ " + " ".join(command) + "\n")
     log.flush()
-    result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True,
-                            timeout=timeout, env=env)
-    log.write(result.stdout)
-    return result.returncode, result.stdout
+    begin = time.time()
+    usage = [0.0]
+    try:
+        return run_command(command, cwd, log, timeout, env, usage)
+    finally:
+        if times is not None:
+            times[phase] = times.get(phase, 0.0) + time.time() - begin
+            times[phase + "_cpu"] = times.get(phase + "_cpu", 0.0) + usage[0]
+
+
+# Process groups of the steps under way, ended when the runner stops early
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
+STOPPED = threading.Event()
+
+
+def stop_running():
+    with RUNNING_LOCK:
+        STOPPED.set()
+        for group in RUNNING:
+            try:
+                os.killpg(group, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+
+def run_command(command, cwd, log, timeout, env, usage):
+    """Run a command in a process group of its own, which a time-out ends whole, and add up the
+    CPU time of the command and all its children."""
+    with RUNNING_LOCK:
+        if STOPPED.is_set():
+            raise OSError("the runner was stopped")
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, env=env,
+                                   start_new_session=True)
+        RUNNING.add(process.pid)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    try:
+        output = process.stdout.read()
+        _, status, rusage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+        process.stdout.close()
+        with RUNNING_LOCK:
+            RUNNING.discard(process.pid)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    usage[0] = rusage.ru_utime + rusage.ru_stime
+    log.write(output)
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(command, timeout, output)
+    return process.returncode, output
 
 
 SOURCE_EXTS = (".v", ".sv", ".svh", ".vh", ".h")
+# Every model links the same Verilator runtime objects, which ccache builds once a run
+CXX_CACHE = "ccache"
 
 
 def compile_command(name, build, cfg, jobs):
@@ -78,14 +137,17 @@ def compile_command(name, build, cfg, jobs):
     sources += [os.path.join(ROOT, s) for s in cfg.get("rtl", "").split()]
     sources += [os.path.join(ROOT, s) for s in cfg.get("checkers", "").split()]
     sources += [os.path.normpath(os.path.join(test_dir, s)) for s in cfg["tb"].split()]
+    optimize = cfg.get("cxx_opt", "-O0")
+    # Most benches are compile bound, so their C++ is built unoptimized unless the test asks for
+    # more. An unoptimized model is built as one C++ file, which parses the headers once and needs no
+    # precompiled header, and an optimized one is split into files for two jobs.
+    single = "VM_PARALLEL_BUILDS=0 " if optimize == "-O0" else ""
     command = ["verilator", "--binary", "--timing", "--assert",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique",
                "-j", str(jobs), "-O2",
-               # Most benches are compile bound, so their C++ is built unoptimized unless the
-               # test asks for more
-               "--MAKEFLAGS", "OPT_FAST={0} OPT_SLOW=-O0 OPT_GLOBAL={0}".format(
-                   cfg.get("cxx_opt", "-O0")),
+               "--MAKEFLAGS", "{0}OPT_FAST={1} OPT_SLOW=-O0 OPT_GLOBAL={1} OBJCACHE={2}".format(
+                   single, optimize, CXX_CACHE),
                "-I" + os.path.join(ROOT, "rtl", "include"),
                "-I" + os.path.join(ROOT, "dv", "checkers"),
                "-I" + test_dir,
@@ -114,19 +176,36 @@ def model_key(name, build, cfg, jobs):
 
 
 class Models:
-    """Compiled models shared between runs, each built once by the first run that needs it."""
+    """Compiled models shared between runs, each built once by the first run that needs it.
+
+    A model is new, building or built. The scheduler hands out no run of a model that is building,
+    so the runs of a model wait in the queue and not on a worker."""
 
     def __init__(self):
         self.lock = threading.Lock()
+        self.changed = threading.Condition(self.lock)
         self.entries = {}
 
     def users(self, key, count):
-        self.entries[key] = {"lock": threading.Lock(), "code": None, "left": count, "ok": True}
+        self.entries[key] = {"lock": threading.Lock(), "code": None, "left": count, "ok": True,
+                             "state": "new"}
 
-    def build(self, key, command, log, timeout):
+    def take(self, key):
+        """Whether a run of the model can start now, marking a new model as building. Call with
+        the lock held."""
+        entry = self.entries[key]
+        if entry["state"] == "building":
+            return False
+        if entry["state"] == "new":
+            entry["state"] = "building"
+        return True
+
+    def build(self, key, command, log, timeout, times):
         folder = os.path.join(BUILD_ROOT, "test", "_model", key)
         entry = self.entries[key]
+        begin = time.time()
         with entry["lock"]:
+            times["wait"] = time.time() - begin
             if entry["code"] is None:
                 shutil.rmtree(folder, ignore_errors=True)
                 os.makedirs(folder)
@@ -134,19 +213,26 @@ class Models:
                     try:
                         entry["code"], _ = run_step(
                             command + ["--Mdir", os.path.join(folder, "obj"), "-o", "sim"],
-                            folder, build_log, timeout)
+                            folder, build_log, timeout, times=times, phase="compile")
                     except subprocess.TimeoutExpired:
                         entry["code"] = "time-out"
+                with self.changed:
+                    entry["state"] = "built"
+                    self.changed.notify_all()
             log.write("shared model %s, built by the first run that needed it, log %s\n" % (
                 os.path.relpath(folder, ROOT), os.path.join(folder, "build.log")))
             return entry["code"], os.path.join(folder, "obj", "sim")
 
     def done(self, key, passed):
         """Remove a shared model once every run of it is over and all of them passed."""
-        with self.lock:
+        with self.changed:
             entry = self.entries[key]
             entry["left"] -= 1
             entry["ok"] = entry["ok"] and passed
+            # A run that stopped before its build hands the model on to the next run
+            if entry["state"] == "building" and entry["code"] is None:
+                entry["state"] = "new"
+                self.changed.notify_all()
             if entry["left"] == 0 and entry["ok"]:
                 shutil.rmtree(os.path.join(BUILD_ROOT, "test", "_model", key), ignore_errors=True)
 
@@ -156,13 +242,51 @@ def run_name(name, case):
 
 
 def run_one(name, build, cfg, jobs, models=None, key=None, case=None):
-    status, reason, start = run_test(name, build, cfg, jobs, models, key, case)
+    times = {}
+    status, reason, start = run_test(name, build, cfg, jobs, models, key, case, times)
     if key is not None:
         models.done(key, status == "PASS")
-    return status, reason, start
+    return status, reason, start, times
 
 
-def run_test(name, build, cfg, jobs, models, key, case):
+class SharedLog:
+    """Run log that the generator and the model build write to from two threads."""
+
+    def __init__(self, handle):
+        self.handle = handle
+        self.lock = threading.Lock()
+
+    def write(self, text):
+        with self.lock:
+            self.handle.write(text)
+
+    def flush(self):
+        with self.lock:
+            self.handle.flush()
+
+
+def compile_model(name, build, cfg, jobs, models, key, out, log, timeout, times, model):
+    """Build the model of a run, or take its shared model, and note the outcome in model."""
+    command = compile_command(name, build, cfg, jobs)
+    model["code"], model["sim"] = "no build", None
+    try:
+        if key is None:
+            folder = os.path.join(out, "obj")
+            build_path = os.path.join(out, "build.log")
+            log.write("model of its own, log %s\n" % build_path)
+            with open(build_path, "w") as build_log:
+                model["code"], _ = run_step(command + ["--Mdir", folder, "-o", "sim"], out,
+                                            build_log, timeout, times=times, phase="compile")
+            model["sim"] = os.path.join(folder, "sim")
+        else:
+            model["code"], model["sim"] = models.build(key, command, log, timeout, times)
+    except subprocess.TimeoutExpired:
+        model["code"] = "time-out"
+    except OSError as error:
+        model["code"] = str(error)
+
+
+def run_test(name, build, cfg, jobs, models, key, case, times):
     lanes = BUILD_LANES[build]
     seed = cfg.get("seed", "1")
     timeout = int(cfg.get("timeout", "600"))
@@ -173,37 +297,44 @@ def run_test(name, build, cfg, jobs, models, key, case):
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
     start = time.time()
-    with open(os.path.join(out, "run.log"), "w") as log:
+    with open(os.path.join(out, "run.log"), "w") as handle:
+        log = SharedLog(handle)
         try:
-            gen = os.path.join(test_dir, "gen.py")
-            if os.path.exists(gen):
-                code, _ = run_step([sys.executable, gen, "--out", out,
-                                    "--lanes", str(lanes), "--seed", seed] + case_args,
-                                   test_dir, log, timeout)
-                if code:
-                    return "FAIL", "generator exited %d" % code, start
+            # Build the model while the generator runs, because the two are independent
+            model = {}
+            compiler = None
+            if "script" not in cfg:
+                compiler = threading.Thread(target=compile_model, args=(
+                    name, build, cfg, jobs, models, key, out, log, timeout, times, model))
+                compiler.start()
+            try:
+                gen = os.path.join(test_dir, "gen.py")
+                if os.path.exists(gen):
+                    code, _ = run_step([sys.executable, gen, "--out", out,
+                                        "--lanes", str(lanes), "--seed", seed] + case_args,
+                                       test_dir, log, timeout, times=times, phase="gen")
+                    if code:
+                        return "FAIL", "generator exited %d" % code, start
+            finally:
+                if compiler is not None:
+                    compiler.join()
             if "script" in cfg:
                 code, text = run_step([sys.executable,
                                        os.path.join(test_dir, cfg["script"]),
                                        "--out", out, "--lanes", str(lanes),
-                                       "--seed", seed] + case_args, test_dir, log, timeout)
+                                       "--seed", seed] + case_args, test_dir, log, timeout,
+                                       times=times, phase="script")
                 if code or "TEST FAILED" in text or "TEST PASSED" not in text:
                     return "FAIL", "script check failed", start
                 return "PASS", "", start
-            command = compile_command(name, build, cfg, jobs)
-            if key is None:
-                sim = os.path.join(out, "obj", "sim")
-                code, _ = run_step(command + ["--Mdir", os.path.join(out, "obj"), "-o", "sim"],
-                                   out, log, timeout)
-            else:
-                code, sim = models.build(key, command, log, timeout)
-                if code == "time-out":
-                    return "FAIL", "time-out of the shared model build", start
+            code, sim = model["code"], model["sim"]
+            if code == "time-out":
+                return "FAIL", "time-out of the model build", start
             if code:
                 return "FAIL", "verilator exited %s" % code, start
             command = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
             command += cfg.get("plusargs", "").split()
-            code, text = run_step(command, out, log, timeout)
+            code, text = run_step(command, out, log, timeout, times=times, phase="sim")
             if code:
                 return "FAIL", "simulation exited %d" % code, start
             if "TEST FAILED" in text or "TEST PASSED" not in text:
@@ -215,7 +346,7 @@ def run_test(name, build, cfg, jobs, models, key, case):
                                        os.path.join(test_dir, cfg["post"]),
                                        "--out", out, "--lanes", str(lanes),
                                        "--seed", seed] + case_args, test_dir, log, timeout,
-                                      env=env)
+                                      env=env, times=times, phase="post")
                 if code or "TEST PASSED" not in text:
                     return "FAIL", "post check failed", start
         except subprocess.TimeoutExpired:
@@ -227,12 +358,59 @@ def run_test(name, build, cfg, jobs, models, key, case):
     return "PASS", "", start
 
 
+PHASES = ("gen", "wait", "compile", "sim", "post", "script")
+
+
+def collect(runs, keys, results, timing):
+    """Print every run as it ends, and note its step times."""
+    for _ in range(len(runs)):
+        i, (status, reason, start, times) = results.get()
+        name, build, cfg, case = runs[i]
+        seconds = time.time() - start
+        label = f"{run_name(name, case)} [{build}]"
+        parts = ", ".join(f"{phase} {times[phase]:.0f}" for phase in PHASES if phase in times)
+        if status == "PASS":
+            print(f"PASS  {label}  {seconds:.0f} s ({parts})", flush=True)
+        elif "known_issue" in cfg:
+            status = "KNOWN"
+            print(f"KNOWN {label}  {reason}  (known issue: "
+                  f"{cfg['known_issue']})", flush=True)
+        else:
+            log = os.path.join(BUILD_ROOT, "test", f"{run_name(name, case)}_{build}",
+                               "run.log")
+            print(f"FAIL  {label}  {reason}  see {os.path.relpath(log, ROOT)}", flush=True)
+        timing.append((run_name(name, case), build, keys[i] or "own", status, seconds, times))
+
+
+def write_times(timing, wall):
+    """Write the seconds of every step of every run, and print the totals."""
+    path = os.path.join(BUILD_ROOT, "test", "times.tsv")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as handle:
+        handle.write("\t".join(("run", "build", "model", "status", "total") + PHASES +
+                                tuple(phase + "_cpu" for phase in PHASES)) + "\n")
+        for name, build, key, status, seconds, times in sorted(timing, key=lambda row: -row[4]):
+            handle.write("\t".join([name, build, key, status, f"{seconds:.1f}"] +
+                                   [f"{times.get(phase, 0.0):.1f}" for phase in PHASES] +
+                                   [f"{times.get(phase + '_cpu', 0.0):.1f}" for phase in PHASES]) +
+                         "\n")
+    cpu = {phase: sum(times.get(phase + "_cpu", 0.0) for *_, times in timing) for phase in PHASES}
+    print(f"wall {wall:.0f} s, CPU time per phase: " +
+          ", ".join(f"{phase} {cpu[phase]:.0f} s" for phase in PHASES if phase != "wait") +
+          f", step times in {os.path.relpath(path, ROOT)}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("tests", nargs="*", help="test names (default: all)")
-    parser.add_argument("--builds", default="small large")
+    parser.add_argument("--builds", nargs="+", default=["small large"],
+                        help="builds to run, as one or several words")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
+    for tool in ("verilator", "ccache"):
+        if shutil.which(tool) is None:
+            print(f"missing tool: {tool}")
+            return 1
 
     names = args.tests or sorted(
         entry for entry in os.listdir(TB_DIR)
@@ -241,66 +419,80 @@ def main():
     for name in names:
         cfg = read_cfg(name)
         for build in cfg["builds"].split():
-            if build in args.builds.split():
+            if build in " ".join(args.builds).split():
                 for case in cfg.get("cases", "").split() or [None]:
                     runs.append((name, build, cfg, case))
     if not runs:
         print("no tests selected")
         return 1
 
-    # Simulations run on one core, so one run per core keeps the machine busy; the longest runs
-    # start first, and the compile steps share the cores with two jobs each
+    # Simulations run on one core, so one run per core keeps the machine busy, and the compile
+    # steps share the cores with two jobs each
     workers = max(1, min(len(runs), args.jobs))
     compile_jobs = 2
-    # Runs that share a model with an earlier run start after the first runs of every model, so
-    # they rarely wait for its build
     models = Models()
     keys = [model_key(n, b, c, compile_jobs) for n, b, c, _ in runs]
     counts = {}
     for key in keys:
         if key is not None:
             counts[key] = counts.get(key, 0) + 1
+    shared_keys = [key if counts.get(key, 0) > 1 else None for key in keys]
     for key, count in counts.items():
-        models.users(key, count)
-    order = sorted(range(len(runs)), key=lambda i: -int(runs[i][2].get("timeout", "600")))
-    seen = set()
-    first, later = [], []
-    for i in order:
-        if keys[i] is None or keys[i] not in seen:
-            first.append(i)
-            seen.add(keys[i])
-        else:
-            later.append(i)
+        if count > 1:
+            models.users(key, count)
+
+    # Start the runs with the longest time-outs first, and the builds of the most shared models
+    # first among equals
+    pending = sorted(range(len(runs)), key=lambda i: (
+        -int(runs[i][2].get("timeout", "600")), -counts.get(keys[i], 0), i))
     shared = sum(1 for count in counts.values() if count > 1)
-    print(f"running {len(runs)} test runs, {workers} at a time, "
-          f"{len(runs) - len(first)} of them on {shared} shared models", flush=True)
-    passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {}
-        for i in first + later:
+    models_total = len(counts) + keys.count(None) - sum(1 for i in pending if "script" in runs[i][2])
+    runtime = os.path.join(BUILD_ROOT, "test", "_runtime", str(os.getpid()))
+    os.environ["CCACHE_DIR"] = runtime
+    print(f"running {len(runs)} test runs on {models_total} compiled models, {workers} at a time, "
+          f"{sum(counts[k] for k in counts if counts[k] > 1)} of the runs on {shared} shared "
+          f"models", flush=True)
+
+    def next_run():
+        with models.changed:
+            while pending:
+                for position, i in enumerate(pending):
+                    if shared_keys[i] is None or models.take(shared_keys[i]):
+                        del pending[position]
+                        return i
+                models.changed.wait()
+            return None
+
+    results = queue.Queue()
+
+    def worker():
+        while True:
+            i = next_run()
+            if i is None:
+                return
             name, build, cfg, case = runs[i]
-            key = keys[i] if counts.get(keys[i], 0) > 1 else None
-            if keys[i] is not None and key is None:
-                models.entries.pop(keys[i], None)
-            futures[pool.submit(run_one, name, build, cfg, compile_jobs, models, key,
-                                case)] = runs[i]
-        for future in concurrent.futures.as_completed(futures):
-            name, build, cfg, case = futures[future]
-            status, reason, start = future.result()
-            seconds = time.time() - start
-            label = f"{run_name(name, case)} [{build}]"
-            if status == "PASS":
-                passed += 1
-                print(f"PASS  {label}  {seconds:.0f} s", flush=True)
-            elif "known_issue" in cfg:
-                known += 1
-                print(f"KNOWN {label}  {reason}  (known issue: "
-                      f"{cfg['known_issue']})", flush=True)
-            else:
-                failed += 1
-                log = os.path.join(BUILD_ROOT, "test", f"{run_name(name, case)}_{build}",
-                                   "run.log")
-                print(f"FAIL  {label}  {reason}  see {os.path.relpath(log, ROOT)}", flush=True)
+            try:
+                outcome = run_one(name, build, cfg, compile_jobs, models, shared_keys[i], case)
+            except Exception as error:  # a runner fault fails the run and keeps the others going
+                outcome = ("FAIL", "runner error: %s" % error, time.time(), {})
+            results.put((i, outcome))
+
+    timing = []
+    begin = time.time()
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(workers)]
+    for thread in threads:
+        thread.start()
+    # The steps run in process groups of their own, which a stop of the runner must end too
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
+    try:
+        collect(runs, keys, results, timing)
+    finally:
+        stop_running()
+    passed = sum(1 for row in timing if row[3] == "PASS")
+    known = sum(1 for row in timing if row[3] == "KNOWN")
+    failed = len(timing) - passed - known
+    shutil.rmtree(runtime, ignore_errors=True)
+    write_times(timing, time.time() - begin)
     if known:
         print(f"{known} known issues failed as listed")
     print(f"{passed} passed, {failed} failed")

@@ -1,4 +1,4 @@
-"""Command files, vectors and expected frames for the chain bench (tb_top_chain)."""
+"""Command files, vectors and expected frames for the chain dialect of tb_cap_player (+chain)."""
 
 import itertools
 import os

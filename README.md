@@ -196,9 +196,9 @@ Known weaknesses:
   most 48 clocks beyond the front-end, filter and timing latencies. The specification does not say what
   happens to a frame in flight when the ADC input stops without a loss of lock. It stays open, and holds
   its page, until `RELOCK`.
-- The top level has two script-driven benches with overlapping tasks, `pkd_tb_chain` (`top_rate`,
-  `top_range`, `top_stall`, `top_corner`), which checks results inside the bench, and `tb_cap_player`
-  (every other script test), which writes a trace for a post step. They should be merged.
+- `top_e2e` and `top_smoke` keep benches of their own, so they add two compiled top-level models per build
+  beside the script player's. The Python stimulus generators take about 620 s of CPU time in `make test`
+  (`fsc_fine` small alone 113 s).
 - Before the first lock the frame unit's status `MODE` read a value that depended on the simulator's
   initial values in one `top_freq` run, where the specification gives 0. The carrier unit's snapshot flags,
   the suspected cause, are now reset, but that run was not repeated to confirm it.
