@@ -24,7 +24,6 @@ rtl/mf/pkd_mf_bfly.v
 rtl/mf/pkd_mf_ccm.v
 rtl/mf/pkd_mf_cmul3.v
 rtl/mf/pkd_mf_coef.v
-rtl/mf/pkd_mf_csd.v
 rtl/mf/pkd_mf_fft.v
 rtl/mf/pkd_mf_ifft.v
 rtl/mf/pkd_mf_in.v

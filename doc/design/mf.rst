@@ -189,11 +189,21 @@ Timing
 ------
 
 Every multiplier has registers at its inputs and outputs. The three-multiply product multiplies 17 by 17 bits, because
-its pre-added operands need one more bit. The W32 constant twiddle splits each product into two partial sums of at most
-four terms, adds them in the next clock, and rounds in a third. A W8 twiddle has only the factors 1 and
-cos(pi / 4), so it pre-adds a + b and b - a in its first clock and multiplies both by the one constant 11585 (or
-passes them on with a shift by 14), which gives the same exact sums in the same four clocks. No stage holds more than
-one multiply or two adds. The slow-corner slack of every path is in the synthesis chapter.
+its pre-added operands need one more bit. A W8 twiddle has only the factors 1 and cos(pi / 4), so it pre-adds a + b
+and b - a in its first clock and multiplies both by the one constant 11585 (or passes them on with a shift by 14),
+which gives the same exact sums in the same four clocks. No stage holds more than one multiply or two adds, except
+the carry-save stage of the W32 twiddle described below, which has no carry chain. The slow-corner slack of every path
+is in the synthesis chapter.
+
+The W32 twiddle forms only the four products that the exponent needs. For r above 4 it turns the input by
+(-j)\ :sup:`q + 1` instead of (-j)\ :sup:`q` and uses the octant o = 8 - r, because W32\ :sup:`8q + r` equals
+(-j)\ :sup:`q + 1` times the conjugate of W32\ :sup:`8 - r`. The sums are then X = a K[o] + b' K[8 - o] and
+Y = b K[o] + a' K[8 - o] with o from 0 to 4, where (a', b') is (-a, b) for r up to 4 and (a, -b) above, and they equal
+the sums of the rule above exactly. Each constant is written in signed digits at a fixed set of shifts that serves
+all five octants (nine shifts for K[o], ten for K[8 - o]), and the octant enables and signs each row. The four clocks
+are the turn, a carry-save reduction of the rows of both products together with the rounding constant and the sign
+offsets, the one 35-bit add, and the saturation. A path keeps only the rows of the octants that its positions reach,
+because the exponent depends on the path number. In the small build path 0 reaches octants 0, 2 and 4 only.
 
 Storage
 -------

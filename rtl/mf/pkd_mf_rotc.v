@@ -22,6 +22,25 @@ module pkd_mf_rotc #(
   localparam integer KIND_W8_LO = 5;
   localparam integer W8_ONLY = ((KIND == KIND_W8_HI) || (KIND == KIND_W8_LO)) ? 1 : 0;
 
+  // Collect the folded W32 octants that the positions of one path reach
+  // A path sees only some exponents, so the multiplier keeps only the rows of their constants.
+  function automatic [4:0] octants;
+    input [PATH_W-1:0] path_id;
+    integer       pos;
+    reg     [4:0] index;
+    reg     [2:0] exponent;
+    reg     [2:0] octant;
+    begin
+      octants = 5'b00000;
+      for (pos = 0; pos < (1 << POS_W); pos = pos + 1) begin
+        index = {pos[4-PATH_W:0], path_id};
+        exponent = {index[2], index[3], index[4]} * {1'b0, index[1], index[0]};
+        octant = (exponent > 3'd4) ? 3'd0 - exponent : exponent;
+        octants[octant] = 1'b1;
+      end
+    end
+  endfunction
+
   // Track the position of the output word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,7 +69,8 @@ module pkd_mf_rotc #(
       end
 
       pkd_mf_ccm #(
-          .W8_ONLY(W8_ONLY)
+          .W8_ONLY(W8_ONLY),
+          .OCTANTS(octants(PATH_ID))
       ) u_ccm (
           .clk      (clk),
           .mf_exp_in(mf_exp),
