@@ -187,16 +187,18 @@ Loop filter
      - Update, once per clock with an error
      - Units
    * - kick ``k``
-     - ``k = clamp(floor(E * 2^8 / 2^KP_SHIFT), -2^27, 2^27 - 1)``, added to the pending kick ``K``
+     - ``k = clamp(floor(E * 2^8 / 2^p), -2^27, 2^27 - 1)``, added to the pending kick ``K``
      - ``2^-30`` strobe
    * - integrator ``G``
-     - ``G = clamp(G + floor(E * 2^16 / 2^KI_SHIFT), -2^35, 2^35 - 1)``
+     - ``G = clamp(G + floor(E * 2^16 / 2^i), -2^35, 2^35 - 1)``
      - ``2^-38`` strobe per sample
    * - frequency ``F``
      - ``F = floor(G / 2^8)``, and ``W = clamp(STEP + F)``
      - ``2^-30`` strobe per sample
 
-The pending kick is clamped to the same range as ``k``. Because the kick moves the phase once per symbol
+Here ``p`` and ``i`` are the proportional and integral shifts in use, ``KP_SHIFT`` and ``KI_SHIFT`` plus
+the offsets of the lock state (Acquisition and tracking gains, below). The pending kick is clamped to the
+same range as ``k``. Because the kick moves the phase once per symbol
 error, the proportional gain per symbol does not depend on how many samples arrive per clock.
 
 The loop has a fixed latency. The error of an on-time item that leaves in clock ``t`` changes the phase of
@@ -206,10 +208,12 @@ item, that is 21 and 22 clocks.
 
 For on-time items of RMS magnitude ``A`` (LSB) and a raised-cosine pulse of roll-off 0.35, the detector
 slope is close to ``1.05 * A^2`` per symbol of timing error. The proportional gain per symbol is then
-``1.05 * A^2 * 2^(8 - KP_SHIFT) / 2^31`` and the integral gain per symbol is
-``1.05 * A^2 * 2^(16 - KI_SHIFT) * s / 2^39``. For ``A = 8192`` the settings below give a loop noise
-bandwidth of about 0.0025 of the symbol rate with a damping near 1, which leaves enough phase margin for
-the loop latency at 2 symbols per clock.
+``1.05 * A^2 * 2^(8 - p) / 2^31`` and the integral gain per symbol is
+``1.05 * A^2 * 2^(16 - i) * s / 2^39``. For ``A = 8192`` the settings below, taken with zero offsets,
+give a loop noise bandwidth of about 0.0025 of the symbol rate with a damping near 1. The reset
+acquisition offsets double the proportional gain, to 0.015 per symbol at roll-off 0.35. At 2 symbols per
+clock the loop latency is then about 44 symbols, which costs 0.67 radian (38 degrees) of phase at the
+crossover, and the strong damping of acquisition keeps the rest of the phase margin.
 
 .. list-table::
    :header-rows: 1
@@ -226,6 +230,97 @@ the loop latency at 2 symbols per clock.
    * - 8
      - 10
      - 22
+
+Acquisition and tracking gains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shifts that the loop uses are ``KP_SHIFT`` and ``KI_SHIFT`` plus signed offsets chosen by the lock
+state. While ``str_lock`` is low (after reset, after ``RESTART`` and after a loss of lock) the loop
+acquires with ``KP_SHIFT + ACQ_KP`` and ``KI_SHIFT + ACQ_KI``. While ``str_lock`` is high it tracks with
+``KP_SHIFT + TRACK_KP`` and ``KI_SHIFT + TRACK_KI``. A sum below zero is used as zero. The shifts in use
+are registered, so they change in the clock after ``str_lock``. The integrator keeps its value across
+the switch, so the frequency found in acquisition carries into tracking.
+
+The reset offsets are ``ACQ_KP`` -1, ``ACQ_KI`` +3, ``TRACK_KP`` 0 and ``TRACK_KI`` +2. Acquisition
+therefore has twice the proportional gain of the table above and 1/8 of its integral gain, and tracking
+has the table's proportional gain and 1/4 of its integral gain. With all four offsets at zero the loop
+runs at the table's settings throughout.
+
+The offsets are needed at low roll-off. The detector slope falls in proportion to the roll-off, while
+the detector noise at low frequency is set by the thermal noise and hardly changes. For unit-power
+symbols at Es/N0 of 10 dB the slope is 0.127 per symbol at roll-off 0.05 and 0.97 at 0.35, and the noise
+density near zero frequency is 0.19 and 0.155 per symbol, nearly the same for QPSK to 32APSK. The self
+noise at zero frequency is below 0.002 in every case. The loop gains fall with the slope, so the table's
+settings leave the loop underdamped at roll-off 0.05, and three effects follow.
+
+* The integrator's frequency noise, ``sqrt(b * a * N / 2)`` for proportional gain ``a``, integral gain
+  ``b`` and the noise density divided by the squared slope ``N``, is about 100 ppm of the symbol rate. The proportional path can
+  hold a frequency error of only ``a / (2 pi)``, the peak of the sinusoidal S-curve, which is 158 ppm at
+  roll-off 0.05. The timing then slides past a quarter symbol whenever the frequency noise peaks.
+* Pulling in a timing error ``t`` moves the integrator by ``t * b / a`` before the error is gone, which is
+  645 ppm for a third of a symbol at the table's settings, far beyond the hold range at 0.05.
+* The jitter variance ``2 * BL * N`` grows with the loop noise bandwidth ``BL = a/4 + b/(4a)``, in which
+  the integrator term dominates while the damping is low.
+
+The acquisition offsets double the hold range and cut the pull-in overshoot by 16. The tracking offsets
+raise the damping, halve the frequency noise and cut the integrator term of ``BL`` by 4. The figures below
+are for 4 samples per symbol at an RMS of 8192 and Es/N0 of 10 dB, with the shifts of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gains, roll-off
+     - Damping
+     - ``BL`` (of the symbol rate)
+     - Predicted jitter (symbol rms)
+     - Hold range (ppm)
+     - Frequency noise (ppm rms)
+     - Overshoot for 1/3 symbol (ppm)
+   * - Table's shifts, 0.05
+     - 0.36
+     - 0.00074
+     - 0.132
+     - 158
+     - 106
+     - 645
+   * - Table's shifts, 0.35
+     - 0.98
+     - 0.00238
+     - 0.028
+     - 1,206
+     - 96
+     - 645
+   * - Acquisition, 0.05
+     - 2.02
+     - 0.00053
+     - 0.111
+     - 316
+     - 53
+     - 40
+   * - Acquisition, 0.35
+     - 5.57
+     - 0.00382
+     - 0.035
+     - 2,412
+     - 48
+     - 40
+   * - Tracking, 0.05
+     - 0.71
+     - 0.00037
+     - 0.093
+     - 158
+     - 53
+     - 161
+   * - Tracking, 0.35
+     - 1.97
+     - 0.00202
+     - 0.026
+     - 1,206
+     - 48
+     - 161
+
+The predicted jitter is the linear figure, which holds only while the loop does not slide. The slope and
+noise density were evaluated in NumPy on framed symbols sampled at the exact strobe times.
 
 ``OPEN_LOOP`` holds ``G`` at zero and discards every error, so the NCO runs at ``STEP`` and the strobe
 sequence follows from the NCO arithmetic alone. With ``OPEN_LOOP``, ``STEP = 0x4000_0000`` and
@@ -430,9 +525,9 @@ near the stable point. Unless ``OPEN_LOOP`` is set, the unit then swaps the stro
 on-time strobe is dropped and the parity kept, so the strobe after it, half a symbol later, becomes
 on-time, and ``A_on`` and ``A_mid`` swap their values in the clock after the decision. The stream keeps
 complete pairs, and the dropped strobe carries no slip code, because such a decision always leaves the
-unit unlocked. On noise alone the measure reaches ``-LOCK_ON`` as rarely as ``+LOCK_ON``. The slowest
-case below (QPSK at roll-off 0.05 and 10 dB) locks after 2,563 symbols in the small build, against 3,843
-in a run without the swap at the lower ``LOCK_ON`` of 21.
+unit unlocked. On noise alone the measure reaches ``-LOCK_ON`` as rarely as ``+LOCK_ON``. With all
+gain offsets at zero, QPSK at roll-off 0.05 and 10 dB locked after 2,563 symbols in the small build,
+against 3,843 in a run without the swap at the lower ``LOCK_ON`` of 21.
 
 ``SPANS`` counts the decisions. Earlier spans only fill the averages, because a single span on noise
 alone can come close to ``LOCK_ON``. ``SPREAD_ON`` and ``SPREAD_MID`` take their new values four clocks
@@ -463,79 +558,75 @@ margin is 2, and the lock time bound is 4,096 symbols.
      - Hold margin
      - Acquisition margin
    * - QPSK, 0.05, 10 dB, 4
-     - 2,563 and 2,569
-     - 5.83 and 5.41
-     - 4.11 and 3.94
+     - 2,051 and 2,057
+     - 8.14 and 8.25
+     - 4.03 and 4.02
    * - QPSK, 0.20, 10 dB, 2.13
      - 2,055 and 2,081
-     - 11.71 and 14.76
-     - 5.09 and 5.13
+     - 12.16 and 14.84
+     - 5.13 and 5.20
    * - QPSK, 0.35, 10 dB, 8
      - 2,050 and 2,053
-     - 15.27 and 15.57
-     - 5.38 and 5.45
+     - 15.21 and 15.58
+     - 5.36 and 5.47
    * - QPSK, 0.05, 13 dB, 4
      - 2,050 and 2,055
-     - 11.98 and 9.84
-     - 4.17 and 4.79
+     - 15.02 and 13.14
+     - 5.30 and 5.26
    * - 8PSK, 0.20, 10 dB, 3
      - 2,052 and 2,057
-     - 14.94 and 14.58
-     - 5.26 and 5.27
+     - 14.92 and 14.93
+     - 5.29 and 5.31
    * - 8PSK, 0.35, 10 dB, 4
      - 2,052 and 2,063
-     - 15.65 and 15.66
-     - 5.44 and 5.57
+     - 15.64 and 15.45
+     - 5.44 and 5.58
    * - 16APSK, 0.05, 16 dB, 2.13
      - 2,055 and 2,079
-     - 8.49 and 3.40
-     - 4.23 and 3.68
+     - 10.05 and 9.30
+     - 4.45 and 4.14
    * - 16APSK, 0.20, 10 dB, 4
      - 2,050 and 2,057
-     - 10.20 and 6.37
-     - 3.69 and 3.60
+     - 10.71 and 8.33
+     - 3.75 and 3.68
    * - 16APSK, 0.35, 10 dB, 3
      - 2,053 and 2,060
-     - 10.54 and 8.45
-     - 3.78 and 3.57
+     - 10.71 and 9.06
+     - 3.80 and 3.59
    * - 32APSK, 0.05, 20 dB, 4
-     - 2,051 and 3,338
-     - 5.30 and 3.82
-     - 2.91 and 3.18
+     - 2,051 and 2,312
+     - 8.17 and 4.17
+     - 3.05 and 3.54
    * - 32APSK, 0.20, 10 dB, 8
      - 2,049 and 2,051
-     - 5.48 and 7.61
-     - 2.43 and 2.70
+     - 6.29 and 7.62
+     - 2.50 and 2.71
    * - 32APSK, 0.35, 10 dB, 2.13
-     - 2,055 and 2,080
-     - 5.05 and 6.14
-     - 2.25 and 2.50
+     - 2,057 and 2,080
+     - 6.04 and 6.30
+     - 2.30 and 2.51
    * - 32APSK, 0.35, 10 dB, 4
      - 2,050 and 2,058
-     - 6.92 and 6.75
-     - 2.42 and 2.45
+     - 6.89 and 6.79
+     - 2.41 and 2.46
    * - 32APSK, 0.35, 20 dB, 4
      - 2,050 and 2,056
-     - 9.41 and 9.35
+     - 9.41 and 9.34
      - 3.30 and 3.25
-   * - Noise alone through the matched filter (roll-off 0.2, 2.13 samples per symbol), 513 and 511
+   * - Noise alone through the matched filter (roll-off 0.2, 2.13 samples per symbol), 512 and 511
        decisions
      - never locked
      - not applicable
-     - ``LOCK_ON`` is 2.20 and 2.61 times the largest measure (10.4 and 8.8 in 1/256)
+     - ``LOCK_ON`` is 2.12 and 2.43 times the largest measure (10.8 and 9.5 in 1/256)
 
-The largest measure on noise alone changes with the noise draw. It lay between 8.2 and 10.7 (in 1/256)
-in the four draws run while these settings were chosen, so ``LOCK_ON`` keeps a margin of at least 2.15
-over all of them.
+The largest measure on noise alone changes with the noise draw and with the loop gains, because the
+loop wanders on noise alone and the measure follows it. In the four draws run while the lock settings
+were chosen, with all gain offsets at zero, it lay between 8.2 and 10.7 (in 1/256). With the reset offsets
+it is 10.8 and 9.5 in the draws of this test, so ``LOCK_ON`` keeps a margin of 2.12.
 
-At roll-off 0.05 and Es/N0 of 10 dB the Gardner loop itself holds timing poorly on 16APSK and 32APSK
-data. The detector's S-curve falls in proportion to the roll-off (a slope of 0.13 against 0.91 per
-symbol at 0.35, for a signal of unit power), while the noise in its output near zero frequency, which is
-what the loop integrates, is set by the thermal noise and stays the same. Its ratio to the slope is
-about 7 times that at roll-off 0.35, so at the settings above the timing wanders by 0.1 to 0.27 symbol
-rms in 64-symbol blocks, and the measure sinks whenever the strobes pass a quarter symbol. These cases
-are kept in their own test as a known issue (``make test``, ``str_lock_low_rolloff``), with the same
-bounds and settings.
+At roll-off 0.05 and Es/N0 of 10 dB the loop holds timing least well, for the reasons given under
+Acquisition and tracking gains. These cases run in their own test with the same bounds and settings
+(``make test``, ``str_lock_low_rolloff``).
 
 .. list-table::
    :header-rows: 1
@@ -546,29 +637,33 @@ bounds and settings.
      - Acquisition margin
    * - 8PSK, 0.05, 10 dB, 3
      - 2,051 and 2,062
-     - 7.97 and 8.46
-     - 2.80 and 3.33
+     - 12.32 and 12.62
+     - 4.50 and 4.50
    * - 16APSK, 0.05, 10 dB, 2.13
-     - 2,056 and 2,337
-     - 6.13 and -1.75
-     - 2.13 and 0.77, lock lost 0 and 1 times
+     - 2,055 and 2,854
+     - 8.24 and 4.13
+     - 2.87 and 2.23
    * - 32APSK, 0.05, 10 dB, 4
-     - 2,050 and 3,847
-     - 0.16 and 3.30
-     - 0.09 and 2.43, lock lost 2 and 0 times
+     - 2,050 and 2,056
+     - -2.25 and 5.36
+     - 0.91 and 2.38, lock lost 1 and 0 times
    * - 32APSK, 0.05, 10 dB, 2.13
-     - 2,055 and 2,339
-     - -0.68 and -2.55
-     - -0.24 and -0.82, lock lost 1 and 1 times
+     - 2,055 and 2,083
+     - 6.78 and 4.19
+     - 2.36 and 2.28
 
-Runs of this test with other loop shifts did not remove the failures. ``KI_SHIFT`` 2 larger cut the
-wander to 0.07 to 0.1 symbol rms on most cases, but a loop that narrow takes longer than the lock time
-bound to pull in from some starting phases, and ``KP_SHIFT`` 1 and ``KI_SHIFT`` 3 larger failed in the
-same way. A trial version of the unit that narrowed the loop by 1 or 2 steps of ``KP_SHIFT`` (and
-twice that of ``KI_SHIFT``) once locked failed on the same test. A prefilter ``(1 - z^-2)^k`` before the
-detector lowers the ratio of noise to slope by only 20 to 35 percent in a NumPy evaluation, so it was
-not built. A narrow tracking loop needs an
-acquisition that does not depend on the loop, such as a timing estimate from the unique word.
+The large build passes every case. The small build fails the 32APSK case at 4 samples per symbol, which
+is kept as a known issue of the test. In that run the timing sits 0.25 to 0.35 symbol late from about
+500 to 4,600 symbols after the start, and the first lock decision is taken there. Lock is lost at the
+eighth decision and gained again at the 22nd, and the timing is near zero from then on. The run behaves
+the same way with all offsets at zero and with every other set of offsets tried, and in the large build,
+which sees the same waveform, it does not. Its cause has not been found.
+
+With all four offsets at zero the test failed in both builds. Lock was lost on 16APSK at 2.13 samples
+per symbol in the large build, twice on 32APSK at 4 in the small build, and on 32APSK at 2.13 in both.
+Offsets that narrow the loop only once it is locked (``TRACK_KP`` 3 or 4 with ``TRACK_KI`` twice that,
+or ``TRACK_KI`` 4 to 6 alone) failed too, because the frequency error left by acquisition exceeds the
+hold range of the narrower loop and the timing slides until the slow integrator catches up.
 
 Erasures, reset and restart
 ---------------------------
@@ -603,10 +698,10 @@ bounds, which are the specification's for this unit.
      - 2,049 to 2,082
    * - RMS timing error in 64-symbol blocks, from 1,024 symbols after lock
      - 0.02 symbol
-     - 0.003 to 0.016 symbol
+     - 0.004 to 0.015 symbol
    * - On-time EVM over the same symbols
      - -25 dB
-     - -28.6 to -31.1 dB
+     - -28.5 to -30.9 dB
    * - Slips and lock losses while tracking
      - none
      - none
@@ -616,5 +711,5 @@ lock time is set by the lock detector, whose first decision comes 2,048 used sym
 The largest timing error is at 3 samples per symbol, where the on-time and midpoint strobes sit half a sample
 apart in fractional interval, so the interpolator's error enters the detector unequally and follows the
 slowly drifting timing phase. At
-exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 16 to 35
-symbols of about 14,000 are dropped, and every one of them is a marked skip.
+exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 14 to 31
+symbols of about 12,900 are dropped, and every one of them is a marked skip.

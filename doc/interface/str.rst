@@ -38,16 +38,16 @@ Offsets are from the block base ``0x0800``.
      - 10
      - RW
      - FRONT
-     - Proportional shift. Each clock's error sum moves the phase by ``E * 2^(8 - KP_SHIFT)`` in
-       units of ``2^-30`` strobe.
+     - Proportional shift. Each clock's error sum moves the phase by ``E * 2^(8 - p)`` in units of
+       ``2^-30`` strobe, where ``p`` is ``KP_SHIFT`` plus ``ACQ_KP`` or ``TRACK_KP``.
    * - ``0x004``
      - 25:21
      - ``KI_SHIFT``
      - 20
      - RW
      - FRONT
-     - Integral shift. Each clock's error sum adds ``E * 2^(16 - KI_SHIFT)`` to the integrator, in
-       units of ``2^-38`` strobe per sample.
+     - Integral shift. Each clock's error sum adds ``E * 2^(16 - i)`` to the integrator, in units of
+       ``2^-38`` strobe per sample, where ``i`` is ``KI_SHIFT`` plus ``ACQ_KI`` or ``TRACK_KI``.
    * - ``0x004``
      - 26
      - ``OPEN_LOOP``
@@ -129,6 +129,36 @@ Offsets are from the block base ``0x0800``.
      - RW
      - FRONT
      - NCO phase after ``RESTART``, the top 16 bits of the 30-bit phase.
+   * - ``0x010``
+     - 3:0
+     - ``ACQ_KP``
+     - ``0xF`` (-1)
+     - RW
+     - FRONT
+     - Signed offset added to ``KP_SHIFT`` while ``str_lock`` is low. A shift sum below zero acts as
+       zero.
+   * - ``0x010``
+     - 7:4
+     - ``ACQ_KI``
+     - 3
+     - RW
+     - FRONT
+     - Signed offset added to ``KI_SHIFT`` while ``str_lock`` is low.
+   * - ``0x010``
+     - 11:8
+     - ``TRACK_KP``
+     - 0
+     - RW
+     - FRONT
+     - Signed offset added to ``KP_SHIFT`` while ``str_lock`` is high.
+   * - ``0x010``
+     - 15:12
+     - ``TRACK_KI``
+     - 2
+     - RW
+     - FRONT
+     - Signed offset added to ``KI_SHIFT`` while ``str_lock`` is high. The shifts in use change in the
+       clock after ``str_lock``.
    * - ``0x100``
      - 0
      - ``RESTART``

@@ -12,7 +12,7 @@ localparam integer PKD_STR_RECIP_F = 13;
 localparam integer PKD_STR_MU_W = 15;
 
 // Configuration words (FRONT group)
-localparam integer PKD_STR_CFG_WORDS = 4;
+localparam integer PKD_STR_CFG_WORDS = 5;
 
 // NCO step and reciprocal
 localparam integer PKD_STR_STEP_LSB = 32 * 0 + 0;
@@ -46,14 +46,26 @@ localparam integer PKD_STR_LOCK_OFF_W = 8;
 localparam integer PKD_STR_PHASE_INIT_LSB = 32 * 3 + 16;
 localparam integer PKD_STR_PHASE_INIT_W = 16;
 
+// Loop gain offsets for acquisition and tracking, signed
+localparam integer PKD_STR_ACQ_KP_LSB = 32 * 4 + 0;
+localparam integer PKD_STR_ACQ_KP_W = 4;
+localparam integer PKD_STR_ACQ_KI_LSB = 32 * 4 + 4;
+localparam integer PKD_STR_ACQ_KI_W = 4;
+localparam integer PKD_STR_TRACK_KP_LSB = 32 * 4 + 8;
+localparam integer PKD_STR_TRACK_KP_W = 4;
+localparam integer PKD_STR_TRACK_KI_LSB = 32 * 4 + 12;
+localparam integer PKD_STR_TRACK_KI_W = 4;
+
 // Configuration reset values and defined bits, word 0 in the low bits
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_RESET = {
+  32'h0000_203F,
   32'h0000_0817,
   32'h4508_0000,
   32'h828A_2000,
   32'h4000_0000
 };
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_MASK = {
+  32'h0000_FFFF,
   32'hFFFF_FFFF,
   32'h7FFF_7FFF,
   32'hFFFF_FFFF,

@@ -85,6 +85,10 @@ module pkd_str (
   reg [7:0] str_lock_on_r;
   reg [7:0] str_lock_off_r;
   reg [15:0] str_phase_init_r;
+  reg [3:0] str_acq_kp_r;
+  reg [3:0] str_acq_ki_r;
+  reg [3:0] str_track_kp_r;
+  reg [3:0] str_track_ki_r;
 
   always @(posedge clk) begin
     str_step_nom_r   <= reg_str_cfg[PKD_STR_STEP_LSB+:PKD_STR_STEP_W];
@@ -101,6 +105,10 @@ module pkd_str (
     str_lock_on_r    <= reg_str_cfg[PKD_STR_LOCK_ON_LSB+:PKD_STR_LOCK_ON_W];
     str_lock_off_r   <= reg_str_cfg[PKD_STR_LOCK_OFF_LSB+:PKD_STR_LOCK_OFF_W];
     str_phase_init_r <= reg_str_cfg[PKD_STR_PHASE_INIT_LSB+:PKD_STR_PHASE_INIT_W];
+    str_acq_kp_r     <= reg_str_cfg[PKD_STR_ACQ_KP_LSB+:PKD_STR_ACQ_KP_W];
+    str_acq_ki_r     <= reg_str_cfg[PKD_STR_ACQ_KI_LSB+:PKD_STR_ACQ_KI_W];
+    str_track_kp_r   <= reg_str_cfg[PKD_STR_TRACK_KP_LSB+:PKD_STR_TRACK_KP_W];
+    str_track_ki_r   <= reg_str_cfg[PKD_STR_TRACK_KI_LSB+:PKD_STR_TRACK_KI_W];
   end
 
   // Register the control strobes
@@ -379,6 +387,10 @@ module pkd_str (
       .str_step_nom     (str_step_nom_r),
       .str_kp_shift     (str_kp_shift_r),
       .str_ki_shift     (str_ki_shift_r),
+      .str_acq_kp       (str_acq_kp_r),
+      .str_acq_ki       (str_acq_ki_r),
+      .str_track_kp     (str_track_kp_r),
+      .str_track_ki     (str_track_ki_r),
       .str_open_loop    (str_open_loop_r),
       .str_mon_shift    (str_mon_shift_r),
       .str_slip_thr     (str_slip_thr_r),

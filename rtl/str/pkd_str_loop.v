@@ -13,6 +13,10 @@ module pkd_str_loop #(
     input  wire        [                31:0] str_step_nom,
     input  wire        [                 4:0] str_kp_shift,
     input  wire        [                 4:0] str_ki_shift,
+    input  wire        [                 3:0] str_acq_kp,
+    input  wire        [                 3:0] str_acq_ki,
+    input  wire        [                 3:0] str_track_kp,
+    input  wire        [                 3:0] str_track_ki,
     input  wire                               str_open_loop,
     input  wire        [                 3:0] str_mon_shift,
     input  wire        [                 7:0] str_slip_thr,
@@ -53,6 +57,7 @@ module pkd_str_loop #(
   localparam integer MON_W = 36;
   localparam integer FRQ_W = STEP_MUL_W + 17;
   localparam integer PAIRS = (LANES + 1) / 2;
+  localparam integer SHIFT_W = 6;
   localparam signed [INT_W-1:0] INT_MAX = 40'sh07_FFFF_FFFF;
   localparam signed [INT_W-1:0] INT_MIN = -40'sh08_0000_0000;
   localparam signed [KICK_W-1:0] KICK_MAX = 29'sd134217727;
@@ -266,10 +271,30 @@ module pkd_str_loop #(
 
   assign str_error = str_err_g4[ERR_W-1:ERR_W-32];
 
+  // Select the acquisition or tracking gain offsets
+  wire [3:0] str_kp_off = str_lock ? str_track_kp : str_acq_kp;
+  wire [3:0] str_ki_off = str_lock ? str_track_ki : str_acq_ki;
+  wire signed [6:0] str_kp_add = $signed({{3{str_kp_off[3]}}, str_kp_off});
+  wire signed [6:0] str_ki_add = $signed({{3{str_ki_off[3]}}, str_ki_off});
+  wire signed [6:0] str_kp_sum = $signed({2'b00, str_kp_shift}) + str_kp_add;
+  wire signed [6:0] str_ki_sum = $signed({2'b00, str_ki_shift}) + str_ki_add;
+  reg [SHIFT_W-1:0] str_kp_use;
+  reg [SHIFT_W-1:0] str_ki_use;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_kp_use <= {SHIFT_W{1'b0}};
+      str_ki_use <= {SHIFT_W{1'b0}};
+    end else begin
+      str_kp_use <= str_kp_sum[6] ? {SHIFT_W{1'b0}} : str_kp_sum[SHIFT_W-1:0];
+      str_ki_use <= str_ki_sum[6] ? {SHIFT_W{1'b0}} : str_ki_sum[SHIFT_W-1:0];
+    end
+  end
+
   // Scale by the loop gains
   wire str_loop_run = str_err_any_g4 && !str_open_loop && !str_hold;
-  wire signed [ERR_W+7:0] str_kick_full = $signed({str_err_g4, 8'd0}) >>> str_kp_shift;
-  wire signed [ERR_W+15:0] str_inc_full = $signed({str_err_g4, 16'd0}) >>> str_ki_shift;
+  wire signed [ERR_W+7:0] str_kick_full = $signed({str_err_g4, 8'd0}) >>> str_kp_use;
+  wire signed [ERR_W+15:0] str_inc_full = $signed({str_err_g4, 16'd0}) >>> str_ki_use;
   reg signed [INT_W-1:0] str_inc_g5;
   reg signed [INT_W-1:0] str_freq_int;
 

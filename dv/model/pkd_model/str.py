@@ -13,6 +13,12 @@ SLIP_NONE = 0
 SLIP_SKIP = 1
 SLIP_INSERT = 2
 
+# Reset gain offsets on KP_SHIFT and KI_SHIFT before and after lock
+ACQ_KP = -1
+ACQ_KI = 3
+TRACK_KP = 0
+TRACK_KI = 2
+
 
 def saturate16(value):
     return max(-32768, min(32767, value))
@@ -128,16 +134,27 @@ class ClosedLoop(OpenLoop):
     It follows the loop equations of the timing-recovery design section but
     applies each clock's correction to the next clock instead of after the
     unit's fixed latency, so it matches the hardware only in its statistics.
+    The caller sets lock from a lock detector, which selects the tracking
+    gain offsets instead of the acquisition ones.
     """
 
-    def __init__(self, step, recip, kp_shift=10, ki_shift=20):
+    def __init__(self, step, recip, kp_shift=10, ki_shift=20, acq_kp=ACQ_KP, acq_ki=ACQ_KI,
+                 track_kp=TRACK_KP, track_ki=TRACK_KI):
         super().__init__(step, recip)
         self.nominal = step
         self.kp_shift = kp_shift
         self.ki_shift = ki_shift
+        self.acq = (acq_kp, acq_ki)
+        self.track = (track_kp, track_ki)
+        self.lock = False
         self.integrator = 0
         self.kick = 0
         self.items = []
+
+    def shifts(self):
+        """Proportional and integral shifts in use, after the gain offsets."""
+        kp_add, ki_add = self.track if self.lock else self.acq
+        return max(0, self.kp_shift + kp_add), max(0, self.ki_shift + ki_add)
 
     def clock(self, samples):
         self.eta -= self.kick
@@ -156,11 +173,12 @@ class ClosedLoop(OpenLoop):
             total += middle.i * (item.i - previous.i) + middle.q * (item.q - previous.q)
         self.items = self.items[-3:]
         if total:
+            kp_shift, ki_shift = self.shifts()
             limit = 1 << 27
-            self.kick = max(-limit, min(limit - 1, (total << 8) >> self.kp_shift))
+            self.kick = max(-limit, min(limit - 1, (total << 8) >> kp_shift))
             bound = 1 << 35
             self.integrator = max(-bound, min(bound - 1,
-                                               self.integrator + ((total << 16) >> self.ki_shift)))
+                                               self.integrator + ((total << 16) >> ki_shift)))
             self.step = max(STEP_MIN, min(STEP_MAX, self.nominal + (self.integrator >> 8)))
         return out
 

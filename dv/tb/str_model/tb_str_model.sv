@@ -26,7 +26,7 @@ module tb_str_model;
   logic [   LANES-1:0] str_t2_mid;
   logic [ 2*LANES-1:0] str_t2_slip;
   logic                str_lock;
-  logic [       127:0] reg_str_cfg;
+  logic [       159:0] reg_str_cfg;
   logic [        31:0] reg_str_ctl;
   logic [         0:0] reg_str_ctl_wr;
   logic [       191:0] str_stat;
@@ -141,7 +141,8 @@ module tb_str_model;
         in_reset = 1'b1;
         mf_smp_cnt <= '0;
         rst_n <= 1'b0;
-        reg_str_cfg <= inputs[k][131:4];
+        // The loop is open, so the gain offsets in word 4 stay zero
+        reg_str_cfg <= {32'd0, inputs[k][131:4]};
         repeat (3) @(posedge clk);
         while (exp_ptr < n_exp && !expected[exp_ptr][63]) exp_ptr++;
         exp_ptr++;
