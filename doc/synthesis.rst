@@ -11,7 +11,8 @@ Running
 
 ``make synth`` runs the flow and the timing once per unit and build, then prints one table of cells, area, slack and
 worst path. The target fails when a flow or timing run fails, a report is missing or has a line it cannot read, a
-unit reaches 40,000 cells, or a unit has negative setup slack against either SDC file (see Timing below). These
+unit reaches 40,000 cells, a unit has negative setup slack against either SDC file, or a unit has logic after
+the flip-flop of an output that the boundary budget takes as flip-flop driven (see Timing below). These
 variables select the runs:
 
 .. list-table::
@@ -94,14 +95,49 @@ nothing, so only data pins are timed. The script writes these figures:
      - cells on the worst path between its start and end, the start flip-flop not counted
    * - ``port_wns``, ``port_start``, ``port_end``, ``port_depth``
      - the same for the worst path that starts at an input port or ends at an output port
+   * - ``flop_ports``, ``flop_logic``
+     - output ports that the SDC takes as driven straight from a flip-flop, and the cells other than
+       inverters, buffers and flip-flops in their fan-in (both 0 against the unit SDC)
 
 Each netlist is timed twice. The first run uses ``syn/constraint.sdc``, whose port delays of 20 % of the period
-leave most of the clock to the logic inside the unit. The second run uses ``syn/boundary.sdc``, which sets the input
-and the output delays to half the period (1,562.5 ps) each. A path from a register of one unit through its output
-logic into the first register stage of the next unit then meets the period whenever both units meet their
-boundary figure, because the two halves add up to exactly one clock. A unit with a negative boundary slack must
-register the port of its worst boundary path, or the whole top can miss the clock even though every unit meets it
-alone.
+leave most of the clock to the logic inside the unit. The second run uses ``syn/boundary.sdc``, which splits the
+period between the unit that drives a port and the unit that receives it. The input delay of a port in the
+receiver and the output delay of the same port in its driver add up to exactly one clock, so a path from a
+register of one unit through its output logic into the first register stage of the next unit meets the period
+whenever both units meet their boundary figure. A unit with a negative boundary slack must register the port of
+its worst boundary path, or the whole top can miss the clock even though every unit meets it alone.
+
+Most ports get half the period (1,562.5 ps) on each side. A port that its driver takes straight from a
+flip-flop gets 10 % (312.5 ps) as input delay in the receiver and 90 % (2,812.5 ps) as output delay in the
+driver, because such a port has no driver logic for the half-period budget to cover. These ports are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driver
+     - Receivers
+   * - every ``reg_*`` bus (configuration, control words and strobes, commit pulses, frame page)
+     - ``regs``, from the active copies and control registers of ``pkd_regs_bank`` and the registers of
+       ``pkd_regs_commit``
+     - ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``seq``, ``spad``, ``dmap``
+   * - ``seq_primary_now`` (``reg_seq_primary`` at ``spad``)
+     - ``seq``, a register of ``pkd_seq_fb``
+     - ``spad``
+   * - ``spad_src_hold``, ``spad_src_run``
+     - ``spad``, registers of ``pkd_spad``
+     - ``seq``
+
+The SDC selects them by name, so an input port whose name begins with ``reg_`` must be wired to one of these
+register outputs at the top level, and a new port belongs in the list only when its driver is a register.
+Every other port, including every ready and valid of a handshake, keeps the half-period budget.
+
+The driver must show that nothing but wire follows the register. In the boundary run, ``syn/timing.tcl`` traces
+the fan-in of every listed output port back to its flip-flops and counts each cell that is not an inverter, a
+buffer or a flip-flop (``flop_logic``, with the number of listed outputs in ``flop_ports``). An ASAP7
+flip-flop has only an inverted output, so an inverter always follows it, and synthesis adds buffers for the
+fan-out. ``make synth`` fails a unit whose count is not 0, and the 90 % output delay checks the delay of
+those inverters and buffers.
 
 The settings shared by every unit are these:
 
@@ -122,8 +158,8 @@ The settings shared by every unit are these:
    * - Clock
      - ``clk`` at 3,125 ps (320 MHz)
    * - Port delays
-     - 625 ps (20 % of the period) on every input except ``clk`` and on every output, and 1,562.5 ps in the
-       boundary run
+     - 625 ps (20 % of the period) on every input except ``clk`` and on every output. In the boundary run
+       1,562.5 ps, or 312.5 ps in and 2,812.5 ps out for a port driven straight from a flip-flop
    * - Timing exceptions
      - ``rst_n`` is a false path in ``syn/timing.tcl`` only, for the reason given above. The SDC has none.
 
@@ -327,18 +363,21 @@ The tables give every unit after synthesis and slow-corner timing, as measured b
 ``BUILD_DIR`` set to a folder of its own. The cell count includes flip-flops and macros, and the area includes the
 macros. The slack is the setup slack before placement, with an ideal clock and no wire load, so it is an upper
 bound for the slack after layout. The boundary WNS is the slack of the worst port path against
-``syn/boundary.sdc``. The engine (``mxe``) is at 8 x 2 in both tables.
+``syn/boundary.sdc`` with the port budgets of the Timing section, and depth counts the cells of a path. The
+engine (``mxe``) is at 8 x 2 in both tables.
 
-Rows whose boundary column reads not rerun were not synthesized again for these tables. They keep the figures of an
-earlier ``make synth`` run, which can predate the latest RTL of the unit (the small build's ``spad`` was listed at
-73,000 cells that way and measures 101,130 now), so treat them as estimates.
+Several units were changing while the runs were made, so the rows do not all come from one tree. The Run
+column gives the source of each row:
 
-The tables were measured on the RTL before its latest area changes. Those changes were measured afterwards
-with ``make synth-<unit>-small`` in the small build only: ``seq`` fell to 67,642 cells (WNS 1,056 ps,
-boundary WNS 118 ps), because its store banks now sit in two 128 x 64 RAMs, ``fsc`` to 130,228 cells (WNS
-1,121 ps, boundary WNS 746 ps) and ``dmap`` to 88,201 cells (WNS 1,312 ps). The wrappers now map arrays of
-exactly 4,096 bits to macros as well, which the ``mf``, ``pp`` and ``spad`` figures below do not include
-yet, and ``mf``, ``pp``, ``spad`` and the large build were not synthesized again after these changes.
+- ``new`` rows were synthesized again for these tables with ``make synth-<unit>-<build>`` and timed against
+  the current SDC files. The ``seq`` and ``regs`` rows are of their current RTL.
+- ``re-timed`` rows come from the netlist of the previous ``make synth`` run, timed again against the current
+  SDC files with ``make synth-sta``. The RTL of the unit can have changed since that run.
+- ``earlier`` rows keep the figures of the previous tables. Their netlists were not timed again, so they
+  have no boundary figure under the current budgets.
+
+Treat the rows of ``dmap``, ``spad``, ``pp``, ``mf``, ``fsc``, ``fe`` and ``str`` as estimates, because their
+RTL changed after these runs.
 
 Small build (``LANES`` = 1):
 
@@ -350,109 +389,109 @@ Small build (``LANES`` = 1):
      - Area (um²)
      - WNS (ps)
      - TNS (ps)
-     - Depth
-     - Worst path (start, end)
-     - Macros
+     - Worst path (start, end, depth)
      - Boundary WNS (ps)
+     - Worst boundary path (start, end, depth)
+     - Run
    * - fe
      - 42,618
      - 5,514
      - 831
      - 0
-     - 34
-     - ``reg_fe_cfg[52]``, ``u_loop.fe_imp_thr[35]$_DFF_PN1_/D``
-     - none
-     - -106
+     - ``reg_fe_cfg[52]``, ``u_loop.fe_imp_thr[35]$_DFF_PN1_/D``, 34 cells
+     - 1,085
+     - ``u_loop.fe_agc_gain_state[30]$_DFFE_PN0P_/QN``, ``fe_stat[158]``, 8 cells
+     - re-timed
    * - dec
      - 26,904
      - 4,127
      - 1,760
      - 0
-     - 18
-     - ``fe_smp_i[0]``, ``g_stage[0].u_hb.g_out[0].g_part[0].pair0_s1[15]$_DFF_P_/D``
-     - none
+     - ``fe_smp_i[0]``, ``g_stage[0].u_hb.g_out[0].g_part[0].pair0_s1[15]$_DFF_P_/D``, 18 cells
      - 823
+     - ``fe_smp_i[0]``, ``g_stage[0].u_hb.g_out[0].g_part[0].pair0_s1[15]$_DFF_P_/D``, 18 cells
+     - re-timed
    * - mf
      - 109,943
      - 18,943
      - 1,503
      - 0
-     - 33
-     - ``u_ifft.u_t6.g_path[0].u_ccm.g_w32.mf_xb_hi_s2[0]$_SDFF_PN0_/Q``, ``u_ifft.u_t6.g_path[0].u_ccm.mf_y_s3[33]$_DFF_P_/D``
-     - 8 ``fakeregfile_128x64``, 4 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
-     - not rerun
+     - ``u_ifft.u_t6.g_path[0].u_ccm.g_w32.mf_xb_hi_s2[0]$_SDFF_PN0_/Q``, ``u_ifft.u_t6.g_path[0].u_ccm.mf_y_s3[33]$_DFF_P_/D``, 33 cells
+     - not timed
+     -
+     - earlier
    * - str
-     - 34,762
-     - 4,900
-     - 1,642
+     - 35,803
+     - 5,057
+     - 1,400
      - 0
-     - 29
-     - ``str_step_nom_r[0]$_DFF_P_/Q``, ``u_loop.str_step_g7[13]$_DFF_PN0_/D``
-     - none
-     - not rerun
+     - ``u_loop.str_freq_int[0]$_DFF_PN0_/QN``, ``u_loop.str_freq_int[15]$_DFF_PN0_/D``, 36 cells
+     - 1,309
+     - ``u_lock.str_spread_mid[0]$_DFFE_PN0P_/QN``, ``str_stat[96]``, 4 cells
+     - new
    * - dmap
      - 94,262
      - 12,368
      - 1,257
      - 0
-     - 28
-     - ``reg_dmap_cfg_p1[164]``, ``u_nvar.dmap_quot_d2[2][23]$_DFF_P_/D``
-     - none
+     - ``reg_dmap_cfg_p1[164]``, ``u_nvar.dmap_quot_d2[2][23]$_DFF_P_/D``, 28 cells
      - -383
+     - ``pp_eq_desc[1]``, ``dmap_eq_ready``, 9 cells
+     - re-timed
    * - regs
-     - 28,361
-     - 4,175
-     - 1,341
+     - 28,834
+     - 4,219
+     - 1,343
      - 0
-     - 22
-     - ``cnt_evt[21]``, ``u_cnt.cnt_value[609]$_DFF_PN0_/D``
-     - none
-     - 404
+     - ``cnt_evt[27]``, ``u_cnt.cnt_value[573]$_DFF_PN0_/D``, 22 cells
+     - 43
+     - ``u_commit.reg_frame_page$_DFFE_PN0P_/QN``, ``reg_frame_page``, 4 cells
+     - new
    * - spad
      - 101,130
      - 26,203
      - 1,312
      - 0
-     - 23
-     - ``reg_spad_cfg[65]``, ``u_cap.spad_cap_seq[24]$_DFFE_PN0P_/D``
-     - 2 ``fakeram7_128x64``, 4 ``fakeram7_256x256``
-     - -542
+     - ``reg_spad_cfg[65]``, ``u_cap.spad_cap_seq[24]$_DFFE_PN0P_/D``, 23 cells
+     - -57
+     - ``dmap_eq_ready``, ``spad_eq_ready``, 2 cells
+     - re-timed
    * - mxe
      - 48,096
      - 6,101
      - 1,693
      - 0
-     - 18
-     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``
-     - none
+     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
      - 756
+     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
+     - re-timed
    * - pp
      - 77,113
      - 9,992
      - 1,188
      - 0
-     - 28
-     - ``mxe_drn_acc_i[0]``, ``g_lane[0].u_rq_i.pp_sum_s4[30]$_DFF_P_/D``
-     - 1 ``fakeregfile_128x64``
+     - ``mxe_drn_acc_i[0]``, ``g_lane[0].u_rq_i.pp_sum_s4[30]$_DFF_P_/D``, 28 cells
      - -116
+     - ``mxe_drn_valid``, ``pp_idle``, 3 cells
+     - re-timed
    * - fsc
      - 133,094
      - 18,401
      - 1,059
      - 0
-     - 41
-     - ``u_car.fsc_car_err_u1[0]$_DFF_P_/Q``, ``u_car.fsc_car_quiet[0]$_DFFE_PN1P_/D``
-     - none
+     - ``u_car.fsc_car_err_u1[0]$_DFF_P_/Q``, ``u_car.fsc_car_quiet[0]$_DFFE_PN1P_/D``, 41 cells
      - 719
+     - ``fsc_pos_reg[2]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 16 cells
+     - re-timed
    * - seq
-     - 159,758
-     - 22,845
-     - 970
+     - 67,597
+     - 10,600
+     - 998
      - 0
-     - 32
-     - ``reg_fsc_cfg[131]``, ``u_in.seq_pilot_run[6]$_DFF_PN0_/D``
-     - 4 ``fakeregfile_128x64``
-     - 32
+     - ``spad_src_hold``, ``u_in.seq_data_run[13]$_DFF_PN0_/D``, 28 cells
+     - 172
+     - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
+     - new
 
 Large build (``LANES`` = 4):
 
@@ -464,189 +503,128 @@ Large build (``LANES`` = 4):
      - Area (um²)
      - WNS (ps)
      - TNS (ps)
-     - Depth
-     - Worst path (start, end)
-     - Macros
+     - Worst path (start, end, depth)
      - Boundary WNS (ps)
+     - Worst boundary path (start, end, depth)
+     - Run
    * - fe
-     - 101,952
-     - 12,959
-     - 586
+     - 112,532
+     - 14,291
+     - 535
      - 0
-     - 44
-     - ``reg_fe_cfg[55]``, ``u_loop.fe_imp_thr[34]$_DFF_PN1_/D``
-     - none
-     - not rerun
+     - ``reg_fe_cfg[90]``, ``fe_drop_acc[31]$_DFFE_PP_/D``, 42 cells
+     - 677
+     - ``u_loop.fe_agc_gain_state[31]$_DFFE_PN0P_/QN``, ``fe_stat[159]``, 16 cells
+     - new
    * - dec
      - 30,571
      - 4,697
      - 1,755
      - 0
-     - 18
-     - ``fe_smp_i[17]``, ``g_stage[0].u_hb.g_out[1].g_part[0].pair2_s1[15]$_DFF_P_/D``
-     - none
-     - not rerun
+     - ``fe_smp_i[17]``, ``g_stage[0].u_hb.g_out[1].g_part[0].pair2_s1[15]$_DFF_P_/D``, 18 cells
+     - 817
+     - ``fe_smp_i[17]``, ``g_stage[0].u_hb.g_out[1].g_part[0].pair2_s1[15]$_DFF_P_/D``, 18 cells
+     - new
    * - mf
      - 504,180
      - 71,068
      - 1,290
      - 0
-     - 37
-     - ``u_ifft.u_t3.g_path[3].u_cmul.mf_k1_s2[0]$_DFF_P_/Q``, ``u_ifft.u_t3.g_path[3].u_cmul.mf_re_out[10]$_SDFF_PN1_/D``
-     - 18 ``fakeregfile_32x46``
-     - not rerun
+     - ``u_ifft.u_t3.g_path[3].u_cmul.mf_k1_s2[0]$_DFF_P_/Q``, ``u_ifft.u_t3.g_path[3].u_cmul.mf_re_out[10]$_SDFF_PN1_/D``, 37 cells
+     - not timed
+     -
+     - earlier
    * - str
-     - 107,272
-     - 14,786
-     - 1,332
+     - 107,008
+     - 14,773
+     - 1,372
      - 0
-     - 35
-     - ``str_step_nom_r[3]$_DFF_P_/Q``, ``u_loop.str_mon_dev_m1[33]$_DFF_P_/D``
-     - none
-     - not rerun
+     - ``u_loop.str_mon_phase[2]$_DFF_PN0_/QN``, ``u_loop.str_mon_freq[47]$_DFF_PN0_/D``, 35 cells
+     - 1,308
+     - ``str_t2_cnt[0]$_DFF_PN0_/QN``, ``str_t2_cnt[0]``, 3 cells
+     - new
    * - dmap
      - 303,780
      - 38,969
      - 1,320
      - 0
-     - 26
-     - ``reg_dmap_cfg_p1[163]``, ``u_nvar.dmap_quot_d2[3][22]$_DFF_P_/D``
-     - none
+     - ``reg_dmap_cfg_p1[163]``, ``u_nvar.dmap_quot_d2[3][22]$_DFF_P_/D``, 26 cells
      - -434
+     - ``pp_eq_desc[1]``, ``dmap_eq_ready``, 12 cells
+     - re-timed
    * - regs
-     - 28,472
-     - 4,179
-     - 1,353
+     - 28,594
+     - 4,196
+     - 1,290
      - 0
-     - 22
-     - ``cnt_evt[39]``, ``u_cnt.cnt_value[421]$_DFF_PN0_/D``
-     - none
-     - not rerun
+     - ``cnt_evt[54]``, ``u_cnt.cnt_value[285]$_DFF_PN0_/D``, 23 cells
+     - 42
+     - ``u_commit.reg_frame_page$_DFFE_PN0P_/QN``, ``reg_frame_page``, 4 cells
+     - new
    * - spad
-     - 101,611
-     - 26,248
-     - 1,351
+     - 55,733
+     - 20,368
+     - 1,224
      - 0
-     - 11
-     - ``reg_seq_k1[0]``, ``spad_eq_ready``
-     - 2 ``fakeram7_128x64``, 4 ``fakeram7_256x256``
-     - not rerun
+     - ``reg_spad_cfg[64]``, ``u_cap.u_pack.spad_cap_seq[31]$_DFFE_PN0P_/D``, 22 cells
+     - 152
+     - ``spad_src_run$_DFFE_PN0P_/QN``, ``spad_src_run``, 2 cells
+     - new
    * - mxe
      - 48,096
      - 6,101
      - 1,693
      - 0
-     - 18
-     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``
-     - none
-     - not rerun
+     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
+     - 756
+     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
+     - new
    * - pp
      - 300,528
      - 38,082
      - 921
      - 0
-     - 34
-     - ``mxe_drn_acc_q[0]``, ``g_lane[0].u_rq_q.pp_sum_s4[31]$_DFF_P_/D``
-     - 4 ``fakeregfile_128x64``
-     - not rerun
+     - ``mxe_drn_acc_q[0]``, ``g_lane[0].u_rq_q.pp_sum_s4[31]$_DFF_P_/D``, 34 cells
+     - not timed
+     -
+     - earlier
    * - fsc
      - 218,196
      - 30,132
      - 521
      - 0
-     - 53
-     - ``fsc_pos_reg[6]$_DFF_PN0_/QN``, ``fsc_phase_reg[31]$_DFF_PN0_/D``
-     - none
+     - ``fsc_pos_reg[6]$_DFF_PN0_/QN``, ``fsc_phase_reg[31]$_DFF_PN0_/D``, 53 cells
      - 123
+     - ``fsc_frame_len_r[3]$_DFF_P_/Q``, ``fsc_frame_safe``, 29 cells
+     - re-timed
    * - seq
-     - 89,862
-     - 20,529
-     - 196
+     - 85,716
+     - 19,977
+     - 80
      - 0
-     - 40
-     - ``u_tag.seq_rec_wr[1]$_DFFE_PN0P_/QN``, ``u_in.seq_data_run[9]$_DFF_PN0_/D``
-     - 32 ``fakeregfile_128x64``
-     - -623
-
-Worst boundary paths:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Boundary WNS (ps)
-     - Depth
-     - Worst boundary path (start, end)
-   * - fe
-     - small
-     - -106
-     - 34
-     - ``reg_fe_cfg[52]``, ``u_loop.fe_imp_thr[35]$_DFF_PN1_/D``
-   * - dec
-     - small
-     - 823
-     - 18
-     - ``fe_smp_i[0]``, ``g_stage[0].u_hb.g_out[0].g_part[0].pair0_s1[15]$_DFF_P_/D``
-   * - dmap
-     - small
-     - -383
-     - 9
-     - ``pp_eq_desc[1]``, ``dmap_eq_ready``
-   * - regs
-     - small
-     - 404
-     - 22
-     - ``cnt_evt[21]``, ``u_cnt.cnt_value[609]$_DFF_PN0_/D``
-   * - spad
-     - small
-     - -542
-     - 13
-     - ``reg_spad_cfg[65]``, ``spad_eq_ready``
-   * - mxe
-     - small
-     - 756
-     - 18
-     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``
-   * - pp
-     - small
-     - -116
-     - 3
-     - ``mxe_drn_valid``, ``pp_idle``
-   * - fsc
-     - small
-     - 719
-     - 16
-     - ``fsc_pos_reg[2]$_DFF_PN0_/QN``, ``fsc_frame_safe``
-   * - seq
-     - small
-     - 32
-     - 32
-     - ``reg_fsc_cfg[131]``, ``u_in.seq_pilot_run[6]$_DFF_PN0_/D``
-   * - dmap
-     - large
-     - -434
-     - 12
-     - ``pp_eq_desc[1]``, ``dmap_eq_ready``
-   * - fsc
-     - large
-     - 123
-     - 29
-     - ``fsc_frame_len_r[3]$_DFF_P_/Q``, ``fsc_frame_safe``
-   * - seq
-     - large
-     - -623
-     - 45
-     - ``reg_fsc_cfg[130]``, ``u_in.seq_data_run[9]$_DFF_PN0_/D``
+     - ``u_tag.seq_rec_rd[6]$_DFFE_PN0P_/QN``, ``u_in.seq_data_run[14]$_DFF_PN0_/D``, 43 cells
+     - 178
+     - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
+     - new
 
 Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, so no path
-needed a fix and no timing exception was added. The smallest slack of the units run for these tables is that of
-``seq`` in the large build, 196 ps on a 40-cell path from the record tags into the input run counter, and ``fsc``
+needed a fix and no timing exception was added. The smallest slack is that of ``seq`` in the large build, 80 ps
+on a 43-cell path from the read pointer of the record queue (``u_tag.seq_rec_rd``) through the sequencer's busy
+term and the start test of the input stage into its data run counter. About 550 ps of it is one inverter that
+drives the read address of the 16 record RAM macros, which has no buffer tree before placement. ``fsc``
 in the large build has the deepest path, 53 cells from the position counter into the phase accumulator with
 521 ps to spare. Depth counts cells, and a ripple adder bit is two of them, which is why paths of 30 to 50 cells
 still fit. Layout adds wire and clock-tree delay that these figures leave out.
 
-These units fail the boundary budget and must register the named port before the whole top can meet the clock:
+Two configuration paths that failed the half-period budget now meet the boundary run. In ``seq`` the input
+stage derived its run and position tests from ``reg_fsc_cfg`` in the clock that used them, -623 ps in the large
+build. It now takes the frame layout from registers (see the sequencer design), and its worst boundary path is
+the output ``seq_primary_now`` with 178 ps. The ``reg_fe_cfg`` path of ``fe`` into the impulse threshold, -106 ps
+in the small build, meets the clock under the flip-flop port rule, which leaves it 2,812.5 ps. ``regs`` meets
+the 90 % output delay on all 2,615 of its flip-flop driven outputs with at least 42 ps, the slowest being ``reg_frame_page``, which also fans out inside the block and so has a buffer tree.
+
+These units still fail the boundary budget and must register the named port before the whole top can meet the
+clock:
 
 .. list-table::
    :header-rows: 1
@@ -664,39 +642,29 @@ These units fail the boundary budget and must register the named port before the
        depends on the data and the valid of the same clock
    * - ``spad``
      - small
-     - -542
-     - ``reg_spad_cfg`` to ``spad_eq_ready``, 13 cells
-     - ``spad_eq_ready`` is the capture ring's room test on the configuration, or ``dmap_eq_ready`` passed through
+     - -57
+     - ``dmap_eq_ready`` to ``spad_eq_ready``, 2 cells
+     - ``spad_eq_ready`` passes ``dmap_eq_ready`` through a multiplexer, and a path from an input port to an
+       output port has no budget left under the half-period split
    * - ``pp``
      - small
      - -117
      - ``mxe_drn_valid`` to ``pp_idle``, 3 cells
      - ``pp_idle`` is formed from the input valid, and any input-to-output path has no budget left
-   * - ``fe``
-     - small
-     - -106
-     - ``reg_fe_cfg`` to ``u_loop.fe_imp_thr``, 34 cells
-     - the impulse threshold is the product of the configured multiplier and the AGC power, formed in one clock
-   * - ``seq``
-     - large
-     - -623
-     - ``reg_fsc_cfg`` to ``u_in.seq_data_run``, 45 cells
-     - the input stage derives its run length from frame configuration in the same clock as it uses it
 
 Note that these ready paths chain at the top. ``pp_eq_desc`` and ``pp_eq_valid`` reach ``dmap_eq_ready``, which
 ``spad`` passes on as ``spad_eq_ready`` to the output buffer of ``pp``, so the whole path crosses three units in one
-clock. The configuration inputs (``reg_*``) are register outputs of ``regs``, so their half-period budget is
-pessimistic, but the 45-cell path of ``seq`` keeps only 314 ps against the unit SDC too.
+clock. These rows come from re-timed netlists, which predate the latest RTL of the three units. The large
+build's ``spad``, synthesized again on its later RTL, meets the boundary budget with 152 ps.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``seq`` 159,758, ``fsc`` 133,094, ``spad`` 101,130, ``dmap`` 94,262, ``pp`` 77,113, ``mxe``
-  48,096 at the reduced 8 x 2 array and ``fe`` 42,618, and from the earlier run ``mf`` 109,943.
-- Large build: ``dmap`` 303,780, ``fsc`` 218,196 and ``seq`` 89,862, and from the earlier run ``mf`` 504,180,
-  ``pp`` 300,528, ``str`` 107,272, ``fe`` 101,952, ``spad`` 101,611 and ``mxe`` 48,096.
+- Small build: ``fsc`` 133,094, ``mf`` 109,943 (earlier run), ``spad`` 101,130, ``dmap`` 94,262, ``pp`` 77,113,
+  ``seq`` 67,597, ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 42,618.
+- Large build: ``mf`` 504,180 (earlier run), ``dmap`` 303,780, ``pp`` 300,528 (earlier run), ``fsc`` 218,196,
+  ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe`` 48,096 at the reduced 8 x 2 array.
 
-The largest avoidable shares are listed with the breakdowns below. The large build's ``seq`` is smaller than the
-small build's because its window store banks are 16,384 bits and map to register files.
+The largest avoidable shares are listed with the breakdowns below.
 
 Engine at the full small array
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -739,14 +707,6 @@ Filter
      - Multiplexers
      - Other
      - Macros
-   * - ``pkd_mf_ccm``
-     - 12
-     - 36,008
-     - 3,636
-     - 15,684
-     - 16,376
-     - 312
-     - 0
    * - ``pkd_mf_cmul3``
      - 6
      - 35,940
@@ -755,21 +715,21 @@ Filter
      - 576
      - 132
      - 0
+   * - ``pkd_mf_ccm``
+     - 12
+     - 32,926
+     - 3,144
+     - 12,600
+     - 4,224
+     - 12,958
+     - 0
    * - ``pkd_mf_sdf``
      - 28
-     - 25,044
-     - 8,960
+     - 20,948
+     - 4,864
      - 12,166
      - 2,940
      - 978
-     - 0
-   * - ``pkd_mf_csd``
-     - 72
-     - 20,158
-     - 0
-     - 20,158
-     - 0
-     - 0
      - 0
    * - ``pkd_mf_in``
      - 1
@@ -781,31 +741,35 @@ Filter
      - 0
    * - Other modules
      - 
-     - 9,477
-     - 1,948
-     - 2,107
-     - 4,992
+     - 9,904
+     - 2,087
+     - 2,122
+     - 5,262
      - 416
-     - 14
+     - 17
    * - Total
      - 
-     - 132,275
-     - 16,334
-     - 84,123
-     - 29,168
-     - 2,636
-     - 14
+     - 105,366
+     - 11,885
+     - 60,896
+     - 17,286
+     - 15,282
+     - 17
 
-The filter's cells are mostly arithmetic. The W32 twiddles (``pkd_mf_ccm``) form all nine constant products of both
-parts before they select the four that the exponent needs, so their multiplexers are as large as their adders. The
-feedback lines of stages 2 to 8 (``pkd_mf_sdf``) stay flip-flops because each line is under the wrapper's 4,096-bit
-limit, and they hold most of the unit's flip-flops. The three-multiply products of 17 x 17 bits (``pkd_mf_cmul3``)
-for the W256 twiddle and the coefficient are about 6,000 cells each.
+The filter's cells are mostly arithmetic. The three-multiply products of 17 x 17 bits (``pkd_mf_cmul3``) for the
+W256 twiddle and the coefficient are about 6,000 cells each. The twiddles (``pkd_mf_ccm``) count the carry-save rows
+of the W32 twiddle as other logic, because they are written as gates. The feedback lines of stages 3 to 7
+(``pkd_mf_sdf``) stay flip-flops because each line is under the wrapper's 4,096-bit limit, and they hold most of
+the unit's flip-flops.
 
 The shared stage 1 line (``u_line``), the paired output buffer (``u_out.u_pair``), the pre-added W8 twiddle and the
 folded 33-angle W256 table replaced earlier forms of the same blocks. Each was compared with the earlier RTL on
 200,000 and 100,000 random words with full-scale corner values in an Icarus run, which is not a make target, and the
-filter tests ``mf_sqnr``, ``mf_stream``, ``mf_model`` and ``mf_model_corner`` pass.
+filter tests ``mf_sqnr``, ``mf_stream``, ``mf_model`` and ``mf_model_corner`` pass. The octant-folded W32 twiddle
+replaced the form that built all nine constant products and then selected four. It was compared with the earlier RTL
+on 4,000,000 random words and exponents with full-scale corner values in a Verilator run, which is not a make target
+either, and the four filter tests pass in both builds. It took the small build's filter from 108,229 to 99,458 cells
+in ``make synth-mf-small``.
 
 Frame sync and carrier recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -902,10 +866,14 @@ Frame sync and carrier recovery
      - 7,583
      - 0
 
-The unique-word correlator (``pkd_fsc_corr``) is the largest block. Its 128-entry history keeps 12-bit differential
-products and energies, and most of its cells are the multiplexers that align the history with the programmable
-word length. Three full adder trees over the history (``pkd_fsc_tree``) follow it, one of them for the energy,
-which is a sliding sum and could be kept by one adder and one subtractor.
+The table was measured before the latest area changes of the unit. Since then the correlator energy is a running
+sum instead of the third adder tree, the correlator angle is taken by the CORDIC of the carrier loop instead of a
+second ``pkd_fsc_vec``, and the loop multipliers are 17 x 16 bits instead of 32 x 32. The peak test and the block
+sums now sit in ``pkd_fsc_det`` and ``pkd_fsc_acc``, which the table counts in ``pkd_fsc_corr`` and
+``pkd_fsc_car``. ``make synth-breakdown`` was not run again. The unique-word correlator (``pkd_fsc_corr``) was the
+largest block. Its 128-entry history keeps 12-bit differential products and energies, and most of its cells are
+the multiplexers that shift the history and mask it with the programmable word length. Two full adder trees over
+the history (``pkd_fsc_tree``) follow it.
 
 Sequencer
 ~~~~~~~~~
@@ -1002,9 +970,10 @@ Sequencer
      - 6,069
      - 4
 
-Half of the sequencer is its window store. The four banks of 64 x 64 bits (``g_bank[*].u_store``) hold exactly
-4,096 bits each, so the wrapper keeps them as 16,384 flip-flops with their read multiplexers, although
-``fakeregfile_64x64`` has exactly this shape. The erasure stage (``pkd_seq_era``) is nearly all multiplexers, which
+This breakdown was taken before the window store moved into RAMs. Half of the sequencer was then its window
+store, whose four banks of 64 x 64 bits (``g_bank[*].u_store``) the wrapper kept as 16,384 flip-flops with their
+read multiplexers. The banks now share two 128 x 64 register files (see RAM instances), which brings the unit to
+the 67,597 cells of the Results table. The erasure stage (``pkd_seq_era``) is nearly all multiplexers, which
 select and shift its 384-bit erasure vectors.
 
 Demapper

@@ -1,12 +1,28 @@
-# Unit boundary constraints, half the period on each port
+# Unit boundary constraints, one period split between driver and receiver
 
 current_design $::env(DESIGN_NAME)
 
 set clk_period 3125
 set io_delay [expr {$clk_period * 0.5}]
+set flop_delay [expr {$clk_period * 0.1}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Split the period between the driving and the receiving unit
 set_input_delay $io_delay -clock clk [all_inputs -no_clocks]
 set_output_delay $io_delay -clock clk [all_outputs]
+
+# Give most of the period to the receiver of a port that its driver takes straight from a flip-flop
+# These are the reg_* buses of the register block, the sequencer's seq_primary_now (reg_seq_primary
+# at the scratchpad) and the scratchpad's replay state. The driver then has to meet the
+# complementary output delay, and timing.tcl counts every cell other than an inverter or a buffer
+# between such an output and its flip-flop.
+set flop_inputs [get_ports -quiet -filter "direction == input" {reg_* spad_src_hold spad_src_run}]
+set flop_outputs [get_ports -quiet -filter "direction == output" \
+    {reg_* seq_primary_now spad_src_hold spad_src_run}]
+if {[llength $flop_inputs] > 0} {
+  set_input_delay $flop_delay -clock clk $flop_inputs
+}
+if {[llength $flop_outputs] > 0} {
+  set_output_delay [expr {$clk_period - $flop_delay}] -clock clk $flop_outputs
+}

@@ -9,7 +9,7 @@ import sys
 
 MACRO = re.compile(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$")
 TIMING_KEYS = ("cells", "area", "wns", "tns", "start", "end", "depth",
-               "port_wns", "port_start", "port_end", "port_depth")
+               "port_wns", "port_start", "port_end", "port_depth", "flop_ports", "flop_logic")
 
 
 def read_macros(path, top):
@@ -41,7 +41,7 @@ def read_timing(path):
         return "timing report lacks " + ", ".join(missing)
     try:
         figures["cells"] = int(figures["cells"])
-        for key in ("depth", "port_depth"):
+        for key in ("depth", "port_depth", "flop_ports", "flop_logic"):
             figures[key] = int(figures[key])
         for key in ("area", "wns", "tns", "port_wns"):
             figures[key] = float(figures[key])
@@ -118,6 +118,8 @@ def main():
                 status.append(f"slack below 0 at {args.period:.0f} ps")
             if boundary["port_wns"] < 0:
                 status.append("boundary slack below 0")
+            if boundary["flop_logic"] > 0:
+                status.append(f"{boundary['flop_logic']} logic cells before flip-flop driven outputs")
             failed += bool(status)
             macros = " ".join(f"{count}x{name}" for name, count in sorted(figures["macros"].items()))
             rows.append([unit, build, str(figures["cells"]), f"{figures['area']:.0f}",

@@ -64,6 +64,24 @@ if {$port == {}} {
 }
 lassign $port port_slack port_start port_end port_depth
 
+# Check that the outputs the SDC takes as flip-flop driven have no logic after the flip-flop
+# An ASAP7 flip-flop has only an inverted output, so an inverter or a buffer may follow it.
+set flop_ports 0
+set flop_logic 0
+if {[info exists flop_outputs]} {
+  set flop_ports [llength $flop_outputs]
+}
+if {$flop_ports > 0} {
+  foreach inst [get_fanin -to $flop_outputs -flat -only_cells] {
+    set cell [get_property $inst ref_name]
+    if {$cell == $::env(DESIGN_NAME) || [regexp {^(INV|BUF|HB\d|DFF|ASYNC_DFF)} $cell]} {
+      continue
+    }
+    incr flop_logic
+    puts "timing: logic cell [get_full_name $inst] ($cell) before a flip-flop driven output"
+  }
+}
+
 # Write one line per figure for the tabulator
 # The slack queries update timing and free the paths found above, so they are not read again.
 set report [open $::env(PKD_REPORT) w]
@@ -78,6 +96,8 @@ puts $report [format "port_wns %.1f" $port_slack]
 puts $report "port_start $port_start"
 puts $report "port_end $port_end"
 puts $report "port_depth $port_depth"
+puts $report "flop_ports $flop_ports"
+puts $report "flop_logic $flop_logic"
 close $report
 
 report_checks -path_delay max -format full -fields {fanout cap slew} -digits 1

@@ -86,6 +86,12 @@ The active copy takes the shadow in the clock in which the group's ``cmt_apply``
 by ``reg_frame_page`` before it flips. ``reg_dmap_cfg_p0`` and ``reg_dmap_cfg_p1`` are both always valid,
 so a frame in flight keeps reading the page it took at its start.
 
+Every ``reg_*`` output is the output of a register: the active copies and the control words and strobes of
+the banks, and the page and commit pulses of ``pkd_regs_commit``. No gate follows the register, and the top
+level wires the buses to the units unchanged (a unit port may take a field of a bus). The boundary timing of
+the units relies on this, as described in the Timing section of the synthesis guide, so keep any new logic on
+these outputs ahead of the register.
+
 Commit machinery
 ----------------
 

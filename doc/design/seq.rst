@@ -90,6 +90,15 @@ placeholder comes from the frame layout registers of the frame unit (``UW_LEN``,
 ``PILOT_LEN``, ``PILOT_SPACING``), counted from the types that the stream delivered, so the demapper
 removes exactly the symbols it would have removed.
 
+The repair uses its own copy of the frame layout (``UW_LEN``, the end of the header, ``PILOT_LEN``,
+``PILOT_SPACING`` and ``FRAME_LEN - 1``), which registers load from the configuration in every clock, so no
+path of the repair starts at a configuration port. A FRAME commit therefore reaches the repair two clocks
+after the frame start at which it is applied, and three clocks for ``HDR_REP``, whose header length the
+geometry stage registers once more. The first symbol of the new frame is tagged in the clock of the frame
+start at the earliest and then passes the frame unit's output register and three input registers of the
+sequencer, so it reaches the repair four clocks after the frame start or later, when the copy already holds
+the new layout.
+
 The repaired symbols wait in a 16-entry queue, which takes up to two symbols and two placeholders per
 clock and gives two symbols (one store word) per clock. A word holds the on-time and midpoint samples of
 two symbols, sample ``k`` at bits ``[16*k +: 16]`` with the real part in the low byte.

@@ -317,7 +317,7 @@ module pkd_seq_in (
   // Repair state and frame tracker
   reg [1:0] seq_state;
   reg [15:0] seq_next_pos;
-  reg [15:0] seq_frame_len;
+  reg [15:0] seq_frame_last;
   reg [15:0] seq_data_run;
   reg [7:0] seq_pilot_run;
   reg [3:0] seq_last_desc;
@@ -329,7 +329,7 @@ module pkd_seq_in (
 
   reg [1:0] rep_state;
   reg [15:0] rep_pos;
-  reg [15:0] rep_len;
+  reg [15:0] rep_last;
   reg [15:0] rep_data_run;
   reg [7:0] rep_pilot_run;
   reg [3:0] rep_desc;
@@ -342,28 +342,51 @@ module pkd_seq_in (
   reg [E_W*PUSH_N-1:0] rep_push;
   reg [E_W-1:0] rep_entry;
   reg [1:0] rep_pred;
-  reg [15:0] hdr_end;
   integer sym;
   integer fill;
 
-  // Predict the type of the next position from the frame layout
-  always @(*) begin
-    hdr_end = {8'd0, cfg_uw_len} + {8'd0, cfg_hdr_len};
+  // Register the frame layout ahead of the repair
+  // The repair chains up to four positions in one clock, so the configuration ports and the header
+  // sum stay off it. A FRAME commit reaches these registers one clock after the active copy
+  // (two for HDR_REP), well before the first symbol of the next frame arrives here.
+  reg [7:0] seq_lay_uw_len;
+  reg [15:0] seq_lay_hdr_end;
+  reg seq_lay_pilot_on;
+  reg [7:0] seq_lay_pilot_len;
+  reg [15:0] seq_lay_pilot_spacing;
+  reg [15:0] seq_lay_frame_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_lay_uw_len <= 8'd0;
+      seq_lay_hdr_end <= 16'd0;
+      seq_lay_pilot_on <= 1'b0;
+      seq_lay_pilot_len <= 8'd0;
+      seq_lay_pilot_spacing <= 16'd0;
+      seq_lay_frame_last <= 16'd0;
+    end else begin
+      seq_lay_uw_len <= cfg_uw_len;
+      seq_lay_hdr_end <= {8'd0, cfg_uw_len} + {8'd0, cfg_hdr_len};
+      seq_lay_pilot_on <= (cfg_pilot_len != 8'd0);
+      seq_lay_pilot_len <= cfg_pilot_len;
+      seq_lay_pilot_spacing <= cfg_pilot_spacing;
+      seq_lay_frame_last <= cfg_frame_len - 16'd1;
+    end
   end
 
+  // Predict the type of the next position from the frame layout
   function [1:0] predict;
     input [15:0] pos;
     input [15:0] data_run;
     input [7:0] pilot_run;
-    input [15:0] hdr_limit;
     begin
-      if (pos < {8'd0, cfg_uw_len}) begin
+      if (pos < {8'd0, seq_lay_uw_len}) begin
         predict = PKD_TYPE_UW;
-      end else if (pos < hdr_limit) begin
+      end else if (pos < seq_lay_hdr_end) begin
         predict = PKD_TYPE_HDR;
-      end else if ((cfg_pilot_len != 8'd0) &&
-                   (((pilot_run == 8'd0) && (data_run == cfg_pilot_spacing)) ||
-                    ((pilot_run != 8'd0) && (pilot_run < cfg_pilot_len)))) begin
+      end else if (seq_lay_pilot_on &&
+                   (((pilot_run == 8'd0) && (data_run == seq_lay_pilot_spacing)) ||
+                    ((pilot_run != 8'd0) && (pilot_run < seq_lay_pilot_len)))) begin
         predict = PKD_TYPE_PILOT;
       end else begin
         predict = PKD_TYPE_DATA;
@@ -375,7 +398,7 @@ module pkd_seq_in (
   always @(*) begin
     rep_state = seq_state;
     rep_pos = seq_next_pos;
-    rep_len = seq_frame_len;
+    rep_last = seq_frame_last;
     rep_data_run = seq_data_run;
     rep_pilot_run = seq_pilot_run;
     rep_desc = seq_last_desc;
@@ -414,7 +437,7 @@ module pkd_seq_in (
           // Skip placeholder at the expected position. A skip whose missing symbol ended a
           // dropped frame needs none, and a dropped item that finds the frame before it short
           // stands for its skipped last symbol.
-          rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run, hdr_end);
+          rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run);
           rep_entry = {E_W{1'b0}};
           rep_entry[E_TAG+:2] = 2'b11;
           rep_entry[E_SKIP] = 1'b1;
@@ -422,12 +445,12 @@ module pkd_seq_in (
           rep_entry[E_TYPE+:2] = rep_pred;
           rep_entry[E_DESC+:4] = (rep_pos == 16'd0) ? seq_sym_desc_s2[4*sym+:4] : rep_desc;
           rep_entry[E_FS] = (rep_pos == 16'd0);
-          rep_entry[E_FL] = (rep_pos == rep_len - 16'd1);
+          rep_entry[E_FL] = (rep_pos == rep_last);
           rep_push[E_W*rep_n+:E_W] = rep_entry;
           rep_n = rep_n + 1'b1;
           rep_ins = 1'b0;
           if (rep_pos == 16'd0) begin
-            rep_len = cfg_frame_len;
+            rep_last = seq_lay_frame_last;
           end
           rep_desc = rep_entry[E_DESC+:4];
           if (rep_pred == PKD_TYPE_DATA) begin
@@ -461,9 +484,9 @@ module pkd_seq_in (
           rep_entry[E_DESC+:4] = seq_sym_desc_s2[4*sym+:4];
           rep_entry[E_FS] = (rep_pos == 16'd0);
           if (rep_pos == 16'd0) begin
-            rep_len = cfg_frame_len;
+            rep_last = seq_lay_frame_last;
           end
-          rep_entry[E_FL] = (rep_pos == rep_len - 16'd1);
+          rep_entry[E_FL] = (rep_pos == rep_last);
           rep_push[E_W*rep_n+:E_W] = rep_entry;
           rep_n = rep_n + 1'b1;
           rep_ins = 1'b0;
@@ -488,12 +511,12 @@ module pkd_seq_in (
         if ((rep_state == ST_FILL) && (rep_pos == 16'd0)) begin
           rep_state = ST_END;
         end else if (rep_state == ST_FILL) begin
-          rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run, hdr_end);
+          rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run);
           rep_entry = {E_W{1'b0}};
           rep_entry[E_TAG+:2] = 2'b11;
           rep_entry[E_TYPE+:2] = rep_pred;
           rep_entry[E_DESC+:4] = rep_desc;
-          rep_entry[E_FL] = (rep_pos == rep_len - 16'd1);
+          rep_entry[E_FL] = (rep_pos == rep_last);
           rep_push[E_W*rep_n+:E_W] = rep_entry;
           rep_n = rep_n + 1'b1;
           if (rep_pred == PKD_TYPE_DATA) begin
@@ -513,7 +536,7 @@ module pkd_seq_in (
     if (!rst_n) begin
       seq_state <= ST_WAIT;
       seq_next_pos <= 16'd0;
-      seq_frame_len <= 16'd0;
+      seq_frame_last <= 16'd0;
       seq_data_run <= 16'd0;
       seq_pilot_run <= 8'd0;
       seq_last_desc <= 4'd0;
@@ -525,7 +548,7 @@ module pkd_seq_in (
     end else begin
       seq_state <= ((seq_state == ST_END) && seq_restart) ? ST_WAIT : rep_state;
       seq_next_pos <= rep_pos;
-      seq_frame_len <= rep_len;
+      seq_frame_last <= rep_last;
       seq_data_run <= rep_data_run;
       seq_pilot_run <= rep_pilot_run;
       seq_last_desc <= rep_desc;
