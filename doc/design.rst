@@ -43,12 +43,14 @@ Streams between units
      - as above, derotated, frame position, symbol type, descriptor index, slip code 3 on every item of a
        dropped frame
    * - Equalized symbol
-     - pp to dmap
-     - ``pp_eq_*``, ``dmap_eq_ready``
+     - pp to spad, spad to dmap
+     - ``pp_eq_*``, ``spad_eq_ready``, then ``spad_eq_*``, ``dmap_eq_ready``
      - INT8 I and Q, erasure, symbol type, descriptor index, bank, frame and window markers
 
 In a stream with a count, lane ``l`` holds item ``l`` of the clock when ``l`` is below the count, and the
-lanes at and above the count are don't-care. Lane 0 is the oldest item. The midpoint item of a symbol
+lanes at and above the count are don't-care. The equalized-symbol stream moves a beat in every clock in which
+valid and ready are both high. The scratchpad and the demapper each take it into a two-entry register
+slice, so both readies come from flip-flops and no path runs from one unit through another and back. Lane 0 is the oldest item. The midpoint item of a symbol
 follows its on-time item, and a slip code rides on the on-time item of the symbol it concerns.
 
 Register interface of the units

@@ -5,6 +5,7 @@ rtl/common/pkd_rst_sync.v
 rtl/common/pkd_ram_1p.v
 rtl/common/pkd_ram_1r1w.v
 rtl/common/pkd_recip.v
+rtl/common/pkd_reg_slice.v
 rtl/regs/pkd_regs.v
 rtl/regs/pkd_regs_axi.v
 rtl/regs/pkd_regs_bank.v

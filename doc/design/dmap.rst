@@ -9,9 +9,12 @@ by the reciprocal of the noise variance of the bank that equalized the symbol. P
 variance. Unique-word, header and pilot symbols then leave the stream, and the data symbols are packed
 into full beats.
 
-The datapath is a fixed pipeline of 15 stages (``s0`` to ``s14``) that never stalls. Backpressure is taken
-by an output queue. ``dmap_eq_ready`` is a room register, high only while the queue has room for every
-beat already in the pipeline, gated by the descriptor wait described under packing and flow control.
+Input beats enter a two-entry register slice, and ``dmap_eq_ready`` is high while its second entry is free, so
+the port is driven straight from a flip-flop and depends on no input of the same clock. The datapath behind
+the slice is a fixed pipeline of 15 stages (``s0`` to ``s14``) that never stalls. Backpressure is taken by an
+output queue. The beat at the head of the slice is taken into ``s0`` while a room register shows that the
+queue has room for every beat already in the pipeline, unless the descriptor wait described under packing
+and flow control holds it.
 
 Pipeline
 --------
@@ -21,8 +24,10 @@ Pipeline
 
    * - Stage
      - Work
+   * - slice
+     - Two-entry input slice, written on ``pp_eq_valid`` and ``dmap_eq_ready``
    * - ``s0``
-     - Input register, taken on ``pp_eq_valid`` and ``dmap_eq_ready``
+     - Input register, taken from the head of the slice on room and no descriptor wait
    * - ``s1``
      - Descriptor read (mode, modulation, page)
    * - ``s2``
@@ -45,9 +50,11 @@ Pipeline
      - Packer and output queue
 
 Every multiplier has registers on both sides, and no stage holds more than one multiply or two adds of up
-to 24 bits. A beat that enters in clock ``t`` (its handshake is in clock ``t``) leaves its LLRs in the
-output queue at the end of clock ``t + 15``, and an LLR beat can be presented on the port from clock
-``t + 17``.
+to 24 bits. The timing below counts from the clock in which a beat is taken into ``s0``. That is the clock
+after its handshake when the slice is empty and nothing holds the beat, and later while the room register
+is low or the descriptor wait holds the beat or the one ahead of it. A beat taken in clock ``t`` leaves its
+LLRs in the output queue at the end of clock ``t + 15``, and an LLR beat can be presented on the port from
+clock ``t + 17``, so an LLR beat follows its input handshake by at least 18 clocks.
 
 All items of one input beat belong to one window, hence to one frame and one bank. The demapper takes the
 descriptor index and the bank of lane 0 for the whole beat, and a frame start only in lane 0. The bound
@@ -179,10 +186,11 @@ that closes takes precedence over a seed in the same clock. Reset sets
 both estimates to 256 and clears the flags. ``NVAR_CLEAR`` zeroes both sums, counts and flags and leaves the
 estimates in place, and ``NVAR_HOLD`` makes the pilots count for nothing.
 
-Timing is exact, so a model can follow it. Let a beat be accepted in clock ``t``. A block that it closes is
-in ``v_b`` from clock ``t + 8`` on, a seed sampled in clock ``c`` is in ``v_b`` from clock ``c + 1`` on, and
-every data symbol of the beat is scaled with ``v_b`` as held in clock ``t + 8``. A data symbol therefore
-sees every block closed by pilots of its own beat or of an earlier beat and none closed later.
+Timing is exact, so a model can follow it. Let a beat be taken into ``s0`` in clock ``t``. A block that it
+closes is in ``v_b`` from clock ``t + 8`` on, a seed sampled in clock ``c`` is in ``v_b`` from clock
+``c + 1`` on, and every data symbol of the beat is scaled with ``v_b`` as held in clock ``t + 8``. A data
+symbol therefore sees every block closed by pilots of its own beat or of an earlier beat and none closed
+later.
 
 Decision distance
 -----------------
@@ -191,8 +199,9 @@ For every data symbol that is not erased, the nearest squared distance ``d = min
 INT8-squared steps) is added to the window sum ``D`` and counted in ``n``. The window ends at the beat that
 carries ``wlast``. Every window is reported, also one with ``n = 0``, with ``dmap_dist_valid`` high,
 ``dmap_dist_bank`` set to the window's bank, ``D`` on ``dmap_dist_sum`` (24 bits) and ``n`` on
-``dmap_dist_cnt`` (6 bits), 11 clocks after the clock in which the beat with ``wlast`` was accepted. The
-sequencer compares ``D`` with its per-bank range times ``n``, so no division is needed here.
+``dmap_dist_cnt`` (6 bits), 11 clocks after the clock in which the beat with ``wlast`` was taken into
+``s0``, which is at least 12 clocks after its handshake. The sequencer compares ``D`` with its per-bank
+range times ``n``, so no division is needed here.
 
 Packing and flow control
 ------------------------
@@ -208,15 +217,17 @@ inside the queue, its page.
 The queue has 24 entries, takes up to two writes per clock and feeds an output register, which holds the
 AXI4-Stream payload stable while ``m_axis_llr_tready`` is low. The block counts the beats in the pipeline
 and those among them that end a frame, because a beat can add at most one queue entry, or two when it ends
-a frame. ``dmap_eq_ready`` for the next clock is high when the queue level, both counts and two further
-entries fit in 24, all taken after this clock's updates. At the full rate of one beat per clock the
-pipeline holds 15 beats, so the queue never throttles a stream that the port accepts.
+a frame. The room register for the next clock is high when the queue level, both counts and two further
+entries fit in 24, all taken after this clock's updates. It gates the take into ``s0``, and the slice
+keeps ``dmap_eq_ready`` high while it still has its second entry free. At the full rate of one
+beat per clock the pipeline holds 15 beats, so the queue never throttles a stream that the port accepts,
+and the slice passes one beat per clock without a bubble.
 
-A beat that holds a data or pilot symbol is not taken while the descriptor entry named by its lane 0 has
-its pending bit set, so the frame's mode, modulation and page are read only after its header is decided.
-``dmap_eq_ready`` is the room register ANDed with the inverse of that wait, a combinational term of the
-head beat of the post-processing queue (a 16-to-1 select of the pending bits). Beats of unique-word and
-header symbols pass, because they produce no LLR.
+A beat that holds a data or pilot symbol is not taken into ``s0`` while the descriptor entry named by its
+lane 0 has its pending bit set, so the frame's mode, modulation and page are read only after its header is
+decided. The wait is decided on the head of the slice (a 16-to-1 select of the pending bits), one beat
+ahead of the port, so ``dmap_eq_ready`` falls only when a second beat has arrived behind a held one. Beats
+of unique-word and header symbols pass, because they produce no LLR.
 
 ``dmap_frame_done`` pulses with ``dmap_frame_page`` in the clock after a beat with ``tlast`` is accepted,
 and ``dmap_evt_erased`` counts the erased slots of each accepted beat in the same way.
@@ -291,8 +302,12 @@ sends QPSK and 32APSK frames with symbols on the points, data lengths that are a
 against the label, zero LLRs for erased symbols and unused bits, the frame-done pulses and the window
 distance reports. A phase at full rate checks that no bubble is added, reset is applied in the middle of
 traffic, and a last phase with noisy symbols and a held variance checks every LLR to within one step of
-the real-valued max-log LLR. The bit-exact checks against the model are separate tests. ``fsc_desc`` sends a
-32APSK frame whose descriptor entry still holds a QPSK frame with the pending bit set, and writes the
-decided entry 400 clocks after the first data beat is offered. It checks that the unique-word and header
-beats pass, the data beats wait the 400 clocks, every LLR beat of the frame carries mode 13 with 32APSK
-bits, and ``dmap_frame_desc`` names each frame's entry.
+the real-valued max-log LLR. The bit-exact checks against the model are separate tests. Both
+``dmap_smoke`` and ``dmap_model`` time each distance report from the clock in which the window's last beat
+is taken into ``s0``, which they read inside the unit because the slice hides it, and they also check
+that the report comes at least 12 clocks after the beat's handshake. ``pkd_dmap_chk`` asserts that the
+slice holds at most two beats, that ``dmap_eq_ready`` is low exactly when it holds two, and that its head
+stays stable until it is taken. ``fsc_desc`` sends a 32APSK frame whose descriptor entry still holds a
+QPSK frame with the pending bit set, and writes the decided entry 400 clocks after the first data beat is
+offered. It checks that the unique-word and header beats pass, the data beats wait the 400 clocks, every
+LLR beat of the frame carries mode 13 with 32APSK bits, and ``dmap_frame_desc`` names each frame's entry.

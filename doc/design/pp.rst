@@ -130,7 +130,8 @@ Ports
    * - ``pp_idle``
      - out
      - 1
-     - No drained row or bypass close in flight
+     - Register, high in clock ``t + 1`` when in clock ``t`` no row was in the pipeline and neither a drained
+       row nor a bypass close arrived
    * - ``seq_byp_valid``, ``seq_byp_job``, ``pp_byp_ready``
      - in, in, out
      - 1, ``PKD_JOB_W``, 1
@@ -222,7 +223,14 @@ symbol 0 to ``N - 1`` in beats of ``min(LANES, N - n)`` symbols, so a beat never
 symbols, and it takes them with ``pp_tag_pop`` at fetch. Each symbol's tags come from the tag entry taken
 for it, so the tag FIFO must hold exactly one entry per output symbol in stream order. Fetched beats wait in
 a three-entry queue in front of the stream, which keeps one beat per clock while ``dmap_eq_ready`` is high,
-and every ``pp_eq_*`` output is a register.
+and every ``pp_eq_*`` output is a register. In the top level ``dmap_eq_ready`` is the scratchpad's
+``spad_eq_ready``, a flip-flop output.
+
+``pp_idle`` is registered so that no input of the unit reaches an output in the same clock. It is
+therefore one clock late at both edges: it is still high in the clock in which the first drained row or
+bypass close arrives, and it rises one clock after the last row has left the pipeline. No unit of the top
+level reads it, because the sequencer tracks its own jobs and batches. Testbenches that wait for the
+block to drain must see it high, with the sequencer and the engine idle, for more than one clock.
 
 Rules for the sequencer
 -----------------------

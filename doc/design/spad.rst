@@ -65,13 +65,12 @@ Parameters and ports
      - in
      - ``PKD_DESC_N * PKD_DESC_W``
      - Frame descriptors, for the frame number of each record
-   * - ``pp_eq_valid``, ``dmap_eq_ready``, ``pp_eq_cnt``, ``_i``, ``_q``, ``_erase``, ``_desc``, ``_bank``,
-       ``_fstart``, ``_wlast``
-     - in
+   * - ``pp_eq_valid``, ``pp_eq_cnt``, ``_i``, ``_q``, ``_erase``, ``_type``, ``_desc``, ``_bank``,
+       ``_fstart``, ``_flast``, ``_wlast``, ``spad_eq_ready``
+     - in, out
      - as in the post-processing section
-     - The output-buffer stream to the demapper, tapped where ``pp_eq_valid`` and ``dmap_eq_ready`` are
-       both high. Only lane 0 of the descriptor, bank and frame-start tags is used, because a beat never
-       spans two windows.
+     - The output-buffer stream, written into the equalized-stream slice where ``pp_eq_valid`` and
+       ``spad_eq_ready`` are both high. ``spad_eq_ready`` is high while the slice's second entry is free.
    * - ``spad_load_busy``
      - out
      - 1
@@ -114,11 +113,12 @@ Parameters and ports
      - out, in
      - 1, 64, 1, 1, 1, 1
      - Store words of a run, taken where valid and ready are both high
-   * - ``spad_eq_valid``, ``spad_eq_ready``
-     - out
-     - 1, 1
-     - Output-buffer handshake passed on to the demapper and back to post-processing, cut from the
-       demapper and tied to capture during a run
+   * - ``spad_eq_valid``, ``spad_eq_cnt``, ``_i``, ``_q``, ``_erase``, ``_type``, ``_desc``, ``_bank``,
+       ``_fstart``, ``_flast``, ``_wlast``, ``dmap_eq_ready``
+     - out, in
+     - as ``pp_eq_*``
+     - The head of the slice, passed to the demapper where ``spad_eq_valid`` and ``dmap_eq_ready`` are both
+       high. ``spad_eq_valid`` is held low during a run, and the head then goes to capture only.
 
 The weight, parameter and table read ports and the bank ownership signals are listed in their sections
 below.
@@ -302,7 +302,19 @@ Capture writer
 
 ``pkd_spad_cap`` has three parts: record assembly (``pkd_spad_cap_pack``), the capture buffer and the write
 engine (``pkd_spad_cap_write``). It sees the
-output-buffer stream only where the demapper takes a beat, so it never holds the live path back.
+output-buffer stream at the head of the equalized-stream slice, only where the demapper takes a beat, so it
+never holds the live path back.
+
+Equalized-stream slice
+~~~~~~~~~~~~~~~~~~~~~~
+
+The stream from the output buffer passes through a two-entry register slice (``pkd_reg_slice``) on its way
+to the demapper. A beat written into the slice in clock ``t`` is at its head, and so on ``spad_eq_*``, from
+clock ``t + 1`` when the slice was empty. The head leaves where ``dmap_eq_ready`` is high, or during a run
+where capture is ready. The slice moves one beat per clock while its sink is ready, and ``spad_eq_ready``,
+``spad_eq_valid`` and the ``spad_eq_*`` fields are flip-flop outputs (``spad_eq_valid`` is gated by the
+run flag), so no path runs from an input of the unit to these outputs. The slice adds one clock between the
+output buffer and the demapper.
 
 Record assembly decides at the first beat of each window. The window takes the next sequence number, and
 it is kept when capture is on and not stopped and the buffer has room for its data beats and its header.
@@ -311,7 +323,7 @@ data beat at their position in the window (erased ones as zero), and each full b
 one, is written into the data RAM. The header (sequence number, frame number from the descriptor table,
 window index, bank and erased flag) is written into the record RAM with the window's last beat, so a
 record is visible to the write engine only when all its data is in place. The window index restarts at
-0 on a beat with ``pp_eq_fstart`` set.
+0 on a beat with ``spad_eq_fstart`` set.
 
 .. list-table::
    :header-rows: 1
@@ -404,8 +416,8 @@ as after a loss of lock, and the sequencer restarts. While the run is active the
 distance report of "none" for every assigned window, because the demapper sees nothing. When the run
 ends, ``pkd_seq_src`` clears the sequencer again with the live geometry before the input stage may start.
 
-During the run ``spad_eq_valid`` is held low, and ``spad_eq_ready`` comes from capture, which is ready at
-a window's first beat only when its buffer has room for the record. The write engine waits while the ring
+During the run ``spad_eq_valid`` is held low, and the head of the slice leaves only when capture is ready,
+which it is at a window's first beat only when its buffer has room for the record. The write engine waits while the ring
 is full instead of dropping. The run ends when ``SRC_COUNT`` windows have been offered to capture, no
 record is buffered or in flight and the reader is idle. ``SRC_ERR`` counts records of the run whose held
 bit is set, in the sequencer.
@@ -424,8 +436,10 @@ one 4 KB page with as many beats as its address asked for, the buffer bounds, th
 a kept window, that responses come only for records in flight, that ``CAP_PTR`` and the write position stay
 inside the ring, and the event ranges. ``pkd_spad_src_chk`` checks the source buffer and burst queue
 bounds, that beats arrive only during a run and that a word holds until the sequencer takes it, and
-``pkd_seq_cap_chk`` that capture reads one store bank only in clocks without a tile fetch. The
-memory-sourced runs are exercised at the top level by ``top_capture_src``.
+``pkd_seq_cap_chk`` that capture reads one store bank only in clocks without a tile fetch.
+``pkd_spad_eq_chk`` checks that the equalized-stream slice holds at most two beats with ``spad_eq_ready``
+low exactly when it holds two, that its head holds until its sink takes it, and that ``spad_eq_valid`` is
+low during a run. The memory-sourced runs are exercised at the top level by ``top_capture_src``.
 
 The tests below run both builds under ``make test``. Their images come from ``gen.py``, which writes them
 in the format of the interface specification, and the testbench compares every read-back against the image

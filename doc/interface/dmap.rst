@@ -290,7 +290,8 @@ window of those alone reports ``n = 0``, which the sequencer reads as "none". ``
      - Meaning
    * - ``dmap_dist_valid``
      - 1
-     - One report, a fixed number of clocks after the beat with the window's last symbol is accepted
+     - One report, 11 clocks after the beat with the window's last symbol enters the demapper pipeline,
+       which is at least 12 clocks after that beat's input handshake
    * - ``dmap_dist_bank``
      - 1
      - Bank tag of the window

@@ -42,6 +42,10 @@ module pkd_dmap_chk #(
     input logic               beat_page_s2,
     input logic               needs_mode,
     input logic               desc_pend,
+    input logic               head_valid,
+    input logic [  CNT_W-1:0] head_cnt,
+    input logic [  LANES-1:0] head_wlast,
+    input logic               take,
     input logic               done_push
 );
 
@@ -122,9 +126,31 @@ module pkd_dmap_chk #(
 
   // A beat with data or pilot symbols waits while its frame's header is pending
   a_wait_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pp_eq_valid && dmap_eq_ready && needs_mode) |-> !desc_pend)
+  assert property (@(posedge clk) disable iff (!rst_n) (take && needs_mode) |-> !desc_pend)
   else $error("dmap: beat taken while its descriptor is pending");
+
+  // Input slice holds at most two beats and keeps its head until the pipeline takes it
+  int slice_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slice_level <= 0;
+    else slice_level <= slice_level + int'(pp_eq_valid && dmap_eq_ready) - int'(take);
+  end
+
+  a_slice_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_level >= 0 && slice_level <= 2 && (slice_level == 0) == !head_valid &&
+      (slice_level == 2) == !dmap_eq_ready)
+  else $error("dmap: input slice level out of range");
+
+  a_slice_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && !take |=> head_valid && $stable(head_cnt) && $stable(head_wlast))
+  else $error("dmap: input slice head changed while waiting");
+
+  a_take_head :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> head_valid)
+  else $error("dmap: beat taken from an empty slice");
 
   // Frames whose last beat is inside fit the descriptor queue of the frame-done port
   int done_level;
@@ -178,6 +204,8 @@ module pkd_dmap_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) pack_valid && pack_held == NUM_W'(LANES));
   c_input_stall :
   cover property (@(posedge clk) disable iff (!rst_n) pp_eq_valid && !dmap_eq_ready);
+  c_head_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) head_valid && !take);
 
 endmodule
 
@@ -217,5 +245,9 @@ bind pkd_dmap pkd_dmap_chk #(
     .beat_page_s2     (dmap_flags_s2[5]),
     .needs_mode       (dmap_needs_mode),
     .desc_pend        (dmap_desc_pend),
+    .head_valid       (dmap_in_valid),
+    .head_cnt         (dmap_in_cnt),
+    .head_wlast       (dmap_in_wlast),
+    .take             (dmap_accept),
     .done_push        (dmap_done_push)
 );

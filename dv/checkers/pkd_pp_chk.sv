@@ -111,9 +111,14 @@ module pkd_pp_chk #(
     mxe_act_rd_en && mxe_act_rd_hid |-> mxe_act_rd_row < ROWS)
   else $error("hidden read beyond the buffer");
 
+  // Idle is registered, so it falls in the clock after a drained row arrives
   idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) pp_idle |-> !mxe_drn_valid && !pp_done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) pp_idle |-> !pp_done_valid)
   else $error("idle while rows are in flight");
+
+  idle_late :
+  assert property (@(posedge clk) disable iff (!rst_n) mxe_drn_valid |=> !pp_idle)
+  else $error("idle in the clock after a drained row");
 
 endmodule
 

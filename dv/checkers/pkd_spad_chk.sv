@@ -530,3 +530,67 @@ bind pkd_spad pkd_spad_load_fv_chk u_pkd_spad_load_fv_chk (
     .reg_seq_primary(reg_seq_primary),
     .spad_bank_valid(spad_bank_valid)
 );
+
+// Equalized-stream slice checker
+
+module pkd_spad_eq_chk #(
+    parameter integer WIDTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pp_eq_valid,
+    input logic spad_eq_ready,
+    input logic head_valid,
+    input logic head_ready,
+    input logic [WIDTH-1:0] head_data,
+    input logic spad_eq_valid,
+    input logic spad_src_run
+);
+
+  // Two beats at most, and ready low exactly when both entries are full
+  int level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level <= 0;
+    else level <= level + int'(pp_eq_valid && spad_eq_ready) - int'(head_valid && head_ready);
+  end
+
+  eq_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level >= 0 && level <= 2 && (level == 0) == !head_valid && (level == 2) == !spad_eq_ready)
+  else $error("equalized-stream slice level out of range");
+
+  // The head waits with its data until its sink takes it
+  eq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid && !head_ready |=> head_valid && $stable(
+      head_data
+  ))
+  else $error("equalized-stream slice head changed before it was taken");
+
+  eq_run_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_src_run |-> !spad_eq_valid)
+  else $error("equalized stream offered to the demapper during a run");
+
+  eq_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(spad_eq_ready))
+  else $error("equalized-stream ready unknown");
+
+  c_eq_full :
+  cover property (@(posedge clk) disable iff (!rst_n) pp_eq_valid && !spad_eq_ready);
+
+endmodule
+
+bind pkd_spad pkd_spad_eq_chk #(
+    .WIDTH(EQ_SLICE_W)
+) u_pkd_spad_eq_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pp_eq_valid  (pp_eq_valid),
+    .spad_eq_ready(spad_eq_ready),
+    .head_valid   (spad_eq_out_valid),
+    .head_ready   (spad_eq_out_ready),
+    .head_data    (u_eq_slice.slice_out_data),
+    .spad_eq_valid(spad_eq_valid),
+    .spad_src_run (spad_src_run)
+);

@@ -133,16 +133,66 @@ module pkd_dmap (
   genvar l;
   genvar p;
 
-  // Stage 0, take the beat
-  wire dmap_accept = pp_eq_valid && dmap_eq_ready;
+  // Input slice, so that dmap_eq_ready comes from a flip-flop
+  localparam integer IN_W = CNT_W + LANES * (2 * PKD_EQ_W + PKD_TYPE_W + 3) + PKD_DESC_IDX_W + 2;
+
+  wire dmap_in_valid;
+  wire dmap_accept;
+  wire [CNT_W-1:0] dmap_in_cnt;
+  wire [PKD_EQ_W*LANES-1:0] dmap_in_i;
+  wire [PKD_EQ_W*LANES-1:0] dmap_in_q;
+  wire [LANES-1:0] dmap_in_erase;
+  wire [PKD_TYPE_W*LANES-1:0] dmap_in_type;
+  wire [PKD_DESC_IDX_W-1:0] dmap_in_desc;
+  wire dmap_in_bank;
+  wire dmap_in_fstart;
+  wire [LANES-1:0] dmap_in_flast;
+  wire [LANES-1:0] dmap_in_wlast;
+
+  pkd_reg_slice #(
+      .WIDTH(IN_W)
+  ) u_in_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_in_valid(pp_eq_valid),
+      .slice_in_ready(dmap_eq_ready),
+      .slice_in_data({
+        pp_eq_wlast,
+        pp_eq_flast,
+        pp_eq_fstart[0],
+        pp_eq_bank[0],
+        pp_eq_desc[PKD_DESC_IDX_W-1:0],
+        pp_eq_type,
+        pp_eq_erase,
+        pp_eq_q,
+        pp_eq_i,
+        pp_eq_cnt
+      }),
+      .slice_out_valid(dmap_in_valid),
+      .slice_out_ready(dmap_accept),
+      .slice_out_data({
+        dmap_in_wlast,
+        dmap_in_flast,
+        dmap_in_fstart,
+        dmap_in_bank,
+        dmap_in_desc,
+        dmap_in_type,
+        dmap_in_erase,
+        dmap_in_q,
+        dmap_in_i,
+        dmap_in_cnt
+      })
+  );
+
+  // Stage 0, take the beat at the head of the slice
   reg [LANES-1:0] dmap_lanes_in;
   reg dmap_needs_mode;
   integer n;
   always @(*) begin
     dmap_needs_mode = 1'b0;
     for (n = 0; n < LANES; n = n + 1) begin
-      dmap_lanes_in[n] = (n < pp_eq_cnt);
-      if (dmap_lanes_in[n] && (pp_eq_type[n*PKD_TYPE_W+:PKD_TYPE_W] >= PKD_TYPE_PILOT)) begin
+      dmap_lanes_in[n] = (n < dmap_in_cnt);
+      if (dmap_lanes_in[n] && (dmap_in_type[n*PKD_TYPE_W+:PKD_TYPE_W] >= PKD_TYPE_PILOT)) begin
         dmap_needs_mode = 1'b1;
       end
     end
@@ -150,15 +200,16 @@ module pkd_dmap (
 
   // Hold a beat with data or pilot symbols while its frame's header is still pending
   wire dmap_room;
-  wire dmap_desc_pend = fsc_desc_tab[pp_eq_desc[PKD_DESC_IDX_W-1:0]*PKD_DESC_W+PKD_DESC_PEND_LSB];
-  assign dmap_eq_ready = dmap_room && !(pp_eq_valid && dmap_needs_mode && dmap_desc_pend);
+  wire dmap_desc_pend = fsc_desc_tab[dmap_in_desc*PKD_DESC_W+PKD_DESC_PEND_LSB];
+  assign dmap_accept = dmap_in_valid && dmap_room && !(dmap_needs_mode && dmap_desc_pend);
+  wire dmap_accept_last = dmap_accept && ((dmap_in_flast & dmap_lanes_in) != {LANES{1'b0}});
 
   // Remember the descriptor of every frame whose last beat is inside, to name it when it is sent
   localparam integer DONE_N = 4;
   reg [PKD_DESC_IDX_W-1:0] dmap_done_fifo[0:DONE_N-1];
   reg [1:0] dmap_done_wr;
   reg [1:0] dmap_done_rd;
-  wire dmap_done_push = dmap_accept && ((pp_eq_flast & dmap_lanes_in) != {LANES{1'b0}});
+  wire dmap_done_push = dmap_accept_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,7 +227,7 @@ module pkd_dmap (
 
   always @(posedge clk) begin
     if (dmap_done_push) begin
-      dmap_done_fifo[dmap_done_wr] <= pp_eq_desc[PKD_DESC_IDX_W-1:0];
+      dmap_done_fifo[dmap_done_wr] <= dmap_in_desc;
     end
   end
 
@@ -204,21 +255,20 @@ module pkd_dmap (
     end else begin
       dmap_valid_s0  <= dmap_accept;
       dmap_lane_s0   <= dmap_accept ? dmap_lanes_in : {LANES{1'b0}};
-      dmap_fstart_s0 <= dmap_accept && dmap_lanes_in[0] && pp_eq_fstart[0];
-      dmap_flast_s0  <= dmap_accept && ((pp_eq_flast & dmap_lanes_in) != {LANES{1'b0}});
-      dmap_wlast_s0  <= dmap_accept && ((pp_eq_wlast & dmap_lanes_in) != {LANES{1'b0}});
+      dmap_fstart_s0 <= dmap_accept && dmap_lanes_in[0] && dmap_in_fstart;
+      dmap_flast_s0  <= dmap_accept_last;
+      dmap_wlast_s0  <= dmap_accept && ((dmap_in_wlast & dmap_lanes_in) != {LANES{1'b0}});
     end
   end
 
-  // Every item of a beat is of one window, so lane 0 gives the descriptor and bank
   always @(posedge clk) begin
     if (dmap_accept) begin
-      dmap_i_s0     <= pp_eq_i;
-      dmap_q_s0     <= pp_eq_q;
-      dmap_erase_s0 <= pp_eq_erase;
-      dmap_type_s0  <= pp_eq_type;
-      dmap_desc_s0  <= pp_eq_desc[PKD_DESC_IDX_W-1:0];
-      dmap_bank_s0  <= pp_eq_bank[0];
+      dmap_i_s0     <= dmap_in_i;
+      dmap_q_s0     <= dmap_in_q;
+      dmap_erase_s0 <= dmap_in_erase;
+      dmap_type_s0  <= dmap_in_type;
+      dmap_desc_s0  <= dmap_in_desc;
+      dmap_bank_s0  <= dmap_in_bank;
     end
   end
 
@@ -555,7 +605,7 @@ module pkd_dmap (
       .dmap_mode_s14    (dmap_flags_s14[FL_MODE+:PKD_MODE_W]),
       .dmap_page_s14    (dmap_flags_s14[FL_PAGE]),
       .dmap_accept      (dmap_accept),
-      .dmap_accept_last (dmap_accept && ((pp_eq_flast & dmap_lanes_in) != {LANES{1'b0}})),
+      .dmap_accept_last (dmap_accept_last),
       .dmap_eq_ready    (dmap_room),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),

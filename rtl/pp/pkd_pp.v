@@ -112,7 +112,7 @@ module pkd_pp (
   output reg pp_done_valid;
   output wire [PKD_JOB_W-1:0] pp_done_job;
   output wire [1:0] pp_obuf_busy;
-  output wire pp_idle;
+  output reg pp_idle;
 
   // Close of a batch that runs no job
   input wire seq_byp_valid;
@@ -360,7 +360,14 @@ module pkd_pp (
       .pp_eq_wlast     (pp_eq_wlast)
   );
 
-  // Report idle when no row is in the pipeline
-  assign pp_idle = !(|pp_busy) && !mxe_drn_valid && !seq_byp_valid;
+  // Report idle one clock after no row is in the pipeline or arriving
+  // The flag is registered so that no input reaches the port, which makes it one clock late.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pp_idle <= 1'b1;
+    end else begin
+      pp_idle <= !(|pp_busy) && !mxe_drn_valid && !seq_byp_valid;
+    end
+  end
 
 endmodule

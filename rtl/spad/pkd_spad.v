@@ -54,9 +54,11 @@ module pkd_spad #(
     pp_eq_i,
     pp_eq_q,
     pp_eq_erase,
+    pp_eq_type,
     pp_eq_desc,
     pp_eq_bank,
     pp_eq_fstart,
+    pp_eq_flast,
     pp_eq_wlast,
     seq_cap_valid,
     seq_cap_data,
@@ -80,6 +82,16 @@ module pkd_spad #(
     spad_src_last,
     spad_eq_valid,
     spad_eq_ready,
+    spad_eq_cnt,
+    spad_eq_i,
+    spad_eq_q,
+    spad_eq_erase,
+    spad_eq_type,
+    spad_eq_desc,
+    spad_eq_bank,
+    spad_eq_fstart,
+    spad_eq_flast,
+    spad_eq_wlast,
     spad_irq_src_done,
     mxe_wt_rd_en,
     mxe_wt_rd_bank,
@@ -189,9 +201,11 @@ module pkd_spad #(
   input wire [PKD_EQ_W*LANES-1:0] pp_eq_i;
   input wire [PKD_EQ_W*LANES-1:0] pp_eq_q;
   input wire [LANES-1:0] pp_eq_erase;
+  input wire [PKD_TYPE_W*LANES-1:0] pp_eq_type;
   input wire [PKD_DESC_IDX_W*LANES-1:0] pp_eq_desc;
   input wire [LANES-1:0] pp_eq_bank;
   input wire [LANES-1:0] pp_eq_fstart;
+  input wire [LANES-1:0] pp_eq_flast;
   input wire [LANES-1:0] pp_eq_wlast;
 
   // Window-store words of input capture
@@ -222,6 +236,16 @@ module pkd_spad #(
   // Output-buffer stream to the demapper, held from it during a run
   output wire spad_eq_valid;
   output wire spad_eq_ready;
+  output wire [CNT_W-1:0] spad_eq_cnt;
+  output wire [PKD_EQ_W*LANES-1:0] spad_eq_i;
+  output wire [PKD_EQ_W*LANES-1:0] spad_eq_q;
+  output wire [LANES-1:0] spad_eq_erase;
+  output wire [PKD_TYPE_W*LANES-1:0] spad_eq_type;
+  output wire [PKD_DESC_IDX_W*LANES-1:0] spad_eq_desc;
+  output wire [LANES-1:0] spad_eq_bank;
+  output wire [LANES-1:0] spad_eq_fstart;
+  output wire [LANES-1:0] spad_eq_flast;
+  output wire [LANES-1:0] spad_eq_wlast;
 
   // Engine weight port
   input wire mxe_wt_rd_en;
@@ -265,9 +289,9 @@ module pkd_spad #(
   output wire spad_irq_cap_err;
   output reg spad_irq_src_err;
 
-  // Capture takes the window tags of lane 0, and the loader and source read only their own settings
+  // The loader and source read only their own settings
   // verilator lint_off UNUSEDSIGNAL
-  wire spad_cfg_unused = ^{reg_spad_cfg, reg_spad_ctl, pp_eq_desc, pp_eq_bank, pp_eq_fstart, m_axi_bid};
+  wire spad_cfg_unused = ^{reg_spad_cfg, reg_spad_ctl, m_axi_bid};
   // verilator lint_on UNUSEDSIGNAL
 
   // Drive the fixed fields of the write channels
@@ -420,6 +444,47 @@ module pkd_spad #(
   assign spad_evt_load_err = {{(PKD_EVT_W - 1) {1'b0}}, spad_err_pulse};
   assign spad_evt_load_refused = {{(PKD_EVT_W - 1) {1'b0}}, spad_refused_pulse};
 
+  // Register the stream in a slice, so that spad_eq_ready and the outputs come from flip-flops
+  localparam integer EQ_SLICE_W = CNT_W + LANES * (2 * PKD_EQ_W + 1 + PKD_TYPE_W + PKD_DESC_IDX_W + 4);
+  wire spad_eq_out_valid;
+  wire spad_eq_out_ready;
+  wire spad_eq_take = spad_eq_out_valid && spad_eq_out_ready;
+
+  pkd_reg_slice #(
+      .WIDTH(EQ_SLICE_W)
+  ) u_eq_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_in_valid(pp_eq_valid),
+      .slice_in_ready(spad_eq_ready),
+      .slice_in_data({
+        pp_eq_wlast,
+        pp_eq_flast,
+        pp_eq_fstart,
+        pp_eq_bank,
+        pp_eq_desc,
+        pp_eq_type,
+        pp_eq_erase,
+        pp_eq_q,
+        pp_eq_i,
+        pp_eq_cnt
+      }),
+      .slice_out_valid(spad_eq_out_valid),
+      .slice_out_ready(spad_eq_out_ready),
+      .slice_out_data({
+        spad_eq_wlast,
+        spad_eq_flast,
+        spad_eq_fstart,
+        spad_eq_bank,
+        spad_eq_desc,
+        spad_eq_type,
+        spad_eq_erase,
+        spad_eq_q,
+        spad_eq_i,
+        spad_eq_cnt
+      })
+  );
+
   // Write capture records
   wire spad_src_go;
   wire spad_cap_ready;
@@ -443,15 +508,15 @@ module pkd_spad #(
       .spad_cap_commit     (reg_cmt_seq),
       .spad_cap_src        (spad_src_run),
       .spad_cap_src_go     (spad_src_go),
-      .spad_cap_take       (pp_eq_valid && spad_eq_ready),
-      .spad_cap_cnt        (pp_eq_cnt),
-      .spad_cap_i          (pp_eq_i),
-      .spad_cap_q          (pp_eq_q),
-      .spad_cap_erase      (pp_eq_erase),
-      .spad_cap_bank       (pp_eq_bank[0]),
-      .spad_cap_desc       (pp_eq_desc[0+:PKD_DESC_IDX_W]),
-      .spad_cap_fstart     (pp_eq_fstart[0]),
-      .spad_cap_wlast      (|pp_eq_wlast),
+      .spad_cap_take       (spad_eq_take),
+      .spad_cap_cnt        (spad_eq_cnt),
+      .spad_cap_i          (spad_eq_i),
+      .spad_cap_q          (spad_eq_q),
+      .spad_cap_erase      (spad_eq_erase),
+      .spad_cap_bank       (spad_eq_bank[0]),
+      .spad_cap_desc       (spad_eq_desc[0+:PKD_DESC_IDX_W]),
+      .spad_cap_fstart     (spad_eq_fstart[0]),
+      .spad_cap_wlast      (|spad_eq_wlast),
       .seq_cap_valid       (seq_cap_valid),
       .seq_cap_data        (seq_cap_data),
       .seq_cap_last        (seq_cap_last),
@@ -546,9 +611,9 @@ module pkd_spad #(
     end
   end
 
-  // Hold the output buffer back from the demapper during a run
-  assign spad_eq_valid = pp_eq_valid && !spad_src_run;
-  assign spad_eq_ready = spad_src_run ? spad_cap_ready : dmap_eq_ready;
+  // Hold the stream back from the demapper during a run
+  assign spad_eq_valid = spad_eq_out_valid && !spad_src_run;
+  assign spad_eq_out_ready = spad_src_run ? spad_cap_ready : dmap_eq_ready;
 
   // Status words
   wire [31:0] spad_stat_load = {

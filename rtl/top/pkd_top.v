@@ -338,6 +338,16 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] seq_evt_src_err;
   wire spad_eq_valid;
   wire spad_eq_ready;
+  wire [CNT_W-1:0] spad_eq_cnt;
+  wire [PKD_EQ_W*LANES-1:0] spad_eq_i;
+  wire [PKD_EQ_W*LANES-1:0] spad_eq_q;
+  wire [LANES-1:0] spad_eq_erase;
+  wire [PKD_TYPE_W*LANES-1:0] spad_eq_type;
+  wire [PKD_DESC_IDX_W*LANES-1:0] spad_eq_desc;
+  wire [LANES-1:0] spad_eq_bank;
+  wire [LANES-1:0] spad_eq_fstart;
+  wire [LANES-1:0] spad_eq_flast;
+  wire [LANES-1:0] spad_eq_wlast;
   wire spad_irq_src_done;
 
   // Matrix engine and post-processing
@@ -861,9 +871,11 @@ module pkd_top #(
       .pp_eq_i              (pp_eq_i),
       .pp_eq_q              (pp_eq_q),
       .pp_eq_erase          (pp_eq_erase),
+      .pp_eq_type           (pp_eq_type),
       .pp_eq_desc           (pp_eq_desc),
       .pp_eq_bank           (pp_eq_bank),
       .pp_eq_fstart         (pp_eq_fstart),
+      .pp_eq_flast          (pp_eq_flast),
       .pp_eq_wlast          (pp_eq_wlast),
       .seq_cap_valid        (seq_cap_valid),
       .seq_cap_data         (seq_cap_data),
@@ -887,6 +899,16 @@ module pkd_top #(
       .spad_src_last        (spad_src_last),
       .spad_eq_valid        (spad_eq_valid),
       .spad_eq_ready        (spad_eq_ready),
+      .spad_eq_cnt          (spad_eq_cnt),
+      .spad_eq_i            (spad_eq_i),
+      .spad_eq_q            (spad_eq_q),
+      .spad_eq_erase        (spad_eq_erase),
+      .spad_eq_type         (spad_eq_type),
+      .spad_eq_desc         (spad_eq_desc),
+      .spad_eq_bank         (spad_eq_bank),
+      .spad_eq_fstart       (spad_eq_fstart),
+      .spad_eq_flast        (spad_eq_flast),
+      .spad_eq_wlast        (spad_eq_wlast),
       .spad_irq_src_done    (spad_irq_src_done),
       .mxe_wt_rd_en         (mxe_wt_rd_en),
       .mxe_wt_rd_bank       (mxe_wt_rd_bank),
@@ -1022,16 +1044,16 @@ module pkd_top #(
       .rst_n            (rst_sync_n),
       .pp_eq_valid      (spad_eq_valid),
       .dmap_eq_ready    (dmap_eq_ready),
-      .pp_eq_cnt        (pp_eq_cnt),
-      .pp_eq_i          (pp_eq_i),
-      .pp_eq_q          (pp_eq_q),
-      .pp_eq_erase      (pp_eq_erase),
-      .pp_eq_type       (pp_eq_type),
-      .pp_eq_desc       (pp_eq_desc),
-      .pp_eq_bank       (pp_eq_bank),
-      .pp_eq_fstart     (pp_eq_fstart),
-      .pp_eq_flast      (pp_eq_flast),
-      .pp_eq_wlast      (pp_eq_wlast),
+      .pp_eq_cnt        (spad_eq_cnt),
+      .pp_eq_i          (spad_eq_i),
+      .pp_eq_q          (spad_eq_q),
+      .pp_eq_erase      (spad_eq_erase),
+      .pp_eq_type       (spad_eq_type),
+      .pp_eq_desc       (spad_eq_desc),
+      .pp_eq_bank       (spad_eq_bank),
+      .pp_eq_fstart     (spad_eq_fstart),
+      .pp_eq_flast      (spad_eq_flast),
+      .pp_eq_wlast      (spad_eq_wlast),
       .fsc_desc_tab     (fsc_desc_tab),
       .reg_dmap_cfg_p0  (reg_dmap_cfg_p0),
       .reg_dmap_cfg_p1  (reg_dmap_cfg_p1),

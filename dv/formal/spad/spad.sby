@@ -7,7 +7,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . pkd_spad_fv.sv pkd_spad.v pkd_spad_rd.v pkd_spad_src.v pkd_spad_bank.v pkd_spad_chkimg.v pkd_spad_cap.v pkd_spad_cap_pack.v pkd_spad_cap_write.v pkd_spad_store.v pkd_ram_1p.v pkd_ram_1r1w.v --top pkd_spad_fv
+read_slang -I . pkd_spad_fv.sv pkd_spad.v pkd_spad_rd.v pkd_spad_src.v pkd_spad_bank.v pkd_spad_chkimg.v pkd_spad_cap.v pkd_spad_cap_pack.v pkd_spad_cap_write.v pkd_spad_store.v pkd_ram_1p.v pkd_ram_1r1w.v pkd_reg_slice.v --top pkd_spad_fv
 prep -top pkd_spad_fv
 
 [files]
@@ -23,6 +23,7 @@ rtl/spad/pkd_spad_cap_write.v
 rtl/spad/pkd_spad_store.v
 rtl/common/pkd_ram_1p.v
 rtl/common/pkd_ram_1r1w.v
+rtl/common/pkd_reg_slice.v
 rtl/include/pkd_defs.vh
 rtl/include/pkd_job.vh
 rtl/include/pkd_bank.vh

@@ -131,6 +131,7 @@ module tb_dmap_model;
   int total_beats = 0;
   int total_reports = 0;
   int dist_due[$];
+  int dist_take[$];
   bit done_next = 1'b0;
   bit done_page_next = 1'b0;
   int erased_next = 0;
@@ -152,6 +153,13 @@ module tb_dmap_model;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) fail("watchdog expired");
+  end
+
+  // Time the reports from the clock in which the window's last beat leaves the input slice
+  // The slice can hold a beat after its handshake, so that clock is read inside the unit.
+  always @(posedge clk) begin
+    if (rst_n && !in_reset && dut.dmap_accept && |(dut.dmap_in_wlast & dut.dmap_lanes_in))
+      dist_take.push_back(cycle + 11);
   end
 
   // Port backpressure
@@ -215,11 +223,14 @@ module tb_dmap_model;
       end
       if (dmap_dist_valid) begin
         if (dist_ptr >= n_dist || dists[dist_ptr][31]) fail("distance report beyond the model");
-        if (dist_due.size() == 0) fail("distance report without a window end");
-        if (dist_due[0] != cycle) begin
-          $display("report at %0d expected at %0d", cycle, dist_due[0]);
+        if (dist_due.size() == 0 || dist_take.size() == 0)
+          fail("distance report without a window end");
+        if (dist_take[0] != cycle || cycle < dist_due[0]) begin
+          $display("report at %0d expected at %0d, and not before %0d", cycle, dist_take[0],
+                   dist_due[0]);
           fail("distance report latency wrong");
         end
+        void'(dist_take.pop_front());
         if (dmap_dist_sum !== dists[dist_ptr][23:0] || dmap_dist_cnt !== dists[dist_ptr][29:24] ||
             dmap_dist_bank !== dists[dist_ptr][30]) begin
           $display("report %0d: sum %0d count %0d bank %0d, expected sum %0d count %0d bank %0d",
@@ -281,6 +292,7 @@ module tb_dmap_model;
     rst_n <= 1'b1;
     @(posedge clk);
     dist_due.delete();
+    dist_take.delete();
     seg_beats = 0;
     seg_frames = 0;
     seg_evt_frames = 0;
@@ -308,7 +320,7 @@ module tb_dmap_model;
     pp_eq_flast  <= p[108+:LANES];
     pp_eq_wlast  <= p[112+:LANES];
     do @(posedge clk); while (!dmap_eq_ready);
-    if (p[128]) dist_due.push_back(cycle + 11);
+    if (p[128]) dist_due.push_back(cycle + 12);
   endtask
 
   // Run the command stream

@@ -375,6 +375,7 @@ module tb_dmap_smoke;
   int gap_pct = 20;
   bit kept_pending = 1'b0;
   int window_clock_q[$];
+  int window_take_q[$];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pp_eq_valid  <= 1'b0;
@@ -533,6 +534,13 @@ module tb_dmap_smoke;
     end
   end
 
+  // Note when each window's last beat leaves the input slice
+  // The slice can hold a beat after its handshake, so that clock is read inside the unit.
+  always @(posedge clk) begin
+    if (rst_n && dut.dmap_accept && |(dut.dmap_in_wlast & dut.dmap_lanes_in))
+      window_take_q.push_back(cycle);
+  end
+
   // Count frame ends and window distances
   always @(posedge clk) begin
     if (rst_n && checking && dmap_frame_done) begin
@@ -543,8 +551,9 @@ module tb_dmap_smoke;
     if (rst_n && checking && dmap_dist_valid) begin
       if (dist_bank_q.size() == 0) fail("distance report with no window expected");
       if (dmap_dist_bank != dist_bank_q.pop_front()) fail("distance report with the wrong bank");
-      if (window_clock_q.size() == 0 || cycle != window_clock_q.pop_front() + 11)
-        fail("distance report not 11 clocks after its window");
+      if (window_clock_q.size() == 0 || window_take_q.size() == 0 ||
+          cycle != window_take_q.pop_front() + 11 || cycle < window_clock_q.pop_front() + 12)
+        fail("distance report not 11 clocks after its window left the input slice");
       if (noise == 0 && dmap_dist_sum > {18'd0, dmap_dist_cnt} * 24'd4)
         fail($sformatf("window distance %0d over %0d symbols on the points", dmap_dist_sum,
                        dmap_dist_cnt));
@@ -628,6 +637,7 @@ module tb_dmap_smoke;
     expect_q.delete();
     dist_bank_q.delete();
     window_clock_q.delete();
+    window_take_q.delete();
     repeat (3) @(posedge clk);
     last_frame = -1;
     frames_done = 0;

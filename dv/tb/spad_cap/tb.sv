@@ -72,6 +72,7 @@ module tb_spad_cap;
   logic [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab = '0;
   logic pp_eq_valid = 1'b0;
   logic dmap_eq_ready = 1'b0;
+  logic spad_eq_ready;
   logic [CNT_W-1:0] pp_eq_cnt = '0;
   logic [8*LANES-1:0] pp_eq_i = '0;
   logic [8*LANES-1:0] pp_eq_q = '0;
@@ -144,9 +145,11 @@ module tb_spad_cap;
       .pp_eq_i              (pp_eq_i),
       .pp_eq_q              (pp_eq_q),
       .pp_eq_erase          (pp_eq_erase),
+      .pp_eq_type           ('0),
       .pp_eq_desc           (pp_eq_desc),
       .pp_eq_bank           (pp_eq_bank),
       .pp_eq_fstart         (pp_eq_fstart),
+      .pp_eq_flast          ('0),
       .pp_eq_wlast          (pp_eq_wlast),
       .mxe_wt_rd_en         (1'b0),
       .mxe_wt_rd_bank       (1'b0),
@@ -202,7 +205,17 @@ module tb_spad_cap;
       .spad_src_tail        (),
       .spad_src_last        (),
       .spad_eq_valid        (),
-      .spad_eq_ready        (),
+      .spad_eq_ready        (spad_eq_ready),
+      .spad_eq_cnt          (),
+      .spad_eq_i            (),
+      .spad_eq_q            (),
+      .spad_eq_erase        (),
+      .spad_eq_type         (),
+      .spad_eq_desc         (),
+      .spad_eq_bank         (),
+      .spad_eq_fstart       (),
+      .spad_eq_flast        (),
+      .spad_eq_wlast        (),
       .spad_irq_src_done    (),
       .spad_irq_src_err     (spad_irq_src_err)
   );
@@ -446,7 +459,7 @@ module tb_spad_cap;
   int frame_desc = 0;
   bit stream_on = 1'b0;
 
-  // Beats wait in a queue and leave one per clock while the demapper is ready
+  // Beats wait in a queue and leave one per clock while the scratchpad is ready
   typedef struct {
     int count;
     logic [LANES-1:0] erase;
@@ -465,7 +478,7 @@ module tb_spad_cap;
       pp_eq_valid   <= 1'b0;
       dmap_eq_ready <= 1'b0;
     end else begin
-      if (!pp_eq_valid || dmap_eq_ready) begin
+      if (!pp_eq_valid || spad_eq_ready) begin
         if (beat_q.size() != 0 && $urandom_range(99) < valid_pct) begin
           beat_t beat;
           beat = beat_q.pop_front();
