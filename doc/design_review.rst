@@ -166,3 +166,65 @@ plan, and the design was changed as stated.
        erased placeholders, counted in ``NO_BANK``.
      - ``seq_banks``, ``seq_fallback`` (swaps, refused swaps, loads, no usable bank) and ``spad_load``
        (load of an invalid primary bank)
+
+Third review
+------------
+
+The front-end loop hold (the frame unit's ``fsc_ref_hold`` output into the front end's DC and IQ loops) and
+the timing loop's acquisition and tracking gains were reviewed from the specification alone. The cases
+below were found. Those marked open are also in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - TR-1
+     - At rates that use decimation the matched filter takes its input at ``LANES / 2^S`` samples per clock
+       and sends its output in bursts at ``LANES`` per clock, so the latency differs across a block by up to
+       ``128 (2^S - 1) / LANES`` clocks. The lead rule uses the latency of a block's first sample, so at
+       10 Mbaud in the large build the hold falls up to 15.5 symbols early against a guard of 9, and up to
+       6 reference symbols at the end of each held range update the loops.
+     - high
+     - Open. A fix carries the front-end sample index of each on-time item to the frame unit, or at least
+       uses the mean block latency in the rule and widens the guard by the spread.
+     - none yet (``top_range`` runs decimated rates with the hold on and passes, which does not measure the
+       alignment)
+   * - TR-2
+     - The half-frame limit on the hold counts steps of the led position, which stands still between output
+       bursts at decimated rates. With pilot blocks of 8 every 8 symbols, no guard and 16-symbol bursts at
+       10 Mbaud large, the front end can be held in about 15 of every 16 clocks.
+     - high
+     - Open. Count held clocks against half of the clocks between wraps, or fix TR-1.
+     - none yet
+   * - TR-3
+     - A FRAME commit that changes the layout or the lead applies at a flywheel frame start, when the first
+       ``REF_LEAD`` symbols of the new frame have already passed the front end under the old layout, and the
+       pilot tracker steps from its old block start by the new period. A commit that lowers ``REF_LEAD``
+       reads as a wrap and restarts the half-frame count.
+     - medium
+     - Open. The specification does not yet state the hold in the frame after a layout or lead change.
+     - none yet
+   * - TR-4
+     - The tracking gains halve the proportional gain at the first lock decision, when the integrator holds
+       only about a quarter of a clock offset. At roll-off 0.05 and 10 dB the hold range falls from 316 to
+       158 ppm, so an offset above about 205 ppm is held in acquisition and can slide after lock.
+     - medium
+     - Open. The clock offset range that the reset gains support is not stated, and the tests run roll-off
+       0.05 at 100 ppm only.
+     - ``str_lock_low_rolloff`` (100 ppm only)
+   * - TR-5
+     - A timing ``RESTART`` or loss of ``str_lock`` while frame sync stays locked lets the hold run for up to
+       ``MISS_N`` frames on a flywheel that has moved by unmarked slips.
+     - low
+     - The hold is also gated by the registered ``str_lock``.
+     - none yet (``fsc_hold`` keeps ``str_lock`` high)
+   * - TR-6
+     - The lead table gave 150 for the small build at 80 Mbaud, where the rule gives 149.375.
+     - low
+     - The table gives 149, which the tests use.
+     - ``top_corner`` (80 Mbaud small with the hold on)

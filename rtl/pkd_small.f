@@ -40,12 +40,15 @@ rtl/str/pkd_str_lock.v
 rtl/str/pkd_str_loop.v
 rtl/str/pkd_str_nco.v
 rtl/fsc/pkd_fsc.v
+rtl/fsc/pkd_fsc_acc.v
 rtl/fsc/pkd_fsc_car.v
 rtl/fsc/pkd_fsc_corr.v
 rtl/fsc/pkd_fsc_desc.v
+rtl/fsc/pkd_fsc_det.v
 rtl/fsc/pkd_fsc_fine.v
 rtl/fsc/pkd_fsc_out.v
 rtl/fsc/pkd_fsc_pos.v
+rtl/fsc/pkd_fsc_ref.v
 rtl/fsc/pkd_fsc_rot.v
 rtl/fsc/pkd_fsc_snr.v
 rtl/fsc/pkd_fsc_sync.v

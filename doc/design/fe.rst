@@ -76,12 +76,14 @@ Detection works on the input side of the delay line, on each sample ``n`` in str
 The dropout detector works on the raw ADC codes, not on ``y``, because the DC loop jitters by up to about
 15 codes at a complex RMS of 400. On a zero input that jitter alone would hold ``y`` above any useful
 level. The detector subtracts its own reference ``REF``, which follows the DC state four times more
-slowly and holds while a dropout is detected. A block power rather than a block variance is used,
+slowly and holds while a dropout is detected. Its shift is registered from ``DC_SHIFT`` and the stage count,
+so a FRONT commit reaches it within two clocks, like the loop shifts. A block power rather than a block variance is used,
 because a pilot block or a run of equal symbols is nearly constant for many samples and would read as a
 dropout. The blocks have a fixed length, so the detection delay is bounded at ``2B - 1`` samples whatever
 the level, and the reset ``GUARD_PRE`` of 32 covers it.
 
-``T_imp`` is computed from ``AGC_PWR`` as held in the previous clock. With the AGC frozen it is a constant.
+``T_imp`` is computed from ``AGC_PWR`` and ``IMP_MULT`` as held two clocks earlier, because both factors are
+registered before the product. With the AGC frozen it is a constant.
 
 Guards, tags and blanking
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -114,7 +116,8 @@ Loops
 
 Every loop makes at most one update per clock, from the output side of the delay line, so it sees the tag
 of the sample including the guard before the event. A clock updates the loops only when its group is
-valid and none of its ``LANES`` samples is tagged. The sums run over the lanes of that group. A set
+valid and none of its ``LANES`` samples is tagged. The sums run over the lanes of that group. The DC and
+IQ loops also skip a group that meets the reference hold, described below. A set
 ``*_FREEZE`` bit stops the loop's updates. Writing control word 0 with a ``*_LOAD`` bit set copies the
 load words into the loop's state in the next clock, and a load takes precedence over an update in the
 same clock. Every state saturates at the limits of its format rather than wrapping.
@@ -161,6 +164,23 @@ number of trailing burst-tagged lanes. Relearning is the compare of that registe
 ``s11``, where it joins the ``AGC_PWR`` update qualifier, and its first group gives ``fe_evt_relearn``
 one clock later.
 
+Reference hold
+~~~~~~~~~~~~~~
+
+The unique word, header and pilots are real-valued, so on a waveform without a carrier offset they pull
+the DC loop to their mean and the IQ loop towards equal I and Q power of a signal that has none. On a
+32APSK test waveform with 24% such symbols the loops settled at an IQ gain of about 1.18 and a phase of
+-0.15, which left an image near -20 dB and a DC offset near -22 dB of the RMS. A blind estimate cannot
+tell these symbols from an impairment, but the frame sync unit knows where they fall once it is locked.
+It drives ``fsc_ref_hold`` ahead of time by the chain latency (the front-end loop hold in the frame sync
+interface section gives the lead and guard rule), and the front end registers it and uses it at ``s10``.
+A group that meets a registered hold of 1 gives no DC update in ``s11`` and no IQ update in ``s13``.
+
+The AGC gain and ``AGC_PWR`` keep their updates on held groups. The reference symbols have the mean power
+of the data, so the AGC is not biased by them, and holding it would only slow its response to a level
+step. The samples are not tagged or blanked. The frame sync unit holds at most half of the symbols of a
+frame, so the loops keep at least half their speed whatever the layout and guard.
+
 Loop timing
 ~~~~~~~~~~~
 
@@ -183,8 +203,8 @@ first input group that sees it.
      - ``t + 15``
      - ``t + 13``
    * - ``AGC_PWR``
-     - ``t + 13`` (``T_imp`` from ``t + 14``)
-     - ``t + 8``, in the impulse compare
+     - ``t + 13`` (``T_imp`` from ``t + 15``)
+     - ``t + 9``, in the impulse compare
    * - ``AGC_GAIN``
      - ``t + 16``
      - ``t + 7``, whose output group is scaled by it
@@ -293,6 +313,31 @@ states, and checks the wander limits of the loop scaling table in the interface 
 against the model (within 10%, measured within 1%) and the mean states. A last run at 128 samples per
 symbol with ``DEC_STAGES`` 0 must exceed the DC and IQ limits, which shows that the limits tell scaled
 from unscaled loops.
+
+The directed test ``fe_hold`` (``make test``) drives ``fsc_ref_hold`` directly. Its input is complex Gaussian
+noise of 100 ADC codes RMS with the impairments of the smoke test, in which every fourth block of 256
+samples is replaced by a real-valued pattern with a nonzero mean, and the hold covers those groups and
+two more on either side at the loop stage. It checks that ``DC_I``, ``DC_Q``, ``IQ_GAIN`` and ``IQ_PHASE``
+do not change over any held run, that they change in the groups on either side of it (at most 2% of the
+run edges without an update), that ``AGC_GAIN`` changes in every held run, that no output is tagged, and
+that the states over the last quarter settle within 8% of the impairment (the phase within 0.01). The
+behavioural model of the same input without the hold must settle outside those limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity (``fe_hold``)
+     - Expected
+     - Measured, small and large build
+     - Model without the hold
+   * - ``DC_I``, ``DC_Q`` (16 x codes)
+     - 800, -480
+     - 803.0 and 802.8, -484.2 and -484.4
+     - 1113.4, -454.6
+   * - ``IQ_GAIN``, ``IQ_PHASE``
+     - 0.9126, -0.0875
+     - 0.9078 and 0.9075, -0.0837 and -0.0834
+     - 1.389, -0.129
 
 Every multiplier has registers on both sides. The largest are the 16 x 16 products of the IQ and AGC steps
 and the 16 x 18 product of the AGC update.

@@ -11,15 +11,16 @@ input item leaves the unit, in order, 19 clocks after it arrived.
    str_t2 -> input reg -> tagging (flywheel, NCO) -> rotator per lane (11 clocks) -> tap -> delay (6) -> fsc_t2
                                |                                                    |
                                +-> correlator -> lock state                         +-> carrier loop, header vote, SNR
-                                   (trees, CORDIC)   |                                        |
+                                   (trees, test)     |                                        |
                                                      +----> descriptors <---------------------+
 
 The unit is built from ``pkd_fsc`` (configuration, rotator side path, unit wiring), ``pkd_fsc_pos``
-(input register, flywheel, tagging, NCO), ``pkd_fsc_desc`` (descriptor table), ``pkd_fsc_corr``
-(correlator and coarse frequency), ``pkd_fsc_tree`` (pipelined adder tree), ``pkd_fsc_sync`` (lock
-state), ``pkd_fsc_rot`` (rotator), ``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and
-header vote), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power estimates) and
-``pkd_fsc_out`` (output delay). The fine frequency stage shares the reciprocal ``pkd_recip`` with the
+(input register, flywheel, tagging, NCO), ``pkd_fsc_ref`` (front-end loop hold), ``pkd_fsc_desc``
+(descriptor table), ``pkd_fsc_corr`` (correlator history and sums), ``pkd_fsc_tree`` (pipelined adder
+tree), ``pkd_fsc_det`` (peak test), ``pkd_fsc_sync`` (lock state), ``pkd_fsc_rot`` (rotator),
+``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and header vote), ``pkd_fsc_acc`` (block
+sums of the carrier loop), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power
+estimates) and ``pkd_fsc_out`` (output delay). The fine frequency stage shares the reciprocal ``pkd_recip`` with the
 demapper.
 
 Ports
@@ -76,6 +77,10 @@ Ports
      - out
      - 1
      - High whenever the unit is not locked, and in the clock of a frame start in lock.
+   * - ``fsc_ref_hold``
+     - out
+     - 1
+     - Hold the front end's DC and IQ loops in the clock this reaches their loop stage, see below.
    * - ``fsc_frame_start``, ``fsc_frame_page``
      - out
      - 1, 1
@@ -125,18 +130,30 @@ For every symbol ``n`` the unit forms, with ``L = UW_LEN`` and ``u_k`` the patte
 
 ``C_n = sum over k = 1..L-1 of u_k u_(k-1) d_(n-L+1+k)``, ``E_n = sum over k = 0..L-1 of e_(n-L+1+k)``
 
-through three pipelined 128-input adder trees per symbol position (real, imaginary, energy), so every
+through two pipelined 128-input adder trees per symbol position (real and imaginary), so every
 position is tested. Each level of a tree is one bit wider than the level below it, which keeps every
-partial sum exact with the least adder width. ``E_n`` is normalized by a shift ``m`` that places it in ``[2^14, 2^15)``, and the same
+partial sum exact with the least adder width. ``E_n`` is a running sum kept beside the history: each new
+symbol adds its energy and subtracts the energy of the symbol that leaves the window, read from the
+history at index ``L - 1``. ``E_n`` is normalized by a shift ``m`` that places it in ``[2^14, 2^15)``, and the same
 shift is applied to ``C_n`` with saturation to 16 bits. With ``P = Cr^2 + Ci^2`` and
 ``Qh = floor(En^2 / 2^14)`` the peak is accepted when ``4 P > ACCEPT_FRAC * Qh`` and ``E_n`` is not zero.
 This is ``|C|^2 > ACCEPT_FRAC / 2^16 * E^2`` to within the truncation of ``Qh``. A window is counted only
 when none of its ``L`` symbols was erased since reset, so neither a dropout nor the empty history after
 reset can pass the test.
 
-The angle of the first accepted window of a clock is taken by a 16-iteration vectoring CORDIC on 19
-bits, the 16-bit normalized sum and room for the CORDIC gain. Its result, in ``2^-16`` turn per symbol, is the coarse frequency, because the differential product removes
-the modulation and leaves ``exp(j 2 pi f)``.
+A change of ``UW_LEN`` restarts the running sums with the symbols of the clock in which the new length
+reaches the correlator, because the sum held so far belongs to the old length. A window whose ``L``
+symbols did not all enter after the restart reads ``E_n = 0`` and is not accepted. Such a change is a
+FRAME commit that changes the layout, which sends a searching unit back to search in any case.
+
+The angle of the first accepted window of a clock is taken by a 16-iteration vectoring CORDIC. Only
+the angle of a window found while the unit searches is used (it becomes the coarse frequency at
+acquisition), so the correlator sends its windows only in the search state and shares the CORDIC of the
+carrier loop, on 27 bits. The 16-bit normalized sum sign-extended to that width gives exactly the angle
+of a 19-bit CORDIC, because neither can overflow. A window takes the CORDIC ahead of the carrier blocks,
+which then wait one clock. Carrier blocks are only measured in sync, so this happens only in the few
+clocks after the unit returns to search. The angle, in ``2^-16`` turn per symbol, is the coarse frequency, because
+the differential product removes the modulation and leaves ``exp(j 2 pi f)``.
 
 Lock rules
 ----------
@@ -214,6 +231,26 @@ A frame start in lock is the clock in which the flywheel passes the end of the f
 ``fsc_frame_safe`` is high then. A FRAME commit that completes in that clock is seen by the unit from the
 next clock. At most the new frame's first two symbols are tagged before that, and they are unique-word
 symbols under any layout, so the new frame is tagged wholly with the new settings.
+
+Front-end loop hold
+-------------------
+
+``pkd_fsc_ref`` forms ``fsc_ref_hold`` from the flywheel register ``P``, the lock state and the registered
+``str_lock``, by the rule of
+the front-end loop hold in the frame sync interface section. Stage 1 adds ``REF_LEAD`` to ``P``, stage 2
+subtracts ``FRAME_LEN`` when the sum reaches it, and stage 3 compares the led position ``q`` with the held
+ranges and registers the result, so the output follows ``P`` by three clocks and the front end adds one
+more at its input. The front end sits far from the unit on the floorplan, and both ends are registered.
+
+The pilot blocks are followed by a tracker rather than found by a division of ``q``. It holds the start
+``s`` of the next block and ``s + PILOT_LEN + REF_GUARD``. When ``q`` is below its previous value (a wrap)
+or the unit is not locked, the tracker returns to the first block after the header. Otherwise, when ``q``
+has reached the end of the held range of the block, it steps by ``PILOT_SPACING + PILOT_LEN``, one block
+per clock and never beyond the frame. ``q`` moves by at most three symbols per clock and a pilot period
+is at least nine, so the tracker keeps up. When lock is gained in mid-frame, the tracker starts at the
+first block and steps one block per clock until it reaches ``q``. It holds nothing on the way, because
+``q`` is past every range it passes. A count of the held symbols of the frame (the steps of ``q`` in held clocks) stops the
+hold at ``FRAME_LEN / 2`` until the next wrap.
 
 Carrier NCO and rotator
 -----------------------
@@ -446,6 +483,17 @@ pulse, or later when a test holds it back.
        ``PILOT_SPACING``
      - The candidate is kept and lock declared in frame 2 without the change, the search restarts at
        once and lock follows in frame 4 with it
+   * - ``fsc_uwlen``
+     - A FRAME commit in frame 4 while locked, applied at the next frame start as the register block
+       does, that takes ``UW_LEN`` from 64 to 48, and after a reset from 48 back to 64, with ``MISS_N`` 1
+       and no pilots. The stream carries the 64-symbol word, whose first 48 symbols are the shorter word
+     - Lock declared in frame 2 after the word in both segments and held to the end, with no miss
+   * - ``fsc_hold``
+     - 8 frames at 20 dB with ``REF_HOLD`` 1, ``REF_LEAD`` 300 and ``REF_GUARD`` 60, whose ranges cover
+       59% of the frame
+     - ``fsc_ref_hold`` equals the rule of the interface section, computed in NumPy from the dumped
+       flywheel and state, in every clock (about 4,900 large and 21,000 small), none outside lock, and the
+       budget holds 0.500 to 0.503 of every locked frame
    * - ``fsc_drop``
      - Modes alternating QPSK and 32APSK, frame ends held back for 40 frame starts, which wraps the
        table twice
@@ -459,7 +507,9 @@ a frame started in lock gets its descriptor pulse at loss of lock, single-count 
 the blocks fed to the angle CORDIC, that a frame takes only a free entry and is dropped only when its entry
 is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
 an entry written for an erased header keeps the previous mode, and that the fine stage holds no unique-word
-measurement in the clock after its start.
+measurement in the clock after its start. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
+compares, in every clock, each running energy sum of the correlator that is marked whole with the sum of
+its window taken entry by entry from the history.
 
 ``fsc_seqdrop`` runs the sequencer alone on frames 5 to 10 with frames 7 and 9 marked dropped, a skip on
 the last symbol of frame 6 (carried by the first item of dropped frame 7) and one on the last symbol of

@@ -103,6 +103,13 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - RW
      - FRAME
      - Pilot block pairs averaged in the second fine step, 2 to the ``FINE_PILOT``.
+   * - ``0x010``
+     - 30
+     - ``REF_HOLD``
+     - 0
+     - RW
+     - FRAME
+     - Hold the front end's DC and IQ loops over the reference symbols in lock (front-end loop hold, below).
    * - ``0x014``
      - 15:0
      - ``FRAME_LEN``
@@ -117,6 +124,13 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - RW
      - FRAME
      - Pilot symbols per block, 0 for none.
+   * - ``0x014``
+     - 31:24
+     - ``REF_GUARD``
+     - 8
+     - RW
+     - FRAME
+     - Symbols held on either side of the unique word and header and of every pilot block.
    * - ``0x018``
      - 15:0
      - ``PILOT_SPACING``
@@ -138,6 +152,13 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - RW
      - FRAME
      - Right shift from the 16-bit T/2 sample to the 8-bit correlator symbol.
+   * - ``0x01C``
+     - 31:20
+     - ``REF_LEAD``
+     - 0
+     - RW
+     - FRAME
+     - Lead of the loop hold over the flywheel in symbols, modulo ``FRAME_LEN``. It must be below ``FRAME_LEN``, and a larger value holds nothing.
    * - ``0x020``
      - 15:0
      - ``CAR_KP``
@@ -256,6 +277,82 @@ pilots and ``NOISE_POW`` after every ``2^SNR_AVG`` pairs of consecutive pilots, 
 ``10 log10(SIG_POW / NOISE_POW)`` dB. Both come from the derotated on-time pilot samples quantized as the
 sequencer quantizes them, so ``NOISE_POW`` is in the units of the demapper's noise variance when
 ``NVAR_SHIFT`` equals ``QSHIFT``.
+
+Front-end loop hold
+"""""""""""""""""""
+
+The unique word, the header and the pilots are real-valued symbols. Without a carrier offset they keep a
+nonzero mean and unequal I and Q power at the front end, and its blind DC and IQ loops would remove that
+as an impairment (about 24% of the symbols of a frame with pilot blocks of 16 every 128 data symbols).
+With ``REF_HOLD`` set, the unit therefore tells the front end when the samples of these symbols pass its
+loop stage, and the DC and IQ loops take no update from them. The AGC keeps running, because the
+reference symbols have the mean power of the data and so do not bias it.
+
+The front end is ahead of the unit by the latency of the front end, decimation, matched filter and timing
+recovery, so the unit works on a led position ``q = (P + REF_LEAD) mod FRAME_LEN``, where ``P`` is the
+flywheel position (the position of the next on-time symbol). A clock is held when the unit is locked,
+timing recovery reports lock (``str_lock``), because the flywheel cannot follow unmarked slips without it,
+``REF_HOLD`` is 1, ``REF_LEAD`` is below ``FRAME_LEN`` and ``q`` lies in one of these ranges, with ``G``
+for ``REF_GUARD`` and ``H = UW_LEN + 4*HDR_REP``:
+
+* ``q < H + G``, the unique word and header with the guard after them;
+* ``q >= FRAME_LEN - G``, the guard before the next unique word;
+* ``s - G <= q < s + PILOT_LEN + G`` for the start ``s`` of a pilot block of the frame, when
+  ``PILOT_LEN`` is not 0.
+
+At most ``FRAME_LEN / 2`` held symbols are counted per frame, from the wrap of ``q``. Beyond that nothing
+more is held until ``q`` wraps again, so a large guard or dense pilots can never stop the loops. Nothing
+is held while the unit searches or confirms, so the loops run blind until lock, and a loss of lock ends
+the hold within four clocks. ``q`` is formed four clocks before the hold reaches the loop stage. In the
+first clocks after lock, a pilot block that ``q`` is already inside can be missed.
+
+The guard covers the pulse-shaping span, which carries part of each reference symbol into its neighbours,
+and the error of the lead. The rule for the lead, with ``R`` the symbol rate,
+``f`` the 320 MHz clock, ``N`` the ADC samples per symbol, ``S`` the active halfband stages and
+``M`` the matched filter's full-rate latency (174 clocks in the large build, 510 in the small), is
+
+``REF_LEAD = round((22 + 5*S + M') * R/f + (7*(2^S - 1) + 65.5*2^S) / N) mod FRAME_LEN``
+
+``M'`` is ``M`` when ``S`` is 0. With decimation it is ``M + 128*(2^S - 1)/LANES + T/2``, where
+``T`` is one transform slot (32 clocks in the large build, 128 in the small), because a block then
+waits for a slot, and you should add ``T/2 * R/f`` symbols, rounded up, to the guard. The terms are
+the clocks of the hold path, the front-end output register, the halfband stages, the matched filter,
+timing recovery and the unit's input register, and the centre taps of the halfband stages, of the
+matched filter and of the Farrow interpolator in ADC samples. The lead and guard are FRAME fields, so
+after a FRONT commit that changes the rate you write them and commit FRAME as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Rate
+     - ``REF_LEAD``
+     - ``REF_GUARD``
+   * - large
+     - 640 Mbaud, 2 samples per symbol
+     - 425
+     - 8
+   * - large
+     - 300 Mbaud, 4.27 samples per symbol
+     - 199
+     - 8
+   * - small
+     - 160 Mbaud, 2 samples per symbol
+     - 299
+     - 8
+   * - small
+     - 80 Mbaud, 4 samples per symbol
+     - 149
+     - 8
+
+The rule was checked once by hand on the slip part of ``top_corner`` (300 Mbaud large, 80 Mbaud small,
+no carrier offset), outside ``make test``, with a probe bound into the front end that recorded the held
+groups and the samples at the loop stage. The held groups were centred on the samples with the largest
+improper power to within 0.7 symbol in the large build and 0.1 in the small. The loops settled at an IQ
+gain of 1.005 to 1.04 and a phase of -0.023 to -0.030 in both builds, where they had settled at about
+1.18 and -0.15 without the hold. The alignment has not been measured at rates that use decimation.
+``top_range`` runs such rates with the hold on this rule and passes, which shows no harm but does not
+measure the alignment.
 
 Fine frequency
 """"""""""""""

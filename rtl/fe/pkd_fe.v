@@ -14,6 +14,7 @@ module pkd_fe (
     reg_fe_ctl,
     reg_fe_ctl_wr,
     reg_dec_stages,
+    fsc_ref_hold,
     fe_stat,
     fe_evt_clip,
     fe_evt_impulse,
@@ -55,6 +56,7 @@ module pkd_fe (
   input wire [PKD_FE_CTL_WORDS-1:0] reg_fe_ctl_wr;
   // verilator lint_on UNUSEDSIGNAL
   input wire [PKD_DEC_STAGES_W-1:0] reg_dec_stages;
+  input wire fsc_ref_hold;
   output wire [32*PKD_FE_STAT_WORDS-1:0] fe_stat;
   output wire [PKD_EVT_W-1:0] fe_evt_clip;
   output wire [PKD_EVT_W-1:0] fe_evt_impulse;
@@ -289,10 +291,23 @@ module pkd_fe (
   // Reference, loaded with the DC state and held while a dropout is detected
   // It follows the DC state four times slower than the DC loop follows the input, which keeps its
   // jitter about 7 dB below that of the DC state.
-  wire [PKD_FE_DC_SHIFT_W-1:0] cfg_dc_shift = reg_fe_cfg[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W];
-  wire [PKD_FE_DC_SHIFT_W:0] fe_drop_ref_shift = {1'b0, cfg_dc_shift} +
-      {{(PKD_FE_DC_SHIFT_W + 1 - PKD_DEC_STAGES_W) {1'b0}}, fe_scale} +
+  localparam [PKD_FE_DC_SHIFT_W:0] REF_SHIFT_RESET =
+      {1'b0, PKD_FE_CFG_RESET[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W]} +
       PKD_FE_DROP_REF_LAG[PKD_FE_DC_SHIFT_W:0] - LANE_SHIFT[PKD_FE_DC_SHIFT_W:0];
+
+  wire [PKD_FE_DC_SHIFT_W-1:0] cfg_dc_shift = reg_fe_cfg[PKD_FE_DC_SHIFT_LSB+:PKD_FE_DC_SHIFT_W];
+  reg [PKD_FE_DC_SHIFT_W:0] fe_drop_ref_shift;
+
+  // Register the reference shift, which keeps the configuration out of the update path
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_drop_ref_shift <= REF_SHIFT_RESET;
+    end else begin
+      fe_drop_ref_shift <= {1'b0, cfg_dc_shift} +
+          {{(PKD_FE_DC_SHIFT_W + 1 - PKD_DEC_STAGES_W) {1'b0}}, fe_scale} +
+          PKD_FE_DROP_REF_LAG[PKD_FE_DC_SHIFT_W:0] - LANE_SHIFT[PKD_FE_DC_SHIFT_W:0];
+    end
+  end
   reg signed [STATE_W-1:0] fe_drop_ref_i;
   reg signed [STATE_W-1:0] fe_drop_ref_q;
   wire fe_drop_now;
@@ -498,6 +513,7 @@ module pkd_fe (
       .reg_fe_ctl    (reg_fe_ctl),
       .ctl_word0_wr  (reg_fe_ctl_wr[0]),
       .fe_scale      (fe_scale),
+      .fsc_ref_hold  (fsc_ref_hold),
       .fe_valid_s8   (fe_valid_s8),
       .fe_y_i_s8     (fe_y_i_s8),
       .fe_y_q_s8     (fe_y_q_s8),

@@ -7,6 +7,7 @@ module pkd_fe_loop (
     reg_fe_ctl,
     ctl_word0_wr,
     fe_scale,
+    fsc_ref_hold,
     fe_valid_s8,
     fe_y_i_s8,
     fe_y_q_s8,
@@ -62,6 +63,7 @@ module pkd_fe_loop (
   input wire [32*PKD_FE_CTL_WORDS-1:0] reg_fe_ctl;
   input wire ctl_word0_wr;
   input wire [SCALE_W-1:0] fe_scale;
+  input wire fsc_ref_hold;
   input wire fe_valid_s8;
   input wire [SMP_W*LANES-1:0] fe_y_i_s8;
   input wire [SMP_W*LANES-1:0] fe_y_q_s8;
@@ -365,10 +367,16 @@ module pkd_fe_loop (
       (fe_burst_sum[RUN_W] ? RUN_MAX : fe_burst_sum[RUN_W-1:0]);
 
   // Update qualifiers, valid and untagged, or valid while relearning
+  // The DC and IQ loops also hold while the frame unit marks reference symbols at this stage, because
+  // their real-valued symbols would pull both loops off a proper signal. The AGC keeps running.
+  reg fe_ref_hold_r;
   reg fe_upd_s11;
   reg fe_upd_s12;
   reg fe_upd_s13;
   reg fe_upd_s14;
+  reg fe_corr_upd_s11;
+  reg fe_corr_upd_s12;
+  reg fe_corr_upd_s13;
   reg fe_tagged_s11;
   reg fe_valid_s11;
   reg fe_relearn_act;
@@ -378,20 +386,28 @@ module pkd_fe_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fe_ref_hold_r <= 1'b0;
       fe_upd_s11 <= 1'b0;
       fe_upd_s12 <= 1'b0;
       fe_upd_s13 <= 1'b0;
       fe_upd_s14 <= 1'b0;
+      fe_corr_upd_s11 <= 1'b0;
+      fe_corr_upd_s12 <= 1'b0;
+      fe_corr_upd_s13 <= 1'b0;
       fe_tagged_s11 <= 1'b0;
       fe_valid_s11 <= 1'b0;
       fe_burst_run <= {RUN_W{1'b0}};
       fe_relearn_act <= 1'b0;
       fe_evt_relearn <= {PKD_EVT_W{1'b0}};
     end else begin
+      fe_ref_hold_r <= fsc_ref_hold;
       fe_upd_s11 <= fe_valid_s10 && !(|fe_tag_s10);
       fe_upd_s12 <= fe_upd_s11;
       fe_upd_s13 <= fe_upd_s12;
       fe_upd_s14 <= fe_upd_s13;
+      fe_corr_upd_s11 <= fe_valid_s10 && !(|fe_tag_s10) && !fe_ref_hold_r;
+      fe_corr_upd_s12 <= fe_corr_upd_s11;
+      fe_corr_upd_s13 <= fe_corr_upd_s12;
       fe_tagged_s11 <= |fe_tag_s10;
       fe_valid_s11 <= fe_valid_s10;
       if (fe_valid_s10) begin
@@ -479,7 +495,7 @@ module pkd_fe_loop (
     end else if (ctl_dc_load) begin
       fe_dc_i_state <= reg_fe_ctl[PKD_FE_DC_I_VAL_LSB+:STATE_W];
       fe_dc_q_state <= reg_fe_ctl[PKD_FE_DC_Q_VAL_LSB+:STATE_W];
-    end else if (fe_upd_s11 && !ctl_dc_freeze) begin
+    end else if (fe_corr_upd_s11 && !ctl_dc_freeze) begin
       fe_dc_i_state <= sat_signed(fe_dc_next_i);
       fe_dc_q_state <= sat_signed(fe_dc_next_q);
     end
@@ -493,7 +509,7 @@ module pkd_fe_loop (
     end else if (ctl_iq_load) begin
       fe_iq_gain_state  <= reg_fe_ctl[PKD_FE_IQ_GAIN_VAL_LSB+:STATE_W];
       fe_iq_phase_state <= reg_fe_ctl[PKD_FE_IQ_PHASE_VAL_LSB+:STATE_W];
-    end else if (fe_upd_s13 && !ctl_iq_freeze) begin
+    end else if (fe_corr_upd_s13 && !ctl_iq_freeze) begin
       fe_iq_gain_state  <= sat_signed(fe_iq_gain_next);
       fe_iq_phase_state <= sat_signed(fe_iq_phase_next);
     end
@@ -526,15 +542,32 @@ module pkd_fe_loop (
   end
 
   // Impulse threshold from the held power
+  // Register both factors first, so the product starts from flops on both sides.
+  reg [PWR_W-1:0] fe_thr_pwr;
+  reg [PKD_FE_IMP_MULT_W-1:0] fe_thr_mult;
+  reg fe_thr_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_thr_pwr   <= {PWR_W{1'b0}};
+      fe_thr_mult  <= {PKD_FE_IMP_MULT_W{1'b0}};
+      fe_thr_valid <= 1'b0;
+    end else begin
+      fe_thr_pwr   <= fe_agc_pwr_state;
+      fe_thr_mult  <= cfg_imp_mult;
+      fe_thr_valid <= 1'b1;
+    end
+  end
+
   // The four fraction bits of the multiple are dropped
   // verilator lint_off UNUSEDSIGNAL
-  wire [THR_W+3:0] fe_thr_prod = {8'h00, fe_agc_pwr_state} * {32'd0, cfg_imp_mult};
+  wire [THR_W+3:0] fe_thr_prod = {8'h00, fe_thr_pwr} * {32'd0, fe_thr_mult};
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_imp_thr <= {THR_W{1'b1}};
-    end else begin
+    end else if (fe_thr_valid) begin
       fe_imp_thr <= fe_thr_prod[THR_W+3:4];
     end
   end

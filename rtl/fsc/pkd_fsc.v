@@ -30,6 +30,7 @@ module pkd_fsc (
     reg_frame_page,
     reg_cmt_frame,
     fsc_frame_safe,
+    fsc_ref_hold,
     fsc_frame_start,
     fsc_frame_page,
     dmap_frame_done,
@@ -99,6 +100,7 @@ module pkd_fsc (
   input wire reg_frame_page;
   input wire reg_cmt_frame;
   output wire fsc_frame_safe;
+  output wire fsc_ref_hold;
   output wire fsc_frame_start;
   output wire fsc_frame_page;
   input wire dmap_frame_done;
@@ -251,10 +253,7 @@ module pkd_fsc (
   wire [LANES*INFO_W-1:0] fsc_info_s1;
   wire fsc_lock_s1;
   wire [15:0] fsc_fnum_s1;
-  // The flywheel position is watched by the checker only
-  // verilator lint_off UNUSEDSIGNAL
   wire [POS_W-1:0] fsc_pos_reg;
-  // verilator lint_on UNUSEDSIGNAL
 
   pkd_fsc_pos #(
       .LANES(LANES)
@@ -320,6 +319,10 @@ module pkd_fsc (
   wire fsc_corr_ang_valid;
   wire [15:0] fsc_corr_ang;
   wire [POS_W-1:0] fsc_corr_ang_tag;
+  wire fsc_corr_pick_valid;
+  wire [15:0] fsc_corr_pick_i;
+  wire [15:0] fsc_corr_pick_q;
+  wire [POS_W-1:0] fsc_corr_pick_tag;
 
   pkd_fsc_corr #(
       .SYM(SYM),
@@ -340,9 +343,10 @@ module pkd_fsc (
       .fsc_corr_res_valid(fsc_corr_res_valid),
       .fsc_corr_res_accept(fsc_corr_res_accept),
       .fsc_corr_res_tag(fsc_corr_res_tag),
-      .fsc_corr_ang_valid(fsc_corr_ang_valid),
-      .fsc_corr_ang(fsc_corr_ang),
-      .fsc_corr_ang_tag(fsc_corr_ang_tag)
+      .fsc_corr_pick_valid(fsc_corr_pick_valid),
+      .fsc_corr_pick_i(fsc_corr_pick_i),
+      .fsc_corr_pick_q(fsc_corr_pick_q),
+      .fsc_corr_pick_tag(fsc_corr_pick_tag)
   );
 
   // Restart the search only for a commit that changes the frame layout, because a candidate
@@ -469,8 +473,10 @@ module pkd_fsc (
   wire fsc_car_evt_slip;
   wire fsc_car_fine_active;
 
+  // The carrier CORDIC takes the correlator angles while the unit searches
   pkd_fsc_car #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .AUX_TAG_W(POS_W)
   ) u_car (
       .clk(clk),
       .rst_n(rst_n),
@@ -506,7 +512,14 @@ module pkd_fsc (
       .fsc_car_hdr_mode(fsc_car_hdr_mode),
       .fsc_car_hdr_erased(fsc_car_hdr_erased),
       .fsc_car_phase_err(fsc_car_phase_err),
-      .fsc_car_evt_slip(fsc_car_evt_slip)
+      .fsc_car_evt_slip(fsc_car_evt_slip),
+      .fsc_car_aux_valid(fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH)),
+      .fsc_car_aux_x(fsc_corr_pick_i),
+      .fsc_car_aux_y(fsc_corr_pick_q),
+      .fsc_car_aux_tag(fsc_corr_pick_tag),
+      .fsc_car_aux_ang_valid(fsc_corr_ang_valid),
+      .fsc_car_aux_ang(fsc_corr_ang),
+      .fsc_car_aux_ang_tag(fsc_corr_ang_tag)
   );
 
   // Pilot signal and noise power
@@ -621,6 +634,24 @@ module pkd_fsc (
       .fsc_t2_pos     (fsc_t2_pos),
       .fsc_t2_desc    (fsc_t2_desc),
       .fsc_lock       (fsc_lock)
+  );
+
+  // Front-end loop hold
+  pkd_fsc_ref u_ref (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsc_state        (fsc_state),
+      .fsc_str_lock     (fsc_str_lock_r),
+      .fsc_pos_reg      (fsc_pos_reg),
+      .fsc_frame_len_r  (fsc_frame_len_r),
+      .fsc_hdr_end_r    (fsc_hdr_end_r),
+      .fsc_first_pilot_r(fsc_first_pilot_r),
+      .fsc_period_r     (fsc_period_r),
+      .fsc_pilot_len_r  (fsc_pilot_len_r),
+      .reg_ref_hold     (reg_fsc_cfg[PKD_FSC_REF_HOLD_LSB]),
+      .reg_ref_lead     (reg_fsc_cfg[PKD_FSC_REF_LEAD_LSB+:PKD_FSC_REF_LEAD_W]),
+      .reg_ref_guard    (reg_fsc_cfg[PKD_FSC_REF_GUARD_LSB+:PKD_FSC_REF_GUARD_W]),
+      .fsc_ref_hold     (fsc_ref_hold)
   );
 
   // Status words

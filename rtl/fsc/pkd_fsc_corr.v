@@ -15,9 +15,10 @@ module pkd_fsc_corr (
     fsc_corr_res_valid,
     fsc_corr_res_accept,
     fsc_corr_res_tag,
-    fsc_corr_ang_valid,
-    fsc_corr_ang,
-    fsc_corr_ang_tag
+    fsc_corr_pick_valid,
+    fsc_corr_pick_i,
+    fsc_corr_pick_q,
+    fsc_corr_pick_tag
 );
 
   parameter integer SYM = 2;
@@ -45,9 +46,10 @@ module pkd_fsc_corr (
   output wire [SYM-1:0] fsc_corr_res_valid;
   output wire [SYM-1:0] fsc_corr_res_accept;
   output wire [SYM*TAG_W-1:0] fsc_corr_res_tag;
-  output wire fsc_corr_ang_valid;
-  output wire [15:0] fsc_corr_ang;
-  output wire [ANG_TAG_W-1:0] fsc_corr_ang_tag;
+  output wire fsc_corr_pick_valid;
+  output wire [15:0] fsc_corr_pick_i;
+  output wire [15:0] fsc_corr_pick_q;
+  output wire [ANG_TAG_W-1:0] fsc_corr_pick_tag;
 
   integer j;
   integer k;
@@ -58,7 +60,6 @@ module pkd_fsc_corr (
   reg [  7:0] fsc_corr_len_c;
   reg [127:0] fsc_corr_neg_r;
   reg [127:0] fsc_corr_den_r;
-  reg [127:0] fsc_corr_een_r;
   reg [128:0] fsc_corr_revs;
 
   always @(*) begin
@@ -79,7 +80,6 @@ module pkd_fsc_corr (
     for (j = 0; j < 128; j = j + 1) begin
       fsc_corr_neg_r[j] <= fsc_corr_revs[j] ^ fsc_corr_revs[j+1];
       fsc_corr_den_r[j] <= (j + 2 <= fsc_corr_len_c);
-      fsc_corr_een_r[j] <= (j + 1 <= fsc_corr_len_c);
     end
   end
 
@@ -200,16 +200,15 @@ module pkd_fsc_corr (
   end
 
   // Shift the histories, newest at index 0
-  localparam integer EH = HIST + SYM - 1;
   reg [HIST*D_W-1:0] fsc_corr_dh_i;
   reg [HIST*D_W-1:0] fsc_corr_dh_q;
-  reg [EH*E_W-1:0] fsc_corr_eh;
+  reg [HIST*E_W-1:0] fsc_corr_eh;
   reg [CNT_W-1:0] fsc_corr_cnt_s2;
   reg [SYM*TAG_W-1:0] fsc_corr_tag_s2;
 
   wire [HIST*D_W-1:0] fsc_corr_dh_i_two;
   wire [HIST*D_W-1:0] fsc_corr_dh_q_two;
-  wire [EH*E_W-1:0] fsc_corr_eh_two;
+  wire [HIST*E_W-1:0] fsc_corr_eh_two;
 
   generate
     if (SYM > 1) begin : g_two
@@ -220,7 +219,7 @@ module pkd_fsc_corr (
         fsc_corr_dh_q[(HIST-2)*D_W-1:0], fsc_corr_dq_s1[D_W-1:0], fsc_corr_dq_s1[2*D_W-1:D_W]
       };
       assign fsc_corr_eh_two = {
-        fsc_corr_eh[(EH-2)*E_W-1:0], fsc_corr_e_s1[E_W-1:0], fsc_corr_e_s1[2*E_W-1:E_W]
+        fsc_corr_eh[(HIST-2)*E_W-1:0], fsc_corr_e_s1[E_W-1:0], fsc_corr_e_s1[2*E_W-1:E_W]
       };
     end else begin : g_one
       assign fsc_corr_dh_i_two = fsc_corr_dh_i;
@@ -233,14 +232,14 @@ module pkd_fsc_corr (
     if (!rst_n) begin
       fsc_corr_dh_i <= {HIST * D_W{1'b0}};
       fsc_corr_dh_q <= {HIST * D_W{1'b0}};
-      fsc_corr_eh <= {EH * E_W{1'b0}};
+      fsc_corr_eh <= {HIST * E_W{1'b0}};
       fsc_corr_cnt_s2 <= {CNT_W{1'b0}};
     end else begin
       fsc_corr_cnt_s2 <= fsc_corr_cnt_s1;
       if (fsc_corr_cnt_s1 == 1) begin
         fsc_corr_dh_i <= {fsc_corr_dh_i[(HIST-1)*D_W-1:0], fsc_corr_di_s1[D_W-1:0]};
         fsc_corr_dh_q <= {fsc_corr_dh_q[(HIST-1)*D_W-1:0], fsc_corr_dq_s1[D_W-1:0]};
-        fsc_corr_eh   <= {fsc_corr_eh[(EH-1)*E_W-1:0], fsc_corr_e_s1[E_W-1:0]};
+        fsc_corr_eh   <= {fsc_corr_eh[(HIST-1)*E_W-1:0], fsc_corr_e_s1[E_W-1:0]};
       end else if (fsc_corr_cnt_s1 != 0) begin
         fsc_corr_dh_i <= fsc_corr_dh_i_two;
         fsc_corr_dh_q <= fsc_corr_dh_q_two;
@@ -253,26 +252,120 @@ module pkd_fsc_corr (
     fsc_corr_tag_s2 <= fsc_corr_tag_s1;
   end
 
-  // Delay the window tags by the tree latency
+  // Keep the window energies as running sums beside the history
+  // A change of the word length restarts the sums at the symbols of that clock, because the
+  // entries that would leave the window later were never added under the new length. A window
+  // that still reaches back past the restart reads zero energy, so it is never accepted.
+  localparam integer FILL_W = 8;
+  localparam integer DIFF_W = E_W + 2;
+  localparam [FILL_W-1:0] FILL_MAX = {FILL_W{1'b1}};
+  reg [7:0] fsc_corr_len_r;
+  reg [FILL_W-1:0] fsc_corr_fill;
+  reg [SYM*SUM_W-1:0] fsc_corr_es;
+  reg [SYM-1:0] fsc_corr_warm;
+  reg fsc_corr_restart;
+  reg [FILL_W:0] fsc_corr_fill_run;
+  reg [FILL_W-1:0] fsc_corr_fill_c;
+  reg [SYM*SUM_W-1:0] fsc_corr_es_base;
+  reg [SYM*SUM_W-1:0] fsc_corr_es_c;
+  reg [SYM-1:0] fsc_corr_warm_c;
+  reg [SYM*DIFF_W-1:0] fsc_corr_part;
+  reg signed [DIFF_W-1:0] fsc_corr_step;
+  reg [6:0] fsc_corr_leave_idx;
+  reg [E_W-1:0] fsc_corr_leave;
+  reg [SUM_W-1:0] fsc_corr_added;
+  wire [31:0] fsc_corr_cnt_s1_32 = {{(32 - CNT_W) {1'b0}}, fsc_corr_cnt_s1};
+
+  always @(posedge clk) begin
+    fsc_corr_len_r <= fsc_corr_len_c;
+  end
+
+  always @(*) begin
+    fsc_corr_restart = (fsc_corr_len_c != fsc_corr_len_r);
+    fsc_corr_es_base = fsc_corr_restart ? {SYM * SUM_W{1'b0}} : fsc_corr_es;
+    fsc_corr_fill_run = {1'b0, fsc_corr_restart ? {FILL_W{1'b0}} : fsc_corr_fill};
+
+    // Subtract the entry that leaves the window, once the window is full since the restart
+    fsc_corr_part = {SYM * DIFF_W{1'b0}};
+    for (k = 0; k < SYM; k = k + 1) begin
+      fsc_corr_leave_idx = fsc_corr_len_c[6:0] - 7'd1 - k[6:0];
+      if (fsc_corr_fill_run + k[FILL_W:0] >= {1'b0, fsc_corr_len_c}) begin
+        fsc_corr_leave = fsc_corr_eh[E_W*fsc_corr_leave_idx+:E_W];
+      end else begin
+        fsc_corr_leave = {E_W{1'b0}};
+      end
+      fsc_corr_step = $signed({2'b00, fsc_corr_e_s1[E_W*k+:E_W]}) -
+          $signed({2'b00, fsc_corr_leave});
+      if (k == 0) begin
+        fsc_corr_part[DIFF_W*k+:DIFF_W] = fsc_corr_step;
+      end else begin
+        fsc_corr_part[DIFF_W*k+:DIFF_W] = fsc_corr_part[DIFF_W*(k-1)+:DIFF_W] + fsc_corr_step;
+      end
+    end
+
+    // Window w takes the newest sum that ends w symbols back
+    fsc_corr_added = {SUM_W{1'b0}};
+    fsc_corr_es_c  = fsc_corr_es_base;
+    for (k = 0; k < SYM; k = k + 1) begin
+      if (k < fsc_corr_cnt_s1) begin
+        fsc_corr_added = {
+          {(SUM_W - DIFF_W) {fsc_corr_part[DIFF_W*(fsc_corr_cnt_s1_32-1-k)+DIFF_W-1]}},
+          fsc_corr_part[DIFF_W*(fsc_corr_cnt_s1_32-1-k)+:DIFF_W]
+        };
+        fsc_corr_es_c[SUM_W*k+:SUM_W] = fsc_corr_es_base[SUM_W-1:0] + fsc_corr_added;
+      end else begin
+        fsc_corr_es_c[SUM_W*k+:SUM_W] = fsc_corr_es_base[SUM_W*(k-fsc_corr_cnt_s1_32)+:SUM_W];
+      end
+    end
+
+    fsc_corr_fill_run = fsc_corr_fill_run + {{(FILL_W + 1 - CNT_W) {1'b0}}, fsc_corr_cnt_s1};
+    fsc_corr_fill_c   = fsc_corr_fill_run[FILL_W] ? FILL_MAX : fsc_corr_fill_run[FILL_W-1:0];
+    for (k = 0; k < SYM; k = k + 1) begin
+      fsc_corr_warm_c[k] = ({1'b0, fsc_corr_fill_c} >= ({1'b0, fsc_corr_len_c} + k[FILL_W:0]));
+    end
+  end
+
+  // The history starts at zero, so the sums are whole from reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_corr_es   <= {SYM * SUM_W{1'b0}};
+      fsc_corr_fill <= FILL_MAX;
+      fsc_corr_warm <= {SYM{1'b1}};
+    end else begin
+      fsc_corr_es   <= fsc_corr_es_c;
+      fsc_corr_fill <= fsc_corr_fill_c;
+      fsc_corr_warm <= fsc_corr_warm_c;
+    end
+  end
+
+  // Delay the window tags and energies by the tree latency
   reg [SYM*TAG_W-1:0] fsc_corr_tag_pipe[0:TREE_LAT-1];
   reg [CNT_W-1:0] fsc_corr_cnt_pipe[0:TREE_LAT-1];
 
+  reg [SYM*SUM_W-1:0] fsc_corr_es_pipe[0:TREE_LAT-1];
+  reg [SYM-1:0] fsc_corr_warm_pipe[0:TREE_LAT-1];
+
   always @(posedge clk) begin
     fsc_corr_tag_pipe[0] <= fsc_corr_tag_s2;
+    fsc_corr_es_pipe[0]  <= fsc_corr_es;
     for (j = 1; j < TREE_LAT; j = j + 1) begin
       fsc_corr_tag_pipe[j] <= fsc_corr_tag_pipe[j-1];
+      fsc_corr_es_pipe[j]  <= fsc_corr_es_pipe[j-1];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (j = 0; j < TREE_LAT; j = j + 1) begin
-        fsc_corr_cnt_pipe[j] <= {CNT_W{1'b0}};
+        fsc_corr_cnt_pipe[j]  <= {CNT_W{1'b0}};
+        fsc_corr_warm_pipe[j] <= {SYM{1'b0}};
       end
     end else begin
-      fsc_corr_cnt_pipe[0] <= fsc_corr_cnt_s2;
+      fsc_corr_cnt_pipe[0]  <= fsc_corr_cnt_s2;
+      fsc_corr_warm_pipe[0] <= fsc_corr_warm;
       for (j = 1; j < TREE_LAT; j = j + 1) begin
-        fsc_corr_cnt_pipe[j] <= fsc_corr_cnt_pipe[j-1];
+        fsc_corr_cnt_pipe[j]  <= fsc_corr_cnt_pipe[j-1];
+        fsc_corr_warm_pipe[j] <= fsc_corr_warm_pipe[j-1];
       end
     end
   end
@@ -295,13 +388,11 @@ module pkd_fsc_corr (
   // Window w ends w symbols before the newest
   wire [SYM*SUM_W-1:0] fsc_corr_sum_i;
   wire [SYM*SUM_W-1:0] fsc_corr_sum_q;
-  wire [SYM*SUM_W-1:0] fsc_corr_sum_e;
 
   generate
     for (w = 0; w < SYM; w = w + 1) begin : g_win
       reg [128*D_W-1:0] term_i;
       reg [128*D_W-1:0] term_q;
-      reg [128*E_W-1:0] term_e;
       integer t;
       always @(*) begin
         for (t = 0; t < 128; t = t + 1) begin
@@ -312,7 +403,6 @@ module pkd_fsc_corr (
             term_i[D_W*t+:D_W] = {D_W{1'b0}};
             term_q[D_W*t+:D_W] = {D_W{1'b0}};
           end
-          term_e[E_W*t+:E_W] = fsc_corr_een_r[t] ? fsc_corr_eh[E_W*(t+w)+:E_W] : {E_W{1'b0}};
         end
       end
       pkd_fsc_tree #(
@@ -333,15 +423,6 @@ module pkd_fsc_corr (
           .fsc_tree_in(term_q),
           .fsc_tree_sum(fsc_corr_sum_q[SUM_W*w+:SUM_W])
       );
-      pkd_fsc_tree #(
-          .N(128),
-          .W_IN(E_W),
-          .W_OUT(SUM_W)
-      ) u_tree_e (
-          .clk(clk),
-          .fsc_tree_in(term_e),
-          .fsc_tree_sum(fsc_corr_sum_e[SUM_W*w+:SUM_W])
-      );
     end
   endgenerate
 
@@ -349,6 +430,8 @@ module pkd_fsc_corr (
   wire [CNT_W-1:0] fsc_corr_cnt_t = fsc_corr_cnt_pipe[TREE_LAT-1];
   wire [31:0] fsc_corr_cnt_t32 = {{(32 - CNT_W) {1'b0}}, fsc_corr_cnt_t};
   wire [SYM*TAG_W-1:0] fsc_corr_tag_t = fsc_corr_tag_pipe[TREE_LAT-1];
+  wire [SYM*SUM_W-1:0] fsc_corr_es_t = fsc_corr_es_pipe[TREE_LAT-1];
+  wire [SYM-1:0] fsc_corr_warm_t = fsc_corr_warm_pipe[TREE_LAT-1];
   reg [SYM-1:0] fsc_corr_valid_n0;
   reg [SYM*SUM_W-1:0] fsc_corr_ci_n0;
   reg [SYM*SUM_W-1:0] fsc_corr_cq_n0;
@@ -362,7 +445,11 @@ module pkd_fsc_corr (
             + fsc_corr_nneg_r;
         fsc_corr_cq_n0[SUM_W*k+:SUM_W] <= fsc_corr_sum_q[SUM_W*(fsc_corr_cnt_t32-1-k)+:SUM_W]
             + fsc_corr_nneg_r;
-        fsc_corr_e_n0[SUM_W*k+:SUM_W] <= fsc_corr_sum_e[SUM_W*(fsc_corr_cnt_t32-1-k)+:SUM_W];
+        if (fsc_corr_warm_t[fsc_corr_cnt_t32-1-k]) begin
+          fsc_corr_e_n0[SUM_W*k+:SUM_W] <= fsc_corr_es_t[SUM_W*(fsc_corr_cnt_t32-1-k)+:SUM_W];
+        end else begin
+          fsc_corr_e_n0[SUM_W*k+:SUM_W] <= {SUM_W{1'b0}};
+        end
       end else begin
         fsc_corr_ci_n0[SUM_W*k+:SUM_W] <= {SUM_W{1'b0}};
         fsc_corr_cq_n0[SUM_W*k+:SUM_W] <= {SUM_W{1'b0}};
@@ -388,257 +475,28 @@ module pkd_fsc_corr (
     end
   end
 
-  // Normalize the energy to [2^14, 2^15) and shift the sum alike
-  reg [4:0] fsc_corr_msb;
-  reg [SYM*5-1:0] fsc_corr_msb_n1;
-  reg [SYM*SUM_W-1:0] fsc_corr_ci_n1;
-  reg [SYM*SUM_W-1:0] fsc_corr_cq_n1;
-  reg [SYM*SUM_W-1:0] fsc_corr_e_n1;
-  reg [SYM-1:0] fsc_corr_valid_n1;
-  reg [SYM-1:0] fsc_corr_zero_n1;
-  reg [SYM*TAG_W-1:0] fsc_corr_tag_n1;
-
-  reg [SYM*5-1:0] fsc_corr_msb_c;
-
-  always @(*) begin
-    fsc_corr_msb_c = {SYM * 5{1'b0}};
-    for (k = 0; k < SYM; k = k + 1) begin
-      fsc_corr_msb = 5'd0;
-      for (j = 0; j < SUM_W - 1; j = j + 1) begin
-        if (fsc_corr_e_n0[SUM_W*k+j]) begin
-          fsc_corr_msb = j[4:0];
-        end
-      end
-      fsc_corr_msb_c[5*k+:5] = fsc_corr_msb;
-    end
-  end
-
-  always @(posedge clk) begin
-    fsc_corr_msb_n1 <= fsc_corr_msb_c;
-    for (k = 0; k < SYM; k = k + 1) begin
-      fsc_corr_zero_n1[k] <= (fsc_corr_e_n0[SUM_W*k+:SUM_W] == {SUM_W{1'b0}});
-    end
-    fsc_corr_ci_n1  <= fsc_corr_ci_n0;
-    fsc_corr_cq_n1  <= fsc_corr_cq_n0;
-    fsc_corr_e_n1   <= fsc_corr_e_n0;
-    fsc_corr_tag_n1 <= fsc_corr_tag_n0;
-  end
-
-  function [15:0] sat16;
-    input signed [SUM_W+13:0] v;
-    begin
-      if (v > 33'sd32767) begin
-        sat16 = 16'h7FFF;
-      end else if (v < -33'sd32767) begin
-        sat16 = 16'h8001;
-      end else begin
-        sat16 = v[15:0];
-      end
-    end
-  endfunction
-
-  reg signed [SUM_W+13:0] fsc_corr_wide_i;
-  reg signed [SUM_W+13:0] fsc_corr_wide_q;
-  reg [SUM_W+13:0] fsc_corr_wide_e;
-  reg [SYM*16-1:0] fsc_corr_cni_n2;
-  reg [SYM*16-1:0] fsc_corr_cnq_n2;
-  reg [SYM*15-1:0] fsc_corr_en_n2;
-  reg [SYM-1:0] fsc_corr_valid_n2;
-  reg [SYM-1:0] fsc_corr_zero_n2;
-  reg [SYM*TAG_W-1:0] fsc_corr_tag_n2;
-
-  reg [SYM*16-1:0] fsc_corr_cni_c;
-  reg [SYM*16-1:0] fsc_corr_cnq_c;
-  reg [SYM*15-1:0] fsc_corr_en_c;
-
-  always @(*) begin
-    fsc_corr_cni_c = {SYM * 16{1'b0}};
-    fsc_corr_cnq_c = {SYM * 16{1'b0}};
-    fsc_corr_en_c  = {SYM * 15{1'b0}};
-    for (k = 0; k < SYM; k = k + 1) begin
-      fsc_corr_wide_i = {fsc_corr_ci_n1[SUM_W*k+:SUM_W], 14'd0};
-      fsc_corr_wide_q = {fsc_corr_cq_n1[SUM_W*k+:SUM_W], 14'd0};
-      fsc_corr_wide_e = {fsc_corr_e_n1[SUM_W*k+:SUM_W], 14'd0};
-      fsc_corr_wide_i = fsc_corr_wide_i >>> fsc_corr_msb_n1[5*k+:5];
-      fsc_corr_wide_q = fsc_corr_wide_q >>> fsc_corr_msb_n1[5*k+:5];
-      fsc_corr_wide_e = fsc_corr_wide_e >> fsc_corr_msb_n1[5*k+:5];
-      fsc_corr_cni_c[16*k+:16] = sat16(fsc_corr_wide_i);
-      fsc_corr_cnq_c[16*k+:16] = sat16(fsc_corr_wide_q);
-      fsc_corr_en_c[15*k+:15] = fsc_corr_wide_e[14:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    fsc_corr_cni_n2  <= fsc_corr_cni_c;
-    fsc_corr_cnq_n2  <= fsc_corr_cnq_c;
-    fsc_corr_en_n2   <= fsc_corr_en_c;
-    fsc_corr_zero_n2 <= fsc_corr_zero_n1;
-    fsc_corr_tag_n2  <= fsc_corr_tag_n1;
-  end
-
-  // Square the sum and the energy
-  reg [SYM*31-1:0] fsc_corr_pi_m1;
-  reg [SYM*31-1:0] fsc_corr_pq_m1;
-  reg [SYM*30-1:0] fsc_corr_q_m1;
-  reg [SYM*16-1:0] fsc_corr_cni_m1;
-  reg [SYM*16-1:0] fsc_corr_cnq_m1;
-  reg [SYM-1:0] fsc_corr_valid_m1;
-  reg [SYM-1:0] fsc_corr_zero_m1;
-  reg [SYM*TAG_W-1:0] fsc_corr_tag_m1;
-  // A square is never negative, so its sign bit is dropped
-  // verilator lint_off UNUSEDSIGNAL
-  reg signed [31:0] fsc_corr_sq_i;
-  reg signed [31:0] fsc_corr_sq_q;
-  // verilator lint_on UNUSEDSIGNAL
-  reg [29:0] fsc_corr_sq_e;
-
-  reg [SYM*31-1:0] fsc_corr_pi_c;
-  reg [SYM*31-1:0] fsc_corr_pq_c;
-  reg [SYM*30-1:0] fsc_corr_q_c;
-
-  always @(*) begin
-    fsc_corr_pi_c = {SYM * 31{1'b0}};
-    fsc_corr_pq_c = {SYM * 31{1'b0}};
-    fsc_corr_q_c  = {SYM * 30{1'b0}};
-    for (k = 0; k < SYM; k = k + 1) begin
-      fsc_corr_sq_i = $signed(fsc_corr_cni_n2[16*k+:16]) * $signed(fsc_corr_cni_n2[16*k+:16]);
-      fsc_corr_sq_q = $signed(fsc_corr_cnq_n2[16*k+:16]) * $signed(fsc_corr_cnq_n2[16*k+:16]);
-      fsc_corr_sq_e = fsc_corr_en_n2[15*k+:15] * fsc_corr_en_n2[15*k+:15];
-      fsc_corr_pi_c[31*k+:31] = fsc_corr_sq_i[30:0];
-      fsc_corr_pq_c[31*k+:31] = fsc_corr_sq_q[30:0];
-      fsc_corr_q_c[30*k+:30] = fsc_corr_sq_e;
-    end
-  end
-
-  always @(posedge clk) begin
-    fsc_corr_pi_m1   <= fsc_corr_pi_c;
-    fsc_corr_pq_m1   <= fsc_corr_pq_c;
-    fsc_corr_q_m1    <= fsc_corr_q_c;
-    fsc_corr_cni_m1  <= fsc_corr_cni_n2;
-    fsc_corr_cnq_m1  <= fsc_corr_cnq_n2;
-    fsc_corr_zero_m1 <= fsc_corr_zero_n2;
-    fsc_corr_tag_m1  <= fsc_corr_tag_n2;
-  end
-
-  // Scale the squared energy by the fraction
-  reg [SYM*32-1:0] fsc_corr_p_m2;
-  reg [SYM*16-1:0] fsc_corr_qh_m2;
-  reg [SYM*16-1:0] fsc_corr_cni_m2;
-  reg [SYM*16-1:0] fsc_corr_cnq_m2;
-  reg [SYM-1:0] fsc_corr_valid_m2;
-  reg [SYM-1:0] fsc_corr_zero_m2;
-  reg [SYM*TAG_W-1:0] fsc_corr_tag_m2;
-  reg [15:0] fsc_corr_frac_r;
-
-  always @(posedge clk) begin
-    for (k = 0; k < SYM; k = k + 1) begin
-      fsc_corr_p_m2[32*k+:32]  <= {1'b0, fsc_corr_pi_m1[31*k+:31]} + {1'b0, fsc_corr_pq_m1[31*k+:31]};
-      fsc_corr_qh_m2[16*k+:16] <= fsc_corr_q_m1[30*k+14+:16];
-    end
-    fsc_corr_cni_m2  <= fsc_corr_cni_m1;
-    fsc_corr_cnq_m2  <= fsc_corr_cnq_m1;
-    fsc_corr_zero_m2 <= fsc_corr_zero_m1;
-    fsc_corr_tag_m2  <= fsc_corr_tag_m1;
-    fsc_corr_frac_r  <= fsc_corr_frac;
-  end
-
-  reg [SYM*34-1:0] fsc_corr_lhs_m3;
-  reg [SYM*32-1:0] fsc_corr_rhs_m3;
-  reg [SYM*16-1:0] fsc_corr_cni_m3;
-  reg [SYM*16-1:0] fsc_corr_cnq_m3;
-  reg [SYM-1:0] fsc_corr_valid_m3;
-  reg [SYM-1:0] fsc_corr_zero_m3;
-  reg [SYM*TAG_W-1:0] fsc_corr_tag_m3;
-
-  always @(posedge clk) begin
-    for (k = 0; k < SYM; k = k + 1) begin
-      fsc_corr_lhs_m3[34*k+:34] <= {fsc_corr_p_m2[32*k+:32], 2'b00};
-      fsc_corr_rhs_m3[32*k+:32] <= fsc_corr_qh_m2[16*k+:16] * fsc_corr_frac_r;
-    end
-    fsc_corr_cni_m3  <= fsc_corr_cni_m2;
-    fsc_corr_cnq_m3  <= fsc_corr_cnq_m2;
-    fsc_corr_zero_m3 <= fsc_corr_zero_m2;
-    fsc_corr_tag_m3  <= fsc_corr_tag_m2;
-  end
-
-  // Compare and register the results
-  reg [SYM-1:0] fsc_corr_valid_m4;
-  reg [SYM-1:0] fsc_corr_accept_m4;
-  reg [SYM*TAG_W-1:0] fsc_corr_tag_m4;
-  reg [15:0] fsc_corr_pick_i;
-  reg [15:0] fsc_corr_pick_q;
-  reg [ANG_TAG_W-1:0] fsc_corr_pick_tag;
-  reg fsc_corr_pick;
-
-  reg [SYM-1:0] fsc_corr_accept_c;
-
-  always @(*) begin
-    for (k = 0; k < SYM; k = k + 1) begin
-      fsc_corr_accept_c[k] = fsc_corr_valid_m3[k] && !fsc_corr_zero_m3[k]
-            && (fsc_corr_lhs_m3[34*k+:34] > {2'b00, fsc_corr_rhs_m3[32*k+:32]});
-    end
-  end
-
-  always @(posedge clk) begin
-    fsc_corr_tag_m4 <= fsc_corr_tag_m3;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fsc_corr_valid_n1  <= {SYM{1'b0}};
-      fsc_corr_valid_n2  <= {SYM{1'b0}};
-      fsc_corr_valid_m1  <= {SYM{1'b0}};
-      fsc_corr_valid_m2  <= {SYM{1'b0}};
-      fsc_corr_valid_m3  <= {SYM{1'b0}};
-      fsc_corr_valid_m4  <= {SYM{1'b0}};
-      fsc_corr_accept_m4 <= {SYM{1'b0}};
-    end else begin
-      fsc_corr_valid_n1  <= fsc_corr_valid_n0;
-      fsc_corr_valid_n2  <= fsc_corr_valid_n1;
-      fsc_corr_valid_m1  <= fsc_corr_valid_n2;
-      fsc_corr_valid_m2  <= fsc_corr_valid_m1;
-      fsc_corr_valid_m3  <= fsc_corr_valid_m2;
-      fsc_corr_valid_m4  <= fsc_corr_valid_m3;
-      fsc_corr_accept_m4 <= fsc_corr_accept_c;
-    end
-  end
-
-  // Send the first accepted window of a clock to the angle CORDIC
-  always @(*) begin
-    fsc_corr_pick = 1'b0;
-    fsc_corr_pick_i = 16'd0;
-    fsc_corr_pick_q = 16'd0;
-    fsc_corr_pick_tag = {ANG_TAG_W{1'b0}};
-    for (k = SYM - 1; k >= 0; k = k - 1) begin
-      if (fsc_corr_valid_m3[k] && !fsc_corr_zero_m3[k]
-          && (fsc_corr_lhs_m3[34*k+:34] > {2'b00, fsc_corr_rhs_m3[32*k+:32]})) begin
-        fsc_corr_pick = 1'b1;
-        fsc_corr_pick_i = fsc_corr_cni_m3[16*k+:16];
-        fsc_corr_pick_q = fsc_corr_cnq_m3[16*k+:16];
-        fsc_corr_pick_tag = fsc_corr_tag_m3[TAG_W*k+:ANG_TAG_W];
-      end
-    end
-  end
-
-  // The CORDIC grows a 16-bit input by less than two bits, so its 19-bit datapath gives the
-  // same angle as a wider one
-  pkd_fsc_vec #(
-      .W_IN (16),
-      .TAG_W(ANG_TAG_W)
-  ) u_vec (
+  // Test the windows and pick an accepted one for its angle
+  pkd_fsc_det #(
+      .SYM(SYM),
+      .TAG_W(TAG_W),
+      .ANG_TAG_W(ANG_TAG_W),
+      .SUM_W(SUM_W)
+  ) u_det (
       .clk(clk),
       .rst_n(rst_n),
-      .fsc_vec_valid(fsc_corr_pick),
-      .fsc_vec_x(fsc_corr_pick_i),
-      .fsc_vec_y(fsc_corr_pick_q),
-      .fsc_vec_tag(fsc_corr_pick_tag),
-      .fsc_vec_out_valid(fsc_corr_ang_valid),
-      .fsc_vec_angle(fsc_corr_ang),
-      .fsc_vec_out_tag(fsc_corr_ang_tag)
+      .fsc_det_valid_n0(fsc_corr_valid_n0),
+      .fsc_det_ci_n0(fsc_corr_ci_n0),
+      .fsc_det_cq_n0(fsc_corr_cq_n0),
+      .fsc_det_e_n0(fsc_corr_e_n0),
+      .fsc_det_tag_n0(fsc_corr_tag_n0),
+      .fsc_det_frac(fsc_corr_frac),
+      .fsc_det_res_valid(fsc_corr_res_valid),
+      .fsc_det_res_accept(fsc_corr_res_accept),
+      .fsc_det_res_tag(fsc_corr_res_tag),
+      .fsc_det_pick_valid(fsc_corr_pick_valid),
+      .fsc_det_pick_i(fsc_corr_pick_i),
+      .fsc_det_pick_q(fsc_corr_pick_q),
+      .fsc_det_pick_tag(fsc_corr_pick_tag)
   );
-
-  assign fsc_corr_res_valid = fsc_corr_valid_m4;
-  assign fsc_corr_res_accept = fsc_corr_accept_m4;
-  assign fsc_corr_res_tag = fsc_corr_tag_m4;
 
 endmodule

@@ -31,16 +31,24 @@ localparam integer PKD_FSC_FINE_UW_LSB = 32 * 4 + 26;
 localparam integer PKD_FSC_FINE_UW_W = 2;
 localparam integer PKD_FSC_FINE_PILOT_LSB = 32 * 4 + 28;
 localparam integer PKD_FSC_FINE_PILOT_W = 2;
+localparam integer PKD_FSC_REF_HOLD_LSB = 32 * 4 + 30;
+localparam integer PKD_FSC_REF_HOLD_W = 1;
 localparam integer PKD_FSC_FRAME_LEN_LSB = 32 * 5 + 0;
 localparam integer PKD_FSC_FRAME_LEN_W = 16;
 localparam integer PKD_FSC_PILOT_LEN_LSB = 32 * 5 + 16;
 localparam integer PKD_FSC_PILOT_LEN_W = 8;
+localparam integer PKD_FSC_REF_GUARD_LSB = 32 * 5 + 24;
+localparam integer PKD_FSC_REF_GUARD_W = 8;
 localparam integer PKD_FSC_PILOT_SPACING_LSB = 32 * 6 + 0;
 localparam integer PKD_FSC_PILOT_SPACING_W = 16;
 localparam integer PKD_FSC_ACCEPT_FRAC_LSB = 32 * 7 + 0;
 localparam integer PKD_FSC_ACCEPT_FRAC_W = 16;
 localparam integer PKD_FSC_CORR_SHIFT_LSB = 32 * 7 + 16;
 localparam integer PKD_FSC_CORR_SHIFT_W = 4;
+
+// Front-end loop hold over the reference symbols
+localparam integer PKD_FSC_REF_LEAD_LSB = 32 * 7 + 20;
+localparam integer PKD_FSC_REF_LEAD_W = 12;
 
 // Carrier loop
 localparam integer PKD_FSC_CAR_KP_LSB = 32 * 8 + 0;
@@ -62,7 +70,7 @@ localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_RESET = {
   32'h1000_6000,
   32'h0007_4000,
   32'h0000_0200,
-  32'h0010_0800,
+  32'h0810_0800,
   32'h1303_2340,
   32'h0000_0000,
   32'h0000_0000,
@@ -72,10 +80,10 @@ localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_RESET = {
 localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_MASK = {
   32'h0FFF_FFFF,
   32'hFFFF_FFFF,
-  32'h000F_FFFF,
+  32'hFFFF_FFFF,
   32'h0000_FFFF,
-  32'h00FF_FFFF,
-  32'h3F0F_FFFF,
+  32'hFFFF_FFFF,
+  32'h7F0F_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,

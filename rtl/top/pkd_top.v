@@ -258,6 +258,7 @@ module pkd_top #(
   wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
   wire [32*FSC_STAT_N-1:0] fsc_stat;
   wire fsc_frame_safe;
+  wire fsc_ref_hold;
   wire fsc_frame_start;
   wire fsc_frame_page;
   wire fsc_frame_untaken;
@@ -591,6 +592,7 @@ module pkd_top #(
       .reg_fe_ctl    (reg_fe_ctl),
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
       .reg_dec_stages(reg_dec_cfg[PKD_DEC_STAGES_LSB+:PKD_DEC_STAGES_W]),
+      .fsc_ref_hold  (fsc_ref_hold),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
@@ -696,6 +698,7 @@ module pkd_top #(
       .reg_frame_page     (reg_frame_page),
       .reg_cmt_frame      (reg_cmt_frame),
       .fsc_frame_safe     (fsc_frame_safe),
+      .fsc_ref_hold       (fsc_ref_hold),
       .fsc_frame_start    (fsc_frame_start),
       .fsc_frame_page     (fsc_frame_page),
       .fsc_nvar           (fsc_nvar),

@@ -104,6 +104,47 @@ def front_delay(stages):
     return delay
 
 
+# Lead of the front-end loop hold
+# The matched filter's full-rate latency is the one mf_stream measures, and a block holds 128 new
+# samples. The hold reaches the loop stage 4 clocks after the flywheel position it was formed from.
+MF_FULL_CLOCKS = {1: 510, 4: 174}
+MF_SLOT_CLOCKS = {1: 128, 4: 32}
+MF_BLOCK = 128
+REF_GUARD = 8
+HOLD_PATH_CLOCKS = 4
+STR_CLOCKS = 15
+STR_SAMPLES = 1.5
+HB_SAMPLES = 7
+HB_CLOCKS = 5
+
+
+def hold_lead(lanes, sps, stages, frame_len):
+    """REF_LEAD for sps ADC samples per symbol, the lead of the frame unit's flywheel over the front
+    end's loop stage in symbols, reduced modulo the frame length.
+
+    The clocks are the hold path, the front-end output register, the halfband stages and the output
+    register of decimation, the matched filter, timing recovery and the frame unit's input register.
+    The samples are the centre taps of the halfband stages, of the matched filter and of the Farrow
+    interpolator, in ADC samples.
+    """
+    used = dec.effective_stages(stages)
+    rate = lanes / float(1 << used)
+    mf_clocks = MF_FULL_CLOCKS[lanes]
+    if used:
+        mf_clocks += MF_BLOCK / rate - MF_BLOCK / lanes + MF_SLOT_CLOCKS[lanes] / 2
+    clocks = HOLD_PATH_CLOCKS + 1 + HB_CLOCKS * used + 1 + mf_clocks + STR_CLOCKS + 1
+    samples = HB_SAMPLES * ((1 << used) - 1) + (MF_DELAY + STR_SAMPLES) * (1 << used)
+    lead = clocks * lanes / sps + samples / sps
+    return int(round(lead)) % frame_len
+
+
+def hold_guard(lanes, sps, stages):
+    """REF_GUARD for a rate, the reset value plus half a filter slot when blocks wait for one."""
+    if not dec.effective_stages(stages):
+        return REF_GUARD
+    return min(REF_GUARD + int(np.ceil(MF_SLOT_CLOCKS[lanes] / 2 * lanes / sps)), 255)
+
+
 # Timing, behavioural
 
 def strobe_times(symbols, period, offset, lead_symbols, delay=0):

@@ -274,8 +274,11 @@ class FrontEnd:
         return dropout
 
     # One valid group
-    def step(self, adc_i, adc_q):
+    def step(self, adc_i, adc_q, hold=False):
         """Take one group of ADC codes and return the output group and event counts.
+
+        hold is the frame unit's reference hold as seen by this group at the loop stage. It stops the
+        DC and IQ updates of the group and leaves the AGC running.
 
         Returns (out_i, out_q, out_tag, events) with events a dict of clip, impulse and dropout counts.
         """
@@ -372,10 +375,10 @@ class FrontEnd:
             out_tag.append(bool(tag))
             loop_terms.append((y_i, y_q, z_i, z_q, power))
         self.tag_act = any(out_tag)
-        self._update_loops(loop_terms, self.tag_act, k_a)
+        self._update_loops(loop_terms, self.tag_act, k_a, hold)
         return out_i, out_q, out_tag, events
 
-    def _update_loops(self, terms, tagged, k_a):
+    def _update_loops(self, terms, tagged, k_a, hold=False):
         cfg = self.cfg
         if not tagged:
             sum_y_i = sum(item[0] for item in terms)
@@ -386,10 +389,10 @@ class FrontEnd:
                           for item in terms)
             dc_shift = self.shift("DC_SHIFT")
             iq_shift = self.shift("IQ_SHIFT")
-            if not self.dc_freeze:
+            if not self.dc_freeze and not hold:
                 self.dc_i = sat_s32(self.dc_i + ((sum_y_i << 16) >> dc_shift))
                 self.dc_q = sat_s32(self.dc_q + ((sum_y_q << 16) >> dc_shift))
-            if not self.iq_freeze:
+            if not self.iq_freeze and not hold:
                 self.iq_phase = sat_s32(self.iq_phase - (sum_cross >> iq_shift))
                 self.iq_gain = sat_s32(self.iq_gain - (sum_diff >> iq_shift))
             if not self.agc_freeze:
@@ -403,8 +406,8 @@ class FrontEnd:
         if not tagged or self.relearn_act:
             self.agc_pwr = sat_u32(self.agc_pwr + ((mean - self.agc_pwr) >> self.shift("PWR_SHIFT")))
 
-    def run_groups(self, adc_i, adc_q):
-        """Run a block of groups, arrays of shape (groups, lanes)."""
+    def run_groups(self, adc_i, adc_q, hold=None):
+        """Run a block of groups, arrays of shape (groups, lanes), with an optional hold per group."""
         adc_i = np.asarray(adc_i, dtype=np.int64).reshape(-1, self.lanes)
         adc_q = np.asarray(adc_q, dtype=np.int64).reshape(-1, self.lanes)
         out_i = np.zeros(adc_i.shape, np.int64)
@@ -412,7 +415,8 @@ class FrontEnd:
         out_tag = np.zeros(adc_i.shape, bool)
         events = np.zeros((adc_i.shape[0], 3), np.int64)
         for group in range(adc_i.shape[0]):
-            values_i, values_q, tags, counts = self.step(adc_i[group], adc_q[group])
+            held = bool(hold[group]) if hold is not None else False
+            values_i, values_q, tags, counts = self.step(adc_i[group], adc_q[group], held)
             out_i[group] = values_i
             out_q[group] = values_q
             out_tag[group] = tags

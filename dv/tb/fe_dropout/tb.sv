@@ -50,6 +50,7 @@ module tb_fe_dropout #(
       .reg_fe_ctl    (reg_fe_ctl),
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
       .reg_dec_stages('0),
+      .fsc_ref_hold  (1'b0),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),

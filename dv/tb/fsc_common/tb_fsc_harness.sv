@@ -42,10 +42,13 @@ module tb_fsc_harness #(
   logic [DMAP_W-1:0] reg_dmap_cfg_p1 = PKD_DMAP_CFG_RESET;
   logic reg_frame_page = 1'b0;
   logic reg_cmt_frame = 1'b0;
-  // A commit of the stimulus, and whether it also moves PILOT_SPACING by one
+  // A commit of the stimulus, and whether it also moves PILOT_SPACING by one, or with
+  // +uw_len_toggle=N takes UW_LEN down by N and back on alternate commits. A UW_LEN commit
+  // made in lock waits for the next safe frame start, as the register block holds it.
   bit cmt_req = 1'b0;
   bit cmt_layout = 1'b0;
   logic [CFG_W-1:0] cfg_bump = '0;
+  int uw_len_toggle = 0;
   logic fsc_frame_safe;
   logic fsc_frame_start;
   logic fsc_frame_page;
@@ -227,10 +230,21 @@ module tb_fsc_harness #(
   // Flip the frame page at the next safe frame start in lock, as a FRAME commit does
   int flip_requests = 0;
   int flips_done = 0;
+  bit len_pending = 1'b0;
+  bit len_now;
 
   always @(posedge clk) begin
     reg_cmt_frame <= 1'b0;
-    if (cmt_req) begin
+    len_now = len_pending || (cmt_req && cmt_layout && uw_len_toggle != 0);
+    if (len_now && (fsc_stat[1:0] != PKD_FSC_STATE_LOCK || fsc_frame_safe)) begin
+      len_pending <= 1'b0;
+      reg_cmt_frame <= 1'b1;
+      cfg_bump <= (cfg_bump == '0) ? -(CFG_W'(uw_len_toggle) << PKD_FSC_UW_LEN_LSB) : '0;
+      $fwrite(ev_fd, "%0d commit 1\n", cycle);
+      $display("clock %0d: FRAME commit with a UW_LEN change", cycle);
+    end else if (len_now) begin
+      len_pending <= 1'b1;
+    end else if (cmt_req) begin
       reg_cmt_frame <= 1'b1;
       if (cmt_layout) cfg_bump <= cfg_bump + (CFG_W'(1) << PKD_FSC_PILOT_SPACING_LSB);
       $fwrite(ev_fd, "%0d commit %0d\n", cycle, cmt_layout);
@@ -355,6 +369,7 @@ module tb_fsc_harness #(
     void'($value$plusargs("untaken_from=%d", untaken_from));
     void'($value$plusargs("untaken_frames=%d", untaken_frames));
     void'($value$plusargs("untaken_delay=%d", untaken_delay));
+    void'($value$plusargs("uw_len_toggle=%d", uw_len_toggle));
     read_cfg();
     out_fd = $fopen("out.txt", "w");
     ev_fd  = $fopen("events.txt", "w");

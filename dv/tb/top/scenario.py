@@ -30,6 +30,7 @@ A_STR_CTL = 0x0900
 A_FSC_FORMAT = 0x0A10
 A_FSC_LAYOUT = 0x0A14
 A_FSC_SPACING = 0x0A18
+A_FSC_ACCEPT = 0x0A1C
 A_FSC_CARRIER = 0x0A24
 A_SEQ_WORD0 = 0x0C00
 A_SEQ_CTL = 0x0D00
@@ -172,8 +173,13 @@ def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, sli
 
     script.say("FRAME group: frame of %d symbols, page and mode table" % fmt.frame_len)
     script.rmw(A_FSC_FORMAT, 0xFFF, fmt.uw_len | (fmt.hdr_rep << 8))
-    script.wr(A_FSC_LAYOUT, fmt.frame_len | (fmt.pilot_len << 16))
+    lead = chain.hold_lead(lanes, sps, stages, fmt.frame_len)
+    guard = chain.hold_guard(lanes, sps, stages)
+    script.wr(A_FSC_LAYOUT, fmt.frame_len | (fmt.pilot_len << 16) | (guard << 24))
     script.wr(A_FSC_SPACING, fmt.pilot_spacing)
+    script.say("front-end loop hold over the reference symbols, lead %d, guard %d" % (lead, guard))
+    script.rmw(A_FSC_FORMAT, 1 << 30, 1 << 30)
+    script.rmw(A_FSC_ACCEPT, 0xFFF00000, lead << 20)
     script.rmw(A_FSC_CARRIER, 0x0F000000, QSHIFT << 24)
     write_page(script, page)
     script.commit(FRAME)

@@ -1,0 +1,32 @@
+// Front-end loop hold of the frame sync unit
+
+module tb_fsc_hold;
+
+  parameter integer LANES = 4;
+
+  tb_fsc_harness #(.LANES(LANES)) u_harness ();
+
+endmodule
+
+// Flywheel, lock state and hold of every clock
+module pkd_fsc_hold_dump (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] fsc_state,
+    input logic [15:0] fsc_pos_reg,
+    input logic fsc_ref_hold
+);
+  integer fd;
+  initial fd = $fopen("hold.txt", "w");
+  always @(posedge clk) begin
+    if (rst_n) $fwrite(fd, "%0d %0d %0d\n", fsc_state, fsc_pos_reg, fsc_ref_hold);
+  end
+endmodule
+
+bind pkd_fsc pkd_fsc_hold_dump u_hold_dump (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fsc_state   (fsc_state),
+    .fsc_pos_reg (fsc_pos_reg),
+    .fsc_ref_hold(fsc_ref_hold)
+);

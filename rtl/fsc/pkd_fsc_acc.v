@@ -1,0 +1,549 @@
+// Carrier loop block sums
+
+module pkd_fsc_acc (
+    clk,
+    rst_n,
+    fsc_acc_cnt,
+    fsc_acc_i,
+    fsc_acc_q,
+    fsc_acc_tag,
+    fsc_acc_mid,
+    fsc_acc_type,
+    fsc_acc_info,
+    fsc_acc_lock,
+    fsc_acc_pilot_len,
+    fsc_acc_quiet,
+    fsc_acc_freq_step,
+    fsc_acc_su_i,
+    fsc_acc_su_q,
+    fsc_acc_s1_i,
+    fsc_acc_s1_q,
+    fsc_acc_s2_i,
+    fsc_acc_s2_q,
+    fsc_acc_sp_i,
+    fsc_acc_sp_q,
+    fsc_acc_sh_i,
+    fsc_acc_sh_q,
+    fsc_acc_su_ok,
+    fsc_acc_sf_ok,
+    fsc_acc_sp_ok,
+    fsc_acc_sp_use,
+    fsc_acc_sp_par,
+    fsc_acc_snap_lock,
+    fsc_acc_uw_snap_v,
+    fsc_acc_pil_snap_v,
+    fsc_acc_hdr_snap_v,
+    fsc_acc_su_fresh,
+    fsc_acc_sh_seen,
+    fsc_acc_sh_tag
+);
+
+  parameter integer LANES = 4;
+
+  // The shared definitions are used only in part here
+  // verilator lint_off UNUSEDPARAM
+  `include "pkd_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer CNT_W = $clog2(LANES + 1);
+  localparam integer INFO_W = 8;
+  localparam integer ACC_W = 24;
+  localparam integer INFO_SYNC = 0;
+  localparam integer INFO_LAST = 1;
+  localparam integer INFO_H1 = 2;
+  localparam integer INFO_H2 = 3;
+  localparam integer INFO_SIGN = 4;
+  localparam integer INFO_HBIT = 5;
+  localparam integer INFO_STEP = 7;
+  localparam [3:0] QUIET_MIN = 4'd14;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CNT_W-1:0] fsc_acc_cnt;
+  input wire [LANES*16-1:0] fsc_acc_i;
+  input wire [LANES*16-1:0] fsc_acc_q;
+  input wire [LANES-1:0] fsc_acc_tag;
+  input wire [LANES-1:0] fsc_acc_mid;
+  input wire [2*LANES-1:0] fsc_acc_type;
+  input wire [LANES*INFO_W-1:0] fsc_acc_info;
+  input wire fsc_acc_lock;
+  input wire [7:0] fsc_acc_pilot_len;
+  input wire [3:0] fsc_acc_quiet;
+  input wire fsc_acc_freq_step;
+  output reg signed [ACC_W-1:0] fsc_acc_su_i;
+  output reg signed [ACC_W-1:0] fsc_acc_su_q;
+  output reg signed [ACC_W-1:0] fsc_acc_s1_i;
+  output reg signed [ACC_W-1:0] fsc_acc_s1_q;
+  output reg signed [ACC_W-1:0] fsc_acc_s2_i;
+  output reg signed [ACC_W-1:0] fsc_acc_s2_q;
+  output reg signed [ACC_W-1:0] fsc_acc_sp_i;
+  output reg signed [ACC_W-1:0] fsc_acc_sp_q;
+  output reg [4*ACC_W-1:0] fsc_acc_sh_i;
+  output reg [4*ACC_W-1:0] fsc_acc_sh_q;
+  output reg fsc_acc_su_ok;
+  output reg fsc_acc_sf_ok;
+  output reg fsc_acc_sp_ok;
+  output reg fsc_acc_sp_use;
+  output reg fsc_acc_sp_par;
+  output reg fsc_acc_snap_lock;
+  output reg fsc_acc_uw_snap_v;
+  output reg fsc_acc_pil_snap_v;
+  output reg fsc_acc_hdr_snap_v;
+  output reg fsc_acc_su_fresh;
+  output reg [3:0] fsc_acc_sh_seen;
+  output reg [3:0] fsc_acc_sh_tag;
+
+  integer l;
+  integer b;
+
+  // Classify the on-time items of the clock
+  reg [LANES-1:0] fsc_acc_on;
+  reg fsc_acc_unsync;
+
+  always @(*) begin
+    fsc_acc_unsync = 1'b0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      fsc_acc_on[l] = (l < fsc_acc_cnt) && !fsc_acc_mid[l] && fsc_acc_info[INFO_W*l+INFO_SYNC];
+      if ((l < fsc_acc_cnt) && !fsc_acc_mid[l] && !fsc_acc_info[INFO_W*l+INFO_SYNC]) begin
+        fsc_acc_unsync = 1'b1;
+      end
+    end
+  end
+
+  // Add lanes in a balanced tree
+  function [ACC_W-1:0] lane_sum;
+    input [LANES*ACC_W-1:0] v;
+    reg [LANES*ACC_W-1:0] t;
+    integer w;
+    integer i;
+    begin
+      t = v;
+      for (w = 1; w < LANES; w = w * 2) begin
+        for (i = 0; i + w < LANES; i = i + 2 * w) begin
+          t[ACC_W*i+:ACC_W] = t[ACC_W*i+:ACC_W] + t[ACC_W*(i+w)+:ACC_W];
+        end
+      end
+      lane_sum = t[ACC_W-1:0];
+    end
+  endfunction
+
+  function [2:0] lane_count;
+    input [LANES-1:0] v;
+    integer i;
+    begin
+      lane_count = 3'd0;
+      for (i = 0; i < LANES; i = i + 1) begin
+        lane_count = lane_count + {2'd0, v[i]};
+      end
+    end
+  endfunction
+
+  // Mask each lane's contribution to each block
+  reg [LANES*ACC_W-1:0] fsc_acc_m_uw_i;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_uw_q;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_h1_i;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_h1_q;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_h2_i;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_h2_q;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_pil_i;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_pil_q;
+  reg [4*LANES*ACC_W-1:0] fsc_acc_m_hdr_i;
+  reg [4*LANES*ACC_W-1:0] fsc_acc_m_hdr_q;
+  reg [LANES-1:0] fsc_acc_b_uw;
+  reg [LANES-1:0] fsc_acc_b_h1;
+  reg [LANES-1:0] fsc_acc_b_h2;
+  reg [LANES-1:0] fsc_acc_b_pil;
+  reg [3:0] fsc_acc_b_hdr;
+  reg [3:0] fsc_acc_b_hdr_tag;
+  reg signed [ACC_W-1:0] fsc_acc_yi;
+  reg signed [ACC_W-1:0] fsc_acc_yq;
+  reg [1:0] fsc_acc_hb;
+  reg fsc_acc_use;
+
+  always @(*) begin
+    fsc_acc_m_hdr_i = {4 * LANES * ACC_W{1'b0}};
+    fsc_acc_m_hdr_q = {4 * LANES * ACC_W{1'b0}};
+    fsc_acc_b_hdr = 4'b0000;
+    fsc_acc_b_hdr_tag = 4'b0000;
+    for (l = 0; l < LANES; l = l + 1) begin
+      fsc_acc_yi = {{(ACC_W - 16) {fsc_acc_i[16*l+15]}}, fsc_acc_i[16*l+:16]};
+      fsc_acc_yq = {{(ACC_W - 16) {fsc_acc_q[16*l+15]}}, fsc_acc_q[16*l+:16]};
+      fsc_acc_hb = fsc_acc_info[INFO_W*l+INFO_HBIT+:2];
+      fsc_acc_use = fsc_acc_on[l] && !fsc_acc_tag[l];
+      fsc_acc_b_uw[l] = fsc_acc_use && (fsc_acc_type[2*l+:2] == PKD_TYPE_UW);
+      fsc_acc_b_h1[l] = fsc_acc_b_uw[l] && fsc_acc_info[INFO_W*l+INFO_H1];
+      fsc_acc_b_h2[l] = fsc_acc_b_uw[l] && fsc_acc_info[INFO_W*l+INFO_H2];
+      fsc_acc_b_pil[l] = fsc_acc_use && (fsc_acc_type[2*l+:2] == PKD_TYPE_PILOT);
+      fsc_acc_m_pil_i[ACC_W*l+:ACC_W] = fsc_acc_b_pil[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_pil_q[ACC_W*l+:ACC_W] = fsc_acc_b_pil[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+      if (fsc_acc_use && (fsc_acc_type[2*l+:2] == PKD_TYPE_HDR)) begin
+        fsc_acc_m_hdr_i[ACC_W*(LANES*fsc_acc_hb+l)+:ACC_W] = fsc_acc_yi;
+        fsc_acc_m_hdr_q[ACC_W*(LANES*fsc_acc_hb+l)+:ACC_W] = fsc_acc_yq;
+        fsc_acc_b_hdr[fsc_acc_hb] = 1'b1;
+      end
+      if (fsc_acc_on[l] && fsc_acc_tag[l] && (fsc_acc_type[2*l+:2] == PKD_TYPE_HDR)) begin
+        fsc_acc_b_hdr_tag[fsc_acc_hb] = 1'b1;
+      end
+      if (fsc_acc_info[INFO_W*l+INFO_SIGN]) begin
+        fsc_acc_yi = -fsc_acc_yi;
+        fsc_acc_yq = -fsc_acc_yq;
+      end
+      fsc_acc_m_uw_i[ACC_W*l+:ACC_W] = fsc_acc_b_uw[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_uw_q[ACC_W*l+:ACC_W] = fsc_acc_b_uw[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+      fsc_acc_m_h1_i[ACC_W*l+:ACC_W] = fsc_acc_b_h1[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_h1_q[ACC_W*l+:ACC_W] = fsc_acc_b_h1[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+      fsc_acc_m_h2_i[ACC_W*l+:ACC_W] = fsc_acc_b_h2[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_h2_q[ACC_W*l+:ACC_W] = fsc_acc_b_h2[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+    end
+  end
+
+  // Register the sums of the clock per block
+  reg signed [ACC_W-1:0] fsc_acc_c_uw_i;
+  reg signed [ACC_W-1:0] fsc_acc_c_uw_q;
+  reg signed [ACC_W-1:0] fsc_acc_c_h1_i;
+  reg signed [ACC_W-1:0] fsc_acc_c_h1_q;
+  reg signed [ACC_W-1:0] fsc_acc_c_h2_i;
+  reg signed [ACC_W-1:0] fsc_acc_c_h2_q;
+  reg signed [ACC_W-1:0] fsc_acc_c_pil_i;
+  reg signed [ACC_W-1:0] fsc_acc_c_pil_q;
+  reg [4*ACC_W-1:0] fsc_acc_c_hdr_i;
+  reg [4*ACC_W-1:0] fsc_acc_c_hdr_q;
+  reg [2:0] fsc_acc_n_uw;
+  reg [2:0] fsc_acc_n_h1;
+  reg [2:0] fsc_acc_n_h2;
+  reg [2:0] fsc_acc_n_pil;
+  reg [3:0] fsc_acc_c_hdr_seen;
+  reg [3:0] fsc_acc_c_hdr_tag;
+
+  always @(posedge clk) begin
+    fsc_acc_c_hdr_seen <= fsc_acc_b_hdr;
+    fsc_acc_c_hdr_tag <= fsc_acc_b_hdr_tag;
+    fsc_acc_c_uw_i <= lane_sum(fsc_acc_m_uw_i);
+    fsc_acc_c_uw_q <= lane_sum(fsc_acc_m_uw_q);
+    fsc_acc_c_h1_i <= lane_sum(fsc_acc_m_h1_i);
+    fsc_acc_c_h1_q <= lane_sum(fsc_acc_m_h1_q);
+    fsc_acc_c_h2_i <= lane_sum(fsc_acc_m_h2_i);
+    fsc_acc_c_h2_q <= lane_sum(fsc_acc_m_h2_q);
+    fsc_acc_c_pil_i <= lane_sum(fsc_acc_m_pil_i);
+    fsc_acc_c_pil_q <= lane_sum(fsc_acc_m_pil_q);
+    for (b = 0; b < 4; b = b + 1) begin
+      fsc_acc_c_hdr_i[ACC_W*b+:ACC_W] <= lane_sum(fsc_acc_m_hdr_i[LANES*ACC_W*b+:LANES*ACC_W]);
+      fsc_acc_c_hdr_q[ACC_W*b+:ACC_W] <= lane_sum(fsc_acc_m_hdr_q[LANES*ACC_W*b+:LANES*ACC_W]);
+    end
+    fsc_acc_n_uw  <= lane_count(fsc_acc_b_uw);
+    fsc_acc_n_h1  <= lane_count(fsc_acc_b_h1);
+    fsc_acc_n_h2  <= lane_count(fsc_acc_b_h2);
+    fsc_acc_n_pil <= lane_count(fsc_acc_b_pil);
+  end
+
+  // Note a phase step inside the unique word, which would bias the half-word slope
+  reg fsc_acc_uw_par;
+  reg fsc_acc_uw_have;
+  reg fsc_acc_uw_mixed;
+  reg fsc_acc_par_run;
+  reg fsc_acc_have_run;
+  reg fsc_acc_mixed_run;
+
+  always @(*) begin
+    fsc_acc_par_run   = fsc_acc_uw_par;
+    fsc_acc_have_run  = fsc_acc_uw_have;
+    fsc_acc_mixed_run = fsc_acc_uw_mixed;
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (fsc_acc_on[l] && (fsc_acc_type[2*l+:2] == PKD_TYPE_UW)) begin
+        if (fsc_acc_have_run && (fsc_acc_par_run != fsc_acc_info[INFO_W*l+INFO_STEP])) begin
+          fsc_acc_mixed_run = 1'b1;
+        end
+        fsc_acc_par_run  = fsc_acc_info[INFO_W*l+INFO_STEP];
+        fsc_acc_have_run = 1'b1;
+      end
+    end
+  end
+
+  // Note the step parity of each pilot block and whether the loop frequency changed under it
+  reg fsc_acc_pil_par;
+  reg fsc_acc_pil_have;
+  reg fsc_acc_pil_bad;
+  reg fsc_acc_pil_par_run;
+  reg fsc_acc_pil_have_run;
+  reg fsc_acc_pil_bad_run;
+
+  always @(*) begin
+    fsc_acc_pil_par_run  = fsc_acc_pil_par;
+    fsc_acc_pil_have_run = fsc_acc_pil_have;
+    fsc_acc_pil_bad_run  = fsc_acc_pil_bad;
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (fsc_acc_on[l] && (fsc_acc_type[2*l+:2] == PKD_TYPE_PILOT)) begin
+        if ((fsc_acc_pil_have_run && (fsc_acc_pil_par_run != fsc_acc_info[INFO_W*l+INFO_STEP]))
+            || (fsc_acc_quiet < QUIET_MIN)) begin
+          fsc_acc_pil_bad_run = 1'b1;
+        end
+        fsc_acc_pil_par_run  = fsc_acc_info[INFO_W*l+INFO_STEP];
+        fsc_acc_pil_have_run = 1'b1;
+      end
+    end
+  end
+
+  // Close a block on its last symbol or on a symbol of another kind
+  reg [2:0] fsc_acc_open;
+  reg [2:0] fsc_acc_open_run;
+  reg [2:0] fsc_acc_close;
+  reg [1:0] fsc_acc_ty;
+
+  always @(*) begin
+    fsc_acc_open_run = fsc_acc_open;
+    fsc_acc_close = 3'b000;
+    for (l = 0; l < LANES; l = l + 1) begin
+      fsc_acc_ty = fsc_acc_type[2*l+:2];
+      if (fsc_acc_on[l]) begin
+        for (b = 0; b < 3; b = b + 1) begin
+          if (fsc_acc_ty == b[1:0]) begin
+            fsc_acc_open_run[b] = 1'b1;
+            if (fsc_acc_info[INFO_W*l+INFO_LAST]) begin
+              fsc_acc_close[b] = 1'b1;
+            end
+          end else if (fsc_acc_open_run[b]) begin
+            fsc_acc_close[b] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Register the block decisions beside the sums
+  reg [2:0] fsc_acc_close_b;
+  reg fsc_acc_unsync_b;
+  reg fsc_acc_mixed_b;
+  reg fsc_acc_lock_b;
+  reg fsc_acc_pil_par_b;
+  reg fsc_acc_pil_bad_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_acc_close_b <= 3'b000;
+      fsc_acc_unsync_b <= 1'b0;
+      fsc_acc_mixed_b <= 1'b0;
+      fsc_acc_lock_b <= 1'b0;
+      fsc_acc_pil_par_b <= 1'b0;
+      fsc_acc_pil_bad_b <= 1'b0;
+    end else begin
+      fsc_acc_close_b <= fsc_acc_close;
+      fsc_acc_unsync_b <= fsc_acc_unsync;
+      fsc_acc_mixed_b <= fsc_acc_mixed_run;
+      fsc_acc_lock_b <= fsc_acc_lock;
+      fsc_acc_pil_par_b <= fsc_acc_pil_par_run;
+      fsc_acc_pil_bad_b <= fsc_acc_pil_bad_run;
+    end
+  end
+
+  // Hold the running sums
+  reg signed [ACC_W-1:0] fsc_acc_a_uw_i;
+  reg signed [ACC_W-1:0] fsc_acc_a_uw_q;
+  reg signed [ACC_W-1:0] fsc_acc_a_h1_i;
+  reg signed [ACC_W-1:0] fsc_acc_a_h1_q;
+  reg signed [ACC_W-1:0] fsc_acc_a_h2_i;
+  reg signed [ACC_W-1:0] fsc_acc_a_h2_q;
+  reg signed [ACC_W-1:0] fsc_acc_a_pil_i;
+  reg signed [ACC_W-1:0] fsc_acc_a_pil_q;
+  reg [4*ACC_W-1:0] fsc_acc_a_hdr_i;
+  reg [4*ACC_W-1:0] fsc_acc_a_hdr_q;
+  reg [7:0] fsc_acc_k_uw;
+  reg [7:0] fsc_acc_k_h1;
+  reg [7:0] fsc_acc_k_h2;
+  reg [7:0] fsc_acc_k_pil;
+  reg [4*ACC_W-1:0] fsc_acc_s_hdr_i;
+  reg [4*ACC_W-1:0] fsc_acc_s_hdr_q;
+
+  always @(*) begin
+    for (b = 0; b < 4; b = b + 1) begin
+      fsc_acc_s_hdr_i[ACC_W*b+:ACC_W] = fsc_acc_a_hdr_i[ACC_W*b+:ACC_W] + fsc_acc_c_hdr_i[ACC_W*b+:ACC_W];
+      fsc_acc_s_hdr_q[ACC_W*b+:ACC_W] = fsc_acc_a_hdr_q[ACC_W*b+:ACC_W] + fsc_acc_c_hdr_q[ACC_W*b+:ACC_W];
+    end
+  end
+
+  // Snapshots of closed blocks
+
+  always @(posedge clk) begin
+    if (fsc_acc_close_b[0]) begin
+      fsc_acc_su_i <= fsc_acc_a_uw_i + fsc_acc_c_uw_i;
+      fsc_acc_su_q <= fsc_acc_a_uw_q + fsc_acc_c_uw_q;
+      fsc_acc_s1_i <= fsc_acc_a_h1_i + fsc_acc_c_h1_i;
+      fsc_acc_s1_q <= fsc_acc_a_h1_q + fsc_acc_c_h1_q;
+      fsc_acc_s2_i <= fsc_acc_a_h2_i + fsc_acc_c_h2_i;
+      fsc_acc_s2_q <= fsc_acc_a_h2_q + fsc_acc_c_h2_q;
+    end
+    if (fsc_acc_close_b[2]) begin
+      fsc_acc_sp_i <= fsc_acc_a_pil_i + fsc_acc_c_pil_i;
+      fsc_acc_sp_q <= fsc_acc_a_pil_q + fsc_acc_c_pil_q;
+    end
+    if (fsc_acc_close_b[1]) begin
+      fsc_acc_sh_i <= fsc_acc_s_hdr_i;
+      fsc_acc_sh_q <= fsc_acc_s_hdr_q;
+    end
+  end
+
+  // Snapshot flags, reset so that a header closed before any unique word has no reference
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_acc_su_ok <= 1'b0;
+      fsc_acc_sf_ok <= 1'b0;
+      fsc_acc_sp_ok <= 1'b0;
+      fsc_acc_sp_use <= 1'b0;
+      fsc_acc_sp_par <= 1'b0;
+      fsc_acc_snap_lock <= 1'b0;
+    end else begin
+      if (fsc_acc_close_b[0]) begin
+        fsc_acc_su_ok <= (fsc_acc_k_uw != 8'd0) || (fsc_acc_n_uw != 3'd0);
+        fsc_acc_sf_ok <= ((fsc_acc_k_h1 != 8'd0) || (fsc_acc_n_h1 != 3'd0))
+            && ((fsc_acc_k_h2 != 8'd0) || (fsc_acc_n_h2 != 3'd0)) && !fsc_acc_mixed_b;
+      end
+      if (fsc_acc_close_b[2]) begin
+        fsc_acc_sp_ok <= (fsc_acc_k_pil != 8'd0) || (fsc_acc_n_pil != 3'd0);
+        fsc_acc_sp_use <= (({1'b0, fsc_acc_k_pil} + {6'd0, fsc_acc_n_pil}) == {1'b0, fsc_acc_pilot_len})
+            && !fsc_acc_pil_bad_b;
+        fsc_acc_sp_par <= fsc_acc_pil_par_b;
+      end
+      if (fsc_acc_close_b[0] || fsc_acc_close_b[2]) begin
+        fsc_acc_snap_lock <= fsc_acc_lock_b;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_acc_open <= 3'b000;
+      fsc_acc_a_uw_i <= {ACC_W{1'b0}};
+      fsc_acc_a_uw_q <= {ACC_W{1'b0}};
+      fsc_acc_a_h1_i <= {ACC_W{1'b0}};
+      fsc_acc_a_h1_q <= {ACC_W{1'b0}};
+      fsc_acc_a_h2_i <= {ACC_W{1'b0}};
+      fsc_acc_a_h2_q <= {ACC_W{1'b0}};
+      fsc_acc_a_pil_i <= {ACC_W{1'b0}};
+      fsc_acc_a_pil_q <= {ACC_W{1'b0}};
+      fsc_acc_a_hdr_i <= {4 * ACC_W{1'b0}};
+      fsc_acc_a_hdr_q <= {4 * ACC_W{1'b0}};
+      fsc_acc_k_uw <= 8'd0;
+      fsc_acc_k_h1 <= 8'd0;
+      fsc_acc_k_h2 <= 8'd0;
+      fsc_acc_k_pil <= 8'd0;
+      fsc_acc_uw_snap_v <= 1'b0;
+      fsc_acc_pil_snap_v <= 1'b0;
+      fsc_acc_hdr_snap_v <= 1'b0;
+      fsc_acc_uw_par <= 1'b0;
+      fsc_acc_uw_have <= 1'b0;
+      fsc_acc_uw_mixed <= 1'b0;
+      fsc_acc_pil_par <= 1'b0;
+      fsc_acc_pil_have <= 1'b0;
+      fsc_acc_pil_bad <= 1'b0;
+    end else begin
+      if (fsc_acc_unsync || fsc_acc_close[2]) begin
+        fsc_acc_pil_par  <= 1'b0;
+        fsc_acc_pil_have <= 1'b0;
+        fsc_acc_pil_bad  <= 1'b0;
+      end else begin
+        fsc_acc_pil_par  <= fsc_acc_pil_par_run;
+        fsc_acc_pil_have <= fsc_acc_pil_have_run;
+        fsc_acc_pil_bad  <= fsc_acc_pil_bad_run;
+      end
+      fsc_acc_uw_snap_v <= fsc_acc_close_b[0] && !fsc_acc_unsync_b;
+      if (fsc_acc_unsync || fsc_acc_close[0]) begin
+        fsc_acc_uw_par   <= 1'b0;
+        fsc_acc_uw_have  <= 1'b0;
+        fsc_acc_uw_mixed <= 1'b0;
+      end else begin
+        fsc_acc_uw_par   <= fsc_acc_par_run;
+        fsc_acc_uw_have  <= fsc_acc_have_run;
+        fsc_acc_uw_mixed <= fsc_acc_mixed_run;
+      end
+      fsc_acc_hdr_snap_v <= fsc_acc_close_b[1] && !fsc_acc_unsync_b;
+      fsc_acc_pil_snap_v <= fsc_acc_close_b[2] && !fsc_acc_unsync_b;
+      if (fsc_acc_unsync_b) begin
+        fsc_acc_open <= 3'b000;
+      end else begin
+        fsc_acc_open <= fsc_acc_open_run & ~fsc_acc_close;
+      end
+      if (fsc_acc_unsync_b || fsc_acc_close_b[0]) begin
+        fsc_acc_a_uw_i <= {ACC_W{1'b0}};
+        fsc_acc_a_uw_q <= {ACC_W{1'b0}};
+        fsc_acc_a_h1_i <= {ACC_W{1'b0}};
+        fsc_acc_a_h1_q <= {ACC_W{1'b0}};
+        fsc_acc_a_h2_i <= {ACC_W{1'b0}};
+        fsc_acc_a_h2_q <= {ACC_W{1'b0}};
+        fsc_acc_k_uw   <= 8'd0;
+        fsc_acc_k_h1   <= 8'd0;
+        fsc_acc_k_h2   <= 8'd0;
+      end else begin
+        fsc_acc_a_uw_i <= fsc_acc_a_uw_i + fsc_acc_c_uw_i;
+        fsc_acc_a_uw_q <= fsc_acc_a_uw_q + fsc_acc_c_uw_q;
+        fsc_acc_a_h1_i <= fsc_acc_a_h1_i + fsc_acc_c_h1_i;
+        fsc_acc_a_h1_q <= fsc_acc_a_h1_q + fsc_acc_c_h1_q;
+        fsc_acc_a_h2_i <= fsc_acc_a_h2_i + fsc_acc_c_h2_i;
+        fsc_acc_a_h2_q <= fsc_acc_a_h2_q + fsc_acc_c_h2_q;
+        fsc_acc_k_uw   <= fsc_acc_k_uw + {5'd0, fsc_acc_n_uw};
+        fsc_acc_k_h1   <= fsc_acc_k_h1 + {5'd0, fsc_acc_n_h1};
+        fsc_acc_k_h2   <= fsc_acc_k_h2 + {5'd0, fsc_acc_n_h2};
+      end
+      if (fsc_acc_unsync_b || fsc_acc_close_b[1]) begin
+        fsc_acc_a_hdr_i <= {4 * ACC_W{1'b0}};
+        fsc_acc_a_hdr_q <= {4 * ACC_W{1'b0}};
+      end else begin
+        fsc_acc_a_hdr_i <= fsc_acc_s_hdr_i;
+        fsc_acc_a_hdr_q <= fsc_acc_s_hdr_q;
+      end
+      if (fsc_acc_unsync_b || fsc_acc_close_b[2]) begin
+        fsc_acc_a_pil_i <= {ACC_W{1'b0}};
+        fsc_acc_a_pil_q <= {ACC_W{1'b0}};
+        fsc_acc_k_pil   <= 8'd0;
+      end else begin
+        fsc_acc_a_pil_i <= fsc_acc_a_pil_i + fsc_acc_c_pil_i;
+        fsc_acc_a_pil_q <= fsc_acc_a_pil_q + fsc_acc_c_pil_q;
+        fsc_acc_k_pil   <= fsc_acc_k_pil + {5'd0, fsc_acc_n_pil};
+      end
+    end
+  end
+
+  // Note whether every symbol of the unique word saw the current loop frequency
+  reg fsc_acc_uw_fresh;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_acc_uw_fresh <= 1'b0;
+      fsc_acc_su_fresh <= 1'b0;
+    end else begin
+      if (fsc_acc_freq_step) begin
+        fsc_acc_uw_fresh <= 1'b0;
+      end else if (fsc_acc_open_run[0] && !fsc_acc_open[0]) begin
+        fsc_acc_uw_fresh <= (fsc_acc_quiet >= QUIET_MIN);
+      end
+      if (fsc_acc_close_b[0]) begin
+        fsc_acc_su_fresh <= fsc_acc_uw_fresh;
+      end
+    end
+  end
+
+  // Note the header bits whose symbols all carried an erasure tag. A bit without any symbol (the
+  // header of the frame that acquires, cut by the acquisition) is not counted as erased.
+  reg [3:0] fsc_acc_a_hdr_seen;
+  reg [3:0] fsc_acc_a_hdr_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_acc_a_hdr_seen <= 4'b0000;
+      fsc_acc_sh_seen <= 4'b0000;
+      fsc_acc_a_hdr_tag <= 4'b0000;
+      fsc_acc_sh_tag <= 4'b0000;
+    end else begin
+      if (fsc_acc_unsync_b || fsc_acc_close_b[1]) begin
+        fsc_acc_a_hdr_seen <= 4'b0000;
+        fsc_acc_a_hdr_tag  <= 4'b0000;
+      end else begin
+        fsc_acc_a_hdr_seen <= fsc_acc_a_hdr_seen | fsc_acc_c_hdr_seen;
+        fsc_acc_a_hdr_tag  <= fsc_acc_a_hdr_tag | fsc_acc_c_hdr_tag;
+      end
+      if (fsc_acc_close_b[1]) begin
+        fsc_acc_sh_seen <= fsc_acc_a_hdr_seen | fsc_acc_c_hdr_seen;
+        fsc_acc_sh_tag  <= fsc_acc_a_hdr_tag | fsc_acc_c_hdr_tag;
+      end
+    end
+  end
+
+endmodule
