@@ -14,12 +14,15 @@ set_output_delay $io_delay -clock clk [all_outputs]
 
 # Give most of the period to the receiver of a port that its driver takes straight from a flip-flop
 # These are the reg_* buses of the register block, the sequencer's seq_primary_now (reg_seq_primary
-# at the scratchpad) and the scratchpad's replay state. The driver then has to meet the
+# at the scratchpad) and offered tag count, the engine's drain header and the scratchpad's replay
+# state. The driver then has to meet the
 # complementary output delay, and timing.tcl counts every cell other than an inverter or a buffer
 # between such an output and its flip-flop.
-set flop_inputs [get_ports -quiet -filter "direction == input" {reg_* spad_src_hold spad_src_run}]
+set flop_inputs [get_ports -quiet -filter "direction == input" \
+    {reg_* seq_tag_cnt* mxe_drn_valid mxe_drn_row* mxe_drn_job* spad_src_hold spad_src_run}]
 set flop_outputs [get_ports -quiet -filter "direction == output" \
-    {reg_* seq_primary_now spad_src_hold spad_src_run}]
+    {reg_* seq_primary_now seq_tag_cnt* mxe_drn_valid mxe_drn_row* mxe_drn_job* spad_src_hold
+     spad_src_run}]
 if {[llength $flop_inputs] > 0} {
   set_input_delay $flop_delay -clock clk $flop_inputs
 }

@@ -277,6 +277,8 @@ module pkd_seq_tag (
   reg [ENT_W-1:0] head_ent;
   wire [OQ_AW:0] seq_pop_n = {{(OQ_AW + 1 - CNT_W) {1'b0}}, pp_tag_pop};
   wire [OQ_AW:0] seq_push_n = {{(OQ_AW - CNT_W) {1'b0}}, emit_n};
+  wire [OQ_AW:0] seq_oq_cnt_next = seq_oq_cnt + seq_push_n - seq_pop_n;
+  reg [CNT_W-1:0] seq_tag_cnt_r;
 
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -298,11 +300,24 @@ module pkd_seq_tag (
     end else begin
       seq_oq_wr  <= seq_oq_wr + seq_push_n[OQ_AW-1:0];
       seq_oq_rd  <= seq_oq_rd + seq_pop_n[OQ_AW-1:0];
-      seq_oq_cnt <= seq_oq_cnt + seq_push_n - seq_pop_n;
+      seq_oq_cnt <= seq_oq_cnt_next;
     end
   end
 
-  assign seq_tag_cnt = (seq_oq_cnt >= OQ_LANES) ? CNT_LANES[CNT_W-1:0] : seq_oq_cnt[CNT_W-1:0];
+  // Register the offered tag count from the next fill, so the port is a flip-flop and its value
+  // still equals the saturated fill of the same clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tag_cnt_r <= {CNT_W{1'b0}};
+    end else if (seq_clr) begin
+      seq_tag_cnt_r <= {CNT_W{1'b0}};
+    end else begin
+      seq_tag_cnt_r <= (seq_oq_cnt_next >= OQ_LANES) ? CNT_LANES[CNT_W-1:0] :
+          seq_oq_cnt_next[CNT_W-1:0];
+    end
+  end
+
+  assign seq_tag_cnt = seq_tag_cnt_r;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
