@@ -127,6 +127,12 @@ driver, because such a port has no driver logic for the half-period budget to co
    * - ``spad_src_hold``, ``spad_src_run``
      - ``spad``, registers of ``pkd_spad``
      - ``seq``
+   * - ``seq_tag_cnt``
+     - ``seq``, a register of ``pkd_seq_tag`` loaded with the saturated next fill of the tag queue
+     - ``pp``
+   * - ``mxe_drn_valid``, ``mxe_drn_row``, ``mxe_drn_job``
+     - ``mxe``, the drain header registers of ``pkd_mxe_ctl``
+     - ``pp``
 
 The SDC selects them by name, so an input port whose name begins with ``reg_`` must be wired to one of these
 register outputs at the top level, and a new port belongs in the list only when its driver is a register.
@@ -366,18 +372,21 @@ bound for the slack after layout. The boundary WNS is the slack of the worst por
 ``syn/boundary.sdc`` with the port budgets of the Timing section, and depth counts the cells of a path. The
 engine (``mxe``) is at 8 x 2 in both tables.
 
-Several units were changing while the runs were made, so the rows do not all come from one tree. The Run
-column gives the source of each row:
+The rows do not all come from one run. The Run column gives the source of each row:
 
-- ``new`` rows were synthesized again for these tables with ``make synth-<unit>-<build>`` and timed against
-  the current SDC files. The ``seq`` and ``regs`` rows are of their current RTL.
-- ``re-timed`` rows come from the netlist of the previous ``make synth`` run, timed again against the current
-  SDC files with ``make synth-sta``. The RTL of the unit can have changed since that run.
-- ``earlier`` rows keep the figures of the previous tables. Their netlists were not timed again, so they
-  have no boundary figure under the current budgets.
+- ``new`` rows were synthesized with ``make synth-<unit>-<build>``, or their netlists timed again with
+  ``make synth-sta``, against the current SDC files.
+- ``re-timed`` rows come from the netlist of an older run timed against an earlier version of the boundary
+  SDC. The ``dec`` RTL is unchanged since, and the large ``dmap`` row predates its input register slice.
+- ``earlier`` rows keep the figures of a previous run. Their netlists were not timed again, so they have no
+  boundary figure under the current budgets.
 
-Treat the rows of ``dmap``, ``spad``, ``pp``, ``mf``, ``fsc``, ``fe`` and ``str`` as estimates, because their
-RTL changed after these runs.
+The ``new`` rows of ``fe``, ``mf``, ``dmap``, ``spad``, ``pp`` and ``seq`` in the small build and of ``spad`` in
+the large build are of the current RTL, and so are those of ``dec``, ``regs`` and ``mxe``, whose RTL has not
+changed since. The ``fsc`` rows predate one gate of the front-end hold qualifier (the timing lock term). The
+rows of ``str`` in both builds, of ``fe`` and ``seq`` in the large build predate the latest changes of those
+units (the timing loop gains, the front-end loop hold and the registered tag count), so treat them as
+estimates.
 
 Small build (``LANES`` = 1):
 
@@ -394,14 +403,14 @@ Small build (``LANES`` = 1):
      - Worst boundary path (start, end, depth)
      - Run
    * - fe
-     - 42,618
-     - 5,514
-     - 831
+     - 43,812
+     - 5,666
+     - 1,084
      - 0
-     - ``reg_fe_cfg[52]``, ``u_loop.fe_imp_thr[35]$_DFF_PN1_/D``, 34 cells
-     - 1,085
-     - ``u_loop.fe_agc_gain_state[30]$_DFFE_PN0P_/QN``, ``fe_stat[158]``, 8 cells
-     - re-timed
+     - ``reg_fe_cfg[90]``, ``fe_drop_acc[27]$_DFFE_PP_/D``, 32 cells
+     - 1,054
+     - ``u_loop.fe_agc_gain_state[31]$_DFFE_PN0P_/QN``, ``fe_stat[159]``, 8 cells
+     - new
    * - dec
      - 26,904
      - 4,127
@@ -412,14 +421,14 @@ Small build (``LANES`` = 1):
      - ``fe_smp_i[0]``, ``g_stage[0].u_hb.g_out[0].g_part[0].pair0_s1[15]$_DFF_P_/D``, 18 cells
      - re-timed
    * - mf
-     - 109,943
-     - 18,943
-     - 1,503
+     - 99,458
+     - 16,943
+     - 1,288
      - 0
-     - ``u_ifft.u_t6.g_path[0].u_ccm.g_w32.mf_xb_hi_s2[0]$_SDFF_PN0_/Q``, ``u_ifft.u_t6.g_path[0].u_ccm.mf_y_s3[33]$_DFF_P_/D``, 33 cells
-     - not timed
-     -
-     - earlier
+     - ``u_ifft.u_t6.g_path[1].u_ccm.g_w32.mf_oct_s1[4]$_DFF_P_/Q``, ``u_ifft.u_t6.g_path[1].u_ccm.g_w32.mf_ys_s2[15]$_DFF_P_/D``, 35 cells
+     - 1,060
+     - ``u_ifft.u_s1.mf_pos_out[1]$_DFF_PN0_/QN``, ``mf_evt_ovf[0]``, 11 cells
+     - new
    * - str
      - 35,803
      - 5,057
@@ -430,14 +439,14 @@ Small build (``LANES`` = 1):
      - ``u_lock.str_spread_mid[0]$_DFFE_PN0P_/QN``, ``str_stat[96]``, 4 cells
      - new
    * - dmap
-     - 94,262
-     - 12,368
-     - 1,257
+     - 89,226
+     - 11,471
+     - 1,279
      - 0
-     - ``reg_dmap_cfg_p1[164]``, ``u_nvar.dmap_quot_d2[2][23]$_DFF_P_/D``, 28 cells
-     - -383
-     - ``pp_eq_desc[1]``, ``dmap_eq_ready``, 9 cells
-     - re-timed
+     - ``reg_dmap_cfg_p0[165]``, ``u_nvar.dmap_quot_d2[0][22]$_DFF_P_/D``, 26 cells
+     - 674
+     - ``fsc_desc_tab[255]``, ``u_pack.dmap_eq_ready$_DFF_PN0_/D``, 23 cells
+     - new
    * - regs
      - 28,834
      - 4,219
@@ -448,41 +457,41 @@ Small build (``LANES`` = 1):
      - ``u_commit.reg_frame_page$_DFFE_PN0P_/QN``, ``reg_frame_page``, 4 cells
      - new
    * - spad
-     - 101,130
-     - 26,203
-     - 1,312
+     - 54,963
+     - 20,248
+     - 1,322
      - 0
-     - ``reg_spad_cfg[65]``, ``u_cap.spad_cap_seq[24]$_DFFE_PN0P_/D``, 23 cells
-     - -57
-     - ``dmap_eq_ready``, ``spad_eq_ready``, 2 cells
-     - re-timed
+     - ``reg_spad_cfg[64]``, ``u_cap.u_pack.spad_cap_seq[30]$_DFFE_PN0P_/D``, 22 cells
+     - 157
+     - ``spad_src_run$_DFFE_PN0P_/QN``, ``spad_src_run``, 2 cells
+     - new
    * - mxe
      - 48,096
      - 6,101
      - 1,693
      - 0
      - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
-     - 756
-     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
-     - re-timed
+     - 175
+     - ``u_ctl.mxe_drn_row[1]$_DFF_PN0_/QN``, ``mxe_drn_row[1]``, 1 cells
+     - new
    * - pp
-     - 77,113
-     - 9,992
-     - 1,188
+     - 76,809
+     - 9,969
+     - 1,108
      - 0
-     - ``mxe_drn_acc_i[0]``, ``g_lane[0].u_rq_i.pp_sum_s4[30]$_DFF_P_/D``, 28 cells
-     - -116
-     - ``mxe_drn_valid``, ``pp_idle``, 3 cells
-     - re-timed
+     - ``mxe_drn_acc_i[96]``, ``g_lane[3].u_rq_i.pp_sum_s4[32]$_DFF_P_/D``, 31 cells
+     - 170
+     - ``mxe_drn_acc_i[96]``, ``g_lane[3].u_rq_i.pp_sum_s4[32]$_DFF_P_/D``, 31 cells
+     - new
    * - fsc
-     - 133,094
-     - 18,401
-     - 1,059
+     - 118,733
+     - 16,378
+     - 1,058
      - 0
-     - ``u_car.fsc_car_err_u1[0]$_DFF_P_/Q``, ``u_car.fsc_car_quiet[0]$_DFFE_PN1P_/D``, 41 cells
-     - 719
-     - ``fsc_pos_reg[2]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 16 cells
-     - re-timed
+     - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``u_pos.fsc_phase_reg[28]$_DFF_PN0_/D``, 43 cells
+     - 778
+     - ``u_pos.fsc_cnt_s0$_DFF_PN0_/QN``, ``fsc_frame_safe``, 14 cells
+     - new
    * - seq
      - 67,597
      - 10,600
@@ -589,14 +598,14 @@ Large build (``LANES`` = 4):
      -
      - earlier
    * - fsc
-     - 218,196
-     - 30,132
-     - 521
+     - 200,252
+     - 27,285
+     - 599
      - 0
-     - ``fsc_pos_reg[6]$_DFF_PN0_/QN``, ``fsc_phase_reg[31]$_DFF_PN0_/D``, 53 cells
-     - 123
-     - ``fsc_frame_len_r[3]$_DFF_P_/Q``, ``fsc_frame_safe``, 29 cells
-     - re-timed
+     - ``u_pos.fsc_cnt_s0[1]$_DFF_PN0_/QN``, ``u_pos.fsc_phase_reg[30]$_DFF_PN0_/D``, 54 cells
+     - 113
+     - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 31 cells
+     - new
    * - seq
      - 85,716
      - 19,977
@@ -616,53 +625,60 @@ in the large build has the deepest path, 53 cells from the position counter into
 521 ps to spare. Depth counts cells, and a ripple adder bit is two of them, which is why paths of 30 to 50 cells
 still fit. Layout adds wire and clock-tree delay that these figures leave out.
 
-Two configuration paths that failed the half-period budget now meet the boundary run. In ``seq`` the input
-stage derived its run and position tests from ``reg_fsc_cfg`` in the clock that used them, -623 ps in the large
-build. It now takes the frame layout from registers (see the sequencer design), and its worst boundary path is
-the output ``seq_primary_now`` with 178 ps. The ``reg_fe_cfg`` path of ``fe`` into the impulse threshold, -106 ps
-in the small build, meets the clock under the flip-flop port rule, which leaves it 2,812.5 ps. ``regs`` meets
-the 90 % output delay on all 2,615 of its flip-flop driven outputs with at least 42 ps, the slowest being ``reg_frame_page``, which also fans out inside the block and so has a buffer tree.
-
-These units still fail the boundary budget and must register the named port before the whole top can meet the
-clock:
+Every port path that failed the half-period budget in the previous tables now meets the boundary run in the
+units timed again:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Build
-     - Slack (ps)
-     - Path
-     - Cause
-   * - ``dmap``
-     - small and large
+     - Path that failed
+     - Slack before (ps)
+     - Change
+     - Boundary WNS now (ps)
+   * - ``seq`` large
+     - ``reg_fsc_cfg`` to ``u_in.seq_data_run``, 45 cells
+     - -623
+     - the input stage takes the frame layout from registers (see the sequencer design)
+     - 178
+   * - ``dmap`` small and large
+     - ``pp_eq_desc`` to ``dmap_eq_ready``
      - -383 and -434
-     - ``pp_eq_desc`` to ``dmap_eq_ready``, 9 and 12 cells
-     - ``dmap_eq_ready`` looks up the pending bit of the incoming descriptor in the descriptor table, so ready
-       depends on the data and the valid of the same clock
-   * - ``spad``
-     - small
-     - -57
-     - ``dmap_eq_ready`` to ``spad_eq_ready``, 2 cells
-     - ``spad_eq_ready`` passes ``dmap_eq_ready`` through a multiplexer, and a path from an input port to an
-       output port has no budget left under the half-period split
-   * - ``pp``
-     - small
+     - a two-entry register slice at the input, and the pending-descriptor wait decided on the slice head
+     - 674 (small), large not run
+   * - ``spad`` small
+     - ``reg_spad_cfg`` and ``dmap_eq_ready`` to ``spad_eq_ready``
+     - -542
+     - a register slice on the equalized-symbol stream, so ``spad_eq_ready`` and ``spad_eq_valid`` are
+       flip-flops
+     - 157 (small), 152 (large)
+   * - ``pp`` small
+     - ``mxe_drn_valid`` to ``pp_idle``, then ``seq_tag_cnt`` to ``pp_tag_pop`` and ``mxe_drn_job`` to
+       ``pp_par_rd_bank``
      - -117
-     - ``mxe_drn_valid`` to ``pp_idle``, 3 cells
-     - ``pp_idle`` is formed from the input valid, and any input-to-output path has no budget left
+     - ``pp_idle`` is a register, ``seq_tag_cnt`` is a register in ``seq``, and the drain header of ``mxe`` is
+       budgeted as flip-flop driven
+     - 170
+   * - ``fe`` small
+     - ``reg_fe_cfg`` to the impulse threshold, then ``DC_SHIFT`` to the dropout reference
+     - -106
+     - both factors of the threshold product and the reference shift are registered
+     - 1,054
 
-Note that these ready paths chain at the top. ``pp_eq_desc`` and ``pp_eq_valid`` reach ``dmap_eq_ready``, which
-``spad`` passes on as ``spad_eq_ready`` to the output buffer of ``pp``, so the whole path crosses three units in one
-clock. These rows come from re-timed netlists, which predate the latest RTL of the three units. The large
-build's ``spad``, synthesized again on its later RTL, meets the boundary budget with 152 ps.
+The ready path that crossed ``pp``, ``spad`` and ``dmap`` in one clock is now broken by the register slices in
+``spad`` and ``dmap``, so each unit's ready is a flip-flop. ``regs`` meets the 90 % output delay on all 2,615 of
+its flip-flop driven outputs with at least 42 ps, the slowest being ``reg_frame_page``, which also fans out
+inside the block and so has a buffer tree, and ``mxe`` meets it on its 57 drain header outputs with 175 ps.
+The large build's ``dmap``, ``pp`` and ``mf`` and the small build's ``mf`` breakdown were not timed again, so
+their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 133,094, ``mf`` 109,943 (earlier run), ``spad`` 101,130, ``dmap`` 94,262, ``pp`` 77,113,
-  ``seq`` 67,597, ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 42,618.
-- Large build: ``mf`` 504,180 (earlier run), ``dmap`` 303,780, ``pp`` 300,528 (earlier run), ``fsc`` 218,196,
-  ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe`` 48,096 at the reduced 8 x 2 array.
+- Small build: ``fsc`` 118,733, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,597, ``spad`` 54,963,
+  ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 43,812.
+- Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``dmap`` 303,780 and ``pp`` 300,528
+  (earlier runs), ``fsc`` 200,252, ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
+  48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.
 

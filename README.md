@@ -15,11 +15,11 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 
 | Unit | Module | Features |
 |---|---|---|
-| Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples, and the AGC relearns its estimate when tagging lasts past a programmed time |
+| Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples, DC and IQ loops also over the frame's reference symbols while locked, and the AGC relearns its estimate when tagging lasts past a programmed time |
 | Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
 | Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
-| Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs |
-| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR |
+| Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs |
+| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots |
 | Inference sequencer | `pkd_seq` | Slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, input capture and memory-sourced windows |
 | Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
 | Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers, the two-batch output buffer with per-bank column writes for mixed batches |
@@ -50,12 +50,12 @@ make lint elab test
 refuse any latch, combinational loop, undriven or multiply driven net, and `make test` builds and runs every
 self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core. Runs of tests that share
 a bench, sources and build share one compiled model, a test with `cases` in its `test.cfg` runs each case
-as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized. `python3 dv/run_tests.py
-NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. The tools are Verilator 5.052, slang, Yosys
-with `read_slang`, Python 3 with NumPy, SciPy, onnx and onnxruntime (`dv/requirements.txt`). `bash .ci/run`
-installs the Python packages and runs the test command. On a clean clone with 8 cores it took 17 minutes
-(137 test runs on about 100 compiled models), over the 10-minute aim. The longest single run is the 10 Mbaud
-case of `top_range` in the large build (349 s), so the time is set by the number of compiled models.
+as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized (`doc/verification.rst`).
+`python3 dv/run_tests.py NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. The tools are
+Verilator 5.052, ccache, slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy, onnx and onnxruntime
+(`dv/requirements.txt`). `bash .ci/run` installs ccache and the Python packages when they are missing and
+runs `make lint elab` beside `make test`. On a clean clone with an empty `HOME` and 8 cores it took
+9 min 12 s, of which `make test` took 549 s for 143 test runs on 104 compiled models.
 
 The top-level tests run the whole chain from ADC vectors to the LLR port with the AXI4 memory and FEC models,
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
@@ -95,8 +95,10 @@ seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, 
 | Reference network schedule (48 inputs, layers 32, 32, 16) | 224 cycles per two batches | 224 cycles, also with capture on | `seq_sched`, `spad_cap_sched` |
 | Mixed batch of the reference pair | 112 + 48 cycles per batch | 320 cycles per two batches | `seq_mixed` |
 | Timing lock, 2.13 to 8 samples per symbol, -100 and +100 ppm | within 4,096 symbols | 2,049 to 2,082 symbols | `str_track` |
-| RMS timing error after lock | at most 0.02 symbol | 0.003 to 0.016 symbol | `str_track` |
-| Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.20 (small) and 2.61 (large) times the largest value on noise, acquisition 2.25 and 2.45, hold 5.05 and 3.40, lock within 3,338 symbols | `str_lock` |
+| RMS timing error after lock | at most 0.02 symbol | 0.004 to 0.015 symbol | `str_track` |
+| Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.12 (small) and 2.43 (large) times the largest value on noise, acquisition 2.30 and 2.46, hold 6.04 and 4.17, lock within 2,312 symbols | `str_lock` |
+| Timing lock at roll-off 0.05 and 10 dB, 8PSK at 3, 16APSK at 2.13, 32APSK at 2.13 and 4 samples per symbol | lock held at reset thresholds | every case in the large build, every case but 32APSK at 4 samples per symbol in the small build | `str_lock_low_rolloff` |
+| Exactly 2 samples per symbol at 640 Mbaud, skips and inserts at window boundaries at 300 Mbaud (large) and 80 Mbaud (small), no carrier offset, front-end loop hold on | every drop marked, every slip repaired in order, no unerased wrong decision around a slip | drops marked, every injected skip and insert repaired with some on window boundaries, no unerased wrong decision around them | `top_corner` |
 | Slip mark placement, injected skips and inserts at 2.13 to 8 samples per symbol | within the reset `SLIP_ERASE` of 2 | 0 or -1 items off, +2 and -2 on the 30-symbol insert ramps, no unerased wrong decision on any ramp | `str_events` |
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
@@ -114,38 +116,34 @@ A line and a reason each. This is the one list of unbuilt features, unmet or unm
 failures and known weaknesses.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
-- `top_corner` (large build only): 4 data symbols of one 32APSK frame of the slip part are decided as a
-  neighbouring point of the same ring. The cause is the front end, not the slips or the carrier loop. With
-  no carrier offset the DC and IQ loops settle on the real-valued unique word, header and pilots (24% of
-  this format's symbols) at an IQ gain of about 1.18 and phase -0.15, which leaves an image near -20 dB and
-  a DC offset near -22 dB, so the symbols reach the frame unit at 17 to 20 dB MER against a 35 dB channel.
-  The small build has the same impairment with no symbol that close to a boundary. With a carrier offset
-  of 0.002 turn per symbol the test passes. Slip marks, repairs and erasures are right in both builds.
-- `str_lock_low_rolloff`: at roll-off 0.05 and 10 dB Es/N0 the Gardner loop wanders by 0.1 to 0.27 symbol
-  rms on 16APSK and 32APSK, because the detector slope falls with the roll-off while its noise does not.
-  8PSK passes.
+- `str_lock_low_rolloff` (small build only): at roll-off 0.05 and 10 dB the small build loses lock once on
+  32APSK at 4 samples per symbol. Its timing sits 0.25 to 0.35 symbol late from about symbol 500 to 4,600,
+  lock is declared there and lost once. The large build passes on the same waveform, and the cause is not
+  found. The other cases pass since the timing loop switches from acquisition to tracking gains at lock.
 
 Sign-off steps not done yet:
 - Coverage and mutation runs are not set up, and `make formal` runs outside CI. The slip-repair proof
-  (`seq_in`) is bounded at 30 clocks, and the large build's repair stage, the window store and the tag
+  (`seq_in`) is bounded at 30 clocks, and after the sequencer's input stage change it ran past its 300 s
+  limit at step 23 on a loaded machine (it reached depth 30 in 25 minutes with the limit raised, which is
+  not a pass of the target), and the large build's repair stage, the window store and the tag
   queue are not proved. The bank-load wait (DR-8) is proved in batches (the bank is free once each batch
   slot has closed four batches after the request). Its clock bound, about 960 clocks with the reference
   network and no output stall, is computed, not proved or measured, and there is no bound while the output
   buffer is held full.
 - `make synth` times every unit before placement, with an ideal clock and no wires, and every unit meets
-  3,125 ps. Against half-period port budgets (`syn/boundary.sdc`), which a path between two units needs,
-  five units fail and need registered ports before the top can meet the clock: `dmap` (`pp_eq_desc` to
-  `dmap_eq_ready`, -383 and -434 ps), `spad` small (`reg_spad_cfg` to `spad_eq_ready`, -542), `pp` small
-  (`mxe_drn_valid` to `pp_idle`, -117), `seq` large (`reg_fsc_cfg` to the repair stage, -623) and `fe`
-  small (`reg_fe_cfg` to the impulse threshold, -106). The ready path from `pp` through `dmap` and back
-  through `spad` crosses three units in one clock. These figures were measured before the latest area
-  changes, and the large build's `fe`, `dec`, `mf`, `str`, `regs`, `spad`, `mxe` and `pp` and the small
-  build's `mf` and `str` have no boundary figure yet.
-- Most units are over the 40,000-cell unit limit, in the small build `fsc` 130,228, `mf` 109,943, `spad`
-  101,130, `dmap` 88,201, `pp` 77,113, `seq` 67,642, `mxe` 48,096 at 8 x 2 and `fe` 42,618, and more in
-  the large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells
-  with 1,723 ps of slack. Layout (`make pnr`), the fast corner, the whole top and the gate-level run from X
-  are not done.
+  3,125 ps. Against the unit boundary budgets (`syn/boundary.sdc`: half the period on each side of a port,
+  or 10 % and 90 % where the driver is a flip-flop), every unit timed again on its current RTL meets the
+  clock, and the paths that failed in `dmap`, `spad`, `pp`, `seq` and `fe` are registered. The large build's
+  `dmap`, `pp` and `mf` have no figure on their current RTL, and the rows of `str`, large `fe` and large
+  `seq` predate their latest changes. `seq` large keeps 80 ps on a path from the record queue's read pointer,
+  most of it one unbuffered inverter driving 16 RAM macros. The whole top has not been synthesized.
+- Most units are over the 40,000-cell unit limit, in the small build `fsc` 118,733, `mf` 99,458, `dmap`
+  89,226, `pp` 76,809, `seq` 67,597, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
+  large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells
+  with 1,723 ps of slack. Layout (`make pnr`), the fast corner and the gate-level run from X are not done.
+- The filter's W32 twiddle sums about 20 rows of two constant products in one carry-save stage with no
+  carry chain, past the letter of the one-multiply-per-stage budget. It meets the clock with 1,288 ps, and
+  the filter design states it as an exception.
 - The `ram_macro` test does not cover every macro shape that the design's wrappers now use. A hand-run
   simulation on the macro path passed for the filter's shapes, outside `make test`.
 
@@ -182,12 +180,18 @@ Known weaknesses:
   ADC samples per symbol, 16-sample blocks of 32APSK at 128 codes can fall below the reset `DROP_LEVEL`
   (18 of 82,432 blocks at 128 samples per symbol, counted on the model waveform), and `fe_dropout`
   measures the floor only at 2.133 samples per symbol.
-- With no carrier offset, the real-valued unique word, header and pilots bias the DC and IQ loops at every
-  rate (in a simulation of the loop equations with the top-level frame formats the DC settled about 8% of
-  RMS off and the IQ gain 10 to 20% off), because a blind estimate cannot tell these improper symbols from
-  an impairment. Most top-level tests run with zero carrier offset, and `top_corner` fails on it. A fix
-  would gate the loops over the reference symbols from the frame unit. The AGC step
-  bounds are measured at `DEC_STAGES` 0 only.
+- The frame unit holds the front end's DC and IQ loops over the unique word, header and pilots only while
+  both it and timing recovery are locked. Until then the loops run blind and carry the bias of these
+  real-valued symbols at zero carrier offset. The AGC step bounds are measured at `DEC_STAGES` 0 only.
+- The hold's lead (`REF_LEAD`) is a register set from a latency rule, which was checked by hand within one
+  symbol at 300 and 80 Mbaud without decimation only and must be rewritten when the filter or timing
+  latency changes. At rates that use decimation the filter's burst output makes the latency vary across a
+  block, so the hold can fall up to about 15 symbols early against a guard of 9 to 13, and its half-frame
+  limit no longer bounds the held time (design review TR-1 and TR-2). A FRAME commit that changes the
+  layout or the lead is not specified for the hold of the next frame (TR-3).
+- The timing loop's tracking gains halve the proportional gain at lock. At roll-off 0.05 and 10 dB an
+  offset above about 205 ppm is held in acquisition and can slide after lock (TR-4). The supported clock
+  offset range is not stated, and roll-off 0.05 is tested at 100 ppm only.
 - The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
   samples per symbol (two seeds, 0.79 to 0.88 dB over the target), and the banks are trained at that
   back-off only. In the model the gain is 1.67 dB at 1 dB back-off. The training windows come from a
@@ -205,5 +209,5 @@ Known weaknesses:
 - On the merged player one AXI4-Lite read of the frame unit's status took 6 clocks where the old player
   took 5, with the same inputs, which moves one frame of `top_freq` large by a clock. The cause is not
   found.
-- `pkd_fsc_car.v` (884 lines), `pkd_seq_bat.v` (789) and `pkd_fsc_corr.v` (644) are over the 600-line
-  guideline.
+- `pkd_seq.v` (796 lines), `pkd_seq_bat.v` (793) and `pkd_spad.v` (about 740) are over the 600-line
+  guideline. The sequencer's checker and two proofs reach into `pkd_seq_bat` by hierarchical path.
