@@ -493,13 +493,13 @@ Small build (``LANES`` = 1):
      - ``u_pos.fsc_cnt_s0$_DFF_PN0_/QN``, ``fsc_frame_safe``, 14 cells
      - new
    * - seq
-     - 67,597
-     - 10,600
-     - 998
+     - 67,176
+     - 10,562
+     - 1,193
      - 0
-     - ``spad_src_hold``, ``u_in.seq_data_run[13]$_DFF_PN0_/D``, 28 cells
-     - 172
-     - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
+     - ``spad_src_run``, ``u_in.seq_data_run[3]$_DFF_PN0_/D``, 27 cells
+     - 170
+     - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cells
      - new
 
 Large build (``LANES`` = 4):
@@ -668,13 +668,13 @@ units timed again:
 The ready path that crossed ``pp``, ``spad`` and ``dmap`` in one clock is now broken by the register slices in
 ``spad`` and ``dmap``, so each unit's ready is a flip-flop. ``regs`` meets the 90 % output delay on all 2,615 of
 its flip-flop driven outputs with at least 42 ps, the slowest being ``reg_frame_page``, which also fans out
-inside the block and so has a buffer tree, and ``mxe`` meets it on its 57 drain header outputs with 175 ps.
-The large build's ``dmap``, ``pp`` and ``mf`` and the small build's ``mf`` breakdown were not timed again, so
-their boundary figures are open.
+inside the block and so has a buffer tree. ``mxe`` meets it on its 57 drain header outputs with 175 ps, and
+``seq`` on ``seq_primary_now`` and ``seq_tag_cnt`` with 170 ps. The large build's ``dmap``, ``pp`` and ``mf``
+were not timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 118,733, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,597, ``spad`` 54,963,
+- Small build: ``fsc`` 118,733, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 43,812.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``dmap`` 303,780 and ``pp`` 300,528
   (earlier runs), ``fsc`` 200,252, ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
@@ -989,7 +989,7 @@ Sequencer
 This breakdown was taken before the window store moved into RAMs. Half of the sequencer was then its window
 store, whose four banks of 64 x 64 bits (``g_bank[*].u_store``) the wrapper kept as 16,384 flip-flops with their
 read multiplexers. The banks now share two 128 x 64 register files (see RAM instances), which brings the unit to
-the 67,597 cells of the Results table. The erasure stage (``pkd_seq_era``) is nearly all multiplexers, which
+the 67,597 cells of an earlier run. The erasure stage (``pkd_seq_era``) is nearly all multiplexers, which
 select and shift its 384-bit erasure vectors.
 
 Demapper

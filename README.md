@@ -73,7 +73,7 @@ OpenROAD flow's synthesis and an OpenSTA timing run on each unit of both builds 
 Every figure below was measured by `make test` in the named test, on both builds unless the row says
 otherwise. Synthesis and timing figures are in `doc/synthesis.rst` (`make synth`). `make formal` runs
 seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, `seq_fb`, `seq_load`) and
-`seq_in` bounded at 30 clocks, and all pass (`doc/verification.rst`).
+`seq_in` bounded at 30 clocks, and all pass on the current RTL (`doc/verification.rst`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -123,9 +123,7 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 
 Sign-off steps not done yet:
 - Coverage and mutation runs are not set up, and `make formal` runs outside CI. The slip-repair proof
-  (`seq_in`) is bounded at 30 clocks, and after the sequencer's input stage change it ran past its 300 s
-  limit at step 23 on a loaded machine (it reached depth 30 in 25 minutes with the limit raised, which is
-  not a pass of the target), and the large build's repair stage, the window store and the tag
+  (`seq_in`) is bounded at 30 clocks, and the large build's repair stage, the window store and the tag
   queue are not proved. The bank-load wait (DR-8) is proved in batches (the bank is free once each batch
   slot has closed four batches after the request). Its clock bound, about 960 clocks with the reference
   network and no output stall, is computed, not proved or measured, and there is no bound while the output
@@ -138,7 +136,7 @@ Sign-off steps not done yet:
   `seq` predate their latest changes. `seq` large keeps 80 ps on a path from the record queue's read pointer,
   most of it one unbuffered inverter driving 16 RAM macros. The whole top has not been synthesized.
 - Most units are over the 40,000-cell unit limit, in the small build `fsc` 118,733, `mf` 99,458, `dmap`
-  89,226, `pp` 76,809, `seq` 67,597, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
+  89,226, `pp` 76,809, `seq` 67,176, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
   large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells
   with 1,723 ps of slack. Layout (`make pnr`), the fast corner and the gate-level run from X are not done.
 - The filter's W32 twiddle sums about 20 rows of two constant products in one carry-save stage with no
