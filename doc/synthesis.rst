@@ -585,8 +585,8 @@ Large build (``LANES`` = 4):
      - 1,693
      - 0
      - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
-     - 756
-     - ``u_ctl.mxe_job_s0[5]$_DFFE_PN0P_/QN``, ``mxe_job_ready``, 18 cells
+     - 175
+     - ``u_ctl.mxe_drn_row[1]$_DFF_PN0_/QN``, ``mxe_drn_row[1]``, 1 cells
      - new
    * - pp
      - 300,528
