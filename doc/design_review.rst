@@ -222,7 +222,7 @@ below were found. Those marked open are also in the known-issues list of the REA
        ``MISS_N`` frames on a flywheel that has moved by unmarked slips.
      - low
      - The hold is also gated by the registered ``str_lock``.
-     - none yet (``fsc_hold`` keeps ``str_lock`` high)
+     - ``fsc_hold`` (300 clocks without timing lock in frame lock, nothing held there)
    * - TR-6
      - The lead table gave 150 for the small build at 80 Mbaud, where the rule gives 149.375.
      - low

@@ -490,10 +490,10 @@ pulse, or later when a test holds it back.
      - Lock declared in frame 2 after the word in both segments and held to the end, with no miss
    * - ``fsc_hold``
      - 8 frames at 20 dB with ``REF_HOLD`` 1, ``REF_LEAD`` 300 and ``REF_GUARD`` 60, whose ranges cover
-       59% of the frame
+       59% of the frame, and ``str_lock`` low for 300 clocks in frame lock
      - ``fsc_ref_hold`` equals the rule of the interface section, computed in NumPy from the dumped
-       flywheel and state, in every clock (about 4,900 large and 21,000 small), none outside lock, and the
-       budget holds 0.500 to 0.503 of every locked frame
+       flywheel, state and registered timing lock, in every clock (about 5,100 large and 21,300 small),
+       none outside lock or without timing lock, and the budget holds 0.500 to 0.503 of every locked frame
    * - ``fsc_drop``
      - Modes alternating QPSK and 32APSK, frame ends held back for 40 frame starts, which wraps the
        table twice

@@ -13,11 +13,11 @@ from common import REF_GUARD, REF_LEAD  # noqa: E402
 STATE_LOCK = 2
 # Clocks from the flywheel register to the hold output
 LATENCY = 3
-# Clocks after lock in which the pilot block tracker may still be catching up
+# Clocks after each lock in which the pilot block tracker may still be catching up
 CATCH_UP = 8
 
 
-def expected_hold(state, pos, fmt):
+def expected_hold(locked, pos, fmt):
     """The rule applied to every clock, with the per-frame budget."""
     frame_len = fmt.frame_len
     head = fmt.uw_len + 4 * fmt.hdr_rep
@@ -27,14 +27,13 @@ def expected_hold(state, pos, fmt):
     count = 0
     previous = 0
     for clock in range(len(pos)):
-        locked = state[clock] == STATE_LOCK
         q = (int(pos[clock]) + REF_LEAD) % frame_len
         wrap = q < previous
         inside = (q < head + REF_GUARD or q >= frame_len - REF_GUARD or
                   (fmt.pilot_len > 0 and np.any((q >= starts - REF_GUARD) &
                                                 (q < starts + fmt.pilot_len + REF_GUARD))))
-        hold[clock] = locked and count < frame_len // 2 and inside
-        if wrap or not locked:
+        hold[clock] = locked[clock] and count < frame_len // 2 and inside
+        if wrap or not locked[clock]:
             count = 0
         elif hold[clock]:
             count += (q - previous) % (1 << 16)
@@ -47,18 +46,24 @@ def main():
     fmt = fsclib.default_format()
     rows = np.loadtxt(os.path.join(args.out, "hold.txt"), dtype=np.int64, ndmin=2)
     state, pos, hold = rows[:, 0], rows[:, 1], rows[:, 2].astype(bool)
-    print("%d clocks, %d locked, %d held" % (len(rows), int(np.sum(state == STATE_LOCK)),
-                                           int(hold.sum())), flush=True)
+    timing = rows[:, 3].astype(bool)
+    # The hold needs both frame lock and the registered timing lock
+    locked = (state == STATE_LOCK) & timing
+    unlocked_timing = int(np.sum((state == STATE_LOCK) & ~timing))
+    print("%d clocks, %d locked, %d in frame lock without timing lock, %d held" % (
+        len(rows), int(locked.sum()), unlocked_timing, int(hold.sum())), flush=True)
     want = np.zeros(len(rows), bool)
-    want[LATENCY:] = expected_hold(state, pos, fmt)[:-LATENCY]
+    want[LATENCY:] = expected_hold(locked, pos, fmt)[:-LATENCY]
 
-    # Lock must be reached, and nothing held outside it
-    locked = state == STATE_LOCK
+    # Lock must be reached, the timing drop must fall in frame lock, and nothing is held outside lock
     if not locked.any():
         fsclib.fail("never locked")
-    first_lock = int(np.argmax(locked))
+    if unlocked_timing == 0:
+        fsclib.fail("the timing lock drop did not fall in frame lock")
+    rises = np.nonzero(locked & ~np.concatenate([[False], locked[:-1]]))[0]
     late = np.zeros(len(rows), bool)
-    late[first_lock:first_lock + LATENCY + CATCH_UP] = True
+    for rise in rises:
+        late[rise:rise + LATENCY + CATCH_UP] = True
     missed = want & ~hold & ~late
     extra = hold & ~want
     print("clocks differing from the rule: %d missed, %d extra (%d allowed in the catch-up after "

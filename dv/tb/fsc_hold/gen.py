@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Frames in lock with the front-end loop hold enabled and a guard that reaches the hold budget."""
+"""Frames in lock with the front-end loop hold enabled, a guard that reaches the hold budget and a
+stretch without timing lock."""
 
 import os
 import sys
@@ -13,6 +14,8 @@ from common import FRAMES, LEAD, REF_GUARD, REF_LEAD  # noqa: E402
 REF_HOLD_BIT = 30
 REF_GUARD_LSB = 24
 REF_LEAD_LSB = 20
+OP_TIMING_UNLOCK = 4
+TIMING_DROP = 300
 
 
 def main():
@@ -35,6 +38,12 @@ def main():
 
     stream = fsclib.Stream()
     fsclib.add_segment(stream, fmt, [0] * FRAMES, rng, esn0_db=20.0, freq=0.001, lead=LEAD)
+
+    # Drop the timing lock for a stretch of one item per clock while frame sync stays locked
+    start = int(len(stream.i) * 0.6)
+    for index in range(start, start + TIMING_DROP):
+        stream.ops[index] = stream.ops.get(index, 0) | OP_TIMING_UNLOCK
+    print("timing lock low for %d clocks from item %d" % (TIMING_DROP, start), flush=True)
     fsclib.write_stim(args.out, stream, args.lanes, rng)
 
 

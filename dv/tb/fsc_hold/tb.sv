@@ -8,25 +8,29 @@ module tb_fsc_hold;
 
 endmodule
 
-// Flywheel, lock state and hold of every clock
+// Flywheel, lock states and hold of every clock
 module pkd_fsc_hold_dump (
     input logic clk,
     input logic rst_n,
     input logic [1:0] fsc_state,
+    input logic fsc_str_lock_r,
     input logic [15:0] fsc_pos_reg,
     input logic fsc_ref_hold
 );
   integer fd;
   initial fd = $fopen("hold.txt", "w");
   always @(posedge clk) begin
-    if (rst_n) $fwrite(fd, "%0d %0d %0d\n", fsc_state, fsc_pos_reg, fsc_ref_hold);
+    if (rst_n) begin
+      $fwrite(fd, "%0d %0d %0d %0d\n", fsc_state, fsc_pos_reg, fsc_ref_hold, fsc_str_lock_r);
+    end
   end
 endmodule
 
 bind pkd_fsc pkd_fsc_hold_dump u_hold_dump (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fsc_state   (fsc_state),
-    .fsc_pos_reg (fsc_pos_reg),
-    .fsc_ref_hold(fsc_ref_hold)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fsc_state     (fsc_state),
+    .fsc_str_lock_r(fsc_str_lock_r),
+    .fsc_pos_reg   (fsc_pos_reg),
+    .fsc_ref_hold  (fsc_ref_hold)
 );
