@@ -56,9 +56,9 @@ queue and not on a worker, and it starts as soon as the model is built. ``.ci/ru
 elab`` beside ``make test``, because each of the four lint and elaboration steps runs on one core while
 the first models compile.
 
-One run of ``bash .ci/run`` on the 8-core machine, shared with other jobs at a load average of 20 to 35,
-took 1,011 s, of which ``make test`` took 999 s for 137 runs on 98 compiled models (46 runs share 9 of
-them). The CPU time of ``make test`` was spent as follows.
+One run of ``bash .ci/run`` on a clean clone with an empty ``HOME``, on the 8-core machine with one synthesis
+run beside it, took 9 min 12 s, of which ``make test`` took 549 s for 143 runs on 104 compiled models (46 runs
+share 9 of them). The CPU time of ``make test`` was spent as follows.
 
 .. list-table::
    :header-rows: 1
@@ -66,17 +66,18 @@ them). The CPU time of ``make test`` was spent as follows.
    * - Step
      - CPU time
    * - Model builds
-     - 1,789 s
+     - 1,896 s
    * - Simulations
-     - 1,128 s
+     - 1,080 s
    * - Generators
-     - 623 s
-   * - Post steps and script checks
-     - 204 s
+     - 624 s
+   * - Post steps
+     - 150 s
+   * - Script checks
+     - 54 s
 
-The optimized player model of the large build is the longest build (about 260 s of CPU time, 648 s on
-the loaded machine), and 16 other runs wait for it. The longest generator is that of ``fsc_fine`` in the
-small build (113 s). The run time on an idle machine was not measured.
+The optimized player model of the large build is the longest build, and 16 other runs wait for it. The
+longest generator is that of ``fsc_fine`` in the small build.
 
 Formal proofs
 -------------

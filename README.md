@@ -207,5 +207,10 @@ Known weaknesses:
 - On the merged player one AXI4-Lite read of the frame unit's status took 6 clocks where the old player
   took 5, with the same inputs, which moves one frame of `top_freq` large by a clock. The cause is not
   found.
+- While the frame unit searches, its correlator borrows the carrier loop's CORDIC, and a carrier block
+  then waits one clock. Only the first clocks after a return to search can collide, and no test forces it.
+  The unit's registered configuration copies (`*_r`) are not reset and follow the configuration one clock
+  after reset.
+- The front-end unit benches repeat one preamble of about 30 lines each, and `fe_hold` repeats it again.
 - `pkd_seq.v` (796 lines), `pkd_seq_bat.v` (793) and `pkd_spad.v` (about 740) are over the 600-line
   guideline. The sequencer's checker and two proofs reach into `pkd_seq_bat` by hierarchical path.
