@@ -653,11 +653,22 @@ Acquisition and tracking gains. These cases run in their own test with the same 
      - 2.36 and 2.28
 
 The large build passes every case. The small build fails the 32APSK case at 4 samples per symbol, which
-is kept as a known issue of the test. In that run the timing sits 0.25 to 0.35 symbol late from about
-500 to 4,600 symbols after the start, and the first lock decision is taken there. Lock is lost at the
-eighth decision and gained again at the 22nd, and the timing is near zero from then on. The run behaves
-the same way with all offsets at zero and with every other set of offsets tried, and in the large build,
-which sees the same waveform, it does not. Its cause has not been found.
+is kept as a known issue of the test. Note that the two builds do not see the same waveform in that
+case. The test draws the sample count of every input clock from the generator that also draws the
+symbols, the noise, the sampling offset and ``PHASE_INIT``, and the number of clocks depends on the lane
+count, so every run after the first one with a random input pattern differs between the builds.
+
+The failure follows the waveform, not the build. When both builds were run on the small build's waveform,
+the timing sat 0.2 to 0.4 symbol off from about 1,400 to 4,300 symbols in both, the first lock decision
+was taken there, and lock was lost once in both. The two builds followed the same timing within about
+0.04 symbol, and their first lock and its loss came within six symbols of each other. On the large
+build's waveform both builds passed. In eight further draws, each given to both builds as one waveform,
+the two builds reached the same outcome every time, and four of the eight fell short of twice
+``LOCK_ON`` after lock in both. The behavioural loop model wanders by 0.2 to 0.4 symbol for hundreds
+of symbols on these waveforms as well. These runs used a variant of the test's generator that is not
+part of ``make test``. The case therefore sits at the edge of the test's bounds in both builds, for the loop
+noise described under Acquisition and tracking gains, and the difference between the builds in this test
+comes from the stimulus.
 
 With all four offsets at zero the test failed in both builds. Lock was lost on 16APSK at 2.13 samples
 per symbol in the large build, twice on 32APSK at 4 in the small build, and on 32APSK at 2.13 in both.

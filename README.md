@@ -97,7 +97,7 @@ seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, 
 | Timing lock, 2.13 to 8 samples per symbol, -100 and +100 ppm | within 4,096 symbols | 2,049 to 2,082 symbols | `str_track` |
 | RMS timing error after lock | at most 0.02 symbol | 0.004 to 0.015 symbol | `str_track` |
 | Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.12 (small) and 2.43 (large) times the largest value on noise, acquisition 2.30 and 2.46, hold 6.04 and 4.17, lock within 2,312 symbols | `str_lock` |
-| Timing lock at roll-off 0.05 and 10 dB, 8PSK at 3, 16APSK at 2.13, 32APSK at 2.13 and 4 samples per symbol | lock held at reset thresholds | every case in the large build, every case but 32APSK at 4 samples per symbol in the small build | `str_lock_low_rolloff` |
+| Timing lock at roll-off 0.05 and 10 dB, 8PSK at 3, 16APSK at 2.13, 32APSK at 2.13 and 4 samples per symbol | lock held at reset thresholds | every case in the large build, every case but 32APSK at 4 samples per symbol in the small build, whose waveform fails in both builds | `str_lock_low_rolloff` |
 | Exactly 2 samples per symbol at 640 Mbaud, skips and inserts at window boundaries at 300 Mbaud (large) and 80 Mbaud (small), no carrier offset, front-end loop hold on | every drop marked, every slip repaired in order, no unerased wrong decision around a slip | drops marked, every injected skip and insert repaired with some on window boundaries, no unerased wrong decision around them | `top_corner` |
 | Slip mark placement, injected skips and inserts at 2.13 to 8 samples per symbol | within the reset `SLIP_ERASE` of 2 | 0 or -1 items off, +2 and -2 on the 30-symbol insert ramps, no unerased wrong decision on any ramp | `str_events` |
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
@@ -116,10 +116,13 @@ A line and a reason each. This is the one list of unbuilt features, unmet or unm
 failures and known weaknesses.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
-- `str_lock_low_rolloff` (small build only): at roll-off 0.05 and 10 dB the small build loses lock once on
-  32APSK at 4 samples per symbol. Its timing sits 0.25 to 0.35 symbol late from about symbol 500 to 4,600,
-  lock is declared there and lost once. The large build passes on the same waveform, and the cause is not
-  found. The other cases pass since the timing loop switches from acquisition to tracking gains at lock.
+- `str_lock_low_rolloff` (fails in the small build): at roll-off 0.05 and 10 dB the timing lock is
+  marginal in both builds at the reset gains. The 32APSK case at 4 samples per symbol fails only in the
+  small build because the test draws a different waveform per build (its clock pattern comes from the same
+  random generator). On the small build's waveform the large build fails the same way, timing 0.2 to 0.4
+  symbol off and lock lost once, and four of eight further draws fell short of twice `LOCK_ON` after lock
+  in both builds (a generator variant outside `make test`). The other cases pass since the timing loop
+  switches from acquisition to tracking gains at lock.
 
 Sign-off steps not done yet:
 - Coverage and mutation runs are not set up, and `make formal` runs outside CI. The slip-repair proof
@@ -211,6 +214,9 @@ Known weaknesses:
   then waits one clock. Only the first clocks after a return to search can collide, and no test forces it.
   The unit's registered configuration copies (`*_r`) are not reset and follow the configuration one clock
   after reset.
+- The timing unit's tests draw the clock pattern of their input from the generator that draws the
+  waveform, so with a random or sparse pattern the two builds see different waveforms and no timing test
+  compares them on one.
 - The front-end unit benches repeat one preamble of about 30 lines each, and `fe_hold` repeats it again.
 - `pkd_seq.v` (796 lines), `pkd_seq_bat.v` (793) and `pkd_spad.v` (about 740) are over the 600-line
   guideline. The sequencer's checker and two proofs reach into `pkd_seq_bat` by hierarchical path.
