@@ -57,7 +57,7 @@ elab`` beside ``make test``, because each of the four lint and elaboration steps
 the first models compile.
 
 One run of ``bash .ci/run`` on a clean clone with an empty ``HOME``, on the 8-core machine with one synthesis
-run beside it, took 9 min 12 s, of which ``make test`` took 549 s for 143 runs on 104 compiled models (46 runs
+run beside it, took 8 min 16 s, of which ``make test`` took 493 s for 143 runs on 104 compiled models (46 runs
 share 9 of them). The CPU time of ``make test`` was spent as follows.
 
 .. list-table::
@@ -66,15 +66,15 @@ share 9 of them). The CPU time of ``make test`` was spent as follows.
    * - Step
      - CPU time
    * - Model builds
-     - 1,896 s
+     - 1,710 s
    * - Simulations
-     - 1,080 s
+     - 973 s
    * - Generators
-     - 624 s
+     - 585 s
    * - Post steps
-     - 150 s
+     - 136 s
    * - Script checks
-     - 54 s
+     - 44 s
 
 The optimized player model of the large build is the longest build, and 16 other runs wait for it. The
 longest generator is that of ``fsc_fine`` in the small build.

@@ -55,7 +55,7 @@ as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized (`do
 Verilator 5.052, ccache, slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy, onnx and onnxruntime
 (`dv/requirements.txt`). `bash .ci/run` installs ccache and the Python packages when they are missing and
 runs `make lint elab` beside `make test`. On a clean clone with an empty `HOME` and 8 cores it took
-9 min 12 s, of which `make test` took 549 s for 143 test runs on 104 compiled models.
+8 min 16 s, of which `make test` took 493 s for 143 test runs on 104 compiled models.
 
 The top-level tests run the whole chain from ADC vectors to the LLR port with the AXI4 memory and FEC models,
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
