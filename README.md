@@ -214,6 +214,9 @@ Known weaknesses:
   then waits one clock. Only the first clocks after a return to search can collide, and no test forces it.
   The unit's registered configuration copies (`*_r`) are not reset and follow the configuration one clock
   after reset.
+- The Gardner detector does not check that the two items before an on-time item are a midpoint and an
+  on-time item, as the timing design states. The timing unit's own output always alternates, so no
+  result changes, and no test breaks the alternation.
 - The timing unit's tests draw the clock pattern of their input from the generator that draws the
   waveform, so with a random or sparse pattern the two builds see different waveforms and no timing test
   compares them on one.
