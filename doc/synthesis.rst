@@ -377,12 +377,12 @@ The rows do not all come from one run. The Run column gives the source of each r
 - ``new`` rows were synthesized with ``make synth-<unit>-<build>``, or their netlists timed again with
   ``make synth-sta``, against the current SDC files.
 - ``re-timed`` rows come from the netlist of an older run timed against an earlier version of the boundary
-  SDC. The ``dec`` RTL is unchanged since, and the large ``dmap`` row predates its input register slice.
+  SDC. The ``dec`` RTL is unchanged since.
 - ``earlier`` rows keep the figures of a previous run. Their netlists were not timed again, so they have no
   boundary figure under the current budgets.
 
-The ``new`` rows of ``fe``, ``mf``, ``dmap``, ``spad``, ``pp`` and ``seq`` in the small build and of ``spad`` in
-the large build are of the current RTL, and so are those of ``dec``, ``regs`` and ``mxe``, whose RTL has not
+The ``new`` rows of ``fe``, ``mf``, ``dmap``, ``spad``, ``pp`` and ``seq`` in the small build and of ``dmap``,
+``spad`` and ``mxe`` in the large build are of the current RTL, and so are those of ``dec``, ``regs`` and ``mxe``, whose RTL has not
 changed since. The ``fsc`` rows predate one gate of the front-end hold qualifier (the timing lock term). The
 rows of ``str`` in both builds, of ``fe`` and ``seq`` in the large build predate the latest changes of those
 units (the timing loop gains, the front-end loop hold and the registered tag count), so treat them as
@@ -553,14 +553,14 @@ Large build (``LANES`` = 4):
      - ``str_t2_cnt[0]$_DFF_PN0_/QN``, ``str_t2_cnt[0]``, 3 cells
      - new
    * - dmap
-     - 303,780
-     - 38,969
-     - 1,320
+     - 280,257
+     - 35,060
+     - 1,240
      - 0
-     - ``reg_dmap_cfg_p1[163]``, ``u_nvar.dmap_quot_d2[3][22]$_DFF_P_/D``, 26 cells
-     - -434
-     - ``pp_eq_desc[1]``, ``dmap_eq_ready``, 12 cells
-     - re-timed
+     - ``reg_dmap_cfg_p0[162]``, ``u_nvar.dmap_quot_d2[1][22]$_DFF_P_/D``, 29 cells
+     - 434
+     - ``fsc_desc_tab[95]``, ``u_pack.dmap_eq_ready$_DFF_PN0_/D``, 29 cells
+     - new
    * - regs
      - 28,594
      - 4,196
@@ -645,7 +645,7 @@ units timed again:
      - ``pp_eq_desc`` to ``dmap_eq_ready``
      - -383 and -434
      - a two-entry register slice at the input, and the pending-descriptor wait decided on the slice head
-     - 674 (small), large not run
+     - 674 (small), 434 (large)
    * - ``spad`` small
      - ``reg_spad_cfg`` and ``dmap_eq_ready`` to ``spad_eq_ready``
      - -542
@@ -669,15 +669,15 @@ The ready path that crossed ``pp``, ``spad`` and ``dmap`` in one clock is now br
 ``spad`` and ``dmap``, so each unit's ready is a flip-flop. ``regs`` meets the 90 % output delay on all 2,615 of
 its flip-flop driven outputs with at least 42 ps, the slowest being ``reg_frame_page``, which also fans out
 inside the block and so has a buffer tree. ``mxe`` meets it on its 57 drain header outputs with 175 ps, and
-``seq`` on ``seq_primary_now`` and ``seq_tag_cnt`` with 170 ps. The large build's ``dmap``, ``pp`` and ``mf``
-were not timed again, so their boundary figures are open.
+``seq`` on ``seq_primary_now`` and ``seq_tag_cnt`` with 170 ps. The large build's ``pp`` and ``mf`` were not
+timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
 - Small build: ``fsc`` 118,733, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 43,812.
-- Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``dmap`` 303,780 and ``pp`` 300,528
-  (earlier runs), ``fsc`` 200,252, ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
+- Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
+  280,257, ``fsc`` 200,252, ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.

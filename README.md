@@ -135,7 +135,7 @@ Sign-off steps not done yet:
   3,125 ps. Against the unit boundary budgets (`syn/boundary.sdc`: half the period on each side of a port,
   or 10 % and 90 % where the driver is a flip-flop), every unit timed again on its current RTL meets the
   clock, and the paths that failed in `dmap`, `spad`, `pp`, `seq` and `fe` are registered. The large build's
-  `dmap`, `pp` and `mf` have no figure on their current RTL, and the rows of `str`, large `fe` and large
+  `pp` and `mf` have no figure on their current RTL, and the rows of `str`, large `fe` and large
   `seq` predate their latest changes. `seq` large keeps 80 ps on a path from the record queue's read pointer,
   most of it one unbuffered inverter driving 16 RAM macros. The whole top has not been synthesized.
 - Most units are over the 40,000-cell unit limit, in the small build `fsc` 118,733, `mf` 99,458, `dmap`
