@@ -11,10 +11,13 @@ rtl/regs/pkd_regs_axi.v
 rtl/regs/pkd_regs_bank.v
 rtl/regs/pkd_regs_cnt.v
 rtl/regs/pkd_regs_commit.v
+rtl/regs/pkd_regs_decode.v
 rtl/regs/pkd_regs_fifo.v
+rtl/regs/pkd_regs_global.v
 rtl/regs/pkd_regs_irq.v
 rtl/regs/pkd_regs_rem.v
 rtl/regs/pkd_regs_rules.v
+rtl/regs/pkd_regs_units.v
 rtl/fe/pkd_fe.v
 rtl/fe/pkd_fe_guard.v
 rtl/fe/pkd_fe_loop.v
@@ -68,9 +71,12 @@ rtl/seq/pkd_seq_tag.v
 rtl/seq/pkd_seq_tile.v
 rtl/seq/pkd_seq_wr.v
 rtl/spad/pkd_spad.v
+rtl/spad/pkd_spad_arb.v
 rtl/spad/pkd_spad_bank.v
 rtl/spad/pkd_spad_chkimg.v
+rtl/spad/pkd_spad_load.v
 rtl/spad/pkd_spad_rd.v
+rtl/spad/pkd_spad_run.v
 rtl/spad/pkd_spad_src.v
 rtl/spad/pkd_spad_cap.v
 rtl/spad/pkd_spad_cap_pack.v

@@ -11,11 +11,17 @@ interrupt status. Units see plain vectors and never the bus.
    * - Module
      - Job
    * - ``pkd_regs``
-     - Address decode, the transfer pipeline, the global block and the read join
+     - Ports and the connections between the modules below
    * - ``pkd_regs_axi``
      - AXI4-Lite handshakes, one waiting address and data word per channel, response FIFOs
    * - ``pkd_regs_fifo``
      - Small response FIFO in flip-flops
+   * - ``pkd_regs_decode``
+     - Transfer pipeline, block decode, refusal test, per-block copies and the read join
+   * - ``pkd_regs_global``
+     - Global block words, commit requests and error clears, interrupt sources
+   * - ``pkd_regs_units``
+     - The eight unit banks and the masks built for ``fe`` and ``dec``
    * - ``pkd_regs_bank``
      - Shadow, active (one or two pages), control words and strobes, read mux of one unit block
    * - ``pkd_regs_rules``
@@ -76,7 +82,7 @@ Register banks
 One ``pkd_regs_bank`` serves each unit block. Its parameters are the word counts, the reset and mask
 vectors of the unit include, and ``PAGED``. Writes merge byte lanes and then apply the mask, so undefined
 bits always read zero. The ``fsc``, ``seq``, ``spad`` and ``str`` includes give their masks. For ``fe`` and
-``dec`` the masks are built inside ``pkd_regs`` from the field positions and widths of their includes. The
+``dec`` the masks are built inside ``pkd_regs_units`` from the field positions and widths of their includes. The
 ``mf`` and ``dmap`` includes give no mask yet, so their banks keep all 32 bits of every word. A unit with no
 control or status words still gets a one-word port, tied to zero or ignored, because Verilog-2005 has no
 zero-width vectors.
@@ -214,6 +220,13 @@ only while held and its pulse follows one clock later, that shadows of a held gr
 a commit never change, that frame counts per page never wrap and a FRAME commit never overwrites a page
 with frames in flight, that counters only grow, stick at full scale and fall only when cleared, and that no
 response FIFO overflows.
+
+The checker also asserts that a read issued with no read response outstanding is answered exactly four
+clocks later, so every test that binds it checks the read latency against write traffic.
+``regs_latency`` measures the read latency from ``arvalid`` to ``rvalid`` of every block kind, at reset
+release, beside back-to-back writes to the same block and address, across two shadow writes and their
+commit, and with responses held back, and compares every response clock with the issue rule of the
+interface specification.
 
 The smoke test ``regs_smoke`` runs in both builds under ``make test``. It reads the identity words, reset
 values and masks, writes with partial and empty strobes, reads undefined words and unmapped blocks, checks

@@ -12,7 +12,11 @@ equalized symbols that leave the output buffer (``CAP_MODE`` 2) or from the wind
 sequencer's capture reader ``pkd_seq_cap`` fetches (``CAP_MODE`` 1). For a memory-sourced run the stream
 reader ``pkd_spad_src`` reads the sample stream on ID 1 and hands its words to ``pkd_seq_src`` in the
 sequencer, which puts them in place of the live input. The banks and their read ports are in
-``pkd_spad_store``, and the loader and its read engine ``pkd_spad_rd`` in ``pkd_spad`` itself.
+``pkd_spad_store``. The loader's control, its image checks and the bank ownership are in
+``pkd_spad_load``, and its read engine is ``pkd_spad_rd``. ``pkd_spad_run`` decides the start and end of a
+memory-sourced run, and ``pkd_spad_arb`` shares the AR channel between the loader and the stream reader.
+``pkd_spad`` itself decodes the control words, holds the equalized-stream slice and joins the status
+words.
 
 Parameters and ports
 --------------------

@@ -18,6 +18,7 @@ module pkd_regs_chk #(
     input logic [            1:0] s_axil_rresp,
     input logic [            2:0] wr_outstanding,
     input logic [            2:0] rd_outstanding,
+    input logic                   rd_issue,
     input logic                   irq,
     input logic [      IRQ_N-1:0] irq_status,
     input logic [      IRQ_N-1:0] irq_enable,
@@ -53,6 +54,11 @@ module pkd_regs_chk #(
   assert property (wr_outstanding <= 3'd4);
   a_rd_room :
   assert property (rd_outstanding <= 3'd5);
+
+  // A read issued with no read response outstanding is answered four clocks later, whatever the writes
+  a_read_latency :
+  assert property (rd_issue && rd_outstanding == 3'd0 |=> !s_axil_rvalid ##1 !s_axil_rvalid
+      ##1 !s_axil_rvalid ##1 s_axil_rvalid);
 
   // Interrupt output is the registered OR of enabled status bits
   a_irq :
@@ -236,16 +242,18 @@ bind pkd_regs pkd_regs_chk #(
     .s_axil_rresp  (s_axil_rresp),
     .wr_outstanding(u_axi.reg_wr_outstanding),
     .rd_outstanding(u_axi.reg_rd_outstanding),
+    .rd_issue      (u_axi.reg_rd_issue),
     .irq           (irq),
-    .irq_status    (reg_irq_status),
-    .irq_enable    (reg_irq_enable),
+    .irq_status    (u_global.u_irq.irq_status),
+    .irq_enable    (u_global.u_irq.irq_enable),
     .cmt_hold      (cmt_hold),
     .cmt_apply     (cmt_apply),
     .reg_cmt_front (reg_cmt_front),
     .reg_cmt_frame (reg_cmt_frame),
     .reg_cmt_seq   (reg_cmt_seq),
-    .shadow_front  ({reg_fe_shadow, reg_dec_shadow, reg_mf_shadow, reg_str_shadow}),
-    .shadow_frame  ({reg_fsc_shadow, reg_dmap_shadow}),
+    .shadow_front  ({u_units.reg_fe_shadow, reg_dec_shadow, u_units.reg_mf_shadow,
+                     u_units.reg_str_shadow}),
+    .shadow_frame  ({reg_fsc_shadow, u_units.reg_dmap_shadow}),
     .shadow_seq    ({reg_seq_shadow, reg_spad_shadow}),
     .active_front  ({reg_fe_cfg, reg_dec_cfg, reg_mf_cfg, reg_str_cfg}),
     .active_frame  ({reg_fsc_cfg, reg_dmap_cfg_p0, reg_dmap_cfg_p1}),

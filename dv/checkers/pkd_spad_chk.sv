@@ -215,8 +215,8 @@ bind pkd_spad pkd_spad_chk u_pkd_spad_chk (
     .m_axi_wstrb        (m_axi_wstrb),
     .m_axi_awvalid      (m_axi_awvalid),
     .m_axi_wvalid       (m_axi_wvalid),
-    .spad_state         (spad_state),
-    .spad_armed         (spad_armed),
+    .spad_state         (u_load.spad_state),
+    .spad_armed         (u_load.spad_armed),
     .spad_own           (spad_own),
     .spad_load_req_bank (spad_load_req_bank),
     .seq_bank_free      (seq_bank_free),
@@ -522,7 +522,7 @@ module pkd_spad_load_fv_chk (
 
 endmodule
 
-bind pkd_spad pkd_spad_load_fv_chk u_pkd_spad_load_fv_chk (
+bind pkd_spad_load pkd_spad_load_fv_chk u_pkd_spad_load_fv_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .spad_state     (spad_state),

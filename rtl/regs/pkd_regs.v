@@ -211,103 +211,12 @@ module pkd_regs #(
   input wire [1:0] spad_bank_valid;
   input wire spad_load_busy;
 
-  localparam integer BLK_N = 10;
-  localparam [6:0] BLK_LAST = PKD_BLK_CNT;
+  localparam integer BLOCKS = 10;
   localparam integer RULES = PKD_ERR_RULES;
-
-  // Defined bits of the units whose include gives no mask, built from their field lists
-  function [2047:0] reg_field_mask;
-    input integer lsb;
-    input integer width;
-    begin
-      reg_field_mask = ((2048'd1 << width) - 2048'd1) << lsb;
-    end
-  endfunction
-
-  localparam [2047:0] FE_CFG_MASK_ALL = reg_field_mask(
-      PKD_FE_CLIP_EN_LSB, PKD_FE_CLIP_EN_W
-  ) | reg_field_mask(
-      PKD_FE_IMP_EN_LSB, PKD_FE_IMP_EN_W
-  ) | reg_field_mask(
-      PKD_FE_DROP_EN_LSB, PKD_FE_DROP_EN_W
-  ) | reg_field_mask(
-      PKD_FE_BLANK_EN_LSB, PKD_FE_BLANK_EN_W
-  ) | reg_field_mask(
-      PKD_FE_GUARD_PRE_LSB, PKD_FE_GUARD_PRE_W
-  ) | reg_field_mask(
-      PKD_FE_GUARD_POST_LSB, PKD_FE_GUARD_POST_W
-  ) | reg_field_mask(
-      PKD_FE_CLIP_LEVEL_LSB, PKD_FE_CLIP_LEVEL_W
-  ) | reg_field_mask(
-      PKD_FE_IMP_MULT_LSB, PKD_FE_IMP_MULT_W
-  ) | reg_field_mask(
-      PKD_FE_DROP_LEVEL_LSB, PKD_FE_DROP_LEVEL_W
-  ) | reg_field_mask(
-      PKD_FE_DROP_SHIFT_LSB, PKD_FE_DROP_SHIFT_W
-  ) | reg_field_mask(
-      PKD_FE_AGC_TARGET_LSB, PKD_FE_AGC_TARGET_W
-  ) | reg_field_mask(
-      PKD_FE_AGC_SHIFT_LSB, PKD_FE_AGC_SHIFT_W
-  ) | reg_field_mask(
-      PKD_FE_PWR_SHIFT_LSB, PKD_FE_PWR_SHIFT_W
-  ) | reg_field_mask(
-      PKD_FE_DC_SHIFT_LSB, PKD_FE_DC_SHIFT_W
-  ) | reg_field_mask(
-      PKD_FE_IQ_SHIFT_LSB, PKD_FE_IQ_SHIFT_W
-  ) | reg_field_mask(
-      PKD_FE_RELEARN_LSB, PKD_FE_RELEARN_W
-  );
-  localparam [2047:0] FE_CTL_MASK_ALL = reg_field_mask(
-      PKD_FE_DC_FREEZE_LSB, 1
-  ) | reg_field_mask(
-      PKD_FE_IQ_FREEZE_LSB, 1
-  ) | reg_field_mask(
-      PKD_FE_AGC_FREEZE_LSB, 1
-  ) | reg_field_mask(
-      PKD_FE_DC_LOAD_LSB, 1
-  ) | reg_field_mask(
-      PKD_FE_IQ_LOAD_LSB, 1
-  ) | reg_field_mask(
-      PKD_FE_AGC_LOAD_LSB, 1
-  ) | reg_field_mask(
-      PKD_FE_DC_I_VAL_LSB, PKD_FE_STATE_W
-  ) | reg_field_mask(
-      PKD_FE_DC_Q_VAL_LSB, PKD_FE_STATE_W
-  ) | reg_field_mask(
-      PKD_FE_IQ_GAIN_VAL_LSB, PKD_FE_STATE_W
-  ) | reg_field_mask(
-      PKD_FE_IQ_PHASE_VAL_LSB, PKD_FE_STATE_W
-  ) | reg_field_mask(
-      PKD_FE_AGC_GAIN_VAL_LSB, PKD_FE_STATE_W
-  ) | reg_field_mask(
-      PKD_FE_AGC_PWR_VAL_LSB, PKD_FE_STATE_W
-  );
-  localparam [2047:0] DEC_CFG_MASK_ALL = reg_field_mask(PKD_DEC_STAGES_LSB, PKD_DEC_STAGES_W);
-  localparam [32*PKD_FE_CFG_WORDS-1:0] FE_CFG_MASK = FE_CFG_MASK_ALL[32*PKD_FE_CFG_WORDS-1:0];
-  localparam [32*FE_CTL_N-1:0] FE_CTL_MASK = FE_CTL_MASK_ALL[32*FE_CTL_N-1:0];
-  localparam [32*PKD_DEC_CFG_WORDS-1:0] DEC_CFG_MASK = DEC_CFG_MASK_ALL[32*PKD_DEC_CFG_WORDS-1:0];
-
-  // Block indices of the per-block copies
-  localparam [3:0] IDX_GLOBAL = PKD_BLK_GLOBAL[3:0];
-  localparam [3:0] IDX_FE = PKD_BLK_FE[3:0];
-  localparam [3:0] IDX_DEC = PKD_BLK_DEC[3:0];
-  localparam [3:0] IDX_MF = PKD_BLK_MF[3:0];
-  localparam [3:0] IDX_STR = PKD_BLK_STR[3:0];
-  localparam [3:0] IDX_FSC = PKD_BLK_FSC[3:0];
-  localparam [3:0] IDX_SEQ = PKD_BLK_SEQ[3:0];
-  localparam [3:0] IDX_SPAD = PKD_BLK_SPAD[3:0];
-  localparam [3:0] IDX_DMAP = PKD_BLK_DMAP[3:0];
-  localparam [3:0] IDX_CNT = PKD_BLK_CNT[3:0];
-
-  // Global word indices
-  localparam [6:0] WORD_ID = PKD_GLB_ID[6:0];
-  localparam [6:0] WORD_VERSION = PKD_GLB_VERSION[6:0];
-  localparam [6:0] WORD_BUILD = PKD_GLB_BUILD[6:0];
-  localparam [6:0] WORD_COMMIT = PKD_GLB_COMMIT[6:0];
-  localparam [6:0] WORD_COMMIT_STATUS = PKD_GLB_COMMIT_STATUS[6:0];
-  localparam [6:0] WORD_IRQ_STATUS = PKD_GLB_IRQ_STATUS[6:0];
-  localparam [6:0] WORD_IRQ_ENABLE = PKD_GLB_IRQ_ENABLE[6:0];
-  localparam [6:0] WORD_STATUS = PKD_GLB_STATUS[6:0];
+  localparam integer GLOBAL = {25'd0, PKD_BLK_GLOBAL};
+  localparam integer UNIT_FIRST = {25'd0, PKD_BLK_FE};
+  localparam integer UNIT_LAST = {25'd0, PKD_BLK_DMAP};
+  localparam integer COUNTERS = {25'd0, PKD_BLK_CNT};
 
   // Issued transfers
   wire        reg_wr_issue;
@@ -354,424 +263,101 @@ module pkd_regs #(
       .reg_rd_data   (reg_rd_data),
       .reg_rd_resp   (reg_rd_resp)
   );
-
-  // Register the issued transfers
-  reg        reg_wr_valid_s1;
-  reg [15:2] reg_wr_addr_s1;
-  reg [31:0] reg_wr_data_s1;
-  reg [ 3:0] reg_wr_strb_s1;
-  reg        reg_rd_valid_s1;
-  reg [15:2] reg_rd_addr_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_wr_valid_s1 <= 1'b0;
-      reg_rd_valid_s1 <= 1'b0;
-    end else begin
-      reg_wr_valid_s1 <= reg_wr_issue;
-      reg_rd_valid_s1 <= reg_rd_issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (reg_wr_issue) begin
-      reg_wr_addr_s1 <= reg_wr_addr[15:2];
-      reg_wr_data_s1 <= reg_wr_data;
-      reg_wr_strb_s1 <= reg_wr_strb;
-    end
-    if (reg_rd_issue) begin
-      reg_rd_addr_s1 <= reg_rd_addr[15:2];
-    end
-  end
-
-  // Decode the block and its commit group
-  function [2:0] reg_blk_group;
-    input [6:0] blk;
-    begin
-      case (blk)
-        PKD_BLK_FE, PKD_BLK_DEC, PKD_BLK_MF, PKD_BLK_STR: reg_blk_group = 3'b001 << PKD_GRP_FRONT;
-        PKD_BLK_FSC, PKD_BLK_DMAP: reg_blk_group = 3'b001 << PKD_GRP_FRAME;
-        PKD_BLK_SEQ, PKD_BLK_SPAD: reg_blk_group = 3'b001 << PKD_GRP_SEQ;
-        default: reg_blk_group = 3'b000;
-      endcase
-    end
-  endfunction
-
-  wire [6:0] reg_wr_blk_s1 = reg_wr_addr_s1[15:9];
-  wire [6:0] reg_rd_blk_s1 = reg_rd_addr_s1[15:9];
-  wire reg_wr_mapped_s1 = (reg_wr_blk_s1 <= BLK_LAST);
-  wire reg_rd_mapped_s1 = (reg_rd_blk_s1 <= BLK_LAST);
-  wire reg_wr_cfg_s1 = !reg_wr_addr_s1[8];
-
-  // Refuse a configuration write while its group is checked or pending
+  // Decode, per-block copies and read join
+  wire [BLOCKS-1:0] reg_wr_en_s2;
+  wire [7*BLOCKS-1:0] reg_wr_word_s2;
+  wire [32*BLOCKS-1:0] reg_wr_data_s2;
+  wire [4*BLOCKS-1:0] reg_wr_strb_s2;
+  wire [BLOCKS-1:0] reg_rd_en_s2;
+  wire [7*BLOCKS-1:0] reg_rd_word_s2;
+  wire [32*BLOCKS-1:0] reg_block_rd_data;
   wire [2:0] cmt_hold;
   wire [2:0] cmt_req;
-  wire [2:0] reg_locked_s1 = cmt_hold | cmt_req;
-  wire reg_wr_refuse_s1 = reg_wr_cfg_s1 && ((reg_blk_group(
-      reg_wr_blk_s1
-  ) & reg_locked_s1) != 3'b000);
-  wire [1:0] reg_wr_resp_s1 = !reg_wr_mapped_s1 ? PKD_RESP_DECERR
-                            : (reg_wr_refuse_s1 ? PKD_RESP_SLVERR : PKD_RESP_OKAY);
-  wire reg_wr_take_s1 = reg_wr_valid_s1 && reg_wr_mapped_s1 && !reg_wr_refuse_s1
-                      && (reg_wr_strb_s1 != 4'b0000);
-
-  // Per-block copies of the write and read
-  wire [BLK_N-1:0] reg_wr_en_s2;
-  wire [6:0] reg_wr_word_s2[0:BLK_N-1];
-  wire [31:0] reg_wr_data_s2[0:BLK_N-1];
-  wire [3:0] reg_wr_strb_s2[0:BLK_N-1];
-  wire [BLK_N-1:0] reg_rd_en_s2;
-  wire [6:0] reg_rd_word_s2[0:BLK_N-1];
-  reg reg_wr_done_s2;
-  reg [1:0] reg_wr_resp_s2;
-  reg reg_rd_valid_s2;
-  reg [1:0] reg_rd_resp_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_wr_done_s2  <= 1'b0;
-      reg_wr_resp_s2  <= PKD_RESP_OKAY;
-      reg_rd_valid_s2 <= 1'b0;
-      reg_rd_resp_s2  <= PKD_RESP_OKAY;
-    end else begin
-      reg_wr_done_s2  <= reg_wr_valid_s1;
-      reg_wr_resp_s2  <= reg_wr_resp_s1;
-      reg_rd_valid_s2 <= reg_rd_valid_s1;
-      reg_rd_resp_s2  <= reg_rd_mapped_s1 ? PKD_RESP_OKAY : PKD_RESP_DECERR;
-    end
-  end
-
-  genvar blk;
-  generate
-    for (blk = 0; blk < BLK_N; blk = blk + 1) begin : g_blk
-      localparam [6:0] BLK = blk;
-      reg        reg_wr_en_q;
-      reg        reg_rd_en_q;
-      reg [ 6:0] reg_wr_word_q;
-      reg [31:0] reg_wr_data_q;
-      reg [ 3:0] reg_wr_strb_q;
-      reg [ 6:0] reg_rd_word_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          reg_wr_en_q <= 1'b0;
-          reg_rd_en_q <= 1'b0;
-        end else begin
-          reg_wr_en_q <= reg_wr_take_s1 && (reg_wr_blk_s1 == BLK);
-          reg_rd_en_q <= reg_rd_valid_s1 && (reg_rd_blk_s1 == BLK);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (reg_wr_valid_s1 && (reg_wr_blk_s1 == BLK)) begin
-          reg_wr_word_q <= reg_wr_addr_s1[8:2];
-          reg_wr_data_q <= reg_wr_data_s1;
-          reg_wr_strb_q <= reg_wr_strb_s1;
-        end
-        if (reg_rd_valid_s1 && (reg_rd_blk_s1 == BLK)) begin
-          reg_rd_word_q <= reg_rd_addr_s1[8:2];
-        end
-      end
-
-      assign reg_wr_en_s2[blk]   = reg_wr_en_q;
-      assign reg_rd_en_s2[blk]   = reg_rd_en_q;
-      assign reg_wr_word_s2[blk] = reg_wr_word_q;
-      assign reg_wr_data_s2[blk] = reg_wr_data_q;
-      assign reg_wr_strb_s2[blk] = reg_wr_strb_q;
-      assign reg_rd_word_s2[blk] = reg_rd_word_q;
-    end
-  endgenerate
-
-  assign reg_wr_done = reg_wr_done_s2;
-  assign reg_wr_resp = reg_wr_resp_s2;
-
-  // Global block writes
-  wire [6:0] reg_glb_word = reg_wr_word_s2[IDX_GLOBAL];
-  wire [31:0] reg_glb_data = reg_wr_data_s2[IDX_GLOBAL];
-  wire [3:0] reg_glb_strb = reg_wr_strb_s2[IDX_GLOBAL];
-  wire [31:0] reg_glb_bytes = {
-    {8{reg_glb_strb[3]}}, {8{reg_glb_strb[2]}}, {8{reg_glb_strb[1]}}, {8{reg_glb_strb[0]}}
-  };
-  wire reg_glb_wr = reg_wr_en_s2[IDX_GLOBAL];
-  wire [31:0] reg_glb_set = reg_glb_data & reg_glb_bytes;
-
-  assign cmt_req = (reg_glb_wr && (reg_glb_word == WORD_COMMIT))
-                 ? reg_glb_set[PKD_GLB_COMMIT_REQ_LSB+:PKD_GLB_COMMIT_REQ_W] : 3'b000;
-
-  wire reg_cst_wr = reg_glb_wr && (reg_glb_word == WORD_COMMIT_STATUS);
   wire [2:0] cmt_err_clr;
-  assign cmt_err_clr[PKD_GRP_FRONT] = reg_cst_wr
-      && (reg_glb_set[PKD_GLB_CST_ERR_FRONT_LSB+:PKD_GLB_CST_ERR_W] != 4'd0);
-  assign cmt_err_clr[PKD_GRP_FRAME] = reg_cst_wr
-      && (reg_glb_set[PKD_GLB_CST_ERR_FRAME_LSB+:PKD_GLB_CST_ERR_W] != 4'd0);
-  assign cmt_err_clr[PKD_GRP_SEQ] = reg_cst_wr
-      && (reg_glb_set[PKD_GLB_CST_ERR_SEQ_LSB+:PKD_GLB_CST_ERR_W] != 4'd0);
 
-  wire [PKD_IRQ_N-1:0] reg_irq_clear = (reg_glb_wr && (reg_glb_word == WORD_IRQ_STATUS))
-                                     ? reg_glb_set[PKD_IRQ_N-1:0] : {PKD_IRQ_N{1'b0}};
-  wire [PKD_IRQ_N-1:0] reg_irq_enable_wr = (reg_glb_wr && (reg_glb_word == WORD_IRQ_ENABLE))
-                                         ? reg_glb_bytes[PKD_IRQ_N-1:0] : {PKD_IRQ_N{1'b0}};
+  pkd_regs_decode #(
+      .BLOCKS(BLOCKS)
+  ) u_decode (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_wr_issue     (reg_wr_issue),
+      .reg_wr_addr      (reg_wr_addr),
+      .reg_wr_data      (reg_wr_data),
+      .reg_wr_strb      (reg_wr_strb),
+      .reg_rd_issue     (reg_rd_issue),
+      .reg_rd_addr      (reg_rd_addr),
+      .reg_locked       (cmt_hold | cmt_req),
+      .reg_wr_en_s2     (reg_wr_en_s2),
+      .reg_wr_word_s2   (reg_wr_word_s2),
+      .reg_wr_data_s2   (reg_wr_data_s2),
+      .reg_wr_strb_s2   (reg_wr_strb_s2),
+      .reg_rd_en_s2     (reg_rd_en_s2),
+      .reg_rd_word_s2   (reg_rd_word_s2),
+      .reg_block_rd_data(reg_block_rd_data),
+      .reg_wr_done      (reg_wr_done),
+      .reg_wr_resp      (reg_wr_resp),
+      .reg_rd_done      (reg_rd_done),
+      .reg_rd_data      (reg_rd_data),
+      .reg_rd_resp      (reg_rd_resp)
+  );
 
   // Unit banks
   wire [2:0] cmt_apply;
   wire reg_page;
-
-  wire [32*PKD_FE_CFG_WORDS-1:0] reg_fe_shadow;
-  wire [32*PKD_FE_CFG_WORDS-1:0] reg_fe_active_p1;
-  wire [31:0] reg_fe_rd_data;
-
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_FE_CFG_WORDS),
-      .CTL_WORDS(PKD_FE_CTL_WORDS),
-      .STAT_WORDS(PKD_FE_STAT_WORDS),
-      .PAGED(0),
-      .CFG_RESET(PKD_FE_CFG_RESET),
-      .CFG_MASK(FE_CFG_MASK),
-      .CTL_MASK(FE_CTL_MASK)
-  ) u_bank_fe (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_FE]),
-      .bank_wr_word(reg_wr_word_s2[IDX_FE]),
-      .bank_wr_data(reg_wr_data_s2[IDX_FE]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_FE]),
-      .bank_rd_en(reg_rd_en_s2[IDX_FE]),
-      .bank_rd_word(reg_rd_word_s2[IDX_FE]),
-      .bank_rd_data(reg_fe_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_FRONT]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_fe_shadow),
-      .bank_active(reg_fe_cfg),
-      .bank_active_p1(reg_fe_active_p1),
-      .bank_ctl(reg_fe_ctl),
-      .bank_ctl_wr(reg_fe_ctl_wr),
-      .bank_stat(fe_stat)
-  );
-
   wire [32*PKD_DEC_CFG_WORDS-1:0] reg_dec_shadow;
-  wire [32*PKD_DEC_CFG_WORDS-1:0] reg_dec_active_p1;
-  wire [31:0] reg_dec_rd_data;
-
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_DEC_CFG_WORDS),
-      .CTL_WORDS(PKD_DEC_CTL_WORDS),
-      .STAT_WORDS(PKD_DEC_STAT_WORDS),
-      .PAGED(0),
-      .CFG_RESET(PKD_DEC_CFG_RESET),
-      .CFG_MASK(DEC_CFG_MASK)
-  ) u_bank_dec (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_DEC]),
-      .bank_wr_word(reg_wr_word_s2[IDX_DEC]),
-      .bank_wr_data(reg_wr_data_s2[IDX_DEC]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_DEC]),
-      .bank_rd_en(reg_rd_en_s2[IDX_DEC]),
-      .bank_rd_word(reg_rd_word_s2[IDX_DEC]),
-      .bank_rd_data(reg_dec_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_FRONT]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_dec_shadow),
-      .bank_active(reg_dec_cfg),
-      .bank_active_p1(reg_dec_active_p1),
-      .bank_ctl(reg_dec_ctl),
-      .bank_ctl_wr(reg_dec_ctl_wr),
-      .bank_stat(dec_stat)
-  );
-
-  wire [32*PKD_MF_CFG_WORDS-1:0] reg_mf_shadow;
-  wire [32*PKD_MF_CFG_WORDS-1:0] reg_mf_active_p1;
-  wire [31:0] reg_mf_rd_data;
-
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_MF_CFG_WORDS),
-      .CTL_WORDS(PKD_MF_CTL_WORDS),
-      .STAT_WORDS(PKD_MF_STAT_WORDS),
-      .PAGED(0),
-      .CFG_RESET(PKD_MF_CFG_RESET),
-      .CFG_MASK(PKD_MF_CFG_MASK),
-      .CTL_MASK(PKD_MF_CTL_MASK)
-  ) u_bank_mf (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_MF]),
-      .bank_wr_word(reg_wr_word_s2[IDX_MF]),
-      .bank_wr_data(reg_wr_data_s2[IDX_MF]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_MF]),
-      .bank_rd_en(reg_rd_en_s2[IDX_MF]),
-      .bank_rd_word(reg_rd_word_s2[IDX_MF]),
-      .bank_rd_data(reg_mf_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_FRONT]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_mf_shadow),
-      .bank_active(reg_mf_cfg),
-      .bank_active_p1(reg_mf_active_p1),
-      .bank_ctl(reg_mf_ctl),
-      .bank_ctl_wr(reg_mf_ctl_wr),
-      .bank_stat(mf_stat)
-  );
-
-  wire [32*PKD_STR_CFG_WORDS-1:0] reg_str_shadow;
-  wire [32*PKD_STR_CFG_WORDS-1:0] reg_str_active_p1;
-  wire [31:0] reg_str_rd_data;
-
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_STR_CFG_WORDS),
-      .CTL_WORDS(PKD_STR_CTL_WORDS),
-      .STAT_WORDS(PKD_STR_STAT_WORDS),
-      .PAGED(0),
-      .CFG_RESET(PKD_STR_CFG_RESET),
-      .CFG_MASK(PKD_STR_CFG_MASK),
-      .CTL_RESET(PKD_STR_CTL_RESET),
-      .CTL_MASK(PKD_STR_CTL_MASK)
-  ) u_bank_str (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_STR]),
-      .bank_wr_word(reg_wr_word_s2[IDX_STR]),
-      .bank_wr_data(reg_wr_data_s2[IDX_STR]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_STR]),
-      .bank_rd_en(reg_rd_en_s2[IDX_STR]),
-      .bank_rd_word(reg_rd_word_s2[IDX_STR]),
-      .bank_rd_data(reg_str_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_FRONT]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_str_shadow),
-      .bank_active(reg_str_cfg),
-      .bank_active_p1(reg_str_active_p1),
-      .bank_ctl(reg_str_ctl),
-      .bank_ctl_wr(reg_str_ctl_wr),
-      .bank_stat(str_stat)
-  );
-
   wire [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_shadow;
-  wire [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_active_p1;
-  wire [31:0] reg_fsc_rd_data;
-
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_FSC_CFG_WORDS),
-      .CTL_WORDS(PKD_FSC_CTL_WORDS),
-      .STAT_WORDS(PKD_FSC_STAT_WORDS),
-      .PAGED(0),
-      .CFG_RESET(PKD_FSC_CFG_RESET),
-      .CFG_MASK(PKD_FSC_CFG_MASK),
-      .CTL_RESET(PKD_FSC_CTL_RESET),
-      .CTL_MASK(PKD_FSC_CTL_MASK)
-  ) u_bank_fsc (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_FSC]),
-      .bank_wr_word(reg_wr_word_s2[IDX_FSC]),
-      .bank_wr_data(reg_wr_data_s2[IDX_FSC]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_FSC]),
-      .bank_rd_en(reg_rd_en_s2[IDX_FSC]),
-      .bank_rd_word(reg_rd_word_s2[IDX_FSC]),
-      .bank_rd_data(reg_fsc_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_FRAME]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_fsc_shadow),
-      .bank_active(reg_fsc_cfg),
-      .bank_active_p1(reg_fsc_active_p1),
-      .bank_ctl(reg_fsc_ctl),
-      .bank_ctl_wr(reg_fsc_ctl_wr),
-      .bank_stat(fsc_stat)
-  );
-
   wire [32*PKD_SEQ_CFG_WORDS-1:0] reg_seq_shadow;
-  wire [32*PKD_SEQ_CFG_WORDS-1:0] reg_seq_active_p1;
-  wire [31:0] reg_seq_rd_data;
-
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_SEQ_CFG_WORDS),
-      .CTL_WORDS(PKD_SEQ_CTL_WORDS),
-      .STAT_WORDS(PKD_SEQ_STAT_WORDS),
-      .PAGED(0),
-      .CFG_RESET(PKD_SEQ_CFG_RESET),
-      .CFG_MASK(PKD_SEQ_CFG_MASK),
-      .CTL_RESET(PKD_SEQ_CTL_RESET),
-      .CTL_MASK(PKD_SEQ_CTL_MASK)
-  ) u_bank_seq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_SEQ]),
-      .bank_wr_word(reg_wr_word_s2[IDX_SEQ]),
-      .bank_wr_data(reg_wr_data_s2[IDX_SEQ]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_SEQ]),
-      .bank_rd_en(reg_rd_en_s2[IDX_SEQ]),
-      .bank_rd_word(reg_rd_word_s2[IDX_SEQ]),
-      .bank_rd_data(reg_seq_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_SEQ]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_seq_shadow),
-      .bank_active(reg_seq_cfg),
-      .bank_active_p1(reg_seq_active_p1),
-      .bank_ctl(reg_seq_ctl),
-      .bank_ctl_wr(reg_seq_ctl_wr),
-      .bank_stat(seq_stat)
-  );
-
   wire [32*PKD_SPAD_CFG_WORDS-1:0] reg_spad_shadow;
-  wire [32*PKD_SPAD_CFG_WORDS-1:0] reg_spad_active_p1;
-  wire [31:0] reg_spad_rd_data;
 
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_SPAD_CFG_WORDS),
-      .CTL_WORDS(PKD_SPAD_CTL_WORDS),
-      .STAT_WORDS(PKD_SPAD_STAT_WORDS),
-      .PAGED(0),
-      .CFG_RESET(PKD_SPAD_CFG_RESET),
-      .CFG_MASK(PKD_SPAD_CFG_MASK),
-      .CTL_RESET(PKD_SPAD_CTL_RESET),
-      .CTL_MASK(PKD_SPAD_CTL_MASK)
-  ) u_bank_spad (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_SPAD]),
-      .bank_wr_word(reg_wr_word_s2[IDX_SPAD]),
-      .bank_wr_data(reg_wr_data_s2[IDX_SPAD]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_SPAD]),
-      .bank_rd_en(reg_rd_en_s2[IDX_SPAD]),
-      .bank_rd_word(reg_rd_word_s2[IDX_SPAD]),
-      .bank_rd_data(reg_spad_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_SEQ]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_spad_shadow),
-      .bank_active(reg_spad_cfg),
-      .bank_active_p1(reg_spad_active_p1),
-      .bank_ctl(reg_spad_ctl),
-      .bank_ctl_wr(reg_spad_ctl_wr),
-      .bank_stat(spad_stat)
-  );
-
-  wire [32*PKD_DMAP_CFG_WORDS-1:0] reg_dmap_shadow;
-  wire [31:0] reg_dmap_rd_data;
-
-  pkd_regs_bank #(
-      .CFG_WORDS(PKD_DMAP_CFG_WORDS),
-      .CTL_WORDS(PKD_DMAP_CTL_WORDS),
-      .STAT_WORDS(PKD_DMAP_STAT_WORDS),
-      .PAGED(1),
-      .CFG_RESET(PKD_DMAP_CFG_RESET),
-      .CFG_MASK(PKD_DMAP_CFG_MASK),
-      .CTL_MASK(PKD_DMAP_CTL_MASK)
-  ) u_bank_dmap (
-      .clk(clk),
-      .rst_n(rst_n),
-      .bank_wr_en(reg_wr_en_s2[IDX_DMAP]),
-      .bank_wr_word(reg_wr_word_s2[IDX_DMAP]),
-      .bank_wr_data(reg_wr_data_s2[IDX_DMAP]),
-      .bank_wr_strb(reg_wr_strb_s2[IDX_DMAP]),
-      .bank_rd_en(reg_rd_en_s2[IDX_DMAP]),
-      .bank_rd_word(reg_rd_word_s2[IDX_DMAP]),
-      .bank_rd_data(reg_dmap_rd_data),
-      .bank_commit(cmt_apply[PKD_GRP_FRAME]),
-      .bank_page(reg_page),
-      .bank_shadow(reg_dmap_shadow),
-      .bank_active(reg_dmap_cfg_p0),
-      .bank_active_p1(reg_dmap_cfg_p1),
-      .bank_ctl(reg_dmap_ctl),
-      .bank_ctl_wr(reg_dmap_ctl_wr),
-      .bank_stat(dmap_stat)
+  pkd_regs_units u_units (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .unit_wr_en     (reg_wr_en_s2[UNIT_LAST:UNIT_FIRST]),
+      .unit_wr_word   (reg_wr_word_s2[7*UNIT_LAST+6:7*UNIT_FIRST]),
+      .unit_wr_data   (reg_wr_data_s2[32*UNIT_LAST+31:32*UNIT_FIRST]),
+      .unit_wr_strb   (reg_wr_strb_s2[4*UNIT_LAST+3:4*UNIT_FIRST]),
+      .unit_rd_en     (reg_rd_en_s2[UNIT_LAST:UNIT_FIRST]),
+      .unit_rd_word   (reg_rd_word_s2[7*UNIT_LAST+6:7*UNIT_FIRST]),
+      .unit_rd_data   (reg_block_rd_data[32*UNIT_LAST+31:32*UNIT_FIRST]),
+      .cmt_apply      (cmt_apply),
+      .reg_page       (reg_page),
+      .reg_fe_cfg     (reg_fe_cfg),
+      .reg_fe_ctl     (reg_fe_ctl),
+      .reg_fe_ctl_wr  (reg_fe_ctl_wr),
+      .fe_stat        (fe_stat),
+      .reg_dec_cfg    (reg_dec_cfg),
+      .reg_dec_ctl    (reg_dec_ctl),
+      .reg_dec_ctl_wr (reg_dec_ctl_wr),
+      .dec_stat       (dec_stat),
+      .reg_mf_cfg     (reg_mf_cfg),
+      .reg_mf_ctl     (reg_mf_ctl),
+      .reg_mf_ctl_wr  (reg_mf_ctl_wr),
+      .mf_stat        (mf_stat),
+      .reg_str_cfg    (reg_str_cfg),
+      .reg_str_ctl    (reg_str_ctl),
+      .reg_str_ctl_wr (reg_str_ctl_wr),
+      .str_stat       (str_stat),
+      .reg_fsc_cfg    (reg_fsc_cfg),
+      .reg_fsc_ctl    (reg_fsc_ctl),
+      .reg_fsc_ctl_wr (reg_fsc_ctl_wr),
+      .fsc_stat       (fsc_stat),
+      .reg_seq_cfg    (reg_seq_cfg),
+      .reg_seq_ctl    (reg_seq_ctl),
+      .reg_seq_ctl_wr (reg_seq_ctl_wr),
+      .seq_stat       (seq_stat),
+      .reg_spad_cfg   (reg_spad_cfg),
+      .reg_spad_ctl   (reg_spad_ctl),
+      .reg_spad_ctl_wr(reg_spad_ctl_wr),
+      .spad_stat      (spad_stat),
+      .reg_dmap_cfg_p0(reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1(reg_dmap_cfg_p1),
+      .reg_dmap_ctl   (reg_dmap_ctl),
+      .reg_dmap_ctl_wr(reg_dmap_ctl_wr),
+      .dmap_stat      (dmap_stat),
+      .reg_dec_shadow (reg_dec_shadow),
+      .reg_fsc_shadow (reg_fsc_shadow),
+      .reg_seq_shadow (reg_seq_shadow),
+      .reg_spad_shadow(reg_spad_shadow)
   );
 
   // Commit rules on the shadows
@@ -852,30 +438,42 @@ module pkd_regs #(
 
   assign reg_frame_page = reg_page;
 
-  // Interrupts, the commit events join the unit sources
-  wire [PKD_IRQ_N-1:0] reg_irq_set = irq_src
-      | ({{(PKD_IRQ_N-1){1'b0}}, cmt_refused} << PKD_IRQ_CMT_ERR)
-      | ({{(PKD_IRQ_N-1){1'b0}}, cmt_busy_clear} << PKD_IRQ_BUSY_CLEAR);
-  wire [PKD_IRQ_N-1:0] reg_irq_status;
-  wire [PKD_IRQ_N-1:0] reg_irq_enable;
-
-  pkd_regs_irq #(
+  // Global block and interrupts
+  pkd_regs_global #(
+      .LANES(LANES),
+      .ROWS (ROWS),
+      .COLS (COLS),
       .IRQ_N(PKD_IRQ_N)
-  ) u_irq (
+  ) u_global (
       .clk            (clk),
       .rst_n          (rst_n),
-      .irq_set        (reg_irq_set),
-      .irq_clear      (reg_irq_clear),
-      .irq_enable_wr  (reg_irq_enable_wr),
-      .irq_enable_data(reg_glb_data[PKD_IRQ_N-1:0]),
-      .irq_status     (reg_irq_status),
-      .irq_enable     (reg_irq_enable),
-      .irq            (irq)
+      .global_wr_en   (reg_wr_en_s2[GLOBAL]),
+      .global_wr_word (reg_wr_word_s2[7*GLOBAL+:7]),
+      .global_wr_data (reg_wr_data_s2[32*GLOBAL+:32]),
+      .global_wr_strb (reg_wr_strb_s2[4*GLOBAL+:4]),
+      .global_rd_en   (reg_rd_en_s2[GLOBAL]),
+      .global_rd_word (reg_rd_word_s2[7*GLOBAL+:7]),
+      .global_rd_data (reg_block_rd_data[32*GLOBAL+:32]),
+      .cmt_req        (cmt_req),
+      .cmt_err_clr    (cmt_err_clr),
+      .cmt_hold       (cmt_hold),
+      .cmt_busy       (cmt_busy),
+      .cmt_err_front  (cmt_err_front),
+      .cmt_err_frame  (cmt_err_frame),
+      .cmt_err_seq    (cmt_err_seq),
+      .cmt_refused    (cmt_refused),
+      .cmt_busy_clear (cmt_busy_clear),
+      .irq_src        (irq_src),
+      .irq            (irq),
+      .str_lock       (str_lock),
+      .fsc_lock       (fsc_lock),
+      .seq_idle       (seq_idle),
+      .spad_bank_valid(spad_bank_valid),
+      .spad_load_busy (spad_load_busy),
+      .reg_frame_page (reg_page)
   );
 
   // Statistics counters
-  wire [31:0] reg_cnt_rd_data;
-
   pkd_regs_cnt #(
       .CNT_N(PKD_CNT_N),
       .EVT_W(PKD_EVT_W)
@@ -883,74 +481,16 @@ module pkd_regs #(
       .clk         (clk),
       .rst_n       (rst_n),
       .cnt_evt     (cnt_evt),
-      .cnt_clr_en  (reg_wr_en_s2[IDX_CNT]),
-      .cnt_clr_word(reg_wr_word_s2[IDX_CNT]),
-      .cnt_rd_en   (reg_rd_en_s2[IDX_CNT]),
-      .cnt_rd_word (reg_rd_word_s2[IDX_CNT]),
-      .cnt_rd_data (reg_cnt_rd_data)
+      .cnt_clr_en  (reg_wr_en_s2[COUNTERS]),
+      .cnt_clr_word(reg_wr_word_s2[7*COUNTERS+:7]),
+      .cnt_rd_en   (reg_rd_en_s2[COUNTERS]),
+      .cnt_rd_word (reg_rd_word_s2[7*COUNTERS+:7]),
+      .cnt_rd_data (reg_block_rd_data[32*COUNTERS+:32])
   );
 
-  // Global block read
-  localparam [7:0] BUILD_LANES = LANES[7:0];
-  localparam [7:0] BUILD_ROWS = ROWS[7:0];
-  localparam [7:0] BUILD_COLS = COLS[7:0];
-  wire [31:0] reg_glb_build = {8'd0, BUILD_COLS, BUILD_ROWS, BUILD_LANES};
-  wire [31:0] reg_glb_commit = {29'd0, cmt_hold};
-  wire [31:0] reg_glb_cst = {
-    12'd0, cmt_err_seq, cmt_err_frame, cmt_err_front, 4'd0, cmt_busy, cmt_hold
-  };
-  wire [31:0] reg_glb_status = {
-    25'd0, reg_page, spad_load_busy, spad_bank_valid, seq_idle, fsc_lock, str_lock
-  };
-  wire [6:0] reg_glb_rd_word = reg_rd_word_s2[IDX_GLOBAL];
-  reg [31:0] reg_glb_rd_sel;
-  always @(*) begin
-    case (reg_glb_rd_word)
-      WORD_ID: reg_glb_rd_sel = PKD_REG_ID_VALUE;
-      WORD_VERSION: reg_glb_rd_sel = PKD_REG_VERSION_VALUE;
-      WORD_BUILD: reg_glb_rd_sel = reg_glb_build;
-      WORD_COMMIT: reg_glb_rd_sel = reg_glb_commit;
-      WORD_COMMIT_STATUS: reg_glb_rd_sel = reg_glb_cst;
-      WORD_IRQ_STATUS: reg_glb_rd_sel = {{(32 - PKD_IRQ_N) {1'b0}}, reg_irq_status};
-      WORD_IRQ_ENABLE: reg_glb_rd_sel = {{(32 - PKD_IRQ_N) {1'b0}}, reg_irq_enable};
-      WORD_STATUS: reg_glb_rd_sel = reg_glb_status;
-      default: reg_glb_rd_sel = 32'd0;
-    endcase
-  end
-
-  reg [31:0] reg_glb_rd_data;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_glb_rd_data <= 32'd0;
-    end else begin
-      reg_glb_rd_data <= reg_rd_en_s2[IDX_GLOBAL] ? reg_glb_rd_sel : 32'd0;
-    end
-  end
-
-  // Join the blocks and answer the read
-  reg       reg_rd_valid_s3;
-  reg [1:0] reg_rd_resp_s3;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rd_valid_s3 <= 1'b0;
-      reg_rd_resp_s3  <= PKD_RESP_OKAY;
-    end else begin
-      reg_rd_valid_s3 <= reg_rd_valid_s2;
-      reg_rd_resp_s3  <= reg_rd_resp_s2;
-    end
-  end
-
-  assign reg_rd_done = reg_rd_valid_s3;
-  assign reg_rd_resp = reg_rd_resp_s3;
-  assign reg_rd_data = reg_glb_rd_data | reg_fe_rd_data | reg_dec_rd_data | reg_mf_rd_data
-                     | reg_str_rd_data | reg_fsc_rd_data | reg_seq_rd_data | reg_spad_rd_data
-                     | reg_dmap_rd_data | reg_cnt_rd_data;
-
   // Collect the bits that no logic reads
-  wire reg_unused = ^{s_axil_awprot, s_axil_arprot, reg_fe_active_p1, reg_dec_active_p1,
-                      reg_mf_active_p1, reg_str_active_p1, reg_fsc_active_p1, reg_seq_active_p1,
-                      reg_spad_active_p1, reg_fe_shadow, reg_dec_shadow, reg_mf_shadow,
-                      reg_str_shadow, reg_fsc_shadow, reg_seq_shadow, reg_spad_shadow,
-                      reg_dmap_shadow, reg_wr_addr[1:0], reg_rd_addr[1:0], reg_glb_set[31:20]};
+  wire reg_unused = ^{s_axil_awprot, s_axil_arprot, reg_wr_data_s2[32*COUNTERS+:32],
+                      reg_wr_strb_s2[4*COUNTERS+:4], reg_dec_shadow, reg_fsc_shadow,
+                      reg_seq_shadow, reg_spad_shadow};
 
 endmodule

@@ -139,12 +139,6 @@ module pkd_spad #(
   localparam integer STRB_W = PKD_MAXI_DATA_W / 8;
   localparam integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1;
 
-  // Loader states
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_WAIT = 2'd1;
-  localparam [1:0] ST_RUN = 2'd2;
-  localparam [1:0] ST_CHECK = 2'd3;
-
   input wire clk;
   input wire rst_n;
 
@@ -224,14 +218,14 @@ module pkd_spad #(
   input wire seq_idle;
   input wire seq_src_free;
   input wire seq_src_ready;
-  output reg spad_src_hold;
-  output reg spad_src_run;
+  output wire spad_src_hold;
+  output wire spad_src_run;
   output wire spad_src_valid;
   output wire [63:0] spad_src_data;
   output wire spad_src_tag;
   output wire spad_src_tail;
   output wire spad_src_last;
-  output reg spad_irq_src_done;
+  output wire spad_irq_src_done;
 
   // Output-buffer stream to the demapper, held from it during a run
   output wire spad_eq_valid;
@@ -279,15 +273,15 @@ module pkd_spad #(
   output wire [PKD_EVT_W-1:0] spad_evt_load_done;
   output wire [PKD_EVT_W-1:0] spad_evt_load_err;
   output wire [PKD_EVT_W-1:0] spad_evt_load_refused;
-  output reg spad_irq_load_done;
-  output reg spad_irq_load_err;
-  output reg spad_irq_load_refused;
+  output wire spad_irq_load_done;
+  output wire spad_irq_load_err;
+  output wire spad_irq_load_refused;
   output wire [PKD_EVT_W-1:0] spad_evt_cap_written;
   output wire [PKD_EVT_W-1:0] spad_evt_cap_drop;
   output wire [PKD_EVT_W-1:0] spad_evt_cap_err;
   output wire spad_irq_cap_drop;
   output wire spad_irq_cap_err;
-  output reg spad_irq_src_err;
+  output wire spad_irq_src_err;
 
   // The loader and source read only their own settings
   // verilator lint_off UNUSEDSIGNAL
@@ -302,17 +296,20 @@ module pkd_spad #(
   assign m_axi_awprot = 3'b000;
   assign m_axi_wstrb = {STRB_W{1'b1}};
 
-  reg [1:0] spad_state;
-  reg spad_target;
-  reg spad_armed;
-  reg [PKD_MAXI_ADDR_W-1:0] spad_base;
-  reg [1:0] spad_valid;
-  reg [3:0] spad_result;
-  reg spad_rd_start;
-  reg spad_done_pulse;
-  reg spad_err_pulse;
-  reg spad_refused_pulse;
+  // Load requests from the control word
+  wire spad_req = reg_spad_ctl_wr[PKD_SPAD_LOAD_START_LSB/32]
+                && reg_spad_ctl[PKD_SPAD_LOAD_START_LSB];
+  wire spad_req_bank = reg_spad_ctl[PKD_SPAD_LOAD_BANK_LSB];
+  wire [PKD_MAXI_ADDR_W-1:0] spad_req_addr = {
+    reg_spad_ctl[PKD_SPAD_LOAD_ADDR_LSB+:PKD_SPAD_LOAD_ADDR_W], 6'd0
+  };
 
+  // Loader control and bank ownership
+  wire spad_rd_start;
+  wire [PKD_MAXI_ADDR_W-1:0] spad_base;
+  wire [1:0] spad_own;
+  wire spad_target;
+  wire [3:0] spad_result;
   wire spad_rd_beat_s1;
   wire [PKD_BANK_IDX_W-1:0] spad_rd_idx_s1;
   wire [PKD_BANK_BEAT_W-1:0] spad_rd_data_s1;
@@ -321,128 +318,39 @@ module pkd_spad #(
   wire spad_rd_done;
   wire [1:0] spad_bank_magic_ok;
 
-  // Load requests from the control word
-  wire spad_req = reg_spad_ctl_wr[PKD_SPAD_LOAD_START_LSB/32]
-                && reg_spad_ctl[PKD_SPAD_LOAD_START_LSB];
-  wire spad_req_bank = reg_spad_ctl[PKD_SPAD_LOAD_BANK_LSB];
-  wire [PKD_MAXI_ADDR_W-1:0] spad_req_addr = {
-    reg_spad_ctl[PKD_SPAD_LOAD_ADDR_LSB+:PKD_SPAD_LOAD_ADDR_W], 6'd0
-  };
-  wire spad_primary = reg_seq_primary;
-  wire spad_primary_live = (spad_req_bank == spad_primary) && spad_valid[spad_req_bank];
-  wire spad_ref_busy = spad_req && (spad_state != ST_IDLE);
-  wire spad_ref_primary = spad_req && (spad_state == ST_IDLE) && spad_primary_live;
-  wire spad_accept = spad_req && (spad_state == ST_IDLE) && !spad_primary_live;
-
-  // Ownership
-  wire spad_owning = (spad_state == ST_RUN) || (spad_state == ST_CHECK);
-  wire [1:0] spad_own = {spad_owning && spad_target, spad_owning && !spad_target};
-  wire spad_pending = spad_state != ST_IDLE;
-  assign spad_load_req_bank = {spad_pending && spad_target, spad_pending && !spad_target};
-  assign spad_load_busy = spad_pending;
-  assign spad_bank_valid = spad_valid;
-  wire spad_go = (spad_state == ST_WAIT) && spad_armed && seq_bank_free[spad_target];
-
-  // Image checks of the target bank
-  wire [PKD_BANK_LAYERS_W-1:0] spad_chk_count =
-      spad_net_layers[PKD_BANK_LAYERS_W*spad_target+:PKD_BANK_LAYERS_W];
-  wire [PKD_BANK_DESCS_W-1:0] spad_chk_desc =
-      spad_net_desc[PKD_BANK_DESCS_W*spad_target+:PKD_BANK_DESCS_W];
-  wire spad_chk_magic;
-  wire spad_chk_layers;
-
-  pkd_spad_chkimg #(
+  pkd_spad_load #(
       .ROWS(ROWS)
-  ) u_chkimg (
-      .spad_chk_count (spad_chk_count),
-      .spad_chk_desc  (spad_chk_desc),
-      .spad_chk_k1    (reg_seq_k1),
-      .spad_chk_step  (reg_seq_step),
-      .spad_chk_layers(spad_chk_layers)
+  ) u_load (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .spad_req             (spad_req),
+      .spad_req_bank        (spad_req_bank),
+      .spad_req_addr        (spad_req_addr),
+      .reg_seq_primary      (reg_seq_primary),
+      .reg_seq_k1           (reg_seq_k1),
+      .reg_seq_step         (reg_seq_step),
+      .seq_bank_free        (seq_bank_free),
+      .spad_net_layers      (spad_net_layers),
+      .spad_net_desc        (spad_net_desc),
+      .spad_bank_magic_ok   (spad_bank_magic_ok),
+      .spad_rd_err          (spad_rd_err),
+      .spad_rd_done         (spad_rd_done),
+      .spad_rd_start        (spad_rd_start),
+      .spad_base            (spad_base),
+      .spad_own             (spad_own),
+      .spad_target          (spad_target),
+      .spad_result          (spad_result),
+      .spad_load_req_bank   (spad_load_req_bank),
+      .spad_load_busy       (spad_load_busy),
+      .spad_bank_valid      (spad_bank_valid),
+      .spad_evt_load_done   (spad_evt_load_done),
+      .spad_evt_load_err    (spad_evt_load_err),
+      .spad_evt_load_refused(spad_evt_load_refused),
+      .spad_irq_load_done   (spad_irq_load_done),
+      .spad_irq_load_err    (spad_irq_load_err),
+      .spad_irq_load_refused(spad_irq_load_refused)
   );
 
-  assign spad_chk_magic = spad_target ? spad_bank_magic_ok[1] : spad_bank_magic_ok[0];
-
-  wire [3:0] spad_end_code = spad_rd_err ? PKD_SPAD_LOAD_ERR_READ
-                           : !spad_chk_magic ? PKD_SPAD_LOAD_ERR_MAGIC
-                           : !spad_chk_layers ? PKD_SPAD_LOAD_ERR_LAYERS : PKD_SPAD_LOAD_OK;
-
-  // Loader state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spad_state    <= ST_IDLE;
-      spad_target   <= 1'b0;
-      spad_armed    <= 1'b0;
-      spad_base     <= {PKD_MAXI_ADDR_W{1'b0}};
-      spad_valid    <= 2'b00;
-      spad_rd_start <= 1'b0;
-    end else begin
-      spad_rd_start <= 1'b0;
-      case (spad_state)
-        ST_IDLE: begin
-          if (spad_accept) begin
-            spad_state  <= ST_WAIT;
-            spad_target <= spad_req_bank;
-            spad_base   <= spad_req_addr;
-            spad_armed  <= 1'b0;
-          end
-        end
-        ST_WAIT: begin
-          spad_armed <= 1'b1;
-          if (spad_go) begin
-            spad_state    <= ST_RUN;
-            spad_rd_start <= 1'b1;
-            spad_valid[spad_target] <= 1'b0;
-          end
-        end
-        ST_RUN: begin
-          if (spad_rd_done) begin
-            spad_state <= ST_CHECK;
-          end
-        end
-        default: begin
-          spad_state <= ST_IDLE;
-          spad_valid[spad_target] <= spad_end_code == PKD_SPAD_LOAD_OK;
-        end
-      endcase
-    end
-  end
-
-  // Result, events and interrupts, a refusal in the clock a load ends wins the result field
-  wire spad_ending = spad_state == ST_CHECK;
-  wire spad_end_ok = spad_ending && (spad_end_code == PKD_SPAD_LOAD_OK);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spad_result           <= PKD_SPAD_LOAD_NONE;
-      spad_done_pulse       <= 1'b0;
-      spad_err_pulse        <= 1'b0;
-      spad_refused_pulse    <= 1'b0;
-      spad_irq_load_done    <= 1'b0;
-      spad_irq_load_err     <= 1'b0;
-      spad_irq_load_refused <= 1'b0;
-    end else begin
-      if (spad_ref_busy) begin
-        spad_result <= PKD_SPAD_LOAD_REF_BUSY;
-      end else if (spad_ref_primary) begin
-        spad_result <= PKD_SPAD_LOAD_REF_PRIMARY;
-      end else if (spad_accept) begin
-        spad_result <= PKD_SPAD_LOAD_NONE;
-      end else if (spad_ending) begin
-        spad_result <= spad_end_code;
-      end
-      spad_done_pulse       <= spad_end_ok;
-      spad_err_pulse        <= spad_ending && !spad_end_ok;
-      spad_refused_pulse    <= spad_ref_busy || spad_ref_primary;
-      spad_irq_load_done    <= spad_end_ok;
-      spad_irq_load_err     <= spad_ending && !spad_end_ok;
-      spad_irq_load_refused <= spad_ref_busy || spad_ref_primary;
-    end
-  end
-
-  assign spad_evt_load_done = {{(PKD_EVT_W - 1) {1'b0}}, spad_done_pulse};
-  assign spad_evt_load_err = {{(PKD_EVT_W - 1) {1'b0}}, spad_err_pulse};
-  assign spad_evt_load_refused = {{(PKD_EVT_W - 1) {1'b0}}, spad_refused_pulse};
 
   // Register the stream in a slice, so that spad_eq_ready and the outputs come from flip-flops
   localparam integer EQ_SLICE_W = CNT_W + LANES * (2 * PKD_EQ_W + 1 + PKD_TYPE_W + PKD_DESC_IDX_W + 4);
@@ -555,61 +463,35 @@ module pkd_spad #(
   assign spad_irq_cap_drop = |spad_evt_cap_drop;
   assign spad_irq_cap_err = |spad_evt_cap_err;
 
-  // Accept a start only while the sequencer is idle and output capture is active
+  // Memory-sourced runs
   wire [1:0] spad_src_mode = reg_spad_cfg[PKD_SPAD_CAP_MODE_LSB+:PKD_SPAD_CAP_MODE_W];
   wire [15:0] spad_src_count = reg_spad_cfg[PKD_SPAD_SRC_COUNT_LSB+:PKD_SPAD_SRC_COUNT_W];
   wire spad_src_req = reg_spad_ctl_wr[PKD_SPAD_SRC_START_LSB/32]
                     && reg_spad_ctl[PKD_SPAD_SRC_START_LSB];
-  wire spad_src_ok = spad_src_hold && !spad_src_run && seq_idle && seq_src_free;
   wire spad_src_active;
   wire spad_src_rd_err;
-  reg [1:0] spad_src_result;
-  reg [15:0] spad_src_offered;
-  reg spad_src_empty;
+  wire [1:0] spad_src_result;
 
-  // Windows of the run that capture has seen, and the end once every record has left
-  wire spad_src_last_win = spad_src_offered == spad_src_count;
-  wire spad_src_end = spad_src_run && spad_src_last_win && !spad_cap_busy && !spad_src_active;
-  assign spad_src_go = spad_src_ok && (spad_src_count != 16'd0);
+  pkd_spad_run u_run (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .spad_src_req     (spad_src_req),
+      .spad_src_mode    (spad_src_mode),
+      .spad_src_count   (spad_src_count),
+      .seq_idle         (seq_idle),
+      .seq_src_free     (seq_src_free),
+      .spad_cap_offer   (spad_cap_offer),
+      .spad_cap_busy    (spad_cap_busy),
+      .spad_src_active  (spad_src_active),
+      .spad_src_rd_err  (spad_src_rd_err),
+      .spad_src_go      (spad_src_go),
+      .spad_src_hold    (spad_src_hold),
+      .spad_src_run     (spad_src_run),
+      .spad_src_result  (spad_src_result),
+      .spad_irq_src_done(spad_irq_src_done),
+      .spad_irq_src_err (spad_irq_src_err)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spad_src_hold     <= 1'b0;
-      spad_src_run      <= 1'b0;
-      spad_src_result   <= PKD_SPAD_SRC_NONE;
-      spad_src_offered  <= 16'd0;
-      spad_src_empty    <= 1'b0;
-      spad_irq_src_err  <= 1'b0;
-      spad_irq_src_done <= 1'b0;
-    end else begin
-      spad_src_hold <= spad_src_req && !spad_src_run && !spad_src_hold
-                     && (spad_src_mode == PKD_SPAD_CAP_OUTPUT);
-      spad_irq_src_err <= (spad_src_req && (spad_src_run || spad_src_hold
-                                            || (spad_src_mode != PKD_SPAD_CAP_OUTPUT)))
-                        || (spad_src_hold && !spad_src_ok);
-      spad_src_empty <= spad_src_ok && (spad_src_count == 16'd0);
-      spad_irq_src_done <= spad_src_end || spad_src_empty;
-      if (spad_src_go) begin
-        spad_src_run     <= 1'b1;
-        spad_src_offered <= 16'd0;
-      end else if (spad_src_end) begin
-        spad_src_run <= 1'b0;
-      end else if (spad_src_run && spad_cap_offer) begin
-        spad_src_offered <= spad_src_offered + 16'd1;
-      end
-      if (spad_src_end) begin
-        spad_src_result <= spad_src_rd_err ? PKD_SPAD_SRC_DONE_ERR : PKD_SPAD_SRC_DONE;
-      end else if (spad_src_empty) begin
-        spad_src_result <= PKD_SPAD_SRC_DONE;
-      end else if (spad_src_ok) begin
-        spad_src_result <= PKD_SPAD_SRC_NONE;
-      end else if ((spad_src_req && (spad_src_run || spad_src_hold
-                                     || (spad_src_mode != PKD_SPAD_CAP_OUTPUT)))
-                   || (spad_src_hold && !spad_src_ok)) begin
-        spad_src_result <= PKD_SPAD_SRC_REFUSED;
-      end
-    end
-  end
 
   // Hold the stream back from the demapper during a run
   assign spad_eq_valid = spad_eq_out_valid && !spad_src_run;
@@ -628,44 +510,49 @@ module pkd_spad #(
     spad_target,
     spad_load_busy,
     2'd0,
-    spad_valid
+    spad_bank_valid
   };
   assign spad_stat = {spad_cap_seq, spad_cap_ptr, 6'd0, spad_stat_load};
 
-  // AXI4 read engine
-  // Share the read request channel between loads and the memory source
-  wire [PKD_MAXI_ID_W-1:0] spad_ld_arid;
-  wire [PKD_MAXI_ADDR_W-1:0] spad_ld_araddr;
-  wire [7:0] spad_ld_arlen;
-  wire spad_ld_arvalid;
-  wire spad_ld_arready;
-  wire spad_ld_rready;
+  // AXI4 read engine, loads and the memory source share the request channel
+  wire [PKD_MAXI_ID_W-1:0] spad_load_arid;
+  wire [PKD_MAXI_ADDR_W-1:0] spad_load_araddr;
+  wire [7:0] spad_load_arlen;
+  wire spad_load_arvalid;
+  wire spad_load_arready;
+  wire spad_load_rready;
   wire spad_src_arvalid;
   wire [PKD_MAXI_ADDR_W-1:0] spad_src_araddr;
   wire [7:0] spad_src_arlen;
+  wire spad_src_arready;
   wire spad_src_rready;
-  reg spad_ar_lock;
-  reg spad_ar_lock_src;
 
-  // A request that waits keeps the channel, otherwise loads go first
-  wire spad_ar_src = spad_ar_lock ? spad_ar_lock_src : !spad_ld_arvalid;
-  assign m_axi_arid = spad_ar_src ? PKD_MAXI_ID_CAPTURE : spad_ld_arid;
-  assign m_axi_araddr = spad_ar_src ? spad_src_araddr : spad_ld_araddr;
-  assign m_axi_arlen = spad_ar_src ? spad_src_arlen : spad_ld_arlen;
-  assign m_axi_arvalid = spad_ar_src ? spad_src_arvalid : spad_ld_arvalid;
-  assign spad_ld_arready = m_axi_arready && !spad_ar_src;
-  wire spad_src_arready = m_axi_arready && spad_ar_src;
-  assign m_axi_rready = spad_ld_rready || spad_src_rready;
+  pkd_spad_arb #(
+      .ID_W     (PKD_MAXI_ID_W),
+      .ADDR_W   (PKD_MAXI_ADDR_W),
+      .SOURCE_ID(PKD_MAXI_ID_CAPTURE)
+  ) u_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load_arid     (spad_load_arid),
+      .load_araddr   (spad_load_araddr),
+      .load_arlen    (spad_load_arlen),
+      .load_arvalid  (spad_load_arvalid),
+      .load_arready  (spad_load_arready),
+      .load_rready   (spad_load_rready),
+      .source_araddr (spad_src_araddr),
+      .source_arlen  (spad_src_arlen),
+      .source_arvalid(spad_src_arvalid),
+      .source_arready(spad_src_arready),
+      .source_rready (spad_src_rready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rready  (m_axi_rready)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spad_ar_lock     <= 1'b0;
-      spad_ar_lock_src <= 1'b0;
-    end else begin
-      spad_ar_lock     <= m_axi_arvalid && !m_axi_arready;
-      spad_ar_lock_src <= spad_ar_src;
-    end
-  end
 
   pkd_spad_src u_src (
       .clk             (clk),
@@ -700,21 +587,21 @@ module pkd_spad #(
       .rst_n          (rst_n),
       .spad_rd_start  (spad_rd_start),
       .spad_rd_base   (spad_base),
-      .m_axi_arid     (spad_ld_arid),
-      .m_axi_araddr   (spad_ld_araddr),
-      .m_axi_arlen    (spad_ld_arlen),
+      .m_axi_arid     (spad_load_arid),
+      .m_axi_araddr   (spad_load_araddr),
+      .m_axi_arlen    (spad_load_arlen),
       .m_axi_arsize   (m_axi_arsize),
       .m_axi_arburst  (m_axi_arburst),
       .m_axi_arcache  (m_axi_arcache),
       .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arvalid  (spad_ld_arvalid),
-      .m_axi_arready  (spad_ld_arready),
+      .m_axi_arvalid  (spad_load_arvalid),
+      .m_axi_arready  (spad_load_arready),
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (spad_ld_rready),
+      .m_axi_rready   (spad_load_rready),
       .spad_rd_beat_s1(spad_rd_beat_s1),
       .spad_rd_idx_s1 (spad_rd_idx_s1),
       .spad_rd_data_s1(spad_rd_data_s1),

@@ -317,9 +317,9 @@ module pkd_spad_fv (
   end
 
   // Loader state
-  wire [1:0] state = u_spad.spad_state;
-  wire target = u_spad.spad_target;
-  wire armed = u_spad.spad_armed;
+  wire [1:0] state = u_spad.u_load.spad_state;
+  wire target = u_spad.u_load.spad_target;
+  wire armed = u_spad.u_load.spad_armed;
   wire [1:0] own = u_spad.spad_own;
   wire [1:0] target_bit = target ? 2'b10 : 2'b01;
   wire loader_write = u_spad.spad_rd_beat_s1;
