@@ -1,6 +1,38 @@
 The global block at ``0x0000`` identifies the build and holds the commit, interrupt and status registers
 that span units. Words from ``0x020`` to ``0x1FC`` are undefined.
 
+Every read takes the same path through the block, whatever its address and whatever the write channel
+does in the meantime. Its latency is counted from the clock in which ``s_axil_arvalid`` is first high for
+the read to the clock in which ``s_axil_rvalid`` is first high with its data.
+
+.. list-table:: Read latency
+   :header-rows: 1
+
+   * - Case
+     - ``arvalid`` to ``rvalid``
+   * - ``arready`` high and no earlier read response waiting (the fewest)
+     - 4 clocks
+   * - ``arvalid`` in the first clock after reset, while ``arready`` is still low
+     - 5 clocks
+   * - Earlier read responses not yet taken by the manager
+     - ``rvalid`` rises in the clock after the previous response is taken, and never before the fourth
+       clock after the read issues
+   * - Five read responses outstanding
+     - The read waits inside the block and issues in the clock after a response is taken, then as above
+
+A read issues in the clock of its handshake while fewer than five read responses are outstanding, and
+otherwise in the clock after one of them is taken. Its ``rvalid`` then rises in clock ``max(t + 4, p + 1)``,
+where ``t`` is its issue clock and ``p`` the clock in which the previous read response was taken. While the
+manager keeps ``rready`` high, every read outside the first clock after reset therefore takes exactly
+4 clocks, and that is also the most. When the manager holds ``rready`` low the latency has no bound of its
+own, because the block waits for the manager.
+
+A read and a write never delay each other. When they meet on one address in one clock, both are served,
+the read returns the value before the write and keeps its 4 clocks, and the write is answered after
+3 clocks. A read that issues in the clock after the write returns the written value. This holds for every
+register, including ``COMMIT``, the W1C bits and the statistics counters. The test ``regs_latency``
+measures every case of the table and a read and a write meeting on a configuration word.
+
 .. list-table::
    :header-rows: 1
 
