@@ -255,12 +255,12 @@ module pkd_spad_cap_chk (
     input logic m_axi_bready,
     input logic [25:0] spad_cap_ptr,
     input logic [25:0] spad_cap_wpos,
-    input logic [5:0] spad_cap_dres,
-    input logic [4:0] spad_cap_rres,
-    input logic [4:0] spad_cap_rcnt,
-    input logic [2:0] spad_cap_fcnt,
-    input logic [1:0] spad_cap_wq_cnt,
-    input logic spad_cap_dpush,
+    input logic [5:0] spad_cap_data_reserved,
+    input logic [4:0] spad_cap_rec_reserved,
+    input logic [4:0] spad_cap_rec_count,
+    input logic [2:0] spad_cap_flight_count,
+    input logic [1:0] spad_cap_w_queue_count,
+    input logic spad_cap_data_push,
     input logic spad_cap_kept,
     input logic spad_cap_take,
     input logic spad_cap_open,
@@ -328,13 +328,13 @@ module pkd_spad_cap_chk (
   // Buffer bounds
   buf_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    spad_cap_dres <= BEATS && spad_cap_rres <= RECS && spad_cap_rcnt <= spad_cap_rres
-      && spad_cap_fcnt <= OUT_MAX && spad_cap_wq_cnt <= 2'd3)
+    spad_cap_data_reserved <= BEATS && spad_cap_rec_reserved <= RECS && spad_cap_rec_count <= spad_cap_rec_reserved
+      && spad_cap_flight_count <= OUT_MAX && spad_cap_w_queue_count <= 2'd3)
   else $error("capture buffer bound exceeded");
 
   // Data is written only for a kept window
   dpush_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) spad_cap_dpush |-> spad_cap_take && spad_cap_kept)
+  assert property (@(posedge clk) disable iff (!rst_n) spad_cap_data_push |-> spad_cap_take && spad_cap_kept)
   else $error("capture data written for a window that was not kept");
 
   // One record is generated at a time
@@ -344,7 +344,7 @@ module pkd_spad_cap_chk (
 
   // Responses only for bursts in flight
   b_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> spad_cap_fcnt != 3'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> spad_cap_flight_count != 3'd0)
   else $error("write response with no record in flight");
 
   // Published pointer lies inside the ring
@@ -364,36 +364,36 @@ module pkd_spad_cap_chk (
 endmodule
 
 bind pkd_spad_cap pkd_spad_cap_chk u_pkd_spad_cap_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .spad_cap_mode       (spad_cap_mode),
-    .spad_cap_size       (spad_cap_size),
-    .m_axi_awaddr        (m_axi_awaddr),
-    .m_axi_awlen         (m_axi_awlen),
-    .m_axi_awvalid       (m_axi_awvalid),
-    .m_axi_awready       (m_axi_awready),
-    .m_axi_wdata         (m_axi_wdata),
-    .m_axi_wlast         (m_axi_wlast),
-    .m_axi_wvalid        (m_axi_wvalid),
-    .m_axi_wready        (m_axi_wready),
-    .m_axi_bvalid        (m_axi_bvalid),
-    .m_axi_bready        (m_axi_bready),
-    .spad_cap_ptr        (spad_cap_ptr),
-    .spad_cap_wpos       (u_write.spad_cap_wpos),
-    .spad_cap_dres       (spad_cap_dres),
-    .spad_cap_rres       (spad_cap_rres),
-    .spad_cap_rcnt       (spad_cap_rcnt),
-    .spad_cap_fcnt       (u_write.spad_cap_fcnt),
-    .spad_cap_wq_cnt     (u_write.spad_cap_wq_cnt),
-    .spad_cap_dpush      (spad_cap_dpush),
-    .spad_cap_kept       (u_pack.spad_cap_kept),
-    .spad_cap_take       (u_pack.spad_cap_u_take),
-    .spad_cap_open       (u_pack.spad_cap_open),
-    .spad_cap_go         (u_write.spad_cap_go),
-    .spad_cap_gen        (u_write.spad_cap_gen),
-    .spad_cap_evt_written(spad_cap_evt_written),
-    .spad_cap_evt_drop   (spad_cap_evt_drop),
-    .spad_cap_evt_err    (spad_cap_evt_err)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .spad_cap_mode         (spad_cap_mode),
+    .spad_cap_size         (spad_cap_size),
+    .m_axi_awaddr          (m_axi_awaddr),
+    .m_axi_awlen           (m_axi_awlen),
+    .m_axi_awvalid         (m_axi_awvalid),
+    .m_axi_awready         (m_axi_awready),
+    .m_axi_wdata           (m_axi_wdata),
+    .m_axi_wlast           (m_axi_wlast),
+    .m_axi_wvalid          (m_axi_wvalid),
+    .m_axi_wready          (m_axi_wready),
+    .m_axi_bvalid          (m_axi_bvalid),
+    .m_axi_bready          (m_axi_bready),
+    .spad_cap_ptr          (spad_cap_ptr),
+    .spad_cap_wpos         (u_write.spad_cap_wpos),
+    .spad_cap_data_reserved(spad_cap_data_reserved),
+    .spad_cap_rec_reserved (spad_cap_rec_reserved),
+    .spad_cap_rec_count    (spad_cap_rec_count),
+    .spad_cap_flight_count (u_write.spad_cap_flight_count),
+    .spad_cap_w_queue_count(u_write.spad_cap_w_queue_count),
+    .spad_cap_data_push    (spad_cap_data_push),
+    .spad_cap_kept         (u_pack.spad_cap_kept),
+    .spad_cap_take         (u_pack.spad_cap_u_take),
+    .spad_cap_open         (u_pack.spad_cap_open),
+    .spad_cap_go           (u_write.spad_cap_go),
+    .spad_cap_gen          (u_write.spad_cap_gen),
+    .spad_cap_evt_written  (spad_cap_evt_written),
+    .spad_cap_evt_drop     (spad_cap_evt_drop),
+    .spad_cap_evt_err      (spad_cap_evt_err)
 );
 
 // Memory-source reader checker
@@ -406,24 +406,25 @@ module pkd_spad_src_chk (
     input logic seq_src_ready,
     input logic [63:0] spad_src_data,
     input logic spad_src_last,
-    input logic [5:0] src_rsv,
-    input logic [2:0] src_bq_cnt,
-    input logic src_r_hs,
+    input logic [5:0] src_reserved,
+    input logic [2:0] src_queue_count,
+    input logic src_r_take,
     input logic src_fetch,
-    input logic src_hb_pend
+    input logic src_hold_pending
 );
 
   // Reserved beats bound the buffer, so read data never waits
   src_room :
-  assert property (@(posedge clk) disable iff (!rst_n) src_rsv <= 6'd32 && src_bq_cnt <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_reserved <= 6'd32 && src_queue_count <= 3'd4)
   else $error("memory-source buffer or burst queue over its bound");
 
   src_beat_active :
-  assert property (@(posedge clk) disable iff (!rst_n) src_r_hs |-> spad_src_active)
+  assert property (@(posedge clk) disable iff (!rst_n) src_r_take |-> spad_src_active)
   else $error("memory-source beat outside a run");
 
   src_fetch_once :
-  assert property (@(posedge clk) disable iff (!rst_n) src_fetch |-> !src_hb_pend)
+  assert property (@(posedge clk) disable iff (!rst_n) src_fetch |-> !src_hold_pending)
   else $error("memory-source buffer read while a read is pending");
 
   // A word waits with its data until the sequencer takes it
@@ -439,18 +440,18 @@ module pkd_spad_src_chk (
 endmodule
 
 bind pkd_spad_src pkd_spad_src_chk u_pkd_spad_src_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .spad_src_active(spad_src_active),
-    .spad_src_valid (spad_src_valid),
-    .seq_src_ready  (seq_src_ready),
-    .spad_src_data  (spad_src_data),
-    .spad_src_last  (spad_src_last),
-    .src_rsv        (src_rsv),
-    .src_bq_cnt     (src_bq_cnt),
-    .src_r_hs       (src_r_hs),
-    .src_fetch      (src_fetch),
-    .src_hb_pend    (src_hb_pend)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .spad_src_active (spad_src_active),
+    .spad_src_valid  (spad_src_valid),
+    .seq_src_ready   (seq_src_ready),
+    .spad_src_data   (spad_src_data),
+    .spad_src_last   (spad_src_last),
+    .src_reserved    (src_reserved),
+    .src_queue_count (src_queue_count),
+    .src_r_take      (src_r_take),
+    .src_fetch       (src_fetch),
+    .src_hold_pending(src_hold_pending)
 );
 
 // Input-capture store reader checker

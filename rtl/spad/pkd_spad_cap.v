@@ -142,82 +142,82 @@ module pkd_spad_cap #(
   // Assemble records
   wire spad_cap_accept;
   wire spad_cap_refuse;
-  wire [DBEAT_W-1:0] spad_cap_dbeats;
-  wire spad_cap_dpush;
-  wire spad_cap_rpush;
+  wire [DBEAT_W-1:0] spad_cap_data_beats;
+  wire spad_cap_data_push;
+  wire spad_cap_rec_push;
   wire [PKD_MAXI_DATA_W-1:0] spad_cap_merge;
   wire [REC_W-1:0] spad_cap_rec;
   wire spad_cap_hold;
 
-  reg [DATA_AW:0] spad_cap_dres;
-  reg [REC_AW:0] spad_cap_rres;
-  reg [DATA_AW-1:0] spad_cap_dwr_ptr;
-  reg [DATA_AW-1:0] spad_cap_drd_ptr;
-  reg [REC_AW-1:0] spad_cap_rwr_ptr;
-  reg [REC_AW-1:0] spad_cap_rrd_ptr;
-  reg [REC_AW:0] spad_cap_rcnt;
+  reg [DATA_AW:0] spad_cap_data_reserved;
+  reg [REC_AW:0] spad_cap_rec_reserved;
+  reg [DATA_AW-1:0] spad_cap_data_wr_ptr;
+  reg [DATA_AW-1:0] spad_cap_data_rd_ptr;
+  reg [REC_AW-1:0] spad_cap_rec_wr_ptr;
+  reg [REC_AW-1:0] spad_cap_rec_rd_ptr;
+  reg [REC_AW:0] spad_cap_rec_count;
 
   pkd_spad_cap_pack #(
       .LANES(LANES)
   ) u_pack (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .spad_cap_mode   (spad_cap_mode),
-      .spad_cap_step   (spad_cap_step),
-      .spad_cap_k1     (spad_cap_k1),
-      .spad_cap_commit (spad_cap_commit),
-      .spad_cap_src    (spad_cap_src),
-      .spad_cap_src_go (spad_cap_src_go),
-      .spad_cap_take   (spad_cap_take),
-      .spad_cap_cnt    (spad_cap_cnt),
-      .spad_cap_i      (spad_cap_i),
-      .spad_cap_q      (spad_cap_q),
-      .spad_cap_erase  (spad_cap_erase),
-      .spad_cap_bank   (spad_cap_bank),
-      .spad_cap_desc   (spad_cap_desc),
-      .spad_cap_fstart (spad_cap_fstart),
-      .spad_cap_wlast  (spad_cap_wlast),
-      .seq_cap_valid   (seq_cap_valid),
-      .seq_cap_data    (seq_cap_data),
-      .seq_cap_last    (seq_cap_last),
-      .seq_cap_void    (seq_cap_void),
-      .seq_cap_zero    (seq_cap_zero),
-      .seq_cap_erased  (seq_cap_erased),
-      .seq_cap_bank    (seq_cap_bank),
-      .seq_cap_desc    (seq_cap_desc),
-      .seq_cap_fstart  (seq_cap_fstart),
-      .fsc_desc_tab    (fsc_desc_tab),
-      .spad_cap_epoch  (spad_cap_epoch),
-      .spad_cap_stopped(spad_cap_stopped),
-      .spad_cap_dres   (spad_cap_dres),
-      .spad_cap_rres   (spad_cap_rres),
-      .spad_cap_ready  (spad_cap_ready),
-      .spad_cap_offer  (spad_cap_offer),
-      .spad_cap_accept (spad_cap_accept),
-      .spad_cap_refuse (spad_cap_refuse),
-      .spad_cap_dbeats (spad_cap_dbeats),
-      .spad_cap_dpush  (spad_cap_dpush),
-      .spad_cap_rpush  (spad_cap_rpush),
-      .spad_cap_merge  (spad_cap_merge),
-      .spad_cap_rec    (spad_cap_rec),
-      .spad_cap_seq    (spad_cap_seq),
-      .spad_cap_hold   (spad_cap_hold)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .spad_cap_mode         (spad_cap_mode),
+      .spad_cap_step         (spad_cap_step),
+      .spad_cap_k1           (spad_cap_k1),
+      .spad_cap_commit       (spad_cap_commit),
+      .spad_cap_src          (spad_cap_src),
+      .spad_cap_src_go       (spad_cap_src_go),
+      .spad_cap_take         (spad_cap_take),
+      .spad_cap_cnt          (spad_cap_cnt),
+      .spad_cap_i            (spad_cap_i),
+      .spad_cap_q            (spad_cap_q),
+      .spad_cap_erase        (spad_cap_erase),
+      .spad_cap_bank         (spad_cap_bank),
+      .spad_cap_desc         (spad_cap_desc),
+      .spad_cap_fstart       (spad_cap_fstart),
+      .spad_cap_wlast        (spad_cap_wlast),
+      .seq_cap_valid         (seq_cap_valid),
+      .seq_cap_data          (seq_cap_data),
+      .seq_cap_last          (seq_cap_last),
+      .seq_cap_void          (seq_cap_void),
+      .seq_cap_zero          (seq_cap_zero),
+      .seq_cap_erased        (seq_cap_erased),
+      .seq_cap_bank          (seq_cap_bank),
+      .seq_cap_desc          (seq_cap_desc),
+      .seq_cap_fstart        (seq_cap_fstart),
+      .fsc_desc_tab          (fsc_desc_tab),
+      .spad_cap_epoch        (spad_cap_epoch),
+      .spad_cap_stopped      (spad_cap_stopped),
+      .spad_cap_data_reserved(spad_cap_data_reserved),
+      .spad_cap_rec_reserved (spad_cap_rec_reserved),
+      .spad_cap_ready        (spad_cap_ready),
+      .spad_cap_offer        (spad_cap_offer),
+      .spad_cap_accept       (spad_cap_accept),
+      .spad_cap_refuse       (spad_cap_refuse),
+      .spad_cap_data_beats   (spad_cap_data_beats),
+      .spad_cap_data_push    (spad_cap_data_push),
+      .spad_cap_rec_push     (spad_cap_rec_push),
+      .spad_cap_merge        (spad_cap_merge),
+      .spad_cap_rec          (spad_cap_rec),
+      .spad_cap_seq          (spad_cap_seq),
+      .spad_cap_hold         (spad_cap_hold)
   );
 
   // Buffer data beats and headers
   wire spad_cap_gen_rd;
   wire spad_cap_skip;
   wire [DBEAT_W-1:0] spad_cap_skip_n;
-  wire spad_cap_rpop;
+  wire spad_cap_rec_pop;
   wire spad_cap_head_fetch;
   wire spad_cap_head_drop;
   wire spad_cap_publish;
   wire spad_cap_err_now;
   wire spad_cap_late_drop;
-  wire [LINE_W-1:0] spad_cap_fhead_next;
+  wire [LINE_W-1:0] spad_cap_flight_head_next;
   wire spad_cap_wr_busy;
-  wire [PKD_MAXI_DATA_W-1:0] spad_cap_drd_data;
-  wire [REC_W-1:0] spad_cap_rrd_data;
+  wire [PKD_MAXI_DATA_W-1:0] spad_cap_data_rd_data;
+  wire [REC_W-1:0] spad_cap_rec_rd_data;
 
   pkd_ram_1r1w #(
       .WIDTH (PKD_MAXI_DATA_W),
@@ -225,12 +225,12 @@ module pkd_spad_cap #(
       .ADDR_W(DATA_AW)
   ) u_data (
       .clk        (clk),
-      .ram_wr_en  (spad_cap_dpush),
-      .ram_wr_addr(spad_cap_dwr_ptr),
+      .ram_wr_en  (spad_cap_data_push),
+      .ram_wr_addr(spad_cap_data_wr_ptr),
       .ram_wr_data(spad_cap_merge),
       .ram_rd_en  (spad_cap_gen_rd),
-      .ram_rd_addr(spad_cap_drd_ptr),
-      .ram_rd_data(spad_cap_drd_data)
+      .ram_rd_addr(spad_cap_data_rd_ptr),
+      .ram_rd_data(spad_cap_data_rd_data)
   );
 
   pkd_ram_1r1w #(
@@ -239,89 +239,89 @@ module pkd_spad_cap #(
       .ADDR_W(REC_AW)
   ) u_rec (
       .clk        (clk),
-      .ram_wr_en  (spad_cap_rpush),
-      .ram_wr_addr(spad_cap_rwr_ptr),
+      .ram_wr_en  (spad_cap_rec_push),
+      .ram_wr_addr(spad_cap_rec_wr_ptr),
       .ram_wr_data(spad_cap_rec),
       .ram_rd_en  (spad_cap_head_fetch),
-      .ram_rd_addr(spad_cap_rrd_ptr),
-      .ram_rd_data(spad_cap_rrd_data)
+      .ram_rd_addr(spad_cap_rec_rd_ptr),
+      .ram_rd_data(spad_cap_rec_rd_data)
   );
 
   // Count reservations and move the pointers
-  wire [DATA_AW:0] spad_cap_dres_add = spad_cap_accept
-      ? {{(DATA_AW - DBEAT_W + 1) {1'b0}}, spad_cap_dbeats} : {(DATA_AW + 1) {1'b0}};
-  wire [DATA_AW:0] spad_cap_dres_sub = spad_cap_skip
+  wire [DATA_AW:0] spad_cap_data_reserved_add = spad_cap_accept
+      ? {{(DATA_AW - DBEAT_W + 1) {1'b0}}, spad_cap_data_beats} : {(DATA_AW + 1) {1'b0}};
+  wire [DATA_AW:0] spad_cap_data_reserved_sub = spad_cap_skip
       ? {{(DATA_AW - DBEAT_W + 1) {1'b0}}, spad_cap_skip_n}
       : {{DATA_AW{1'b0}}, spad_cap_gen_rd};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spad_cap_dres    <= {(DATA_AW + 1) {1'b0}};
-      spad_cap_rres    <= {(REC_AW + 1) {1'b0}};
-      spad_cap_dwr_ptr <= {DATA_AW{1'b0}};
-      spad_cap_drd_ptr <= {DATA_AW{1'b0}};
-      spad_cap_rwr_ptr <= {REC_AW{1'b0}};
-      spad_cap_rrd_ptr <= {REC_AW{1'b0}};
-      spad_cap_rcnt    <= {(REC_AW + 1) {1'b0}};
+      spad_cap_data_reserved    <= {(DATA_AW + 1) {1'b0}};
+      spad_cap_rec_reserved    <= {(REC_AW + 1) {1'b0}};
+      spad_cap_data_wr_ptr <= {DATA_AW{1'b0}};
+      spad_cap_data_rd_ptr <= {DATA_AW{1'b0}};
+      spad_cap_rec_wr_ptr <= {REC_AW{1'b0}};
+      spad_cap_rec_rd_ptr <= {REC_AW{1'b0}};
+      spad_cap_rec_count    <= {(REC_AW + 1) {1'b0}};
     end else begin
-      spad_cap_dres <= spad_cap_dres + spad_cap_dres_add - spad_cap_dres_sub;
-      spad_cap_rres <= spad_cap_rres + {{REC_AW{1'b0}}, spad_cap_accept}
-                     - {{REC_AW{1'b0}}, spad_cap_rpop};
-      spad_cap_rcnt <= spad_cap_rcnt + {{REC_AW{1'b0}}, spad_cap_rpush}
+      spad_cap_data_reserved <= spad_cap_data_reserved + spad_cap_data_reserved_add - spad_cap_data_reserved_sub;
+      spad_cap_rec_reserved <= spad_cap_rec_reserved + {{REC_AW{1'b0}}, spad_cap_accept}
+                     - {{REC_AW{1'b0}}, spad_cap_rec_pop};
+      spad_cap_rec_count <= spad_cap_rec_count + {{REC_AW{1'b0}}, spad_cap_rec_push}
                      - {{REC_AW{1'b0}}, spad_cap_head_fetch};
-      if (spad_cap_dpush) begin
-        spad_cap_dwr_ptr <= spad_cap_dwr_ptr + 1'b1;
+      if (spad_cap_data_push) begin
+        spad_cap_data_wr_ptr <= spad_cap_data_wr_ptr + 1'b1;
       end
       if (spad_cap_skip) begin
-        spad_cap_drd_ptr <= spad_cap_drd_ptr + {{(DATA_AW - DBEAT_W) {1'b0}}, spad_cap_skip_n};
+        spad_cap_data_rd_ptr <= spad_cap_data_rd_ptr + {{(DATA_AW - DBEAT_W) {1'b0}}, spad_cap_skip_n};
       end else if (spad_cap_gen_rd) begin
-        spad_cap_drd_ptr <= spad_cap_drd_ptr + 1'b1;
+        spad_cap_data_rd_ptr <= spad_cap_data_rd_ptr + 1'b1;
       end
-      if (spad_cap_rpush) begin
-        spad_cap_rwr_ptr <= spad_cap_rwr_ptr + 1'b1;
+      if (spad_cap_rec_push) begin
+        spad_cap_rec_wr_ptr <= spad_cap_rec_wr_ptr + 1'b1;
       end
       if (spad_cap_head_fetch) begin
-        spad_cap_rrd_ptr <= spad_cap_rrd_ptr + 1'b1;
+        spad_cap_rec_rd_ptr <= spad_cap_rec_rd_ptr + 1'b1;
       end
     end
   end
 
   // Place records in the ring and write them
   pkd_spad_cap_write u_write (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .spad_cap_base      (spad_cap_base),
-      .spad_cap_size      (spad_cap_size),
-      .spad_cap_rd        (spad_cap_rd),
-      .spad_cap_commit    (spad_cap_commit),
-      .spad_cap_src       (spad_cap_src),
-      .spad_cap_epoch     (spad_cap_epoch),
-      .spad_cap_stopped   (spad_cap_stopped),
-      .spad_cap_rcnt      (spad_cap_rcnt),
-      .spad_cap_rrd_data  (spad_cap_rrd_data),
-      .spad_cap_drd_data  (spad_cap_drd_data),
-      .m_axi_awaddr       (m_axi_awaddr),
-      .m_axi_awlen        (m_axi_awlen),
-      .m_axi_awvalid      (m_axi_awvalid),
-      .m_axi_awready      (m_axi_awready),
-      .m_axi_wdata        (m_axi_wdata),
-      .m_axi_wlast        (m_axi_wlast),
-      .m_axi_wvalid       (m_axi_wvalid),
-      .m_axi_wready       (m_axi_wready),
-      .m_axi_bresp        (m_axi_bresp),
-      .m_axi_bvalid       (m_axi_bvalid),
-      .m_axi_bready       (m_axi_bready),
-      .spad_cap_head_fetch(spad_cap_head_fetch),
-      .spad_cap_gen_rd    (spad_cap_gen_rd),
-      .spad_cap_skip      (spad_cap_skip),
-      .spad_cap_skip_n    (spad_cap_skip_n),
-      .spad_cap_rpop      (spad_cap_rpop),
-      .spad_cap_head_drop (spad_cap_head_drop),
-      .spad_cap_publish   (spad_cap_publish),
-      .spad_cap_err_now   (spad_cap_err_now),
-      .spad_cap_late_drop (spad_cap_late_drop),
-      .spad_cap_fhead_next(spad_cap_fhead_next),
-      .spad_cap_wr_busy   (spad_cap_wr_busy)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .spad_cap_base            (spad_cap_base),
+      .spad_cap_size            (spad_cap_size),
+      .spad_cap_rd              (spad_cap_rd),
+      .spad_cap_commit          (spad_cap_commit),
+      .spad_cap_src             (spad_cap_src),
+      .spad_cap_epoch           (spad_cap_epoch),
+      .spad_cap_stopped         (spad_cap_stopped),
+      .spad_cap_rec_count       (spad_cap_rec_count),
+      .spad_cap_rec_rd_data     (spad_cap_rec_rd_data),
+      .spad_cap_data_rd_data    (spad_cap_data_rd_data),
+      .m_axi_awaddr             (m_axi_awaddr),
+      .m_axi_awlen              (m_axi_awlen),
+      .m_axi_awvalid            (m_axi_awvalid),
+      .m_axi_awready            (m_axi_awready),
+      .m_axi_wdata              (m_axi_wdata),
+      .m_axi_wlast              (m_axi_wlast),
+      .m_axi_wvalid             (m_axi_wvalid),
+      .m_axi_wready             (m_axi_wready),
+      .m_axi_bresp              (m_axi_bresp),
+      .m_axi_bvalid             (m_axi_bvalid),
+      .m_axi_bready             (m_axi_bready),
+      .spad_cap_head_fetch      (spad_cap_head_fetch),
+      .spad_cap_gen_rd          (spad_cap_gen_rd),
+      .spad_cap_skip            (spad_cap_skip),
+      .spad_cap_skip_n          (spad_cap_skip_n),
+      .spad_cap_rec_pop         (spad_cap_rec_pop),
+      .spad_cap_head_drop       (spad_cap_head_drop),
+      .spad_cap_publish         (spad_cap_publish),
+      .spad_cap_err_now         (spad_cap_err_now),
+      .spad_cap_late_drop       (spad_cap_late_drop),
+      .spad_cap_flight_head_next(spad_cap_flight_head_next),
+      .spad_cap_wr_busy         (spad_cap_wr_busy)
   );
 
   // Update the ring state, where a commit wins over every other update
@@ -336,7 +336,7 @@ module pkd_spad_cap #(
       spad_cap_stopped <= 1'b0;
     end else begin
       if (spad_cap_publish) begin
-        spad_cap_ptr <= spad_cap_fhead_next;
+        spad_cap_ptr <= spad_cap_flight_head_next;
       end
       if (spad_cap_err_now) begin
         spad_cap_stopped <= 1'b1;
@@ -360,6 +360,6 @@ module pkd_spad_cap #(
     end
   end
 
-  assign spad_cap_busy = spad_cap_hold || (spad_cap_rcnt != {(REC_AW + 1) {1'b0}}) || spad_cap_wr_busy;
+  assign spad_cap_busy = spad_cap_hold || (spad_cap_rec_count != {(REC_AW + 1) {1'b0}}) || spad_cap_wr_busy;
 
 endmodule

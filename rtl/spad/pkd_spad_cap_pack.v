@@ -32,15 +32,15 @@ module pkd_spad_cap_pack #(
     fsc_desc_tab,
     spad_cap_epoch,
     spad_cap_stopped,
-    spad_cap_dres,
-    spad_cap_rres,
+    spad_cap_data_reserved,
+    spad_cap_rec_reserved,
     spad_cap_ready,
     spad_cap_offer,
     spad_cap_accept,
     spad_cap_refuse,
-    spad_cap_dbeats,
-    spad_cap_dpush,
-    spad_cap_rpush,
+    spad_cap_data_beats,
+    spad_cap_data_push,
+    spad_cap_rec_push,
     spad_cap_merge,
     spad_cap_rec,
     spad_cap_seq,
@@ -100,17 +100,17 @@ module pkd_spad_cap_pack #(
   // Ring state and buffer reservations
   input wire spad_cap_epoch;
   input wire spad_cap_stopped;
-  input wire [DATA_AW:0] spad_cap_dres;
-  input wire [REC_AW:0] spad_cap_rres;
+  input wire [DATA_AW:0] spad_cap_data_reserved;
+  input wire [REC_AW:0] spad_cap_rec_reserved;
 
   // Window starts, buffer writes and status
   output wire spad_cap_ready;
   output wire spad_cap_offer;
   output wire spad_cap_accept;
   output wire spad_cap_refuse;
-  output wire [DBEAT_W-1:0] spad_cap_dbeats;
-  output wire spad_cap_dpush;
-  output wire spad_cap_rpush;
+  output wire [DBEAT_W-1:0] spad_cap_data_beats;
+  output wire spad_cap_data_push;
+  output wire spad_cap_rec_push;
   output reg [PKD_MAXI_DATA_W-1:0] spad_cap_merge;
   output wire [REC_W-1:0] spad_cap_rec;
   output reg [31:0] spad_cap_seq;
@@ -120,7 +120,7 @@ module pkd_spad_cap_pack #(
 
   // Derive the record shape from the window step or K1
   wire [7:0] spad_cap_items = spad_cap_in_mode ? {1'b0, spad_cap_k1} : {2'b00, spad_cap_step};
-  assign spad_cap_dbeats = spad_cap_items[DBEAT_W+2:3] + {3'b000, |spad_cap_items[2:0]};
+  assign spad_cap_data_beats = spad_cap_items[DBEAT_W+2:3] + {3'b000, |spad_cap_items[2:0]};
   wire [8:0] spad_cap_bytes7 = {spad_cap_items, 1'b0} + 9'd79;
   wire [LINES_W-1:0] spad_cap_lines = spad_cap_bytes7[LINES_W+5:6];
 
@@ -163,7 +163,7 @@ module pkd_spad_cap_pack #(
   reg [PKD_DESC_FRAME_W-1:0] spad_cap_frame_w;
   reg [7:0] spad_cap_widx;
   reg [31:0] spad_cap_seq_w;
-  reg [DBEAT_W-1:0] spad_cap_dbeats_w;
+  reg [DBEAT_W-1:0] spad_cap_data_beats_w;
   reg [LINES_W-1:0] spad_cap_lines_w;
 
   wire spad_cap_on = (spad_cap_mode == PKD_SPAD_CAP_OUTPUT) || spad_cap_in_mode;
@@ -171,9 +171,9 @@ module pkd_spad_cap_pack #(
   wire spad_cap_beat = spad_cap_u_take && (spad_cap_open || spad_cap_on);
 
   // Check room for a whole record at its first beat
-  wire [DATA_AW:0] spad_cap_dneed = spad_cap_dres + {{(DATA_AW - DBEAT_W + 1) {1'b0}}, spad_cap_dbeats};
-  wire spad_cap_room = (spad_cap_dneed <= PKD_SPAD_CAP_BEATS[DATA_AW:0])
-                     && (spad_cap_rres < PKD_SPAD_CAP_RECS[REC_AW:0]);
+  wire [DATA_AW:0] spad_cap_data_need = spad_cap_data_reserved + {{(DATA_AW - DBEAT_W + 1) {1'b0}}, spad_cap_data_beats};
+  wire spad_cap_room = (spad_cap_data_need <= PKD_SPAD_CAP_BEATS[DATA_AW:0])
+                     && (spad_cap_rec_reserved < PKD_SPAD_CAP_RECS[REC_AW:0]);
   assign spad_cap_accept = spad_cap_start && !spad_cap_stopped && spad_cap_room && !spad_cap_u_void;
   assign spad_cap_ready = spad_cap_open || spad_cap_stopped || spad_cap_room;
   assign spad_cap_offer = spad_cap_start;
@@ -220,8 +220,8 @@ module pkd_spad_cap_pack #(
 
   wire [3:0] spad_cap_pos_end = {1'b0, spad_cap_pos} + {1'b0, spad_cap_u_cnt};
   wire spad_cap_full_beat = spad_cap_pos_end[3] || spad_cap_u_wlast;
-  assign spad_cap_dpush = spad_cap_beat && spad_cap_kept && spad_cap_full_beat;
-  assign spad_cap_rpush = spad_cap_beat && spad_cap_kept && spad_cap_u_wlast;
+  assign spad_cap_data_push = spad_cap_beat && spad_cap_kept && spad_cap_full_beat;
+  assign spad_cap_rec_push  = spad_cap_beat && spad_cap_kept && spad_cap_u_wlast;
 
   // Collect the header fields of the current window
   wire [PKD_DESC_W-1:0] spad_cap_desc_ent = fsc_desc_tab[PKD_DESC_W*spad_cap_u_desc+:PKD_DESC_W];
@@ -238,7 +238,7 @@ module pkd_spad_cap_pack #(
   wire [HDR_W-1:0] spad_cap_hdr = {
     spad_cap_hdr_flags, spad_cap_hdr_widx, spad_cap_hdr_frame, spad_cap_hdr_seq
   };
-  wire [DBEAT_W-1:0] spad_cap_hdr_dbeats = spad_cap_open ? spad_cap_dbeats_w : spad_cap_dbeats;
+  wire [DBEAT_W-1:0] spad_cap_hdr_dbeats = spad_cap_open ? spad_cap_data_beats_w : spad_cap_data_beats;
   wire [LINES_W-1:0] spad_cap_hdr_lines = spad_cap_open ? spad_cap_lines_w : spad_cap_lines;
   wire spad_cap_hdr_epoch = spad_cap_open ? spad_cap_epoch_w : spad_cap_epoch;
 
@@ -292,7 +292,7 @@ module pkd_spad_cap_pack #(
       spad_cap_frame_w  <= spad_cap_hdr_frame;
       spad_cap_bank_w   <= spad_cap_u_bank;
       spad_cap_mode_w   <= spad_cap_mode;
-      spad_cap_dbeats_w <= spad_cap_dbeats;
+      spad_cap_data_beats_w <= spad_cap_data_beats;
       spad_cap_lines_w  <= spad_cap_lines;
     end
   end

@@ -10,9 +10,9 @@ module pkd_spad_cap_write (
     spad_cap_src,
     spad_cap_epoch,
     spad_cap_stopped,
-    spad_cap_rcnt,
-    spad_cap_rrd_data,
-    spad_cap_drd_data,
+    spad_cap_rec_count,
+    spad_cap_rec_rd_data,
+    spad_cap_data_rd_data,
     m_axi_awaddr,
     m_axi_awlen,
     m_axi_awvalid,
@@ -28,12 +28,12 @@ module pkd_spad_cap_write (
     spad_cap_gen_rd,
     spad_cap_skip,
     spad_cap_skip_n,
-    spad_cap_rpop,
+    spad_cap_rec_pop,
     spad_cap_head_drop,
     spad_cap_publish,
     spad_cap_err_now,
     spad_cap_late_drop,
-    spad_cap_fhead_next,
+    spad_cap_flight_head_next,
     spad_cap_wr_busy
 );
 
@@ -69,9 +69,9 @@ module pkd_spad_cap_write (
   input wire spad_cap_stopped;
 
   // Buffered records and data beats
-  input wire [REC_AW:0] spad_cap_rcnt;
-  input wire [REC_W-1:0] spad_cap_rrd_data;
-  input wire [PKD_MAXI_DATA_W-1:0] spad_cap_drd_data;
+  input wire [REC_AW:0] spad_cap_rec_count;
+  input wire [REC_W-1:0] spad_cap_rec_rd_data;
+  input wire [PKD_MAXI_DATA_W-1:0] spad_cap_data_rd_data;
 
   // AXI4 write channels
   output wire [PKD_MAXI_ADDR_W-1:0] m_axi_awaddr;
@@ -94,19 +94,19 @@ module pkd_spad_cap_write (
   output wire spad_cap_gen_rd;
   output wire spad_cap_skip;
   output wire [DBEAT_W-1:0] spad_cap_skip_n;
-  output wire spad_cap_rpop;
+  output wire spad_cap_rec_pop;
   output wire spad_cap_head_drop;
   output wire spad_cap_publish;
   output wire spad_cap_err_now;
   output wire spad_cap_late_drop;
-  output wire [LINE_W-1:0] spad_cap_fhead_next;
+  output wire [LINE_W-1:0] spad_cap_flight_head_next;
   output wire spad_cap_wr_busy;
 
   // Fetch the head record, valid one clock after its read
   reg spad_cap_head_pend;
   reg spad_cap_head_valid;
 
-  assign spad_cap_head_fetch = (spad_cap_rcnt != {(REC_AW + 1) {1'b0}})
+  assign spad_cap_head_fetch = (spad_cap_rec_count != {(REC_AW + 1) {1'b0}})
                              && !spad_cap_head_valid && !spad_cap_head_pend;
 
   always @(posedge clk or negedge rst_n) begin
@@ -117,22 +117,22 @@ module pkd_spad_cap_write (
       spad_cap_head_pend <= spad_cap_head_fetch;
       if (spad_cap_head_pend) begin
         spad_cap_head_valid <= 1'b1;
-      end else if (spad_cap_rpop) begin
+      end else if (spad_cap_rec_pop) begin
         spad_cap_head_valid <= 1'b0;
       end
     end
   end
 
-  wire spad_cap_head_epoch = spad_cap_rrd_data[REC_W-1];
-  wire spad_cap_head_void = spad_cap_rrd_data[REC_W-2];
-  wire [LINES_W-1:0] spad_cap_head_lines = spad_cap_rrd_data[HDR_W+DBEAT_W+:LINES_W];
-  wire [DBEAT_W-1:0] spad_cap_head_dbeats = spad_cap_rrd_data[HDR_W+:DBEAT_W];
-  wire [HDR_W-1:0] spad_cap_head_hdr = spad_cap_rrd_data[HDR_W-1:0];
+  wire spad_cap_head_epoch = spad_cap_rec_rd_data[REC_W-1];
+  wire spad_cap_head_void = spad_cap_rec_rd_data[REC_W-2];
+  wire [LINES_W-1:0] spad_cap_head_lines = spad_cap_rec_rd_data[HDR_W+DBEAT_W+:LINES_W];
+  wire [DBEAT_W-1:0] spad_cap_head_dbeats = spad_cap_rec_rd_data[HDR_W+:DBEAT_W];
+  wire [HDR_W-1:0] spad_cap_head_hdr = spad_cap_rec_rd_data[HDR_W-1:0];
 
   // Place records in the ring
 
   reg [LINE_W-1:0] spad_cap_wpos;
-  reg [FLIGHT_AW:0] spad_cap_fcnt;
+  reg [FLIGHT_AW:0] spad_cap_flight_count;
   reg spad_cap_gen;
   reg spad_cap_aw_busy;
 
@@ -174,7 +174,7 @@ module pkd_spad_cap_write (
   // Decide the head record
   wire spad_cap_decide = spad_cap_head_valid && spad_cap_planned && !spad_cap_gen;
   wire spad_cap_stale = spad_cap_head_epoch != spad_cap_epoch;
-  wire spad_cap_can_go = !spad_cap_aw_busy && (spad_cap_fcnt < PKD_SPAD_CAP_OUT[FLIGHT_AW:0]);
+  wire spad_cap_can_go = !spad_cap_aw_busy && (spad_cap_flight_count < PKD_SPAD_CAP_OUT[FLIGHT_AW:0]);
   wire spad_cap_go = spad_cap_decide && !spad_cap_stale && !spad_cap_stopped && !spad_cap_head_void
                    && spad_cap_can_go && spad_cap_fits;
   assign spad_cap_head_drop = spad_cap_decide && !spad_cap_stale
@@ -182,14 +182,14 @@ module pkd_spad_cap_write (
                               || (spad_cap_can_go && !spad_cap_fits && !spad_cap_src));
   assign spad_cap_skip = spad_cap_decide && (spad_cap_stale || spad_cap_head_drop);
   assign spad_cap_skip_n = spad_cap_head_dbeats;
-  assign spad_cap_rpop = spad_cap_go || spad_cap_skip;
+  assign spad_cap_rec_pop = spad_cap_go || spad_cap_skip;
 
   // The plan is valid from the second clock of a head, and a commit or a placement renews it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spad_cap_planned <= 1'b0;
     end else begin
-      spad_cap_planned <= spad_cap_head_valid && !spad_cap_rpop && !spad_cap_commit;
+      spad_cap_planned <= spad_cap_head_valid && !spad_cap_rec_pop && !spad_cap_commit;
     end
   end
 
@@ -252,22 +252,22 @@ module pkd_spad_cap_write (
 
   // Generate the beats of the record
 
-  reg [BEAT_W-1:0] spad_cap_gbeat;
-  reg [BEAT_W-1:0] spad_cap_glast;
-  reg [BEAT_W-1:0] spad_cap_gsplit;
-  reg [DBEAT_W-1:0] spad_cap_gdata;
-  reg [HDR_W-1:0] spad_cap_ghdr;
+  reg [BEAT_W-1:0] spad_cap_gen_beat;
+  reg [BEAT_W-1:0] spad_cap_gen_last;
+  reg [BEAT_W-1:0] spad_cap_gen_split;
+  reg [DBEAT_W-1:0] spad_cap_gen_data;
+  reg [HDR_W-1:0] spad_cap_gen_header;
   reg spad_cap_s1_valid;
   reg [1:0] spad_cap_s1_kind;
   reg spad_cap_s1_last;
-  reg [1:0] spad_cap_wq_cnt;
+  reg [1:0] spad_cap_w_queue_count;
 
-  wire [1:0] spad_cap_gkind = (spad_cap_gbeat == {BEAT_W{1'b0}}) ? KIND_HDR
-      : (spad_cap_gbeat <= spad_cap_gdata) ? KIND_DATA : KIND_PAD;
-  wire [2:0] spad_cap_wq_room = 3'd3 - {1'b0, spad_cap_wq_cnt} - {2'b00, spad_cap_s1_valid};
-  wire spad_cap_gen_issue = spad_cap_gen && (spad_cap_wq_room != 3'd0);
-  wire spad_cap_gen_end = spad_cap_gen_issue && (spad_cap_gbeat == spad_cap_glast);
-  assign spad_cap_gen_rd = spad_cap_gen_issue && (spad_cap_gkind == KIND_DATA);
+  wire [1:0] spad_cap_gen_kind = (spad_cap_gen_beat == {BEAT_W{1'b0}}) ? KIND_HDR
+      : (spad_cap_gen_beat <= spad_cap_gen_data) ? KIND_DATA : KIND_PAD;
+  wire [2:0] spad_cap_w_queue_room = 3'd3 - {1'b0, spad_cap_w_queue_count} - {2'b00, spad_cap_s1_valid};
+  wire spad_cap_gen_issue = spad_cap_gen && (spad_cap_w_queue_room != 3'd0);
+  wire spad_cap_gen_end = spad_cap_gen_issue && (spad_cap_gen_beat == spad_cap_gen_last);
+  assign spad_cap_gen_rd = spad_cap_gen_issue && (spad_cap_gen_kind == KIND_DATA);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,70 +285,70 @@ module pkd_spad_cap_write (
 
   always @(posedge clk) begin
     if (spad_cap_go) begin
-      spad_cap_gbeat  <= {BEAT_W{1'b0}};
-      spad_cap_glast  <= {spad_cap_head_lines, 2'b00} - 1'b1;
-      spad_cap_gsplit <= {spad_cap_lines0, 2'b00} - 1'b1;
-      spad_cap_gdata  <= spad_cap_head_dbeats;
-      spad_cap_ghdr   <= spad_cap_head_hdr;
+      spad_cap_gen_beat   <= {BEAT_W{1'b0}};
+      spad_cap_gen_last   <= {spad_cap_head_lines, 2'b00} - 1'b1;
+      spad_cap_gen_split  <= {spad_cap_lines0, 2'b00} - 1'b1;
+      spad_cap_gen_data   <= spad_cap_head_dbeats;
+      spad_cap_gen_header <= spad_cap_head_hdr;
     end else if (spad_cap_gen_issue) begin
-      spad_cap_gbeat <= spad_cap_gbeat + 1'b1;
+      spad_cap_gen_beat <= spad_cap_gen_beat + 1'b1;
     end
-    spad_cap_s1_kind <= spad_cap_gkind;
-    spad_cap_s1_last <= (spad_cap_gbeat == spad_cap_glast) || (spad_cap_gbeat == spad_cap_gsplit);
+    spad_cap_s1_kind <= spad_cap_gen_kind;
+    spad_cap_s1_last <= (spad_cap_gen_beat == spad_cap_gen_last) || (spad_cap_gen_beat == spad_cap_gen_split);
   end
 
-  wire [PKD_MAXI_DATA_W-1:0] spad_cap_s1_data = (spad_cap_s1_kind == KIND_DATA) ? spad_cap_drd_data
-      : (spad_cap_s1_kind == KIND_HDR) ? {{(PKD_MAXI_DATA_W - HDR_W) {1'b0}}, spad_cap_ghdr}
+  wire [PKD_MAXI_DATA_W-1:0] spad_cap_s1_data = (spad_cap_s1_kind == KIND_DATA) ? spad_cap_data_rd_data
+      : (spad_cap_s1_kind == KIND_HDR) ? {{(PKD_MAXI_DATA_W - HDR_W) {1'b0}}, spad_cap_gen_header}
       : {PKD_MAXI_DATA_W{1'b0}};
 
   // Queue three beats in front of the channel
-  reg [PKD_MAXI_DATA_W:0] spad_cap_wq[0:2];
+  reg [PKD_MAXI_DATA_W:0] spad_cap_w_queue[0:2];
   wire spad_cap_w_fire = m_axi_wvalid && m_axi_wready;
-  wire [1:0] spad_cap_wq_slot = spad_cap_wq_cnt - {1'b0, spad_cap_w_fire};
+  wire [1:0] spad_cap_w_queue_slot = spad_cap_w_queue_count - {1'b0, spad_cap_w_fire};
   integer entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spad_cap_wq_cnt <= 2'd0;
+      spad_cap_w_queue_count <= 2'd0;
     end else begin
-      spad_cap_wq_cnt <= spad_cap_wq_cnt + {1'b0, spad_cap_s1_valid} - {1'b0, spad_cap_w_fire};
+      spad_cap_w_queue_count <= spad_cap_w_queue_count + {1'b0, spad_cap_s1_valid} - {1'b0, spad_cap_w_fire};
     end
   end
 
   always @(posedge clk) begin
     for (entry = 0; entry < 3; entry = entry + 1) begin
-      if (spad_cap_s1_valid && (spad_cap_wq_slot == entry[1:0])) begin
-        spad_cap_wq[entry] <= {spad_cap_s1_last, spad_cap_s1_data};
+      if (spad_cap_s1_valid && (spad_cap_w_queue_slot == entry[1:0])) begin
+        spad_cap_w_queue[entry] <= {spad_cap_s1_last, spad_cap_s1_data};
       end else if (spad_cap_w_fire && (entry < 2)) begin
-        spad_cap_wq[entry] <= spad_cap_wq[entry+1];
+        spad_cap_w_queue[entry] <= spad_cap_w_queue[entry+1];
       end
     end
   end
 
-  assign m_axi_wvalid = spad_cap_wq_cnt != 2'd0;
-  assign m_axi_wdata  = spad_cap_wq[0][PKD_MAXI_DATA_W-1:0];
-  assign m_axi_wlast  = spad_cap_wq[0][PKD_MAXI_DATA_W];
+  assign m_axi_wvalid = spad_cap_w_queue_count != 2'd0;
+  assign m_axi_wdata  = spad_cap_w_queue[0][PKD_MAXI_DATA_W-1:0];
+  assign m_axi_wlast  = spad_cap_w_queue[0][PKD_MAXI_DATA_W];
 
   // Match responses and publish records
 
   reg [FLIGHT_W-1:0] spad_cap_flight[0:PKD_SPAD_CAP_OUT-1];
-  reg [FLIGHT_AW-1:0] spad_cap_fwr_ptr;
-  reg [FLIGHT_AW-1:0] spad_cap_frd_ptr;
-  reg spad_cap_fseen;
-  reg spad_cap_ferr;
+  reg [FLIGHT_AW-1:0] spad_cap_flight_wr_ptr;
+  reg [FLIGHT_AW-1:0] spad_cap_flight_rd_ptr;
+  reg spad_cap_flight_seen;
+  reg spad_cap_flight_err;
 
-  wire [FLIGHT_W-1:0] spad_cap_fhead = spad_cap_flight[spad_cap_frd_ptr];
-  wire spad_cap_fhead_epoch = spad_cap_fhead[FLIGHT_W-1];
-  wire spad_cap_fhead_two = spad_cap_fhead[LINE_W];
-  assign spad_cap_fhead_next = spad_cap_fhead[LINE_W-1:0];
+  wire [FLIGHT_W-1:0] spad_cap_flight_head = spad_cap_flight[spad_cap_flight_rd_ptr];
+  wire spad_cap_flight_head_epoch = spad_cap_flight_head[FLIGHT_W-1];
+  wire spad_cap_flight_head_two = spad_cap_flight_head[LINE_W];
+  assign spad_cap_flight_head_next = spad_cap_flight_head[LINE_W-1:0];
 
-  assign m_axi_bready = spad_cap_fcnt != {(FLIGHT_AW + 1) {1'b0}};
+  assign m_axi_bready = spad_cap_flight_count != {(FLIGHT_AW + 1) {1'b0}};
   wire spad_cap_b_fire = m_axi_bvalid && m_axi_bready;
   wire spad_cap_b_err = m_axi_bresp[1];
-  wire spad_cap_b_last = spad_cap_b_fire && (!spad_cap_fhead_two || spad_cap_fseen);
-  wire spad_cap_b_live = spad_cap_fhead_epoch == spad_cap_epoch;
+  wire spad_cap_b_last = spad_cap_b_fire && (!spad_cap_flight_head_two || spad_cap_flight_seen);
+  wire spad_cap_b_live = spad_cap_flight_head_epoch == spad_cap_epoch;
   assign spad_cap_err_now = spad_cap_b_fire && spad_cap_b_live && spad_cap_b_err && !spad_cap_commit;
-  wire spad_cap_rec_bad = spad_cap_ferr || spad_cap_b_err;
+  wire spad_cap_rec_bad = spad_cap_flight_err || spad_cap_b_err;
   assign spad_cap_publish = spad_cap_b_last && spad_cap_b_live && !spad_cap_rec_bad
                         && !spad_cap_stopped && !spad_cap_commit;
   assign spad_cap_late_drop = spad_cap_b_last && spad_cap_b_live && !spad_cap_rec_bad
@@ -356,36 +356,36 @@ module pkd_spad_cap_write (
 
   always @(posedge clk) begin
     if (spad_cap_go) begin
-      spad_cap_flight[spad_cap_fwr_ptr] <= {spad_cap_epoch, spad_cap_split, spad_cap_next};
+      spad_cap_flight[spad_cap_flight_wr_ptr] <= {spad_cap_epoch, spad_cap_split, spad_cap_next};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spad_cap_fwr_ptr <= {FLIGHT_AW{1'b0}};
-      spad_cap_frd_ptr <= {FLIGHT_AW{1'b0}};
-      spad_cap_fcnt    <= {(FLIGHT_AW + 1) {1'b0}};
-      spad_cap_fseen   <= 1'b0;
-      spad_cap_ferr    <= 1'b0;
+      spad_cap_flight_wr_ptr <= {FLIGHT_AW{1'b0}};
+      spad_cap_flight_rd_ptr <= {FLIGHT_AW{1'b0}};
+      spad_cap_flight_count    <= {(FLIGHT_AW + 1) {1'b0}};
+      spad_cap_flight_seen   <= 1'b0;
+      spad_cap_flight_err    <= 1'b0;
     end else begin
-      spad_cap_fcnt <= spad_cap_fcnt + {{FLIGHT_AW{1'b0}}, spad_cap_go}
+      spad_cap_flight_count <= spad_cap_flight_count + {{FLIGHT_AW{1'b0}}, spad_cap_go}
                      - {{FLIGHT_AW{1'b0}}, spad_cap_b_last};
       if (spad_cap_go) begin
-        spad_cap_fwr_ptr <= spad_cap_fwr_ptr + 1'b1;
+        spad_cap_flight_wr_ptr <= spad_cap_flight_wr_ptr + 1'b1;
       end
       if (spad_cap_b_last) begin
-        spad_cap_frd_ptr <= spad_cap_frd_ptr + 1'b1;
-        spad_cap_fseen   <= 1'b0;
-        spad_cap_ferr    <= 1'b0;
+        spad_cap_flight_rd_ptr <= spad_cap_flight_rd_ptr + 1'b1;
+        spad_cap_flight_seen   <= 1'b0;
+        spad_cap_flight_err    <= 1'b0;
       end else if (spad_cap_b_fire) begin
-        spad_cap_fseen <= 1'b1;
-        spad_cap_ferr  <= spad_cap_b_err;
+        spad_cap_flight_seen <= 1'b1;
+        spad_cap_flight_err  <= spad_cap_b_err;
       end
     end
   end
 
   assign spad_cap_wr_busy = spad_cap_head_pend || spad_cap_head_valid || spad_cap_gen
-                          || spad_cap_s1_valid || (spad_cap_wq_cnt != 2'd0) || spad_cap_aw_busy
-                          || (spad_cap_fcnt != {(FLIGHT_AW + 1) {1'b0}});
+                          || spad_cap_s1_valid || (spad_cap_w_queue_count != 2'd0) || spad_cap_aw_busy
+                          || (spad_cap_flight_count != {(FLIGHT_AW + 1) {1'b0}});
 
 endmodule
