@@ -5,7 +5,7 @@ module tb_ram_macro #(
 );
 
   localparam int WATCHDOG = 100_000;
-  localparam int PAIRS = 17;
+  localparam int PAIRS = 22;
   localparam int MIN_COMPARED = 1000;
 
   logic clk = 1'b0;
@@ -216,6 +216,63 @@ module tb_ram_macro #(
       .done(done[16]),
       .errors(errors[16]),
       .compared(compared[16])
+  );
+
+  // Filter, capture and tag-queue shapes of the two builds
+  ram_macro_pair_1r1w #(
+      .WIDTH (128),
+      .DEPTH (32),
+      .ADDR_W(5)
+  ) u_r9 (
+      .clk(clk),
+      .start(start),
+      .done(done[17]),
+      .errors(errors[17]),
+      .compared(compared[17])
+  );
+  ram_macro_pair_1r1w #(
+      .WIDTH (66),
+      .DEPTH (64),
+      .ADDR_W(6)
+  ) u_r10 (
+      .clk(clk),
+      .start(start),
+      .done(done[18]),
+      .errors(errors[18]),
+      .compared(compared[18])
+  );
+  ram_macro_pair_1r1w #(
+      .WIDTH (264),
+      .DEPTH (16),
+      .ADDR_W(4)
+  ) u_r11 (
+      .clk(clk),
+      .start(start),
+      .done(done[19]),
+      .errors(errors[19]),
+      .compared(compared[19])
+  );
+  ram_macro_pair_1r1w #(
+      .WIDTH (512),
+      .DEPTH (16),
+      .ADDR_W(4)
+  ) u_r12 (
+      .clk(clk),
+      .start(start),
+      .done(done[20]),
+      .errors(errors[20]),
+      .compared(compared[20])
+  );
+  ram_macro_pair_1r1w #(
+      .WIDTH (7),
+      .DEPTH (1024),
+      .ADDR_W(10)
+  ) u_r13 (
+      .clk(clk),
+      .start(start),
+      .done(done[21]),
+      .errors(errors[21]),
+      .compared(compared[21])
   );
 
   initial begin
