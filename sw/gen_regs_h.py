@@ -13,6 +13,39 @@ DEFS_KEEP = ("PKD_BLK_", "PKD_GRP_", "PKD_MOD_", "PKD_RESP_", "PKD_REG_")
 UNITS = ("fe", "dec", "mf", "str", "fsc", "seq", "spad", "dmap")
 SECTION_BASE = {"CFG": 0x000, "CTL": 0x100, "STAT": 0x180}
 
+# Fields whose includes do not give a width yet, so the header has no mask for them. Remove each
+# entry once its include gains the `_W` line, because a listed field that has a width is refused.
+NO_WIDTH_ALLOWED = {
+    # Front-end control bits and load values, and the loop states and flags of its status words
+    "PKD_FE_DC_FREEZE": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_IQ_FREEZE": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_AGC_FREEZE": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_DC_LOAD": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_IQ_LOAD": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_AGC_LOAD": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_DC_I_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_DC_Q_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_IQ_GAIN_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_IQ_PHASE_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_AGC_GAIN_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_AGC_PWR_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_DC_I": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_DC_Q": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_IQ_GAIN": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_IQ_PHASE": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_AGC_GAIN": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_AGC_PWR": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
+    "PKD_FE_DROP_PWR": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_DROP_ACT": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_TAG_ACT": "pkd_fe_regs.vh gives no width",
+    "PKD_FE_RELEARN_ACT": "pkd_fe_regs.vh gives no width",
+    # Unique-word pattern words
+    "PKD_FSC_UW_PAT0": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
+    "PKD_FSC_UW_PAT1": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
+    "PKD_FSC_UW_PAT2": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
+    "PKD_FSC_UW_PAT3": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
+}
+
 LOCALPARAM = re.compile(r"^\s*localparam\s+(?:integer\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*(.*)$")
 LITERAL = re.compile(r"(\d+)?'([hdb])([0-9a-fA-F_xz]+)")
 
@@ -72,7 +105,7 @@ def parse(path, values):
     return entries
 
 
-def field_lines(prefix, entries, values, block_base):
+def field_lines(prefix, entries, values, block_base, gaps):
     out = []
     for name, value, section, words in entries:
         if words is not None:
@@ -88,9 +121,19 @@ def field_lines(prefix, entries, values, block_base):
         shift = value % 32
         out.append((field + "_ADDR", f"0x{block_base + offset:04X}u"))
         out.append((field + "_SHIFT", str(shift)))
-        if width is not None:
-            mask = ((1 << width) - 1) << shift
-            out.append((field + "_MASK", f"0x{mask & 0xFFFFFFFF:08X}u"))
+
+        # Refuse a field with no width unless it is a listed gap, and a listed field with a width
+        if width is None:
+            if field not in NO_WIDTH_ALLOWED:
+                raise ValueError(f"{field} has a shift but no {field}_W, so it would have no mask")
+            gaps.append(field)
+            continue
+        if field in NO_WIDTH_ALLOWED:
+            raise ValueError(f"{field} now has {field}_W, remove it from NO_WIDTH_ALLOWED")
+        if shift + width > 32:
+            raise ValueError(f"{field} at bit {shift} with width {width} crosses its word")
+        mask = ((1 << width) - 1) << shift
+        out.append((field + "_MASK", f"0x{mask:08X}u"))
     return out
 
 
@@ -101,6 +144,7 @@ def main():
 
     values = {}
     lines = []
+    gaps = []
     print("reading pkd_defs.vh", flush=True)
     defs = parse(os.path.join(INCLUDE, "pkd_defs.vh"), values)
     lines.append(("/* Shared definitions */", None))
@@ -135,7 +179,15 @@ def main():
         print(f"reading pkd_{unit}_regs.vh", flush=True)
         base = values["PKD_BLK_" + unit.upper()] << 9
         lines.append((f"/* {unit} block at 0x{base:04X} */", None))
-        lines += field_lines(unit, parse(path, values), values, base)
+        lines += field_lines(unit, parse(path, values), values, base, gaps)
+
+    # Report the listed gaps, and any entry that no include defines
+    unknown = sorted(set(NO_WIDTH_ALLOWED) - set(gaps))
+    if unknown:
+        raise ValueError(f"NO_WIDTH_ALLOWED lists fields that no include defines: {', '.join(unknown)}")
+    if gaps:
+        print(f"known gap: {len(gaps)} fields have no width and no mask: {', '.join(gaps)}",
+              flush=True)
 
     guard = "PKD_REGS_H"
     with open(args.out, "w") as handle:

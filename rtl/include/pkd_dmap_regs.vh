@@ -52,25 +52,39 @@ localparam integer PKD_DMAP_PHASE_W = 8;
 
 // Word 1, QPSK and 8PSK rings
 localparam integer PKD_DMAP_QPSK_RAD_LSB = 32 + 0;
+localparam integer PKD_DMAP_QPSK_RAD_W = PKD_DMAP_RAD_W;
 localparam integer PKD_DMAP_QPSK_PHASE_LSB = 32 + 8;
+localparam integer PKD_DMAP_QPSK_PHASE_W = PKD_DMAP_PHASE_W;
 localparam integer PKD_DMAP_8PSK_RAD_LSB = 32 + 16;
+localparam integer PKD_DMAP_8PSK_RAD_W = PKD_DMAP_RAD_W;
 localparam integer PKD_DMAP_8PSK_PHASE_LSB = 32 + 24;
+localparam integer PKD_DMAP_8PSK_PHASE_W = PKD_DMAP_PHASE_W;
 
 // Word 2, 16APSK rings
 localparam integer PKD_DMAP_16APSK_RAD1_LSB = 64 + 0;
+localparam integer PKD_DMAP_16APSK_RAD1_W = PKD_DMAP_RAD_W;
 localparam integer PKD_DMAP_16APSK_PHASE1_LSB = 64 + 8;
+localparam integer PKD_DMAP_16APSK_PHASE1_W = PKD_DMAP_PHASE_W;
 localparam integer PKD_DMAP_16APSK_RAD2_LSB = 64 + 16;
+localparam integer PKD_DMAP_16APSK_RAD2_W = PKD_DMAP_RAD_W;
 localparam integer PKD_DMAP_16APSK_PHASE2_LSB = 64 + 24;
+localparam integer PKD_DMAP_16APSK_PHASE2_W = PKD_DMAP_PHASE_W;
 
 // Word 3, 32APSK inner and middle rings
 localparam integer PKD_DMAP_32APSK_RAD1_LSB = 96 + 0;
+localparam integer PKD_DMAP_32APSK_RAD1_W = PKD_DMAP_RAD_W;
 localparam integer PKD_DMAP_32APSK_PHASE1_LSB = 96 + 8;
+localparam integer PKD_DMAP_32APSK_PHASE1_W = PKD_DMAP_PHASE_W;
 localparam integer PKD_DMAP_32APSK_RAD2_LSB = 96 + 16;
+localparam integer PKD_DMAP_32APSK_RAD2_W = PKD_DMAP_RAD_W;
 localparam integer PKD_DMAP_32APSK_PHASE2_LSB = 96 + 24;
+localparam integer PKD_DMAP_32APSK_PHASE2_W = PKD_DMAP_PHASE_W;
 
 // Word 4, 32APSK outer ring, pilot and estimator
 localparam integer PKD_DMAP_32APSK_RAD3_LSB = 128 + 0;
+localparam integer PKD_DMAP_32APSK_RAD3_W = PKD_DMAP_RAD_W;
 localparam integer PKD_DMAP_32APSK_PHASE3_LSB = 128 + 8;
+localparam integer PKD_DMAP_32APSK_PHASE3_W = PKD_DMAP_PHASE_W;
 localparam integer PKD_DMAP_PILOT_AMP_LSB = 128 + 16;
 localparam integer PKD_DMAP_PILOT_AMP_W = 7;
 localparam integer PKD_DMAP_NVAR_LOG2_LSB = 128 + 24;
@@ -87,18 +101,25 @@ localparam integer PKD_DMAP_LABEL_8PSK_LSB = 192 + 0;
 localparam integer PKD_DMAP_LABEL_8PSK_W = 24;
 
 // Words 7 and 8, 16APSK labels (eight per word)
-localparam integer PKD_DMAP_LABEL_16APSK_0_LSB = 224 + 0;
-localparam integer PKD_DMAP_LABEL_16APSK_1_LSB = 256 + 0;
 localparam integer PKD_DMAP_LABEL_16APSK_W = 32;
+localparam integer PKD_DMAP_LABEL_16APSK_0_LSB = 224 + 0;
+localparam integer PKD_DMAP_LABEL_16APSK_0_W = PKD_DMAP_LABEL_16APSK_W;
+localparam integer PKD_DMAP_LABEL_16APSK_1_LSB = 256 + 0;
+localparam integer PKD_DMAP_LABEL_16APSK_1_W = PKD_DMAP_LABEL_16APSK_W;
 
 // Words 9 to 14, 32APSK labels (six per word)
-localparam integer PKD_DMAP_LABEL_32APSK_0_LSB = 288 + 0;
-localparam integer PKD_DMAP_LABEL_32APSK_1_LSB = 320 + 0;
-localparam integer PKD_DMAP_LABEL_32APSK_2_LSB = 352 + 0;
-localparam integer PKD_DMAP_LABEL_32APSK_3_LSB = 384 + 0;
-localparam integer PKD_DMAP_LABEL_32APSK_4_LSB = 416 + 0;
-localparam integer PKD_DMAP_LABEL_32APSK_5_LSB = 448 + 0;
 localparam integer PKD_DMAP_LABEL_32APSK_W = 30;
+localparam integer PKD_DMAP_LABEL_32APSK_0_LSB = 288 + 0;
+localparam integer PKD_DMAP_LABEL_32APSK_0_W = PKD_DMAP_LABEL_32APSK_W;
+localparam integer PKD_DMAP_LABEL_32APSK_1_LSB = 320 + 0;
+localparam integer PKD_DMAP_LABEL_32APSK_1_W = PKD_DMAP_LABEL_32APSK_W;
+localparam integer PKD_DMAP_LABEL_32APSK_2_LSB = 352 + 0;
+localparam integer PKD_DMAP_LABEL_32APSK_2_W = PKD_DMAP_LABEL_32APSK_W;
+localparam integer PKD_DMAP_LABEL_32APSK_3_LSB = 384 + 0;
+localparam integer PKD_DMAP_LABEL_32APSK_3_W = PKD_DMAP_LABEL_32APSK_W;
+localparam integer PKD_DMAP_LABEL_32APSK_4_LSB = 416 + 0;
+localparam integer PKD_DMAP_LABEL_32APSK_4_W = PKD_DMAP_LABEL_32APSK_W;
+localparam integer PKD_DMAP_LABEL_32APSK_5_LSB = 448 + 0;
 localparam integer PKD_DMAP_LABEL_32APSK_5_W = 10;
 
 // Control word 0
@@ -111,9 +132,11 @@ localparam integer PKD_DMAP_NVAR_HOLD_W = 1;
 
 // Status words 0 and 1
 localparam integer PKD_DMAP_STAT_WORDS = 2;
-localparam integer PKD_DMAP_NVAR0_LSB = 0;
-localparam integer PKD_DMAP_NVAR1_LSB = 16;
 localparam integer PKD_DMAP_NVAR_W = 16;
+localparam integer PKD_DMAP_NVAR0_LSB = 0;
+localparam integer PKD_DMAP_NVAR0_W = PKD_DMAP_NVAR_W;
+localparam integer PKD_DMAP_NVAR1_LSB = 16;
+localparam integer PKD_DMAP_NVAR1_W = PKD_DMAP_NVAR_W;
 localparam integer PKD_DMAP_NVAR_VALID_LSB = 32 + 0;
 localparam integer PKD_DMAP_NVAR_VALID_W = 2;
 localparam integer PKD_DMAP_BUILD_BUSY_LSB = 32 + 2;

@@ -38,6 +38,10 @@ def regenerate():
             print(result.stdout + result.stderr)
             raise RuntimeError("the generator failed")
         fresh = open(path).read().splitlines()
+    gaps = set()
+    for line in result.stdout.splitlines():
+        if line.startswith("known gap:"):
+            gaps.update(name.strip() for name in line.split(":", 2)[2].split(","))
     committed = open(HEADER).read().splitlines()
     if fresh != committed:
         diff = list(difflib.unified_diff(committed, fresh, "sw/pkd_regs.h", "regenerated",
@@ -46,6 +50,7 @@ def regenerate():
         fail(f"sw/pkd_regs.h differs from the generator's output in {len(diff)} diff lines")
     else:
         print(f"  sw/pkd_regs.h equals the generator's output ({len(committed)} lines)", flush=True)
+    return gaps
 
 
 def read_header():
@@ -196,7 +201,7 @@ def main():
     parser.parse_args()
 
     print("regs_header: regenerating the header", flush=True)
-    regenerate()
+    gaps = regenerate()
     header = read_header()
     bases = block_bases()
     print(f"regs_header: {len(header)} defines, {len(bases)} block bases in the register map",
@@ -356,9 +361,14 @@ def main():
         fail(f"{name} has no table row and no include field")
     for note in renamed:
         print(f"  name differs from the table: {note}", flush=True)
-    if no_mask:
-        print(f"  {len(no_mask)} table fields have a shift but no mask in the header, because their "
-              f"includes give no width (for example {no_mask[0]})", flush=True)
+    # Every table field has a mask, except the generator's listed gaps
+    for name in no_mask:
+        if name not in gaps:
+            fail(f"{name} has a shift but no mask in the header")
+    known = [name for name in no_mask if name in gaps]
+    if known:
+        print(f"  known gap: {len(known)} table fields have no mask, listed by the generator: "
+              f"{', '.join(known)}", flush=True)
 
     print(f"regs_header: {doc_offsets} offsets and {doc_resets} reset words from the tables, "
           f"{include_offsets} offsets, {constants} constants and {include_resets} reset words from the "
