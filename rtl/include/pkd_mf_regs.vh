@@ -14,17 +14,17 @@ localparam integer PKD_MF_TAG_SPAN_W = 7;
 // Direct control words
 localparam integer PKD_MF_CTL_WORDS = 3;
 localparam [95:0] PKD_MF_CTL_MASK = {32'h0000_0001, 32'hFFFF_FFFF, 32'h0000_00FF};
-localparam integer PKD_MF_CTL_COEF_ADDR = 0;
-localparam integer PKD_MF_CTL_COEF_DATA = 1;
-localparam integer PKD_MF_CTL_CLEAR = 2;
+localparam integer PKD_MF_COEF_ADDR_WORD = 0;
+localparam integer PKD_MF_COEF_DATA_WORD = 1;
+localparam integer PKD_MF_CLEAR_WORD = 2;
 localparam integer PKD_MF_COEF_ADDR_LSB = 0;
 localparam integer PKD_MF_COEF_ADDR_W = 8;
 localparam integer PKD_MF_COEF_I_LSB = 32;
 localparam integer PKD_MF_COEF_I_W = 16;
 localparam integer PKD_MF_COEF_Q_LSB = 48;
 localparam integer PKD_MF_COEF_Q_W = 16;
-localparam integer PKD_MF_CLEAR_PEAK_LSB = 64;
-localparam integer PKD_MF_CLEAR_PEAK_W = 1;
+localparam integer PKD_MF_CLEAR_LSB = 64;
+localparam integer PKD_MF_CLEAR_W = 1;
 
 // Status words
 localparam integer PKD_MF_STAT_WORDS = 3;

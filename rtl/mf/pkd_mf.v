@@ -289,9 +289,9 @@ module pkd_mf #(
   ) u_coef (
       .clk          (clk),
       .rst_n        (rst_n),
-      .mf_addr_wr   (reg_mf_ctl_wr[PKD_MF_CTL_COEF_ADDR]),
+      .mf_addr_wr   (reg_mf_ctl_wr[PKD_MF_COEF_ADDR_WORD]),
       .mf_addr_value(reg_mf_ctl[PKD_MF_COEF_ADDR_LSB+:PKD_MF_COEF_ADDR_W]),
-      .mf_data_wr   (reg_mf_ctl_wr[PKD_MF_CTL_COEF_DATA]),
+      .mf_data_wr   (reg_mf_ctl_wr[PKD_MF_COEF_DATA_WORD]),
       .mf_data_value(reg_mf_ctl[PKD_MF_COEF_I_LSB+:32]),
       .reg_cmt_front(reg_cmt_front),
       .mf_rd_page   (mf_coef_page),
@@ -359,20 +359,20 @@ module pkd_mf #(
       .CNT_W(CNT_W),
       .PATHS(PATHS)
   ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .mf_wr_en   (mf_out_wr),
-      .mf_wr_re   (mf_time_re),
-      .mf_wr_im   (mf_time_im),
-      .mf_wr_tag  (mf_out_tag),
-      .mf_peak_clr(reg_mf_ctl_wr[PKD_MF_CTL_CLEAR] & reg_mf_ctl[PKD_MF_CLEAR_PEAK_LSB]),
-      .mf_smp_cnt (mf_smp_cnt),
-      .mf_smp_i   (mf_smp_i),
-      .mf_smp_q   (mf_smp_q),
-      .mf_smp_tag (mf_smp_tag),
-      .mf_peak    (mf_peak),
-      .mf_ovf     (mf_ovf),
-      .mf_ovf_evt (mf_ovf_evt)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mf_wr_en  (mf_out_wr),
+      .mf_wr_re  (mf_time_re),
+      .mf_wr_im  (mf_time_im),
+      .mf_wr_tag (mf_out_tag),
+      .mf_clear  (reg_mf_ctl_wr[PKD_MF_CLEAR_WORD] & reg_mf_ctl[PKD_MF_CLEAR_LSB]),
+      .mf_smp_cnt(mf_smp_cnt),
+      .mf_smp_i  (mf_smp_i),
+      .mf_smp_q  (mf_smp_q),
+      .mf_smp_tag(mf_smp_tag),
+      .mf_peak   (mf_peak),
+      .mf_ovf    (mf_ovf),
+      .mf_ovf_evt(mf_ovf_evt)
   );
 
   // Count finished blocks

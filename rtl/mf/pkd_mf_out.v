@@ -11,7 +11,7 @@ module pkd_mf_out #(
     input  wire [PATHS*16-1:0] mf_wr_re,
     input  wire [PATHS*16-1:0] mf_wr_im,
     input  wire [   PATHS-1:0] mf_wr_tag,
-    input  wire                mf_peak_clr,
+    input  wire                mf_clear,
     output reg  [   CNT_W-1:0] mf_smp_cnt,
     output reg  [LANES*16-1:0] mf_smp_i,
     output reg  [LANES*16-1:0] mf_smp_q,
@@ -75,7 +75,7 @@ module pkd_mf_out #(
       if (mf_rd_en) begin
         mf_rd_word <= mf_rd_word + 1'b1;
       end
-      if (mf_peak_clr) begin
+      if (mf_clear) begin
         mf_peak <= 9'd0;
         mf_ovf  <= 1'b0;
       end else begin

@@ -68,7 +68,7 @@ class Stim:
     def commit(self):
         self.lines.append("K")
 
-    def clear_peak(self):
+    def clear(self):
         self.lines.append("P")
 
     def beats(self, x, tags, counts):

@@ -94,7 +94,7 @@ def main():
     stim.load(taps[3])
     stim.commit()
     stim.wait(300)
-    stim.clear_peak()
+    stim.clear()
     stim.wait(4)
     stim.beats(x2, t2, mfsim.counts_for_rate(lanes, lanes, 1, count))
     stim.end(200 + 3 * 256 // lanes)

@@ -346,21 +346,18 @@ def main():
             irq_rows += 1
     print(f"  counters and {irq_rows} interrupt bits checked", flush=True)
 
-    # A header name that is itself an include constant keeps the include's value
-    constants = 0
+    # Refuse an include constant that reads as a register address
     for name in sorted(header):
         if name.endswith("_ADDR") and name not in addr_checked and isinstance(values.get(name), int):
-            if header[name] != values[name]:
-                fail(f"{name} is {header[name]}, the include gives {values[name]}")
+            fail(f"{name} is an include constant ({values[name]}) named like a register address")
             addr_checked.add(name)
-            constants += 1
 
     # Every offset of the header has been compared with one source
     unchecked = sorted(name for name in header if name.endswith("_ADDR") and name not in addr_checked)
     for name in unchecked:
         fail(f"{name} has no table row and no include field")
     for note in renamed:
-        print(f"  name differs from the table: {note}", flush=True)
+        fail(f"name differs from the table: {note}")
     # Every table field has a mask, except the generator's listed gaps
     for name in no_mask:
         if name not in gaps:
@@ -371,8 +368,7 @@ def main():
               f"{', '.join(known)}", flush=True)
 
     print(f"regs_header: {doc_offsets} offsets and {doc_resets} reset words from the tables, "
-          f"{include_offsets} offsets, {constants} constants and {include_resets} reset words from the "
-          f"includes",
+          f"{include_offsets} offsets and {include_resets} reset words from the includes",
           flush=True)
     if failures:
         print(f"TEST FAILED: {len(failures)} mismatches")
