@@ -387,7 +387,7 @@ bind pkd_spad_cap pkd_spad_cap_chk u_pkd_spad_cap_chk (
     .spad_cap_w_queue_count(u_write.spad_cap_w_queue_count),
     .spad_cap_data_push    (spad_cap_data_push),
     .spad_cap_kept         (u_pack.spad_cap_kept),
-    .spad_cap_take         (u_pack.spad_cap_u_take),
+    .spad_cap_take         (u_pack.spad_cap_stream_take),
     .spad_cap_open         (u_pack.spad_cap_open),
     .spad_cap_go           (u_write.spad_cap_go),
     .spad_cap_gen          (u_write.spad_cap_gen),

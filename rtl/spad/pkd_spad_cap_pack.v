@@ -121,60 +121,62 @@ module pkd_spad_cap_pack #(
   // Derive the record shape from the window step or K1
   wire [7:0] spad_cap_items = spad_cap_in_mode ? {1'b0, spad_cap_k1} : {2'b00, spad_cap_step};
   assign spad_cap_data_beats = spad_cap_items[DBEAT_W+2:3] + {3'b000, |spad_cap_items[2:0]};
-  wire [8:0] spad_cap_bytes7 = {spad_cap_items, 1'b0} + 9'd79;
-  wire [LINES_W-1:0] spad_cap_lines = spad_cap_bytes7[LINES_W+5:6];
+  wire [8:0] spad_cap_bytes_rounded = {spad_cap_items, 1'b0} + 9'd79;
+  wire [LINES_W-1:0] spad_cap_lines = spad_cap_bytes_rounded[LINES_W+5:6];
 
   // Item counts above the record shape are zero for every legal geometry
   // verilator lint_off UNUSEDSIGNAL
-  wire spad_cap_shape_unused = ^{spad_cap_items, spad_cap_bytes7};
+  wire spad_cap_shape_unused = ^{spad_cap_items, spad_cap_bytes_rounded};
   // verilator lint_on UNUSEDSIGNAL
 
   // Select the stream of the mode, output beats widened to four items
-  wire spad_cap_u_take = spad_cap_in_mode ? seq_cap_valid : spad_cap_take;
-  wire [IN_CNT_W-1:0] spad_cap_cnt_x;
-  wire [IN_N-1:0] spad_cap_erase_x;
-  wire [IN_CNT_W-1:0] spad_cap_u_cnt = spad_cap_in_mode ? 3'd4 : spad_cap_cnt_x;
-  wire [4*SYM_W-1:0] spad_cap_u_data;
-  wire [IN_N-1:0] spad_cap_u_erase = spad_cap_in_mode ? {IN_N{seq_cap_zero}} : spad_cap_erase_x;
+  wire spad_cap_stream_take = spad_cap_in_mode ? seq_cap_valid : spad_cap_take;
+  wire [IN_CNT_W-1:0] spad_cap_cnt_wide;
+  wire [IN_N-1:0] spad_cap_erase_wide;
+  wire [IN_CNT_W-1:0] spad_cap_stream_cnt = spad_cap_in_mode ? 3'd4 : spad_cap_cnt_wide;
+  wire [4*SYM_W-1:0] spad_cap_stream_data;
+  wire [IN_N-1:0] spad_cap_stream_erase = spad_cap_in_mode ? {IN_N{seq_cap_zero}}
+      : spad_cap_erase_wide;
 
   generate
     if (CNT_W < IN_CNT_W) begin : g_cnt_wide
-      assign spad_cap_cnt_x = {{(IN_CNT_W - CNT_W) {1'b0}}, spad_cap_cnt};
+      assign spad_cap_cnt_wide = {{(IN_CNT_W - CNT_W) {1'b0}}, spad_cap_cnt};
     end else begin : g_cnt_same
-      assign spad_cap_cnt_x = spad_cap_cnt;
+      assign spad_cap_cnt_wide = spad_cap_cnt;
     end
   endgenerate
 
-  wire spad_cap_u_bank = spad_cap_in_mode ? seq_cap_bank : spad_cap_bank;
-  wire [PKD_DESC_IDX_W-1:0] spad_cap_u_desc = spad_cap_in_mode ? seq_cap_desc : spad_cap_desc;
-  wire spad_cap_u_fstart = spad_cap_in_mode ? seq_cap_fstart : spad_cap_fstart;
-  wire spad_cap_u_wlast = spad_cap_in_mode ? seq_cap_last : spad_cap_wlast;
-  wire spad_cap_u_void = spad_cap_in_mode && seq_cap_void;
-  wire spad_cap_u_flag = spad_cap_in_mode && (seq_cap_erased || seq_cap_zero);
+  wire spad_cap_stream_bank = spad_cap_in_mode ? seq_cap_bank : spad_cap_bank;
+  wire [PKD_DESC_IDX_W-1:0] spad_cap_stream_desc = spad_cap_in_mode ? seq_cap_desc : spad_cap_desc;
+  wire spad_cap_stream_fstart = spad_cap_in_mode ? seq_cap_fstart : spad_cap_fstart;
+  wire spad_cap_stream_wlast = spad_cap_in_mode ? seq_cap_last : spad_cap_wlast;
+  wire spad_cap_stream_void = spad_cap_in_mode && seq_cap_void;
+  wire spad_cap_stream_flag = spad_cap_in_mode && (seq_cap_erased || seq_cap_zero);
 
   reg spad_cap_open;
   reg spad_cap_keep;
-  reg spad_cap_epoch_w;
+  reg spad_cap_open_epoch;
   reg [2:0] spad_cap_pos;
   reg [PKD_MAXI_DATA_W-1:0] spad_cap_pack;
-  reg spad_cap_erased_w;
-  reg [1:0] spad_cap_mode_w;
-  reg spad_cap_bank_w;
-  reg [PKD_DESC_FRAME_W-1:0] spad_cap_frame_w;
-  reg [7:0] spad_cap_widx;
-  reg [31:0] spad_cap_seq_w;
-  reg [DBEAT_W-1:0] spad_cap_data_beats_w;
-  reg [LINES_W-1:0] spad_cap_lines_w;
+  reg spad_cap_open_erased;
+  reg [1:0] spad_cap_open_mode;
+  reg spad_cap_open_bank;
+  reg [PKD_DESC_FRAME_W-1:0] spad_cap_open_frame;
+  reg [7:0] spad_cap_window_index;
+  reg [31:0] spad_cap_open_seq;
+  reg [DBEAT_W-1:0] spad_cap_open_data_beats;
+  reg [LINES_W-1:0] spad_cap_open_lines;
 
   wire spad_cap_on = (spad_cap_mode == PKD_SPAD_CAP_OUTPUT) || spad_cap_in_mode;
-  wire spad_cap_start = spad_cap_u_take && !spad_cap_open && spad_cap_on;
-  wire spad_cap_beat = spad_cap_u_take && (spad_cap_open || spad_cap_on);
+  wire spad_cap_start = spad_cap_stream_take && !spad_cap_open && spad_cap_on;
+  wire spad_cap_beat = spad_cap_stream_take && (spad_cap_open || spad_cap_on);
 
   // Check room for a whole record at its first beat
   wire [DATA_AW:0] spad_cap_data_need = spad_cap_data_reserved + {{(DATA_AW - DBEAT_W + 1) {1'b0}}, spad_cap_data_beats};
   wire spad_cap_room = (spad_cap_data_need <= PKD_SPAD_CAP_BEATS[DATA_AW:0])
                      && (spad_cap_rec_reserved < PKD_SPAD_CAP_RECS[REC_AW:0]);
-  assign spad_cap_accept = spad_cap_start && !spad_cap_stopped && spad_cap_room && !spad_cap_u_void;
+  assign spad_cap_accept = spad_cap_start && !spad_cap_stopped && spad_cap_room
+                         && !spad_cap_stream_void;
   assign spad_cap_ready = spad_cap_open || spad_cap_stopped || spad_cap_room;
   assign spad_cap_offer = spad_cap_start;
   assign spad_cap_refuse = spad_cap_start && !spad_cap_accept;
@@ -189,18 +191,18 @@ module pkd_spad_cap_pack #(
   generate
     for (lane = 0; lane < IN_N; lane = lane + 1) begin : g_lane
       if (lane < LANES) begin : g_out
-        assign spad_cap_erase_x[lane] = spad_cap_erase[lane];
-        assign spad_cap_u_data[SYM_W*lane+:SYM_W] = spad_cap_in_mode
+        assign spad_cap_erase_wide[lane] = spad_cap_erase[lane];
+        assign spad_cap_stream_data[SYM_W*lane+:SYM_W] = spad_cap_in_mode
             ? seq_cap_data[SYM_W*lane+:SYM_W]
             : {spad_cap_q[PKD_EQ_W*lane+:PKD_EQ_W], spad_cap_i[PKD_EQ_W*lane+:PKD_EQ_W]};
       end else begin : g_in
-        assign spad_cap_erase_x[lane] = 1'b0;
-        assign spad_cap_u_data[SYM_W*lane+:SYM_W] = spad_cap_in_mode
+        assign spad_cap_erase_wide[lane] = 1'b0;
+        assign spad_cap_stream_data[SYM_W*lane+:SYM_W] = spad_cap_in_mode
             ? seq_cap_data[SYM_W*lane+:SYM_W] : {SYM_W{1'b0}};
       end
-      assign spad_cap_lane_on[lane] = lane < spad_cap_u_cnt;
-      assign spad_cap_sym[SYM_W*lane+:SYM_W] = spad_cap_u_erase[lane] ? {SYM_W{1'b0}}
-          : spad_cap_u_data[SYM_W*lane+:SYM_W];
+      assign spad_cap_lane_on[lane] = lane < spad_cap_stream_cnt;
+      assign spad_cap_sym[SYM_W*lane+:SYM_W] = spad_cap_stream_erase[lane] ? {SYM_W{1'b0}}
+          : spad_cap_stream_data[SYM_W*lane+:SYM_W];
     end
   endgenerate
 
@@ -218,64 +220,72 @@ module pkd_spad_cap_pack #(
     end
   end
 
-  wire [3:0] spad_cap_pos_end = {1'b0, spad_cap_pos} + {1'b0, spad_cap_u_cnt};
-  wire spad_cap_full_beat = spad_cap_pos_end[3] || spad_cap_u_wlast;
+  wire [3:0] spad_cap_pos_end = {1'b0, spad_cap_pos} + {1'b0, spad_cap_stream_cnt};
+  wire spad_cap_full_beat = spad_cap_pos_end[3] || spad_cap_stream_wlast;
   assign spad_cap_data_push = spad_cap_beat && spad_cap_kept && spad_cap_full_beat;
-  assign spad_cap_rec_push  = spad_cap_beat && spad_cap_kept && spad_cap_u_wlast;
+  assign spad_cap_rec_push  = spad_cap_beat && spad_cap_kept && spad_cap_stream_wlast;
 
   // Collect the header fields of the current window
-  wire [PKD_DESC_W-1:0] spad_cap_desc_ent = fsc_desc_tab[PKD_DESC_W*spad_cap_u_desc+:PKD_DESC_W];
-  wire [31:0] spad_cap_hdr_seq = spad_cap_open ? spad_cap_seq_w : spad_cap_seq;
-  wire [7:0] spad_cap_hdr_widx = spad_cap_open ? spad_cap_widx
-                               : (spad_cap_u_fstart && !spad_cap_src) ? 8'd0 : spad_cap_widx + 8'd1;
-  wire [PKD_DESC_FRAME_W-1:0] spad_cap_hdr_frame = spad_cap_open ? spad_cap_frame_w
-      : spad_cap_src ? {PKD_DESC_FRAME_W{1'b0}} : spad_cap_desc_ent[PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
-  wire spad_cap_hdr_bank = spad_cap_open ? spad_cap_bank_w : spad_cap_u_bank;
-  wire spad_cap_hdr_erased = (spad_cap_open && spad_cap_erased_w) || spad_cap_u_flag
-                           || |(spad_cap_u_erase & spad_cap_lane_on);
-  wire [1:0] spad_cap_hdr_mode = spad_cap_open ? spad_cap_mode_w : spad_cap_mode;
+  wire [PKD_DESC_W-1:0] spad_cap_desc_entry =
+      fsc_desc_tab[PKD_DESC_W*spad_cap_stream_desc+:PKD_DESC_W];
+  wire [31:0] spad_cap_hdr_seq = spad_cap_open ? spad_cap_open_seq : spad_cap_seq;
+  wire [7:0] spad_cap_hdr_window_index = spad_cap_open ? spad_cap_window_index
+      : (spad_cap_stream_fstart && !spad_cap_src) ? 8'd0
+      : spad_cap_window_index + 8'd1;
+  wire [PKD_DESC_FRAME_W-1:0] spad_cap_hdr_frame = spad_cap_open ? spad_cap_open_frame
+      : spad_cap_src ? {PKD_DESC_FRAME_W{1'b0}}
+      : spad_cap_desc_entry[PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W];
+  wire spad_cap_hdr_bank = spad_cap_open ? spad_cap_open_bank : spad_cap_stream_bank;
+  wire spad_cap_hdr_erased = (spad_cap_open && spad_cap_open_erased) || spad_cap_stream_flag
+                           || |(spad_cap_stream_erase & spad_cap_lane_on);
+  wire [1:0] spad_cap_hdr_mode = spad_cap_open ? spad_cap_open_mode : spad_cap_mode;
   wire [7:0] spad_cap_hdr_flags = {4'd0, spad_cap_hdr_erased, spad_cap_hdr_bank, spad_cap_hdr_mode};
   wire [HDR_W-1:0] spad_cap_hdr = {
-    spad_cap_hdr_flags, spad_cap_hdr_widx, spad_cap_hdr_frame, spad_cap_hdr_seq
+    spad_cap_hdr_flags, spad_cap_hdr_window_index, spad_cap_hdr_frame, spad_cap_hdr_seq
   };
-  wire [DBEAT_W-1:0] spad_cap_hdr_dbeats = spad_cap_open ? spad_cap_data_beats_w : spad_cap_data_beats;
-  wire [LINES_W-1:0] spad_cap_hdr_lines = spad_cap_open ? spad_cap_lines_w : spad_cap_lines;
-  wire spad_cap_hdr_epoch = spad_cap_open ? spad_cap_epoch_w : spad_cap_epoch;
+  wire [DBEAT_W-1:0] spad_cap_hdr_data_beats = spad_cap_open ? spad_cap_open_data_beats
+      : spad_cap_data_beats;
+  wire [LINES_W-1:0] spad_cap_hdr_lines = spad_cap_open ? spad_cap_open_lines : spad_cap_lines;
+  wire spad_cap_hdr_epoch = spad_cap_open ? spad_cap_open_epoch : spad_cap_epoch;
 
   assign spad_cap_rec = {
-    spad_cap_hdr_epoch, spad_cap_u_void, spad_cap_hdr_lines, spad_cap_hdr_dbeats, spad_cap_hdr
+    spad_cap_hdr_epoch,
+    spad_cap_stream_void,
+    spad_cap_hdr_lines,
+    spad_cap_hdr_data_beats,
+    spad_cap_hdr
   };
 
   // Only the frame number of the descriptor is recorded
   // verilator lint_off UNUSEDSIGNAL
-  wire spad_cap_desc_unused = ^spad_cap_desc_ent;
+  wire spad_cap_desc_unused = ^spad_cap_desc_entry;
   // verilator lint_on UNUSEDSIGNAL
 
   // Track the open window
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spad_cap_open    <= 1'b0;
-      spad_cap_keep    <= 1'b0;
-      spad_cap_epoch_w <= 1'b0;
-      spad_cap_pos     <= 3'd0;
-      spad_cap_seq     <= 32'd0;
-      spad_cap_widx    <= 8'hFF;
+      spad_cap_open         <= 1'b0;
+      spad_cap_keep         <= 1'b0;
+      spad_cap_open_epoch   <= 1'b0;
+      spad_cap_pos          <= 3'd0;
+      spad_cap_seq          <= 32'd0;
+      spad_cap_window_index <= 8'hFF;
     end else begin
       if (spad_cap_beat) begin
-        spad_cap_open <= !spad_cap_u_wlast;
-        spad_cap_pos  <= spad_cap_u_wlast ? 3'd0 : spad_cap_pos_end[2:0];
+        spad_cap_open <= !spad_cap_stream_wlast;
+        spad_cap_pos  <= spad_cap_stream_wlast ? 3'd0 : spad_cap_pos_end[2:0];
       end
       if (spad_cap_start) begin
-        spad_cap_keep    <= spad_cap_accept;
-        spad_cap_epoch_w <= spad_cap_epoch;
-        spad_cap_widx    <= spad_cap_hdr_widx;
+        spad_cap_keep         <= spad_cap_accept;
+        spad_cap_open_epoch   <= spad_cap_epoch;
+        spad_cap_window_index <= spad_cap_hdr_window_index;
       end
       if (spad_cap_src_go) begin
-        spad_cap_widx <= 8'hFF;
+        spad_cap_window_index <= 8'hFF;
       end
       if (spad_cap_commit) begin
-        spad_cap_seq  <= 32'd0;
-        spad_cap_widx <= 8'hFF;
+        spad_cap_seq          <= 32'd0;
+        spad_cap_window_index <= 8'hFF;
       end else if (spad_cap_start) begin
         spad_cap_seq <= spad_cap_seq + 32'd1;
       end
@@ -284,16 +294,16 @@ module pkd_spad_cap_pack #(
 
   always @(posedge clk) begin
     if (spad_cap_beat) begin
-      spad_cap_pack     <= spad_cap_full_beat ? {PKD_MAXI_DATA_W{1'b0}} : spad_cap_merge;
-      spad_cap_erased_w <= spad_cap_hdr_erased;
+      spad_cap_pack        <= spad_cap_full_beat ? {PKD_MAXI_DATA_W{1'b0}} : spad_cap_merge;
+      spad_cap_open_erased <= spad_cap_hdr_erased;
     end
     if (spad_cap_start) begin
-      spad_cap_seq_w    <= spad_cap_seq;
-      spad_cap_frame_w  <= spad_cap_hdr_frame;
-      spad_cap_bank_w   <= spad_cap_u_bank;
-      spad_cap_mode_w   <= spad_cap_mode;
-      spad_cap_data_beats_w <= spad_cap_data_beats;
-      spad_cap_lines_w  <= spad_cap_lines;
+      spad_cap_open_seq        <= spad_cap_seq;
+      spad_cap_open_frame      <= spad_cap_hdr_frame;
+      spad_cap_open_bank       <= spad_cap_stream_bank;
+      spad_cap_open_mode       <= spad_cap_mode;
+      spad_cap_open_data_beats <= spad_cap_data_beats;
+      spad_cap_open_lines      <= spad_cap_lines;
     end
   end
 
