@@ -4,6 +4,7 @@
 import argparse
 import os
 import queue
+import re
 import shutil
 import hashlib
 import signal
@@ -124,8 +125,26 @@ def run_command(command, cwd, log, timeout, env, usage):
 
 
 SOURCE_EXTS = (".v", ".sv", ".svh", ".vh", ".h")
+COVER_DIR = os.path.join(ROOT, "dv", "coverage")
+# A coverage build counts lines, branches and the cover points of dv/coverage. Its models run
+# slower, so each step gets twice its time-out.
+COVERAGE = {"on": False}
+COVERAGE_TIMEOUT_SCALE = 2
 # Every model links the same Verilator runtime objects, which ccache builds once a run
 CXX_CACHE = "ccache"
+
+
+def cover_modules(sources):
+    """Cover modules of the units whose top module is among the sources. pkd_<unit>_cov.sv binds
+    to pkd_<unit>, so a model gets the cover points of every unit it holds."""
+    found = []
+    for entry in sorted(os.listdir(COVER_DIR)):
+        match = re.fullmatch(r"pkd_(\w+)_cov\.sv", entry)
+        if match:
+            unit = match.group(1)
+            if os.path.join(ROOT, "rtl", unit, f"pkd_{unit}.v") in sources:
+                found.append(os.path.join(COVER_DIR, entry))
+    return found
 
 
 def compile_command(name, build, cfg, jobs):
@@ -136,6 +155,8 @@ def compile_command(name, build, cfg, jobs):
         sources += [os.path.join(ROOT, s) for s in filelist_sources(cfg["filelist"])]
     sources += [os.path.join(ROOT, s) for s in cfg.get("rtl", "").split()]
     sources += [os.path.join(ROOT, s) for s in cfg.get("checkers", "").split()]
+    if COVERAGE["on"]:
+        sources += cover_modules(sources)
     sources += [os.path.normpath(os.path.join(test_dir, s)) for s in cfg["tb"].split()]
     optimize = cfg.get("cxx_opt", "-O0")
     # Most benches are compile bound, so their C++ is built unoptimized unless the test asks for
@@ -152,6 +173,8 @@ def compile_command(name, build, cfg, jobs):
                "-I" + os.path.join(ROOT, "dv", "checkers"),
                "-I" + test_dir,
                "--top-module", cfg["top"], f"-GLANES={BUILD_LANES[build]}"]
+    if COVERAGE["on"]:
+        command += ["--coverage-line", "--coverage-user", "-I" + COVER_DIR]
     command += ["+define+" + d for d in cfg.get("defines", "").split()]
     command += sources
     return command
@@ -290,6 +313,8 @@ def run_test(name, build, cfg, jobs, models, key, case, times):
     lanes = BUILD_LANES[build]
     seed = cfg.get("seed", "1")
     timeout = int(cfg.get("timeout", "600"))
+    if COVERAGE["on"]:
+        timeout *= COVERAGE_TIMEOUT_SCALE
     test_dir = os.path.join(TB_DIR, name)
     out = os.path.join(BUILD_ROOT, "test", f"{run_name(name, case)}_{build}")
     # A test with cases runs once per case, each step told its case
@@ -334,6 +359,13 @@ def run_test(name, build, cfg, jobs, models, key, case, times):
                 return "FAIL", "verilator exited %s" % code, start
             command = [sim, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
             command += cfg.get("plusargs", "").split()
+            post_command = command
+            if COVERAGE["on"]:
+                # A post step that runs the model again writes a data file of its own
+                post_command = command + ["+verilator+coverage+file+" +
+                                          os.path.join(out, "coverage_post.dat")]
+                command = command + ["+verilator+coverage+file+" +
+                                     os.path.join(out, "coverage.dat")]
             code, text = run_step(command, out, log, timeout, times=times, phase="sim")
             if code:
                 return "FAIL", "simulation exited %d" % code, start
@@ -341,7 +373,7 @@ def run_test(name, build, cfg, jobs, models, key, case, times):
                 return "FAIL", "no TEST PASSED line", start
             if "post" in cfg:
                 # Give the post step the simulation command, so it can run the same model again
-                env = dict(os.environ, PKD_SIM_COMMAND=" ".join(command))
+                env = dict(os.environ, PKD_SIM_COMMAND=" ".join(post_command))
                 code, text = run_step([sys.executable,
                                        os.path.join(test_dir, cfg["post"]),
                                        "--out", out, "--lanes", str(lanes),
@@ -400,13 +432,49 @@ def write_times(timing, wall):
           f", step times in {os.path.relpath(path, ROOT)}", flush=True)
 
 
+def write_coverage_list(runs, timing):
+    """Copy the coverage data of every simulation run into one folder, and list every run with
+    the file it must have left, so that the report can tell a missing file from an unused one."""
+    folder = os.path.join(BUILD_ROOT, "coverage")
+    data = os.path.join(folder, "data")
+    os.makedirs(data, exist_ok=True)
+    status = {(row[0], row[1]): row[3] for row in timing}
+    missing = 0
+    with open(os.path.join(folder, "runs.tsv"), "w") as handle:
+        handle.write("run\tbuild\tstatus\tdata\n")
+        for name, build, cfg, case in runs:
+            if "script" in cfg:
+                continue
+            label = f"{run_name(name, case)}_{build}"
+            out = os.path.join(BUILD_ROOT, "test", label)
+            for source, suffix in (("coverage.dat", ""), ("coverage_post.dat", "_post")):
+                path = os.path.join(out, source)
+                target = os.path.join(data, label + suffix + ".dat")
+                if os.path.exists(path):
+                    shutil.copyfile(path, target)
+                elif suffix:
+                    continue
+                else:
+                    missing += 1
+                handle.write("\t".join((run_name(name, case), build,
+                                        status.get((run_name(name, case), build), "FAIL"),
+                                        os.path.relpath(target, folder))) + "\n")
+    print(f"coverage data of the runs in {os.path.relpath(data, ROOT)}, list in "
+          f"{os.path.relpath(os.path.join(folder, 'runs.tsv'), ROOT)}, {missing} files missing",
+          flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("tests", nargs="*", help="test names (default: all)")
     parser.add_argument("--builds", nargs="+", default=["small large"],
                         help="builds to run, as one or several words")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage and keep the data "
+                             "of every run in the coverage folder of the build folder")
     args = parser.parse_args()
+    COVERAGE["on"] = args.coverage
     for tool in ("verilator", "ccache"):
         if shutil.which(tool) is None:
             print(f"missing tool: {tool}")
@@ -452,6 +520,10 @@ def main():
     print(f"running {len(runs)} test runs on {models_total} compiled models, {workers} at a time, "
           f"{sum(counts[k] for k in counts if counts[k] > 1)} of the runs on {shared} shared "
           f"models", flush=True)
+    if COVERAGE["on"]:
+        shutil.rmtree(os.path.join(BUILD_ROOT, "coverage"), ignore_errors=True)
+        print("coverage build: --coverage-line --coverage-user and the cover modules of "
+              + os.path.relpath(COVER_DIR, ROOT), flush=True)
 
     def next_run():
         with models.changed:
@@ -493,6 +565,8 @@ def main():
     failed = len(timing) - passed - known
     shutil.rmtree(runtime, ignore_errors=True)
     write_times(timing, time.time() - begin)
+    if COVERAGE["on"]:
+        write_coverage_list(runs, timing)
     if known:
         print(f"{known} known issues failed as listed")
     print(f"{passed} passed, {failed} failed")
