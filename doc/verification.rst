@@ -79,6 +79,286 @@ share 9 of them). The CPU time of ``make test`` was spent as follows.
 The optimized player model of the large build is the longest build, and 16 other runs wait for it. The
 longest generator is that of ``fsc_fine`` in the small build.
 
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test`` as a coverage build. The runner is called with
+``--coverage``, so every model is compiled with ``--coverage-line`` and ``--coverage-user`` and gets the
+cover modules of ``dv/coverage`` for the units it holds (``pkd_<unit>_cov.sv`` is bound to ``pkd_<unit>``).
+The tests, seeds, plusargs, cases and assertions are those of ``make test``, and the runner prints the
+same pass and fail tally, so one run of ``make coverage`` gives both verdicts and can take the place of
+``make test`` in CI. The instrumented models run slower, so every step of a run gets twice the time-out
+of its ``test.cfg``. ``PKD_COVERAGE_TESTS`` limits the build to the named tests, and ``PKD_COVERAGE_JOBS``
+sets the number of runs at a time. ``make coverage-report`` checks the data of the last build again.
+
+Every simulation leaves ``coverage.dat`` in its run folder (and ``coverage_post.dat`` when its post step
+runs the model again). The runner copies them to ``build/coverage/data`` and lists every run with the
+file it must have left in ``build/coverage/runs.tsv``. ``dv/coverage/report.py`` then merges them with
+``verilator_coverage --write``, writes the line counts with ``verilator_coverage --write-info`` and the
+annotated sources with ``verilator_coverage --annotate``, and sums the figures of each unit. A unit is a
+folder of ``rtl/``, so ``rtl/common`` and ``rtl/top`` are units of their own. The figures are summed over
+both builds, every instance and every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted from
+     - Checked
+   * - Lines
+     - The ``DA`` lines of the lcov file of ``--write-info``. A line is hit when a point on it was hit.
+     - At least 90% in every unit
+   * - Branches
+     - Every arm of an ``if``, ``else`` or ``case`` statement, that is the points of type ``branch`` with
+       comment ``if`` or ``else`` and the points of type ``line`` with comment ``if``, ``else``,
+       ``elsif`` or ``case``
+     - At least 90% in every unit
+   * - Ternary arms
+     - The points of type ``branch`` with comment ``cond_then`` or ``cond_else``
+     - Reported only
+   * - Cover points
+     - Points of type ``user`` (a ``cover property``, named by its label) and ``covergroup`` (a bin, named
+       by group, coverpoint and bin) in ``dv/coverage``
+     - Every point hit by some run
+
+The lcov file and the annotated sources repeat a branch point on every line that its arm spans and keep
+a copy for each instance, so branches are counted from the merged data file, where each point is summed
+over instances and runs by file, line, column and comment. Line 200 of ``pkd_dec_hb.v``, for example,
+carries an ``else`` point whose arm spans lines 202 and 203.
+
+The report fails when:
+
+* a run listed in ``runs.tsv`` left no data file,
+* a line of a data file, of the lcov file, of the exclusions or of the known misses cannot be read,
+* ``verilator_coverage`` exits with an error, or a point of an unknown type or comment is found in the RTL,
+* a unit is below 90% of its lines or branches and is not a known miss, or a known miss now reaches 90% or
+  falls below its listed figure,
+* a cover point of the plan is in no data, a cover point in the data is not in the plan, or a cover point
+  is hit by no run and is not a known miss, or a listed cover point is now hit.
+
+The report is printed and written to ``build/coverage/report.txt``. It names the runs it comes from and
+says whether they are the whole suite or a subset. Every line and branch point that no run hit is listed
+in ``build/coverage/holes.txt``.
+
+Exclusions and known misses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Exclusions are kept in ``dv/coverage/exclusions``, one a line, as
+``rtl/<file>:<line> | <kind> | <text on that line> | <reason>``. The kind is ``line`` or a point comment
+(``if``, ``else``, ``elsif``, ``case``, ``cond_then``, ``cond_else``). A range
+``rtl/<file>:<first>-<last>`` with the kind ``all`` drops every point of those lines, and its text must
+be on the first line. A point may be excluded only when no test can reach it: a branch on a parameter
+that is constant in both builds, a default that the specification rules out, a reset arm, or a constant
+function that runs only at elaboration. A hole that a test can reach needs a test. When the line no
+longer holds its text, or holds no such point, the exclusion is stale and the report fails, so you must
+look at an exclusion again whenever its line moves.
+
+A unit below 90% that cannot be brought up yet is listed in ``dv/coverage/known_misses`` as
+``<unit> | lines | <figure> | <reason>`` (or ``branches``), and a cover point that no run hits as
+``cover | <name> | <reason>``, where a group or coverpoint name stands for all its bins. The threshold of
+90% is fixed in the report script. Every known miss is also a line of the README's known issues.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover modules read only the ports of the unit they are bound to. The names below are the names that
+the report prints. A covergroup name stands for all of its bins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Hit when
+   * - ``cg_dmap_frame.mode``
+     - ``pkd_dmap``
+     - A frame of mode-table entry 0 to 15 leaves the LLR port (bins ``entry[0]`` to ``entry[15]``, the
+       mode of the frame's first beat)
+   * - ``cg_dmap_frame.modulation``
+     - ``pkd_dmap``
+     - A frame of each modulation leaves the LLR port (bins ``qpsk``, ``psk8``, ``apsk16``, ``apsk32``,
+       from the mode table of the page in ``dmap_frame_page`` when the frame is done)
+   * - ``c_dmap_stall_longest``
+     - ``pkd_dmap``
+     - ``m_axis_llr_tready`` is held low for 512 clocks while ``m_axis_llr_tvalid`` is high
+   * - ``c_dmap_bank_return``
+     - ``pkd_dmap``
+     - Three consecutive windows into the demapper ran on banks ``b``, not ``b`` and ``b``, which is a
+       fallback entry and return (or a return and entry) in consecutive windows
+   * - ``cg_seq_slip.code``
+     - ``pkd_seq``
+     - An on-time item at a window boundary (frame position a multiple of ``STEP``) carries a skip, an
+       insert or a drop code (bins ``skip``, ``insert``, ``drop``)
+   * - ``cg_seq_mixed.small_split``, ``cg_seq_mixed.large_split``
+     - ``pkd_seq``
+     - A mixed batch has ``n`` windows on bank 0, for ``n`` from 1 to ``COLS`` - 1 of the build, taken
+       from the ``WMASK`` of its two last-layer jobs. Verilator numbers the bins of an array from 0, so
+       bin ``windows[k]`` counts the batches with ``k`` + 1 windows on bank 0 (``windows[0]`` to
+       ``windows[2]`` small, to ``windows[14]`` large).
+   * - ``cg_seq_swap.cause``
+     - ``pkd_seq``
+     - A ``PRIMARY`` write is refused while the named bank is invalid or under load (bins
+       ``invalid_bank0``, ``invalid_bank1``, ``loading_bank0``, ``loading_bank1``)
+   * - ``c_seq_swap_stalled``
+     - ``pkd_seq``
+     - A ``PRIMARY`` write lands after LLR backpressure has held both output-buffer slots busy
+       (``pp_obuf_busy`` 3) for 256 clocks, longer than a full batch takes to drain, so a batch is stalled
+   * - ``c_seq_fb_entry``
+     - ``pkd_seq``
+     - The hysteresis state enters FALLBACK
+   * - ``cg_spad_load_err.response``
+     - ``pkd_spad``
+     - A load ends in error after an SLVERR or a DECERR read response of ID 0, or with no error response
+       (an invalid image) (bins ``slverr``, ``decerr``, ``image``)
+   * - ``c_spad_load_refused``
+     - ``pkd_spad``
+     - A load request is refused
+   * - ``cg_regs_counter.saturated``
+     - ``pkd_regs``
+     - A read of counter 0 to 26 returns ``0xFFFFFFFF`` (bins ``counter[0]`` to ``counter[26]``)
+   * - ``cg_regs_irq.cleared``
+     - ``pkd_regs``
+     - Interrupt status bit 0 to 16 is cleared by a write of 1 to ``IRQ_STATUS`` after its source raised it
+       (bins ``irq[0]`` to ``irq[16]``)
+   * - ``cg_dec_stages.stages``
+     - ``pkd_dec``
+     - Samples pass with 0 to 4 halfband stages enabled (bins ``stages[0]`` to ``stages[4]``)
+   * - ``c_str_lock``, ``c_str_loss``, ``c_str_relock``
+     - ``pkd_str``
+     - Timing lock is reached, lost, and reached again after a loss
+   * - ``c_fsc_lock``, ``c_fsc_loss``, ``c_fsc_relock``
+     - ``pkd_fsc``
+     - Frame lock is reached, lost, and reached again after a loss
+   * - ``c_fsc_unconfirmed``
+     - ``pkd_fsc``
+     - A unique-word candidate is not confirmed
+
+Results
+~~~~~~~
+
+The figures below come from one run of ``make coverage PKD_COVERAGE_JOBS=4`` over the whole suite, 143
+runs on 104 compiled models in both builds, with the exclusions of ``dv/coverage/exclusions``. All runs
+passed but ``str_lock_low_rolloff`` in the small build, which failed as its known issue states and whose
+data is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Ternary arms (not checked)
+   * - ``common``
+     - 100.0% (206 of 206)
+     - 100.0% (132 of 132)
+     - 100.0% (6 of 6)
+   * - ``dec``
+     - 100.0% (79 of 79)
+     - 100.0% (15 of 15)
+     - 100.0% (6 of 6)
+   * - ``dmap``
+     - 100.0% (607 of 607)
+     - 100.0% (179 of 179)
+     - 100.0% (78 of 78)
+   * - ``fe``
+     - 98.4% (436 of 443)
+     - 96.0% (96 of 100)
+     - 96.4% (27 of 28)
+   * - ``fsc``
+     - 99.7% (1,663 of 1,668)
+     - 99.0% (408 of 412)
+     - 97.8% (90 of 92)
+   * - ``mf``
+     - 96.3% (572 of 594)
+     - 97.1% (198 of 204)
+     - 94.8% (55 of 58)
+   * - ``mxe``
+     - 100.0% (127 of 127)
+     - 100.0% (26 of 26)
+     - 100.0% (14 of 14)
+   * - ``pp``
+     - 100.0% (145 of 145)
+     - 100.0% (48 of 48)
+     - 100.0% (6 of 6)
+   * - ``regs``
+     - 99.1% (332 of 335)
+     - 100.0% (137 of 137)
+     - 97.7% (43 of 44)
+   * - ``seq``
+     - 99.3% (1,678 of 1,690)
+     - 98.1% (463 of 472)
+     - 92.6% (137 of 148)
+   * - ``spad``
+     - 99.6% (548 of 550)
+     - 99.5% (184 of 185)
+     - 100.0% (122 of 122)
+   * - ``str``
+     - 99.0% (875 of 884)
+     - 96.6% (196 of 203)
+     - 95.5% (42 of 44)
+   * - ``top``
+     - 100.0% (5 of 5)
+     - 100.0% (2 of 2)
+     - none
+   * - Total
+     - 99.2% (7,273 of 7,333)
+     - 98.5% (2,084 of 2,115)
+     - 96.9% (626 of 646)
+
+The exclusions drop 98 lines and 34 branch points, all in the constant functions that choose the macro
+tiling of the two RAM macro wrappers. Without them ``common`` is at 67.8% of its lines and 79.5% of its
+branches. Every cover point was hit except the three known misses: the 27 counter saturation bins, and
+the clearing of ``CAP_ERR`` (``irq[12]``) and ``AGC_RELEARN`` (``irq[16]``). ``c_seq_swap_stalled`` was
+given its present definition after that run and was checked again on ``seq_banks`` alone in both builds,
+where it was hit once. In that run it required the engine to hold an offered job back during the write,
+and no run hit it.
+
+The remaining holes are in units above 90% and are listed in ``build/coverage/holes.txt``. Most of them
+need tests: the saturation arms of the loop states in ``pkd_fe_loop`` (AGC gain) and ``pkd_str_loop``
+(integrator and increment), the case arms of ``pkd_seq_geo`` for segment widths that no test programs,
+a rotation arm of ``pkd_mf_ccm``, an arm each in ``pkd_fsc_acc``, ``pkd_fsc_corr``, ``pkd_fsc_pos`` and
+``pkd_fsc_sync``, two arms of ``pkd_seq_tag``, one arm each of ``pkd_spad`` and ``pkd_str_nco``, and three
+lines of ``pkd_regs``. The function ``octants`` of ``pkd_mf_rotc`` runs only at elaboration and the
+``default`` of the constant table in ``pkd_mf_ccm`` selects no row that exists, so these are candidates
+for exclusions. Only these were read at the source, and the others were not examined line by line.
+
+Run time
+~~~~~~~~
+
+The coverage run above shared the 8-core machine with other work at a load average of 26 to 32, so its
+wall time (1,918 s with the report, 1,899 s for the tests) cannot be compared with the 493 s of
+``make test`` in the clean-clone run of ``.ci/run``. The CPU time of each step is compared instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - ``make test``, clean-clone run
+     - ``make coverage``
+   * - Model builds
+     - 1,710 s
+     - 2,021 s
+   * - Simulations
+     - 973 s
+     - 1,102 s
+   * - Generators
+     - 585 s
+     - 420 s
+   * - Post steps
+     - 136 s
+     - 122 s
+   * - Script checks
+     - 44 s
+     - 37 s
+
+The two columns come from different machine loads. A direct comparison of ``top_smoke`` in the small build,
+with the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and
+8.3 s and 10.7 s to simulate. Coverage therefore costs between 18% and 70% more model build time and
+between 13% and 29% more simulation time, and the whole suite between 7% and 44% more CPU time, which
+puts ``make coverage`` at an estimated 530 s to 710 s on 8 free cores. That range is an estimate, not a
+measurement. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI runs it in
+place of ``make test`` and not beside it.
+
 Formal proofs
 -------------
 

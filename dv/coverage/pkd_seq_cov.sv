@@ -19,6 +19,7 @@ module pkd_seq_cov #(
     input logic seq_job_valid,
     input logic [JOB_W-1:0] seq_job,
     input logic mxe_job_ready,
+    input logic [1:0] pp_obuf_busy,
     input logic [1:0] spad_bank_valid,
     input logic [1:0] spad_load_req_bank,
     input logic seq_evt_fb_entry,
@@ -111,10 +112,19 @@ module pkd_seq_cov #(
     end
   end
 
-  // Swap request while the engine holds a job back
+  // Count the clocks in which LLR backpressure holds both output-buffer slots
+  localparam int STALL_CLOCKS = 256;
+  int obuf_full;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) obuf_full <= 0;
+    else if (pp_obuf_busy != 2'b11) obuf_full <= 0;
+    else if (obuf_full < STALL_CLOCKS) obuf_full <= obuf_full + 1;
+  end
+
+  // Swap request while the batches are stalled, longer than a full batch takes to drain
   c_seq_swap_stalled :
   cover property (@(posedge clk) disable iff (!rst_n)
-      reg_seq_ctl_wr && seq_job_valid && !mxe_job_ready);
+      reg_seq_ctl_wr && obuf_full == STALL_CLOCKS);
 
   c_seq_fb_entry :
   cover property (@(posedge clk) disable iff (!rst_n) seq_evt_fb_entry);
@@ -140,6 +150,7 @@ bind pkd_seq pkd_seq_cov #(
     .seq_job_valid       (seq_job_valid),
     .seq_job             (seq_job),
     .mxe_job_ready       (mxe_job_ready),
+    .pp_obuf_busy        (pp_obuf_busy),
     .spad_bank_valid     (spad_bank_valid),
     .spad_load_req_bank  (spad_load_req_bank),
     .seq_evt_fb_entry    (seq_evt_fb_entry),

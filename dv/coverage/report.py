@@ -164,10 +164,16 @@ def plan_points(path, failures):
     if not match:
         failures.add(f"{path}: no 'Cover points' section")
         return []
-    names = re.findall(r"^   \* - ``([\w.\[\]]+)``", match.group(1), re.M)
+    names = []
+    for row in re.findall(r"^   \* - (.*)$", match.group(1), re.M):
+        names += re.findall(r"``([\w.\[\]]+)``", row)
     if not names:
         failures.add(f"{path}: the 'Cover points' section names no cover point")
     return names
+
+
+def natural(name):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
 
 
 def percent(hit, total):
@@ -235,35 +241,38 @@ def main():
     excluded_lines, excluded_branches = 0, 0
     for number, (position, kind, text, reason) in read_table(exclusions_path, (4,), failures):
         where = f"{exclusions_path}:{number}"
-        match = re.fullmatch(r"(rtl/[\w/.]+):(\d+)", position)
-        if not match or kind not in KINDS:
-            failures.add(f"{where}: expected rtl/<file>:<line> and one of {', '.join(KINDS)}")
+        match = re.fullmatch(r"(rtl/[\w/.]+):(\d+)(?:-(\d+))?", position)
+        if not match or kind not in KINDS + ("all",) or (match.group(3) and kind != "all"):
+            failures.add(f"{where}: expected rtl/<file>:<line> and one of {', '.join(KINDS)}, "
+                         "or rtl/<file>:<first>-<last> and all")
             continue
-        path, line = match.group(1), int(match.group(2))
+        path, first = match.group(1), int(match.group(2))
+        last = int(match.group(3) or first)
         try:
             with open(os.path.join(ROOT, path)) as handle:
                 source_lines = handle.read().split("\n")
         except OSError:
             failures.add(f"{where}: no file {path}")
             continue
-        if line > len(source_lines) or text not in source_lines[line - 1]:
-            failures.add(f"{where}: stale, line {line} of {path} no longer holds '{text}'")
+        if last < first or last > len(source_lines) or text not in source_lines[first - 1]:
+            failures.add(f"{where}: stale, line {first} of {path} no longer holds '{text}'")
             continue
-        if kind == "line":
-            if line not in lines.get(path, {}):
-                failures.add(f"{where}: stale, no line point at {path}:{line}")
-                continue
-            del lines[path][line]
-            excluded_lines += 1
-        else:
-            table = ternaries if kind.startswith("cond_") else branches
-            keys = [key for key in table if key[0] == path and key[1] == line and key[3] == kind]
-            if not keys:
-                failures.add(f"{where}: stale, no '{kind}' point at {path}:{line}")
-                continue
+        found = 0
+        if kind in ("line", "all"):
+            for line in range(first, last + 1):
+                if line in lines.get(path, {}):
+                    del lines[path][line]
+                    excluded_lines += 1
+                    found += 1
+        for table in (branches, ternaries):
+            keys = [key for key in table if key[0] == path and first <= key[1] <= last and
+                    kind in ("all", key[3])]
             for key in keys:
                 del table[key]
             excluded_branches += len(keys)
+            found += len(keys)
+        if not found:
+            failures.add(f"{where}: stale, no '{kind}' point at {position}")
 
     # Sum the figures of each unit
     units = {}
@@ -327,7 +336,7 @@ def main():
     for name in planned:
         if not any(point == name or point.startswith(name + ".") for point in covers):
             failures.add(f"plan cover point {name} is in no coverage data")
-    for point in sorted(covers):
+    for point in sorted(covers, key=natural):
         owner = [name for name in planned if point == name or point.startswith(name + ".")]
         if not owner:
             failures.add(f"cover point {point} is not in the plan")
