@@ -313,14 +313,14 @@ given its present definition after that run and was checked again on ``seq_banks
 where it was hit once. In that run it required the engine to hold an offered job back during the write,
 and no run hit it.
 
-The remaining holes are in units above 90% and are listed in ``build/coverage/holes.txt``. Most of them
-need tests: the saturation arms of the loop states in ``pkd_fe_loop`` (AGC gain) and ``pkd_str_loop``
-(integrator and increment), the case arms of ``pkd_seq_geo`` for segment widths that no test programs,
-a rotation arm of ``pkd_mf_ccm``, an arm each in ``pkd_fsc_acc``, ``pkd_fsc_corr``, ``pkd_fsc_pos`` and
-``pkd_fsc_sync``, two arms of ``pkd_seq_tag``, one arm each of ``pkd_spad`` and ``pkd_str_nco``, and three
-lines of ``pkd_regs``. The function ``octants`` of ``pkd_mf_rotc`` runs only at elaboration and the
-``default`` of the constant table in ``pkd_mf_ccm`` selects no row that exists, so these are candidates
-for exclusions. Only these were read at the source, and the others were not examined line by line.
+The remaining holes are in units above 90% and are listed in ``build/coverage/holes.txt``. Of those read
+at the source, the saturation arms of the loop states in ``pkd_fe_loop`` (AGC gain) and ``pkd_str_loop``
+(integrator and increment) and the case arms of ``pkd_seq_geo`` for segment widths that no test programs
+need tests. The function ``octants`` of ``pkd_mf_rotc`` runs only at elaboration, so it is a candidate for
+an exclusion, and so may be the ``default`` arm of the constant table in ``pkd_mf_ccm``. The other holes
+were not examined: a rotation arm of ``pkd_mf_ccm``, two case arms of ``pkd_mf_twid``, a line of
+``pkd_mf_out``, an arm each in ``pkd_fsc_acc``, ``pkd_fsc_corr``, ``pkd_fsc_pos`` and ``pkd_fsc_sync``, two
+arms of ``pkd_seq_tag``, one arm each of ``pkd_spad`` and ``pkd_str_nco``, and three lines of ``pkd_regs``.
 
 Run time
 ~~~~~~~~
