@@ -269,9 +269,9 @@ data is counted.
      - 99.0% (408 of 412)
      - 97.8% (90 of 92)
    * - ``mf``
-     - 96.3% (572 of 594)
+     - 98.3% (572 of 582)
      - 97.1% (198 of 204)
-     - 94.8% (55 of 58)
+     - 98.2% (55 of 56)
    * - ``mxe``
      - 100.0% (127 of 127)
      - 100.0% (26 of 26)
@@ -301,13 +301,14 @@ data is counted.
      - 100.0% (2 of 2)
      - none
    * - Total
-     - 99.2% (7,273 of 7,333)
+     - 99.3% (7,273 of 7,321)
      - 98.5% (2,084 of 2,115)
-     - 96.9% (626 of 646)
+     - 97.2% (626 of 644)
 
-The exclusions drop 98 lines and 34 branch points, all in the constant functions that choose the macro
-tiling of the two RAM macro wrappers. Without them ``common`` is at 67.8% of its lines and 79.5% of its
-branches. Every cover point was hit except the three known misses: the 27 counter saturation bins, and
+The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
+only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
+``pkd_mf_rotc``. Without them ``common`` is at 67.8% of its lines and 79.5% of its branches, and ``mf`` at
+96.3% of its lines. Every cover point was hit except the three known misses: the 27 counter saturation bins, and
 the clearing of ``CAP_ERR`` (``irq[12]``) and ``AGC_RELEARN`` (``irq[16]``). ``c_seq_swap_stalled`` was
 given its present definition after that run and was checked again on ``seq_banks`` alone in both builds,
 where it was hit once. In that run it required the engine to hold an offered job back during the write,
@@ -316,8 +317,8 @@ and no run hit it.
 The remaining holes are in units above 90% and are listed in ``build/coverage/holes.txt``. Of those read
 at the source, the saturation arms of the loop states in ``pkd_fe_loop`` (AGC gain) and ``pkd_str_loop``
 (integrator and increment) and the case arms of ``pkd_seq_geo`` for segment widths that no test programs
-need tests. The function ``octants`` of ``pkd_mf_rotc`` runs only at elaboration, so it is a candidate for
-an exclusion, and so may be the ``default`` arm of the constant table in ``pkd_mf_ccm``. The other holes
+need tests. The ``default`` arm of the constant table in ``pkd_mf_ccm`` may be an exclusion once its
+callers are checked. The other holes
 were not examined: a rotation arm of ``pkd_mf_ccm``, two case arms of ``pkd_mf_twid``, a line of
 ``pkd_mf_out``, an arm each in ``pkd_fsc_acc``, ``pkd_fsc_corr``, ``pkd_fsc_pos`` and ``pkd_fsc_sync``, two
 arms of ``pkd_seq_tag``, one arm each of ``pkd_spad`` and ``pkd_str_nco``, and three lines of ``pkd_regs``.

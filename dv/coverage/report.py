@@ -301,7 +301,7 @@ def main():
                          "'cover | name | reason'")
 
     report = [f"Coverage of {len(runs)} runs ({source}), threshold {THRESHOLD:.0f}% per unit",
-              f"{excluded_lines} lines and {excluded_branches} branch points excluded", "",
+              f"{excluded_lines} lines and {excluded_branches} branch and ternary points excluded", "",
               f"{'unit':8} {'lines':>18} {'branches':>18} {'ternary arms':>18}"]
     total = [0] * 6
     for unit in sorted(units):
