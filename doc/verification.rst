@@ -123,8 +123,8 @@ both builds, every instance and every run.
 
 The lcov file and the annotated sources repeat a branch point on every line that its arm spans and keep
 a copy for each instance, so branches are counted from the merged data file, where each point is summed
-over instances and runs by file, line, column and comment. Line 200 of ``pkd_dec_hb.v``, for example,
-carries an ``else`` point whose arm spans lines 202 and 203.
+over instances and runs by file, line, column and comment. An ``else`` arm of three lines, for example,
+appears once in the data file and three times in the lcov file.
 
 The report fails when:
 
@@ -136,7 +136,9 @@ The report fails when:
 * a cover point of the plan is in no data, a cover point in the data is not in the plan, or a cover point
   is hit by no run and is not a known miss, or a listed cover point is now hit.
 
-The report is printed and written to ``build/coverage/report.txt``. It names the runs it comes from and
+A failing test fails ``make coverage`` as it fails ``make test``, and the report still runs. The data of
+a failed run that reached the end of its simulation is counted. The report is printed and written to
+``build/coverage/report.txt``. It names the runs it comes from and
 says whether they are the whole suite or a subset. Every line and branch point that no run hit is listed
 in ``build/coverage/holes.txt``.
 
