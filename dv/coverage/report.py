@@ -202,6 +202,10 @@ def main():
         failures.add("no coverage data")
         return report_end(failures)
 
+    # Read every data file, because verilator_coverage passes over lines it cannot read
+    for path in files:
+        read_points(path, failures)
+
     # Merge the runs and write the line counts
     merged = os.path.join(folder, "merged.dat")
     info = os.path.join(folder, "merged.info")
@@ -256,6 +260,12 @@ def main():
             continue
         if last < first or last > len(source_lines) or text not in source_lines[first - 1]:
             failures.add(f"{where}: stale, line {first} of {path} no longer holds '{text}'")
+            continue
+        if path not in lines:
+            if left_out:
+                print(f"coverage: {where}: {path} is in no run of this subset", flush=True)
+            else:
+                failures.add(f"{where}: stale, {path} is in no run")
             continue
         found = 0
         if kind in ("line", "all"):
@@ -334,7 +344,11 @@ def main():
     planned = plan_points(plan_path, failures)
     report += ["", "Cover points (hits over all runs)"]
     for name in planned:
-        if not any(point == name or point.startswith(name + ".") for point in covers):
+        if any(point == name or point.startswith(name + ".") for point in covers):
+            continue
+        if left_out:
+            report.append(f"  {name:48} {'none':>10}  in no run of this subset")
+        else:
             failures.add(f"plan cover point {name} is in no coverage data")
     for point in sorted(covers, key=natural):
         owner = [name for name in planned if point == name or point.startswith(name + ".")]
@@ -349,7 +363,7 @@ def main():
         report.append(f"  {point:48} {covers[point]:10}{note}")
     for name, where in miss_covers.items():
         matched = [point for point in covers if point == name or point.startswith(name + ".")]
-        if not matched:
+        if not matched and not left_out:
             failures.add(f"{where}: no cover point {name}")
         elif all(covers[point] for point in matched):
             failures.add(f"{where}: stale, every point of {name} is hit")
