@@ -136,7 +136,9 @@ The report fails when:
 * a cover point of the plan is in no data, a cover point in the data is not in the plan, or a cover point
   is hit by no run and is not a known miss, or a listed cover point is now hit.
 
-A failing test fails ``make coverage`` as it fails ``make test``, and the report still runs. The data of
+When the runs are a subset, an exclusion or a cover point of a file that no run of the subset built is
+reported and does not fail the report. A failing test fails ``make coverage`` as it fails ``make test``,
+and the report still runs. The data of
 a failed run that reached the end of its simulation is counted. The report is printed and written to
 ``build/coverage/report.txt``. It names the runs it comes from and
 says whether they are the whole suite or a subset. Every line and branch point that no run hit is listed
