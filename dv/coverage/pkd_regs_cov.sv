@@ -58,9 +58,9 @@ module pkd_regs_cov (
   logic [15:0] write_addr[$];
   logic [31:0] write_data[$];
   logic [16:0] raised;
-  logic [15:0] issue_addr;
-  logic [31:0] issue_data;
   always_ff @(posedge clk or negedge rst_n) begin
+    logic [15:0] issue_addr;
+    logic [31:0] issue_data;
     if (!rst_n) begin
       write_addr.delete();
       write_data.delete();

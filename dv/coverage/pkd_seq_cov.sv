@@ -2,7 +2,6 @@
 
 module pkd_seq_cov #(
     parameter int LANES = 4,
-    parameter int COLS  = 4 * LANES,
     parameter int CNT_W = 3,
     parameter int CFG_W = 192,
     parameter int JOB_W = 51
@@ -20,7 +19,6 @@ module pkd_seq_cov #(
     input logic [JOB_W-1:0] seq_job,
     input logic mxe_job_ready,
     input logic [1:0] pp_obuf_busy,
-    input logic [1:0] spad_bank_valid,
     input logic [1:0] spad_load_req_bank,
     input logic seq_evt_fb_entry,
     input logic seq_evt_swap_refused
@@ -133,7 +131,6 @@ endmodule
 
 bind pkd_seq pkd_seq_cov #(
     .LANES(LANES),
-    .COLS (COLS),
     .CNT_W(CNT_W),
     .CFG_W(32 * PKD_SEQ_CFG_WORDS),
     .JOB_W(PKD_JOB_W)
@@ -151,7 +148,6 @@ bind pkd_seq pkd_seq_cov #(
     .seq_job             (seq_job),
     .mxe_job_ready       (mxe_job_ready),
     .pp_obuf_busy        (pp_obuf_busy),
-    .spad_bank_valid     (spad_bank_valid),
     .spad_load_req_bank  (spad_load_req_bank),
     .seq_evt_fb_entry    (seq_evt_fb_entry),
     .seq_evt_swap_refused(seq_evt_swap_refused)
