@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 30
+mode prove
+depth 8
 timeout 300
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -I . pkd_seq_in_fv.sv pkd_seq_in.v --top pkd_seq_in_fv

@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 8
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . -G LANES=4 pkd_seq_in_fv.sv pkd_seq_in.v --top pkd_seq_in_fv
+prep -top pkd_seq_in_fv
+
+[files]
+dv/formal/seq_in/pkd_seq_in_fv.sv
+rtl/seq/pkd_seq_in.v
+rtl/include/pkd_defs.vh
