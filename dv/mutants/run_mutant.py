@@ -102,20 +102,19 @@ def test_outcome(row, output):
 
 
 def eqy_outcome(row, dest, log):
-    """Prove the mutated module equivalent to the original with eqy."""
-    module = os.path.splitext(os.path.basename(row["file"]))[0]
-    include = os.path.join(ROOT, "rtl", "include")
+    """Prove the mutated copy equivalent to the original with the row's own eqy script."""
+    script = os.path.join(ROOT, "dv", "mutants", row["id"] + ".eqy")
+    if not os.path.exists(script):
+        return "error", f"eqy script {os.path.relpath(script, ROOT)} missing"
+    with open(script) as handle:
+        text = handle.read().replace("@GOLD@", ROOT).replace("@GATE@", dest)
     config = os.path.join(dest, "mutant.eqy")
     with open(config, "w") as handle:
-        handle.write(f"[gold]\nread_slang -I {include} {os.path.join(ROOT, row['file'])} "
-                     f"--top {module}\nprep -top {module}\n\n"
-                     f"[gate]\nread_slang -I {include} {os.path.join(dest, row['file'])} "
-                     f"--top {module}\nprep -top {module}\n\n"
-                     "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n")
+        handle.write(text)
     code, output = run(["eqy", "-f", "-d", os.path.join(dest, "eqy"), config], dest, log)
     if code is None:
-        return "survived", "eqy time-out"
-    if code == 0 and "Successfully proved designs equivalent" in output:
+        return "survived", "eqy stopped at the wall-clock limit"
+    if code == 0 and "DONE (PASS, rc=0)" in output:
         return "proved", "eqy proved the designs equivalent"
     return "survived", f"eqy exited {code} without a proof"
 

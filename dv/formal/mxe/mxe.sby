@@ -4,7 +4,7 @@ timeout 300
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . pkd_mxe_fv.sv pkd_mxe.v pkd_mxe_ctl.v pkd_mxe_pe.v --top pkd_mxe_fv

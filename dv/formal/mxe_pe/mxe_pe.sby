@@ -4,7 +4,7 @@ timeout 300
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang pkd_mxe_pe_fv.sv pkd_mxe_pe.v --top pkd_mxe_pe_fv

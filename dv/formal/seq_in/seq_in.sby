@@ -1,10 +1,10 @@
 [options]
 mode prove
-depth 8
+depth 4
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . pkd_seq_in_fv.sv pkd_seq_in.v --top pkd_seq_in_fv

@@ -1,0 +1,261 @@
+// Slip repair reference checker
+
+module pkd_seq_in_ref_chk #(
+    parameter integer LANES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [((LANES > 1) ? $clog2(LANES + 1) : 1)-1:0] fsc_t2_cnt,
+    input logic [16*LANES-1:0] fsc_t2_i,
+    input logic [16*LANES-1:0] fsc_t2_q,
+    input logic [LANES-1:0] fsc_t2_tag,
+    input logic [LANES-1:0] fsc_t2_mid,
+    input logic [2*LANES-1:0] fsc_t2_slip,
+    input logic [16*LANES-1:0] fsc_t2_pos,
+    input logic fsc_lock,
+    input logic [3:0] cfg_qshift,
+    input logic [15:0] cfg_frame_len,
+    input logic seq_start_ok,
+    input logic seq_restart,
+    input logic seq_in_wd_valid,
+    input logic [63:0] seq_in_wd_data,
+    input logic [3:0] seq_in_wd_tag,
+    input logic [3:0] seq_in_wd_mark,
+    input logic seq_in_end
+);
+
+  `include "pkd_defs.vh"
+
+  localparam integer DELAY = 3;
+
+  typedef enum logic [1:0] {
+    REF_WAIT,
+    REF_RUN,
+    REF_DONE
+  } ref_state_t;
+
+  typedef struct packed {
+    logic [3:0] cnt;
+    logic [16*LANES-1:0] i;
+    logic [16*LANES-1:0] q;
+    logic [LANES-1:0] tag;
+    logic [LANES-1:0] mid;
+    logic [2*LANES-1:0] slip;
+    logic [LANES-1:0] pos0;
+    logic lock;
+  } items_t;
+
+  // Round half to even and saturate to INT8
+  function automatic logic [7:0] quant(input logic [15:0] value, input logic [3:0] shift);
+    int wide;
+    int floor_val;
+    int rest;
+    int half;
+    wide = int'($signed(value));
+    floor_val = wide >>> shift;
+    rest = wide - (floor_val <<< shift);
+    half = (shift == 0) ? 0 : (1 << (shift - 1));
+    if (shift != 0 && (rest > half || (rest == half && floor_val[0]))) floor_val++;
+    if (floor_val > 127) return 8'h7F;
+    if (floor_val < -128) return 8'h80;
+    return floor_val[7:0];
+  endfunction
+
+  // Follow each item to the clock in which the repair takes its symbol
+  items_t items_d[DELAY];
+  items_t items_now;
+  logic [3:0] qshift_d[DELAY-1];
+  logic [15:0] frame_len_d;
+
+  always_comb begin
+    items_now.cnt  = 4'(fsc_t2_cnt);
+    items_now.i    = fsc_t2_i;
+    items_now.q    = fsc_t2_q;
+    items_now.tag  = fsc_t2_tag;
+    items_now.mid  = fsc_t2_mid;
+    items_now.slip = fsc_t2_slip;
+    items_now.lock = fsc_lock;
+    for (int lane = 0; lane < LANES; lane++) begin
+      items_now.pos0[lane] = (fsc_t2_pos[16*lane+:16] == 16'd0);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < DELAY; k++) items_d[k] <= '0;
+    end else begin
+      items_d[0] <= items_now;
+      for (int k = 1; k < DELAY; k++) items_d[k] <= items_d[k-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    qshift_d[0] <= cfg_qshift;
+    for (int k = 1; k < DELAY - 1; k++) qshift_d[k] <= qshift_d[k-1];
+    frame_len_d <= cfg_frame_len;
+  end
+
+  // Reference pairing, repair and symbol queue
+  // An entry is {insert mark, skip mark, tags, midpoint sample, on-time sample}.
+  logic [35:0] expect_q[$];
+  ref_state_t state;
+  int pos;
+  int len;
+  logic ins;
+  logic on_vld;
+  logic [15:0] on_smp;
+  logic on_tag;
+  logic [1:0] on_slip;
+  logic on_pos0;
+  logic lost_track;
+
+  always @(posedge clk or negedge rst_n) begin
+    items_t it;
+    logic [15:0] smp;
+    logic [35:0] real_entry;
+    logic [35:0] hold;
+    if (!rst_n) begin
+      expect_q.delete();
+      state <= REF_WAIT;
+      pos <= 0;
+      len <= 0;
+      ins <= 1'b0;
+      on_vld <= 1'b0;
+      lost_track <= 1'b0;
+    end else begin
+      automatic ref_state_t st = state;
+      automatic int p = pos;
+      automatic int n = len;
+      automatic logic in_mark = ins;
+      automatic logic ov = on_vld;
+      automatic logic [15:0] os = on_smp;
+      automatic logic ot = on_tag;
+      automatic logic [1:0] osl = on_slip;
+      automatic logic op = on_pos0;
+      it = items_d[DELAY-1];
+
+      // Loss of lock completes the open frame with erased entries
+      if (st == REF_RUN && !it.lock) begin
+        if (p != 0) begin
+          for (int k = p; k < n; k++) expect_q.push_back({2'b00, 2'b11, 32'd0});
+        end
+        p  = 0;
+        st = REF_DONE;
+      end
+
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane < int'(it.cnt)) begin
+          smp = {quant(it.q[16*lane+:16], qshift_d[DELAY-2]), quant(it.i[16*lane+:16],
+                                                                     qshift_d[DELAY-2])};
+          if (!it.mid[lane]) begin
+            ov  = 1'b1;
+            os  = smp;
+            ot  = it.tag[lane];
+            osl = it.slip[2*lane+:2];
+            op  = it.pos0[lane];
+          end else if (ov) begin
+            ov = 1'b0;
+            real_entry = {2'b00, it.tag[lane], ot, smp, os};
+            hold = {in_mark, 1'b1, 2'b11, 32'd0};
+            if (st == REF_WAIT) begin
+              if (seq_start_ok && it.lock && op && osl != PKD_SLIP_INSERT && osl != PKD_SLIP_DROP)
+                  begin
+                st = REF_RUN;
+                in_mark = 1'b0;
+                n = int'(frame_len_d);
+                p = (n == 1) ? 0 : 1;
+                expect_q.push_back(real_entry);
+              end
+            end else if (st == REF_RUN) begin
+              case (osl)
+                PKD_SLIP_INSERT: in_mark = 1'b1;
+                PKD_SLIP_SKIP, PKD_SLIP_DROP: begin
+                  if ((osl == PKD_SLIP_SKIP && !(op && p == 0)) || (osl == PKD_SLIP_DROP && p != 0))
+                      begin
+                    expect_q.push_back(hold);
+                    in_mark = 1'b0;
+                    if (p == 0) n = int'(frame_len_d);
+                    p = (p == n - 1) ? 0 : p + 1;
+                  end
+                  if (osl == PKD_SLIP_SKIP) begin
+                    expect_q.push_back(real_entry | {in_mark, 35'd0});
+                    in_mark = 1'b0;
+                    if (p == 0) n = int'(frame_len_d);
+                    p = (p == n - 1) ? 0 : p + 1;
+                  end
+                end
+                default: begin
+                  expect_q.push_back(real_entry | {in_mark, 35'd0});
+                  in_mark = 1'b0;
+                  if (p == 0) n = int'(frame_len_d);
+                  p = (p == n - 1) ? 0 : p + 1;
+                end
+              endcase
+            end
+          end
+        end
+      end
+
+      // A restart is placed only once the unit reports its end
+      if (seq_restart) begin
+        if (st == REF_DONE && seq_in_end) st = REF_WAIT;
+        else if (st == REF_DONE || seq_in_end) lost_track <= 1'b1;
+      end
+
+      state <= st;
+      pos <= p;
+      len <= n;
+      ins <= in_mark;
+      on_vld <= ov;
+      on_smp <= os;
+      on_tag <= ot;
+      on_slip <= osl;
+      on_pos0 <= op;
+
+      if (seq_in_wd_valid && expect_q.size() >= 2) begin
+        void'(expect_q.pop_front());
+        void'(expect_q.pop_front());
+      end
+    end
+  end
+
+  logic [35:0] out_0;
+  logic [35:0] out_1;
+  logic ref_match;
+
+  always_comb begin
+    out_0 = {seq_in_wd_mark[1], seq_in_wd_mark[0], seq_in_wd_tag[1:0], seq_in_wd_data[31:0]};
+    out_1 = {seq_in_wd_mark[3], seq_in_wd_mark[2], seq_in_wd_tag[3:2], seq_in_wd_data[63:32]};
+    ref_match = expect_q.size() >= 2 && expect_q[0] == out_0 && expect_q[1] == out_1;
+  end
+
+  fv_ref_entries :
+  assert property (@(posedge clk) disable iff (!rst_n || lost_track) seq_in_wd_valid |-> ref_match)
+  else $error("symbol word %h marks %b tags %b differs from the repaired input stream", seq_in_wd_data,
+              seq_in_wd_mark, seq_in_wd_tag);
+
+endmodule
+
+bind pkd_seq_in pkd_seq_in_ref_chk #(
+    .LANES(LANES)
+) u_pkd_seq_in_ref_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fsc_t2_cnt     (fsc_t2_cnt),
+    .fsc_t2_i       (fsc_t2_i),
+    .fsc_t2_q       (fsc_t2_q),
+    .fsc_t2_tag     (fsc_t2_tag),
+    .fsc_t2_mid     (fsc_t2_mid),
+    .fsc_t2_slip    (fsc_t2_slip),
+    .fsc_t2_pos     (fsc_t2_pos),
+    .fsc_lock       (fsc_lock),
+    .cfg_qshift     (cfg_qshift),
+    .cfg_frame_len  (cfg_frame_len),
+    .seq_start_ok   (seq_start_ok),
+    .seq_restart    (seq_restart),
+    .seq_in_wd_valid(seq_in_wd_valid),
+    .seq_in_wd_data (seq_in_wd_data),
+    .seq_in_wd_tag  (seq_in_wd_tag),
+    .seq_in_wd_mark (seq_in_wd_mark),
+    .seq_in_end     (seq_in_end)
+);
