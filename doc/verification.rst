@@ -84,16 +84,19 @@ Formal proofs
 
 The SymbiYosys proofs take the unit's RTL as it is and wrap it in a small harness
 (``dv/formal/<name>/pkd_<unit>_fv.sv``) that drives the inputs under stated assumptions and checks the
-properties as immediate assertions. The harnesses of the full proofs also assert the internal state
-relations that make the proof inductive, so a full proof holds in every reachable state and not only near
-reset. The properties on the unit's own ports and state are also written as concurrent SVA in its bound
-checker (named below) and run in every simulation under ``make test``.
+properties as immediate assertions. Every harness also asserts the internal state relations that make its
+proof inductive, so each proof below holds in every reachable state and not only near reset. Every
+property is also written as concurrent SVA in a checker bound to the same module (see the proof plan
+below), and the checkers run in the simulations of ``make test``.
 
-You run every proof with ``make formal``, or one of them with ``make formal-<name>``. The results and logs
-are placed in ``build/formal`` (``BUILD_DIR/formal`` when you set ``BUILD_DIR``). A proof that fails, stays
-undecided or runs past its time-out of 5 minutes fails the target. The run times below come from one run of
-``make formal`` with three proofs at a time on a shared machine (``seq_in`` from a run of
-``make formal-seq_in`` alone after its depth was set), and each proof uses one solver process.
+You run every proof with ``make formal``, or one of them with ``make formal-<name>``. Each folder of
+``dv/formal`` is one proof, run by ``sby`` on the ``.sby`` file of the same name. The logs are placed in
+``build/formal`` (``BUILD_DIR/formal`` when you set ``BUILD_DIR``), and the target prints one line per
+proof with its mode, depth and run time. A proof passes only when ``sby`` exits with 0, its status file
+reads ``PASS`` and its log ends in ``DONE (PASS, rc=0)``. A proof that fails, stays undecided or runs past
+its time-out of 5 minutes fails the target, and so does a missing ``.sby`` file, log or status. The run
+times below come from one run of ``make -j 3 formal``, which took 86 s in all on the shared machine at a
+load average of about 27. Each proof uses one solver process.
 
 .. list-table::
    :header-rows: 1
@@ -110,17 +113,17 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
        drains exactly once and in order, and its last row leaves by ``A + K + N + 4 + max(2, Kp + Np)``
      - ``pkd_mxe``
      - ``ROWS`` 32, ``COLS`` 2, ``K`` 1 to 64
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - full (induction depth 6)
-     - pass, 20 s
+     - pass, 36 s
      - ``make formal-mxe``
    * - Each of the three products is at most 32,512 in magnitude, every partial sum of a job of up to 64
        steps equals the exact sum of its terms and stays below 2^22, and the shadow takes that sum
      - ``pkd_mxe_pe``
      - ``ACC_W`` 32, one element
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 56 s
+     - pass, 46 s
      - ``make formal-mxe_pe``
    * - The loader never owns, and so never writes, a bank that has a read at a port or in the first read
        stage, a bank it owns is invalid and has no window in flight, a load of the valid primary bank is
@@ -129,7 +132,7 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
      - ``ROWS`` 2
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 2 s
+     - pass, 13 s
      - ``make formal-spad``
    * - Across skips, inserts and dropped frames every kept symbol leaves the repair stage exactly once
        and in order, with its samples and tags, each skip places one erased placeholder before its symbol
@@ -137,11 +140,19 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
        next entry, an item of a dropped frame places nothing or the one placeholder that completes a short
        frame before it, and the symbol queue never overflows
      - ``pkd_seq_in``
-     - ``LANES`` 1
-     - smtbmc bitwuzla, BMC
-     - bounded, 30 clocks from reset
-     - pass, 167 s
+     - ``LANES`` 1, 16-symbol frame
+     - smtbmc bitwuzla, k-induction
+     - full (induction depth 4)
+     - pass, 21 s
      - ``make formal-seq_in``
+   * - The same in the large build, whose repair stage pairs up to four items and places up to two
+       symbols and two placeholders in a clock, and the symbol queue never holds more than 11 entries
+     - ``pkd_seq_in``
+     - ``LANES`` 4, 16-symbol frame
+     - smtbmc bitwuzla, k-induction
+     - full (induction depth 4)
+     - pass, 49 s
+     - ``make formal-seq_in4``
    * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
        open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
        size, every job is for an active slot that has windows on the job's bank and shows that
@@ -152,7 +163,7 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
      - ``COLS`` 2, 16 segments, ``IDX_W`` 8, networks of 1 or 2 layers
      - smtbmc yices, k-induction
      - full (induction depth 6)
-     - pass, 2 s
+     - pass, 16 s
      - ``make formal-seq_bank``
    * - A window is assigned only a bank that is valid and not under load request in its assignment
        clock, a window waiting at the head holds only such banks, and the primary bank changes only to
@@ -161,7 +172,7 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
      - ``REC_DEPTH`` 4
      - smtbmc yices, k-induction
      - full (induction depth 3)
-     - pass, 4 s
+     - pass, 10 s
      - ``make formal-seq_fb``
    * - From the first clock of a load request, a bank that no window uses stays unused and a bank seen
        free stays free until the load ends, and the bank is free (``seq_bank_free`` high) once each batch
@@ -170,8 +181,81 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
      - ``COLS`` 2, 16 segments, networks of 1 or 2 layers
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 3 s
+     - pass, 14 s
      - ``make formal-seq_load``
+
+Proof plan
+~~~~~~~~~~
+
+The proof paragraph of the requirements names four properties. The table maps each to its proofs and
+states what is left unproved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Required property
+     - Proofs
+     - Not proved
+   * - The sequencer never loses, duplicates or reorders a symbol across slips at small window sizes
+     - ``seq_in`` (small build) and ``seq_in4`` (large build), both full
+     - The window store, the windows and batches, the tag queue, and the erased entries that complete a
+       frame at loss of lock (lock is held high in the harness). The ``seq_stream``, ``seq_model`` and
+       ``seq_wrap`` tests cover them in simulation.
+   * - Every issued job completes within a stated bound
+     - ``mxe`` (last row by ``A + K + N + 4 + max(2, Kp + Np)``), and ``seq_load`` for the wait of a
+       bank load, counted in batch closes
+     - The drain through post-processing and the output buffer, and a bound in clocks on the bank-load
+       wait
+   * - The loader never writes a bank that the engine is reading
+     - ``spad``, with ``seq_fb`` and ``seq_load`` for the sequencer's side of the first ownership rule
+     - The other two ownership rules on the sequencer
+   * - The accumulator width suffices for the largest dot product
+     - ``mxe_pe`` (every partial sum of up to 64 steps below 2^22 in 32 bits)
+     - The tighter 22-bit limit of the three-multiply identity, checked in simulation only
+
+Every proof is full, and each of its properties has a concurrent twin in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Induction depth
+     - SVA twins (checker, bound module)
+   * - ``mxe``
+     - 6
+     - ``fv_first_step``, ``fv_first_due``, ``fv_drain_job``, ``drain_start``, ``drain_follows``,
+       ``drain_order``, ``drain_end``, ``shadow_free`` and ``idle_quiet`` (``pkd_mxe_chk``, ``pkd_mxe``)
+   * - ``mxe_pe``
+     - 4
+     - ``term_bound``, ``step_bound``, ``acc_bound`` and ``fv_acc_exact`` (``pkd_mxe_pe_chk``,
+       ``pkd_mxe_pe``)
+   * - ``spad``
+     - 4
+     - ``own_no_read``, ``own_req``, ``own_invalid``, ``read_valid``, ``start_prompt``,
+       ``fv_write_no_read`` and ``fv_owner_request`` (``pkd_spad_chk``), ``fv_primary_refused``
+       (``pkd_spad_load_fv_chk``), both bound to ``pkd_spad``
+   * - ``seq_in``, ``seq_in4``
+     - 4
+     - ``fv_ref_entries`` (``pkd_seq_in_ref_chk``), ``fv_queue_order`` and ``fv_repair_count``
+       (``pkd_seq_in_fv_chk``), both bound to ``pkd_seq_in``, and ``a_in_fifo`` (``pkd_seq_chk``,
+       ``pkd_seq``)
+   * - ``seq_bank``
+     - 6
+     - ``a_win_bank``, ``a_win_nobank``, ``a_job_bank`` and ``a_job_owned`` (``pkd_seq_chk``,
+       ``pkd_seq``)
+   * - ``seq_fb``
+     - 3
+     - ``fv_as_usable`` and ``fv_head_usable`` (``pkd_seq_fb_fv_chk``, ``pkd_seq_fb``), and
+       ``a_bank_usable`` (``pkd_seq_chk``)
+   * - ``seq_load``
+     - 4
+     - ``fv_free_by_closes``, ``fv_free_holds`` and ``fv_swap_usable`` (``pkd_seq_load_fv_chk``,
+       ``pkd_seq``)
+
+Two twins are weaker than their proofs. The engine harness asserts exactly when ``mxe_idle`` is high,
+while ``idle_quiet`` only checks that an idle engine issues and drains nothing. ``fv_ref_entries`` is
+placed in ``dv/checkers/pkd_seq_in_chk.sv``, which the tests bind only where their ``checkers`` list
+names it.
 
 Assumptions and scope
 ~~~~~~~~~~~~~~~~~~~~~
@@ -203,23 +287,36 @@ simulation as ``own_no_read``, ``own_req``, ``own_invalid``, ``read_valid``, ``s
 proved by the bank choice and load wait proofs below. The other two rules are not proved on the
 sequencer.
 
-The sequencer proof covers the repair stage and its symbol queue in the small build, the part that handles
-slips. Reset is applied only at the start, lock and the start permission are held high, the quantizer
-shift is 0 with samples inside INT8, and items alternate between on-time and midpoint as the timing unit
-delivers them. Every entry is followed by index, so a loss, a duplicate or a reordering shows as a
-mismatch at some index. In simulation, ``fv_queue_order`` and ``fv_repair_count`` of ``pkd_seq_in_fv_chk``
-(in the sequencer's checker file, bound to ``pkd_seq_in``) check that the symbol queue gives its entries
-back in order and that each symbol in lock pushes the number of entries its slip code and the frame
-position give. Items may carry every slip code, code 3 of a dropped frame included. The harness follows
-the frame position with a 4-bit count over its 16-symbol frame, and the checker follows it over
-``FRAME_LEN``. Symbol types, descriptors and frame flags are not checked, and the frame layout is tied to
-a small constant frame. The proof is bounded, because the queue can hold an odd entry for as long as the
-input pauses and that state needs invariants the harness does not state. A depth of 32 clocks also passes,
-but took 270 s in one run of ``make formal`` on a loaded machine, too close to the time-out, so the depth
-stays at 30. In one trial each, abc bmc3 reached 21 clocks and abc pdr decided nothing within the
-time-out. The window store, batches and the tag queue after this stage are covered by the ``seq_stream``
-and ``seq_model`` tests only, and the large build's repair stage, which can take two symbols and two
-placeholders per clock, is not proved.
+The sequencer proofs cover the repair stage and its symbol queue, the part that handles slips, with one
+harness for both builds (``LANES`` 1 in ``seq_in`` and 4 in ``seq_in4``). Reset is applied only at the
+start, lock and the start permission are held high, the quantizer shift is 0 with samples inside INT8,
+and items alternate between on-time and midpoint as the timing unit delivers them, up to ``LANES`` in a
+clock. Items may carry every slip code, code 3 of a dropped frame included. The frame layout is tied to a
+constant 16-symbol frame, so a 4-bit count follows the frame position. The harness delays the items by
+the three input registers of the unit and repairs them as the slip table of the sequencer design gives.
+Every expected entry is numbered, and one entry chosen at random is followed to the output, so a loss, a
+duplicate or a reordering shows as a mismatch at some number. Beside the properties, the harness asserts
+that each input register, the pairing register and the paired symbols hold the delayed items, that the
+repair state and frame position equal its own, and that the queue holds the followed entry at its place,
+which makes the proof inductive. Symbol types, descriptors and frame flags are not checked.
+
+In the large build a clock can carry two symbols with a skip each, which places four entries against the
+two that the queue gives back. The timing unit delivers no more than the symbol rate, so the harness
+assumes that the entries placed (symbols and placeholders) exceed two per clock by at most 8 over any run
+of clocks. The proof shows that the queue then holds at most 11 of its 16 entries. The small build places
+at most two entries every second clock and needs no such bound. A cover run of the same harness
+(``mode cover``, depth 40, not part of ``make formal``) reaches a skip placeholder and an insert mark at
+the output, a placeholder for a dropped frame, a frame wrap and a clock with the most entries placed, all
+by clock 22 in the small build and by clock 9 in the large one. The earlier bounded form of ``seq_in``
+(30 clocks of BMC) is replaced by these proofs.
+
+In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same slip table from the ports of
+``pkd_seq_in``, with the configured frame length and quantizer shift. It also runs across loss of lock,
+where it expects the erased entries that complete the open frame, and it stops comparing after a restart
+that it cannot place (one given before the unit reports its end). ``fv_queue_order`` and
+``fv_repair_count`` of ``pkd_seq_in_fv_chk`` check that the queue gives its entries back in the order
+they were placed and that each symbol in lock places the number of entries that its slip code and the
+frame position give.
 
 The bank proof drives the batch former alone. A window assignment can arrive in any clock with any bank,
 has-bank bit and primary bank, and it is held until the batch former takes it, as the bank choice holds
@@ -273,6 +370,193 @@ only when its output buffer slot is free. In simulation, ``fv_free_by_closes``, 
 ``fv_swap_usable`` of ``pkd_seq_load_fv_chk`` (bound to ``pkd_seq``) and ``fv_as_usable`` and
 ``fv_head_usable`` of ``pkd_seq_fb_fv_chk`` (bound to ``pkd_seq_fb``) check the same rules, beside
 ``a_bank_usable`` of ``pkd_seq_chk``.
+
+Mutants
+-------
+
+Planted faults show that the tests catch a wrong line of RTL. Every row of ``dv/mutants/mutants.tsv`` is
+a deliberate bug of one line: the file, the line number, the old and the new text of the line, and the one
+test and build that must catch it, which is the unit's own test where one exists, to keep the run short.
+``make mutants`` copies ``rtl/`` and ``dv/`` of each row into a temporary folder outside the repository,
+replaces the old line by the new one there and runs the row's test on that copy. The repository itself is
+never changed. The old text must stand at the given line, or exactly once in the file when the line has
+moved, and a row whose old text is not found fails the run.
+
+A mutant is killed when its test fails for a reason other than its build, which includes a failed check, a
+failed assertion, a testbench watchdog and a failed post step. A build error, the runner's time-out and
+the script's limit of 900 s per mutant are no kill. Every test of the table also runs once on the
+unchanged tree, and a failure there fails the run. A survivor gets a new test that kills it, or a proof of
+equivalence by eqy (check ``eqy`` in its row, with the eqy script ``dv/mutants/<id>.eqy``), or a waiver
+whose reason starts the row's note with ``waived:``. At most two rows may be waived, and a survivor is never
+drawn again.
+
+You run the table with ``make mutants``. It runs the mutants and the unchanged tests in parallel, one per
+core and at most 8 (``MUTANT_JOBS`` sets the number), prints a line for each mutant as it ends and then
+the counts of killed, survived, proved and waived mutants, and fails on any survivor that is neither
+proved nor waived. ``make mutant-<id>`` runs one row. The logs are placed in ``build/mutants``.
+
+Drawing the lines
+~~~~~~~~~~~~~~~~~
+
+The 30 lines are shared among the eleven units by size. Every unit gets one, and the other 19 go by
+largest remainder over the lines of logic of the unit (non-blank lines outside comments in
+``rtl/<unit>/*.v``, counted on commit ``f23f43a``). ``rtl/top`` and ``rtl/common`` belong to no unit
+and get no share. Half of the lines are control lines. The pool of a unit
+is every line with an assignment or a condition, and a pool line is a control line when it holds a
+condition, a comparison, or the name of a state, counter, handshake or enable. The header of the table
+gives the exact patterns, and ``shuf`` draws from each pool with a fixed random source:
+
+.. code-block:: text
+
+   grep -nE "$LOGIC" rtl/UNIT/*.v | grep -vE "$SKIP" | grep -E "$CONTROL" \
+     | shuf -n N --random-source=<(yes pkd_mutants)
+
+The data lines are drawn the same way with ``grep -vE "$CONTROL"``. The RTL of ``fe``, ``str``, ``fsc``,
+``seq``, ``spad`` and ``regs`` is still changing, so their shares are drawn later, once, on the tree of
+that draw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines of logic
+     - Share
+     - Control, data
+     - Drawn
+   * - ``fe``
+     - 1,166
+     - 2
+     - 1, 1
+     - to come
+   * - ``dec``
+     - 280
+     - 1
+     - 0, 1
+     - yes
+   * - ``mf``
+     - 2,135
+     - 3
+     - 2, 1
+     - yes
+   * - ``str``
+     - 1,862
+     - 3
+     - 2, 1
+     - to come
+   * - ``fsc``
+     - 4,200
+     - 5
+     - 2, 3
+     - to come
+   * - ``seq``
+     - 4,501
+     - 5
+     - 3, 2
+     - to come
+   * - ``mxe``
+     - 437
+     - 1
+     - 1, 0
+     - yes
+   * - ``pp``
+     - 683
+     - 2
+     - 1, 1
+     - yes
+   * - ``spad``
+     - 2,397
+     - 3
+     - 1, 2
+     - to come
+   * - ``dmap``
+     - 1,709
+     - 3
+     - 1, 2
+     - yes
+   * - ``regs``
+     - 1,646
+     - 2
+     - 1, 1
+     - to come
+
+Results
+~~~~~~~
+
+The table below comes from one run of ``make mutants`` with ``MUTANT_JOBS`` 4 on the shared machine,
+which took 197 s. Of the 10 mutants drawn so far, 5 are control lines and 5 data lines, 9 were killed and 1
+is waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Line
+     - New text
+     - Test
+     - Outcome
+   * - ``mxe_1`` (control)
+     - ``pkd_mxe_ctl.v`` line 195
+     - ``mxe_drn_valid_nx = 1'b0;``
+     - ``mxe_model``, small
+     - killed
+   * - ``pp_1`` (control)
+     - ``pkd_pp_obuf.v`` line 189
+     - ``if (pp_ob_vld_s1) begin``
+     - ``pp_model``, small
+     - killed
+   * - ``pp_2`` (data)
+     - ``pkd_pp_rq.v`` line 53
+     - ``pp_hi_s5 <= $signed({1'b0, pp_sum_s4[31:16]}) * $signed({1'b0, pp_scale_s4});``
+     - ``pp_model``, small
+     - killed
+   * - ``dmap_1`` (control)
+     - ``pkd_dmap_nvar.v`` line 224
+     - ``dmap_blk_done <= 1'b1;``
+     - ``dmap_model``, small
+     - killed
+   * - ``dmap_2`` (data)
+     - ``pkd_dmap_build.v`` line 224
+     - ``6'd9: sine_lookup = 15'd5266;``
+     - ``dmap_model``, small
+     - killed
+   * - ``dmap_3`` (data)
+     - ``pkd_dmap.v`` line 252
+     - ``dmap_fstart_s0 <= 1'b1;``
+     - ``dmap_model``, small
+     - waived
+   * - ``dec_1`` (data)
+     - ``pkd_dec_hb.v`` line 203
+     - ``out_s5 <= rounded[SMP_W:1];``
+     - ``dec_exact``, small
+     - killed
+   * - ``mf_1`` (control)
+     - ``pkd_mf_in.v`` line 207
+     - ``mf_fft_valid   <= mf_rd_valid;``
+     - ``mf_gaps``, large
+     - killed
+   * - ``mf_2`` (control)
+     - ``pkd_mf.v`` line 118
+     - ``wire mf_out_late = (mf_time_pos > OUT_EDGE);``
+     - ``mf_model``, small
+     - killed
+   * - ``mf_3`` (data)
+     - ``pkd_mf_ccm.v`` line 320
+     - ``mf_a_turn  = mf_im_neg;``
+     - ``mf_model``, small
+     - killed
+
+Two mutants survived their first test. ``mf_1`` makes the transform input valid one clock early. It
+changes the output only when a block closes in the clock in which an empty transform slot starts, so that
+the block starts at once one clock later, and ``mf_model`` never closes a block at that position. The new
+``mf_gaps`` test sends one block after each of 32 idle gaps, each gap one clock longer than a whole number
+of slots, so that the closes walk through every position of the slot. It compares every output sample with
+the model and kills ``mf_1``. It runs in the large build only, because the small build's slot of 128 clocks
+would need more clock lines than the bench holds. ``dmap_3`` sets the frame-start bit of the demapper's
+first stage in reset, while the valid bit of that stage is low. Every use of the bit passes the 14-stage
+flag pipeline and is gated by the valid bit of the last stage, so no port can see it. An eqy proof needs
+that pipeline and the packer as one sequential partition with more than 14 clocks of induction. A run at
+depth 20 had checked 2 clocks after 100 s and was stopped, so the mutant is waived with that reason in its
+row. One waiver is left for the 20 mutants still to be drawn.
 
 Networks in onnxruntime
 -----------------------
