@@ -545,18 +545,19 @@ is waived.
      - ``mf_model``, small
      - killed
 
-Two mutants survived their first test. ``mf_1`` makes the transform input valid one clock early. It
-changes the output only when a block closes in the clock in which an empty transform slot starts, so that
-the block starts at once one clock later, and ``mf_model`` never closes a block at that position. The new
-``mf_gaps`` test sends one block after each of 32 idle gaps, each gap one clock longer than a whole number
-of slots, so that the closes walk through every position of the slot. It compares every output sample with
+Two mutants survived their first test. ``mf_1`` makes the transform input valid one clock early. By the
+timing of the input stage it can change the output only when a block closes in the clock in which an empty
+transform slot starts, so that the block starts at once one clock later, and the blocks of ``mf_model``
+do not meet that case. The new ``mf_gaps`` test sends 32 blocks, each with an idle gap after it, and every
+block and its gap take one clock more than a whole number of slots, so that the closes walk through every
+position of the slot. It compares every output sample with
 the model and kills ``mf_1``. It runs in the large build only, because the small build's slot of 128 clocks
 would need more clock lines than the bench holds. ``dmap_3`` sets the frame-start bit of the demapper's
 first stage in reset, while the valid bit of that stage is low. Every use of the bit passes the 14-stage
 flag pipeline and is gated by the valid bit of the last stage, so no port can see it. An eqy proof needs
 that pipeline and the packer as one sequential partition with more than 14 clocks of induction. A run at
-depth 20 had checked 2 clocks after 100 s and was stopped, so the mutant is waived with that reason in its
-row. One waiver is left for the 20 mutants still to be drawn.
+depth 20 had checked 2 clocks after 100 s and was stopped, and two runs with abc pdr did not decide the
+partition within 5 minutes, so the mutant is waived with that reason in its row. One waiver is left for the 20 mutants still to be drawn.
 
 Networks in onnxruntime
 -----------------------
