@@ -1,6 +1,6 @@
 [options]
-mode bmc
-depth 30
+mode prove
+depth 4
 timeout 300
 
 [engines]
