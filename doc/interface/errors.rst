@@ -150,6 +150,9 @@ the disable lands.
    * - 16
      - ``AGC_RELEARN``
      - The AGC started to relearn its power estimate because tagging lasted past its programmed limit.
+   * - 17
+     - ``INPUT_IDLE``
+     - The ADC input stopped for longer than ``IDLE_TIMEOUT`` (``fe_input_idle`` rose).
 
 Load errors
 ~~~~~~~~~~~

@@ -72,6 +72,13 @@ section. Offsets are from the block base ``0x0200``.
      - RW
      - FRONT
      - Impulse threshold as a multiple of ``AGC_PWR``, unsigned with 4 fraction bits (reset 10.0).
+   * - ``0x004``
+     - 31:24
+     - ``IDLE_TIMEOUT``
+     - 16
+     - RW
+     - FRONT
+     - Input-idle timeout in units of 64 clocks (input-idle timeout, below). 0 turns the timeout off.
    * - ``0x008``
      - 23:0
      - ``DROP_LEVEL``
@@ -292,6 +299,47 @@ The front end drives four event counts to the statistics block. ``fe_evt_clip``,
 ``fe_evt_dropout`` are each the number of samples in a clock that start a run of detections of their kind.
 ``fe_evt_relearn`` is 1 in the clock after the first output group of each relearning episode. It feeds the
 ``AGC_RELEARN`` counter and raises the ``AGC_RELEARN`` interrupt.
+
+Input-idle timeout
+~~~~~~~~~~~~~~~~~~
+
+The ADC cannot be stalled, so a clock without ``adc_valid`` means that the input has stopped. The front
+end counts the clocks in a row in which ``adc_valid`` is low and drives ``fe_input_idle`` to the frame
+sync unit, to timing recovery and to the statistics block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``fe_input_idle``
+     - output, register
+     - Set in the clock after ``adc_valid`` has been low for ``IDLE_TIMEOUT * 64`` consecutive clocks,
+       cleared in the clock after ``adc_valid`` is high again. Always low while ``IDLE_TIMEOUT`` is 0.
+
+The count starts again at every clock with ``adc_valid`` high and at reset, and saturates, so a stop of
+any length beyond the timeout gives one rise. The timeout in use is compared in every clock, so a FRONT
+commit that lowers ``IDLE_TIMEOUT`` during a stop can raise the flag at once, and one that raises it above
+the stop so far, or sets it to 0, clears the flag in the next clock. With the reset value the flag rises
+1,024 clocks into a stop (3.2 us).
+
+While ``fe_input_idle`` is high the block treats the input as lost:
+
+* timing recovery clears ``str_lock`` and restarts its lock detector, leaving the loop and the NCO as they
+  were;
+* frame sync declares loss of lock in the second clock after the rise (frame sync section), which counts
+  in ``FRAME_LOST`` and raises the ``FRAME_LOST`` interrupt as any loss of lock does;
+* the sequencer flushes as on any loss of lock, so the open frame is completed with erased slots to the
+  LLR count of its mode and ends with ``tlast``, and its descriptor entry and page are released, although
+  no item arrives after the input stopped;
+* each rise counts once in ``INPUT_IDLE`` and sets the ``INPUT_IDLE`` interrupt.
+
+A stop shorter than the timeout declares nothing. The chain holds its state and goes on when samples
+return, and frame sync keeps its flywheel position, because the stream only pauses. After a longer stop the
+block reacquires as after any loss of lock. Samples that were held in the decimation and filter buffers
+when the input stopped leave after it resumes and carry no lock. Frame lock and valid LLRs must return
+within 4 frames of clean input.
 
 Loop scaling
 ~~~~~~~~~~~~

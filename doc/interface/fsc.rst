@@ -278,6 +278,21 @@ pilots and ``NOISE_POW`` after every ``2^SNR_AVG`` pairs of consecutive pilots, 
 sequencer quantizes them, so ``NOISE_POW`` is in the units of the demapper's noise variance when
 ``NVAR_SHIFT`` equals ``QSHIFT``.
 
+Loss of lock when the input stops
+"""""""""""""""""""""""""""""""""
+
+The unit takes ``fe_input_idle`` from the front end (input-idle timeout in the front-end section). When it
+rises, the unit returns to search in the second clock after the rise, whatever its state, and from lock
+this is a loss of lock, reported on ``fsc_evt_unlock`` in that clock. ``fsc_lock`` on the item stream falls
+a fixed pipeline delay later (20 clocks in both builds), in every clock, whether or not items arrive. While
+the flag stays high the unit stays in search and takes no acquisition. The descriptor of a frame whose
+header was not decided is written as at any loss of lock.
+
+The unit sends nothing more for the flush. The sequencer completes the open frame from its own count of
+the frame's symbols, and items that arrive after the input resumes carry ``fsc_lock`` low until the unit
+locks again. A pause of the item stream with ``fe_input_idle`` low changes nothing in the unit, so the
+flywheel continues at the next item as if the pause had not been.
+
 Front-end loop hold
 """""""""""""""""""
 

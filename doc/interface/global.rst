@@ -44,7 +44,7 @@ that span units. Words from ``0x020`` to ``0x1FC`` are undefined.
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - One enable per bit of ``IRQ_STATUS``. Bits 16 to 0 are defined.
+     - One enable per bit of ``IRQ_STATUS``. Bits 17 to 0 are defined.
    * - ``0x01C``
      - ``STATUS``
      - RO

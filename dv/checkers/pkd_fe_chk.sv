@@ -42,7 +42,8 @@ module pkd_fe_chk #(
     input logic [31:0] fe_drop_ref_i,
     input logic [31:0] fe_drop_ref_q,
     input logic [2:0] fe_scale,
-    input logic [5:0] fe_dc_shift
+    input logic [5:0] fe_dc_shift,
+    input logic fe_input_idle
 );
 
   localparam int LATENCY = 12;
@@ -222,6 +223,13 @@ module pkd_fe_chk #(
   a_drop_pos_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fe_drop_restart || fe_drop_pos <= fe_drop_mask);
 
+  // Input idle falls after a valid clock and rises only after an idle clock with a timeout set
+  a_idle_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) adc_valid |=> !fe_input_idle);
+  a_idle_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(fe_input_idle) |-> ($past(!adc_valid) && ($past(reg_fe_cfg[56+:8]) != 8'd0)));
+
 endmodule
 
 bind pkd_fe pkd_fe_chk #(
@@ -266,5 +274,6 @@ bind pkd_fe pkd_fe_chk #(
     .fe_drop_ref_q    (fe_drop_ref_q),
     .fe_agc_pwr_state (u_loop.fe_agc_pwr_state),
     .fe_scale         (fe_scale),
-    .fe_dc_shift      (u_loop.fe_dc_shift)
+    .fe_dc_shift      (u_loop.fe_dc_shift),
+    .fe_input_idle    (fe_input_idle)
 );

@@ -45,7 +45,8 @@ module pkd_fsc_chk #(
     input logic [         3:0] fsc_last_mode,
     input logic                fsc_fine_start,
     input logic                fsc_fine_uw_v,
-    input logic                fsc_fine_pred_v
+    input logic                fsc_fine_pred_v,
+    input logic                fsc_idle_r
 );
 
   // Lanes at and above the count carry zeros
@@ -144,6 +145,12 @@ module pkd_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fsc_fine_start |=> !fsc_fine_uw_v && !fsc_fine_pred_v);
 
+  // No lock and no acquisition in the clock after an idle input was seen
+  a_idle_search :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_idle_r |=> fsc_state == 2'd0);
+  a_idle_no_acq :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_idle_r |=> !fsc_acq_v);
+
 endmodule
 
 bind pkd_fsc pkd_fsc_chk #(
@@ -190,5 +197,6 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_last_mode      (fsc_last_mode),
     .fsc_fine_start     (u_car.u_fine.fsc_fine_start),
     .fsc_fine_uw_v      (u_car.u_fine.fsc_fine_uw_v),
-    .fsc_fine_pred_v    (u_car.u_fine.fsc_fine_pred_v)
+    .fsc_fine_pred_v    (u_car.u_fine.fsc_fine_pred_v),
+    .fsc_idle_r         (fsc_idle_r)
 );

@@ -15,6 +15,7 @@ module pkd_fe (
     reg_fe_ctl_wr,
     reg_dec_stages,
     fsc_ref_hold,
+    fe_input_idle,
     fe_stat,
     fe_evt_clip,
     fe_evt_impulse,
@@ -57,6 +58,7 @@ module pkd_fe (
   // verilator lint_on UNUSEDSIGNAL
   input wire [PKD_DEC_STAGES_W-1:0] reg_dec_stages;
   input wire fsc_ref_hold;
+  output reg fe_input_idle;
   output wire [32*PKD_FE_STAT_WORDS-1:0] fe_stat;
   output wire [PKD_EVT_W-1:0] fe_evt_clip;
   output wire [PKD_EVT_W-1:0] fe_evt_impulse;
@@ -110,6 +112,29 @@ module pkd_fe (
       fe_scale <= {PKD_DEC_STAGES_W{1'b0}};
     end else begin
       fe_scale <= (reg_dec_stages > SCALE_MAX) ? SCALE_MAX : reg_dec_stages;
+    end
+  end
+
+  // Input-idle timeout
+  localparam integer IDLE_W = PKD_FE_IDLE_RUN_W;
+  wire [PKD_FE_IDLE_TIMEOUT_W-1:0] cfg_idle_timeout =
+      reg_fe_cfg[PKD_FE_IDLE_TIMEOUT_LSB+:PKD_FE_IDLE_TIMEOUT_W];
+  wire [IDLE_W-1:0] fe_idle_limit = {cfg_idle_timeout, {PKD_FE_IDLE_UNIT_LOG2{1'b0}}};
+  reg [IDLE_W-1:0] fe_idle_run;
+  wire [IDLE_W-1:0] fe_idle_run_next = (&fe_idle_run) ? fe_idle_run : fe_idle_run + 1'b1;
+
+  // Count the clocks without a valid group, saturating
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_idle_run   <= {IDLE_W{1'b0}};
+      fe_input_idle <= 1'b0;
+    end else if (adc_valid) begin
+      fe_idle_run   <= {IDLE_W{1'b0}};
+      fe_input_idle <= 1'b0;
+    end else begin
+      fe_idle_run   <= fe_idle_run_next;
+      fe_input_idle <= (cfg_idle_timeout != {PKD_FE_IDLE_TIMEOUT_W{1'b0}}) &&
+          (fe_idle_run_next >= fe_idle_limit);
     end
   end
 

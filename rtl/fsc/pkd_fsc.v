@@ -10,6 +10,7 @@ module pkd_fsc (
     str_t2_mid,
     str_t2_slip,
     str_lock,
+    fe_input_idle,
     fsc_t2_cnt,
     fsc_t2_i,
     fsc_t2_q,
@@ -77,6 +78,7 @@ module pkd_fsc (
   input wire [LANES-1:0] str_t2_mid;
   input wire [2*LANES-1:0] str_t2_slip;
   input wire str_lock;
+  input wire fe_input_idle;
   output wire [CNT_W-1:0] fsc_t2_cnt;
   output wire [LANES*16-1:0] fsc_t2_i;
   output wire [LANES*16-1:0] fsc_t2_q;
@@ -207,18 +209,21 @@ module pkd_fsc (
     fsc_period_w_r <= {1'b0, fsc_pilot_spacing_r} + {9'd0, fsc_pilot_len_r};
   end
 
-  // Register the control strobes and the timing lock
+  // Register the control strobes, the timing lock and the input-idle flag
   reg fsc_relock_r;
   reg fsc_car_hold_r;
   reg fsc_str_lock_r;
+  reg fsc_idle_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_relock_r   <= 1'b0;
       fsc_car_hold_r <= 1'b0;
       fsc_str_lock_r <= 1'b0;
+      fsc_idle_r     <= 1'b0;
     end else begin
       fsc_str_lock_r <= str_lock;
+      fsc_idle_r     <= fe_input_idle;
       fsc_relock_r   <= reg_fsc_ctl_wr[0] && reg_fsc_ctl[PKD_FSC_RELOCK_LSB];
       fsc_car_hold_r <= reg_fsc_ctl[PKD_FSC_CAR_HOLD_LSB];
     end
@@ -382,6 +387,7 @@ module pkd_fsc (
       .fsc_confirm_n_r     (fsc_confirm_n_r),
       .fsc_miss_n_r        (fsc_miss_n_r),
       .fsc_relock_r        (fsc_relock_r),
+      .fsc_idle_r          (fsc_idle_r),
       .fsc_relayout        (fsc_relayout),
       .fsc_str_lock_r      (fsc_str_lock_r),
       .fsc_state           (fsc_state),

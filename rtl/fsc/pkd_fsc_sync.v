@@ -12,6 +12,7 @@ module pkd_fsc_sync (
     fsc_confirm_n_r,
     fsc_miss_n_r,
     fsc_relock_r,
+    fsc_idle_r,
     fsc_relayout,
     fsc_str_lock_r,
     fsc_state,
@@ -48,6 +49,7 @@ module pkd_fsc_sync (
   input wire [3:0] fsc_confirm_n_r;
   input wire [3:0] fsc_miss_n_r;
   input wire fsc_relock_r;
+  input wire fsc_idle_r;
   input wire fsc_relayout;
   input wire fsc_str_lock_r;
   output reg [1:0] fsc_state;
@@ -121,7 +123,7 @@ module pkd_fsc_sync (
     fsc_evt_unconf_c = 1'b0;
     fsc_conf_c = fsc_conf_cnt;
     fsc_miss_c = fsc_miss_cnt;
-    if (fsc_relock_r) begin
+    if (fsc_relock_r || fsc_idle_r) begin
       fsc_state_c = PKD_FSC_STATE_SEARCH;
       fsc_evt_unlock_c = (fsc_state == PKD_FSC_STATE_LOCK);
     end else if (fsc_relayout && (fsc_state != PKD_FSC_STATE_LOCK)) begin
@@ -172,7 +174,7 @@ module pkd_fsc_sync (
   end
 
   wire fsc_rebase = (fsc_state == PKD_FSC_STATE_SEARCH) && fsc_acq_c && !fsc_relock_r
-      && !fsc_relayout && fsc_str_lock_r;
+      && !fsc_idle_r && !fsc_relayout && fsc_str_lock_r;
   assign fsc_unlock = (fsc_state == PKD_FSC_STATE_LOCK) && (fsc_state_c != PKD_FSC_STATE_LOCK);
 
   always @(posedge clk or negedge rst_n) begin

@@ -4,7 +4,7 @@
 // Configuration words (FRONT group)
 localparam integer PKD_FE_CFG_WORDS = 5;
 localparam [32*PKD_FE_CFG_WORDS-1:0] PKD_FE_CFG_RESET = {
-  32'h1800_0B0C, 32'h0A07_0400, 32'h0400_0200, 32'h00A0_07FF, 32'h0008_200F
+  32'h1800_0B0C, 32'h0A07_0400, 32'h0400_0200, 32'h10A0_07FF, 32'h0008_200F
 };
 
 // Word 0, detection enables and guards
@@ -21,11 +21,13 @@ localparam integer PKD_FE_GUARD_PRE_W = 7;
 localparam integer PKD_FE_GUARD_POST_LSB = 16;
 localparam integer PKD_FE_GUARD_POST_W = 8;
 
-// Word 1, clip and impulse levels
+// Word 1, clip and impulse levels, input-idle timeout
 localparam integer PKD_FE_CLIP_LEVEL_LSB = 32 + 0;
 localparam integer PKD_FE_CLIP_LEVEL_W = 12;
 localparam integer PKD_FE_IMP_MULT_LSB = 32 + 16;
 localparam integer PKD_FE_IMP_MULT_W = 8;
+localparam integer PKD_FE_IDLE_TIMEOUT_LSB = 32 + 24;
+localparam integer PKD_FE_IDLE_TIMEOUT_W = 8;
 
 // Word 2, dropout detector
 localparam integer PKD_FE_DROP_LEVEL_LSB = 64 + 0;
@@ -89,3 +91,5 @@ localparam integer PKD_FE_DROP_BLOCK_MIN = 2;
 localparam integer PKD_FE_DROP_BLOCK_MAX = 6;
 localparam integer PKD_FE_DROP_REF_LAG = 2;
 localparam integer PKD_FE_LATENCY = 12;
+localparam integer PKD_FE_IDLE_UNIT_LOG2 = 6;
+localparam integer PKD_FE_IDLE_RUN_W = PKD_FE_IDLE_TIMEOUT_W + PKD_FE_IDLE_UNIT_LOG2;

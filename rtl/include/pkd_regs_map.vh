@@ -112,7 +112,8 @@ localparam integer PKD_CNT_SRC_ERR = 23;
 localparam integer PKD_CNT_SWAP_REFUSED = 24;
 localparam integer PKD_CNT_FRAME_DROP = 25;
 localparam integer PKD_CNT_AGC_RELEARN = 26;
-localparam integer PKD_CNT_N = 27;
+localparam integer PKD_CNT_INPUT_IDLE = 27;
+localparam integer PKD_CNT_N = 28;
 localparam integer PKD_CNT_W = 32;
 
 // Interrupt status bits
@@ -133,7 +134,8 @@ localparam integer PKD_IRQ_SRC_DONE = 13;
 localparam integer PKD_IRQ_SRC_ERR = 14;
 localparam integer PKD_IRQ_SWAP_REFUSED = 15;
 localparam integer PKD_IRQ_AGC_RELEARN = 16;
-localparam integer PKD_IRQ_N = 17;
+localparam integer PKD_IRQ_INPUT_IDLE = 17;
+localparam integer PKD_IRQ_N = 18;
 
 // Frames in flight per frame-level page
 localparam integer PKD_PAGE_CNT_W = 5;

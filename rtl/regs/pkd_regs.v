@@ -241,6 +241,8 @@ module pkd_regs #(
   ) | reg_field_mask(
       PKD_FE_IMP_MULT_LSB, PKD_FE_IMP_MULT_W
   ) | reg_field_mask(
+      PKD_FE_IDLE_TIMEOUT_LSB, PKD_FE_IDLE_TIMEOUT_W
+  ) | reg_field_mask(
       PKD_FE_DROP_LEVEL_LSB, PKD_FE_DROP_LEVEL_W
   ) | reg_field_mask(
       PKD_FE_DROP_SHIFT_LSB, PKD_FE_DROP_SHIFT_W

@@ -7,6 +7,7 @@ module pkd_str (
     mf_smp_i,
     mf_smp_q,
     mf_smp_tag,
+    fe_input_idle,
     str_t2_cnt,
     str_t2_i,
     str_t2_q,
@@ -41,6 +42,7 @@ module pkd_str (
   input wire [LANES*16-1:0] mf_smp_i;
   input wire [LANES*16-1:0] mf_smp_q;
   input wire [LANES-1:0] mf_smp_tag;
+  input wire fe_input_idle;
   output reg [CNT_W-1:0] str_t2_cnt;
   output reg [LANES*16-1:0] str_t2_i;
   output reg [LANES*16-1:0] str_t2_q;
@@ -417,6 +419,18 @@ module pkd_str (
       .str_error        (str_error)
   );
 
+  // Clear the lock while the input is idle
+  reg  str_idle_r;
+  wire str_lock_restart = str_restart_r || str_idle_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_idle_r <= 1'b0;
+    end else begin
+      str_idle_r <= fe_input_idle;
+    end
+  end
+
   // Compare the timing error at the on-time and midpoint phases
   pkd_str_lock #(
       .LANES(LANES),
@@ -424,7 +438,7 @@ module pkd_str (
   ) u_lock (
       .clk           (clk),
       .rst_n         (rst_n),
-      .str_restart   (str_restart_r),
+      .str_restart   (str_lock_restart),
       .str_open_loop (str_open_loop_r),
       .str_lock_span (str_lock_span_r),
       .str_lock_avg  (str_lock_avg_r),

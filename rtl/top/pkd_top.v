@@ -221,6 +221,8 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] fe_evt_impulse;
   wire [PKD_EVT_W-1:0] fe_evt_dropout;
   wire [PKD_EVT_W-1:0] fe_evt_relearn;
+  wire fe_input_idle;
+  reg fe_input_idle_s1;
   wire [CNT_W-1:0] dec_smp_cnt;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_i;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_q;
@@ -457,6 +459,7 @@ module pkd_top #(
   assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_swap_refused};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = fsc_evt_frame_drop;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = fe_evt_relearn;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_INPUT_IDLE+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, fe_input_idle & ~fe_input_idle_s1};
 
   // Route interrupt sources
   assign irq_src[PKD_IRQ_CMT_ERR] = 1'b0;
@@ -476,13 +479,16 @@ module pkd_top #(
   assign irq_src[PKD_IRQ_SRC_ERR] = spad_irq_src_err || (|seq_evt_src_err);
   assign irq_src[PKD_IRQ_SWAP_REFUSED] = seq_evt_swap_refused;
   assign irq_src[PKD_IRQ_AGC_RELEARN] = |fe_evt_relearn;
+  assign irq_src[PKD_IRQ_INPUT_IDLE] = fe_input_idle & ~fe_input_idle_s1;
 
-  // Detect the fall of timing lock for its interrupt
+  // Detect the fall of timing lock and the rise of input idle for their events
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       str_lock_s1 <= 1'b0;
+      fe_input_idle_s1 <= 1'b0;
     end else begin
       str_lock_s1 <= str_lock;
+      fe_input_idle_s1 <= fe_input_idle;
     end
   end
 
@@ -593,6 +599,7 @@ module pkd_top #(
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
       .reg_dec_stages(reg_dec_cfg[PKD_DEC_STAGES_LSB+:PKD_DEC_STAGES_W]),
       .fsc_ref_hold  (fsc_ref_hold),
+      .fe_input_idle (fe_input_idle),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
@@ -650,6 +657,7 @@ module pkd_top #(
       .mf_smp_i      (mf_smp_i),
       .mf_smp_q      (mf_smp_q),
       .mf_smp_tag    (mf_smp_tag),
+      .fe_input_idle (fe_input_idle),
       .str_t2_cnt    (str_t2_cnt),
       .str_t2_i      (str_t2_i),
       .str_t2_q      (str_t2_q),
@@ -678,6 +686,7 @@ module pkd_top #(
       .str_t2_mid         (str_t2_mid),
       .str_t2_slip        (str_t2_slip),
       .str_lock           (str_lock),
+      .fe_input_idle      (fe_input_idle),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
       .fsc_t2_q           (fsc_t2_q),

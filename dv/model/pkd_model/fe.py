@@ -26,6 +26,8 @@ STAGES_MAX = 4
 DROP_SHIFT_MIN = 2
 DROP_SHIFT_MAX = 6
 LATENCY = 12
+IDLE_UNIT = 64
+IDLE_RUN_MAX = (1 << 14) - 1
 EVENT_LATENCY = 9
 
 # Reset states
@@ -51,6 +53,7 @@ CFG_RESET = {
     "DC_SHIFT": 12,
     "IQ_SHIFT": 11,
     "RELEARN": 6144,
+    "IDLE_TIMEOUT": 16,
 }
 
 # Field positions as (word, lsb, width)
@@ -63,6 +66,7 @@ CFG_FIELDS = {
     "GUARD_POST": (0, 16, 8),
     "CLIP_LEVEL": (1, 0, 12),
     "IMP_MULT": (1, 16, 8),
+    "IDLE_TIMEOUT": (1, 24, 8),
     "DROP_LEVEL": (2, 0, 24),
     "DROP_SHIFT": (2, 24, 4),
     "AGC_TARGET": (3, 0, 15),
@@ -556,3 +560,18 @@ def detections_to_tags(detect, guard_pre, guard_post):
 def settled_dc(adc_mean_i, adc_mean_q):
     """DC states that null the mean of y for an ADC mean in codes, as 32-bit states."""
     return int(round(16 * adc_mean_i * 65536)), int(round(16 * adc_mean_q * 65536))
+
+
+def input_idle(valid, timeout, reset=None):
+    """fe_input_idle after every clock, given adc_valid, IDLE_TIMEOUT and reset of that clock."""
+    run = 0
+    idle = []
+    for clock, high in enumerate(valid):
+        if (reset is not None and reset[clock]) or high:
+            run = 0
+            idle.append(False)
+            continue
+        run = min(run + 1, IDLE_RUN_MAX)
+        limit = int(timeout[clock]) * IDLE_UNIT
+        idle.append(limit != 0 and run >= limit)
+    return idle

@@ -23,6 +23,7 @@ module tb_fsc_harness #(
   logic [LANES-1:0] str_t2_mid = '0;
   logic [2*LANES-1:0] str_t2_slip = '0;
   logic str_lock = 1'b1;
+  logic fe_input_idle = 1'b0;
   logic [CNT_W-1:0] fsc_t2_cnt;
   logic [LANES*16-1:0] fsc_t2_i;
   logic [LANES*16-1:0] fsc_t2_q;
@@ -78,6 +79,7 @@ module tb_fsc_harness #(
       .str_t2_mid         (str_t2_mid),
       .str_t2_slip        (str_t2_slip),
       .str_lock           (str_lock),
+      .fe_input_idle      (fe_input_idle),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
       .fsc_t2_q           (fsc_t2_q),
@@ -128,6 +130,9 @@ module tb_fsc_harness #(
   int resets = 0;
   bit probe_rot = 1'b0;
   logic [1:0] last_state = '0;
+  logic last_idle = 1'b0;
+  logic last_lock = 1'b0;
+  logic [63:0] last_stat = '0;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (clock %0d)", reason, cycle);
@@ -192,6 +197,19 @@ module tb_fsc_harness #(
       if (fsc_nvar_valid) begin
         $fwrite(ev_fd, "%0d nvar %0d %0d %0d\n", cycle, fsc_nvar,
                 fsc_stat[PKD_FSC_SIG_POW_LSB+:16], fsc_stat[PKD_FSC_NOISE_POW_LSB+:16]);
+      end
+      if (fe_input_idle != last_idle) begin
+        $fwrite(ev_fd, "%0d idle %0d\n", cycle, fe_input_idle);
+        $display("clock %0d: input idle %0d", cycle, fe_input_idle);
+        last_idle = fe_input_idle;
+      end
+      if (fsc_stat[63:0] != last_stat) begin
+        $fwrite(ev_fd, "%0d stat %0d %0d\n", cycle, fsc_stat[31:0], fsc_stat[63:32]);
+        last_stat = fsc_stat[63:0];
+      end
+      if (fsc_lock != last_lock) begin
+        $fwrite(ev_fd, "%0d lock_out %0d\n", cycle, fsc_lock);
+        last_lock = fsc_lock;
       end
       if (fsc_stat[1:0] != last_state) begin
         $fwrite(ev_fd, "%0d state %0d\n", cycle, fsc_stat[1:0]);
@@ -407,6 +425,7 @@ module tb_fsc_harness #(
       end
       rst_n = !op[0];
       str_lock = !op[2];
+      fe_input_idle = op[6];
       if (op[0]) begin
         resets++;
         $fwrite(ev_fd, "%0d reset 0\n", cycle);
