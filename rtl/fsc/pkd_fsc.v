@@ -144,32 +144,55 @@ module pkd_fsc (
   reg [3:0] fsc_fll_shift_r;
   reg [3:0] fsc_nvar_shift_r;
 
-  always @(posedge clk) begin
-    fsc_uw_pat_r <= {
-      reg_fsc_cfg[PKD_FSC_UW_PAT3_LSB+:32],
-      reg_fsc_cfg[PKD_FSC_UW_PAT2_LSB+:32],
-      reg_fsc_cfg[PKD_FSC_UW_PAT1_LSB+:32],
-      reg_fsc_cfg[PKD_FSC_UW_PAT0_LSB+:32]
-    };
-    fsc_uw_len_r <= reg_fsc_cfg[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W];
-    fsc_hdr_rep_r <= reg_fsc_cfg[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W];
-    fsc_confirm_n_r <= reg_fsc_cfg[PKD_FSC_CONFIRM_N_LSB+:PKD_FSC_CONFIRM_N_W];
-    fsc_miss_n_r <= reg_fsc_cfg[PKD_FSC_MISS_N_LSB+:PKD_FSC_MISS_N_W];
-    fsc_freq_en_r <= reg_fsc_cfg[PKD_FSC_FREQ_EN_LSB];
-    fsc_fine_en_r <= reg_fsc_cfg[PKD_FSC_FINE_EN_LSB];
-    fsc_fine_uw_r <= reg_fsc_cfg[PKD_FSC_FINE_UW_LSB+:PKD_FSC_FINE_UW_W];
-    fsc_fine_pilot_r <= reg_fsc_cfg[PKD_FSC_FINE_PILOT_LSB+:PKD_FSC_FINE_PILOT_W];
-    fsc_frame_len_r <= reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W];
-    fsc_pilot_len_r <= reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W];
-    fsc_pilot_spacing_r <= reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W];
-    fsc_accept_frac_r <= reg_fsc_cfg[PKD_FSC_ACCEPT_FRAC_LSB+:PKD_FSC_ACCEPT_FRAC_W];
-    fsc_corr_shift_r <= reg_fsc_cfg[PKD_FSC_CORR_SHIFT_LSB+:PKD_FSC_CORR_SHIFT_W];
-    fsc_kp_r <= reg_fsc_cfg[PKD_FSC_CAR_KP_LSB+:PKD_FSC_CAR_KP_W];
-    fsc_ki_r <= reg_fsc_cfg[PKD_FSC_CAR_KI_LSB+:PKD_FSC_CAR_KI_W];
-    fsc_slip_thresh_r <= reg_fsc_cfg[PKD_FSC_SLIP_THRESH_LSB+:PKD_FSC_SLIP_THRESH_W];
-    fsc_snr_avg_r <= reg_fsc_cfg[PKD_FSC_SNR_AVG_LSB+:PKD_FSC_SNR_AVG_W];
-    fsc_fll_shift_r <= reg_fsc_cfg[PKD_FSC_FLL_SHIFT_LSB+:PKD_FSC_FLL_SHIFT_W];
-    fsc_nvar_shift_r <= reg_fsc_cfg[PKD_FSC_NVAR_SHIFT_LSB+:PKD_FSC_NVAR_SHIFT_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_uw_pat_r <= PKD_FSC_CFG_RESET[PKD_FSC_UW_PAT0_LSB+:4*PKD_FSC_UW_PAT_W];
+      fsc_uw_len_r <= PKD_FSC_CFG_RESET[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W];
+      fsc_hdr_rep_r <= PKD_FSC_CFG_RESET[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W];
+      fsc_confirm_n_r <= PKD_FSC_CFG_RESET[PKD_FSC_CONFIRM_N_LSB+:PKD_FSC_CONFIRM_N_W];
+      fsc_miss_n_r <= PKD_FSC_CFG_RESET[PKD_FSC_MISS_N_LSB+:PKD_FSC_MISS_N_W];
+      fsc_freq_en_r <= PKD_FSC_CFG_RESET[PKD_FSC_FREQ_EN_LSB];
+      fsc_fine_en_r <= PKD_FSC_CFG_RESET[PKD_FSC_FINE_EN_LSB];
+      fsc_fine_uw_r <= PKD_FSC_CFG_RESET[PKD_FSC_FINE_UW_LSB+:PKD_FSC_FINE_UW_W];
+      fsc_fine_pilot_r <= PKD_FSC_CFG_RESET[PKD_FSC_FINE_PILOT_LSB+:PKD_FSC_FINE_PILOT_W];
+      fsc_frame_len_r <= PKD_FSC_CFG_RESET[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W];
+      fsc_pilot_len_r <= PKD_FSC_CFG_RESET[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W];
+      fsc_pilot_spacing_r <= PKD_FSC_CFG_RESET[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W];
+      fsc_accept_frac_r <= PKD_FSC_CFG_RESET[PKD_FSC_ACCEPT_FRAC_LSB+:PKD_FSC_ACCEPT_FRAC_W];
+      fsc_corr_shift_r <= PKD_FSC_CFG_RESET[PKD_FSC_CORR_SHIFT_LSB+:PKD_FSC_CORR_SHIFT_W];
+      fsc_kp_r <= PKD_FSC_CFG_RESET[PKD_FSC_CAR_KP_LSB+:PKD_FSC_CAR_KP_W];
+      fsc_ki_r <= PKD_FSC_CFG_RESET[PKD_FSC_CAR_KI_LSB+:PKD_FSC_CAR_KI_W];
+      fsc_slip_thresh_r <= PKD_FSC_CFG_RESET[PKD_FSC_SLIP_THRESH_LSB+:PKD_FSC_SLIP_THRESH_W];
+      fsc_snr_avg_r <= PKD_FSC_CFG_RESET[PKD_FSC_SNR_AVG_LSB+:PKD_FSC_SNR_AVG_W];
+      fsc_fll_shift_r <= PKD_FSC_CFG_RESET[PKD_FSC_FLL_SHIFT_LSB+:PKD_FSC_FLL_SHIFT_W];
+      fsc_nvar_shift_r <= PKD_FSC_CFG_RESET[PKD_FSC_NVAR_SHIFT_LSB+:PKD_FSC_NVAR_SHIFT_W];
+    end else begin
+      fsc_uw_pat_r <= {
+        reg_fsc_cfg[PKD_FSC_UW_PAT3_LSB+:32],
+        reg_fsc_cfg[PKD_FSC_UW_PAT2_LSB+:32],
+        reg_fsc_cfg[PKD_FSC_UW_PAT1_LSB+:32],
+        reg_fsc_cfg[PKD_FSC_UW_PAT0_LSB+:32]
+      };
+      fsc_uw_len_r <= reg_fsc_cfg[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W];
+      fsc_hdr_rep_r <= reg_fsc_cfg[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W];
+      fsc_confirm_n_r <= reg_fsc_cfg[PKD_FSC_CONFIRM_N_LSB+:PKD_FSC_CONFIRM_N_W];
+      fsc_miss_n_r <= reg_fsc_cfg[PKD_FSC_MISS_N_LSB+:PKD_FSC_MISS_N_W];
+      fsc_freq_en_r <= reg_fsc_cfg[PKD_FSC_FREQ_EN_LSB];
+      fsc_fine_en_r <= reg_fsc_cfg[PKD_FSC_FINE_EN_LSB];
+      fsc_fine_uw_r <= reg_fsc_cfg[PKD_FSC_FINE_UW_LSB+:PKD_FSC_FINE_UW_W];
+      fsc_fine_pilot_r <= reg_fsc_cfg[PKD_FSC_FINE_PILOT_LSB+:PKD_FSC_FINE_PILOT_W];
+      fsc_frame_len_r <= reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W];
+      fsc_pilot_len_r <= reg_fsc_cfg[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W];
+      fsc_pilot_spacing_r <= reg_fsc_cfg[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W];
+      fsc_accept_frac_r <= reg_fsc_cfg[PKD_FSC_ACCEPT_FRAC_LSB+:PKD_FSC_ACCEPT_FRAC_W];
+      fsc_corr_shift_r <= reg_fsc_cfg[PKD_FSC_CORR_SHIFT_LSB+:PKD_FSC_CORR_SHIFT_W];
+      fsc_kp_r <= reg_fsc_cfg[PKD_FSC_CAR_KP_LSB+:PKD_FSC_CAR_KP_W];
+      fsc_ki_r <= reg_fsc_cfg[PKD_FSC_CAR_KI_LSB+:PKD_FSC_CAR_KI_W];
+      fsc_slip_thresh_r <= reg_fsc_cfg[PKD_FSC_SLIP_THRESH_LSB+:PKD_FSC_SLIP_THRESH_W];
+      fsc_snr_avg_r <= reg_fsc_cfg[PKD_FSC_SNR_AVG_LSB+:PKD_FSC_SNR_AVG_W];
+      fsc_fll_shift_r <= reg_fsc_cfg[PKD_FSC_FLL_SHIFT_LSB+:PKD_FSC_FLL_SHIFT_W];
+      fsc_nvar_shift_r <= reg_fsc_cfg[PKD_FSC_NVAR_SHIFT_LSB+:PKD_FSC_NVAR_SHIFT_W];
+    end
   end
 
   // Derive the frame layout boundaries
@@ -187,26 +210,53 @@ module pkd_fsc (
   reg [ 7:0] fsc_hdr_lag_r;
   reg [16:0] fsc_period_w_r;
 
-  always @(posedge clk) begin
-    fsc_hb1_r <= {8'd0, fsc_uw_len_r} + {12'd0, fsc_hdr_rep_r};
-    fsc_hb2_r <= {8'd0, fsc_uw_len_r} + {11'd0, fsc_hdr_rep_r, 1'b0};
-    fsc_hb3_r <= {8'd0, fsc_uw_len_r} + {11'd0, fsc_hdr_rep_r, 1'b0} + {12'd0, fsc_hdr_rep_r};
-    fsc_hdr_end_r <= {8'd0, fsc_uw_len_r} + {10'd0, fsc_hdr_rep_r, 2'b00};
-    fsc_period_r <= fsc_pilot_spacing_r + {8'd0, fsc_pilot_len_r};
-    fsc_first_pilot_r <= fsc_hdr_end_r + fsc_pilot_spacing_r;
-    fsc_uw_last_r <= {8'd0, fsc_uw_len_r} - 16'd1;
-    fsc_hdr_last_r <= fsc_hdr_end_r - 16'd1;
-    fsc_frame_last_r <= fsc_frame_len_r - 16'd1;
-    if (fsc_uw_len_r >= 8'd128) begin
-      fsc_log2h_r <= 3'd6;
-    end else if (fsc_uw_len_r >= 8'd64) begin
-      fsc_log2h_r <= 3'd5;
+  // Layout of the reset configuration
+  localparam [7:0] RST_UW_LEN = PKD_FSC_CFG_RESET[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W];
+  localparam [3:0] RST_HDR_REP = PKD_FSC_CFG_RESET[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W];
+  localparam [15:0] RST_FRAME_LEN = PKD_FSC_CFG_RESET[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W];
+  localparam [7:0] RST_PILOT_LEN = PKD_FSC_CFG_RESET[PKD_FSC_PILOT_LEN_LSB+:PKD_FSC_PILOT_LEN_W];
+  localparam [15:0] RST_SPACING =
+      PKD_FSC_CFG_RESET[PKD_FSC_PILOT_SPACING_LSB+:PKD_FSC_PILOT_SPACING_W];
+  localparam [15:0] RST_HDR_END = {8'd0, RST_UW_LEN} + {10'd0, RST_HDR_REP, 2'b00};
+  localparam [2:0] RST_LOG2H = (RST_UW_LEN >= 8'd128) ? 3'd6 :
+      ((RST_UW_LEN >= 8'd64) ? 3'd5 : 3'd4);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_hb1_r <= {8'd0, RST_UW_LEN} + {12'd0, RST_HDR_REP};
+      fsc_hb2_r <= {8'd0, RST_UW_LEN} + {11'd0, RST_HDR_REP, 1'b0};
+      fsc_hb3_r <= {8'd0, RST_UW_LEN} + {11'd0, RST_HDR_REP, 1'b0} + {12'd0, RST_HDR_REP};
+      fsc_hdr_end_r <= RST_HDR_END;
+      fsc_period_r <= RST_SPACING + {8'd0, RST_PILOT_LEN};
+      fsc_first_pilot_r <= RST_HDR_END + RST_SPACING;
+      fsc_uw_last_r <= {8'd0, RST_UW_LEN} - 16'd1;
+      fsc_hdr_last_r <= RST_HDR_END - 16'd1;
+      fsc_frame_last_r <= RST_FRAME_LEN - 16'd1;
+      fsc_log2h_r <= RST_LOG2H;
+      fsc_half_r <= 16'd1 << RST_LOG2H;
+      fsc_hdr_lag_r <= {1'b0, RST_UW_LEN[7:1]} + {3'd0, RST_HDR_REP, 1'b0};
+      fsc_period_w_r <= {1'b0, RST_SPACING} + {9'd0, RST_PILOT_LEN};
     end else begin
-      fsc_log2h_r <= 3'd4;
+      fsc_hb1_r <= {8'd0, fsc_uw_len_r} + {12'd0, fsc_hdr_rep_r};
+      fsc_hb2_r <= {8'd0, fsc_uw_len_r} + {11'd0, fsc_hdr_rep_r, 1'b0};
+      fsc_hb3_r <= {8'd0, fsc_uw_len_r} + {11'd0, fsc_hdr_rep_r, 1'b0} + {12'd0, fsc_hdr_rep_r};
+      fsc_hdr_end_r <= {8'd0, fsc_uw_len_r} + {10'd0, fsc_hdr_rep_r, 2'b00};
+      fsc_period_r <= fsc_pilot_spacing_r + {8'd0, fsc_pilot_len_r};
+      fsc_first_pilot_r <= fsc_hdr_end_r + fsc_pilot_spacing_r;
+      fsc_uw_last_r <= {8'd0, fsc_uw_len_r} - 16'd1;
+      fsc_hdr_last_r <= fsc_hdr_end_r - 16'd1;
+      fsc_frame_last_r <= fsc_frame_len_r - 16'd1;
+      if (fsc_uw_len_r >= 8'd128) begin
+        fsc_log2h_r <= 3'd6;
+      end else if (fsc_uw_len_r >= 8'd64) begin
+        fsc_log2h_r <= 3'd5;
+      end else begin
+        fsc_log2h_r <= 3'd4;
+      end
+      fsc_half_r <= 16'd1 << fsc_log2h_r;
+      fsc_hdr_lag_r <= {1'b0, fsc_uw_len_r[7:1]} + {3'd0, fsc_hdr_rep_r, 1'b0};
+      fsc_period_w_r <= {1'b0, fsc_pilot_spacing_r} + {9'd0, fsc_pilot_len_r};
     end
-    fsc_half_r <= 16'd1 << fsc_log2h_r;
-    fsc_hdr_lag_r <= {1'b0, fsc_uw_len_r[7:1]} + {3'd0, fsc_hdr_rep_r, 1'b0};
-    fsc_period_w_r <= {1'b0, fsc_pilot_spacing_r} + {9'd0, fsc_pilot_len_r};
   end
 
   // Register the control strobes, the timing lock and the input-idle flag

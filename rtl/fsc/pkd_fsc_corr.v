@@ -76,10 +76,15 @@ module pkd_fsc_corr (
     fsc_corr_revs = {1'b0, fsc_corr_rev} >> (8'd128 - fsc_corr_len_c);
   end
 
-  always @(posedge clk) begin
-    for (j = 0; j < 128; j = j + 1) begin
-      fsc_corr_neg_r[j] <= fsc_corr_revs[j] ^ fsc_corr_revs[j+1];
-      fsc_corr_den_r[j] <= (j + 2 <= fsc_corr_len_c);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_corr_neg_r <= 128'd0;
+      fsc_corr_den_r <= 128'd0;
+    end else begin
+      for (j = 0; j < 128; j = j + 1) begin
+        fsc_corr_neg_r[j] <= fsc_corr_revs[j] ^ fsc_corr_revs[j+1];
+        fsc_corr_den_r[j] <= (j + 2 <= fsc_corr_len_c);
+      end
     end
   end
 
@@ -276,8 +281,12 @@ module pkd_fsc_corr (
   reg [SUM_W-1:0] fsc_corr_added;
   wire [31:0] fsc_corr_cnt_s1_32 = {{(32 - CNT_W) {1'b0}}, fsc_corr_cnt_s1};
 
-  always @(posedge clk) begin
-    fsc_corr_len_r <= fsc_corr_len_c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_corr_len_r <= 8'd0;
+    end else begin
+      fsc_corr_len_r <= fsc_corr_len_c;
+    end
   end
 
   always @(*) begin
@@ -381,8 +390,12 @@ module pkd_fsc_corr (
     end
   end
 
-  always @(posedge clk) begin
-    fsc_corr_nneg_r <= {{(SUM_W - 8) {1'b0}}, fsc_corr_nneg_c};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_corr_nneg_r <= {SUM_W{1'b0}};
+    end else begin
+      fsc_corr_nneg_r <= {{(SUM_W - 8) {1'b0}}, fsc_corr_nneg_c};
+    end
   end
 
   // Window w ends w symbols before the newest

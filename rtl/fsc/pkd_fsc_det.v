@@ -193,7 +193,14 @@ module pkd_fsc_det (
     fsc_det_cnq_m2  <= fsc_det_cnq_m1;
     fsc_det_zero_m2 <= fsc_det_zero_m1;
     fsc_det_tag_m2  <= fsc_det_tag_m1;
-    fsc_det_frac_r  <= fsc_det_frac;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_det_frac_r <= 16'd0;
+    end else begin
+      fsc_det_frac_r <= fsc_det_frac;
+    end
   end
 
   reg [SYM*34-1:0] fsc_det_lhs_m3;
