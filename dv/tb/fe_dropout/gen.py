@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from pkd_model import common, waveform  # noqa: E402
 
 # Reset configuration words of the front-end interface section
-CFG_WORDS = [0x0008200F, 0x00A007FF, 0x04000200, 0x0A070400, 0x18000B0C]
+CFG_WORDS = [0x0008200F, 0x10A007FF, 0x04000200, 0x0A070400, 0x18000B0C]
 GUARD_PRE = 32
 GUARD_POST = 8
 BLOCK = 16
