@@ -439,11 +439,29 @@ module pkd_fsc_car (
   reg [3:0] fsc_car_mode_c;
   reg signed [32:0] fsc_car_vote;
 
-  always @(posedge clk) begin
-    if (fsc_car_uw_snap_v) begin
-      fsc_car_ref_i <= fsc_car_su_ok ? fsc_car_su_i[23:8] : 16'sd16384;
-      fsc_car_ref_q <= fsc_car_su_ok ? fsc_car_su_q[23:8] : 16'sd0;
+  // Decide a header only after a unique word of the flywheel was measured for it. The frame in which
+  // the search acquires has none, because its word passed before the flywheel was placed.
+  reg fsc_car_ref_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_car_ref_i  <= 16'sd16384;
+      fsc_car_ref_q  <= 16'sd0;
+      fsc_car_ref_ok <= 1'b0;
+    end else begin
+      if (fsc_car_uw_snap_v) begin
+        fsc_car_ref_i <= fsc_car_su_ok ? fsc_car_su_i[23:8] : 16'sd16384;
+        fsc_car_ref_q <= fsc_car_su_ok ? fsc_car_su_q[23:8] : 16'sd0;
+      end
+      if (fsc_car_uw_snap_v) begin
+        fsc_car_ref_ok <= 1'b1;
+      end else if (fsc_car_hdr_snap_v || fsc_car_coarse_valid) begin
+        fsc_car_ref_ok <= 1'b0;
+      end
     end
+  end
+
+  always @(posedge clk) begin
     for (b = 0; b < 4; b = b + 1) begin
       fsc_car_hp_h1[64*b+:32] <= $signed(fsc_car_sh_i[ACC_W*b+4+:16]) * fsc_car_use_i;
       fsc_car_hp_h1[64*b+32+:32] <= $signed(fsc_car_sh_q[ACC_W*b+4+:16]) * fsc_car_use_q;
@@ -471,7 +489,7 @@ module pkd_fsc_car (
       fsc_car_hdr_mode   <= 4'd0;
       fsc_car_hdr_erased <= 1'b0;
     end else begin
-      fsc_car_hdr_v_h1  <= fsc_car_hdr_snap_v;
+      fsc_car_hdr_v_h1  <= fsc_car_hdr_snap_v && fsc_car_ref_ok;
       fsc_car_hdr_valid <= fsc_car_hdr_v_h1;
       if (fsc_car_hdr_v_h1) begin
         fsc_car_hdr_mode   <= fsc_car_mode_c;
