@@ -45,6 +45,10 @@ Ports
      - in
      - 1
      - Timing lock. A unique word starts a search candidate only while it is high.
+   * - ``fe_input_idle``
+     - in
+     - 1
+     - The ADC input has stopped past ``IDLE_TIMEOUT``. Registered, then it forces search.
    * - ``fsc_t2_cnt``, ``_i``, ``_q``, ``_tag``, ``_mid``, ``_slip``
      - out
      - T/2 stream
@@ -155,6 +159,10 @@ which then wait one clock. Carrier blocks are only measured in sync, so this hap
 clocks after the unit returns to search. The angle, in ``2^-16`` turn per symbol, is the coarse frequency, because
 the differential product removes the modulation and leaves ``exp(j 2 pi f)``.
 
+Every register of the unit that holds control state has an asynchronous reset, including the registered
+configuration fields and the layout bounds derived from them, which reset to the values of the reset
+configuration. Only datapath registers whose contents are qualified by a reset valid bit go without reset.
+
 Lock rules
 ----------
 
@@ -181,6 +189,10 @@ Lock rules
    * - any
      - ``RELOCK`` written
      - Search, with ``fsc_evt_unlock`` when the unit was locked.
+   * - any
+     - registered ``fe_input_idle`` high
+     - Search in the next clock, with ``fsc_evt_unlock`` when the unit was locked, and no acquisition while
+       it stays high.
    * - search or confirm
      - FRAME commit that changes the frame layout (compared with the registered fields)
      - Search.
@@ -243,14 +255,24 @@ ranges and registers the result, so the output follows ``P`` by three clocks and
 more at its input. The front end sits far from the unit on the floorplan, and both ends are registered.
 
 The pilot blocks are followed by a tracker rather than found by a division of ``q``. It holds the start
-``s`` of the next block and ``s + PILOT_LEN + REF_GUARD``. When ``q`` is below its previous value (a wrap)
-or the unit is not locked, the tracker returns to the first block after the header. Otherwise, when ``q``
+``s`` of the next block and ``s + PILOT_LEN + REF_GUARD``. When ``q`` falls by more than half a frame (a
+wrap), when the unit is not locked, or in the clock after any of the registered layout, lead and guard
+fields changed, the tracker returns to the first block after the header. Otherwise, when ``q``
 has reached the end of the held range of the block, it steps by ``PILOT_SPACING + PILOT_LEN``, one block
 per clock and never beyond the frame. ``q`` moves by at most three symbols per clock and a pilot period
 is at least nine, so the tracker keeps up. When lock is gained in mid-frame, the tracker starts at the
 first block and steps one block per clock until it reaches ``q``. It holds nothing on the way, because
-``q`` is past every range it passes. A count of the held symbols of the frame (the steps of ``q`` in held clocks) stops the
-hold at ``FRAME_LEN / 2`` until the next wrap.
+``q`` is past every range it passes.
+
+Beside the stages, a burst detector works on ``P`` itself. A 5-bit counter of clocks since ``P`` last
+moved marks a burst start when ``P`` moves after at least 16 still clocks, and a 12-bit counter of clocks
+since the last burst start gives each interval. The longest interval of the frame and that of the frame
+before are kept, their maximum is registered as ``E``, and both are cleared outside lock. A 12-bit
+extension counter is loaded with ``E`` in every clock in which ``q`` is inside a range and counts down
+after it, and the hold is the range test or a nonzero extension. A 22-bit counter takes the clocks
+between wraps of ``q``, half of it is registered at each wrap as the allowance of the next frame, and a
+22-bit count of held clocks stops the hold at the allowance. 22 bits cover a frame of 65,535 symbols at
+32 clocks per symbol (10 Mbaud). The allowance is used only from the second wrap in lock on.
 
 Carrier NCO and rotator
 -----------------------
@@ -492,8 +514,38 @@ pulse, or later when a test holds it back.
      - 8 frames at 20 dB with ``REF_HOLD`` 1, ``REF_LEAD`` 300 and ``REF_GUARD`` 60, whose ranges cover
        59% of the frame, and ``str_lock`` low for 300 clocks in frame lock
      - ``fsc_ref_hold`` equals the rule of the interface section, computed in NumPy from the dumped
-       flywheel, state and registered timing lock, in every clock (about 5,100 large and 21,300 small),
-       none outside lock or without timing lock, and the budget holds 0.500 to 0.503 of every locked frame
+       flywheel, state and registered timing lock, in every clock, none outside lock or without timing
+       lock, and the held clocks of each frame at the budget of half of the clocks of the frame before
+   * - ``fsc_idle``
+     - Lock at 20 dB, a 700-clock pause of the item stream in frame 2, then in frame 4 a pause of 1,024
+       clocks followed by 3,000 clocks of ``fe_input_idle``, then frames from a new timing phase and a new
+       position
+     - Lock held over the short pause with every position exact, one loss of lock 2 clocks after the idle
+       rise, ``fsc_lock`` low 20 clocks after it, no locked item until the new lock, which comes in frame 2
+       of the resumed input
+   * - ``fsc_reset_state``
+     - 3,000 noise symbols, then frames of mode 5, from Verilator random initial state on seeds 1, 2 and 3
+     - ``STATE``, ``FINE``, ``MODE`` and ``FREQ`` read 0 until acquisition, and ``MODE`` reads 0 or 5
+       until lock, on every seed
+   * - ``fsc_cordic``
+     - The ``fsc_carrier`` stimulus with a correlator request forced onto the first clock of every
+       carrier block request, so that every block waits a clock at the shared CORDIC
+     - The ``fsc_carrier`` checks against the waveform truth and the rotator model all pass
+   * - ``fsc_hold_burst``
+     - Case ``cover``: the ``fsc_hold`` frames with ``REF_GUARD`` 4, delivered as 16-symbol bursts every
+       512 clocks (10 Mbaud with four halfband stages in the large build)
+     - ``fsc_ref_hold`` equals the model of the interface rule in every clock outside the catch-up after
+       lock, and every clock at which a ramp through the burst starts, led by ``REF_LEAD``, lies inside a
+       range (one symbol in from each edge) is held, where ``q`` alone misses some
+   * - ``fsc_hold_burst``
+     - Case ``dense``: the same bursts with pilot blocks of 8 every 8 data symbols and no guard
+     - Equal to the model, and the held clocks of each frame reach, and never pass, half of the clocks of
+       the frame before
+   * - ``fsc_hold_burst``
+     - Case ``commit``: a FRAME commit in frame 4, applied at the start of frame 5, of a pilot spacing of
+       200 in place of 224 and a ``REF_LEAD`` of 250 in place of 300
+     - Equal to the model with the new fields from the clock they are registered, outside 19 clocks after
+       the change, and the held-clock budget kept across the lowered lead
    * - ``fsc_drop``
      - Modes alternating QPSK and 32APSK, frame ends held back for 40 frame starts, which wraps the
        table twice
@@ -507,7 +559,8 @@ a frame started in lock gets its descriptor pulse at loss of lock, single-count 
 the blocks fed to the angle CORDIC, that a frame takes only a free entry and is dropped only when its entry
 is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
 an entry written for an erased header keeps the previous mode, and that the fine stage holds no unique-word
-measurement in the clock after its start. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
+measurement in the clock after its start, and that the unit is in search and takes no acquisition in
+the clock after it saw ``fe_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
 compares, in every clock, each running energy sum of the correlator that is marked whole with the sum of
 its window taken entry by entry from the history.
 

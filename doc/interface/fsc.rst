@@ -315,11 +315,34 @@ for ``REF_GUARD`` and ``H = UW_LEN + 4*HDR_REP``:
 * ``s - G <= q < s + PILOT_LEN + G`` for the start ``s`` of a pilot block of the frame, when
   ``PILOT_LEN`` is not 0.
 
-At most ``FRAME_LEN / 2`` held symbols are counted per frame, from the wrap of ``q``. Beyond that nothing
-more is held until ``q`` wraps again, so a large guard or dense pilots can never stop the loops. Nothing
-is held while the unit searches or confirms, so the loops run blind until lock, and a loss of lock ends
-the hold within four clocks. ``q`` is formed four clocks before the hold reaches the loop stage. In the
-first clocks after lock, a pilot block that ``q`` is already inside can be missed.
+At rates that use decimation the filter sends each block of its output as a burst, so the flywheel
+stands still between bursts and then moves by a whole block of symbols, while the samples at the loop
+stage move evenly. ``q`` then runs ahead of the loop stage by up to a block, and a range would end too
+early at the loop stage. The unit therefore measures the burst period of its input: a burst starts at an
+on-time symbol that follows at least 16 clocks in which the flywheel did not move, and ``E`` is the
+longest interval between two burst starts in the current or the previous frame of ``q`` (at most 4,094
+clocks, and 0 when the stream has no such gaps, as without decimation). After ``q`` leaves a range, the
+hold stays on for ``E`` more clocks, which is the time the loop stage takes to reach the position that
+``q`` had when it left. With ``REF_LEAD`` from the rule below, taken for the first sample of a block, the
+hold then cannot end before the loop stage has passed the range, at any decimation setting. A pause of
+the item stream shorter than 4,095 clocks counts as a burst interval too, so it lengthens the hold in the
+frame it falls in and in the next.
+
+The hold is limited in clocks. A wrap of ``q`` is a fall of more than ``FRAME_LEN / 2``, and the held
+clocks between two wraps may not exceed half of the clocks between the two wraps before. Beyond that
+nothing more is held until ``q`` wraps again, so a large guard, dense pilots or a long extension can
+never stop the loops for more than half of the time. The count starts at lock, and nothing is held until
+``q`` has wrapped twice in lock. Nothing is held while the unit searches or confirms, so the loops run
+blind until lock, and a loss of lock ends the hold within four clocks. ``q`` is formed four clocks
+before the hold reaches the loop stage. In the first clocks after lock, a pilot block that ``q`` is
+already inside can be missed.
+
+A FRAME commit that changes the layout, ``REF_LEAD`` or ``REF_GUARD`` in lock applies at a flywheel frame
+start, and the hold follows it from that clock on, for the current ``q`` formed with the new lead. The
+first ``REF_LEAD`` symbols of the new frame have already passed the loop stage by then and were held with
+the old layout. The pilot block tracker is placed again at the commit, which takes up to one clock per
+pilot block of the frame, and no pilot block is held while it catches up. A lower ``REF_LEAD`` moves
+``q`` back by the difference, which is not a wrap, so the held-clock count of the frame goes on.
 
 The guard covers the pulse-shaping span, which carries part of each reference symbol into its neighbours,
 and the error of the lead. The rule for the lead, with ``R`` the symbol rate,
@@ -330,7 +353,8 @@ and the error of the lead. The rule for the lead, with ``R`` the symbol rate,
 
 ``M'`` is ``M`` when ``S`` is 0. With decimation it is ``M + 128*(2^S - 1)/LANES + T/2``, where
 ``T`` is one transform slot (32 clocks in the large build, 128 in the small), because a block then
-waits for a slot, and you should add ``T/2 * R/f`` symbols, rounded up, to the guard. The terms are
+waits for a slot, and you should add ``T/2 * R/f`` symbols, rounded up, to the guard. The rule gives the
+lead of the first sample of each block, which the burst extension above needs. The terms are
 the clocks of the hold path, the front-end output register, the halfband stages, the matched filter,
 timing recovery and the unit's input register, and the centre taps of the halfband stages, of the
 matched filter and of the Farrow interpolator in ADC samples. The lead and guard are FRAME fields, so
@@ -365,9 +389,10 @@ no carrier offset), outside ``make test``, with a probe bound into the front end
 groups and the samples at the loop stage. The held groups were centred on the samples with the largest
 improper power to within 0.7 symbol in the large build and 0.1 in the small. The loops settled at an IQ
 gain of 1.005 to 1.04 and a phase of -0.023 to -0.030 in both builds, where they had settled at about
-1.18 and -0.15 without the hold. The alignment has not been measured at rates that use decimation.
+1.18 and -0.15 without the hold. The alignment has not been measured through the whole chain at rates that use decimation.
 ``top_range`` runs such rates with the hold on this rule and passes, which shows no harm but does not
-measure the alignment.
+measure the alignment. The unit test ``fsc_hold_burst`` checks the burst extension on a stream of
+16-symbol bursts every 512 clocks, with the loop stage modelled as a ramp through the burst starts.
 
 Fine frequency
 """"""""""""""
@@ -452,7 +477,10 @@ the frame whose number is ``d`` modulo 16.
 A frame that starts in lock takes its entry at its start, with its frame number and the pending bit set. The
 header decision writes mode, modulation and page and clears the pending bit. A header in which every symbol
 of at least one mode bit carried an erasure tag (a dropout or clipping burst over the header, for example)
-is not decided. A header cut short by the acquisition itself does not count as erased. Its entry takes the
+is not decided. A header cut short by the acquisition itself does not count as erased. The header of the frame in which
+the search acquires is not decided at all, because that frame's unique word passed before the flywheel
+was placed and gives no phase reference for the vote. It writes no entry and leaves ``MODE`` as it was,
+so from reset ``MODE`` reads 0 until the header of the first frame after the first acquisition. Its entry takes the
 mode of the previous decided header, and every data symbol of the frame leaves the unit with its erasure tag
 set, so the demapper erases it. The FEC is then told the previous frame's mode for a frame with every symbol
 erased. ``MODE`` in the status keeps the previous decided mode. When lock is lost before that decision, the

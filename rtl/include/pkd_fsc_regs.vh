@@ -49,6 +49,8 @@ localparam integer PKD_FSC_CORR_SHIFT_W = 4;
 // Front-end loop hold over the reference symbols
 localparam integer PKD_FSC_REF_LEAD_LSB = 32 * 7 + 20;
 localparam integer PKD_FSC_REF_LEAD_W = 12;
+localparam integer PKD_FSC_REF_SPAN_W = 12;
+localparam integer PKD_FSC_REF_CLK_W = 22;
 
 // Carrier loop
 localparam integer PKD_FSC_CAR_KP_LSB = 32 * 8 + 0;

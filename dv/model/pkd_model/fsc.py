@@ -454,3 +454,99 @@ def fine_frequency(cfg, frames, modes, fine_uw=None, fine_pilot=None):
                     return first, float(np.mean(pairs) / lag)
             previous = total
     return first, None
+
+
+# Front-end loop hold
+
+REF_BURST_GAP = 16
+REF_SPAN_MAX = (1 << 12) - 1
+REF_CLK_MAX = (1 << 22) - 1
+REF_LATENCY = 3
+
+
+def ref_hold(pos, locked, layouts):
+    """fsc_ref_hold of every clock, from the flywheel register and the lock of every clock.
+
+    locked[c] is frame lock and registered timing lock at clock c. layouts[c] is the layout in force,
+    (frame_len, head, first_pilot, period, pilot_len, lead, guard), with head = UW_LEN + 4 * HDR_REP
+    and first_pilot = head + PILOT_SPACING. The led position of clock c is held, or not, in clock
+    c + REF_LATENCY.
+    """
+    count = len(pos)
+    q = np.zeros(count, np.int64)
+    lock_ok = np.zeros(count, bool)
+    for c in range(count):
+        frame_len, lead = layouts[c][0], layouts[c][5]
+        q[c] = (int(pos[c]) + lead) % frame_len if lead < frame_len else int(pos[c]) % frame_len
+        lock_ok[c] = bool(locked[c]) and lead < frame_len
+    hold = np.zeros(count, bool)
+    pos_prev = 0
+    gap = since = 0
+    burst_seen = False
+    span_cur = span_last = span = 0
+    wrap_s3 = False
+    cfg_prev = None
+    cfg_change = False
+    nxt = nxt_hi = 0
+    ext = 0
+    clocks = allow = held = wraps = 0
+    out = False
+    for c in range(count):
+        hold[c] = out
+        q2 = q[c - 2] if c >= 2 else 0
+        q3 = q[c - 3] if c >= 3 else 0
+        lock2 = lock_ok[c - 2] if c >= 2 else False
+        frame_len, head, first, period, pilot_len, lead, guard = layouts[c]
+        cfg = layouts[c]
+
+        # Burst starts on the flywheel register
+        advance = int(pos[c]) != pos_prev
+        burst = advance and gap >= REF_BURST_GAP
+        span_new = burst and burst_seen and since != REF_SPAN_MAX and since > span_cur
+
+        # Ranges, extension and budget
+        wrap = q2 < q3 and (q3 - q2) > (frame_len >> 1)
+        ext_pos = q2 + guard
+        in_range = (q2 < head + guard or ext_pos >= frame_len or
+                    (pilot_len > 0 and ext_pos >= nxt and q2 < nxt_hi))
+        past = q2 >= nxt_hi
+        hold_now = lock2 and wraps == 2 and held < allow and (in_range or ext != 0)
+        out = hold_now
+
+        # Registers of the next clock
+        pos_prev = int(pos[c])
+        gap = 0 if advance else min(gap + 1, 31)
+        since_next = 1 if burst else min(since + 1, REF_SPAN_MAX)
+        span_next = max(span_cur, span_last)
+        if not lock2:
+            span_cur = span_last = 0
+            burst_seen = False
+        else:
+            burst_seen = burst_seen or burst
+            if wrap_s3:
+                span_last, span_cur = span_cur, (since if span_new else 0)
+            elif span_new:
+                span_cur = since
+        since = since_next
+        if wrap or not lock2 or cfg_change:
+            nxt, nxt_hi = first, first + pilot_len + guard
+        elif past and nxt < frame_len:
+            nxt, nxt_hi = nxt + period, nxt_hi + period
+        if not lock2:
+            ext = 0
+        elif in_range:
+            ext = span
+        elif ext:
+            ext -= 1
+        if not lock2:
+            clocks = allow = held = wraps = 0
+        elif wrap:
+            allow, clocks, held, wraps = clocks >> 1, 1, 0, min(wraps + 1, 2)
+        else:
+            clocks = min(clocks + 1, REF_CLK_MAX)
+            held += int(hold_now)
+        wrap_s3 = lock2 and wrap
+        span = span_next
+        cfg_change = cfg_prev is not None and cfg != cfg_prev
+        cfg_prev = cfg
+    return hold

@@ -245,6 +245,34 @@ module tb_fsc_harness #(
     end
   end
 
+  // Stimulus bit 7 commits the words of cfg2.txt at the next safe frame start, as the register
+  // block applies a FRAME commit in lock
+  bit cfg2_req = 1'b0;
+  bit cfg2_done = 1'b0;
+  logic [CFG_W-1:0] cfg2_words;
+
+  task automatic read_cfg2();
+    logic [31:0] word;
+    int fd;
+    fd = $fopen("cfg2.txt", "r");
+    if (fd == 0) return;
+    for (int w = 0; w < PKD_FSC_CFG_WORDS; w++) begin
+      if ($fscanf(fd, "%h", word) != 1) fail("short cfg2.txt");
+      cfg2_words[32*w+:32] = word;
+    end
+    $fclose(fd);
+  endtask
+
+  always @(posedge clk) begin
+    if (cfg2_req && !cfg2_done && rst_n
+        && (fsc_stat[1:0] != PKD_FSC_STATE_LOCK || fsc_frame_safe)) begin
+      cfg2_done <= 1'b1;
+      reg_fsc_cfg <= cfg2_words;
+      $fwrite(ev_fd, "%0d commit 2\n", cycle);
+      $display("clock %0d: FRAME commit of cfg2.txt", cycle);
+    end
+  end
+
   // Flip the frame page at the next safe frame start in lock, as a FRAME commit does
   int flip_requests = 0;
   int flips_done = 0;
@@ -389,6 +417,7 @@ module tb_fsc_harness #(
     void'($value$plusargs("untaken_delay=%d", untaken_delay));
     void'($value$plusargs("uw_len_toggle=%d", uw_len_toggle));
     read_cfg();
+    read_cfg2();
     out_fd = $fopen("out.txt", "w");
     ev_fd  = $fopen("events.txt", "w");
     if (probe_rot) rot_fd = $fopen("rot.txt", "w");
@@ -443,6 +472,7 @@ module tb_fsc_harness #(
         reg_fsc_ctl[PKD_FSC_RELOCK_LSB] = 1'b1;
         $display("clock %0d: relock", cycle);
       end
+      if (op[7]) cfg2_req = 1'b1;
       clocks++;
       if (clocks % 20000 == 0) $display("clock %0d: %0d stimulus clocks driven", cycle, clocks);
     end
