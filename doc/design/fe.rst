@@ -178,8 +178,8 @@ A group that meets a registered hold of 1 gives no DC update in ``s11`` and no I
 
 The AGC gain and ``AGC_PWR`` keep their updates on held groups. The reference symbols have the mean power
 of the data, so the AGC is not biased by them, and holding it would only slow its response to a level
-step. The samples are not tagged or blanked. The frame sync unit holds at most half of the symbols of a
-frame, so the loops keep at least half their speed whatever the layout and guard.
+step. The samples are not tagged or blanked. The frame sync unit holds for at most half of the clocks of a
+frame, so the loops keep at least half their speed whatever the layout, guard and decimation.
 
 Input-idle detector
 ~~~~~~~~~~~~~~~~~~~
