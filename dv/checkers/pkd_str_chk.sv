@@ -18,6 +18,7 @@ module pkd_str_chk #(
     input logic        [        30:0] str_step_used,
     input logic signed [        28:0] str_kick,
     input logic                       str_restart_r,
+    input logic                       str_lock_restart,
     input logic                       str_mon_skip,
     input logic                       str_mon_insert,
     input logic                       str_mon_back_up,
@@ -124,7 +125,7 @@ module pkd_str_chk #(
   // Lock moves only with a span decision or a restart, and a clock completes at most half its items
   a_lock_at_span :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(str_lock) |-> $changed(str_spans) || $past(str_restart_r));
+      $changed(str_lock) |-> $changed(str_spans) || $past(str_lock_restart));
 
   a_lock_symbols :
   assert property (@(posedge clk) disable iff (!rst_n) str_lock_used <= (LANES + 1) / 2);
@@ -133,7 +134,7 @@ module pkd_str_chk #(
   a_average_at_span :
   assert property (@(posedge clk) disable iff (!rst_n)
       $changed(str_spread_on) || $changed(str_spread_mid) |-> $past(str_lock_update) ||
-      $past(str_swap) || $past(str_restart_r));
+      $past(str_swap) || $past(str_lock_restart));
 
 endmodule
 
@@ -154,6 +155,7 @@ bind pkd_str pkd_str_chk #(
     .str_step_used    (u_loop.str_step_used),
     .str_kick         (str_kick),
     .str_restart_r    (str_restart_r),
+    .str_lock_restart (str_lock_restart),
     .str_mon_skip     (str_mon_skip),
     .str_mon_insert   (str_mon_insert),
     .str_mon_back_up  (u_loop.str_mon_back_up),
