@@ -32,10 +32,10 @@ GLB_IRQ_STATUS = 0x014
 GLB_IRQ_ENABLE = 0x018
 GLB_STATUS = 0x01C
 
-IRQ_N = 17
+IRQ_N = 18
 IRQ_CMT_ERR = 0
 IRQ_BUSY_CLEAR = 10
-CNT_N = 27
+CNT_N = 28
 CNT_MAX = 0xFFFFFFFF
 
 BLOCKS = ("global", "fe", "dec", "mf", "str", "fsc", "seq", "spad", "dmap", "cnt")
