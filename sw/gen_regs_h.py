@@ -13,38 +13,9 @@ DEFS_KEEP = ("PKD_BLK_", "PKD_GRP_", "PKD_MOD_", "PKD_RESP_", "PKD_REG_")
 UNITS = ("fe", "dec", "mf", "str", "fsc", "seq", "spad", "dmap")
 SECTION_BASE = {"CFG": 0x000, "CTL": 0x100, "STAT": 0x180}
 
-# Fields whose includes do not give a width yet, so the header has no mask for them. Remove each
-# entry once its include gains the `_W` line, because a listed field that has a width is refused.
-NO_WIDTH_ALLOWED = {
-    # Front-end control bits and load values, and the loop states and flags of its status words
-    "PKD_FE_DC_FREEZE": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_IQ_FREEZE": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_AGC_FREEZE": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_DC_LOAD": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_IQ_LOAD": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_AGC_LOAD": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_DC_I_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_DC_Q_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_IQ_GAIN_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_IQ_PHASE_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_AGC_GAIN_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_AGC_PWR_VAL": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_DC_I": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_DC_Q": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_IQ_GAIN": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_IQ_PHASE": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_AGC_GAIN": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_AGC_PWR": "pkd_fe_regs.vh gives only the shared PKD_FE_STATE_W",
-    "PKD_FE_DROP_PWR": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_DROP_ACT": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_TAG_ACT": "pkd_fe_regs.vh gives no width",
-    "PKD_FE_RELEARN_ACT": "pkd_fe_regs.vh gives no width",
-    # Unique-word pattern words
-    "PKD_FSC_UW_PAT0": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
-    "PKD_FSC_UW_PAT1": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
-    "PKD_FSC_UW_PAT2": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
-    "PKD_FSC_UW_PAT3": "pkd_fsc_regs.vh gives only the shared PKD_FSC_UW_PAT_W",
-}
+# Fields allowed to have a shift and no width, so the header has no mask for them. It is empty,
+# and a listed field that has a width is refused.
+NO_WIDTH_ALLOWED = {}
 
 LOCALPARAM = re.compile(r"^\s*localparam\s+(?:integer\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*(.*)$")
 LITERAL = re.compile(r"(\d+)?'([hdb])([0-9a-fA-F_xz]+)")

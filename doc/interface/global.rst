@@ -76,7 +76,7 @@ measures every case of the table and a read and a write meeting on a configurati
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - One enable per bit of ``IRQ_STATUS``. Bits 16 to 0 are defined.
+     - One enable per bit of ``IRQ_STATUS``. Bits 17 to 0 are defined.
    * - ``0x01C``
      - ``STATUS``
      - RO

@@ -13,6 +13,10 @@ localparam integer PKD_FSC_UW_PAT1_LSB = 32 * 1;
 localparam integer PKD_FSC_UW_PAT2_LSB = 32 * 2;
 localparam integer PKD_FSC_UW_PAT3_LSB = 32 * 3;
 localparam integer PKD_FSC_UW_PAT_W = 32;
+localparam integer PKD_FSC_UW_PAT0_W = PKD_FSC_UW_PAT_W;
+localparam integer PKD_FSC_UW_PAT1_W = PKD_FSC_UW_PAT_W;
+localparam integer PKD_FSC_UW_PAT2_W = PKD_FSC_UW_PAT_W;
+localparam integer PKD_FSC_UW_PAT3_W = PKD_FSC_UW_PAT_W;
 
 // Frame layout and lock rules
 localparam integer PKD_FSC_UW_LEN_LSB = 32 * 4 + 0;
@@ -49,6 +53,8 @@ localparam integer PKD_FSC_CORR_SHIFT_W = 4;
 // Front-end loop hold over the reference symbols
 localparam integer PKD_FSC_REF_LEAD_LSB = 32 * 7 + 20;
 localparam integer PKD_FSC_REF_LEAD_W = 12;
+localparam integer PKD_FSC_REF_SPAN_W = 12;
+localparam integer PKD_FSC_REF_CLK_W = 22;
 
 // Carrier loop
 localparam integer PKD_FSC_CAR_KP_LSB = 32 * 8 + 0;

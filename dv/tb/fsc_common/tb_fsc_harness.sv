@@ -23,6 +23,7 @@ module tb_fsc_harness #(
   logic [LANES-1:0] str_t2_mid = '0;
   logic [2*LANES-1:0] str_t2_slip = '0;
   logic str_lock = 1'b1;
+  logic fe_input_idle = 1'b0;
   logic [CNT_W-1:0] fsc_t2_cnt;
   logic [LANES*16-1:0] fsc_t2_i;
   logic [LANES*16-1:0] fsc_t2_q;
@@ -78,6 +79,7 @@ module tb_fsc_harness #(
       .str_t2_mid         (str_t2_mid),
       .str_t2_slip        (str_t2_slip),
       .str_lock           (str_lock),
+      .fe_input_idle      (fe_input_idle),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
       .fsc_t2_q           (fsc_t2_q),
@@ -128,6 +130,9 @@ module tb_fsc_harness #(
   int resets = 0;
   bit probe_rot = 1'b0;
   logic [1:0] last_state = '0;
+  logic last_idle = 1'b0;
+  logic last_lock = 1'b0;
+  logic [63:0] last_stat = '0;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (clock %0d)", reason, cycle);
@@ -193,6 +198,19 @@ module tb_fsc_harness #(
         $fwrite(ev_fd, "%0d nvar %0d %0d %0d\n", cycle, fsc_nvar,
                 fsc_stat[PKD_FSC_SIG_POW_LSB+:16], fsc_stat[PKD_FSC_NOISE_POW_LSB+:16]);
       end
+      if (fe_input_idle != last_idle) begin
+        $fwrite(ev_fd, "%0d idle %0d\n", cycle, fe_input_idle);
+        $display("clock %0d: input idle %0d", cycle, fe_input_idle);
+        last_idle = fe_input_idle;
+      end
+      if (fsc_stat[63:0] != last_stat) begin
+        $fwrite(ev_fd, "%0d stat %0d %0d\n", cycle, fsc_stat[31:0], fsc_stat[63:32]);
+        last_stat = fsc_stat[63:0];
+      end
+      if (fsc_lock != last_lock) begin
+        $fwrite(ev_fd, "%0d lock_out %0d\n", cycle, fsc_lock);
+        last_lock = fsc_lock;
+      end
       if (fsc_stat[1:0] != last_state) begin
         $fwrite(ev_fd, "%0d state %0d\n", cycle, fsc_stat[1:0]);
         $display("clock %0d: frame sync state %0d", cycle, fsc_stat[1:0]);
@@ -224,6 +242,34 @@ module tb_fsc_harness #(
           $fwrite(rot_fd, "Q %0d %0d\n", pi, pq);
         end
       end
+    end
+  end
+
+  // Stimulus bit 7 commits the words of cfg2.txt at the next safe frame start, as the register
+  // block applies a FRAME commit in lock
+  bit cfg2_req = 1'b0;
+  bit cfg2_done = 1'b0;
+  logic [CFG_W-1:0] cfg2_words;
+
+  task automatic read_cfg2();
+    logic [31:0] word;
+    int fd;
+    fd = $fopen("cfg2.txt", "r");
+    if (fd == 0) return;
+    for (int w = 0; w < PKD_FSC_CFG_WORDS; w++) begin
+      if ($fscanf(fd, "%h", word) != 1) fail("short cfg2.txt");
+      cfg2_words[32*w+:32] = word;
+    end
+    $fclose(fd);
+  endtask
+
+  always @(posedge clk) begin
+    if (cfg2_req && !cfg2_done && rst_n
+        && (fsc_stat[1:0] != PKD_FSC_STATE_LOCK || fsc_frame_safe)) begin
+      cfg2_done <= 1'b1;
+      reg_fsc_cfg <= cfg2_words;
+      $fwrite(ev_fd, "%0d commit 2\n", cycle);
+      $display("clock %0d: FRAME commit of cfg2.txt", cycle);
     end
   end
 
@@ -371,6 +417,7 @@ module tb_fsc_harness #(
     void'($value$plusargs("untaken_delay=%d", untaken_delay));
     void'($value$plusargs("uw_len_toggle=%d", uw_len_toggle));
     read_cfg();
+    read_cfg2();
     out_fd = $fopen("out.txt", "w");
     ev_fd  = $fopen("events.txt", "w");
     if (probe_rot) rot_fd = $fopen("rot.txt", "w");
@@ -407,6 +454,7 @@ module tb_fsc_harness #(
       end
       rst_n = !op[0];
       str_lock = !op[2];
+      fe_input_idle = op[6];
       if (op[0]) begin
         resets++;
         $fwrite(ev_fd, "%0d reset 0\n", cycle);
@@ -424,6 +472,7 @@ module tb_fsc_harness #(
         reg_fsc_ctl[PKD_FSC_RELOCK_LSB] = 1'b1;
         $display("clock %0d: relock", cycle);
       end
+      if (op[7]) cfg2_req = 1'b1;
       clocks++;
       if (clocks % 20000 == 0) $display("clock %0d: %0d stimulus clocks driven", cycle, clocks);
     end
