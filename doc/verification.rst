@@ -24,6 +24,8 @@ or both) limits the builds, ``-j N`` sets the number of runs at a time (one per 
      - Simulator seed, run-time plusargs and compile-time defines
    * - ``cases``
      - Names of independent parts, each run as a run of its own with ``--case NAME``
+   * - ``case_seeds``
+     - Simulator seed of each case, in the order of ``cases``, in place of ``seed``
    * - ``cxx_opt``
      - C++ optimization of the model (``-O0`` unless set)
    * - ``post``, ``script``
@@ -32,6 +34,10 @@ or both) limits the builds, ``-j N`` sets the number of runs at a time (one per 
      - Limit in seconds of each step of a run
    * - ``known_issue``
      - Reason why the test is expected to fail
+
+Every simulation starts from random initial state (Verilator's ``+verilator+rand+reset+2``) drawn
+from the run's seed, which the generator and the post step also get. ``top_e2e_seeds`` runs the
+end-to-end test on seeds 2, 3 and 11, and ``top_freq`` runs on seeds 1, 6 and 13, one case each.
 
 A run passes when its simulation prints ``TEST PASSED`` and no ``TEST FAILED``, and its post step (if
 any) prints ``TEST PASSED``. An optional ``gen.py`` writes the stimulus first. A step that runs past the

@@ -19,7 +19,7 @@ BUILD_LANES = {"small": 1, "large": 4}
 BUILD_ROOT = os.environ.get("PKD_BUILD_DIR", os.path.join(ROOT, "build"))
 KNOWN_KEYS = {"top", "builds", "rtl", "filelist", "tb", "checkers", "seed",
               "timeout", "known_issue", "post", "plusargs", "defines", "script",
-              "cases", "cxx_opt"}
+              "cases", "case_seeds", "cxx_opt"}
 
 
 def read_cfg(name):
@@ -44,6 +44,8 @@ def read_cfg(name):
     for build in cfg["builds"].split():
         if build not in BUILD_LANES:
             raise ValueError(f"{path}: unknown build '{build}'")
+    if "case_seeds" in cfg and len(cfg["case_seeds"].split()) != len(cfg.get("cases", "").split()):
+        raise ValueError(f"{path}: case_seeds needs one seed per case")
     return cfg
 
 
@@ -289,6 +291,9 @@ def compile_model(name, build, cfg, jobs, models, key, out, log, timeout, times,
 def run_test(name, build, cfg, jobs, models, key, case, times):
     lanes = BUILD_LANES[build]
     seed = cfg.get("seed", "1")
+    # A case can run on a seed of its own, which also draws the random initial state
+    if case and "case_seeds" in cfg:
+        seed = cfg["case_seeds"].split()[cfg["cases"].split().index(case)]
     timeout = int(cfg.get("timeout", "600"))
     test_dir = os.path.join(TB_DIR, name)
     out = os.path.join(BUILD_ROOT, "test", f"{run_name(name, case)}_{build}")

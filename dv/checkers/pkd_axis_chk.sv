@@ -71,10 +71,12 @@ module pkd_axis_chk #(
     end
   end
 
-  // Count clocks spent in reset
-  logic [1:0] reset_clocks;
+  // Count clock edges spent in reset, from a known start because the count itself cannot be
+  // reset. With an asynchronous reset it stepped at the fall of rst_n from a random value, which
+  // could arm the check at the first edge.
+  logic [1:0] reset_clocks = 2'd0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       if (reset_clocks != 2'd3) reset_clocks <= reset_clocks + 2'd1;
     end else begin

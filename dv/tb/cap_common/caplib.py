@@ -47,7 +47,7 @@ COUNTERS = ("FRAME_LOCK", "FRAME_LOST", "TIMING_SKIP", "TIMING_INSERT", "CYCLE_S
             "ERASED_SYM", "FB_WINDOW", "FB_ENTRY", "OVERFLOW_SEG", "CAP_DROP", "UW_UNCONFIRMED",
             "CLIP", "IMPULSE", "DROPOUT", "FRAME_OUT", "MIXED_FB", "FB_REDIRECT", "LOAD_DONE",
             "LOAD_ERR", "LOAD_REFUSED", "NO_BANK", "CAP_WRITTEN", "CAP_ERR", "SRC_ERR",
-            "SWAP_REFUSED", "FRAME_DROP", "AGC_RELEARN")
+            "SWAP_REFUSED", "FRAME_DROP", "AGC_RELEARN", "INPUT_IDLE")
 IRQ = dict(CMT_ERR=0, FALLBACK=11, CAP_DROP=9, CAP_ERR=12, SRC_DONE=13, SRC_ERR=14,
            SWAP_REFUSED=15)
 
@@ -287,6 +287,7 @@ def window_power(setup, model, skip_frames=2):
 
 def read_trace(path):
     trace = {"beats": [], "records": [], "reads": [], "read_adc": {}, "counters": {}, "bursts": [],
+             "accesses": [],
              "marks": [], "holds": [], "rings": [], "status": [], "polls": [], "play": None,
              "end": None}
     with open(path) as handle:
@@ -320,6 +321,11 @@ def read_trace(path):
                 trace["status"].append((int(parts[1]), int(parts[3], 16)))
                 trace["polls"].append((int(parts[1]), int(parts[2]))
                                       + tuple(int(v, 16) for v in parts[3:]))
+            elif kind == "X":
+                trace["accesses"].append(dict(
+                    clock=int(parts[1]), kind=parts[2], addr=int(parts[3], 16),
+                    data=int(parts[4], 16), strb=int(parts[5], 16), resp=int(parts[6]),
+                    irq=int(parts[7]), name=parts[8] if len(parts) > 8 else ""))
             elif kind == "V":
                 trace["play"] = int(parts[1])
             elif kind == "E":

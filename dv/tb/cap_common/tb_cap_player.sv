@@ -15,6 +15,8 @@ module tb_cap_player #(
   localparam int SRC_BUSY_BIT = 14;
   localparam int BEAT_BYTES = PKD_MAXI_DATA_W / 8;
   localparam int RESET_CHECKED = 8;
+  // Counter words the checks name, INPUT_IDLE included, which reads 0 where the block lacks it
+  localparam int COUNTER_WORDS = 28;
 
   int trace;
   int poll_period = 0;
@@ -220,6 +222,21 @@ module tb_cap_player #(
           void'($sscanf(line, "%s %h %h", command, a, b));
           reg_write(a[15:0], b);
         end
+        "access_write": begin
+          logic [1:0] resp;
+          name = "";
+          void'($sscanf(line, "%s %h %h %h %s", command, a, b, c, name));
+          axil_write(a[15:0], b, c[3:0], resp);
+          $fdisplay(trace, "X %0d w %h %h %h %0d %0d %s", clock, a[15:0], b, c[3:0], resp, irq,
+                    name);
+        end
+        "access_read": begin
+          logic [1:0] resp;
+          name = "";
+          void'($sscanf(line, "%s %h %s", command, a, name));
+          axil_read(a[15:0], value, resp);
+          $fdisplay(trace, "X %0d r %h %h f %0d %0d %s", clock, a[15:0], value, resp, irq, name);
+        end
         "modify": begin
           void'($sscanf(line, "%s %h %h %h", command, a, b, c));
           reg_read(a[15:0], value);
@@ -307,6 +324,11 @@ module tb_cap_player #(
           $fdisplay(trace, "V %0d", clock);
         end
         "stop": u_adc.stop();
+        "pause": begin
+          void'($sscanf(line, "%s %d", command, a));
+          $fdisplay(trace, "M %0d pause %0d %0d", clock, u_adc.clocks_sent, a);
+          u_adc.pause(int'(a));
+        end
         "at": begin
           void'($sscanf(line, "%s %d %s", command, count, name));
           phase = name;
@@ -345,7 +367,7 @@ module tb_cap_player #(
         "counters": begin
           name = "";
           void'($sscanf(line, "%s %s", command, name));
-          for (int index = 0; index < PKD_CNT_N; index++) begin
+          for (int index = 0; index < COUNTER_WORDS; index++) begin
             read_counter(index, value);
             if (name == "") $fdisplay(trace, "K %0d %0d", index, value);
             else $fdisplay(trace, "K %0d %0d %s", index, value, name);

@@ -18,6 +18,7 @@ module pkd_tb_adc #(
   string path;
   longint clocks_sent = 0;
   longint passes = 0;
+  int pause_left = 0;
 
   initial begin
     adc_valid = 1'b0;
@@ -44,6 +45,11 @@ module pkd_tb_adc #(
     running = 1'b0;
   endtask
 
+  // Hold adc_valid low for exactly this many clocks from the next edge, then go on in the file
+  task automatic pause(input int clocks);
+    pause_left = clocks;
+  endtask
+
   function automatic bit finished();
     return !running;
   endfunction
@@ -53,7 +59,9 @@ module pkd_tb_adc #(
     logic [2*ADC_W*LANES-1:0] word;
     int got;
     adc_valid <= 1'b0;
-    if (running && ($urandom_range(99) >= gap_percent)) begin
+    if (pause_left > 0) begin
+      pause_left--;
+    end else if (running && ($urandom_range(99) >= gap_percent)) begin
       got = $fscanf(file, "%h\n", word);
       if (got != 1 && loop) begin
         void'($rewind(file));

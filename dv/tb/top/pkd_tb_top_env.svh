@@ -112,6 +112,39 @@ wire [TUSER_W-1:0] m_axis_llr_tuser;
 wire m_axis_llr_tlast;
 wire irq;
 
+// Any output active that reset holds inactive
+function automatic bit outputs_active();
+  return irq !== 1'b0 || m_axis_llr_tvalid !== 1'b0 || s_axil_bvalid !== 1'b0 ||
+      s_axil_rvalid !== 1'b0 || m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 ||
+      m_axi_arvalid !== 1'b0 || m_axi_bready !== 1'b0 || m_axi_rready !== 1'b0 ||
+      s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0;
+endfunction
+
+// Check the outputs from the fall of rst_n, which asserts reset asynchronously
+initial begin
+  #101ps;
+  if ($test$plusargs("reset_async")) begin
+    if (outputs_active())
+      $display("TEST FAILED: output active after rst_n fell, before the first clock edge (irq %b ",
+               irq, "tvalid %b bvalid %b rvalid %b awvalid %b wvalid %b arvalid %b bready %b ",
+               m_axis_llr_tvalid, s_axil_bvalid, s_axil_rvalid, m_axi_awvalid, m_axi_wvalid,
+               m_axi_arvalid, m_axi_bready, "rready %b awready %b wready %b arready %b)",
+               m_axi_rready, s_axil_awready, s_axil_wready, s_axil_arready);
+    else $display("[env] every output inactive after rst_n fell, before the first clock edge");
+
+    // Report the first clock edge from which every output is inactive
+    for (int edge_count = 1; edge_count <= 4; edge_count++) begin
+      @(posedge clk);
+      #1ps;
+      if (!outputs_active()) begin
+        $display("[env] every output inactive from clock edge %0d of the power-up reset",
+                 edge_count);
+        break;
+      end
+    end
+  end
+end
+
 pkd_top #(
     .LANES(LANES),
     .ROWS (ROWS),

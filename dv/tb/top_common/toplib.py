@@ -30,6 +30,7 @@ def parse_args(description):
     parser.add_argument("--out", required=True)
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case")
     return parser.parse_args()
 
 
@@ -56,6 +57,7 @@ class Setup:
     lock_off: int = None
     fe_fields: dict = dataclasses.field(default_factory=dict)
     fsc_fields: dict = dataclasses.field(default_factory=dict)
+    seq_fields: dict = dataclasses.field(default_factory=dict)
     page: int = None
 
     def chain_config(self):
@@ -91,6 +93,8 @@ def configure(script, setup):
     # Commit quantization and load both banks
     script.say("SEQ group: quantization shift")
     script.field(BASE_SEQ + 0x000, 0, 4, setup.qshift)
+    for name, value in setup.seq_fields.items():
+        script.seq(name, value)
     script.commit(GROUP_SEQ)
     script.expect(A_CST, 0, 0x000FFF00, "no_commit_refused")
     script.say("bank loads")

@@ -20,6 +20,8 @@ BER_LIMIT = 2e-2
 FREQ_LIMIT = 1.0 / 16
 BINS = 4
 FSC_FINE = 1 << 2
+# Mode of every sent frame and the reset value of MODE
+MODE = 0
 
 
 def main():
@@ -41,9 +43,25 @@ def main():
     toplib.identify(frames, sent, setup["bits"], max_ber=0.45)
     print("%d frames received, %d LLR beats" % (len(frames), len(trace["beats"])), flush=True)
 
+    # Check the decided mode before the first lock, where no header of another mode was sent
+    print("checking MODE in the frame unit's status before the first frame lock", flush=True)
+    early = [(name, value) for _, _, value, name in trace["reads"]
+             if name in ("fsc_status_reset", "fsc_status_configured")]
+    for poll in trace["polls"]:
+        if poll[2] & toplib.STATUS_FRAME_LOCK:
+            break
+        early.append(("poll at clock %d" % poll[0], poll[4]))
+    if len(early) < 3:
+        failures.append("MODE read %d times before the first lock" % len(early))
+    wrong = [(name, (value >> 4) & 0xF) for name, value in early if (value >> 4) & 0xF != MODE]
+    print("  %d reads before the first lock, MODE other than %d in %d of them" % (
+        len(early), MODE, len(wrong)), flush=True)
+    for name, mode in wrong[:5]:
+        failures.append("MODE %d before the first lock (%s)" % (mode, name))
+
     # Read back the loop frequency of each acquisition
-    reads = [r for r in trace["reads"] if r[1] in (toplib.BASE_FSC + toplib.SEC_STAT,
-                                                 toplib.BASE_FSC + toplib.SEC_STAT + 4)]
+    reads = [r for r in trace["reads"] if not r[3] and r[1] in (
+        toplib.BASE_FSC + toplib.SEC_STAT, toplib.BASE_FSC + toplib.SEC_STAT + 4)]
     states = [r[2] for r in reads if r[1] == toplib.BASE_FSC + toplib.SEC_STAT]
     freqs = [r[2] for r in reads if r[1] == toplib.BASE_FSC + toplib.SEC_STAT + 4]
     acquisitions = setup["acquisitions"]

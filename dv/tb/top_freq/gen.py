@@ -116,7 +116,9 @@ def main():
     # Write the script with a RELOCK after each change
     script = toplib.Script()
     script.add("memory", "mem.hex")
+    script.read(toplib.BASE_FSC + toplib.SEC_STAT, "fsc_status_reset")
     toplib.configure(script, setup)
+    script.read(toplib.BASE_FSC + toplib.SEC_STAT, "fsc_status_configured")
     script.add("backpressure", 100, 512)
     script.add("watch", "%04x" % (toplib.BASE_FSC + toplib.SEC_STAT))
     script.add("poll", 512)
