@@ -10,6 +10,11 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import toplib  # noqa: E402
 
 OKAY, SLVERR, DECERR = 0, 2, 3
+A_DMAP_STATUS1 = 0x1184
+# Bits whose table reset contradicts their own definition, and the value the definition gives:
+# SEQ_IDLE and IDLE read 1 while the sequencer is idle, which it is after reset, and
+# BUILD_BUSY clears once the build of about 70 clocks that follows reset is done
+SETTLED = {0x001C: (0x4, 0x4), 0x0D80: (0x1, 0x1), 0x1184: (0x4, 0x0)}
 IRQ_CMT_ERR = 0
 IRQ_LOAD_ERR = 7
 IRQ_LOAD_REFUSED = 8
@@ -39,9 +44,15 @@ def main():
     resets = named("reset")
     if len(resets) != len(words):
         failures.append("%d reset reads for %d words" % (len(resets), len(words)))
+    busy = one("build_busy")["data"]
+    if busy != words[A_DMAP_STATUS1][0]:
+        failures.append("BUILD_BUSY word reads 0x%08x first after reset, the table gives 0x%08x" %
+                        (busy, words[A_DMAP_STATUS1][0]))
     wrong = 0
     for access in resets:
         value, mask, names = words[access["addr"]]
+        value = (value & ~SETTLED.get(access["addr"], (0, 0))[0]) | \
+            SETTLED.get(access["addr"], (0, 0))[1]
         if access["resp"] != OKAY or access["data"] != value:
             wrong += 1
             failures.append("reset of 0x%04x (%s) reads 0x%08x response %d, the tables give "
@@ -117,31 +128,44 @@ def main():
                         % (busy["resp"], after["data"]))
 
     # Frame length and step in one request
-    pair = one("pair_status")["data"]
-    back = one("pair_back_status")["data"]
-    print("frame length 2056 with step 8 in one request: COMMIT_STATUS 0x%08x, back 0x%08x" % (
-        pair, back), flush=True)
-    if pair & 0x000FFF07 or back & 0x000FFF07 or one("pair_bit")["data"] & 6:
-        failures.append("FRAME and SEQ in one request: COMMIT_STATUS 0x%08x then 0x%08x" % (
-            pair, back))
+    for label, want in (("pair_bad", 0x00005000), ("pair_good", 0)):
+        status = one(label + "_status")["data"]
+        back = one(label + "_back_status")["data"]
+        print("%s: COMMIT_STATUS 0x%08x (expected 0x%08x), after the restore 0x%08x" % (
+            label, status, want, back), flush=True)
+        if status & 0x000FFF0F != want or back & 0x000FFF0F or one(label + "_bit")["data"] & 6:
+            failures.append("%s: COMMIT_STATUS 0x%08x then 0x%08x, expected 0x%08x then 0" % (
+                label, status, back, want))
 
     # Loads, counters and interrupts
     print("loads, counters and interrupts", flush=True)
-    status = one("load_primary")["data"]
-    if (status >> 8) & 0xF != 5 or one("load_primary_count")["data"] != 1:
-        failures.append("load of the primary bank: LOAD_RESULT %d, LOAD_REFUSED %d" % (
-            (status >> 8) & 0xF, one("load_primary_count")["data"]))
-    irq = one("load_primary_irq")
+    status = one("load_again")["data"]
+    irq = one("load_again_irq")
+    print("  request while a load runs: LOAD_RESULT %d, LOAD_REFUSED %d, IRQ_STATUS 0x%08x, "
+          "irq %d" % ((status >> 8) & 0xF, one("load_again_count")["data"], irq["data"],
+                      irq["irq"]), flush=True)
+    if (status >> 8) & 0xF != 6 or one("load_again_count")["data"] != 1:
+        failures.append("request while a load runs: LOAD_RESULT %d, LOAD_REFUSED %d" % (
+            (status >> 8) & 0xF, one("load_again_count")["data"]))
     if not (irq["data"] >> IRQ_LOAD_REFUSED) & 1 or irq["irq"] != 1:
-        failures.append("load of the primary bank: IRQ_STATUS 0x%08x, irq %d" % (irq["data"],
-                                                                                irq["irq"]))
+        failures.append("request while a load runs: IRQ_STATUS 0x%08x, irq %d" % (irq["data"],
+                                                                                  irq["irq"]))
     status = one("load_empty")["data"]
-    if (status >> 8) & 0xF not in (3, 4) or status & 0x3 or one("load_empty_count")["data"] != 1:
-        failures.append("load of an empty image: LOAD_RESULT %d, BANK_VALID %d, LOAD_ERR %d" % (
-            (status >> 8) & 0xF, status & 3, one("load_empty_count")["data"]))
+    print("  empty image: spad status 0x%08x, LOAD_ERR %d" % (
+        status, one("load_empty_count")["data"]), flush=True)
+    if status & 0x3 or status & 0x10 or one("load_empty_count")["data"] != 1:
+        failures.append("load of an empty image: spad status 0x%08x, LOAD_ERR %d" % (
+            status, one("load_empty_count")["data"]))
     if not (one("load_empty_irq")["data"] >> IRQ_LOAD_ERR) & 1:
         failures.append("load of an empty image: no LOAD_ERR interrupt")
-    if one("count_no_strobe")["data"] != 1 or one("count_clear")["data"] != 0:
+    status = one("load_primary")["data"]
+    print("  load of the primary bank 0 while invalid: LOAD_RESULT %d, LOAD_REFUSED %d" % (
+        (status >> 8) & 0xF, one("load_primary_count")["data"]), flush=True)
+    if (status >> 8) & 0xF != 5 or one("load_primary_count")["data"] != 2:
+        failures.append("load of the primary bank: LOAD_RESULT %d, LOAD_REFUSED %d, the errors "
+                        "section refuses it" % ((status >> 8) & 0xF,
+                                                one("load_primary_count")["data"]))
+    if one("count_no_strobe")["data"] == 0 or one("count_clear")["data"] != 0:
         failures.append("LOAD_REFUSED reads %d after a write without strobes and %d after a clear"
                         % (one("count_no_strobe")["data"], one("count_clear")["data"]))
     cleared = one("irq_cleared")

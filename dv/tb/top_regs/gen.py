@@ -94,8 +94,9 @@ def main():
           flush=True)
     script = toplib.Script()
 
-    # Read every word right after reset
+    # Read the constellation build flag first, then every word
     script.say("reset values of %d words" % len(table))
+    script.add("access_read", "1184", "build_busy")
     for address in sorted(table):
         script.add("access_read", "%04x" % address, "reset")
 
@@ -164,38 +165,48 @@ def main():
     script.add("access_read", "0204", "busy_write")
     script.add("access_read", "%04x" % A_COMMIT, "busy_done")
 
-    # Frame length and step change together in one request of both groups
-    script.say("FRAME and SEQ in one request, frame length 2056 with step 8")
-    both = {"FRAME_LEN": 2056, "STEP": 8}
+    # Frame length and step in one request of both groups: each is checked against the other's
+    # active and shadow values, so 2056 with step 8 is refused for FRAME while 2064 is accepted
     pair = ["FRAME", "SEQ"]
-    for address in words.addresses(both, pair):
-        script.add("access_write", "%04x" % address, "%08x" % words.word(address, both, pair),
-                   "f", "pair_shadow")
-    script.add("access_write", "%04x" % A_COMMIT, "00000006", "f", "pair_commit")
-    script.add("wait", COMMIT_WAIT)
-    script.add("access_read", "%04x" % A_COMMIT, "pair_bit")
-    script.add("access_read", "%04x" % A_CST, "pair_status")
-    for address in words.addresses(both, pair):
-        script.add("access_write", "%04x" % address, "%08x" % table[address][0], "f",
-                   "pair_restore")
-    script.add("access_write", "%04x" % A_COMMIT, "00000006", "f", "pair_back")
-    script.add("wait", COMMIT_WAIT)
-    script.add("access_read", "%04x" % A_CST, "pair_back_status")
+    for label, both in (("pair_bad", {"FRAME_LEN": 2056, "STEP": 8}),
+                        ("pair_good", {"FRAME_LEN": 2064, "STEP": 8})):
+        script.say("FRAME and SEQ in one request, %s" % both)
+        for address in words.addresses(both, pair):
+            script.add("access_write", "%04x" % address,
+                       "%08x" % words.word(address, both, pair), "f", label + "_shadow")
+        script.add("access_write", "%04x" % A_COMMIT, "00000006", "f", label + "_commit")
+        script.add("wait", COMMIT_WAIT)
+        script.add("access_read", "%04x" % A_COMMIT, label + "_bit")
+        script.add("access_read", "%04x" % A_CST, label + "_status")
+        script.add("access_write", "%04x" % A_CST, "000fff00", "f", label + "_clear")
+        for address in words.addresses(both, pair):
+            script.add("access_write", "%04x" % address, "%08x" % table[address][0], "f",
+                       label + "_restore")
+        script.add("access_write", "%04x" % A_COMMIT, "00000006", "f", label + "_back")
+        script.add("wait", COMMIT_WAIT)
+        script.add("access_read", "%04x" % A_CST, label + "_back_status")
 
-    # Refused and failed loads count and interrupt, the counters clear on a write
-    script.say("load of the primary bank, load of an empty image, counters and interrupts")
+    # A load of an empty image, a request while it runs, and a load of the primary bank
+    script.say("load of an empty image, a second request while it runs, the primary bank")
     script.add("access_write", "%04x" % A_IRQ_ENABLE, "%08x" % (1 << 8), "f", "enable")
-    script.add("access_write", "%04x" % A_SPAD_LOAD, "00000100", "f", "load_primary")
-    script.add("wait", 16)
-    script.add("access_read", "%04x" % A_SPAD_STATUS, "load_primary")
-    script.add("access_read", "%04x" % A_IRQ_STATUS, "load_primary_irq")
-    script.add("access_read", "124c", "load_primary_count")
     script.add("access_write", "%04x" % A_SPAD_LOAD_ADDR, "00100000", "f", "load_addr")
     script.add("access_write", "%04x" % A_SPAD_LOAD, "00000101", "f", "load_empty")
+    script.add("access_write", "%04x" % A_SPAD_LOAD, "00000101", "f", "load_again")
+    script.add("wait", 8)
+    script.add("access_read", "%04x" % A_SPAD_STATUS, "load_again")
+    script.add("access_read", "%04x" % A_IRQ_STATUS, "load_again_irq")
+    script.add("access_read", "124c", "load_again_count")
     script.add("wait", 4000)
     script.add("access_read", "%04x" % A_SPAD_STATUS, "load_empty")
     script.add("access_read", "%04x" % A_IRQ_STATUS, "load_empty_irq")
     script.add("access_read", "1248", "load_empty_count")
+    script.add("access_write", "%04x" % A_SPAD_LOAD, "00000100", "f", "load_primary")
+    script.add("wait", 16)
+    script.add("access_read", "%04x" % A_SPAD_STATUS, "load_primary")
+    script.add("access_read", "124c", "load_primary_count")
+    script.add("wait", 4000)
+
+    # Counters clear on a write with strobes, interrupts on a write of 1
     script.add("access_write", "124c", "00000000", "0", "count_no_strobe")
     script.add("access_read", "124c", "count_no_strobe")
     script.add("access_write", "124c", "00000000", "1", "count_clear")
