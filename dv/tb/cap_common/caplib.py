@@ -287,6 +287,7 @@ def window_power(setup, model, skip_frames=2):
 
 def read_trace(path):
     trace = {"beats": [], "records": [], "reads": [], "read_adc": {}, "counters": {}, "bursts": [],
+             "accesses": [],
              "marks": [], "holds": [], "rings": [], "status": [], "polls": [], "play": None,
              "end": None}
     with open(path) as handle:
@@ -320,6 +321,11 @@ def read_trace(path):
                 trace["status"].append((int(parts[1]), int(parts[3], 16)))
                 trace["polls"].append((int(parts[1]), int(parts[2]))
                                       + tuple(int(v, 16) for v in parts[3:]))
+            elif kind == "X":
+                trace["accesses"].append(dict(
+                    clock=int(parts[1]), kind=parts[2], addr=int(parts[3], 16),
+                    data=int(parts[4], 16), strb=int(parts[5], 16), resp=int(parts[6]),
+                    irq=int(parts[7]), name=parts[8] if len(parts) > 8 else ""))
             elif kind == "V":
                 trace["play"] = int(parts[1])
             elif kind == "E":
