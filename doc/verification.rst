@@ -148,11 +148,11 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
        bank in use, a last-layer job writes only windows of its bank, and a batch without a bank closes
        only by a bypass that writes nothing, and a window is offered for assignment exactly when its
        segments were complete in the clock before, across the wrap of the window numbers
-     - ``pkd_seq_bat``
+     - ``pkd_seq_batq``, ``pkd_seq_issue``
      - ``COLS`` 2, 16 segments, ``IDX_W`` 8, networks of 1 or 2 layers
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - full (induction depth 6)
-     - pass, 2 s
+     - pass, 68 s
      - ``make formal-seq_bank``
    * - A window is assigned only a bank that is valid and not under load request in its assignment
        clock, a window waiting at the head holds only such banks, and the primary bank changes only to
@@ -166,11 +166,11 @@ undecided or runs past its time-out of 5 minutes fails the target. The run times
    * - From the first clock of a load request, a bank that no window uses stays unused and a bank seen
        free stays free until the load ends, and the bank is free (``seq_bank_free`` high) once each batch
        slot has closed four batches since the request
-     - ``pkd_seq_bat``
+     - ``pkd_seq_batq``, ``pkd_seq_issue``
      - ``COLS`` 2, 16 segments, networks of 1 or 2 layers
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 3 s
+     - pass, 6 s
      - ``make formal-seq_load``
 
 Assumptions and scope
@@ -227,14 +227,17 @@ it. Segments complete one at a time and each is real until the writer reports th
 after which no segment completes. The tile fetch takes any offered pass and reports it done in the next
 clock, the engine takes jobs at any time, and a slot closes only after its last job was taken or its
 bypass was accepted. The fill-mark input and the output-buffer busy flags are free. Reset is applied only
-at the start. The harness asserts, beside the properties, that the held job and the bypass close belong
-to an active slot and that every slot and queued batch record matches the banks of its windows, which
-makes the proof inductive. A cover run of the same harness (``mode cover``, depth 16, not part of
+at the start. The harness drives the batch former (``pkd_seq_batq``) and the job issue (``pkd_seq_issue``) through
+their ports. Two checkers of the harness, bound to these modules, assert on their own state that the held
+job and the bypass close belong to an active slot, that every slot and queued batch record matches the
+banks of its windows, and that the assignment stays behind the writer and as far ahead of the released
+windows as the open and queued batches hold, which makes the proof inductive. A cover run of the same harness (``mode cover``, depth 16, not part of
 ``make formal``) reaches a bypass close at clock 10 and the second network's last layer of a mixed batch
 at clock 12. Window numbers are 8 bits wide in this harness, so they wrap every 256 windows. The
-segment count wraps with them and stays less than 32 segments ahead of the next window to assign, as the
-window records bound it in the sequencer. The window-to-exit bank rule is also asserted in
-simulation by ``a_win_bank``, ``a_win_nobank``, ``a_job_bank`` and ``a_job_owned`` of ``pkd_seq_chk``.
+segment count wraps with them and stays less than 32 segments ahead of the windows released to the
+writer, as the ring bounds it in the sequencer. The window-to-exit bank rule is also asserted in
+simulation by ``a_batch_banks`` of ``pkd_seq_batq_chk``, ``a_win_bank`` and ``a_win_nobank`` of
+``pkd_seq_tag_chk``, and ``a_job_bank`` and ``a_job_owned`` of ``pkd_seq_chk``.
 
 Bank load wait
 ~~~~~~~~~~~~~~
@@ -251,7 +254,7 @@ as the scratchpad design states, are not enough when the batch queue is full.
 
 The proof is in two parts. The bank choice proof drives ``pkd_seq_fb`` with free inputs and shows that no
 window takes a bank that is invalid or under load request in its assignment clock, and that the primary
-bank changes only to such a bank. The load wait proof drives the batch former with an assignment model
+bank changes only to such a bank. The load wait proof drives the batch former and the job issue through their ports with an assignment model
 that follows that rule, a loader model with the states ``IDLE``, ``WAIT`` and ``RUN`` of the scratchpad
 design (a request of any bank in any clock while idle, ``RUN`` in the clock after the bank is seen free
 from the second clock of ``WAIT``, and a free load length and outcome), and ``seq_bank_free`` registered
@@ -259,7 +262,9 @@ from ``seq_bank_used`` as the sequencer does. Every segment of an episode of 32,
 from reset, so a window waits only for the assignment and the batch former. The tile fetch, the engine and
 post-processing are free as in the bank proof, so the bound holds for every job and close timing. The
 harness states the position of the last batch that uses the bank in each slot's order and asserts that it
-plus the closes counted since the request never exceed four, which makes the proof inductive. A
+plus the closes counted since the request never exceed four, which makes the proof inductive. That lemma
+ties the harness's load target and close counts to the queue and slot state of both modules, so it reads
+that state by hierarchical path. The properties themselves use ports only. A
 reachability run of the same harness (abc bmc3, not part of ``make formal``) reaches a wait with four
 closes in each slot at clock 32.
 

@@ -56,7 +56,10 @@ rtl/fsc/pkd_fsc_tree.v
 rtl/fsc/pkd_fsc_vec.v
 rtl/seq/pkd_seq.v
 rtl/seq/pkd_seq_geo.v
-rtl/seq/pkd_seq_bat.v
+rtl/seq/pkd_seq_front.v
+rtl/seq/pkd_seq_sched.v
+rtl/seq/pkd_seq_batq.v
+rtl/seq/pkd_seq_issue.v
 rtl/seq/pkd_seq_cap.v
 rtl/seq/pkd_seq_era.v
 rtl/seq/pkd_seq_fb.v

@@ -18,11 +18,15 @@ of every equalized symbol come from the sequencer.
                                                      |
                            dmap_dist_* -> pkd_seq_fb (bank choice, hysteresis, swaps)
                                                      |  one window at a time
-                                            pkd_seq_bat (batches, passes, slots, jobs) -> seq_job -> mxe
+                                            pkd_seq_batq (open batch, batch queue, passes)
+                                                     |  queue head, pass order
+                                            pkd_seq_issue (batch slots, jobs) -> seq_job -> mxe
 
-The window store banks, the tile fetch and the capture reader (``pkd_seq_cap``) sit together in
-``pkd_seq_store``. ``pkd_seq_geo`` derives the window geometry from the active configuration in two
-register stages, and ``pkd_seq_src`` places memory-sourced words in front of the writer.
+The input path (``pkd_seq_in``, ``pkd_seq_src``, ``pkd_seq_wr`` and ``pkd_seq_era``) sits in
+``pkd_seq_front``, and the bank choice, the batch former, the job issue and the tag queue sit in
+``pkd_seq_sched``. The window store banks, the tile fetch and the capture reader (``pkd_seq_cap``) sit
+together in ``pkd_seq_store``. ``pkd_seq_geo`` derives the window geometry from the active configuration in
+two register stages, and ``pkd_seq_src`` places memory-sourced words in front of the writer.
 
 .. list-table::
    :header-rows: 1
@@ -438,7 +442,10 @@ The ``spad_net_*`` inputs must hold while the bank is valid and not under load.
 Verification
 ------------
 
-The bound checker ``pkd_seq_chk`` asserts that the symbol and record queues never overflow, the job
+The bound checkers of ``pkd_seq_chk.sv`` each read the signals of the module they are bound to
+(``pkd_seq_chk`` the sequencer ports, ``pkd_seq_in_chk``, ``pkd_seq_wr_chk``, ``pkd_seq_fb_chk``,
+``pkd_seq_batq_chk``, ``pkd_seq_issue_chk``, ``pkd_seq_tag_chk`` and ``pkd_seq_store_chk`` their modules).
+Together they assert that the symbol and record queues never overflow, the job
 handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
 keeps the turn-around, tile arming stays in step with first-layer jobs, a segment is written only into a
 free slot, batches continue the window sequence, the tag queue is never popped beyond its count, and

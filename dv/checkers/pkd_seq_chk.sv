@@ -1,72 +1,26 @@
-// Sequencer checker
+// Sequencer checkers
 
+// Sequencer ports
 module pkd_seq_chk #(
     parameter integer LANES = 4,
-    parameter integer JOB_W = 51,
-    parameter integer IDX_W = 16
+    parameter integer JOB_W = 51
 ) (
     input logic clk,
     input logic rst_n,
-    input logic in_ovf,
-    input logic rec_ovf,
     input logic [15:0] frame_len,
     input logic seq_job_valid,
     input logic [JOB_W-1:0] seq_job,
     input logic mxe_job_ready,
     input logic [1:0] pp_obuf_busy,
-    input logic step_last,
-    input logic step_slot,
-    input logic step_job_last,
-    input logic [2:0] armed_cnt,
-    input logic [2:0] l0_cnt,
-    input logic wr_word,
-    input logic wr_first,
-    input logic wr_full,
-    input logic [IDX_W-1:0] wr_occ,
-    input logic [10:0] nseg,
-    input logic [IDX_W-1:0] fetched,
-    input logic [IDX_W-1:0] seg_done,
-    input logic form,
-    input logic [IDX_W-1:0] form_w0,
-    input logic [4:0] form_wcnt,
-    input logic clr,
     input logic [$clog2(LANES+1)-1:0] tag_cnt,
     input logic [$clog2(LANES+1)-1:0] tag_pop,
     input logic [LANES-1:0] tag_fstart,
     input logic [LANES-1:0] tag_flast,
-    input logic [4:0] oq_cnt,
     input logic [1:0] bank_valid,
-    input logic [1:0] load_req,
-    input logic take_now,
-    input logic take_bank,
-    input logic as_valid,
-    input logic as_bank,
-    input logic as_ok,
-    input logic [IDX_W-1:0] as_win,
-    input logic form_force,
-    input logic form_fb_bank,
-    input logic [15:0] form_ok,
-    input logic win_end,
-    input logic [IDX_W-1:0] win_idx,
-    input logic win_bank,
-    input logic win_ok,
-    input logic win_killed,
-    input logic fb_ovf,
-    input logic [2:0] pq_wr,
-    input logic [2:0] pq_rd,
     input logic [1:0] bank_free
 );
 
   `include "pkd_job.vh"
-
-  // Nothing is lost in the input and record queues
-  a_in_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_ovf)
-  else $error("pkd_seq_chk: symbol queue overflow");
-
-  a_rec_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) !rec_ovf)
-  else $error("pkd_seq_chk: window record queue overflow");
 
   // Job handshake holds its descriptor
   a_job_hold :
@@ -84,69 +38,6 @@ module pkd_seq_chk #(
                    job_take && seq_job[PKD_JOB_LAST_LSB] |-> !pp_obuf_busy[job_slot])
   else $error("pkd_seq_chk: last-layer job into a busy output slot");
 
-  // A hidden-reading job is taken at least 12 clocks after the last step that fills it
-  int cyc;
-  int hid_last[2];
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cyc <= 0;
-      hid_last[0] <= -100;
-      hid_last[1] <= -100;
-    end else begin
-      cyc <= cyc + 1;
-      if (step_last && !step_job_last) begin
-        hid_last[step_slot] <= cyc;
-      end
-    end
-  end
-
-  a_hid_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   job_take && seq_job[PKD_JOB_SRC_HID_LSB] |->
-                   (cyc - hid_last[job_slot] >= PKD_MXE_HID_TURN - 2))
-  else $error("pkd_seq_chk: hidden job taken before its input rows are written");
-
-  // First-layer jobs only behind an armed tile
-  a_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) (armed_cnt - l0_cnt) <= 3'd1)
-  else $error("pkd_seq_chk: tile arming out of step with first-layer jobs");
-
-  // Ring occupancy stays inside the ring
-  a_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_word && wr_first && !wr_full |-> (wr_occ < {5'd0, nseg}))
-  else $error("pkd_seq_chk: segment written into a slot still in use");
-
-  // Window and segment numbers wrap, so only the sign of their difference counts
-  logic [IDX_W-1:0] fetch_lead;
-  assign fetch_lead = seg_done - fetched;
-
-  a_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n || clr) !fetch_lead[IDX_W-1])
-  else $error("pkd_seq_chk: a window was fetched before its segments were written");
-
-  // Batches are consecutive windows
-  logic [IDX_W-1:0] next_w0;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_w0 <= '0;
-    end else if (clr) begin
-      next_w0 <= '0;
-    end else if (form) begin
-      next_w0 <= form_w0 + form_wcnt;
-    end
-  end
-
-  a_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n || clr) form |-> (form_w0 == next_w0))
-  else $error("pkd_seq_chk: batch does not continue the window sequence");
-
-  // A window is assigned only a usable bank
-  a_bank_usable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   take_now |-> bank_valid[take_bank] && !load_req[take_bank])
-  else $error("pkd_seq_chk: window assigned to an invalid bank or one under load");
-
   // A job reads only a valid bank
   a_job_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,50 +50,10 @@ module pkd_seq_chk #(
                    job_take |-> !bank_free[seq_job[PKD_JOB_BANK_LSB]])
   else $error("pkd_seq_chk: job issued on a bank that is marked free for a load");
 
-  // A window keeps the bank of its assignment, or the fill-mark bank of its batch
-  localparam int WIN_N = (IDX_W < 12) ? (1 << IDX_W) : 4096;
-  logic win_bank_mem[WIN_N];
-  logic win_ok_mem  [WIN_N];
-  always_ff @(posedge clk) begin
-    if (as_valid) begin
-      win_bank_mem[as_win%WIN_N] <= as_bank;
-      win_ok_mem[as_win%WIN_N]   <= as_ok;
-    end
-    if (form && form_force) begin
-      for (int k = 0; k < 16; k++) begin
-        if (k < form_wcnt && form_ok[k]) win_bank_mem[IDX_W'(form_w0+k)%WIN_N] <= form_fb_bank;
-      end
-    end
-  end
-
-  a_win_bank :
-  assert property (@(posedge clk) disable iff (!rst_n || clr)
-                   win_end && !win_killed && win_ok_mem[win_idx%WIN_N] |->
-                   win_ok && (win_bank == win_bank_mem[win_idx%WIN_N]))
-  else $error("pkd_seq_chk: window left with another bank than it was assigned");
-
-  a_win_nobank :
-  assert property (@(posedge clk) disable iff (!rst_n || clr)
-                   win_end && !win_ok_mem[win_idx%WIN_N] |-> !win_ok)
-  else $error("pkd_seq_chk: window without a bank left with one");
-
-  // The window metric queue and the pass order queue never overflow
-  a_metric_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) !fb_ovf)
-  else $error("pkd_seq_chk: window metric queue overflow");
-
-  a_pass_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) (pq_wr - pq_rd) <= 3'd4)
-  else $error("pkd_seq_chk: pass order queue overflow");
-
-  // Tag queue handshake and capacity
+  // Tag queue handshake
   a_tag_pop :
   assert property (@(posedge clk) disable iff (!rst_n) tag_pop <= tag_cnt)
   else $error("pkd_seq_chk: more tags popped than offered");
-
-  a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_cnt <= 5'd16)
-  else $error("pkd_seq_chk: tag queue overflow");
 
   // Every frame leaves with exactly its length in symbols
   int frame_count;
@@ -248,59 +99,369 @@ module pkd_seq_chk #(
 endmodule
 
 bind pkd_seq pkd_seq_chk #(
-    .LANES(LANES),
-    .IDX_W(IDX_W)
+    .LANES(LANES)
 ) u_pkd_seq_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .in_ovf       (seq_in_ovf),
-    .rec_ovf      (seq_rec_ovf),
-    .frame_len    (cfg_frame_len),
+    .frame_len    (reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W]),
     .seq_job_valid(seq_job_valid),
     .seq_job      (seq_job),
     .mxe_job_ready(mxe_job_ready),
     .pp_obuf_busy (pp_obuf_busy),
-    .step_last    (u_bat.seq_step_last),
-    .step_slot    (u_bat.seq_tq_slot[u_bat.seq_tq_head]),
-    .step_job_last(u_bat.seq_tq_last[u_bat.seq_tq_head]),
-    .armed_cnt    (u_bat.seq_armed_cnt),
-    .l0_cnt       (u_bat.seq_l0_cnt),
-    .wr_word      (u_wr.seq_word),
-    .wr_first     (u_wr.seq_seg_first),
-    .wr_full      (u_wr.seq_full),
-    .wr_occ       (u_wr.seq_occ),
-    .nseg         ({{(11 - $bits(geo_nseg)) {1'b0}}, geo_nseg}),
-    .fetched      (seq_fetched),
-    .seg_done     (seq_seg_done),
-    .form         (u_bat.seq_form),
-    .form_w0      (u_bat.seq_ob_w0),
-    .form_wcnt    (u_bat.seq_ob_cnt),
-    .clr          (seq_clr),
     .tag_cnt      (seq_tag_cnt),
     .tag_pop      (pp_tag_pop),
     .tag_fstart   (seq_tag_fstart),
     .tag_flast    (seq_tag_flast),
-    .oq_cnt       (u_tag.seq_oq_cnt),
     .bank_valid   (spad_bank_valid),
-    .load_req     (spad_load_req_bank),
-    .take_now     (u_fb.seq_take_now),
-    .take_bank    (u_fb.seq_take_bank),
-    .as_valid     (u_fb.seq_as_valid),
-    .as_bank      (u_fb.seq_as_bank),
-    .as_ok        (u_fb.seq_as_ok),
-    .as_win       (u_bat.seq_next_win),
-    .form_force   (u_bat.ob_force),
-    .form_fb_bank (u_bat.ob_fb_bank),
-    .form_ok      (u_bat.seq_ob_ok),
-    .win_end      (u_tag.seq_win_end),
-    .win_idx      (u_tag.seq_win),
-    .win_bank     (u_tag.win_bank),
-    .win_ok       (u_tag.win_ok),
-    .win_killed   (u_tag.seq_killed),
-    .fb_ovf       (u_fb.seq_fb_ovf),
-    .pq_wr        (u_bat.seq_pq_wr),
-    .pq_rd        (u_bat.seq_pq_rd),
     .bank_free    (seq_bank_free)
+);
+
+// Symbol queue of the input stage
+module pkd_seq_in_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic in_ovf
+);
+
+  a_in_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_ovf)
+  else $error("pkd_seq_in_chk: symbol queue overflow");
+
+endmodule
+
+bind pkd_seq_in pkd_seq_in_chk u_pkd_seq_in_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .in_ovf(seq_in_ovf)
+);
+
+// Store writer, ring occupancy stays inside the ring
+module pkd_seq_wr_chk #(
+    parameter integer IDX_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic wr_word,
+    input logic wr_first,
+    input logic wr_full,
+    input logic [IDX_W-1:0] wr_occ,
+    input logic [10:0] nseg
+);
+
+  a_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_word && wr_first && !wr_full |-> (wr_occ < {5'd0, nseg}))
+  else $error("pkd_seq_wr_chk: segment written into a slot still in use");
+
+endmodule
+
+bind pkd_seq_wr pkd_seq_wr_chk #(
+    .IDX_W(IDX_W)
+) u_pkd_seq_wr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_word (seq_word),
+    .wr_first(seq_seg_first),
+    .wr_full (seq_full),
+    .wr_occ  (seq_occ),
+    .nseg    ({{(11 - $bits(geo_nseg)) {1'b0}}, geo_nseg})
+);
+
+// Bank choice, window banks and the metric queue
+module pkd_seq_fb_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] bank_valid,
+    input logic [1:0] load_req,
+    input logic take_now,
+    input logic take_bank,
+    input logic fb_ovf
+);
+
+  a_bank_usable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_now |-> bank_valid[take_bank] && !load_req[take_bank])
+  else $error("pkd_seq_fb_chk: window assigned to an invalid bank or one under load");
+
+  a_metric_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) !fb_ovf)
+  else $error("pkd_seq_fb_chk: window metric queue overflow");
+
+endmodule
+
+bind pkd_seq_fb pkd_seq_fb_chk u_pkd_seq_fb_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .bank_valid(spad_bank_valid),
+    .load_req  (spad_load_req_bank),
+    .take_now  (seq_take_now),
+    .take_bank (seq_take_bank),
+    .fb_ovf    (seq_fb_ovf)
+);
+
+// Batch former, batch queue and pass order
+module pkd_seq_batq_chk #(
+    parameter integer IDX_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clr,
+    input logic [IDX_W-1:0] fetched,
+    input logic [IDX_W-1:0] seg_done,
+    input logic form,
+    input logic [IDX_W-1:0] form_w0,
+    input logic [4:0] form_wcnt,
+    input logic form_force,
+    input logic form_fb_bank,
+    input logic [15:0] form_ok,
+    input logic as_valid,
+    input logic as_bank,
+    input logic as_ok,
+    input logic [IDX_W-1:0] as_win,
+    input logic tb_push,
+    input logic [4:0] tb_wcnt,
+    input logic [15:0] tb_bank,
+    input logic [15:0] tb_ok,
+    input logic [2:0] order_wr,
+    input logic [2:0] order_rd
+);
+
+  // Window and segment numbers wrap, so only the sign of their difference counts
+  logic [IDX_W-1:0] fetch_lead;
+  assign fetch_lead = seg_done - fetched;
+
+  a_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n || clr) !fetch_lead[IDX_W-1])
+  else $error("pkd_seq_batq_chk: a window was fetched before its segments were written");
+
+  // Batches are consecutive windows
+  logic [IDX_W-1:0] next_w0;
+  logic [IDX_W-1:0] push_w0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_w0 <= '0;
+      push_w0 <= '0;
+    end else if (clr) begin
+      next_w0 <= '0;
+    end else if (form) begin
+      next_w0 <= form_w0 + form_wcnt;
+      push_w0 <= form_w0;
+    end
+  end
+
+  a_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n || clr) form |-> (form_w0 == next_w0))
+  else $error("pkd_seq_batq_chk: batch does not continue the window sequence");
+
+  // A batch leaves with the banks of its windows' assignment, or the fill-mark bank
+  localparam int WIN_N = (IDX_W < 12) ? (1 << IDX_W) : 4096;
+  logic win_bank_mem[WIN_N];
+  logic win_ok_mem  [WIN_N];
+  logic push_ok;
+  always_ff @(posedge clk) begin
+    if (as_valid) begin
+      win_bank_mem[as_win%WIN_N] <= as_bank;
+      win_ok_mem[as_win%WIN_N]   <= as_ok;
+    end
+    if (form && form_force) begin
+      for (int k = 0; k < 16; k++) begin
+        if (k < form_wcnt && form_ok[k]) win_bank_mem[IDX_W'(form_w0+k)%WIN_N] <= form_fb_bank;
+      end
+    end
+  end
+
+  always_comb begin
+    push_ok = 1'b1;
+    for (int k = 0; k < 16; k++) begin
+      if (k < tb_wcnt) begin
+        if (tb_ok[k] != win_ok_mem[IDX_W'(push_w0+k)%WIN_N]) push_ok = 1'b0;
+        if (tb_ok[k] && (tb_bank[k] != win_bank_mem[IDX_W'(push_w0+k)%WIN_N])) push_ok = 1'b0;
+      end
+    end
+  end
+
+  a_batch_banks :
+  assert property (@(posedge clk) disable iff (!rst_n || clr) tb_push |-> push_ok)
+  else $error("pkd_seq_batq_chk: batch left with other banks than its windows were assigned");
+
+  a_pass_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) (order_wr - order_rd) <= 3'd4)
+  else $error("pkd_seq_batq_chk: pass order queue overflow");
+
+endmodule
+
+bind pkd_seq_batq pkd_seq_batq_chk #(
+    .IDX_W(IDX_W)
+) u_pkd_seq_batq_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clr         (seq_clr),
+    .fetched     (seq_fetched),
+    .seg_done    (seq_seg_done),
+    .form        (seq_form),
+    .form_w0     (seq_open_first_win),
+    .form_wcnt   (seq_open_count),
+    .form_force  (form_force),
+    .form_fb_bank(form_fb_bank),
+    .form_ok     (seq_open_ok),
+    .as_valid    (seq_as_valid),
+    .as_bank     (seq_as_bank),
+    .as_ok       (seq_as_ok),
+    .as_win      (seq_next_win),
+    .tb_push     (seq_tb_push),
+    .tb_wcnt     (seq_tb_wcnt),
+    .tb_bank     (seq_tb_bank),
+    .tb_ok       (seq_tb_ok),
+    .order_wr    (seq_order_wr_ptr),
+    .order_rd    (seq_order_rd_ptr)
+);
+
+// Job issue, hidden turn-around and tile arming
+module pkd_seq_issue_chk #(
+    parameter integer JOB_W = 51
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic seq_job_valid,
+    input logic [JOB_W-1:0] seq_job,
+    input logic mxe_job_ready,
+    input logic step_last,
+    input logic step_slot,
+    input logic step_job_last,
+    input logic [2:0] armed_cnt,
+    input logic [2:0] first_cnt
+);
+
+  `include "pkd_job.vh"
+
+  // A hidden-reading job is taken at least 12 clocks after the last step that fills it
+  wire job_take = seq_job_valid && mxe_job_ready;
+  wire job_slot = seq_job[PKD_JOB_SLOT_LSB];
+  int  cyc;
+  int  hid_last[2];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc <= 0;
+      hid_last[0] <= -100;
+      hid_last[1] <= -100;
+    end else begin
+      cyc <= cyc + 1;
+      if (step_last && !step_job_last) begin
+        hid_last[step_slot] <= cyc;
+      end
+    end
+  end
+
+  a_hid_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_take && seq_job[PKD_JOB_SRC_HID_LSB] |->
+                   (cyc - hid_last[job_slot] >= PKD_MXE_HID_TURN - 2))
+  else $error("pkd_seq_issue_chk: hidden job taken before its input rows are written");
+
+  // First-layer jobs only behind an armed tile
+  a_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) (armed_cnt - first_cnt) <= 3'd1)
+  else $error("pkd_seq_issue_chk: tile arming out of step with first-layer jobs");
+
+endmodule
+
+bind pkd_seq_issue pkd_seq_issue_chk u_pkd_seq_issue_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .seq_job_valid(seq_job_valid),
+    .seq_job      (seq_job),
+    .mxe_job_ready(mxe_job_ready),
+    .step_last    (seq_step_last),
+    .step_slot    (seq_taken_slot[seq_taken_head]),
+    .step_job_last(seq_taken_last[seq_taken_head]),
+    .armed_cnt    (seq_armed_count),
+    .first_cnt    (seq_first_job_count)
+);
+
+// Tag queue, record queue and the bank each window leaves with
+module pkd_seq_tag_chk #(
+    parameter integer IDX_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clr,
+    input logic rec_ovf,
+    input logic [4:0] oq_cnt,
+    input logic tb_push,
+    input logic [4:0] tb_wcnt,
+    input logic [15:0] tb_bank,
+    input logic [15:0] tb_ok,
+    input logic win_end,
+    input logic [IDX_W-1:0] win_idx,
+    input logic win_bank,
+    input logic win_ok,
+    input logic win_killed
+);
+
+  a_rec_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_ovf)
+  else $error("pkd_seq_tag_chk: window record queue overflow");
+
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_cnt <= 5'd16)
+  else $error("pkd_seq_tag_chk: tag queue overflow");
+
+  // Batches arrive in window order from window 0 after every restart
+  localparam int WIN_N = (IDX_W < 12) ? (1 << IDX_W) : 4096;
+  logic win_bank_mem[WIN_N];
+  logic win_ok_mem  [WIN_N];
+  logic [IDX_W-1:0] batch_w0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_w0 <= '0;
+    end else if (clr) begin
+      batch_w0 <= '0;
+    end else if (tb_push) begin
+      batch_w0 <= batch_w0 + IDX_W'(tb_wcnt);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tb_push && !clr) begin
+      for (int k = 0; k < 16; k++) begin
+        if (k < tb_wcnt) begin
+          win_bank_mem[IDX_W'(batch_w0+k)%WIN_N] <= tb_bank[k];
+          win_ok_mem[IDX_W'(batch_w0+k)%WIN_N]   <= tb_ok[k];
+        end
+      end
+    end
+  end
+
+  a_win_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+                   win_end && !win_killed && win_ok_mem[win_idx%WIN_N] |->
+                   win_ok && (win_bank == win_bank_mem[win_idx%WIN_N]))
+  else $error("pkd_seq_tag_chk: window left with another bank than its batch gave it");
+
+  a_win_nobank :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+                   win_end && !win_ok_mem[win_idx%WIN_N] |-> !win_ok)
+  else $error("pkd_seq_tag_chk: window without a bank left with one");
+
+endmodule
+
+bind pkd_seq_tag pkd_seq_tag_chk #(
+    .IDX_W(IDX_W)
+) u_pkd_seq_tag_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clr       (seq_clr),
+    .rec_ovf   (seq_rec_ovf),
+    .oq_cnt    (seq_oq_cnt),
+    .tb_push   (seq_tb_push),
+    .tb_wcnt   (seq_tb_wcnt),
+    .tb_bank   (seq_tb_bank),
+    .tb_ok     (seq_tb_ok),
+    .win_end   (seq_win_end),
+    .win_idx   (seq_win),
+    .win_bank  (win_bank),
+    .win_ok    (win_ok),
+    .win_killed(seq_killed)
 );
 
 // Formal proof properties, slip repair stage

@@ -291,22 +291,18 @@ module pkd_seq (
 
 
   // Sequencer restart and clear
-  wire seq_in_end;
-  wire seq_in_busy;
   wire seq_in_lost;
-  wire seq_in_ovf;
   wire seq_wr_busy;
   wire seq_era_busy;
-  wire seq_bat_busy;
+  wire seq_sched_busy;
   wire seq_tile_busy;
-  wire seq_tag_busy;
   wire seq_wr_done;
+  wire seq_mx_end;
+  wire seq_mx_busy;
+  wire seq_src_clr;
   reg [1:0] seq_settle;
   reg seq_clr;
-  wire seq_core_busy = seq_wr_busy || seq_era_busy || seq_bat_busy || seq_tile_busy || seq_tag_busy;
-  wire seq_mx_end;
-  wire seq_src_clr;
-  wire seq_src_hold;
+  wire seq_core_busy = seq_wr_busy || seq_era_busy || seq_sched_busy || seq_tile_busy;
   wire seq_restart = seq_mx_end && seq_wr_done && !seq_core_busy && !seq_clr;
   wire seq_start_ok = !seq_core_busy && (seq_settle == 2'd0) && !seq_clr;
 
@@ -324,278 +320,98 @@ module pkd_seq (
     end
   end
 
-  // Input, repair and quantization
-  wire seq_in_wd_valid;
-  wire [63:0] seq_in_wd_data;
-  wire [3:0] seq_in_wd_tag;
-  wire [3:0] seq_in_wd_type;
-  wire [3:0] seq_in_wd_desc;
-  wire seq_in_wd_fs;
-  wire seq_in_wd_fl;
-  wire [3:0] seq_in_wd_mark;
-
-  pkd_seq_in #(
-      .LANES(LANES)
-  ) u_in (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .fsc_t2_cnt         (fsc_t2_cnt),
-      .fsc_t2_i           (fsc_t2_i),
-      .fsc_t2_q           (fsc_t2_q),
-      .fsc_t2_tag         (fsc_t2_tag),
-      .fsc_t2_mid         (fsc_t2_mid),
-      .fsc_t2_slip        (fsc_t2_slip),
-      .fsc_t2_type        (fsc_t2_type),
-      .fsc_t2_pos         (fsc_t2_pos),
-      .fsc_t2_desc        (fsc_t2_desc),
-      .fsc_lock           (fsc_lock),
-      .cfg_qshift         (cfg_qshift),
-      .cfg_frame_len      (cfg_frame_len),
-      .cfg_uw_len         (cfg_uw_len),
-      .cfg_hdr_len        (geo_hdr_g1),
-      .cfg_pilot_len      (cfg_pilot_len),
-      .cfg_pilot_spacing  (cfg_pilot_spacing),
-      .seq_start_ok       (seq_start_ok && !seq_src_hold),
-      .seq_restart        (seq_restart),
-      .seq_in_wd_valid    (seq_in_wd_valid),
-      .seq_in_wd_data     (seq_in_wd_data),
-      .seq_in_wd_tag      (seq_in_wd_tag),
-      .seq_in_wd_type     (seq_in_wd_type),
-      .seq_in_wd_desc     (seq_in_wd_desc),
-      .seq_in_wd_fs       (seq_in_wd_fs),
-      .seq_in_wd_fl       (seq_in_wd_fl),
-      .seq_in_wd_mark     (seq_in_wd_mark),
-      .seq_in_end         (seq_in_end),
-      .seq_in_busy        (seq_in_busy),
-      .seq_in_lost        (seq_in_lost),
-      .seq_in_ovf         (seq_in_ovf),
-      .seq_in_untaken     (seq_frame_untaken),
-      .seq_in_untaken_desc(seq_untaken_desc)
-  );
-
-  // Memory-sourced words in place of the live input
-  wire seq_mx_wd_valid;
-  wire [63:0] seq_mx_wd_data;
-  wire [3:0] seq_mx_wd_tag;
-  wire [3:0] seq_mx_wd_type;
-  wire [3:0] seq_mx_wd_desc;
-  wire seq_mx_wd_fs;
-  wire seq_mx_wd_fl;
-  wire [3:0] seq_mx_wd_mark;
-  wire seq_mx_wd_tail;
-  wire seq_mx_busy;
+  // Input path, from the T/2 stream to the store and the window records
   wire [IDX_W-1:0] seq_fetched;
-
-  // Store writer
   wire seq_wr_en;
   wire [1:0] seq_wr_bank;
   wire [BANK_AW-1:0] seq_wr_addr;
   wire [63:0] seq_wr_data;
-  wire seq_wm_valid;
-  wire [3:0] seq_wm_tag;
-  wire [3:0] seq_wm_type;
-  wire [3:0] seq_wm_desc;
-  wire seq_wm_fs;
-  wire seq_wm_fl;
-  wire [3:0] seq_wm_mark;
-  wire seq_wm_drop;
-  wire seq_wm_pad;
-  wire seq_wm_pwr;
   wire [IDX_W-1:0] seq_seg_done;
   wire [IDX_W-1:0] seq_seg_real;
   wire [IDX_W-1:0] seq_ring_fill;
   wire seq_evt_drop;
-
-  pkd_seq_wr #(
-      .BANK_WORDS(BANK_WORDS),
-      .IDX_W     (IDX_W)
-  ) u_wr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_clr        (seq_clr),
-      .geo_segw       (geo_segw_g1),
-      .geo_nseg       (geo_nseg),
-      .geo_lead_seg   (geo_lead_seg),
-      .geo_k4         (geo_k4_g1),
-      .geo_pwr_lo     (geo_pwr_lo),
-      .geo_pwr_hi     (geo_pwr_hi),
-      .seq_in_wd_valid(seq_mx_wd_valid),
-      .seq_in_wd_data (seq_mx_wd_data),
-      .seq_in_wd_tag  (seq_mx_wd_tag),
-      .seq_in_wd_type (seq_mx_wd_type),
-      .seq_in_wd_desc (seq_mx_wd_desc),
-      .seq_in_wd_fs   (seq_mx_wd_fs),
-      .seq_in_wd_fl   (seq_mx_wd_fl),
-      .seq_in_wd_mark (seq_mx_wd_mark),
-      .seq_src_tail   (seq_mx_wd_tail),
-      .seq_in_end     (seq_mx_end),
-      .seq_fetched    (seq_fetched),
-      .seq_wr_en      (seq_wr_en),
-      .seq_wr_bank    (seq_wr_bank),
-      .seq_wr_addr    (seq_wr_addr),
-      .seq_wr_data    (seq_wr_data),
-      .seq_wm_valid   (seq_wm_valid),
-      .seq_wm_tag     (seq_wm_tag),
-      .seq_wm_type    (seq_wm_type),
-      .seq_wm_desc    (seq_wm_desc),
-      .seq_wm_fs      (seq_wm_fs),
-      .seq_wm_fl      (seq_wm_fl),
-      .seq_wm_mark    (seq_wm_mark),
-      .seq_wm_drop    (seq_wm_drop),
-      .seq_wm_pad     (seq_wm_pad),
-      .seq_wm_pwr     (seq_wm_pwr),
-      .seq_seg_done   (seq_seg_done),
-      .seq_seg_real   (seq_seg_real),
-      .seq_wr_done    (seq_wr_done),
-      .seq_wr_busy    (seq_wr_busy),
-      .seq_ring_fill  (seq_ring_fill),
-      .seq_evt_drop   (seq_evt_drop)
-  );
-
-  // Erasure records
   wire seq_rec_valid;
   wire [REC_W-1:0] seq_rec_data;
   wire seq_rec_held;
   wire seq_rec_pwr_in;
 
-  pkd_seq_era u_era (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .seq_clr       (seq_clr),
-      .geo_segw      (geo_segw_g1),
-      .geo_k1        (geo_k1_g1),
-      .geo_rec_ofs   (geo_rec_ofs),
-      .geo_span_age  (geo_span_age),
-      .geo_sel_shift (geo_sel_g1),
-      .geo_reach_log (geo_reach_log),
-      .geo_reach_ofs (geo_reach_ofs),
-      .cfg_slip_erase(cfg_slip_erase),
-      .cfg_reach_all (cfg_reach[7]),
-      .seq_wm_valid  (seq_wm_valid),
-      .seq_wm_tag    (seq_wm_tag),
-      .seq_wm_type   (seq_wm_type),
-      .seq_wm_desc   (seq_wm_desc),
-      .seq_wm_fs     (seq_wm_fs),
-      .seq_wm_fl     (seq_wm_fl),
-      .seq_wm_mark   (seq_wm_mark),
-      .seq_wm_drop   (seq_wm_drop),
-      .seq_wm_pad    (seq_wm_pad),
-      .seq_wm_pwr    (seq_wm_pwr),
-      .seq_rec_valid (seq_rec_valid),
-      .seq_rec_data  (seq_rec_data),
-      .seq_rec_held  (seq_rec_held),
-      .seq_rec_pwr_in(seq_rec_pwr_in),
-      .seq_era_busy  (seq_era_busy)
-  );
-
-  // Bank choice and fallback
-  wire seq_win_avail;
-  wire seq_as_ready;
-  wire seq_as_valid;
-  wire seq_as_bank;
-  wire seq_as_ok;
-  wire seq_as_prim;
-  wire seq_as_take;
-  wire [1:0] seq_head_use;
-  wire seq_fb_state;
-  wire seq_fb_ovf;
-  reg seq_fill_above;
-
-  pkd_seq_fb #(
-      .REC_DEPTH(REC_DEPTH),
-      .IDX_W    (IDX_W)
-  ) u_fb (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .seq_clr             (seq_clr),
-      .reg_cmt_seq         (reg_cmt_seq),
-      .cfg_fb_en           (cfg_fb_en),
-      .cfg_ctl_primary     (cfg_primary),
-      .cfg_ctl_wr          (reg_seq_ctl_wr[0]),
-      .cfg_hyst_enter      (cfg_hyst_enter),
-      .cfg_hyst_exit       (cfg_hyst_exit),
-      .cfg_dist_lag        (cfg_dist_lag),
-      .cfg_dist_lo0        (cfg_dist_lo0),
-      .cfg_dist_hi0        (cfg_dist_hi0),
-      .cfg_dist_lo1        (cfg_dist_lo1),
-      .cfg_dist_hi1        (cfg_dist_hi1),
-      .spad_bank_valid     (spad_bank_valid),
-      .spad_load_req_bank  (spad_load_req_bank),
-      .seq_rec_valid       (seq_rec_valid),
-      .seq_rec_held        (seq_rec_held),
-      .seq_rec_pwr_in      (seq_rec_pwr_in),
-      .dmap_dist_valid     (seq_src_geo ? seq_as_take : dmap_dist_valid),
-      .dmap_dist_bank      (dmap_dist_bank),
-      .dmap_dist_sum       (dmap_dist_sum),
-      .dmap_dist_cnt       (seq_src_geo ? 6'd0 : dmap_dist_cnt),
-      .seq_win_avail       (seq_win_avail),
-      .seq_as_ready        (seq_as_ready),
-      .seq_as_valid        (seq_as_valid),
-      .seq_as_bank         (seq_as_bank),
-      .seq_as_ok           (seq_as_ok),
-      .seq_as_prim         (seq_as_prim),
-      .seq_as_take         (seq_as_take),
-      .seq_head_use        (seq_head_use),
-      .seq_fb_state        (seq_fb_state),
-      .seq_primary_now     (seq_primary_now),
-      .seq_fb_ovf          (seq_fb_ovf),
-      .seq_evt_fb_entry    (seq_evt_fb_entry),
-      .seq_evt_fb_redirect (seq_evt_fb_redirect),
-      .seq_evt_no_bank     (seq_evt_no_bank),
-      .seq_evt_swap_refused(seq_evt_swap_refused)
-  );
-
-  // Memory-sourced input
-  pkd_seq_src #(
+  pkd_seq_front #(
+      .LANES     (LANES),
       .BANK_WORDS(BANK_WORDS),
       .IDX_W     (IDX_W)
-  ) u_src (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_clr        (seq_clr),
-      .spad_src_hold  (spad_src_hold),
-      .spad_src_run   (spad_src_run),
-      .spad_src_valid (spad_src_valid),
-      .spad_src_data  (spad_src_data),
-      .spad_src_tag   (spad_src_tag),
-      .spad_src_tail  (spad_src_tail),
-      .spad_src_last  (spad_src_last),
-      .seq_src_ready  (seq_src_ready),
-      .geo_segw       (geo_segw_g1),
-      .geo_nseg       (geo_nseg),
-      .seq_fetched    (seq_fetched),
-      .seq_in_wd_valid(seq_in_wd_valid),
-      .seq_in_wd_data (seq_in_wd_data),
-      .seq_in_wd_tag  (seq_in_wd_tag),
-      .seq_in_wd_type (seq_in_wd_type),
-      .seq_in_wd_desc (seq_in_wd_desc),
-      .seq_in_wd_fs   (seq_in_wd_fs),
-      .seq_in_wd_fl   (seq_in_wd_fl),
-      .seq_in_wd_mark (seq_in_wd_mark),
-      .seq_in_end     (seq_in_end),
-      .seq_in_busy    (seq_in_busy),
-      .seq_rec_valid  (seq_rec_valid),
-      .seq_rec_held   (seq_rec_held),
-      .seq_mx_wd_valid(seq_mx_wd_valid),
-      .seq_mx_wd_data (seq_mx_wd_data),
-      .seq_mx_wd_tag  (seq_mx_wd_tag),
-      .seq_mx_wd_type (seq_mx_wd_type),
-      .seq_mx_wd_desc (seq_mx_wd_desc),
-      .seq_mx_wd_fs   (seq_mx_wd_fs),
-      .seq_mx_wd_fl   (seq_mx_wd_fl),
-      .seq_mx_wd_mark (seq_mx_wd_mark),
-      .seq_mx_wd_tail (seq_mx_wd_tail),
-      .seq_mx_end     (seq_mx_end),
-      .seq_mx_busy    (seq_mx_busy),
-      .seq_src_geo    (seq_src_geo),
-      .seq_src_clr    (seq_src_clr),
-      .seq_src_hold   (seq_src_hold),
-      .seq_src_free   (seq_src_free),
-      .seq_evt_src_err(seq_evt_src_err)
+  ) u_front (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_clr          (seq_clr),
+      .seq_start_ok     (seq_start_ok),
+      .seq_restart      (seq_restart),
+      .fsc_t2_cnt       (fsc_t2_cnt),
+      .fsc_t2_i         (fsc_t2_i),
+      .fsc_t2_q         (fsc_t2_q),
+      .fsc_t2_tag       (fsc_t2_tag),
+      .fsc_t2_mid       (fsc_t2_mid),
+      .fsc_t2_slip      (fsc_t2_slip),
+      .fsc_t2_type      (fsc_t2_type),
+      .fsc_t2_pos       (fsc_t2_pos),
+      .fsc_t2_desc      (fsc_t2_desc),
+      .fsc_lock         (fsc_lock),
+      .cfg_qshift       (cfg_qshift),
+      .cfg_slip_erase   (cfg_slip_erase),
+      .cfg_reach_all    (cfg_reach[7]),
+      .cfg_frame_len    (cfg_frame_len),
+      .cfg_uw_len       (cfg_uw_len),
+      .cfg_pilot_len    (cfg_pilot_len),
+      .cfg_pilot_spacing(cfg_pilot_spacing),
+      .geo_hdr          (geo_hdr_g1),
+      .geo_segw         (geo_segw_g1),
+      .geo_nseg         (geo_nseg),
+      .geo_lead_seg     (geo_lead_seg),
+      .geo_k4           (geo_k4_g1),
+      .geo_k1           (geo_k1_g1),
+      .geo_pwr_lo       (geo_pwr_lo),
+      .geo_pwr_hi       (geo_pwr_hi),
+      .geo_rec_ofs      (geo_rec_ofs),
+      .geo_span_age     (geo_span_age),
+      .geo_sel_shift    (geo_sel_g1),
+      .geo_reach_log    (geo_reach_log),
+      .geo_reach_ofs    (geo_reach_ofs),
+      .seq_fetched      (seq_fetched),
+      .spad_src_hold    (spad_src_hold),
+      .spad_src_run     (spad_src_run),
+      .spad_src_valid   (spad_src_valid),
+      .spad_src_data    (spad_src_data),
+      .spad_src_tag     (spad_src_tag),
+      .spad_src_tail    (spad_src_tail),
+      .spad_src_last    (spad_src_last),
+      .seq_src_ready    (seq_src_ready),
+      .seq_src_free     (seq_src_free),
+      .seq_src_geo      (seq_src_geo),
+      .seq_src_clr      (seq_src_clr),
+      .seq_evt_src_err  (seq_evt_src_err),
+      .seq_mx_end       (seq_mx_end),
+      .seq_mx_busy      (seq_mx_busy),
+      .seq_in_lost      (seq_in_lost),
+      .seq_frame_untaken(seq_frame_untaken),
+      .seq_untaken_desc (seq_untaken_desc),
+      .seq_wr_en        (seq_wr_en),
+      .seq_wr_bank      (seq_wr_bank),
+      .seq_wr_addr      (seq_wr_addr),
+      .seq_wr_data      (seq_wr_data),
+      .seq_seg_done     (seq_seg_done),
+      .seq_seg_real     (seq_seg_real),
+      .seq_wr_done      (seq_wr_done),
+      .seq_wr_busy      (seq_wr_busy),
+      .seq_ring_fill    (seq_ring_fill),
+      .seq_evt_drop     (seq_evt_drop),
+      .seq_rec_valid    (seq_rec_valid),
+      .seq_rec_data     (seq_rec_data),
+      .seq_rec_held     (seq_rec_held),
+      .seq_rec_pwr_in   (seq_rec_pwr_in),
+      .seq_era_busy     (seq_era_busy)
   );
 
-  // Batches and jobs
-  wire seq_tb_ready;
+  // Bank choice, batches, jobs and tags
+  reg seq_fill_above;
   wire seq_tb_push;
   wire [4:0] seq_tb_wcnt;
   wire [15:0] seq_tb_bank;
@@ -608,68 +424,96 @@ module pkd_seq (
   wire seq_pass_done;
   wire [1:0] seq_pass_done_idx;
   wire seq_tile_armed;
-  wire seq_kill_en;
-  wire [IDX_W-1:0] seq_kill_from;
   wire [1:0] seq_bank_used;
+  wire seq_fb_state;
   wire [31:0] seq_win_issued;
 
-  pkd_seq_bat #(
+  pkd_seq_sched #(
+      .LANES     (LANES),
       .COLS      (COLS),
       .BANK_WORDS(BANK_WORDS),
+      .REC_DEPTH (REC_DEPTH),
       .IDX_W     (IDX_W)
-  ) u_bat (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .seq_clr          (seq_clr),
-      .geo_tail_seg     (geo_tail_seg),
-      .geo_nseg         (geo_nseg),
-      .geo_step         (geo_step_g1),
-      .cfg_batch        (cfg_batch),
-      .cfg_fill_above   (seq_fill_above),
-      .spad_net_layers  (spad_net_layers),
-      .spad_net_desc    (spad_net_desc),
-      .seq_seg_done     (seq_seg_done),
-      .seq_seg_real     (seq_seg_real),
-      .seq_wr_done      (seq_wr_done),
-      .seq_in_lost      (seq_in_lost),
-      .seq_win_avail    (seq_win_avail),
-      .seq_as_ready     (seq_as_ready),
-      .seq_as_valid     (seq_as_valid),
-      .seq_as_bank      (seq_as_bank),
-      .seq_as_ok        (seq_as_ok),
-      .seq_as_prim      (seq_as_prim),
-      .seq_head_use     (seq_head_use),
-      .seq_tb_ready     (seq_tb_ready),
-      .seq_tb_push      (seq_tb_push),
-      .seq_tb_wcnt      (seq_tb_wcnt),
-      .seq_tb_bank      (seq_tb_bank),
-      .seq_tb_ok        (seq_tb_ok),
-      .seq_ps_valid     (seq_ps_valid),
-      .seq_ps_slot      (seq_ps_slot),
-      .seq_ps_wcnt      (seq_ps_wcnt),
-      .seq_ps_idx       (seq_ps_idx),
-      .seq_ps_take      (seq_ps_take),
-      .seq_pass_done    (seq_pass_done),
-      .seq_pass_done_idx(seq_pass_done_idx),
-      .seq_fetched      (seq_fetched),
-      .seq_tile_armed   (seq_tile_armed),
-      .seq_job_valid    (seq_job_valid),
-      .seq_job          (seq_job),
-      .mxe_job_ready    (mxe_job_ready),
-      .mxe_act_rd_en    (mxe_act_rd_en),
-      .pp_done_valid    (pp_done_valid),
-      .pp_done_job      (pp_done_job),
-      .pp_obuf_busy     (pp_obuf_busy),
-      .seq_byp_valid    (seq_byp_valid),
-      .seq_byp_job      (seq_byp_job),
-      .pp_byp_ready     (pp_byp_ready),
-      .seq_kill_en      (seq_kill_en),
-      .seq_kill_from    (seq_kill_from),
-      .seq_bank_used    (seq_bank_used),
-      .seq_win_issued   (seq_win_issued),
-      .seq_evt_fb_window(seq_evt_fb_window),
-      .seq_evt_mixed_fb (seq_evt_mixed_fb),
-      .seq_bat_busy     (seq_bat_busy)
+  ) u_sched (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_clr             (seq_clr),
+      .reg_cmt_seq         (reg_cmt_seq),
+      .cfg_fb_en           (cfg_fb_en),
+      .cfg_primary         (cfg_primary),
+      .cfg_ctl_wr          (reg_seq_ctl_wr[0]),
+      .cfg_hyst_enter      (cfg_hyst_enter),
+      .cfg_hyst_exit       (cfg_hyst_exit),
+      .cfg_dist_lag        (cfg_dist_lag),
+      .cfg_dist_lo0        (cfg_dist_lo0),
+      .cfg_dist_hi0        (cfg_dist_hi0),
+      .cfg_dist_lo1        (cfg_dist_lo1),
+      .cfg_dist_hi1        (cfg_dist_hi1),
+      .cfg_batch           (cfg_batch),
+      .cfg_fill_above      (seq_fill_above),
+      .geo_tail_seg        (geo_tail_seg),
+      .geo_nseg            (geo_nseg),
+      .geo_step            (geo_step_g1),
+      .seq_src_geo         (seq_src_geo),
+      .seq_seg_done        (seq_seg_done),
+      .seq_seg_real        (seq_seg_real),
+      .seq_wr_done         (seq_wr_done),
+      .seq_in_lost         (seq_in_lost),
+      .seq_rec_valid       (seq_rec_valid),
+      .seq_rec_data        (seq_rec_data),
+      .seq_rec_held        (seq_rec_held),
+      .seq_rec_pwr_in      (seq_rec_pwr_in),
+      .dmap_dist_valid     (dmap_dist_valid),
+      .dmap_dist_bank      (dmap_dist_bank),
+      .dmap_dist_sum       (dmap_dist_sum),
+      .dmap_dist_cnt       (dmap_dist_cnt),
+      .spad_bank_valid     (spad_bank_valid),
+      .spad_load_req_bank  (spad_load_req_bank),
+      .spad_net_layers     (spad_net_layers),
+      .spad_net_desc       (spad_net_desc),
+      .seq_tb_push         (seq_tb_push),
+      .seq_tb_wcnt         (seq_tb_wcnt),
+      .seq_tb_bank         (seq_tb_bank),
+      .seq_tb_ok           (seq_tb_ok),
+      .seq_ps_valid        (seq_ps_valid),
+      .seq_ps_slot         (seq_ps_slot),
+      .seq_ps_wcnt         (seq_ps_wcnt),
+      .seq_ps_idx          (seq_ps_idx),
+      .seq_ps_take         (seq_ps_take),
+      .seq_pass_done       (seq_pass_done),
+      .seq_pass_done_idx   (seq_pass_done_idx),
+      .seq_fetched         (seq_fetched),
+      .seq_tile_armed      (seq_tile_armed),
+      .seq_job_valid       (seq_job_valid),
+      .seq_job             (seq_job),
+      .mxe_job_ready       (mxe_job_ready),
+      .mxe_act_rd_en       (mxe_act_rd_en),
+      .pp_done_valid       (pp_done_valid),
+      .pp_done_job         (pp_done_job),
+      .pp_obuf_busy        (pp_obuf_busy),
+      .seq_byp_valid       (seq_byp_valid),
+      .seq_byp_job         (seq_byp_job),
+      .pp_byp_ready        (pp_byp_ready),
+      .seq_tag_cnt         (seq_tag_cnt),
+      .seq_tag_erase       (seq_tag_erase),
+      .seq_tag_type        (seq_tag_type),
+      .seq_tag_desc        (seq_tag_desc),
+      .seq_tag_bank        (seq_tag_bank),
+      .seq_tag_fstart      (seq_tag_fstart),
+      .seq_tag_flast       (seq_tag_flast),
+      .pp_tag_pop          (pp_tag_pop),
+      .seq_bank_used       (seq_bank_used),
+      .seq_fb_state        (seq_fb_state),
+      .seq_primary_now     (seq_primary_now),
+      .seq_win_issued      (seq_win_issued),
+      .seq_evt_erased      (seq_evt_erased),
+      .seq_evt_fb_window   (seq_evt_fb_window),
+      .seq_evt_fb_entry    (seq_evt_fb_entry),
+      .seq_evt_mixed_fb    (seq_evt_mixed_fb),
+      .seq_evt_fb_redirect (seq_evt_fb_redirect),
+      .seq_evt_no_bank     (seq_evt_no_bank),
+      .seq_evt_swap_refused(seq_evt_swap_refused),
+      .seq_sched_busy      (seq_sched_busy)
   );
 
   // Window store, tile fetch and capture reader
@@ -726,40 +570,6 @@ module pkd_seq (
       .seq_cap_fstart(seq_cap_fstart)
   );
 
-  // Tag queue
-  wire seq_rec_ovf;
-
-  pkd_seq_tag #(
-      .LANES    (LANES),
-      .REC_DEPTH(REC_DEPTH),
-      .IDX_W    (IDX_W)
-  ) u_tag (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .seq_clr       (seq_clr),
-      .geo_step      (geo_step_g1),
-      .seq_rec_valid (seq_rec_valid),
-      .seq_rec_data  (seq_rec_data),
-      .seq_tb_push   (seq_tb_push),
-      .seq_tb_wcnt   (seq_tb_wcnt),
-      .seq_tb_bank   (seq_tb_bank),
-      .seq_tb_ok     (seq_tb_ok),
-      .seq_tb_ready  (seq_tb_ready),
-      .seq_kill_en   (seq_kill_en),
-      .seq_kill_from (seq_kill_from),
-      .seq_tag_cnt   (seq_tag_cnt),
-      .seq_tag_erase (seq_tag_erase),
-      .seq_tag_type  (seq_tag_type),
-      .seq_tag_desc  (seq_tag_desc),
-      .seq_tag_bank  (seq_tag_bank),
-      .seq_tag_fstart(seq_tag_fstart),
-      .seq_tag_flast (seq_tag_flast),
-      .pp_tag_pop    (pp_tag_pop),
-      .seq_evt_erased(seq_evt_erased),
-      .seq_rec_ovf   (seq_rec_ovf),
-      .seq_tag_busy  (seq_tag_busy)
-  );
-
   // Status, idle and events
   reg [IDX_W+6:0] seq_fill_smp;
 
@@ -789,8 +599,8 @@ module pkd_seq (
 
   // Capture and memory-sourced windows use these inputs in a later release
   // verilator lint_off UNUSEDSIGNAL
-  wire seq_unused = ^{fsc_desc_tab, reg_seq_ctl_wr, mxe_act_rd_slot, mxe_act_rd_buf, seq_in_ovf,
-                      seq_rec_ovf, seq_fb_ovf, reg_seq_cfg, reg_seq_ctl, reg_fsc_cfg};
+  wire seq_unused = ^{fsc_desc_tab, reg_seq_ctl_wr, mxe_act_rd_slot, mxe_act_rd_buf, reg_seq_cfg,
+                      reg_seq_ctl, reg_fsc_cfg};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -4,13 +4,14 @@ depth 6
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -I . pkd_seq_bank_fv.sv pkd_seq_bat.v --top pkd_seq_bank_fv
+read_slang -I . pkd_seq_bank_fv.sv pkd_seq_batq.v pkd_seq_issue.v --top pkd_seq_bank_fv
 prep -top pkd_seq_bank_fv
 
 [files]
 dv/formal/seq_bank/pkd_seq_bank_fv.sv
-rtl/seq/pkd_seq_bat.v
+rtl/seq/pkd_seq_batq.v
+rtl/seq/pkd_seq_issue.v
 rtl/include/pkd_job.vh

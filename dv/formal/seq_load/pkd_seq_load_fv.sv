@@ -179,62 +179,114 @@ module pkd_seq_load_fv (
   localparam [39:0] DESC_L1 = 40'h00_0000_0202;
   localparam [159:0] DESC_BANK = {40'd0, 40'd0, DESC_L1, DESC_L0};
 
-  pkd_seq_bat #(
+  wire seq_queue_valid;
+  wire [IDX_W-1:0] seq_queue_first_win;
+  wire [4:0] seq_queue_win_count;
+  wire [WV_W-1:0] seq_queue_bank;
+  wire [WV_W-1:0] seq_queue_ok;
+  wire seq_queue_net;
+  wire seq_queue_mixed;
+  wire seq_queue_nobank;
+  wire seq_queue_pop;
+  wire [1:0] seq_queue_use;
+  wire seq_order_valid;
+  wire seq_order_slot;
+  wire seq_order_second;
+  wire seq_order_pop;
+
+  pkd_seq_batq #(
       .COLS      (COLS),
       .BANK_WORDS(BANK_WORDS)
-  ) u_bat (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .seq_clr          (1'b0),
-      .geo_tail_seg     (5'd1),
-      .geo_nseg         (NSEG),
-      .geo_step         (6'd2),
-      .cfg_batch        (5'd0),
-      .cfg_fill_above   (fill_above),
-      .spad_net_layers  (layers),
-      .spad_net_desc    ({DESC_BANK, DESC_BANK}),
-      .seq_seg_done     (SEG_REAL + 16'd1),
-      .seq_seg_real     (SEG_REAL),
-      .seq_wr_done      (1'b1),
-      .seq_in_lost      (1'b0),
-      .seq_win_avail    (seq_win_avail),
-      .seq_as_ready     (seq_as_ready),
-      .seq_as_valid     (as_valid),
-      .seq_as_bank      (as_bank_q),
-      .seq_as_ok        (as_ok_q),
-      .seq_as_prim      (as_prim_q),
-      .seq_head_use     ({2{head_wait}} & usable),
-      .seq_tb_ready     (1'b1),
-      .seq_tb_push      (),
-      .seq_tb_wcnt      (),
-      .seq_tb_bank      (),
-      .seq_tb_ok        (),
-      .seq_ps_valid     (seq_ps_valid),
-      .seq_ps_slot      (seq_ps_slot),
-      .seq_ps_wcnt      (seq_ps_wcnt),
-      .seq_ps_idx       (seq_ps_idx),
-      .seq_ps_take      (seq_ps_take),
-      .seq_pass_done    (pass_done),
-      .seq_pass_done_idx(pass_done_idx),
-      .seq_fetched      (),
-      .seq_tile_armed   (pass_done),
-      .seq_job_valid    (seq_job_valid),
-      .seq_job          (seq_job),
-      .mxe_job_ready    (job_ready),
-      .mxe_act_rd_en    (act_rd_en),
-      .pp_done_valid    (done_valid),
-      .pp_done_job      (pp_done_job),
-      .pp_obuf_busy     (obuf_busy),
-      .seq_byp_valid    (seq_byp_valid),
-      .seq_byp_job      (seq_byp_job),
-      .pp_byp_ready     (1'b1),
-      .seq_kill_en      (),
-      .seq_kill_from    (),
-      .seq_bank_used    (seq_bank_used),
-      .seq_win_issued   (),
-      .seq_evt_fb_window(),
-      .seq_evt_mixed_fb (),
-      .seq_bat_busy     ()
+  ) u_batq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_clr            (1'b0),
+      .geo_tail_seg       (5'd1),
+      .geo_nseg           (NSEG),
+      .cfg_batch          (5'd0),
+      .cfg_fill_above     (fill_above),
+      .seq_seg_done       (SEG_REAL + 16'd1),
+      .seq_seg_real       (SEG_REAL),
+      .seq_wr_done        (1'b1),
+      .seq_win_avail      (seq_win_avail),
+      .seq_as_ready       (seq_as_ready),
+      .seq_as_valid       (as_valid),
+      .seq_as_bank        (as_bank_q),
+      .seq_as_ok          (as_ok_q),
+      .seq_as_prim        (as_prim_q),
+      .seq_head_use       ({2{head_wait}} & usable),
+      .seq_tb_ready       (1'b1),
+      .seq_tb_push        (),
+      .seq_tb_wcnt        (),
+      .seq_tb_bank        (),
+      .seq_tb_ok          (),
+      .seq_ps_valid       (seq_ps_valid),
+      .seq_ps_slot        (seq_ps_slot),
+      .seq_ps_wcnt        (seq_ps_wcnt),
+      .seq_ps_idx         (seq_ps_idx),
+      .seq_ps_take        (seq_ps_take),
+      .seq_pass_done      (pass_done),
+      .seq_pass_done_idx  (pass_done_idx),
+      .seq_fetched        (),
+      .seq_queue_valid    (seq_queue_valid),
+      .seq_queue_first_win(seq_queue_first_win),
+      .seq_queue_win_count(seq_queue_win_count),
+      .seq_queue_bank     (seq_queue_bank),
+      .seq_queue_ok       (seq_queue_ok),
+      .seq_queue_net      (seq_queue_net),
+      .seq_queue_mixed    (seq_queue_mixed),
+      .seq_queue_nobank   (seq_queue_nobank),
+      .seq_queue_pop      (seq_queue_pop),
+      .seq_queue_use      (seq_queue_use),
+      .seq_order_valid    (seq_order_valid),
+      .seq_order_slot     (seq_order_slot),
+      .seq_order_second   (seq_order_second),
+      .seq_order_pop      (seq_order_pop),
+      .seq_evt_fb_window  (),
+      .seq_evt_mixed_fb   (),
+      .seq_batq_busy      ()
+  );
+
+  pkd_seq_issue #(
+      .IDX_W(IDX_W)
+  ) u_issue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_clr            (1'b0),
+      .geo_step           (6'd2),
+      .spad_net_layers    (layers),
+      .spad_net_desc      ({DESC_BANK, DESC_BANK}),
+      .seq_in_lost        (1'b0),
+      .seq_queue_valid    (seq_queue_valid),
+      .seq_queue_first_win(seq_queue_first_win),
+      .seq_queue_win_count(seq_queue_win_count),
+      .seq_queue_bank     (seq_queue_bank),
+      .seq_queue_ok       (seq_queue_ok),
+      .seq_queue_net      (seq_queue_net),
+      .seq_queue_mixed    (seq_queue_mixed),
+      .seq_queue_nobank   (seq_queue_nobank),
+      .seq_queue_pop      (seq_queue_pop),
+      .seq_queue_use      (seq_queue_use),
+      .seq_order_valid    (seq_order_valid),
+      .seq_order_slot     (seq_order_slot),
+      .seq_order_second   (seq_order_second),
+      .seq_order_pop      (seq_order_pop),
+      .seq_tile_armed     (pass_done),
+      .seq_job_valid      (seq_job_valid),
+      .seq_job            (seq_job),
+      .mxe_job_ready      (job_ready),
+      .mxe_act_rd_en      (act_rd_en),
+      .pp_done_valid      (done_valid),
+      .pp_done_job        (pp_done_job),
+      .pp_obuf_busy       (obuf_busy),
+      .seq_byp_valid      (seq_byp_valid),
+      .seq_byp_job        (seq_byp_job),
+      .pp_byp_ready       (1'b1),
+      .seq_kill_en        (),
+      .seq_kill_from      (),
+      .seq_bank_used      (seq_bank_used),
+      .seq_win_issued     (),
+      .seq_issue_busy     ()
   );
 
   // Free flag as the sequencer registers it
@@ -267,16 +319,18 @@ module pkd_seq_load_fv (
 
   // Batches that use the requested bank, in the order each slot will run them
   // Position 1 of a slot is its active batch, then come the queued batches in turn from the slot
-  // of the queue head, the open batch and a batch that the assigned window will start.
-  wire [2:0] bq_slag = u_bat.seq_bq_wr - u_bat.seq_bq_srd;
-  wire [4:0] ob_cnt = u_bat.seq_ob_cnt;
-  wire [WV_W-1:0] ob_ok = u_bat.seq_ob_ok;
-  wire [WV_W-1:0] ob_bank = u_bat.seq_ob_bank;
+  // of the queue head, the open batch and a batch that the assigned window will start. This lemma
+  // ties the harness's load target and close counts to the state of both modules, so it reads that
+  // state by path. Every property and every connection of the design uses ports.
+  wire [2:0] bq_slag = u_batq.seq_queue_assign_count;
+  wire [4:0] ob_cnt = u_batq.seq_open_count;
+  wire [WV_W-1:0] ob_ok = u_batq.seq_open_ok;
+  wire [WV_W-1:0] ob_bank = u_batq.seq_open_bank;
   wire as_on_target = as_valid && as_ok_q && (as_bank_q == load_target);
   wire ob_on_target = (ob_ok & (load_target ? ob_bank : ~ob_bank)) != {WV_W{1'b0}};
   wire as_starts = as_valid && (ob_cnt == COLS[4:0]);
   wire ob_exists = (ob_cnt != 5'd0) || as_valid;
-  wire ob_slot = u_bat.seq_assign_to ^ bq_slag[0];
+  wire ob_slot = u_issue.seq_assign_to ^ bq_slag[0];
   reg [2:0] last_pos[0:1];
   reg [2:0] pos_cnt[0:1];
   reg [2:0] entry_idx;
@@ -287,20 +341,20 @@ module pkd_seq_load_fv (
     for (slot_idx = 0; slot_idx < 2; slot_idx = slot_idx + 1) begin
       pos_cnt[slot_idx]  = 3'd0;
       last_pos[slot_idx] = 3'd0;
-      if (u_bat.seq_act[slot_idx]) begin
+      if (u_issue.seq_slot_active[slot_idx]) begin
         pos_cnt[slot_idx] = 3'd1;
-        if (!u_bat.seq_snull[slot_idx] &&
-            (u_bat.seq_snet[slot_idx] == load_target || u_bat.seq_smixed[slot_idx])) begin
+        if (!u_issue.seq_slot_nobank[slot_idx] &&
+            (u_issue.seq_slot_net[slot_idx] == load_target || u_issue.seq_slot_mixed[slot_idx])) begin
           last_pos[slot_idx] = 3'd1;
         end
       end
       for (queue_idx = 0; queue_idx < 4; queue_idx = queue_idx + 1) begin
-        entry_idx = u_bat.seq_bq_srd + queue_idx[2:0];
-        if ((queue_idx[2:0] < bq_slag) && ((u_bat.seq_assign_to ^ queue_idx[0]) == slot_idx[0])) begin
+        entry_idx = u_batq.seq_queue_assign_ptr + queue_idx[2:0];
+        if ((queue_idx[2:0] < bq_slag) && ((u_issue.seq_assign_to ^ queue_idx[0]) == slot_idx[0])) begin
           pos_cnt[slot_idx] = pos_cnt[slot_idx] + 3'd1;
-          if (!u_bat.seq_bq_null[entry_idx[1:0]] &&
-              (u_bat.seq_bq_net[entry_idx[1:0]] == load_target ||
-               u_bat.seq_bq_mixed[entry_idx[1:0]])) begin
+          if (!u_batq.seq_queue_nobank_mem[entry_idx[1:0]] &&
+              (u_batq.seq_queue_net_mem[entry_idx[1:0]] == load_target ||
+               u_batq.seq_queue_mixed_mem[entry_idx[1:0]])) begin
             last_pos[slot_idx] = pos_cnt[slot_idx];
           end
         end
@@ -325,11 +379,6 @@ module pkd_seq_load_fv (
     assume (layers[2:0] == 3'd1 || layers[2:0] == 3'd2);
     assume (layers[5:3] == 3'd1 || layers[5:3] == 3'd2);
     if (!fv_init) assume (layers == layers_q);
-    // A slot closes only after its last job was taken or its bypass was accepted
-    assume (!done_valid || u_bat.seq_act[done_slot] &&
-            (u_bat.seq_snull[done_slot] ? (u_bat.seq_sbyp[done_slot] && !seq_byp_valid) :
-             ((u_bat.seq_snext[done_slot] == u_bat.seq_stotal[done_slot]) &&
-              !(seq_job_valid && (seq_job[PKD_JOB_SLOT_LSB] == done_slot)))));
   end
 
   // Properties
@@ -379,3 +428,47 @@ module pkd_seq_load_fv (
   end
 
 endmodule
+
+// A slot closes only after its last job was taken or its bypass was accepted
+module pkd_seq_issue_load_env #(
+    parameter integer JOB_W = 51
+) (
+    input logic clk,
+    input logic seq_job_valid,
+    input logic [JOB_W-1:0] seq_job,
+    input logic seq_byp_valid,
+    input logic pp_done_valid,
+    input logic [JOB_W-1:0] pp_done_job,
+    input logic [1:0] slot_active,
+    input logic [1:0] slot_nobank,
+    input logic [1:0] slot_bypassed,
+    input logic [3:0] slot_job_total[2],
+    input logic [3:0] slot_job_next[2]
+);
+
+  `include "pkd_job.vh"
+
+  wire done_slot = pp_done_job[PKD_JOB_SLOT_LSB];
+
+  always @(*) begin
+    assume (!pp_done_valid || slot_active[done_slot] &&
+            (slot_nobank[done_slot] ? (slot_bypassed[done_slot] && !seq_byp_valid) :
+             ((slot_job_next[done_slot] == slot_job_total[done_slot]) &&
+              !(seq_job_valid && (seq_job[PKD_JOB_SLOT_LSB] == done_slot)))));
+  end
+
+endmodule
+
+bind pkd_seq_issue pkd_seq_issue_load_env u_pkd_seq_issue_load_env (
+    .clk           (clk),
+    .seq_job_valid (seq_job_valid),
+    .seq_job       (seq_job),
+    .seq_byp_valid (seq_byp_valid),
+    .pp_done_valid (pp_done_valid),
+    .pp_done_job   (pp_done_job),
+    .slot_active   (seq_slot_active),
+    .slot_nobank   (seq_slot_nobank),
+    .slot_bypassed (seq_slot_bypassed),
+    .slot_job_total(seq_slot_job_total),
+    .slot_job_next (seq_slot_job_next)
+);

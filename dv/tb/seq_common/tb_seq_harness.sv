@@ -543,7 +543,7 @@ module tb_seq_harness #(
   int assign_run_max = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_fb.seq_as_take) begin
+    if (rst_n && dut.u_sched.u_fb.seq_as_take) begin
       assign_run <= assign_run + 1;
       if (assign_run + 1 > assign_run_max) assign_run_max <= assign_run + 1;
     end else begin
@@ -579,7 +579,7 @@ module tb_seq_harness #(
       if ((p_swap_at >= 0) && (cyc - scen_start == p_swap_at)) begin
         reg_seq_ctl[PKD_SEQ_PRIMARY_LSB] <= 1'b1;
         reg_seq_ctl_wr <= '1;
-        swap_win <= int'(dut.u_bat.seq_next_win) + int'(dut.u_fb.seq_as_valid);
+        swap_win <= int'(dut.u_sched.u_batq.seq_next_win) + int'(dut.u_sched.u_fb.seq_as_valid);
       end
     end
   end
