@@ -144,12 +144,19 @@ windows between assignment and release sit in at most eight batches of ``COLS`` 
 distance is at most the ring size (1,024 and 256 segments at ``STEP`` 2). The sum stays below
 ``2^(SLOT_W + 1)``, which is 2,048 in the large build and 512 in the small one, with ``SLOT_W`` the ring
 slot width (10 and 8). A distance report lags its window's assignment by ``DIST_LAG`` (at most 255)
-plus the windows in flight, which is below the same bound. The capture reader is the exception. In
-input mode it takes three clocks for each window it drops, so when windows arrive faster than that
-(``STEP`` 4 or below in the large build near the top rate) its backlog grows through the episode and can
-pass half the range of its window number and of its lost-window counts. ``IDX_W`` must be at least ``SLOT_W + 2`` (12 in the large build, 10 in the small one),
-which the ``seq_wrap`` test uses to cross the wrap five times in one episode. At the default width half
-the range is 32,768.
+plus the windows in flight, which is below the same bound. The capture reader in input mode passes a
+window that has lost its record or its batch to the capture writer as a void record in the clock after
+it takes it, so it keeps up with one lost window per clock, which is the highest rate at which windows
+arrive. Its lag behind the assignment therefore grows only while records wait in its own record queue
+(1,024 windows in the large build, 256 in the small one) and its batch queue (8 batches), and its
+lost-window counts stay below the windows that the record queues of the reader and of the bank choice
+hold together. The reader's overwrite check accepts a margin to the writer only between 1 and the ring
+size, so a window that the writer has passed is never taken as readable, even when the distance lies
+beyond half the number range. ``IDX_W`` must be at least ``SLOT_W + 2`` (12 in the large build, 10 in the
+small one), which the ``seq_wrap`` test uses to cross the wrap five times in one episode. The
+``seq_cap_wrap`` test runs the capture reader alone with 9-bit window numbers through four wraps at one
+window per clock and checks that every window gives exactly one record, in order, and that every record
+that is not void holds its own window's samples.
 
 The window number since the last flush, which the distance rule compares with ``DIST_LAG``, is kept on
 its own and stops at 255, so it is never confused with an early window after a wrap.

@@ -139,6 +139,8 @@ module pkd_seq_cap #(
   end
 
   // Take the next window when both its record and its batch are known
+  // A window with no record or no batch leaves as a void record in the clock after its take, so the
+  // reader keeps up with one lost window per clock and its backlog stays bounded.
   reg cap_act;
   wire rq_avail = rq_hv || ((rq_cnt == {(RQ_AW + 1) {1'b0}}) && !rq_pend && (rq_lost != {IDX_W{1'b0}}));
   wire bq_avail = (bq_cnt != {(BQ_AW + 1) {1'b0}}) || (bq_lost != {IDX_W{1'b0}});
@@ -148,6 +150,9 @@ module pkd_seq_cap #(
   wire take_bat_end = !take_bat_lost && (bq_idx == bq_head_wcnt - 5'd1);
   wire take_ok = !take_bat_lost && bq_head_ok[bq_idx[3:0]];
   wire take_bank = !take_bat_lost && bq_head_bank[bq_idx[3:0]];
+  wire take_void = take_rec_lost || take_bat_lost;
+  wire take_walk = cap_take && !take_void;
+  wire take_skip = cap_take && take_void;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,8 +272,11 @@ module pkd_seq_cap #(
   end
 
   // The oldest slot of the window is rewritten only once the writer reaches segment cap_limit
+  // The margin never exceeds the ring size while the window is still readable, so a larger value is
+  // a window that the writer has passed, also when the distance is beyond half the number range.
   wire [IDX_W-1:0] cap_margin = cap_limit - seq_seg_done;
-  wire cap_safe = (cap_margin != {IDX_W{1'b0}}) && !cap_margin[IDX_W-1];
+  wire cap_safe = (cap_margin != {IDX_W{1'b0}}) && !cap_margin[IDX_W-1] &&
+      (cap_margin <= {{(IDX_W - SLOT_W - 1) {1'b0}}, geo_nseg});
   wire cap_walk = cap_act && !cap_setup;
   wire cap_last_now = cap_void || (cap_left == 5'd1);
   wire cap_go = cap_walk && (cap_void || cap_zero || !seq_tile_rd);
@@ -284,7 +292,7 @@ module pkd_seq_cap #(
       cap_act   <= 1'b0;
       cap_setup <= 1'b0;
     end else begin
-      if (cap_take) begin
+      if (take_walk) begin
         cap_act   <= 1'b1;
         cap_setup <= 1'b1;
       end else if (cap_setup) begin
@@ -352,13 +360,13 @@ module pkd_seq_cap #(
     if (!rst_n) begin
       p_valid <= 1'b0;
     end else begin
-      p_valid <= cap_go && !seq_clr;
+      p_valid <= (cap_go || take_skip) && !seq_clr;
     end
   end
 
   always @(posedge clk) begin
-    p_last <= cap_last_now;
-    p_void <= cap_void || (cap_last_now && cap_read && !cap_safe);
+    p_last <= take_skip || cap_last_now;
+    p_void <= take_skip || cap_void || (cap_last_now && cap_read && !cap_safe);
     p_bank <= cap_rbank;
   end
 
