@@ -303,12 +303,21 @@ frames of 2,048 symbols at a step of 16.
 Loss of lock
 ------------
 
-When ``fsc_lock`` falls, the input stops. Windows not yet in an issued first-layer job are discarded,
-which means their symbols leave erased, and issued jobs finish. The rest of the current frame is filled
-with erased placeholders of the right types, then 48 or more words of erased padding complete the spans
-of the last windows. Once every window has left and the queues are empty, the sequencer is idle
-(``seq_idle``), and it starts again at the next frame start in lock. A SEQ commit therefore applies
-between lock episodes.
+When ``fsc_lock`` falls, the input stops. The repair stage sees the fall three clocks later through its own
+lock pipeline, in every clock and with or without items, so the flush never waits for the frame unit.
+Windows not yet in an issued first-layer job are discarded, which means their symbols leave erased, and
+issued jobs finish. The rest of the current frame is filled with erased placeholders of the right types,
+then 48 or more words of erased padding complete the spans of the last windows. Once every window has left
+and the queues are empty, the sequencer is idle (``seq_idle``), and it starts again at the next frame start
+in lock. A SEQ commit therefore applies between lock episodes.
+
+The pairing stage holds an on-time item until its midpoint arrives. When the fall of lock reaches it while
+the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
+no symbol of that frame has formed and the frame ends unseen. The stage then reports the frame as not taken
+one clock later in the repair stage, which gives the same four clocks from the stream as every other
+report, and marks the held item so that it is no longer a frame start when its symbol forms. A formed frame
+start and such a report never fall in one clock, because the held item is reported only when no symbol of
+frame position 0 forms in the clock of the fall.
 
 Bank ownership
 --------------

@@ -138,3 +138,10 @@ Weight banks, sequencer and capture
    * - ``RELOCK`` is written while frames are in flight
      - Frame sync drops lock at once. The sequencer lets issued jobs finish, completes the current frame
        with erased symbols and then sends nothing until lock returns.
+   * - Frame sync declares loss of lock while no item arrives (input-idle timeout)
+     - As for any loss of lock. The sequencer needs no further item. The open frame is completed with
+       erased slots to its full count and ``tlast``, and its descriptor entry and page are released when
+       that beat leaves.
+   * - Lock falls while a frame's first on-time item waits for its midpoint
+     - The frame is reported as not taken four clocks after the fall, and its entry is freed. The item
+       never starts an episode, also when its midpoint arrives later.

@@ -216,6 +216,33 @@ frame position 0) arrives on the T/2 stream. The report (``seq_frame_untaken`` w
 ``seq_untaken_desc``) is made whatever the lock state of the item, and the frame unit frees the entry
 only when the named frame holds it, as the frame unit section states.
 
+A frame can also end before its first symbol forms. When ``fsc_lock`` falls while the frame's first
+on-time item still waits for its midpoint (the input stopped just after the frame start, for example),
+the frame ends with the lock. The sequencer reports it as not taken four clocks after ``fsc_lock`` falls,
+and that item is no longer a frame start, so a midpoint that arrives later neither reports the frame again
+nor starts an episode with it.
+
+Loss of lock
+~~~~~~~~~~~~
+
+The fall of ``fsc_lock`` ends the episode by itself, whether or not items still arrive, so it works in the
+same way when frame sync declares loss of lock after an input-idle timeout and no item follows. From the
+fall on, the sequencer takes no further item of the episode.
+
+* Windows that are not yet in an issued first-layer job are discarded. Their symbols leave as erased
+  placeholders, in order.
+* Issued jobs finish, and their windows leave as computed.
+* The rest of the open frame is filled with erased placeholders of the types of the frame layout, so the
+  frame carries exactly ``FRAME_LEN`` symbols (exactly the LLR count of its mode at the LLR port) and its
+  last symbol carries ``flast``. Its descriptor entry and page are released when that last beat leaves
+  the LLR port, as for every frame.
+* A frame whose first on-time item has arrived but has formed no symbol is reported as not taken, as
+  stated above.
+
+The sequencer is idle (``IDLE``) once every window has left, and the next episode starts at the next
+frame start in lock. An input stop that frame sync does not declare as a loss of lock changes nothing. The
+sequencer holds its state, the open frame stays open, and it continues when items return.
+
 Bank choice and fallback
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -210,6 +210,7 @@ module pkd_seq_in (
   reg [1:0] seq_pend_type;
   reg seq_pend_pos0;
   reg [3:0] seq_pend_desc;
+  reg seq_pend_reported;
 
   reg pair_vld;
   reg [15:0] pair_smp;
@@ -218,6 +219,7 @@ module pkd_seq_in (
   reg [1:0] pair_type;
   reg pair_pos0;
   reg [3:0] pair_desc;
+  reg pair_reported;
   integer pair_n;
   reg [SYM_IN-1:0] pair_sym_vld;
   reg [32*SYM_IN-1:0] pair_sym_smp;
@@ -235,6 +237,7 @@ module pkd_seq_in (
     pair_type = seq_pend_type;
     pair_pos0 = seq_pend_pos0;
     pair_desc = seq_pend_desc;
+    pair_reported = seq_pend_reported;
     pair_n = 0;
     pair_sym_vld = {SYM_IN{1'b0}};
     pair_sym_smp = {32 * SYM_IN{1'b0}};
@@ -253,13 +256,14 @@ module pkd_seq_in (
           pair_type = seq_type_s1[2*lane+:2];
           pair_pos0 = seq_pos0_s1[lane];
           pair_desc = seq_desc_s1[4*lane+:4];
+          pair_reported = 1'b0;
         end else if (pair_vld && (pair_n < SYM_IN)) begin
           pair_sym_vld[pair_n] = 1'b1;
           pair_sym_smp[32*pair_n+:32] = {seq_smp_s1[16*lane+:16], pair_smp};
           pair_sym_tag[2*pair_n+:2] = {seq_tag_s1[lane], pair_tag};
           pair_sym_slip[2*pair_n+:2] = pair_slip;
           pair_sym_type[2*pair_n+:2] = pair_type;
-          pair_sym_pos0[pair_n] = pair_pos0;
+          pair_sym_pos0[pair_n] = pair_pos0 && !pair_reported;
           pair_sym_desc[4*pair_n+:4] = pair_desc;
           pair_n = pair_n + 1;
           pair_vld = 1'b0;
@@ -312,6 +316,28 @@ module pkd_seq_in (
     seq_sym_type_s2 <= pair_sym_type;
     seq_sym_pos0_s2 <= pair_sym_pos0;
     seq_sym_desc_s2 <= pair_sym_desc;
+  end
+
+  // Report a frame whose first on-time item still waits for its midpoint when lock falls
+  // The frame ends with the lock, and its symbol never forms when the input has stopped. The item
+  // is then no longer a frame start, so neither a late midpoint nor lock reports or starts it again.
+  reg seq_lone_untaken;
+  reg [3:0] seq_lone_desc;
+  wire seq_lock_fall_s1 = seq_lock_s2 && !seq_lock_s1;
+  wire pair_lone = seq_lock_fall_s1 && pair_vld && pair_pos0 && !pair_reported &&
+      (pair_slip != PKD_SLIP_DROP) && (pair_slip != PKD_SLIP_INSERT) &&
+      ((pair_sym_vld & pair_sym_pos0) == {SYM_IN{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_pend_reported <= 1'b0;
+      seq_lone_untaken <= 1'b0;
+      seq_lone_desc <= 4'd0;
+    end else begin
+      seq_pend_reported <= pair_reported || pair_lone;
+      seq_lone_untaken <= pair_lone;
+      seq_lone_desc <= pair_desc;
+    end
   end
 
   // Repair state and frame tracker
@@ -503,6 +529,12 @@ module pkd_seq_in (
           rep_pos = (rep_entry[E_FL]) ? 16'd0 : rep_pos + 16'd1;
         end
       end
+    end
+
+    // A lone first item and a formed frame start never fall in one clock
+    if (seq_lone_untaken && !rep_untaken) begin
+      rep_untaken = 1'b1;
+      rep_untaken_desc = seq_lone_desc;
     end
 
     // Complete the frame with erased placeholders after loss of lock

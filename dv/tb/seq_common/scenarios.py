@@ -87,6 +87,82 @@ def check_step2(out, lanes):
     return errors
 
 
+def _step2_run(lanes, rng, frames, k1):
+    cfg = seqlib.Config(lanes, k1=k1, lead=0, step=2, frame_len=256, pilot_len=4, pilot_spacing=60,
+                        qshift=4, reach=1, slip_erase=1)
+    total = frames * cfg.frame_len
+    skips, inserts = _slips(rng, total, cfg.step, 6)
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=1, skips=skips, inserts=inserts,
+                             tag_prob=0.0005)
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [ep], layers)
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    lines += seqlib.pack_items(cfg, rng, ep.items, 1, full_rate=True)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(k1=k1, rate=100 * lanes)
+
+
+def step2_fill(lanes, rng):
+    """STEP 2 at the full input rate for long enough that the window store fills."""
+    return _step2_run(lanes, rng, 40 if lanes > 1 else 16, 8)
+
+
+def step2_k24(lanes, rng):
+    """STEP 2 with 24 inputs per window at the full input rate, for the batch period."""
+    return _step2_run(lanes, rng, 6, 24)
+
+
+def _batch_period(out):
+    """Median clocks between the first steps of consecutive batches."""
+    starts = np.loadtxt(os.path.join(out, "l0.txt"), dtype=np.int64, ndmin=2)[:, 0]
+    if len(starts) < 4:
+        return 0
+    return int(np.median(np.diff(starts[len(starts) // 4:])))
+
+
+def _step2_capacity(out, lanes, stats):
+    """Windows per clock that the input asks for and that the batch period gives."""
+    extra = _extra(out)
+    period = _batch_period(out)
+    asked = extra["rate"] / 100.0 / (2 * 2)
+    given = 4 * lanes / period if period else 0.0
+    print("check: K1 %d, batch period %d clocks, %.3f windows per clock asked, %.3f given, "
+          "%d segments dropped" % (extra["k1"], period, asked, given, stats["overflow"]))
+    return asked, given
+
+
+def check_step2_fill(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    asked, given = _step2_capacity(out, lanes, stats)
+    errors = []
+    if asked > given and stats["overflow"] == 0:
+        errors.append("the input asks more windows than the schedule gives but nothing overflowed")
+    if asked <= given and stats["overflow"]:
+        errors.append("overflow of %d segments at a geometry the schedule serves" % stats["overflow"])
+    allow, runs = seqlib.killed_suffix(exp, got, len(exp) // 8)
+    print("check: windows discarded at the end of the episode: %s" % runs)
+    if stats["overflow"]:
+        errors += seqlib.compare(exp, got, allow_extra_erase=True)
+        if len(got) == len(exp):
+            windows = exp[:, 11]
+            erased = sum(1 for w in set(windows) if got[windows == w, 2].all())
+            print("check: %d windows wholly erased" % erased)
+            if erased < stats["overflow"]:
+                errors.append("%d dropped segments but only %d erased windows"
+                              % (stats["overflow"], erased))
+    else:
+        errors += seqlib.compare(exp, got, allow=allow)
+    return errors
+
+
+def check_step2_k24(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    _step2_capacity(out, lanes, stats)
+    allow, runs = seqlib.killed_suffix(exp, got, len(exp) // 4)
+    print("check: windows discarded at the end of the episode: %s" % runs)
+    return seqlib.compare(exp, got, allow=allow, allow_extra_erase=stats["overflow"] > 0)
+
+
 def wrap_width(lanes):
     """Window number width of the wrap bench, the ring slot width plus 2."""
     return 12 if lanes > 1 else 10
@@ -174,6 +250,53 @@ def lock(lanes, rng):
     lines += seqlib.pack_items(cfg, rng, second.items, 1, idle_prob=0.4)
     lines += seqlib.idle_lines(cfg, 50, 0)
     return cfg, lines, layers, rows, dict(lost_at=lost_at, first_count=len(first.symbols))
+
+
+def _lock_cfg(lanes):
+    return seqlib.Config(lanes, frame_len=320, pilot_spacing=40, pilot_len=6, lead=4,
+                         net="select_mid", ready_pct=80)
+
+
+def idle_loss(lanes, rng):
+    """The input stops in mid-frame, then lock falls while no item arrives, then a second episode."""
+    cfg = _lock_cfg(lanes)
+    lost_at = 2 * cfg.frame_len + 137
+    first = seqlib.make_episode(cfg, rng, 3, first_frame=9, lost_at=lost_at, inserts=[200],
+                                skips=[400])
+    second = seqlib.make_episode(cfg, rng, 2, first_frame=3, skips=[77], inserts=[150])
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [first, second], layers)
+    # The last item is the on-time half of the first symbol that is lost
+    pos = lost_at % cfg.frame_len
+    half = (1000, -1000, 0, 0, 0, int(seqlib.frame_types(cfg)[pos]), pos, (9 + 2) % 16)
+    lines = seqlib.garbage_lines(cfg, rng, 30, 1)
+    lines += seqlib.pack_items(cfg, rng, first.items + [half], 1, idle_prob=0.4)
+    lines += seqlib.idle_lines(cfg, 200, 1)
+    lines += seqlib.idle_lines(cfg, 3000, 0)
+    lines += seqlib.garbage_lines(cfg, rng, 20, 1)
+    lines += seqlib.pack_items(cfg, rng, second.items, 1, idle_prob=0.4)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(lost_at=lost_at, first_count=len(first.symbols))
+
+
+def untaken_lone(lanes, rng):
+    """A frame ends with the lock before its first symbol forms, then a second episode."""
+    cfg = _lock_cfg(lanes)
+    first = seqlib.make_episode(cfg, rng, 2, first_frame=9, skips=[300])
+    second = seqlib.make_episode(cfg, rng, 2, first_frame=3, inserts=[90])
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [first, second], layers)
+    lone_desc = (9 + 2) % 16
+    lone = (1234, -1234, 0, 0, 0, int(seqlib.frame_types(cfg)[0]), 0, lone_desc)
+    lines = seqlib.garbage_lines(cfg, rng, 30, 1)
+    lines += seqlib.pack_items(cfg, rng, first.items, 1, idle_prob=0.4)
+    lines += [(1, 1, [lone])]
+    lines += seqlib.idle_lines(cfg, 20, 1)
+    lines += seqlib.idle_lines(cfg, 3000, 0)
+    lines += seqlib.garbage_lines(cfg, rng, 20, 1)
+    lines += seqlib.pack_items(cfg, rng, second.items, 1, idle_prob=0.4)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(lone_desc=lone_desc, first_count=len(first.symbols))
 
 
 def sched(lanes, rng):
@@ -373,6 +496,49 @@ def check_lock(out, lanes):
     errors = seqlib.compare(exp, got, must_erase=must, allow=allow)
     if len(runs) != 2 or runs[0] * 16 < first - lost_at - 16:
         errors.append("the lost frame was not discarded from the loss on")
+    return errors
+
+
+def _events(out):
+    falls, reports = [], []
+    with open(os.path.join(out, "untaken.txt")) as f:
+        for line in f:
+            kind, clock, desc = line.split()
+            if kind == "fall":
+                falls.append(int(clock))
+            else:
+                reports.append((int(clock), int(desc)))
+    return falls, reports
+
+
+def check_idle_loss(out, lanes):
+    errors = check_lock(out, lanes)
+    exp, got, stats = seqlib.load(out)
+    falls, reports = _events(out)
+    print("check: lock falls at %s, frames reported as not taken %s, idle at the end %d"
+          % (falls, reports, stats["idle"]))
+    if reports:
+        errors.append("frames of the episode reported as not taken: %s" % reports)
+    if not stats["idle"]:
+        errors.append("the sequencer is not idle at the end")
+    return errors
+
+
+def check_untaken_lone(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    extra = _extra(out)
+    falls, reports = _events(out)
+    print("check: %d symbols, %d expected, lock falls at %s, reports %s"
+          % (len(got), len(exp), falls, reports))
+    allow, runs = seqlib.killed_suffix(exp, got, 4 * 4 * lanes + 30)
+    print("check: windows discarded at the end of each episode: %s" % runs)
+    errors = seqlib.compare(exp, got, allow=allow)
+    want = [(falls[0] + 4, extra["lone_desc"])] if falls else []
+    if reports != want:
+        errors.append("frames reported as not taken %s, expected %s (four clocks after the fall)"
+                      % (reports, want))
+    if not stats["idle"]:
+        errors.append("the sequencer is not idle at the end")
     return errors
 
 

@@ -41,6 +41,8 @@ module tb_seq_harness #(
   logic [32*PKD_SEQ_CTL_WORDS-1:0] reg_seq_ctl;
   logic [32*PKD_SEQ_STAT_WORDS-1:0] seq_stat;
   logic seq_idle;
+  logic seq_frame_untaken;
+  logic [3:0] seq_untaken_desc;
 
   // Engine and post-processing
   logic seq_job_valid;
@@ -220,7 +222,9 @@ module tb_seq_harness #(
       .spad_src_last     (1'b0),
       .seq_src_ready     (),
       .seq_src_free      (),
-      .seq_evt_src_err   ()
+      .seq_evt_src_err   (),
+      .seq_frame_untaken (seq_frame_untaken),
+      .seq_untaken_desc  (seq_untaken_desc)
   );
 
   pkd_mxe #(
@@ -637,6 +641,18 @@ module tb_seq_harness #(
     end
   endtask
 
+  // Falls of frame lock and frames reported as not taken, with their clocks
+  int untaken_fd;
+  logic lock_q;
+
+  always @(posedge clk) begin
+    lock_q <= fsc_lock;
+    if (rst_n && (untaken_fd != 0)) begin
+      if (lock_q && !fsc_lock) $fdisplay(untaken_fd, "fall %0d 0", cyc - scen_start);
+      if (seq_frame_untaken) $fdisplay(untaken_fd, "report %0d %0d", cyc - scen_start, seq_untaken_desc);
+    end
+  end
+
   // Run every scenario listed in scenarios.txt, each from reset
   string scen_dir[$];
 
@@ -649,6 +665,7 @@ module tb_seq_harness #(
     stim_fd = $fopen({dir, "/stim.txt"}, "r");
     out_fd  = $fopen({dir, "/out.txt"}, "w");
     l0_fd   = $fopen({dir, "/l0.txt"}, "w");
+    untaken_fd = $fopen({dir, "/untaken.txt"}, "w");
     if (stim_fd == 0) begin
       $display("TEST FAILED: %s/stim.txt missing", dir);
       $fatal(1);
@@ -685,6 +702,8 @@ module tb_seq_harness #(
     repeat (200) @(posedge clk);
     $fclose(out_fd);
     $fclose(l0_fd);
+    $fclose(untaken_fd);
+    untaken_fd = 0;
     $fclose(stim_fd);
     fd = $fopen({dir, "/stats.txt"}, "w");
     $fdisplay(fd, "overflow %0d", overflow_count);
