@@ -268,16 +268,19 @@ that state by hierarchical path. The properties themselves use ports only. A
 reachability run of the same harness (abc bmc3, not part of ``make formal``) reaches a wait with four
 closes in each slot at clock 32.
 
-In clocks, the wait is the time that each slot needs to close four batches. Under a backlog with the
-reference network the batches of one slot start 224 clocks apart (``seq_sched``), so a load waits about
-four such periods plus the completion of the last job (``A + K + N + 13``, 61 clocks for the reference
-network's last layer), roughly 960 clocks, once the output buffer is read without stalls and windows
-arrive as fast as the batches are taken. That figure is computed from the schedule and is neither proved
-nor measured. The wait has no bound in clocks while the output buffer is held full, because a slot closes
-only when its output buffer slot is free. In simulation, ``fv_free_by_closes``, ``fv_free_holds`` and
+In clocks, at most nine batches run jobs during a wait (four per slot and the fifth of the slot that
+closes its fourth first), so the engine takes at most nine batches' steps. With no output stall and a
+backlog of windows the engine steps in every clock, which gives the bound of the interface specification,
+1,038 clocks for the reference network. The bound is not proved in clocks. ``a_load_wait`` of
+``pkd_seq_chk`` checks its step form in every simulation that binds the checker, top-level tests included:
+the step requests (``mxe_act_rd_en``) of every wait stay within nine times the steps of one batch of the
+networks valid at the request. A clock in which the engine takes no step lengthens a wait by one clock, so
+the wait still has no bound in clocks while the output buffer is held full or the input stops.
+
+In simulation, ``fv_free_by_closes``, ``fv_free_holds`` and
 ``fv_swap_usable`` of ``pkd_seq_load_fv_chk`` (bound to ``pkd_seq``) and ``fv_as_usable`` and
 ``fv_head_usable`` of ``pkd_seq_fb_fv_chk`` (bound to ``pkd_seq_fb``) check the same rules, beside
-``a_bank_usable`` of ``pkd_seq_chk``.
+``a_bank_usable`` of ``pkd_seq_fb_chk``.
 
 Networks in onnxruntime
 -----------------------

@@ -337,8 +337,12 @@ batches in the slots, up to four queued batches, the open batch and the next bat
 the assignment register starts when the open batch closes in the same clock. Batches alternate between
 the slots, so four of them go to each slot. The flag is high from the second clock after the later of
 the two slots has closed its fourth batch since the request, and the loader starts one clock after that.
-With the reference network and no output stall this is about 960 clocks, computed from the schedule and
-not measured. The ``seq_load`` proof (``make formal``) shows the bound.
+The ``seq_load`` proof (``make formal``) shows the bound in batches. In clocks, the engine takes at most
+nine batches' steps during the wait, which gives the bound of the interface specification (1,038 clocks
+for the reference network with no output stall). ``a_load_wait`` of ``pkd_seq_chk`` counts the engine's
+step requests (``mxe_act_rd_en``) in every wait of every simulation that binds it, top-level tests
+included, and asserts that they stay within nine times the steps of a batch of the networks valid at the
+request.
 
 Ports
 -----
@@ -507,6 +511,26 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        32 windows assigned in consecutive clocks in the large build (48 measured). The first-layer jobs
        of this network start 24 clocks apart in the large build, so batches of 16 windows run at 0.67
        windows per clock and a backlog builds up.
+   * - ``seq_step2``, step2_fill
+     - ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 at the full input rate for 40 frames (16 small), which the
+       schedule cannot serve in either build
+     - Segments dropped, count, order and types kept, at least one wholly erased window per dropped
+       segment, and the batch period against the capacity formula. Fails at present, see below.
+   * - ``seq_step2``, step2_k24
+     - As above with ``K1`` 24 for six frames
+     - The batch period (28 clocks large) and every symbol as in order
+   * - ``seq_lock_idle``, idle_loss
+     - Input stopped in mid-frame after the on-time half of a symbol, 200 clocks in lock with no item,
+       then lock falls with no item, 3,000 clocks, a second episode
+     - The lost frame complete and erased from the loss on, no frame reported as not taken, the
+       sequencer idle at the end, the second episode exact
+   * - ``seq_lock_idle``, untaken_lone
+     - Two frames, then only the first on-time item of the next frame, lock falls with no further item
+     - That frame reported as not taken with its descriptor four clocks after the fall, and nothing else
+   * - ``seq_cap_wrap``
+     - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
+       2,048 windows (four wraps)
+     - One record per window in order, every record that is not void holds its own window's segments
    * - ``seq_wrap``
      - ``IDX_W`` of 12 (10 small), ``K1`` 8, ``LEAD`` 0, ``STEP`` 4 for 20,480 windows (5,120 small) in
        one episode, which wraps the window numbers five times, with 40 slips, output readiness of 90% and
@@ -539,5 +563,8 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        bank 0, every symbol bit-exact to its bank
 
 At the end of each episode the tests accept a run of wholly erased windows, because windows not yet
-issued when lock falls are discarded. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
+issued when lock falls are discarded. ``seq_step2`` is marked as a known issue. Under a lasting overrun
+the windows that wait for assignment outgrow the window records (1,024 in the large build, 256 in the
+small one), because a window of a dropped segment keeps its record, so ``a_rec_fifo`` fires and symbols
+are lost in both builds. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
 exercised only by the top-level chain. Capture and memory-sourced windows are not covered here.

@@ -250,10 +250,8 @@ Every window is assigned one bank when it joins a batch, and it keeps that bank 
 left. The only exception is the fill-mark rule of `Batches and banks`_, which is applied when the batch
 closes, before any job of it runs. Windows are numbered from 0 in assignment order after every flush (the
 restart between two lock episodes) and every SEQ commit. One window is assigned at a time and at most one
-per clock, so the assignment keeps up with the full input rate of both builds at every ``STEP``. At a
-``STEP`` of 2 the engine can still fall behind. With a one-layer network of 8 inputs, batches of 16
-windows start 24 clocks apart in the large build (``make test``, ``seq_stream``), so a backlog builds up
-in the window store at the full input rate.
+per clock, so the assignment keeps up with the full input rate of both builds at every ``STEP``. The
+engine can still fall behind, see `Window rate and overflow`_.
 
 The decision for window ``w`` uses three facts about it.
 
@@ -360,6 +358,24 @@ No job ever reads a bank that is invalid, or one whose load is requested or runn
 window assigned after the request. A load starts only once no batch uses the bank, as stated in the
 scratchpad section.
 
+From the clock of the request no window takes the requested bank, and the bank is free (``seq_bank_free``)
+once each batch slot has closed four batches, so at most nine batches run jobs during the wait: four in
+each slot and a fifth in the slot that closes its fourth first. With ``S`` the steps of one batch, the sum
+of ``K`` over the layers of the network (of both networks when both banks are valid at the request, since
+a batch can then be mixed), the engine takes at most ``9 * S`` steps during a wait. With no output stall
+and windows arriving as fast as the batches are taken, the engine steps in every clock and the wait ends
+within
+
+.. code-block:: text
+
+   W = 9 * S + N_L + 14 clocks
+
+where ``N_L`` is the largest row count of the last layers and 14 clocks cover the drain, the write of the
+last row and the registered free flag. For the reference network alone (``S`` 112, ``N_L`` 16) ``W`` is
+1,038 clocks, and for the reference pair with the one-layer fallback (``S`` 160) 1,470 clocks. Each clock
+of a wait in which the engine takes no step, because it waits for windows or for a free output-buffer
+slot, lengthens the wait by one clock.
+
 Primary swap
 ~~~~~~~~~~~~
 
@@ -401,6 +417,43 @@ a batch on the neural bank alone. When a mixed batch is issued while ``FILL`` is
 window of it that has a bank takes the fallback bank, that is the bank other than ``PRIMARY_NOW`` at the
 assignment of the batch's last window, and the batch runs that network alone. Its symbols carry that bank
 as their tag, and the batch is counted in ``MIXED_FB``.
+
+Window rate and overflow
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every window geometry that the commit rules accept is accepted, also one whose windows arrive faster than
+the schedule can serve them. You can tell in advance whether a geometry overflows by comparing two rates
+in windows per clock.
+
+The input asks for ``D = R / (2 * STEP)`` windows per clock, where ``R`` is the T/2 sample rate in samples
+per clock (twice the symbol rate divided by 320 MHz, at most ``LANES``).
+
+The alternating schedule of the two batch slots gives ``C = min(COLS / Te, 2 * COLS / To)`` windows per
+clock, with the sums taken over the layers ``l`` of the batch's network (of both networks for a mixed
+batch), ``K1`` the inputs of the first layer and ``L`` the last layer.
+
+.. code-block:: text
+
+   Te = max( sum over l of max(K_l, N_(l-1)),  K1 + COLS / 4 )
+   To = K_L + N_L + 15 + COLS * STEP / LANES
+
+``Te`` is the engine time of one batch (each job of ``K`` steps, and no shorter than the drain of the
+layer before it) or the tile fetch of its first layer, whichever is longer. ``To`` is the time an output
+buffer slot is held by one batch, from its last-layer job to the last symbol read, and two slots alternate.
+With the reference network ``Te`` is 112 clocks and ``To`` 127 in the large build, so ``C`` is 0.143
+windows (2.29 symbols) per clock against a ``D`` of 0.117 at 600 Mbaud. The distance rule adds a third
+limit. Window ``w`` is assigned only once the report of window ``w - DIST_LAG`` has arrived, so at most
+``DIST_LAG`` windows lie between the assignment and the demapper's report. At ``STEP`` 2 in the large
+build with the reset ``DIST_LAG`` of 48 this holds a one-layer network of 8 inputs to one batch per 24
+clocks, 0.67 windows per clock, where ``C`` gives 0.97 (``make test``, ``seq_stream`` step2 and
+``seq_step2``).
+
+When ``D`` exceeds the rate that the schedule gives, the backlog grows until the window store is full.
+The store then drops input at segment granularity, as on output backpressure. Every window whose span
+touches a dropped segment leaves as erased placeholders, ``OVERFLOW_SEG`` counts every dropped segment, and
+every frame keeps its symbol count and its order. At ``STEP`` 2 and the full input rate this happens in
+both builds with a one-layer network of 8 or 24 inputs (``D`` of 1 and 0.25 windows per clock against
+0.67 and 0.24 in the large and small builds).
 
 Fallback counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

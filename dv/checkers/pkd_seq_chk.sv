@@ -17,7 +17,11 @@ module pkd_seq_chk #(
     input logic [LANES-1:0] tag_fstart,
     input logic [LANES-1:0] tag_flast,
     input logic [1:0] bank_valid,
-    input logic [1:0] bank_free
+    input logic [1:0] bank_free,
+    input logic [1:0] load_req,
+    input logic [5:0] net_layers,
+    input logic [2*4*40-1:0] net_desc,
+    input logic act_rd_en
 );
 
   `include "pkd_job.vh"
@@ -96,6 +100,97 @@ module pkd_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) count_ok)
   else $error("pkd_seq_chk: frame left with the wrong symbol count");
 
+  // Steps of one batch on a bank's network, the sum of its layers' K
+  function automatic int net_steps(input int bank);
+    int layers;
+    int steps;
+    layers = int'(net_layers[3*bank+:3]);
+    if (layers == 0) layers = 1;
+    steps = 0;
+    for (int layer = 0; layer < 4; layer++) begin
+      if (layer < layers) steps += int'(net_desc[160*bank+40*layer+:7]);
+    end
+    return steps;
+  endfunction
+
+  // A bank-load wait has at most nine batches' steps, four closes per slot and the fifth batch of the
+  // slot that closes its fourth first. A batch runs both networks when both banks were valid.
+  logic [1:0] load_req_q;
+  logic [1:0] load_wait;
+  int load_clocks[2];
+  int load_steps[2];
+  int load_limit[2];
+  int load_longest;
+  int load_longest_steps;
+  int load_waits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_req_q <= 2'b00;
+      load_wait <= 2'b00;
+      for (int bank = 0; bank < 2; bank++) begin
+        load_clocks[bank] <= 0;
+        load_steps[bank]  <= 0;
+        load_limit[bank]  <= 0;
+      end
+    end else begin
+      load_req_q <= load_req;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (load_req[bank] && !load_req_q[bank] && !bank_free[bank]) begin
+          load_wait[bank]   <= 1'b1;
+          load_clocks[bank] <= 1;
+          load_steps[bank]  <= 0;
+          load_limit[bank]  <= 9 * ((bank_valid[0] ? net_steps(0) : 0) +
+                                    (bank_valid[1] ? net_steps(1) : 0));
+        end else if (load_wait[bank]) begin
+          load_clocks[bank] <= load_clocks[bank] + 1;
+          load_steps[bank]  <= load_steps[bank] + int'(act_rd_en);
+          if (bank_free[bank] || !load_req[bank]) load_wait[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_load
+    a_load_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     load_wait[bank] && bank_free[bank] |-> load_steps[bank] <= load_limit[bank])
+    else
+      $error(
+          "pkd_seq_chk: bank %0d load wait of %0d clocks ran %0d engine steps, bound %0d",
+          bank,
+          load_clocks[bank],
+          load_steps[bank],
+          load_limit[bank]
+      );
+  end
+
+  // Report the longest wait of the run
+  initial begin
+    load_longest = 0;
+    load_longest_steps = 0;
+    load_waits = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      if (rst_n && load_wait[bank] && bank_free[bank]) begin
+        load_waits <= load_waits + 1;
+        if (load_clocks[bank] > load_longest) begin
+          load_longest <= load_clocks[bank];
+          load_longest_steps <= load_steps[bank];
+        end
+      end
+    end
+  end
+
+  final begin
+    if (load_waits != 0) begin
+      $display("pkd_seq_chk: %0d bank-load waits, longest %0d clocks with %0d engine steps",
+               load_waits, load_longest, load_longest_steps);
+    end
+  end
+
 endmodule
 
 bind pkd_seq pkd_seq_chk #(
@@ -113,7 +208,11 @@ bind pkd_seq pkd_seq_chk #(
     .tag_fstart   (seq_tag_fstart),
     .tag_flast    (seq_tag_flast),
     .bank_valid   (spad_bank_valid),
-    .bank_free    (seq_bank_free)
+    .bank_free    (seq_bank_free),
+    .load_req     (spad_load_req_bank),
+    .net_layers   (spad_net_layers),
+    .net_desc     (spad_net_desc),
+    .act_rd_en    (mxe_act_rd_en)
 );
 
 // Symbol queue of the input stage
