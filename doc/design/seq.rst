@@ -511,6 +511,15 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        32 windows assigned in consecutive clocks in the large build (48 measured). The first-layer jobs
        of this network start 24 clocks apart in the large build, so batches of 16 windows run at 0.67
        windows per clock and a backlog builds up.
+   * - ``seq_banks``, load_wait
+     - A load of bank 0 (the primary) requested in mid-stream while its windows are in flight, a
+       loader model that runs 64 clocks once ``seq_bank_free`` is high
+     - Bank 1 from the first window assigned after the request until the load ends, every symbol
+       bit-exact to its bank, ``FB_REDIRECT`` for each such window, and ``a_load_wait``
+   * - ``seq_banks``, load_backlog
+     - As load_wait, with the request in the clock that a 1,500-clock output stall ends (900 small)
+     - As load_wait, and the wait within ``9 * S + N_L + 14`` = 1,470 clocks of the reference pair
+       (96 clocks large and 403 small measured)
    * - ``seq_step2``, step2_fill
      - ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 at the full input rate for 40 frames (16 small), which the
        schedule cannot serve in either build

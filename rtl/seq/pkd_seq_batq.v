@@ -307,10 +307,10 @@ module pkd_seq_batq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_fb_win_pend <= 6'd0;
+      seq_fb_win_pend   <= 6'd0;
       seq_evt_fb_window <= 3'd0;
     end else begin
-      seq_fb_win_pend <= seq_fb_win_pend - seq_fb_win_out + seq_fb_win_add;
+      seq_fb_win_pend   <= seq_fb_win_pend - seq_fb_win_out + seq_fb_win_add;
       seq_evt_fb_window <= seq_fb_win_out[2:0];
     end
   end

@@ -42,11 +42,11 @@ module pkd_seq_cap #(
 
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
-  localparam integer RQ_AW = $clog2(REC_DEPTH);
-  localparam integer RQ_W = 7;
-  localparam integer BQ_N = 8;
-  localparam integer BQ_AW = 3;
-  localparam integer BQ_W = 5 + 16 + 16;
+  localparam integer REC_AW = $clog2(REC_DEPTH);
+  localparam integer REC_ENTRY_W = 7;
+  localparam integer BATCH_N = 8;
+  localparam integer BATCH_AW = 3;
+  localparam integer BATCH_ENTRY_W = 5 + 16 + 16;
 
   input wire clk;
   input wire rst_n;
@@ -91,50 +91,50 @@ module pkd_seq_cap #(
   output wire seq_cap_busy;
 
   // Queue the records, counting those that find the queue full
-  reg [RQ_AW-1:0] rq_wr;
-  reg [RQ_AW-1:0] rq_rd;
-  reg [RQ_AW:0] rq_cnt;
-  reg [IDX_W-1:0] rq_lost;
-  reg rq_pend;
-  reg rq_hv;
-  wire [RQ_W-1:0] rq_rdata;
-  wire rq_room = (rq_cnt < REC_DEPTH[RQ_AW:0]) && (rq_lost == {IDX_W{1'b0}});
-  wire rq_push = seq_rec_valid && spad_cap_in_on && rq_room;
-  wire rq_miss = seq_rec_valid && spad_cap_in_on && !rq_room;
-  wire rq_fetch = (rq_cnt != {(RQ_AW + 1) {1'b0}}) && !rq_hv && !rq_pend;
+  reg [REC_AW-1:0] rec_wr;
+  reg [REC_AW-1:0] rec_rd;
+  reg [REC_AW:0] rec_cnt;
+  reg [IDX_W-1:0] rec_lost;
+  reg rec_fetch_pend;
+  reg rec_head_valid;
+  wire [REC_ENTRY_W-1:0] rec_rdata;
+  wire rec_room = (rec_cnt < REC_DEPTH[REC_AW:0]) && (rec_lost == {IDX_W{1'b0}});
+  wire rec_push = seq_rec_valid && spad_cap_in_on && rec_room;
+  wire rec_miss = seq_rec_valid && spad_cap_in_on && !rec_room;
+  wire rec_fetch = (rec_cnt != {(REC_AW + 1) {1'b0}}) && !rec_head_valid && !rec_fetch_pend;
 
   pkd_ram_1r1w #(
-      .WIDTH (RQ_W),
+      .WIDTH (REC_ENTRY_W),
       .DEPTH (REC_DEPTH),
-      .ADDR_W(RQ_AW)
-  ) u_rq (
+      .ADDR_W(REC_AW)
+  ) u_rec_queue (
       .clk        (clk),
-      .ram_wr_en  (rq_push),
-      .ram_wr_addr(rq_wr),
+      .ram_wr_en  (rec_push),
+      .ram_wr_addr(rec_wr),
       .ram_wr_data({seq_rec_desc, seq_rec_fs, seq_rec_held, seq_rec_bad}),
-      .ram_rd_en  (rq_fetch),
-      .ram_rd_addr(rq_rd),
-      .ram_rd_data(rq_rdata)
+      .ram_rd_en  (rec_fetch),
+      .ram_rd_addr(rec_rd),
+      .ram_rd_data(rec_rdata)
   );
 
   // Queue the batches, counting windows of batches that find the queue full
-  reg [BQ_W-1:0] bq[0:BQ_N-1];
-  reg [BQ_AW-1:0] bq_wr;
-  reg [BQ_AW-1:0] bq_rd;
-  reg [BQ_AW:0] bq_cnt;
-  reg [IDX_W-1:0] bq_lost;
-  reg [4:0] bq_idx;
-  wire bq_room = (bq_cnt < BQ_N[BQ_AW:0]) && (bq_lost == {IDX_W{1'b0}});
-  wire bq_push = seq_tb_push && spad_cap_in_on && (seq_tb_wcnt != 5'd0) && bq_room;
-  wire bq_miss = seq_tb_push && spad_cap_in_on && !bq_room;
-  wire [BQ_W-1:0] bq_head = bq[bq_rd];
-  wire [4:0] bq_head_wcnt = bq_head[BQ_W-1-:5];
-  wire [15:0] bq_head_bank = bq_head[31:16];
-  wire [15:0] bq_head_ok = bq_head[15:0];
+  reg [BATCH_ENTRY_W-1:0] batch_queue[0:BATCH_N-1];
+  reg [BATCH_AW-1:0] batch_wr;
+  reg [BATCH_AW-1:0] batch_rd;
+  reg [BATCH_AW:0] batch_cnt;
+  reg [IDX_W-1:0] batch_lost;
+  reg [4:0] batch_idx;
+  wire batch_room = (batch_cnt < BATCH_N[BATCH_AW:0]) && (batch_lost == {IDX_W{1'b0}});
+  wire batch_push = seq_tb_push && spad_cap_in_on && (seq_tb_wcnt != 5'd0) && batch_room;
+  wire batch_miss = seq_tb_push && spad_cap_in_on && !batch_room;
+  wire [BATCH_ENTRY_W-1:0] batch_head = batch_queue[batch_rd];
+  wire [4:0] batch_head_wcnt = batch_head[BATCH_ENTRY_W-1-:5];
+  wire [15:0] batch_head_bank = batch_head[31:16];
+  wire [15:0] batch_head_ok = batch_head[15:0];
 
   always @(posedge clk) begin
-    if (bq_push) begin
-      bq[bq_wr] <= {seq_tb_wcnt, seq_tb_bank, seq_tb_ok};
+    if (batch_push) begin
+      batch_queue[batch_wr] <= {seq_tb_wcnt, seq_tb_bank, seq_tb_ok};
     end
   end
 
@@ -142,88 +142,88 @@ module pkd_seq_cap #(
   // A window with no record or no batch leaves as a void record in the clock after its take, so the
   // reader keeps up with one lost window per clock and its backlog stays bounded.
   reg cap_act;
-  wire rq_avail = rq_hv || ((rq_cnt == {(RQ_AW + 1) {1'b0}}) && !rq_pend && (rq_lost != {IDX_W{1'b0}}));
-  wire bq_avail = (bq_cnt != {(BQ_AW + 1) {1'b0}}) || (bq_lost != {IDX_W{1'b0}});
-  wire cap_take = !cap_act && rq_avail && bq_avail && !seq_clr;
-  wire take_rec_lost = !rq_hv;
-  wire take_bat_lost = (bq_cnt == {(BQ_AW + 1) {1'b0}});
-  wire take_bat_end = !take_bat_lost && (bq_idx == bq_head_wcnt - 5'd1);
-  wire take_ok = !take_bat_lost && bq_head_ok[bq_idx[3:0]];
-  wire take_bank = !take_bat_lost && bq_head_bank[bq_idx[3:0]];
+  wire rec_avail = rec_head_valid || ((rec_cnt == {(REC_AW + 1) {1'b0}}) && !rec_fetch_pend && (rec_lost != {IDX_W{1'b0}}));
+  wire batch_avail = (batch_cnt != {(BATCH_AW + 1) {1'b0}}) || (batch_lost != {IDX_W{1'b0}});
+  wire cap_take = !cap_act && rec_avail && batch_avail && !seq_clr;
+  wire take_rec_lost = !rec_head_valid;
+  wire take_bat_lost = (batch_cnt == {(BATCH_AW + 1) {1'b0}});
+  wire take_bat_end = !take_bat_lost && (batch_idx == batch_head_wcnt - 5'd1);
+  wire take_ok = !take_bat_lost && batch_head_ok[batch_idx[3:0]];
+  wire take_bank = !take_bat_lost && batch_head_bank[batch_idx[3:0]];
   wire take_void = take_rec_lost || take_bat_lost;
   wire take_walk = cap_take && !take_void;
   wire take_skip = cap_take && take_void;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_wr   <= {RQ_AW{1'b0}};
-      rq_rd   <= {RQ_AW{1'b0}};
-      rq_cnt  <= {(RQ_AW + 1) {1'b0}};
-      rq_lost <= {IDX_W{1'b0}};
-      rq_pend <= 1'b0;
-      rq_hv   <= 1'b0;
-      bq_wr   <= {BQ_AW{1'b0}};
-      bq_rd   <= {BQ_AW{1'b0}};
-      bq_cnt  <= {(BQ_AW + 1) {1'b0}};
-      bq_lost <= {IDX_W{1'b0}};
-      bq_idx  <= 5'd0;
+      rec_wr <= {REC_AW{1'b0}};
+      rec_rd <= {REC_AW{1'b0}};
+      rec_cnt <= {(REC_AW + 1) {1'b0}};
+      rec_lost <= {IDX_W{1'b0}};
+      rec_fetch_pend <= 1'b0;
+      rec_head_valid <= 1'b0;
+      batch_wr <= {BATCH_AW{1'b0}};
+      batch_rd <= {BATCH_AW{1'b0}};
+      batch_cnt <= {(BATCH_AW + 1) {1'b0}};
+      batch_lost <= {IDX_W{1'b0}};
+      batch_idx <= 5'd0;
     end else if (seq_clr) begin
-      rq_wr   <= {RQ_AW{1'b0}};
-      rq_rd   <= {RQ_AW{1'b0}};
-      rq_cnt  <= {(RQ_AW + 1) {1'b0}};
-      rq_lost <= {IDX_W{1'b0}};
-      rq_pend <= 1'b0;
-      rq_hv   <= 1'b0;
-      bq_wr   <= {BQ_AW{1'b0}};
-      bq_rd   <= {BQ_AW{1'b0}};
-      bq_cnt  <= {(BQ_AW + 1) {1'b0}};
-      bq_lost <= {IDX_W{1'b0}};
-      bq_idx  <= 5'd0;
+      rec_wr <= {REC_AW{1'b0}};
+      rec_rd <= {REC_AW{1'b0}};
+      rec_cnt <= {(REC_AW + 1) {1'b0}};
+      rec_lost <= {IDX_W{1'b0}};
+      rec_fetch_pend <= 1'b0;
+      rec_head_valid <= 1'b0;
+      batch_wr <= {BATCH_AW{1'b0}};
+      batch_rd <= {BATCH_AW{1'b0}};
+      batch_cnt <= {(BATCH_AW + 1) {1'b0}};
+      batch_lost <= {IDX_W{1'b0}};
+      batch_idx <= 5'd0;
     end else begin
-      if (rq_push) begin
-        rq_wr <= rq_wr + 1'b1;
+      if (rec_push) begin
+        rec_wr <= rec_wr + 1'b1;
       end
-      if (rq_fetch) begin
-        rq_rd <= rq_rd + 1'b1;
+      if (rec_fetch) begin
+        rec_rd <= rec_rd + 1'b1;
       end
-      rq_cnt  <= rq_cnt + {{RQ_AW{1'b0}}, rq_push} - {{RQ_AW{1'b0}}, rq_fetch};
-      rq_pend <= rq_fetch;
-      if (rq_pend) begin
-        rq_hv <= 1'b1;
+      rec_cnt <= rec_cnt + {{REC_AW{1'b0}}, rec_push} - {{REC_AW{1'b0}}, rec_fetch};
+      rec_fetch_pend <= rec_fetch;
+      if (rec_fetch_pend) begin
+        rec_head_valid <= 1'b1;
       end else if (cap_take && !take_rec_lost) begin
-        rq_hv <= 1'b0;
+        rec_head_valid <= 1'b0;
       end
-      rq_lost <= rq_lost + {{(IDX_W - 1) {1'b0}}, rq_miss}
+      rec_lost <= rec_lost + {{(IDX_W - 1) {1'b0}}, rec_miss}
                - {{(IDX_W - 1) {1'b0}}, cap_take && take_rec_lost};
 
-      if (bq_push) begin
-        bq_wr <= bq_wr + 1'b1;
+      if (batch_push) begin
+        batch_wr <= batch_wr + 1'b1;
       end
       if (cap_take && take_bat_end) begin
-        bq_rd  <= bq_rd + 1'b1;
-        bq_idx <= 5'd0;
+        batch_rd  <= batch_rd + 1'b1;
+        batch_idx <= 5'd0;
       end else if (cap_take && !take_bat_lost) begin
-        bq_idx <= bq_idx + 5'd1;
+        batch_idx <= batch_idx + 5'd1;
       end
-      bq_cnt <= bq_cnt + {{BQ_AW{1'b0}}, bq_push} - {{BQ_AW{1'b0}}, cap_take && take_bat_end};
-      bq_lost <= bq_lost + (bq_miss ? {{(IDX_W - 5) {1'b0}}, seq_tb_wcnt} : {IDX_W{1'b0}})
+      batch_cnt <= batch_cnt + {{BATCH_AW{1'b0}}, batch_push} - {{BATCH_AW{1'b0}}, cap_take && take_bat_end};
+      batch_lost <= batch_lost + (batch_miss ? {{(IDX_W - 5) {1'b0}}, seq_tb_wcnt} : {IDX_W{1'b0}})
                - {{(IDX_W - 1) {1'b0}}, cap_take && take_bat_lost};
     end
   end
 
   // Hold the head record
-  reg [RQ_W-1:0] rq_head;
+  reg [REC_ENTRY_W-1:0] rec_head;
 
   always @(posedge clk) begin
-    if (rq_pend) begin
-      rq_head <= rq_rdata;
+    if (rec_fetch_pend) begin
+      rec_head <= rec_rdata;
     end
   end
 
-  wire [3:0] head_desc = rq_head[6:3];
-  wire head_fs = rq_head[2];
-  wire head_held = rq_head[1];
-  wire head_bad = rq_head[0];
+  wire [3:0] head_desc = rec_head[6:3];
+  wire head_fs = rec_head[2];
+  wire head_held = rec_head[1];
+  wire head_bad = rec_head[0];
 
   // Window number and ring slot of the window's own segment
   reg [IDX_W-1:0] cap_win;
@@ -390,7 +390,7 @@ module pkd_seq_cap #(
     seq_cap_fstart <= cap_fs;
   end
 
-  assign seq_cap_busy = cap_act || p_valid || seq_cap_valid || rq_avail || rq_pend
-                      || (rq_cnt != {(RQ_AW + 1) {1'b0}}) || bq_avail;
+  assign seq_cap_busy = cap_act || p_valid || seq_cap_valid || rec_avail || rec_fetch_pend
+                      || (rec_cnt != {(REC_AW + 1) {1'b0}}) || batch_avail;
 
 endmodule

@@ -100,13 +100,13 @@ module pkd_seq_fb (
   // Window metrics in window order, held bit and power range bit
   // The head entry sits in the RAM output register. The next entry is read in the clock that takes
   // the head, so a window can be assigned in every clock.
-  reg [REC_AW:0] seq_mq_wr;
-  reg [REC_AW:0] seq_mq_rd;
-  reg seq_mq_hd_valid;
-  wire [1:0] seq_mq_rdata;
+  reg [REC_AW:0] seq_metric_wr;
+  reg [REC_AW:0] seq_metric_rd;
+  reg seq_metric_head_valid;
+  wire [1:0] seq_metric_rdata;
   wire seq_take;
-  wire [REC_AW:0] seq_mq_cnt = seq_mq_wr - seq_mq_rd;
-  wire seq_mq_rd_en = (seq_mq_cnt != {(REC_AW + 1) {1'b0}}) && (!seq_mq_hd_valid || seq_take);
+  wire [REC_AW:0] seq_metric_cnt = seq_metric_wr - seq_metric_rd;
+  wire seq_metric_rd_en = (seq_metric_cnt != {(REC_AW + 1) {1'b0}}) && (!seq_metric_head_valid || seq_take);
 
   pkd_ram_1r1w #(
       .WIDTH (2),
@@ -115,36 +115,36 @@ module pkd_seq_fb (
   ) u_metric (
       .clk        (clk),
       .ram_wr_en  (seq_rec_valid),
-      .ram_wr_addr(seq_mq_wr[REC_AW-1:0]),
+      .ram_wr_addr(seq_metric_wr[REC_AW-1:0]),
       .ram_wr_data({seq_rec_held, seq_rec_pwr_in}),
-      .ram_rd_en  (seq_mq_rd_en),
-      .ram_rd_addr(seq_mq_rd[REC_AW-1:0]),
-      .ram_rd_data(seq_mq_rdata)
+      .ram_rd_en  (seq_metric_rd_en),
+      .ram_rd_addr(seq_metric_rd[REC_AW-1:0]),
+      .ram_rd_data(seq_metric_rdata)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_mq_wr <= {(REC_AW + 1) {1'b0}};
-      seq_mq_rd <= {(REC_AW + 1) {1'b0}};
-      seq_mq_hd_valid <= 1'b0;
+      seq_metric_wr <= {(REC_AW + 1) {1'b0}};
+      seq_metric_rd <= {(REC_AW + 1) {1'b0}};
+      seq_metric_head_valid <= 1'b0;
       seq_fb_ovf <= 1'b0;
     end else if (seq_clr) begin
-      seq_mq_wr <= {(REC_AW + 1) {1'b0}};
-      seq_mq_rd <= {(REC_AW + 1) {1'b0}};
-      seq_mq_hd_valid <= 1'b0;
+      seq_metric_wr <= {(REC_AW + 1) {1'b0}};
+      seq_metric_rd <= {(REC_AW + 1) {1'b0}};
+      seq_metric_head_valid <= 1'b0;
       seq_fb_ovf <= 1'b0;
     end else begin
-      seq_fb_ovf <= seq_rec_valid && (seq_mq_cnt == REC_DEPTH[REC_AW:0]);
+      seq_fb_ovf <= seq_rec_valid && (seq_metric_cnt == REC_DEPTH[REC_AW:0]);
       if (seq_rec_valid) begin
-        seq_mq_wr <= seq_mq_wr + 1'b1;
+        seq_metric_wr <= seq_metric_wr + 1'b1;
       end
-      if (seq_mq_rd_en) begin
-        seq_mq_rd <= seq_mq_rd + 1'b1;
+      if (seq_metric_rd_en) begin
+        seq_metric_rd <= seq_metric_rd + 1'b1;
       end
-      if (seq_mq_rd_en) begin
-        seq_mq_hd_valid <= 1'b1;
+      if (seq_metric_rd_en) begin
+        seq_metric_head_valid <= 1'b1;
       end else if (seq_take) begin
-        seq_mq_hd_valid <= 1'b0;
+        seq_metric_head_valid <= 1'b0;
       end
     end
   end
@@ -249,10 +249,10 @@ module pkd_seq_fb (
   end
 
   // Class of the head window
-  wire seq_held = seq_mq_rdata[1];
-  wire seq_out = !seq_held && (!seq_mq_rdata[0] || (seq_lag_class == DIST_OUT));
+  wire seq_held = seq_metric_rdata[1];
+  wire seq_out = !seq_held && (!seq_metric_rdata[0] || (seq_lag_class == DIST_OUT));
   wire seq_in = !seq_held && !seq_out;
-  assign seq_take = seq_mq_hd_valid && seq_win_avail && seq_as_ready && seq_lag_here;
+  assign seq_take = seq_metric_head_valid && seq_win_avail && seq_as_ready && seq_lag_here;
 
   // Hysteresis step of the head window
   reg [7:0] seq_run;
@@ -302,7 +302,7 @@ module pkd_seq_fb (
   wire seq_take_bank = pick_bank;
 
   // A head window may take any usable bank in this clock, so the batch former counts both as used
-  assign seq_head_use = {2{seq_mq_hd_valid}} & bank_usable;
+  assign seq_head_use = {2{seq_metric_head_valid}} & bank_usable;
 
   // Assign windows and keep the state
   always @(posedge clk or negedge rst_n) begin

@@ -249,9 +249,9 @@ module pkd_seq_in (
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < seq_cnt_s1) begin
         if (!seq_mid_s1[lane]) begin
-          pair_vld  = 1'b1;
-          pair_smp  = seq_smp_s1[16*lane+:16];
-          pair_tag  = seq_tag_s1[lane];
+          pair_vld = 1'b1;
+          pair_smp = seq_smp_s1[16*lane+:16];
+          pair_tag = seq_tag_s1[lane];
           pair_slip = seq_slip_s1[2*lane+:2];
           pair_type = seq_type_s1[2*lane+:2];
           pair_pos0 = seq_pos0_s1[lane];

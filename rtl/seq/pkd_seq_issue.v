@@ -376,7 +376,7 @@ module pkd_seq_issue (
         end
       end
       if (seq_step_last && !seq_taken_last[seq_taken_head]) begin
-        seq_hid_pend[seq_taken_slot[seq_taken_head]] <= 1'b1;
+        seq_hid_pend[seq_taken_slot[seq_taken_head]]  <= 1'b1;
         seq_hid_count[seq_taken_slot[seq_taken_head]] <= HID_WAIT[3:0];
       end
 

@@ -308,9 +308,9 @@ endmodule
 
 // Batch former state, checked where it is kept
 module pkd_seq_batq_bank_fv #(
-    parameter integer COLS = 2,
+    parameter integer COLS  = 2,
     parameter integer IDX_W = 8,
-    parameter integer WV_W = 16
+    parameter integer WV_W  = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -409,8 +409,11 @@ module pkd_seq_batq_bank_fv #(
       end
       if ($past(as_valid && as_ready) && $past(form)) begin
         fv_next_bank :
-        assert ((open_bank[0] == $past(as_bank)) && (open_ok[0] == $past(as_ok)) &&
-                (open_count == 5'd1));
+        assert ((open_bank[0] == $past(
+            as_bank
+        )) && (open_ok[0] == $past(
+            as_ok
+        )) && (open_count == 5'd1));
       end
 
       // The available count follows the writer one clock late. In this harness every segment is
@@ -440,38 +443,38 @@ bind pkd_seq_batq pkd_seq_batq_bank_fv #(
     .IDX_W(IDX_W),
     .WV_W (WV_W)
 ) u_pkd_seq_batq_bank_fv (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .as_valid          (seq_as_valid),
-    .as_ready          (seq_as_ready),
-    .as_bank           (seq_as_bank),
-    .as_ok             (seq_as_ok),
-    .form              (seq_form),
-    .open_count        (seq_open_count),
-    .open_bank         (seq_open_bank),
-    .open_ok           (seq_open_ok),
-    .avail_r           (seq_avail_r),
-    .seg_real          (seq_seg_real),
-    .seg_done          (seq_seg_done),
-    .next_win          (seq_next_win),
-    .fetched           (seq_fetched),
-    .win_avail         (seq_win_avail),
-    .queue_release_ptr (seq_queue_release_ptr),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .as_valid           (seq_as_valid),
+    .as_ready           (seq_as_ready),
+    .as_bank            (seq_as_bank),
+    .as_ok              (seq_as_ok),
+    .form               (seq_form),
+    .open_count         (seq_open_count),
+    .open_bank          (seq_open_bank),
+    .open_ok            (seq_open_ok),
+    .avail_r            (seq_avail_r),
+    .seg_real           (seq_seg_real),
+    .seg_done           (seq_seg_done),
+    .next_win           (seq_next_win),
+    .fetched            (seq_fetched),
+    .win_avail          (seq_win_avail),
+    .queue_release_ptr  (seq_queue_release_ptr),
     .queue_release_count(seq_queue_release_count),
-    .queue_win_count   (seq_queue_win_count_mem),
-    .queue_assign_ptr  (seq_queue_assign_ptr),
-    .queue_assign_count(seq_queue_assign_count),
-    .queue_bank        (seq_queue_bank_mem),
-    .queue_ok          (seq_queue_ok_mem),
-    .queue_net         (seq_queue_net_mem),
-    .queue_mixed       (seq_queue_mixed_mem),
-    .queue_nobank      (seq_queue_nobank_mem)
+    .queue_win_count    (seq_queue_win_count_mem),
+    .queue_assign_ptr   (seq_queue_assign_ptr),
+    .queue_assign_count (seq_queue_assign_count),
+    .queue_bank         (seq_queue_bank_mem),
+    .queue_ok           (seq_queue_ok_mem),
+    .queue_net          (seq_queue_net_mem),
+    .queue_mixed        (seq_queue_mixed_mem),
+    .queue_nobank       (seq_queue_nobank_mem)
 );
 
 // Batch slot state, checked where it is kept
 module pkd_seq_issue_bank_fv #(
     parameter integer JOB_W = 51,
-    parameter integer WV_W = 16
+    parameter integer WV_W  = 16
 ) (
     input logic clk,
     input logic rst_n,

@@ -131,7 +131,7 @@ module pkd_seq_fb_fv (
 
   always @(*) begin
     if (fv_init) assume (!rst_n);
-    assume (!(seq_rec_valid && (u_fb.seq_mq_cnt == REC_DEPTH)));
+    assume (!(seq_rec_valid && (u_fb.seq_metric_cnt == REC_DEPTH)));
   end
 
   // Properties

@@ -15,7 +15,7 @@ def main():
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    scenarios.generate(args.out, args.lanes, args.seed, ["nobank", "redirect", "swap_refused", "swap_stall"])
+    scenarios.generate(args.out, args.lanes, args.seed, ["nobank", "redirect", "swap_refused", "swap_stall", "load_wait", "load_backlog"])
 
 
 if __name__ == "__main__":

@@ -97,10 +97,10 @@ module tb_seq_cap_wrap #(
   end
 
   // Stimulus phases, full rate with the tile fetch busy half the time, then pauses
-  int cyc;
-  int recs_sent;
-  int batches_sent;
-  int phase_rate;
+  int   cyc;
+  int   recs_sent;
+  int   batches_sent;
+  int   phase_rate;
   logic writer_on;
 
   initial begin
@@ -134,9 +134,9 @@ module tb_seq_cap_wrap #(
       ((cyc % phase_rate) == 0) && ((cyc % 1600) < 1400);
 
   always_ff @(posedge clk) begin
-    tile_rd <= ($urandom_range(1, 0) == 1);
+    tile_rd   <= ($urandom_range(1, 0) == 1);
     rec_valid <= 1'b0;
-    tb_push <= 1'b0;
+    tb_push   <= 1'b0;
     if (writer_on) begin
       ring[segs_written%NSEG] <= segs_written;
       segs_written <= segs_written + 1;
@@ -145,7 +145,7 @@ module tb_seq_cap_wrap #(
     // A window's record follows the write of its second segment
     if ((recs_sent < WINDOWS) && (recs_sent + 2 <= segs_written)) begin
       rec_valid <= 1'b1;
-      rec_desc <= 4'(recs_sent);
+      rec_desc  <= 4'(recs_sent);
       recs_sent <= recs_sent + 1;
     end
     // Its batch follows once the batch's last record is out
@@ -192,10 +192,10 @@ module tb_seq_cap_wrap #(
 
   initial begin
     records = 0;
-    words = 0;
-    clean = 0;
-    voided = 0;
-    errors = 0;
+    words   = 0;
+    clean   = 0;
+    voided  = 0;
+    errors  = 0;
     wait (rst_n);
     $display("tb: %0d windows at STEP 2, window numbers of %0d bits", WINDOWS, IDX_W);
     fork

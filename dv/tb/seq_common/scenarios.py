@@ -395,7 +395,7 @@ def _bank_run(lanes, rng, banks_of, stall_len=0, **kw):
     for row in rows:
         if banks[row["window"]] is None:
             row["erase"] = 1
-    if cfg.swap_at >= 0:
+    if cfg.swap_at >= 0 or cfg.load_at >= 0:
         cfg.alt_rows = seqlib.expected(cfg, [ep], layers, nets=[layers, fb_layers],
                                        banks=[[1] * windows])
     lines = seqlib.idle_lines(cfg, 10, 0)
@@ -417,6 +417,17 @@ def redirect(lanes, rng):
 def swap_refused(lanes, rng):
     """A swap to bank 1 while its load is requested is refused, every window stays on bank 0."""
     return _bank_run(lanes, rng, lambda w: 0, load_req=2, swap_at=3000)
+
+
+def load_wait(lanes, rng):
+    """A load of bank 0 while its windows are in flight, the windows after it take bank 1."""
+    return _bank_run(lanes, rng, lambda w: 0, load_at=2000, load_bank=0)
+
+
+def load_backlog(lanes, rng):
+    """A load of bank 0 in the clock an output stall ends, with eight batches in flight."""
+    stall = 1500 if lanes > 1 else 900
+    return _bank_run(lanes, rng, lambda w: 0, stall_len=stall, load_at=1500 + stall)
 
 
 def swap_stall(lanes, rng):
@@ -648,6 +659,55 @@ def check_swap_refused(out, lanes):
     exp, got, stats, errors = _check_counts(out, lanes, dict(swap_refused=1, fb_window=0))
     allow, runs = seqlib.killed_suffix(exp, got, 8 * 4 * lanes)
     errors += seqlib.compare(exp, got, allow=allow, check_bank=True)
+    return errors
+
+
+def check_load_wait(out, lanes):
+    exp, got, stats, errors = _check_counts(out, lanes, dict(swap_refused=0))
+    alt = np.loadtxt(os.path.join(out, "expect1.txt"), dtype=np.int64, ndmin=2)
+    if len(got) != len(exp):
+        return errors + ["symbol count %d, expected %d" % (len(got), len(exp))]
+    win_bank = {}
+    for e, g in zip(exp, got):
+        win_bank.setdefault(int(e[11]), int(g[5]))
+    order = [win_bank[w] for w in sorted(win_bank)]
+    first = order.index(1) if 1 in order else len(order)
+    last = len(order) - order[::-1].index(1) if 1 in order else first
+    wait = stats["load_free"] - stats["load_start"]
+    print("check: load requested at clock %d, bank free at %d (%d clocks), windows %d to %d on "
+          "bank 1 of %d" % (stats["load_start"], stats["load_free"], wait, first, last - 1,
+                            len(order)))
+    if stats["load_free"] < 0:
+        errors.append("the bank never became free for its load")
+    if first >= len(order):
+        errors.append("no window was redirected while the load was requested")
+    if any(b != 1 for b in order[first:last]):
+        errors.append("bank 0 taken while its load was requested")
+    # Windows of a mixed batch that the fill-mark rule moves to bank 1 are not redirects
+    forced = 4 * lanes * stats["mixed_fb"]
+    if not stats["fb_redirect"] <= last - first <= stats["fb_redirect"] + forced:
+        errors.append("FB_REDIRECT %d and MIXED_FB %d, windows on bank 1 %d"
+                      % (stats["fb_redirect"], stats["mixed_fb"], last - first))
+    on1 = (exp[:, 11] >= first) & (exp[:, 11] < last)
+    mix = np.where(on1[:, None], alt, exp)
+    allow, runs = seqlib.killed_suffix(mix, got, 8 * 4 * lanes)
+    errors += seqlib.compare(mix, got, allow=allow, check_bank=True)
+    return errors
+
+
+# Steps of a batch of the reference network and its one-layer fallback, and the last layer's rows
+LOAD_BATCH_STEPS = 48 + 32 + 32 + 48
+LOAD_LAST_ROWS = 16
+
+
+def check_load_backlog(out, lanes):
+    errors = check_load_wait(out, lanes)
+    exp, got, stats = seqlib.load(out)
+    wait = stats["load_free"] - stats["load_start"]
+    bound = 9 * LOAD_BATCH_STEPS + LOAD_LAST_ROWS + 14
+    print("check: load wait with no output stall %d clocks, bound %d" % (wait, bound))
+    if wait > bound:
+        errors.append("load wait of %d clocks with no output stall, bound %d" % (wait, bound))
     return errors
 
 

@@ -36,6 +36,8 @@ class Config:
         self.fill_mark = 768
         self.bank_valid = 3
         self.load_req = 0
+        self.load_at = -1
+        self.load_bank = 0
         self.swap_at = -1
         self.dist_mode = 0
         self.dist_lag = 48
@@ -357,7 +359,8 @@ def write_run(out, cfg, lines, layers, expect_rows, extra=None, fb_layers=None):
                   layers=len(layers), ready_pct=cfg.ready_pct, stall_at=cfg.stall_at,
                   stall_len=cfg.stall_len, expect=len(expect_rows))
     for key in ("pwr_lo", "pwr_hi", "hyst_enter", "hyst_exit", "fill_mark", "bank_valid",
-                "load_req", "swap_at", "dist_mode", "dist_lag", "dist_hi0"):
+                "load_req", "load_at", "load_bank", "swap_at", "dist_mode", "dist_lag",
+                "dist_hi0"):
         params[key] = getattr(cfg, key)
     params["fb_layers"] = 0
     if fb_layers:

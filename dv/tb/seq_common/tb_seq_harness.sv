@@ -190,7 +190,7 @@ module tb_seq_harness #(
       .dmap_dist_sum     (dist_sum),
       .dmap_dist_cnt     (dist_cnt),
       .spad_bank_valid   (p_bank_valid[1:0]),
-      .spad_load_req_bank(p_load_req[1:0]),
+      .spad_load_req_bank(load_req_bank),
       .spad_net_layers   (spad_net_layers),
       .spad_net_desc     (spad_net_desc),
       .seq_bank_free     (seq_bank_free),
@@ -350,6 +350,8 @@ module tb_seq_harness #(
   int p_dist_hi0 = 65535;
   int p_bank_valid = 3;
   int p_load_req = 0;
+  int p_load_at = -1;
+  int p_load_bank = 0;
   int p_swap_at = -1;
   int p_ready_pct = 100;
   int p_stall_at = -1;
@@ -424,6 +426,8 @@ module tb_seq_harness #(
         "dist_hi0": p_dist_hi0 = value;
         "bank_valid": p_bank_valid = value;
         "load_req": p_load_req = value;
+        "load_at": p_load_at = value;
+        "load_bank": p_load_bank = value;
         "swap_at": p_swap_at = value;
         "ready_pct": p_ready_pct = value;
         "stall_at": p_stall_at = value;
@@ -641,6 +645,34 @@ module tb_seq_harness #(
     end
   endtask
 
+  // Loader model, a request at a set clock that waits for the free flag and then runs 64 clocks
+  logic [1:0] loader_req;
+  logic [1:0] load_req_bank;
+  int load_run;
+  int load_start_at;
+  int load_free_at;
+  assign load_req_bank = p_load_req[1:0] | loader_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loader_req <= 2'b00;
+      load_run <= 0;
+      load_start_at <= -1;
+      load_free_at <= -1;
+    end else if ((p_load_at >= 0) && (cyc - scen_start == p_load_at)) begin
+      loader_req[p_load_bank] <= 1'b1;
+      load_start_at <= cyc - scen_start;
+    end else if (loader_req != 2'b00) begin
+      if ((load_free_at < 0) && seq_bank_free[p_load_bank]) begin
+        load_free_at <= cyc - scen_start;
+      end
+      if (load_free_at >= 0) begin
+        load_run <= load_run + 1;
+        if (load_run == 63) loader_req <= 2'b00;
+      end
+    end
+  end
+
   // Falls of frame lock and frames reported as not taken, with their clocks
   int untaken_fd;
   logic lock_q;
@@ -717,6 +749,8 @@ module tb_seq_harness #(
     $fdisplay(fd, "swap_refused %0d", cnt_swap_refused);
     $fdisplay(fd, "swap_win %0d", swap_win);
     $fdisplay(fd, "assign_run %0d", assign_run_max);
+    $fdisplay(fd, "load_start %0d", load_start_at);
+    $fdisplay(fd, "load_free %0d", load_free_at);
     $fclose(fd);
     $display("seq harness: %0d symbols out, %0d segments dropped, idle %0d", out_count,
              overflow_count, seq_idle);
