@@ -18,11 +18,15 @@ of every equalized symbol come from the sequencer.
                                                      |
                            dmap_dist_* -> pkd_seq_fb (bank choice, hysteresis, swaps)
                                                      |  one window at a time
-                                            pkd_seq_bat (batches, passes, slots, jobs) -> seq_job -> mxe
+                                            pkd_seq_batq (open batch, batch queue, passes)
+                                                     |  queue head, pass order
+                                            pkd_seq_issue (batch slots, jobs) -> seq_job -> mxe
 
-The window store banks, the tile fetch and the capture reader (``pkd_seq_cap``) sit together in
-``pkd_seq_store``. ``pkd_seq_geo`` derives the window geometry from the active configuration in two
-register stages, and ``pkd_seq_src`` places memory-sourced words in front of the writer.
+The input path (``pkd_seq_in``, ``pkd_seq_src``, ``pkd_seq_wr`` and ``pkd_seq_era``) sits in
+``pkd_seq_front``, and the bank choice, the batch former, the job issue and the tag queue sit in
+``pkd_seq_sched``. The window store banks, the tile fetch and the capture reader (``pkd_seq_cap``) sit
+together in ``pkd_seq_store``. ``pkd_seq_geo`` derives the window geometry from the active configuration in
+two register stages, and ``pkd_seq_src`` places memory-sourced words in front of the writer.
 
 .. list-table::
    :header-rows: 1
@@ -140,12 +144,19 @@ windows between assignment and release sit in at most eight batches of ``COLS`` 
 distance is at most the ring size (1,024 and 256 segments at ``STEP`` 2). The sum stays below
 ``2^(SLOT_W + 1)``, which is 2,048 in the large build and 512 in the small one, with ``SLOT_W`` the ring
 slot width (10 and 8). A distance report lags its window's assignment by ``DIST_LAG`` (at most 255)
-plus the windows in flight, which is below the same bound. The capture reader is the exception. In
-input mode it takes three clocks for each window it drops, so when windows arrive faster than that
-(``STEP`` 4 or below in the large build near the top rate) its backlog grows through the episode and can
-pass half the range of its window number and of its lost-window counts. ``IDX_W`` must be at least ``SLOT_W + 2`` (12 in the large build, 10 in the small one),
-which the ``seq_wrap`` test uses to cross the wrap five times in one episode. At the default width half
-the range is 32,768.
+plus the windows in flight, which is below the same bound. The capture reader in input mode passes a
+window that has lost its record or its batch to the capture writer as a void record in the clock after
+it takes it, so it keeps up with one lost window per clock, which is the highest rate at which windows
+arrive. Its lag behind the assignment therefore grows only while records wait in its own record queue
+(1,024 windows in the large build, 256 in the small one) and its batch queue (8 batches), and its
+lost-window counts stay below the windows that the record queues of the reader and of the bank choice
+hold together. The reader's overwrite check accepts a margin to the writer only between 1 and the ring
+size, so a window that the writer has passed is never taken as readable, even when the distance lies
+beyond half the number range. ``IDX_W`` must be at least ``SLOT_W + 2`` (12 in the large build, 10 in the
+small one), which the ``seq_wrap`` test uses to cross the wrap five times in one episode. The
+``seq_cap_wrap`` test runs the capture reader alone with 9-bit window numbers through four wraps at one
+window per clock and checks that every window gives exactly one record, in order, and that every record
+that is not void holds its own window's samples.
 
 The window number since the last flush, which the distance rule compares with ``DIST_LAG``, is kept on
 its own and stops at 255, so it is never confused with an early window after a wrap.
@@ -292,12 +303,21 @@ frames of 2,048 symbols at a step of 16.
 Loss of lock
 ------------
 
-When ``fsc_lock`` falls, the input stops. Windows not yet in an issued first-layer job are discarded,
-which means their symbols leave erased, and issued jobs finish. The rest of the current frame is filled
-with erased placeholders of the right types, then 48 or more words of erased padding complete the spans
-of the last windows. Once every window has left and the queues are empty, the sequencer is idle
-(``seq_idle``), and it starts again at the next frame start in lock. A SEQ commit therefore applies
-between lock episodes.
+When ``fsc_lock`` falls, the input stops. The repair stage sees the fall three clocks later through its own
+lock pipeline, in every clock and with or without items, so the flush never waits for the frame unit.
+Windows not yet in an issued first-layer job are discarded, which means their symbols leave erased, and
+issued jobs finish. The rest of the current frame is filled with erased placeholders of the right types,
+then 48 or more words of erased padding complete the spans of the last windows. Once every window has left
+and the queues are empty, the sequencer is idle (``seq_idle``), and it starts again at the next frame start
+in lock. A SEQ commit therefore applies between lock episodes.
+
+The pairing stage holds an on-time item until its midpoint arrives. When the fall of lock reaches it while
+the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
+no symbol of that frame has formed and the frame ends unseen. The stage then reports the frame as not taken
+one clock later in the repair stage, which gives the same four clocks from the stream as every other
+report, and marks the held item so that it is no longer a frame start when its symbol forms. A formed frame
+start and such a report never fall in one clock, because the held item is reported only when no symbol of
+frame position 0 forms in the clock of the fall.
 
 Bank ownership
 --------------
@@ -317,8 +337,12 @@ batches in the slots, up to four queued batches, the open batch and the next bat
 the assignment register starts when the open batch closes in the same clock. Batches alternate between
 the slots, so four of them go to each slot. The flag is high from the second clock after the later of
 the two slots has closed its fourth batch since the request, and the loader starts one clock after that.
-With the reference network and no output stall this is about 960 clocks, computed from the schedule and
-not measured. The ``seq_load`` proof (``make formal``) shows the bound.
+The ``seq_load`` proof (``make formal``) shows the bound in batches. In clocks, the engine takes at most
+nine batches' steps during the wait, which gives the bound of the interface specification (1,038 clocks
+for the reference network with no output stall). ``a_load_wait`` of ``pkd_seq_chk`` counts the engine's
+step requests (``mxe_act_rd_en``) in every wait of every simulation that binds it, top-level tests
+included, and asserts that they stay within nine times the steps of a batch of the networks valid at the
+request.
 
 Ports
 -----
@@ -438,7 +462,10 @@ The ``spad_net_*`` inputs must hold while the bank is valid and not under load.
 Verification
 ------------
 
-The bound checker ``pkd_seq_chk`` asserts that the symbol and record queues never overflow, the job
+The bound checkers of ``pkd_seq_chk.sv`` each read the signals of the module they are bound to
+(``pkd_seq_chk`` the sequencer ports, ``pkd_seq_in_chk``, ``pkd_seq_wr_chk``, ``pkd_seq_fb_chk``,
+``pkd_seq_batq_chk``, ``pkd_seq_issue_chk``, ``pkd_seq_tag_chk`` and ``pkd_seq_store_chk`` their modules).
+Together they assert that the symbol and record queues never overflow, the job
 handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
 keeps the turn-around, tile arming stays in step with first-layer jobs, a segment is written only into a
 free slot, batches continue the window sequence, the tag queue is never popped beyond its count, and
@@ -484,6 +511,35 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        32 windows assigned in consecutive clocks in the large build (48 measured). The first-layer jobs
        of this network start 24 clocks apart in the large build, so batches of 16 windows run at 0.67
        windows per clock and a backlog builds up.
+   * - ``seq_banks``, load_wait
+     - A load of bank 0 (the primary) requested in mid-stream while its windows are in flight, a
+       loader model that runs 64 clocks once ``seq_bank_free`` is high
+     - Bank 1 from the first window assigned after the request until the load ends, every symbol
+       bit-exact to its bank, ``FB_REDIRECT`` for each such window, and ``a_load_wait``
+   * - ``seq_banks``, load_backlog
+     - As load_wait, with the request in the clock that a 1,500-clock output stall ends (900 small)
+     - As load_wait, and the wait within ``9 * S + N_L + 14`` = 1,470 clocks of the reference pair
+       (96 clocks large and 403 small measured)
+   * - ``seq_step2``, step2_fill
+     - ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 at the full input rate for 40 frames (16 small), which the
+       schedule cannot serve in either build
+     - Segments dropped, count, order and types kept, at least one wholly erased window per dropped
+       segment, and the batch period against the capacity formula. Fails at present, see below.
+   * - ``seq_step2``, step2_k24
+     - As above with ``K1`` 24 for six frames
+     - The batch period (28 clocks large) and every symbol as in order
+   * - ``seq_lock_idle``, idle_loss
+     - Input stopped in mid-frame after the on-time half of a symbol, 200 clocks in lock with no item,
+       then lock falls with no item, 3,000 clocks, a second episode
+     - The lost frame complete and erased from the loss on, no frame reported as not taken, the
+       sequencer idle at the end, the second episode exact
+   * - ``seq_lock_idle``, untaken_lone
+     - Two frames, then only the first on-time item of the next frame, lock falls with no further item
+     - That frame reported as not taken with its descriptor four clocks after the fall, and nothing else
+   * - ``seq_cap_wrap``
+     - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
+       2,048 windows (four wraps)
+     - One record per window in order, every record that is not void holds its own window's segments
    * - ``seq_wrap``
      - ``IDX_W`` of 12 (10 small), ``K1`` 8, ``LEAD`` 0, ``STEP`` 4 for 20,480 windows (5,120 small) in
        one episode, which wraps the window numbers five times, with 40 slips, output readiness of 90% and
@@ -516,5 +572,8 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        bank 0, every symbol bit-exact to its bank
 
 At the end of each episode the tests accept a run of wholly erased windows, because windows not yet
-issued when lock falls are discarded. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
+issued when lock falls are discarded. ``seq_step2`` is marked as a known issue. Under a lasting overrun
+the windows that wait for assignment outgrow the window records (1,024 in the large build, 256 in the
+small one), because a window of a dropped segment keeps its record, so ``a_rec_fifo`` fires and symbols
+are lost in both builds. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
 exercised only by the top-level chain. Capture and memory-sourced windows are not covered here.

@@ -41,6 +41,8 @@ module tb_seq_harness #(
   logic [32*PKD_SEQ_CTL_WORDS-1:0] reg_seq_ctl;
   logic [32*PKD_SEQ_STAT_WORDS-1:0] seq_stat;
   logic seq_idle;
+  logic seq_frame_untaken;
+  logic [3:0] seq_untaken_desc;
 
   // Engine and post-processing
   logic seq_job_valid;
@@ -188,7 +190,7 @@ module tb_seq_harness #(
       .dmap_dist_sum     (dist_sum),
       .dmap_dist_cnt     (dist_cnt),
       .spad_bank_valid   (p_bank_valid[1:0]),
-      .spad_load_req_bank(p_load_req[1:0]),
+      .spad_load_req_bank(load_req_bank),
       .spad_net_layers   (spad_net_layers),
       .spad_net_desc     (spad_net_desc),
       .seq_bank_free     (seq_bank_free),
@@ -220,7 +222,9 @@ module tb_seq_harness #(
       .spad_src_last     (1'b0),
       .seq_src_ready     (),
       .seq_src_free      (),
-      .seq_evt_src_err   ()
+      .seq_evt_src_err   (),
+      .seq_frame_untaken (seq_frame_untaken),
+      .seq_untaken_desc  (seq_untaken_desc)
   );
 
   pkd_mxe #(
@@ -346,6 +350,8 @@ module tb_seq_harness #(
   int p_dist_hi0 = 65535;
   int p_bank_valid = 3;
   int p_load_req = 0;
+  int p_load_at = -1;
+  int p_load_bank = 0;
   int p_swap_at = -1;
   int p_ready_pct = 100;
   int p_stall_at = -1;
@@ -420,6 +426,8 @@ module tb_seq_harness #(
         "dist_hi0": p_dist_hi0 = value;
         "bank_valid": p_bank_valid = value;
         "load_req": p_load_req = value;
+        "load_at": p_load_at = value;
+        "load_bank": p_load_bank = value;
         "swap_at": p_swap_at = value;
         "ready_pct": p_ready_pct = value;
         "stall_at": p_stall_at = value;
@@ -543,7 +551,7 @@ module tb_seq_harness #(
   int assign_run_max = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_fb.seq_as_take) begin
+    if (rst_n && dut.u_sched.u_fb.seq_as_take) begin
       assign_run <= assign_run + 1;
       if (assign_run + 1 > assign_run_max) assign_run_max <= assign_run + 1;
     end else begin
@@ -579,7 +587,7 @@ module tb_seq_harness #(
       if ((p_swap_at >= 0) && (cyc - scen_start == p_swap_at)) begin
         reg_seq_ctl[PKD_SEQ_PRIMARY_LSB] <= 1'b1;
         reg_seq_ctl_wr <= '1;
-        swap_win <= int'(dut.u_bat.seq_next_win) + int'(dut.u_fb.seq_as_valid);
+        swap_win <= int'(dut.u_sched.u_batq.seq_next_win) + int'(dut.u_sched.u_fb.seq_as_valid);
       end
     end
   end
@@ -637,6 +645,46 @@ module tb_seq_harness #(
     end
   endtask
 
+  // Loader model, a request at a set clock that waits for the free flag and then runs 64 clocks
+  logic [1:0] loader_req;
+  logic [1:0] load_req_bank;
+  int load_run;
+  int load_start_at;
+  int load_free_at;
+  assign load_req_bank = p_load_req[1:0] | loader_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loader_req <= 2'b00;
+      load_run <= 0;
+      load_start_at <= -1;
+      load_free_at <= -1;
+    end else if ((p_load_at >= 0) && (cyc - scen_start == p_load_at)) begin
+      loader_req[p_load_bank] <= 1'b1;
+      load_start_at <= cyc - scen_start;
+    end else if (loader_req != 2'b00) begin
+      if ((load_free_at < 0) && seq_bank_free[p_load_bank]) begin
+        load_free_at <= cyc - scen_start;
+      end
+      if (load_free_at >= 0) begin
+        load_run <= load_run + 1;
+        if (load_run == 63) loader_req <= 2'b00;
+      end
+    end
+  end
+
+  // Falls of frame lock and frames reported as not taken, with their clocks
+  int untaken_fd;
+  logic lock_q;
+
+  always @(posedge clk) begin
+    lock_q <= fsc_lock;
+    if (rst_n && (untaken_fd != 0)) begin
+      if (lock_q && !fsc_lock) $fdisplay(untaken_fd, "fall %0d 0", cyc - scen_start);
+      if (seq_frame_untaken) $fdisplay(untaken_fd, "report %0d %0d", cyc - scen_start, seq_untaken_desc);
+    end
+  end
+
   // Run every scenario listed in scenarios.txt, each from reset
   string scen_dir[$];
 
@@ -649,6 +697,7 @@ module tb_seq_harness #(
     stim_fd = $fopen({dir, "/stim.txt"}, "r");
     out_fd  = $fopen({dir, "/out.txt"}, "w");
     l0_fd   = $fopen({dir, "/l0.txt"}, "w");
+    untaken_fd = $fopen({dir, "/untaken.txt"}, "w");
     if (stim_fd == 0) begin
       $display("TEST FAILED: %s/stim.txt missing", dir);
       $fatal(1);
@@ -685,6 +734,8 @@ module tb_seq_harness #(
     repeat (200) @(posedge clk);
     $fclose(out_fd);
     $fclose(l0_fd);
+    $fclose(untaken_fd);
+    untaken_fd = 0;
     $fclose(stim_fd);
     fd = $fopen({dir, "/stats.txt"}, "w");
     $fdisplay(fd, "overflow %0d", overflow_count);
@@ -698,6 +749,8 @@ module tb_seq_harness #(
     $fdisplay(fd, "swap_refused %0d", cnt_swap_refused);
     $fdisplay(fd, "swap_win %0d", swap_win);
     $fdisplay(fd, "assign_run %0d", assign_run_max);
+    $fdisplay(fd, "load_start %0d", load_start_at);
+    $fdisplay(fd, "load_free %0d", load_free_at);
     $fclose(fd);
     $display("seq harness: %0d symbols out, %0d segments dropped, idle %0d", out_count,
              overflow_count, seq_idle);
