@@ -20,8 +20,8 @@ The unit is split into five modules.
    * - Module
      - Contents
    * - ``pkd_str``
-     - Configuration registers, the interpolator lanes, the label delay line and the monitor's slip
-       marks, output registers, status
+     - Configuration registers, the interpolator lanes, the label delay line, the monitor's slip
+       marks and timing erasure, output registers, status
    * - ``pkd_str_nco``
      - Input register, sample history, NCO, strobe selection and slip codes, lane packing, fractional
        interval
@@ -57,7 +57,8 @@ Clock numbers count from the clock in which a sample is presented on ``mf_smp_*`
    * - 6
      - Fractional interval ``mu`` saturated or forced
    * - 7 to 14
-     - Farrow interpolator. At clock 8 the phase monitor's slip codes join the labels.
+     - Farrow interpolator. At clock 8 the phase monitor's slip codes and timing erasure join the
+       labels.
    * - 15
      - Item on ``str_t2_*``
 
@@ -170,10 +171,17 @@ The detector works on the T/2 items as they leave. For every on-time item ``o`` 
 
 ``e = m_I * (o_I - p_I) + m_Q * (o_Q - p_Q)``
 
-which is positive when the strobes are late. A symbol gives no error when any of the three items is
-tagged, when ``o`` carries a skip code, when the three items do not all belong to the current run (after
-reset or ``RESTART``), while ``OPEN_LOOP`` is set, and while an injected step and its hold run. The errors
-of one clock are summed into ``E``.
+which is positive when the strobes are late. A symbol gives no error when ``m`` is not a midpoint item
+or ``p`` is not an on-time item, when any of the three items is tagged, when ``o`` carries a skip code,
+when the three items do not all belong to the current run (after reset or ``RESTART``), while
+``OPEN_LOOP`` is set, and while an injected step and its hold run. The errors of one clock are summed
+into ``E``. Here a tag is the tag of the item's taps. The timing erasure (below) does not count, because
+the loop must keep pulling a phase that sits near the half-symbol point.
+
+The unit's own stream alternates, except that the old run can end on an on-time item after
+``RESTART`` and the first on-time item of the new run then follows it. The kind check keeps that item
+and any other break in the order from giving an error. Every error sum is checked against this rule
+on item streams with broken alternation, tags and skip codes (``make test``, ``str_gardner``).
 
 Loop filter
 -----------
@@ -425,7 +433,73 @@ No decision near those marks was left wrong outside the repair's erasures.
 A loop slip that creeps across the edge over many clocks is marked later, by the delay above, and its
 symbols near the edge are sampled close to half a symbol off, so they can be decided wrong whatever the
 mark. This holds for injected inserts below 2.29 samples per symbol too, because their ramp lasts about
-30 symbols (below). The sequencer erases only ``SLIP_ERASE`` symbols on each side.
+30 symbols (below). The sequencer erases only ``SLIP_ERASE`` symbols on each side, and these symbols are
+covered by the timing erasure instead.
+
+Timing erasure
+~~~~~~~~~~~~~~
+
+While the monitor runs, it also compares ``|theta|`` with ``ERASE_THR / 256`` strobe. Every item of an
+NCO clock whose ``theta`` is at or beyond that distance from the reference leaves with its erasure tag
+set, so the symbols sampled away from the symbol centres are flagged for as long as the timing error
+lasts, whatever the slip mark. The decision is taken beside the slip codes, in the same clock and with
+the same alignment to the items, and it passes through the last six stages of the label delay line.
+The tag reaches the sequencer on the ordinary per-item tag of the T/2 stream, and no downstream unit
+treats it differently from a blanked sample. Only the tags of the items' taps feed the detector and the
+lock sums. An erased item must still drive the loop, or a phase held near the half-symbol point would
+never be pulled back.
+
+The threshold trades erasures in tracking against timing errors left unflagged. On the 32APSK insert
+ramp at 2.13 samples per symbol, 16 of its 30 symbols were decided wrong at 30 dB. A threshold of 64 (a
+quarter strobe) still tagged all of them, and 80 and 96 left one and two unflagged. The reset value of
+48 (0.1875 strobe, 0.094 symbol) keeps a margin and tags about 25 of the 30 symbols. Through the whole
+chain the sequencer widens every tag to the windows it touches (``ERASE_REACH``, reset the whole window),
+which also covers the symbols that the equalizer spoils from mis-timed neighbours. With a reach of 0
+that effect is not covered, and at a threshold of 40 two symbols next to the erased stretch were decided
+wrong in the large build.
+
+In clean tracking at 30 to 35 dB the monitor phase stays far below the reset threshold, and no item
+is erased. At 10 dB the phase jitters more, and the share of tagged items depends on the build. The
+monitor reference follows about ``2^MON_SHIFT`` clocks, which is four times as many symbols in the large
+build at the same rate per sample, so the large build keeps more of the slow loop wander in ``theta``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unerased wrong decisions within 64 symbols of a slip
+     - Erased in clean tracking, small and large build
+     - Test
+   * - 32APSK, roll-off 0.35, 30 dB, injected skip and insert, 2.13 samples per symbol
+     - 0 of 18 wrong (25 and 26 items tagged around the insert)
+     - 0 of 4,071 and 0 of 5,445 on-time items
+     - ``str_events``
+   * - QPSK, roll-off 0.35, 30 dB, injected steps, 2.13, 4 and 8 samples per symbol
+     - 0
+     - 0 in every run
+     - ``str_events``
+   * - QPSK to 32APSK frames, roll-off 0.25, 35 dB, 8 skips and 8 inserts through the whole chain at the
+       reset reach, 2.13 samples per symbol
+     - 0 (16 and 32 symbols erased around a skip, 48 around an insert)
+     - 0 of 7,040 and 0 of 6,880 data symbols
+     - ``top_corner``
+   * - Same with a reach of 0, 20 skips and 20 inserts swept across window starts, 4 and 4.27 samples
+       per symbol
+     - 0
+     - 0 of 12,552 data symbols in both builds
+     - ``top_corner``
+   * - QPSK to 32APSK, 10 to 20 dB, roll-offs 0.05 to 0.35, clock offsets to 500 ppm, after lock
+     - not applicable
+     - at most 0.0001 (small), up to 0.063 at 2.13 samples per symbol and 0.004 at 3 and 4 (large)
+     - ``str_lock``, ``str_lock_low_rolloff``, ``str_lock_offset``
+
+Timing errors of the size seen at 10 dB spoil few QPSK and 8PSK decisions, while every tag can erase
+whole windows downstream. For low-Es/N0 links in the large build you should therefore raise
+``ERASE_THR`` (96 to 128) or set it to 0, and rely on the slip repair alone.
+
+Note that the erasure follows the monitor, which runs only while ``str_lock`` is high and measures the
+phase against its own slow reference. A drift that the reference follows, slower than about
+``2^MON_SHIFT`` clocks, is neither marked nor erased.
 
 Injected steps
 ~~~~~~~~~~~~~~
@@ -679,7 +753,7 @@ hold range of the narrower loop and the timing slides until the slow integrator 
 Erasures, reset and restart
 ---------------------------
 
-Tagged items never feed the detector or the lock sums, so a blanked burst or a dropout leaves the loop at
+Items with tagged taps never feed the detector or the lock sums, so a blanked burst or a dropout leaves the loop at
 its last frequency and the NCO free-runs through it. The integrator keeps its value to the bit across a
 burst, and timing is kept across a 2,000-sample burst at 3 samples per symbol (``make test``,
 ``str_events``).

@@ -159,6 +159,15 @@ Offsets are from the block base ``0x0800``.
      - FRONT
      - Signed offset added to ``KI_SHIFT`` while ``str_lock`` is high. The shifts in use change in the
        clock after ``str_lock``.
+   * - ``0x010``
+     - 23:16
+     - ``ERASE_THR``
+     - 48
+     - RW
+     - FRONT
+     - Timing erasure threshold in 1/256 strobe. While ``str_lock`` is high, every item of an NCO
+       clock whose phase monitor magnitude is at or above ``ERASE_THR / 256`` strobe leaves with its
+       erasure tag set. 0 turns the timing erasure off.
    * - ``0x100``
      - 0
      - ``RESTART``
@@ -248,7 +257,9 @@ strobe takes effect in the clock after it reaches the unit, and the samples pres
 strobe take no NCO step.
 
 The T/2 stream leaves 15 clocks after the newest input sample it uses. Lock, on-time and midpoint labels
-and slip codes follow the rules of the design section. ``str_lock`` is a level that changes only at a lock
+and slip codes follow the rules of the design section. An item's erasure tag is set when any of its
+four taps is tagged or the timing erasure (``ERASE_THR``) marks its clock. Only the tags of the taps keep
+an item from the timing loop and the lock detector. ``str_lock`` is a level that changes only at a lock
 decision, which is taken at the end of a span.
 
 The unit drives two event counts to the statistics block, ``str_evt_skip`` and ``str_evt_insert``. Each is

@@ -10,6 +10,7 @@ module pkd_str_chk #(
     input logic        [LANES*16-1:0] str_t2_i,
     input logic        [LANES*16-1:0] str_t2_q,
     input logic        [   LANES-1:0] str_t2_tag,
+    input logic        [   LANES-1:0] str_t2_in_tag,
     input logic        [   LANES-1:0] str_t2_mid,
     input logic        [ 2*LANES-1:0] str_t2_slip,
     input logic        [         2:0] str_evt_skip,
@@ -20,6 +21,7 @@ module pkd_str_chk #(
     input logic                       str_restart_r,
     input logic                       str_mon_skip,
     input logic                       str_mon_insert,
+    input logic                       str_mon_erase,
     input logic                       str_mon_back_up,
     input logic                       str_mon_back_down,
     input logic        [         2:0] str_mon_skip_pend,
@@ -110,6 +112,13 @@ module pkd_str_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       str_kick <= 29'sd134217727 && str_kick >= -29'sd134217728);
 
+  // The timing erasure only adds tags, and only while the monitor runs
+  a_erase_adds_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) (str_t2_in_tag & ~str_t2_tag) == '0);
+
+  a_erase_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) str_mon_erase |-> $past(str_lock));
+
   a_monitor_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) !(str_mon_skip && str_mon_insert));
 
@@ -146,6 +155,7 @@ bind pkd_str pkd_str_chk #(
     .str_t2_i         (str_t2_i),
     .str_t2_q         (str_t2_q),
     .str_t2_tag       (str_t2_tag),
+    .str_t2_in_tag    (str_t2_in_tag),
     .str_t2_mid       (str_t2_mid),
     .str_t2_slip      (str_t2_slip),
     .str_evt_skip     (str_evt_skip),
@@ -156,6 +166,7 @@ bind pkd_str pkd_str_chk #(
     .str_restart_r    (str_restart_r),
     .str_mon_skip     (str_mon_skip),
     .str_mon_insert   (str_mon_insert),
+    .str_mon_erase    (str_mon_erase),
     .str_mon_back_up  (u_loop.str_mon_back_up),
     .str_mon_back_down(u_loop.str_mon_back_down),
     .str_mon_skip_pend(str_mon_skip_pend),

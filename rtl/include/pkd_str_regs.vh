@@ -56,16 +56,20 @@ localparam integer PKD_STR_TRACK_KP_W = 4;
 localparam integer PKD_STR_TRACK_KI_LSB = 32 * 4 + 12;
 localparam integer PKD_STR_TRACK_KI_W = 4;
 
+// Timing erasure threshold on the phase monitor, in 1/256 strobe
+localparam integer PKD_STR_ERASE_THR_LSB = 32 * 4 + 16;
+localparam integer PKD_STR_ERASE_THR_W = 8;
+
 // Configuration reset values and defined bits, word 0 in the low bits
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_RESET = {
-  32'h0000_203F,
+  32'h0030_203F,
   32'h0000_0817,
   32'h4508_0000,
   32'h828A_2000,
   32'h4000_0000
 };
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_MASK = {
-  32'h0000_FFFF,
+  32'h00FF_FFFF,
   32'hFFFF_FFFF,
   32'h7FFF_7FFF,
   32'hFFFF_FFFF,

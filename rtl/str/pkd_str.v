@@ -89,6 +89,7 @@ module pkd_str (
   reg [3:0] str_acq_ki_r;
   reg [3:0] str_track_kp_r;
   reg [3:0] str_track_ki_r;
+  reg [7:0] str_erase_thr_r;
 
   always @(posedge clk) begin
     str_step_nom_r   <= reg_str_cfg[PKD_STR_STEP_LSB+:PKD_STR_STEP_W];
@@ -109,6 +110,7 @@ module pkd_str (
     str_acq_ki_r     <= reg_str_cfg[PKD_STR_ACQ_KI_LSB+:PKD_STR_ACQ_KI_W];
     str_track_kp_r   <= reg_str_cfg[PKD_STR_TRACK_KP_LSB+:PKD_STR_TRACK_KP_W];
     str_track_ki_r   <= reg_str_cfg[PKD_STR_TRACK_KI_LSB+:PKD_STR_TRACK_KI_W];
+    str_erase_thr_r  <= reg_str_cfg[PKD_STR_ERASE_THR_LSB+:PKD_STR_ERASE_THR_W];
   end
 
   // Register the control strobes
@@ -152,6 +154,7 @@ module pkd_str (
   wire signed [KICK_W-1:0] str_kick;
   wire str_mon_skip;
   wire str_mon_insert;
+  wire str_mon_erase;
   wire [CNT_W-1:0] str_nco_cnt_s1;
   wire signed [KICK_W+2:0] str_nco_kick_s1;
   wire [INJ_W-1:0] str_inj_next;
@@ -293,6 +296,20 @@ module pkd_str (
     end
   end
 
+  // Carry the monitor's timing erasure of each clock to the output beside the input tags, which
+  // alone feed the detector and the lock sums. Erased items must keep driving the loop, or a phase
+  // held near the half-symbol point would never be pulled back.
+  localparam integer ERASE_DEPTH = FARROW_DEPTH - MARK_STAGE - 1;
+  reg [ERASE_DEPTH-1:0] str_erase_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_erase_pipe <= {ERASE_DEPTH{1'b0}};
+    end else begin
+      str_erase_pipe <= {str_erase_pipe[ERASE_DEPTH-2:0], str_mon_erase};
+    end
+  end
+
   always @(posedge clk) begin
     str_tag_dly[0]  <= str_tag_s5;
     str_mid_dly[0]  <= str_mid_s5;
@@ -308,6 +325,7 @@ module pkd_str (
   wire [LANES-1:0] str_tag_s13 = str_tag_dly[FARROW_DEPTH-1];
   wire [LANES-1:0] str_mid_s13 = str_mid_dly[FARROW_DEPTH-1];
   wire [2*LANES-1:0] str_slip_s13 = str_slip_dly[FARROW_DEPTH-1];
+  wire str_erase_s13 = str_erase_pipe[ERASE_DEPTH-1];
 
   // Drive the T/2 stream, idle lanes at zero
   reg [2:0] str_skips_v;
@@ -315,8 +333,10 @@ module pkd_str (
   reg [LANES*16-1:0] str_i_v;
   reg [LANES*16-1:0] str_q_v;
   reg [LANES-1:0] str_tag_v;
+  reg [LANES-1:0] str_erase_v;
   reg [LANES-1:0] str_mid_v;
   reg [2*LANES-1:0] str_slip_v;
+  reg [LANES-1:0] str_t2_in_tag;
 
   always @(*) begin
     str_skips_v   = 3'd0;
@@ -324,6 +344,7 @@ module pkd_str (
     str_i_v       = {LANES * 16{1'b0}};
     str_q_v       = {LANES * 16{1'b0}};
     str_tag_v     = {LANES{1'b0}};
+    str_erase_v   = {LANES{1'b0}};
     str_mid_v     = {LANES{1'b0}};
     str_slip_v    = {2 * LANES{1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
@@ -331,6 +352,7 @@ module pkd_str (
         str_i_v[16*j+:16]  = str_y_i_s13[16*j+:16];
         str_q_v[16*j+:16]  = str_y_q_s13[16*j+:16];
         str_tag_v[j]       = str_tag_s13[j];
+        str_erase_v[j]     = str_tag_s13[j] || str_erase_s13;
         str_mid_v[j]       = str_mid_s13[j];
         str_slip_v[2*j+:2] = str_slip_s13[2*j+:2];
         if (str_slip_s13[2*j+:2] == PKD_SLIP_SKIP) begin
@@ -349,6 +371,7 @@ module pkd_str (
       str_t2_i       <= {LANES * 16{1'b0}};
       str_t2_q       <= {LANES * 16{1'b0}};
       str_t2_tag     <= {LANES{1'b0}};
+      str_t2_in_tag  <= {LANES{1'b0}};
       str_t2_mid     <= {LANES{1'b0}};
       str_t2_slip    <= {2 * LANES{1'b0}};
       str_evt_skip   <= 3'd0;
@@ -357,7 +380,8 @@ module pkd_str (
       str_t2_cnt     <= str_cnt_s13;
       str_t2_i       <= str_i_v;
       str_t2_q       <= str_q_v;
-      str_t2_tag     <= str_tag_v;
+      str_t2_tag     <= str_erase_v;
+      str_t2_in_tag  <= str_tag_v;
       str_t2_mid     <= str_mid_v;
       str_t2_slip    <= str_slip_v;
       str_evt_skip   <= str_skips_v;
@@ -394,11 +418,12 @@ module pkd_str (
       .str_open_loop    (str_open_loop_r),
       .str_mon_shift    (str_mon_shift_r),
       .str_slip_thr     (str_slip_thr_r),
+      .str_erase_thr    (str_erase_thr_r),
       .str_hold         (str_hold),
       .str_out_cnt      (str_t2_cnt),
       .str_out_i        (str_t2_i),
       .str_out_q        (str_t2_q),
-      .str_out_tag      (str_t2_tag),
+      .str_out_tag      (str_t2_in_tag),
       .str_out_mid      (str_t2_mid),
       .str_out_slip     (str_t2_slip),
       .str_nco_cnt_s1   (str_nco_cnt_s1),
@@ -410,6 +435,7 @@ module pkd_str (
       .str_kick         (str_kick),
       .str_mon_skip     (str_mon_skip),
       .str_mon_insert   (str_mon_insert),
+      .str_mon_erase    (str_mon_erase),
       .str_lock         (str_lock),
       .str_freq         (str_freq),
       .str_step_now     (str_step_now),
@@ -433,7 +459,7 @@ module pkd_str (
       .str_out_cnt   (str_t2_cnt),
       .str_out_i     (str_t2_i),
       .str_out_q     (str_t2_q),
-      .str_out_tag   (str_t2_tag),
+      .str_out_tag   (str_t2_in_tag),
       .str_out_mid   (str_t2_mid),
       .str_out_slip  (str_t2_slip),
       .str_lock      (str_lock),

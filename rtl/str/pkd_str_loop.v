@@ -20,6 +20,7 @@ module pkd_str_loop #(
     input  wire                               str_open_loop,
     input  wire        [                 3:0] str_mon_shift,
     input  wire        [                 7:0] str_slip_thr,
+    input  wire        [                 7:0] str_erase_thr,
     input  wire                               str_hold,
     input  wire        [           CNT_W-1:0] str_out_cnt,
     input  wire        [        LANES*16-1:0] str_out_i,
@@ -36,6 +37,7 @@ module pkd_str_loop #(
     output reg signed  [          KICK_W-1:0] str_kick,
     output reg                                str_mon_skip,
     output reg                                str_mon_insert,
+    output reg                                str_mon_erase,
     input  wire                               str_lock,
     output wire        [                31:0] str_freq,
     output wire        [                31:0] str_step_now,
@@ -86,10 +88,12 @@ module pkd_str_loop #(
   reg [15:0] str_last_i;
   reg [15:0] str_last_q;
   reg str_last_tag;
+  reg str_last_mid;
   reg str_last_ok;
   reg [15:0] str_prev_i;
   reg [15:0] str_prev_q;
   reg str_prev_tag;
+  reg str_prev_mid;
   reg str_prev_ok;
   reg [15:0] str_p1_i_v[0:LANES-1];
   reg [15:0] str_p1_q_v[0:LANES-1];
@@ -104,24 +108,24 @@ module pkd_str_loop #(
       if (k >= 1) begin
         str_p1_i_v[k] = str_out_i[16*(k-1)+:16];
         str_p1_q_v[k] = str_out_q[16*(k-1)+:16];
-        str_p1_bad    = str_out_tag[k-1];
+        str_p1_bad    = str_out_tag[k-1] || !str_out_mid[k-1];
       end else begin
         str_p1_i_v[k] = str_last_i;
         str_p1_q_v[k] = str_last_q;
-        str_p1_bad    = str_last_tag || !str_last_ok;
+        str_p1_bad    = str_last_tag || !str_last_mid || !str_last_ok;
       end
       if (k >= 2) begin
         str_p2_i_v[k] = str_out_i[16*(k-2)+:16];
         str_p2_q_v[k] = str_out_q[16*(k-2)+:16];
-        str_p2_bad    = str_out_tag[k-2];
+        str_p2_bad    = str_out_tag[k-2] || str_out_mid[k-2];
       end else if (k == 1) begin
         str_p2_i_v[k] = str_last_i;
         str_p2_q_v[k] = str_last_q;
-        str_p2_bad    = str_last_tag || !str_last_ok;
+        str_p2_bad    = str_last_tag || str_last_mid || !str_last_ok;
       end else begin
         str_p2_i_v[k] = str_prev_i;
         str_p2_q_v[k] = str_prev_q;
-        str_p2_bad    = str_prev_tag || !str_prev_ok;
+        str_p2_bad    = str_prev_tag || str_prev_mid || !str_prev_ok;
       end
       str_err_ok_v[k] = (k < str_out_cnt) && !str_out_mid[k] && !str_out_tag[k] && !str_p1_bad &&
           !str_p2_bad && (str_out_slip[2*k+:2] != PKD_SLIP_SKIP);
@@ -150,16 +154,20 @@ module pkd_str_loop #(
       str_last_i   <= str_out_i[16*(str_out_cnt_wide-1)+:16];
       str_last_q   <= str_out_q[16*(str_out_cnt_wide-1)+:16];
       str_last_tag <= str_out_tag[str_out_cnt_wide-1];
+      str_last_mid <= str_out_mid[str_out_cnt_wide-1];
       str_prev_i   <= str_out_i[16*(str_out_cnt_wide-2)+:16];
       str_prev_q   <= str_out_q[16*(str_out_cnt_wide-2)+:16];
       str_prev_tag <= str_out_tag[str_out_cnt_wide-2];
+      str_prev_mid <= str_out_mid[str_out_cnt_wide-2];
     end else if (str_out_cnt == CNT_ONE) begin
       str_last_i   <= str_out_i[15:0];
       str_last_q   <= str_out_q[15:0];
       str_last_tag <= str_out_tag[0];
+      str_last_mid <= str_out_mid[0];
       str_prev_i   <= str_last_i;
       str_prev_q   <= str_last_q;
       str_prev_tag <= str_last_tag;
+      str_prev_mid <= str_last_mid;
     end
   end
 
@@ -435,6 +443,11 @@ module pkd_str_loop #(
   wire str_mon_up = str_mon_phase >= str_mon_thr_up;
   wire str_mon_down = str_mon_phase <= -str_mon_thr_down;
   wire str_mon_settled = (str_mon_phase < MON_SETTLED) && (str_mon_phase > -MON_SETTLED);
+
+  // Erase items while the phase lies at or beyond ERASE_THR / 256 strobe from the reference
+  wire signed [MON_W-1:0] str_mon_erase_lim = $signed({6'd0, str_erase_thr, 22'd0});
+  wire str_mon_far = (str_erase_thr != 8'd0) &&
+      ((str_mon_phase >= str_mon_erase_lim) || (str_mon_phase <= -str_mon_erase_lim));
   wire signed [MON_W-1:0] str_mon_wrap = str_mon_up ? -MON_SYMBOL :
       str_mon_down ? MON_SYMBOL : {MON_W{1'b0}};
   // The increment is the phase shifted down by at least two, so its top bits are sign copies
@@ -460,6 +473,7 @@ module pkd_str_loop #(
       str_mon_freq      <= {FRQ_W{1'b0}};
       str_mon_skip      <= 1'b0;
       str_mon_insert    <= 1'b0;
+      str_mon_erase     <= 1'b0;
       str_mon_back_up   <= 1'b0;
       str_mon_back_down <= 1'b0;
     end else if (str_restart || !str_lock) begin
@@ -467,6 +481,7 @@ module pkd_str_loop #(
       str_mon_freq      <= {str_mon_used, 16'd0};
       str_mon_skip      <= 1'b0;
       str_mon_insert    <= 1'b0;
+      str_mon_erase     <= 1'b0;
       str_mon_back_up   <= 1'b0;
       str_mon_back_down <= 1'b0;
     end else begin
@@ -474,6 +489,7 @@ module pkd_str_loop #(
       str_mon_freq      <= str_mon_freq + str_mon_finc[FRQ_W-1:0];
       str_mon_skip      <= str_mon_down;
       str_mon_insert    <= str_mon_up;
+      str_mon_erase     <= str_mon_far;
       str_mon_back_up   <= str_mon_down || (str_mon_back_up && !str_mon_up && !str_mon_settled);
       str_mon_back_down <= str_mon_up || (str_mon_back_down && !str_mon_down && !str_mon_settled);
     end

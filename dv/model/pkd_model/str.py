@@ -1,4 +1,4 @@
-"""Timing recovery model: Farrow interpolator and open-loop NCO"""
+"""Timing recovery model: Farrow interpolator, open-loop NCO, behavioural loop and monitor"""
 
 import dataclasses
 
@@ -18,6 +18,11 @@ ACQ_KP = -1
 ACQ_KI = 3
 TRACK_KP = 0
 TRACK_KI = 2
+
+# Reset phase monitor settings, and the timing erasure threshold in 1/256 strobe
+MON_SHIFT = 8
+SLIP_THR = 80
+ERASE_THR = 48
 
 
 def saturate16(value):
@@ -60,6 +65,12 @@ class Item:
     slip: int
     clock: int
     known: bool
+    erased: bool = False
+
+    @property
+    def out_tag(self):
+        """Erasure tag on the T/2 stream: the input tag or the timing erasure."""
+        return self.tag or self.erased
 
 
 class OpenLoop:
@@ -128,6 +139,47 @@ class OpenLoop:
         return out
 
 
+class PhaseMonitor:
+    """Phase monitor of the timing-recovery design section, one call per clock while locked.
+
+    update() takes the clock's sample count, the loop frequency W - STEP, the phase kick and the
+    injected ramp phase of the clock, all in 2^-30 strobe, and returns (skip, insert, erase) for
+    the items of that clock. It leaves out the unit's pipeline delays.
+    """
+
+    STROBE = 1 << 30
+
+    def __init__(self, mon_shift=MON_SHIFT, slip_thr=SLIP_THR, erase_thr=ERASE_THR):
+        self.mon_shift = mon_shift
+        self.slip_thr = max(64, slip_thr)
+        self.erase_thr = erase_thr
+        self.restart(0)
+
+    def restart(self, frequency):
+        """Lock rise: zero phase, reference frequency at the loop frequency."""
+        self.theta = 0
+        self.freq = frequency << 16
+        self.back_up = self.back_down = False
+
+    def update(self, count, frequency, kick, ramp=0):
+        self.theta += (count * (frequency - (self.freq >> 16)) + kick + ramp
+                       - (self.theta >> self.mon_shift))
+        self.freq += (self.theta << 16) >> (2 * self.mon_shift + 2)
+        back = self.slip_thr << 24
+        up = self.theta >= (back if self.back_up else self.STROBE)
+        down = self.theta <= -(back if self.back_down else self.STROBE)
+        limit = self.erase_thr << 22
+        erase = self.erase_thr != 0 and abs(self.theta) >= limit
+        settled = abs(self.theta) < self.STROBE // 2
+        self.back_up, self.back_down = (down or (self.back_up and not up and not settled),
+                                        up or (self.back_down and not down and not settled))
+        if up:
+            self.theta -= 2 * self.STROBE
+        elif down:
+            self.theta += 2 * self.STROBE
+        return down, up, erase
+
+
 class ClosedLoop(OpenLoop):
     """Behavioural timing loop: Gardner detector and PI filter on the NCO.
 
@@ -135,12 +187,16 @@ class ClosedLoop(OpenLoop):
     applies each clock's correction to the next clock instead of after the
     unit's fixed latency, so it matches the hardware only in its statistics.
     The caller sets lock from a lock detector, which selects the tracking
-    gain offsets instead of the acquisition ones.
+    gain offsets instead of the acquisition ones and runs the phase monitor,
+    whose timing erasure marks the items of its clock. Only the input tags
+    keep an item from the detector.
     """
 
     def __init__(self, step, recip, kp_shift=10, ki_shift=20, acq_kp=ACQ_KP, acq_ki=ACQ_KI,
-                 track_kp=TRACK_KP, track_ki=TRACK_KI):
+                 track_kp=TRACK_KP, track_ki=TRACK_KI, erase_thr=ERASE_THR):
         super().__init__(step, recip)
+        self.monitor = PhaseMonitor(erase_thr=erase_thr)
+        self.monitor_on = False
         self.nominal = step
         self.kp_shift = kp_shift
         self.ki_shift = ki_shift
@@ -157,9 +213,17 @@ class ClosedLoop(OpenLoop):
         return max(0, self.kp_shift + kp_add), max(0, self.ki_shift + ki_add)
 
     def clock(self, samples):
+        kick = self.kick
         self.eta -= self.kick
         self.kick = 0
         out = super().clock(samples)
+        if self.lock and not self.monitor_on:
+            self.monitor.restart(self.step - self.nominal)
+        self.monitor_on = self.lock
+        if self.lock:
+            _, _, erase = self.monitor.update(len(samples), self.step - self.nominal, kick)
+            for item in out:
+                item.erased = erase
         total = 0
         for item in out:
             self.items.append(item)

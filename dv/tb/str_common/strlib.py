@@ -14,7 +14,7 @@ FIELDS = {
     "mon_shift": (1, 28, 4), "mu_value": (2, 0, 15), "lock_span": (2, 16, 4),
     "slip_thr": (2, 20, 8), "lock_avg": (2, 28, 3), "lock_on": (3, 0, 8), "lock_off": (3, 8, 8),
     "phase_init": (3, 16, 16), "acq_kp": (4, 0, 4), "acq_ki": (4, 4, 4),
-    "track_kp": (4, 8, 4), "track_ki": (4, 12, 4),
+    "track_kp": (4, 8, 4), "track_ki": (4, 12, 4), "erase_thr": (4, 16, 8),
 }
 SIGNED = ("acq_kp", "acq_ki", "track_kp", "track_ki")
 CFG_WORDS = 5
@@ -26,7 +26,8 @@ def cfg_values(**values):
     defaults = dict(step=ONE, recip=1 << 13, kp_shift=10, ki_shift=20,
                     open_loop=0, mu_force=0, mon_shift=8, mu_value=0,
                     lock_span=8, lock_avg=4, slip_thr=80, lock_on=23, lock_off=8,
-                    phase_init=0x8000, acq_kp=-1, acq_ki=3, track_kp=0, track_ki=2)
+                    phase_init=0x8000, acq_kp=-1, acq_ki=3, track_kp=0, track_ki=2,
+                    erase_thr=48)
     defaults.update(values)
     return defaults
 

@@ -7,8 +7,11 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "str_common"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "str_common"))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import strlib  # noqa: E402
+from pkd_model import waveform  # noqa: E402
 
 SETTLE_SYMBOLS = 1024
 LOCK_SYMBOLS_MAX = 4096
@@ -18,20 +21,39 @@ DECISION_ERRORS_MAX = 0.001
 SLIP_ERASE = 2
 SPLIT_REACH = 48
 SPLIT_TOLERANCE = 1e-3
-RAMP_COVERED = 8.0
+# On-time items on each side of a mark in which every wrong decision must be erased
+SLIP_REACH = 64
+# Largest fraction of on-time items erased in clean tracking
+CLEAN_ERASED_MAX = 0.001
 
 
-def aligned_errors(rows, symbols, skip_clocks=()):
-    """Walk the on-time items from their first 64 and count wrong decisions outside windows."""
+def constellation(data):
+    if data == "qpsk":
+        return None
+    points = waveform.default_constellation(waveform.MOD_32APSK)
+    return points / np.sqrt(np.mean(np.abs(points) ** 2))
+
+
+def decisions_wrong(y, a, points):
+    """Wrong decisions, by sign for QPSK and by the nearest point otherwise."""
+    if points is None:
+        return strlib.decisions_wrong(y, a)
+    nearest = np.argmin(np.abs(y[:, None] - points[None, :]), axis=1)
+    return np.abs(points[nearest] - a) > 1e-6
+
+
+def aligned_errors(rows, symbols, skip_clocks=(), points=None, gain=1.0):
+    """Walk the on-time items from their first 64, and count wrong decisions and tagged items
+    outside windows."""
     rows = rows[strlib.clean_start(rows[:, 6], 64):]
-    y = strlib.complex_items(rows)
+    y = strlib.complex_items(rows) / gain
     k0 = strlib.align(y[:64], symbols, 0, len(symbols) - 64)
     index_of, extra = strlib.walk(rows[:, 6], k0)
     use = ~extra & (index_of < len(symbols))
     for lo, hi in skip_clocks:
         use &= ~((rows[:, 0] >= lo) & (rows[:, 0] < hi))
-    wrong = strlib.decisions_wrong(y[use], symbols[index_of[use]])
-    return int(wrong.sum()), int(use.sum())
+    wrong = decisions_wrong(y[use], symbols[index_of[use]], points)
+    return int(wrong.sum()), int(use.sum()), int(rows[use, 4].sum())
 
 
 def split_point(y, symbols, index_old, shift):
@@ -44,13 +66,14 @@ def split_point(y, symbols, index_old, shift):
     return int(best[0]), int(best[-1])
 
 
-def repaired_errors(slip, wrong):
-    """Decision errors left unerased by the sequencer's repair of every mark."""
-    erased = np.zeros(len(slip), dtype=bool)
+def repaired_errors(slip, tag, wrong):
+    """Decision errors left unerased by the timing erasure tags and the sequencer's repair of
+    every mark."""
+    erased = tag != 0
     for m in np.flatnonzero(slip != 0):
         hi = m + SLIP_ERASE if slip[m] == strlib.SLIP_SKIP else m + SLIP_ERASE + 1
         erased[max(0, m - SLIP_ERASE):hi] = True
-    return int((wrong & ~erased).sum())
+    return int((wrong & ~erased).sum()), int(erased.sum())
 
 
 def ramp_symbols(step, kind, sps):
@@ -76,6 +99,15 @@ def check_step(res, name, meta, start, end, symbols, failures):
     y = strlib.complex_items(rows)
     k0 = strlib.align(y[:64], symbols, 0, len(symbols) - 64)
     index_of, extra = strlib.walk(rows[:, 6], k0)
+
+    # Scale APSK by the gain of the first aligned items, before any step
+    points = constellation(meta.get("data", "qpsk"))
+    gain = 1.0
+    if points is not None:
+        settled = slice(0, 1024)
+        a = symbols[index_of[settled]]
+        gain = np.vdot(a, y[settled]) / np.vdot(a, a)
+        y = y / gain
     windows = []
     for kind, code, shift in (("skip", strlib.SLIP_SKIP, 1), ("insert", strlib.SLIP_INSERT, -1)):
         clock = res.mark_clock("%s_%s" % (name, kind))
@@ -97,26 +129,29 @@ def check_step(res, name, meta, start, end, symbols, failures):
         last_new += lo
         offset = 0 if first_new <= m <= last_new else (
             m - last_new if m > last_new else m - first_new)
-        near = slice(m - SPLIT_REACH, m + SPLIT_REACH)
-        wrong = strlib.decisions_wrong(y[near], symbols[index_of[near]]) & ~extra[near]
-        left = repaired_errors(rows[near, 6], wrong)
+        near = slice(m - SLIP_REACH, m + SLIP_REACH + 1)
+        wrong = decisions_wrong(y[near], symbols[index_of[near]], points) & ~extra[near]
+        left, erased = repaired_errors(rows[near, 6], rows[near, 4], wrong)
         ramp = ramp_symbols(meta["step"], kind, 2.0 * strlib.ONE / meta["step"])
         print("check: %s %s ramp of %.1f symbols, marked %+d items from the first item of the new "
-              "alignment (items %d to %d fit it equally), %d decision errors near it, %d left "
-              "unerased" % (name, kind, ramp, offset, first_new - m, last_new - m,
-                            int(wrong.sum()), left))
+              "alignment (items %d to %d fit it equally), %d decision errors within %d items, "
+              "%d items tagged, %d erased with the repair, %d errors left unerased" % (
+                  name, kind, ramp, offset, first_new - m, last_new - m, int(wrong.sum()),
+                  SLIP_REACH, int(rows[near, 4].sum()), erased, left))
         if abs(offset) > SLIP_ERASE:
             failures.append("%s %s: marked %+d items away from the symbol it concerns" % (
                 name, kind, offset))
-        # A longer ramp leaves strobes near the half-symbol point outside the erasures
-        if left and ramp <= RAMP_COVERED:
-            failures.append("%s %s: %d decision errors outside the repair's erasures" % (
+        if left:
+            failures.append("%s %s: %d decision errors outside the timing and repair erasures" % (
                 name, kind, left))
-    wrong, used = aligned_errors(on[first:], symbols, windows)
-    print("check: %s, %d decision errors in %d aligned items" % (name, wrong, used))
+    wrong, used, tagged = aligned_errors(on[first:], symbols, windows, points, gain)
+    print("check: %s, %d decision errors in %d aligned items away from the steps, %d items "
+          "(%.5f) tagged" % (name, wrong, used, tagged, tagged / max(used, 1)))
     if wrong > DECISION_ERRORS_MAX * used:
         failures.append("%s: %d decision errors, the marks do not follow the symbols" % (
             name, wrong))
+    if tagged > CLEAN_ERASED_MAX * used:
+        failures.append("%s: %d of %d items tagged in clean tracking" % (name, tagged, used))
 
 
 def stat_at(res, clock):
@@ -140,7 +175,7 @@ def check_hold(res, start, end, symbols, failures):
     losses = [c for c, v in res.locks if lock_at < c < end and v == 0]
     slips = int((on[:, 6] != 0).sum())
     first = int((on[:, 0] < lock_at).sum()) + SETTLE_SYMBOLS
-    wrong, used = aligned_errors(on[first:], symbols, [(burst_in - 400, burst_out + 400)])
+    wrong, used, _ = aligned_errors(on[first:], symbols, [(burst_in - 400, burst_out + 400)])
     print("check: hold, frequency %d before and %d after the burst, %d of %d burst items tagged, "
           "%d slips, %d losses, %d decision errors in %d" % (
               freq_in, freq_out, int(inside[:, 4].sum()), len(inside), slips, len(losses), wrong,
@@ -228,7 +263,8 @@ def main():
                 continue
             lock_symbols = int((on[:, 0] < lock_at).sum())
             first = lock_symbols + SETTLE_SYMBOLS
-            wrong, used = aligned_errors(on[first:], np.load(os.path.join(args.out, "reset.npy")))
+            wrong, used, _ = aligned_errors(on[first:],
+                                            np.load(os.path.join(args.out, "reset.npy")))
             print("check: reset, lock %d symbols after reset, %d decision errors in %d" % (
                 lock_symbols, wrong, used))
             if lock_symbols > LOCK_SYMBOLS_MAX or wrong > DECISION_ERRORS_MAX * used:

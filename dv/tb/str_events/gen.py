@@ -7,8 +7,11 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "str_common"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "str_common"))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import strlib  # noqa: E402
+from pkd_model import waveform  # noqa: E402
 
 # name, samples per symbol, clock offset in ppm, symbols, input pattern
 STEP_RUNS = [
@@ -16,12 +19,20 @@ STEP_RUNS = [
     ("step_fast", 2.13, -100, 9000, "full"),
     ("step_slow", 8.0, 100, 9000, "sparse"),
 ]
+# The same steps on 32APSK at the top rate, whose decisions fail at small timing errors
+APSK_RUN = ("step_apsk", 2.13, 100, 9000, "full")
 
 
-def signal(rng, sps, ppm, count, esn0=30.0):
+def apsk32(n, rng):
+    points = waveform.default_constellation(waveform.MOD_32APSK)
+    points = points / np.sqrt(np.mean(np.abs(points) ** 2))
+    return points[rng.integers(0, len(points), n)]
+
+
+def signal(rng, sps, ppm, count, esn0=30.0, draw=strlib.qpsk):
     period = sps / (1.0 + ppm * 1e-6)
     offset = float(rng.uniform(0, sps)) + 16 * sps
-    symbols = strlib.qpsk(count, rng)
+    symbols = draw(count, rng)
     n = int((count - 24) * period)
     i, q = strlib.matched_signal(symbols, n, period, offset, esn0_db=esn0, rng=rng)
     return symbols, i, q, period
@@ -47,6 +58,24 @@ def send(stim, rng, lanes, i, q, t, mode):
     stim.samples(i, q, t, strlib.counts_for(len(i), lanes, rng, mode))
 
 
+def step_run(stim, rng, lanes, out, meta, name, sps, ppm, count, pattern, draw):
+    print("gen: injected steps at %g samples per symbol (%s)" % (sps, name))
+    symbols, i, q, period = signal(rng, sps, ppm, count, draw=draw)
+    values = start(stim, rng, name, sps)
+    t = np.zeros(len(i), dtype=int)
+    cut1, cut2 = int(count * 0.45 * period), int(count * 0.72 * period)
+    send(stim, rng, lanes, i[:cut1], q[:cut1], t[:cut1], pattern)
+    stim.mark(name + "_skip")
+    stim.ctl(strlib.CTL_STEP_SKIP)
+    send(stim, rng, lanes, i[cut1:cut2], q[cut1:cut2], t[cut1:cut2], pattern)
+    stim.mark(name + "_insert")
+    stim.ctl(strlib.CTL_STEP_INSERT)
+    send(stim, rng, lanes, i[cut2:], q[cut2:], t[cut2:], pattern)
+    np.save(os.path.join(out, name + ".npy"), symbols)
+    meta.append(dict(name=name, kind="step", data="32apsk" if draw is apsk32 else "qpsk",
+                     **values))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -62,20 +91,7 @@ def main():
     # Inject one-symbol steps, first a skip then an insert, at the lowest, a middle and the highest
     # rate per sample
     for name, sps, ppm, count, pattern in STEP_RUNS:
-        print("gen: injected steps at %g samples per symbol" % sps)
-        symbols, i, q, period = signal(rng, sps, ppm, count)
-        values = start(stim, rng, name, sps)
-        t = np.zeros(len(i), dtype=int)
-        cut1, cut2 = int(count * 0.45 * period), int(count * 0.72 * period)
-        send(stim, rng, lanes, i[:cut1], q[:cut1], t[:cut1], pattern)
-        stim.mark(name + "_skip")
-        stim.ctl(strlib.CTL_STEP_SKIP)
-        send(stim, rng, lanes, i[cut1:cut2], q[cut1:cut2], t[cut1:cut2], pattern)
-        stim.mark(name + "_insert")
-        stim.ctl(strlib.CTL_STEP_INSERT)
-        send(stim, rng, lanes, i[cut2:], q[cut2:], t[cut2:], pattern)
-        np.save(os.path.join(args.out, name + ".npy"), symbols)
-        meta.append(dict(name=name, kind="step", **values))
+        step_run(stim, rng, lanes, args.out, meta, name, sps, ppm, count, pattern, strlib.qpsk)
 
     # Replace 2000 samples by a tagged burst of large noise
     print("gen: tagged burst at 3 samples per symbol")
@@ -125,6 +141,10 @@ def main():
     send(stim, rng, lanes, i[cut:], q[cut:], t[cut:], "random")
     np.save(os.path.join(args.out, "reset.npy"), symbols)
     meta.append(dict(name="reset", kind="reset", **values))
+
+    # Draw the 32APSK run from a generator of its own, so the runs above keep their draws
+    apsk_rng = np.random.default_rng(args.seed + 1000)
+    step_run(stim, apsk_rng, lanes, args.out, meta, *APSK_RUN, apsk32)
 
     stim.idle(48)
     stim.mark("end")

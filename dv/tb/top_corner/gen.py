@@ -33,6 +33,17 @@ STEP_INSERT = 4
 # Symbols by which the injections are moved so that the marks of both kinds sweep across a window
 # start inside a block of data symbols
 SLIP_SHIFT = {1: 30, 4: 16}
+# Symbols the timing erasure may add to the repair of one slip, at the rates of the window sweep
+TIMING_ERASED_MAX = 8
+
+# Slips at the top rate, 2.13 samples per symbol, whose insert ramps last about 30 symbols
+FAST_BAUD = {1: 150e6, 4: 600e6}
+FAST_PER_KIND = 8
+FAST_FRAMES = 12 + 2 * FAST_PER_KIND + 4
+# Symbols by which the injections are moved so that the ramps fall among data symbols
+FAST_SHIFT = {1: 320, 4: 454}
+# Erased symbols per slip at the reset erasure reach, which erases whole windows around every tag
+FAST_ERASED_MAX = 96
 
 
 def edge_part(script, out, lanes, seed, fmt):
@@ -98,9 +109,50 @@ def slip_part(script, out, lanes, seed, fmt):
     script.add("locked")
     script.add("drain", 6000)
     # Decisions near the repairs are judged by the post check, which knows where they are
-    script.add("check", 1000000, 2 * PER_KIND * (2 * SLIP_ERASE + 1))
+    script.add("check", 1000000, 2 * PER_KIND * (2 * SLIP_ERASE + 1 + TIMING_ERASED_MAX))
     script.counter("TIMING_SKIP", "eq", PER_KIND)
     script.counter("TIMING_INSERT", "eq", PER_KIND)
+    for name in ("OVERFLOW_SEG", "FRAME_LOST", "FRAME_DROP", "NO_BANK"):
+        script.counter(name, "eq", 0)
+    script.counter("ERASED_SYM", "erased")
+    script.counter("FRAME_OUT", "frames")
+
+
+def fast_part(script, out, lanes, seed, fmt):
+    sps = scenario.ADC_RATE[lanes] / FAST_BAUD[lanes]
+    modes = [CYCLE[n % 4] for n in range(FAST_FRAMES)]
+    print("fast slips: %.0f Mbaud, %.4f samples per symbol, %d skips and %d inserts" % (
+        FAST_BAUD[lanes] / 1e6, sps, FAST_PER_KIND, FAST_PER_KIND), flush=True)
+    base = scenario.IMAGE_BASE + 0x20000
+    scenario.write_network(out, sps, BETA, lanes, seed + 102, base=base, fresh=False)
+    wave = scenario.make_wave(out, "fast", fmt, modes, sps, lanes, seed + 2, beta=BETA)
+    script.add("section", "fast")
+    script.phase("fast configure", 300000)
+    scenario.configure(script, lanes, sps, BETA, fmt, dmap.page_from_words(dmap.CFG_RESET),
+                       slip_erase=SLIP_ERASE, image=base)
+    script.phase("fast acquisition", 2 * wave["clocks"])
+    script.add("fec", "expected_fast.txt", 0)
+    script.add("dump", "frames_fast.txt")
+    script.add("bp", 100, 512, 1)
+    script.add("play", "adc_fast.hex")
+    script.add("lock", wave["clocks"])
+    script.add("frames", 1, wave["clocks"])
+
+    # Inject one slip a frame, skips and inserts in turn
+    script.phase("fast slips", 2 * wave["clocks"])
+    script.add("clear", scenario.CNT["TIMING_SKIP"])
+    script.add("clear", scenario.CNT["TIMING_INSERT"])
+    script.add("adcbase")
+    for k in range(2 * FAST_PER_KIND):
+        symbol = (k + 1) * fmt.frame_len + FAST_SHIFT[lanes]
+        script.add("adcat", math.ceil(symbol * sps / lanes))
+        script.wr(scenario.A_STR_CTL, STEP_SKIP if k % 2 == 0 else STEP_INSERT)
+    script.add("locked")
+    script.add("drain", 6000)
+    # Decisions near the slips are judged by the post check
+    script.add("check", 1000000, 2 * FAST_PER_KIND * FAST_ERASED_MAX)
+    script.counter("TIMING_SKIP", "eq", FAST_PER_KIND)
+    script.counter("TIMING_INSERT", "eq", FAST_PER_KIND)
     for name in ("OVERFLOW_SEG", "FRAME_LOST", "FRAME_DROP", "NO_BANK"):
         script.counter(name, "eq", 0)
     script.counter("ERASED_SYM", "erased")
@@ -119,6 +171,7 @@ def main():
     script.add("mem", "mem.hex")
     edge_part(script, args.out, args.lanes, args.seed, fmt)
     slip_part(script, args.out, args.lanes, args.seed, fmt)
+    fast_part(script, args.out, args.lanes, args.seed, fmt)
     script.save(os.path.join(args.out, "script.txt"))
     print("generated in %.1f s" % (time.time() - started), flush=True)
     return 0

@@ -7,16 +7,44 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
 
+import numpy as np  # noqa: E402
+
 import scenario  # noqa: E402
 from pkd_model import waveform  # noqa: E402
 
-from gen import FORMAT, PER_KIND, SLIP_ERASE  # noqa: E402
+from gen import FAST_PER_KIND, FORMAT, PER_KIND, SLIP_ERASE  # noqa: E402
 
 STEP = 16
 # Isolated decision errors are noise, a dense group is a symbol out of place
 CLUSTER = 3
 SPAN = 16
 NEAR = 32
+# Symbols on each side of a slip in which every wrong decision must be erased
+SLIP_REACH = 64
+# Erased data positions at most this far apart belong to one slip, across a pilot block
+GROUP_GAP = 40
+
+
+def data_positions(frames, fmt):
+    """Global positions of the dumped data symbols, and of those erased."""
+    data = np.flatnonzero(fmt.layout() == waveform.TYPE_DATA)
+    present, erased = [], []
+    for index, _, symbols in frames:
+        for n, (flag, _, _) in enumerate(symbols):
+            position = index * fmt.frame_len + int(data[n])
+            present.append(position)
+            if flag:
+                erased.append(position)
+    return np.array(present), np.array(erased)
+
+
+def clean_fraction(present, erased, slips):
+    """Fraction of data symbols erased further than SLIP_REACH from every slip."""
+    far = np.ones(len(present), dtype=bool)
+    for lo, hi in slips:
+        far &= (present < lo - SLIP_REACH) | (present > hi + SLIP_REACH)
+    far_erased = np.isin(present[far], erased).sum()
+    return int(far_erased), int(far.sum())
 
 
 def repairs(frames, fmt, what):
@@ -84,6 +112,51 @@ def check_slips(out, fmt):
     if wrong:
         print("TEST FAILED: unerased symbols decided wrong around the injected slips")
         failed += 1
+    present, erased = data_positions(frames, fmt)
+    far_erased, far = clean_fraction(present, erased, [(p, p) for p in places])
+    print("  %d of %d data symbols (%.5f) erased further than %d symbols from every repair" % (
+        far_erased, far, far_erased / max(far, 1), SLIP_REACH))
+    return failed
+
+
+def check_fast(out, fmt):
+    """Every wrong decision within SLIP_REACH of a slip at 2.13 samples per symbol is erased."""
+    frames = scenario.read_dump(os.path.join(out, "frames_fast.txt"))
+    present, erased = data_positions(frames, fmt)
+    groups = []
+    for position in erased:
+        if groups and position - groups[-1][1] <= GROUP_GAP:
+            groups[-1][1] = position
+        else:
+            groups.append([position, position])
+    print("slips at 2.13 samples per symbol: %d frames, %d erased groups" % (
+        len(frames), len(groups)))
+    for lo, hi in groups:
+        print("  frame %3d positions %3d to %3d, %2d data symbols erased" % (
+            lo // fmt.frame_len, lo % fmt.frame_len, hi % fmt.frame_len,
+            int(((erased >= lo) & (erased <= hi)).sum())))
+    failed = 0
+    if len(groups) != 2 * FAST_PER_KIND:
+        print("TEST FAILED: %d erased groups, %d slips injected" % (len(groups),
+                                                                   2 * FAST_PER_KIND))
+        failed += 1
+    wrong = np.array(scenario.decision_errors(frames, fmt), dtype=np.int64)
+    near = np.zeros(len(wrong), dtype=bool)
+    for lo, hi in groups:
+        near |= (wrong >= lo - SLIP_REACH) & (wrong <= hi + SLIP_REACH)
+    print("  %d unerased symbols decided wrong, %d of them within %d symbols of a slip" % (
+        len(wrong), int(near.sum()), SLIP_REACH))
+    for position in wrong[near]:
+        print("    frame %3d position %3d" % (position // fmt.frame_len, position % fmt.frame_len))
+    if near.any():
+        print("TEST FAILED: unerased symbols decided wrong near the slips")
+        failed += 1
+    elif len(wrong):
+        print("TEST FAILED: unerased symbols decided wrong away from the slips")
+        failed += 1
+    far_erased, far = clean_fraction(present, erased, groups)
+    print("  %d of %d data symbols (%.5f) erased further than %d symbols from every slip" % (
+        far_erased, far, far_erased / max(far, 1), SLIP_REACH))
     return failed
 
 
@@ -94,7 +167,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     fmt = waveform.FrameFormat(**FORMAT)
-    failed = check_edge(args.out, fmt) + check_slips(args.out, fmt)
+    failed = check_edge(args.out, fmt) + check_slips(args.out, fmt) + check_fast(args.out, fmt)
     if failed:
         return 1
     print("TEST PASSED")
