@@ -330,6 +330,27 @@ are for 4 samples per symbol at an RMS of 8192 and Es/N0 of 10 dB, with the shif
 The predicted jitter is the linear figure, which holds only while the loop does not slide. The slope and
 noise density were evaluated in NumPy on framed symbols sampled at the exact strobe times.
 
+Clock offset range
+~~~~~~~~~~~~~~~~~~
+
+The tracking gains halve the proportional gain at lock, and with it the hold range of the proportional
+path, to 158 ppm at roll-off 0.05 and 10 dB. At lock the slow integrator of acquisition still leaves
+part of the clock offset to the proportional path, and the frequency noise adds to it. The supported
+range is therefore 100 ppm of either sign at every roll-off, and 500 ppm from roll-off 0.2 up, where
+the detector slope and the hold range are several times larger (interface specification, timing
+recovery). These ranges hold at the reset settings, so the loop is not changed for them. At both ends
+of each range QPSK at 2.13 and 4 samples per symbol and 8PSK at 3 (roll-off 0.05), QPSK at 2.13
+(roll-off 0.2) and 16APSK at 3 (roll-off 0.35), all at 10 dB, lock within 2,337 symbols, hold lock with
+at least 4.0 times ``LOCK_OFF`` and mark no slip (``make test``, ``str_lock_offset``).
+
+At 150 ppm and roll-off 0.05 the reset loop does not hold. In a run of the roll-off 0.05 cases at 150
+ppm, with the test's generator outside ``make test``, QPSK at 2.13 samples per symbol and -150 ppm
+slipped once and lost lock in the small build, and 8PSK at +150 ppm lost lock in the large build. With
+``TRACK_KP`` equal to ``ACQ_KP`` (no halving at lock) neither lost lock, but QPSK at 2.13 still slipped
+once and six of the twelve runs fell short of twice ``LOCK_ON`` after lock, because the wider tracking
+loop adds jitter. That setting is therefore not the reset, and offsets beyond 100 ppm at roll-off 0.05
+are outside the specification.
+
 ``OPEN_LOOP`` holds ``G`` at zero and discards every error, so the NCO runs at ``STEP`` and the strobe
 sequence follows from the NCO arithmetic alone. With ``OPEN_LOOP``, ``STEP = 0x4000_0000`` and
 ``MU_FORCE``, every input sample gives one item at the fixed interval ``MU_VALUE``, which is how you drive

@@ -262,6 +262,11 @@ four taps is tagged or the timing erasure (``ERASE_THR``) marks its clock. Only 
 an item from the timing loop and the lock detector. ``str_lock`` is a level that changes only at a lock
 decision, which is taken at the end of a span.
 
+At the reset loop settings and Es/N0 of 10 dB and above, the unit supports a symbol-clock offset
+between the input and ``STEP`` of up to 100 ppm of either sign at every roll-off from 0.05, and up to
+500 ppm of either sign at roll-offs of 0.2 and above. Within these ranges it locks within 4,096 symbols
+and neither loses lock nor marks a slip while tracking. Larger offsets are outside the specification.
+
 The unit drives two event counts to the statistics block, ``str_evt_skip`` and ``str_evt_insert``. Each is
 the number of items in the clock's T/2 output that carry the skip or the insert code, and it is given in
 the same clock as those items.

@@ -66,6 +66,14 @@ def main():
               "times LOCK_OFF %d, lowest settled metric %.1f is %.2f times LOCK_ON %d, %d losses" % (
                   m["name"], lock_symbols, len(held), low, low / m["lock_off"], m["lock_off"],
                   low_settled, low_settled / m["lock_on"], m["lock_on"], len(falls)), flush=True)
+        slips = int((on[on[:, 0] > rises[0], 6] != 0).sum())
+        after = on[on[:, 0] > rises[0]]
+        print("check: %s, %d of %d on-time items after lock (%.4f) carry the timing erasure" % (
+            m["name"], int(after[:, 4].sum()), len(after), after[:, 4].mean()), flush=True)
+        if m.get("slips_checked"):
+            print("check: %s, %d slip marks after lock" % (m["name"], slips), flush=True)
+            if slips:
+                failures.append("%s: %d slip marks after lock" % (m["name"], slips))
         if lock_symbols > LOCK_SYMBOLS_MAX:
             failures.append("%s: lock after %d symbols" % (m["name"], lock_symbols))
         if falls:

@@ -75,7 +75,9 @@ def begin(stim, rng, name, sps):
     return values
 
 
-def generate(runs, noise_spans):
+def generate(runs, noise_spans, by_offset=False):
+    """Stimulus of the runs. With by_offset, names carry the clock offset and the check counts
+    slip marks after lock."""
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--lanes", type=int, required=True)
@@ -88,6 +90,8 @@ def generate(runs, noise_spans):
     stim.idle(8)
     for mode, beta, esn0, sps, ppm, pattern in runs:
         name = "%s_b%03d_%gdB_%gsps" % (MODE_NAMES[mode], round(100 * beta), esn0, sps)
+        if by_offset:
+            name += "_%+dppm" % ppm
         period = sps / (1.0 + ppm * 1e-6)
         offset = float(rng.uniform(0, sps)) + 16 * sps
         symbols = framed(rng, SYMBOLS, mode)
@@ -106,7 +110,8 @@ def generate(runs, noise_spans):
                      strlib.counts_for(n_all - n, args.lanes, extra_rng, pattern))
         meta.append(dict(name=name, kind="signal", mode=MODE_NAMES[mode], beta=beta, esn0=esn0,
                          sps=sps, lock_on=values["lock_on"], lock_off=values["lock_off"],
-                         lock_span=values["lock_span"], lock_avg=values["lock_avg"]))
+                         lock_span=values["lock_span"], lock_avg=values["lock_avg"],
+                         slips_checked=by_offset))
     if noise_spans:
         values = strlib.cfg_values()
         n = int(noise_spans * (1 << values["lock_span"]) * NOISE_SPS)
