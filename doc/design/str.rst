@@ -338,18 +338,26 @@ path, to 158 ppm at roll-off 0.05 and 10 dB. At lock the slow integrator of acqu
 part of the clock offset to the proportional path, and the frequency noise adds to it. The supported
 range is therefore 100 ppm of either sign at every roll-off, and 500 ppm from roll-off 0.2 up, where
 the detector slope and the hold range are several times larger (interface specification, timing
-recovery). These ranges hold at the reset settings, so the loop is not changed for them. At both ends
-of each range QPSK at 2.13 and 4 samples per symbol and 8PSK at 3 (roll-off 0.05), QPSK at 2.13
-(roll-off 0.2) and 16APSK at 3 (roll-off 0.35), all at 10 dB, lock within 2,337 symbols, hold lock with
-at least 4.0 times ``LOCK_OFF`` and mark no slip (``make test``, ``str_lock_offset``).
+recovery). From roll-off 0.2 up the reset loop holds its range. At both ends QPSK at 2.13 samples per symbol
+(roll-off 0.2) and 16APSK at 3 (roll-off 0.35), at 10 dB, lock within 2,082 symbols, hold lock with at
+least 8.9 times ``LOCK_OFF`` and mark no slip (``make test``, ``str_lock_offset``). At roll-off 0.05 and
+10 dB the same test runs QPSK at 2.13 and 4 samples per symbol and 8PSK at 3. They lock within 2,319
+symbols and none loses lock, but in the large build QPSK at 2.13 and +100 ppm marks one slip after lock
+and 8PSK at +100 ppm falls to 1.92 times ``LOCK_ON`` after lock, so the test fails there and is kept as a
+known issue. The small build passes every case on the same waveform. The slip and the low measure come
+from the loop noise at low roll-off (Acquisition and tracking gains, and the 32APSK case of
+``str_lock_low_rolloff``) more than from the offset itself, and the gain offsets below did not remove
+them.
 
-At 150 ppm and roll-off 0.05 the reset loop does not hold. In a run of the roll-off 0.05 cases at 150
-ppm, with the test's generator outside ``make test``, QPSK at 2.13 samples per symbol and -150 ppm
-slipped once and lost lock in the small build, and 8PSK at +150 ppm lost lock in the large build. With
-``TRACK_KP`` equal to ``ACQ_KP`` (no halving at lock) neither lost lock, but QPSK at 2.13 still slipped
-once and six of the twelve runs fell short of twice ``LOCK_ON`` after lock, because the wider tracking
-loop adds jitter. That setting is therefore not the reset, and offsets beyond 100 ppm at roll-off 0.05
-are outside the specification.
+At 150 ppm and roll-off 0.05 the reset loop holds less well. In a run of the roll-off 0.05 cases at 150
+ppm, on the earlier draws and with the test's generator outside ``make test``, QPSK at 2.13 samples per
+symbol and -150 ppm slipped once and lost lock in the small build, and 8PSK at +150 ppm lost lock in the
+large build. With ``TRACK_KP`` equal to ``ACQ_KP`` (no halving at lock) neither lost lock, but QPSK at 2.13
+still slipped once and six of the twelve runs fell short of twice ``LOCK_ON`` after lock, because the
+wider tracking loop adds jitter. On the current draws at 100 ppm, ``TRACK_KP`` -1 with ``TRACK_KI`` +2 or
++3 marked one to three slips after lock in QPSK at 2.13 and lost lock or fell below twice ``LOCK_OFF``
+on 8PSK at +100 ppm, more often than the reset offsets. Neither setting is therefore the reset, and
+offsets beyond 100 ppm at roll-off 0.05 are outside the specification.
 
 ``OPEN_LOOP`` holds ``G`` at zero and discards every error, so the NCO runs at ``STEP`` and the strobe
 sequence follows from the NCO arithmetic alone. With ``OPEN_LOOP``, ``STEP = 0x4000_0000`` and
@@ -438,18 +446,19 @@ short (``make test``, ``str_events``, which fails when a mark lies more than 2 i
      - Measured, injected skip and insert (``str_events``)
    * - small, 2 to 8 (150 Mbaud at 2.13)
      - 0 to +1
-     - 0 and +2 at 2.13, 0 and 0 at 4, 0 and 0 at 8
+     - -1 and 0 at 2.13 (32APSK 0 and 0), 0 and 0 at 4, 0 and 0 at 8
    * - large, 2 to 4 (600 Mbaud at 2.13)
      - -1 to +1
-     - 0 and -2 at 2.13, 0 and -1 at 4
+     - 0 and +1 at 2.13 (32APSK -2 and 0), 0 and -1 at 4
    * - large, 4 to 8
      - 0 to +1
-     - 0 and 0 at 8
+     - 0 and -1 at 8
 
-The two entries beyond the bound are the inserts at 2.13 samples per symbol, whose ramp lasts 30 symbols.
-Their strobes move by only 1/30 symbol per symbol, so several items near the edge fit both alignments
-almost equally, and the estimate of the first item past the edge is uncertain by about 2 items there.
-No decision near those marks was left wrong outside the repair's erasures.
+The entries beyond the bound are estimates more than bounds missed. At 2.13 samples per symbol the
+strobes of a 30-symbol insert ramp move by only 1/30 symbol per symbol, and on the steps at 8 and 2.13
+samples per symbol the decisions on either side of the mark fit both alignments almost equally, so the
+estimate of the first item past the edge is uncertain by one or two items. Every entry lies within the
+reset ``SLIP_ERASE``, and no wrong decision near a mark was left unerased.
 
 A loop slip that creeps across the edge over many clocks is marked later, by the delay above, and its
 symbols near the edge are sampled close to half a symbol off, so they can be decided wrong whatever the
@@ -471,8 +480,9 @@ lock sums. An erased item must still drive the loop, or a phase held near the ha
 never be pulled back.
 
 The threshold trades erasures in tracking against timing errors left unflagged. On the 32APSK insert
-ramp at 2.13 samples per symbol, 16 of its 30 symbols were decided wrong at 30 dB. A threshold of 64 (a
-quarter strobe) still tagged all of them, and 80 and 96 left one and two unflagged. The reset value of
+ramp at 2.13 samples per symbol, 16 of its 30 symbols were decided wrong at 30 dB. On the earlier draws
+of the test, a threshold of 64 (a quarter strobe) still tagged all of them, and 80 and 96 left one and
+two unflagged. The reset value of
 48 (0.1875 strobe, 0.094 symbol) keeps a margin and tags about 25 of the 30 symbols. Through the whole
 chain the sequencer widens every tag to the windows it touches (``ERASE_REACH``, reset the whole window),
 which also covers the symbols that the equalizer spoils from mis-timed neighbours. With a reach of 0
@@ -492,8 +502,8 @@ build at the same rate per sample, so the large build keeps more of the slow loo
      - Erased in clean tracking, small and large build
      - Test
    * - 32APSK, roll-off 0.35, 30 dB, injected skip and insert, 2.13 samples per symbol
-     - 0 of 18 wrong (25 and 26 items tagged around the insert)
-     - 0 of 4,071 and 0 of 5,445 on-time items
+     - 0 of 18 wrong (26 and 25 items tagged around the insert)
+     - 0 of 5,445 and 0 of 4,071 on-time items
      - ``str_events``
    * - QPSK, roll-off 0.35, 30 dB, injected steps, 2.13, 4 and 8 samples per symbol
      - 0
@@ -511,7 +521,8 @@ build at the same rate per sample, so the large build keeps more of the slow loo
      - ``top_corner``
    * - QPSK to 32APSK, 10 to 20 dB, roll-offs 0.05 to 0.35, clock offsets to 500 ppm, after lock
      - not applicable
-     - at most 0.0001 (small), up to 0.063 at 2.13 samples per symbol and 0.004 at 3 and 4 (large)
+     - at most 0.0002 of the on-time items (small), up to 0.064 at 2.13 samples per symbol, 0.025
+       at 3 and 0.001 at 4 and 8 (large)
      - ``str_lock``, ``str_lock_low_rolloff``, ``str_lock_offset``
 
 Timing errors of the size seen at 10 dB spoil few QPSK and 8PSK decisions, while every tag can erase
@@ -653,71 +664,71 @@ margin is 2, and the lock time bound is 4,096 symbols.
      - Hold margin
      - Acquisition margin
    * - QPSK, 0.05, 10 dB, 4
-     - 2,051 and 2,057
-     - 8.14 and 8.25
-     - 4.03 and 4.02
+     - 2,052 and 2,059
+     - 7.79 and 7.74
+     - 4.05 and 3.95
    * - QPSK, 0.20, 10 dB, 2.13
-     - 2,055 and 2,081
-     - 12.16 and 14.84
-     - 5.13 and 5.20
+     - 2,055 and 2,079
+     - 14.71 and 14.51
+     - 5.34 and 5.31
    * - QPSK, 0.35, 10 dB, 8
-     - 2,050 and 2,053
-     - 15.21 and 15.58
-     - 5.36 and 5.47
+     - 2,049 and 2,051
+     - 15.27 and 15.27
+     - 5.31 and 5.31
    * - QPSK, 0.05, 13 dB, 4
      - 2,050 and 2,055
-     - 15.02 and 13.14
-     - 5.30 and 5.26
+     - 10.84 and 10.50
+     - 5.20 and 5.02
    * - 8PSK, 0.20, 10 dB, 3
-     - 2,052 and 2,057
-     - 14.92 and 14.93
-     - 5.29 and 5.31
+     - 2,051 and 2,060
+     - 12.90 and 12.50
+     - 5.16 and 5.12
    * - 8PSK, 0.35, 10 dB, 4
      - 2,052 and 2,063
-     - 15.64 and 15.45
-     - 5.44 and 5.58
+     - 13.95 and 13.65
+     - 5.34 and 5.30
    * - 16APSK, 0.05, 16 dB, 2.13
-     - 2,055 and 2,079
-     - 10.05 and 9.30
-     - 4.45 and 4.14
+     - 2,055 and 2,082
+     - 5.73 and 5.08
+     - 4.06 and 4.02
    * - 16APSK, 0.20, 10 dB, 4
-     - 2,050 and 2,057
-     - 10.71 and 8.33
-     - 3.75 and 3.68
+     - 2,050 and 2,055
+     - 9.86 and 9.82
+     - 3.46 and 3.46
    * - 16APSK, 0.35, 10 dB, 3
-     - 2,053 and 2,060
-     - 10.71 and 9.06
-     - 3.80 and 3.59
+     - 2,051 and 2,062
+     - 10.64 and 10.60
+     - 3.70 and 3.69
    * - 32APSK, 0.05, 20 dB, 4
-     - 2,051 and 2,312
-     - 8.17 and 4.17
-     - 3.05 and 3.54
+     - 2,050 and 2,057
+     - 8.28 and 9.16
+     - 3.31 and 3.47
    * - 32APSK, 0.20, 10 dB, 8
-     - 2,049 and 2,051
-     - 6.29 and 7.62
-     - 2.50 and 2.71
+     - 2,049 and 2,050
+     - 6.98 and 6.83
+     - 2.69 and 2.68
    * - 32APSK, 0.35, 10 dB, 2.13
-     - 2,057 and 2,080
-     - 6.04 and 6.30
-     - 2.30 and 2.51
+     - 2,055 and 2,081
+     - 6.22 and 6.12
+     - 2.46 and 2.44
    * - 32APSK, 0.35, 10 dB, 4
-     - 2,050 and 2,058
-     - 6.89 and 6.79
-     - 2.41 and 2.46
-   * - 32APSK, 0.35, 20 dB, 4
      - 2,050 and 2,056
-     - 9.41 and 9.34
-     - 3.30 and 3.25
+     - 7.01 and 7.05
+     - 2.44 and 2.45
+   * - 32APSK, 0.35, 20 dB, 4
+     - 2,051 and 2,053
+     - 9.06 and 9.08
+     - 3.23 and 3.23
    * - Noise alone through the matched filter (roll-off 0.2, 2.13 samples per symbol), 512 and 511
        decisions
      - never locked
      - not applicable
-     - ``LOCK_ON`` is 2.12 and 2.43 times the largest measure (10.8 and 9.5 in 1/256)
+     - ``LOCK_ON`` is 2.64 and 2.50 times the largest measure (8.7 and 9.2 in 1/256)
 
 The largest measure on noise alone changes with the noise draw and with the loop gains, because the
 loop wanders on noise alone and the measure follows it. In the four draws run while the lock settings
 were chosen, with all gain offsets at zero, it lay between 8.2 and 10.7 (in 1/256). With the reset offsets
-it is 10.8 and 9.5 in the draws of this test, so ``LOCK_ON`` keeps a margin of 2.12.
+it is 8.7 and 9.2 in the draws of this test, so ``LOCK_ON`` keeps a margin of 2.50.
 
 At roll-off 0.05 and Es/N0 of 10 dB the loop holds timing least well, for the reasons given under
 Acquisition and tracking gains. These cases run in their own test with the same bounds and settings
@@ -731,39 +742,32 @@ Acquisition and tracking gains. These cases run in their own test with the same 
      - Hold margin
      - Acquisition margin
    * - 8PSK, 0.05, 10 dB, 3
-     - 2,051 and 2,062
-     - 12.32 and 12.62
-     - 4.50 and 4.50
+     - 2,051 and 2,058
+     - 12.27 and 12.47
+     - 4.49 and 4.45
    * - 16APSK, 0.05, 10 dB, 2.13
-     - 2,055 and 2,854
-     - 8.24 and 4.13
-     - 2.87 and 2.23
+     - 2,055 and 2,080
+     - 7.10 and 8.15
+     - 3.17 and 3.14
    * - 32APSK, 0.05, 10 dB, 4
-     - 2,050 and 2,056
-     - -2.25 and 5.36
-     - 0.91 and 2.38, lock lost 1 and 0 times
+     - 2,051 and 2,055
+     - 3.49 and 3.79
+     - 2.48 and 2.55
    * - 32APSK, 0.05, 10 dB, 2.13
-     - 2,055 and 2,083
-     - 6.78 and 4.19
-     - 2.36 and 2.28
+     - 2,055 and 2,081
+     - -2.48 and -1.35
+     - -0.86 and -0.47, lock lost once in each
 
-The large build passes every case. The small build fails the 32APSK case at 4 samples per symbol, which
-is kept as a known issue of the test. Note that the two builds do not see the same waveform in that
-case. The test draws the sample count of every input clock from the generator that also draws the
-symbols, the noise, the sampling offset and ``PHASE_INIT``, and the number of clocks depends on the lane
-count, so every run after the first one with a random input pattern differs between the builds.
-
-The failure follows the waveform, not the build. When both builds were run on the small build's waveform,
-the timing sat 0.2 to 0.4 symbol off from about 1,400 to 4,300 symbols in both, the first lock decision
-was taken there, and lock was lost once in both. The two builds followed the same timing within about
-0.04 symbol, and their first lock and its loss came within six symbols of each other. On the large
-build's waveform both builds passed. In eight further draws, each given to both builds as one waveform,
-the two builds reached the same outcome every time, and four of the eight fell short of twice
-``LOCK_ON`` after lock in both. The behavioural loop model wanders by 0.2 to 0.4 symbol for hundreds
-of symbols on these waveforms as well. These runs used a variant of the test's generator that is not
-part of ``make test``. The case therefore sits at the edge of the test's bounds in both builds, for the loop
-noise described under Acquisition and tracking gains, and the difference between the builds in this test
-comes from the stimulus.
+Both builds fail the 32APSK case at 2.13 samples per symbol, which is kept as a known issue of the
+test. Lock is lost once in each build, and the lowest measure after lock is below zero. The timing
+tests draw the sample count of every input clock from a generator of their own, apart from the one that
+draws the symbols, the noise, the sampling offset and ``PHASE_INIT``, so both builds see one waveform and
+differ only in how the samples are packed into clocks. On the earlier draws, which differed between the
+builds, the 32APSK case at 4 samples per symbol failed in the small build and passed in the large one,
+and in eight further draws given to both builds as one waveform, four fell short of twice ``LOCK_ON``
+after lock in both. 32APSK at roll-off 0.05 and 10 dB therefore sits at the edge of the test's bounds
+in both builds, for the loop noise described under Acquisition and tracking gains, and which of its
+cases fails depends on the draw.
 
 With all four offsets at zero the test failed in both builds. Lock was lost on 16APSK at 2.13 samples
 per symbol in the large build, twice on 32APSK at 4 in the small build, and on 32APSK at 2.13 in both.
@@ -804,10 +808,10 @@ bounds, which are the specification's for this unit.
      - 2,049 to 2,082
    * - RMS timing error in 64-symbol blocks, from 1,024 symbols after lock
      - 0.02 symbol
-     - 0.004 to 0.015 symbol
+     - 0.003 to 0.014 symbol
    * - On-time EVM over the same symbols
      - -25 dB
-     - -28.5 to -30.9 dB
+     - -28.5 to -31.0 dB
    * - Slips and lock losses while tracking
      - none
      - none
@@ -817,5 +821,5 @@ lock time is set by the lock detector, whose first decision comes 2,048 used sym
 The largest timing error is at 3 samples per symbol, where the on-time and midpoint strobes sit half a sample
 apart in fractional interval, so the interpolator's error enters the detector unequally and follows the
 slowly drifting timing phase. At
-exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 14 to 31
-symbols of about 12,900 are dropped, and every one of them is a marked skip.
+exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 10 to 32
+symbols of about 12,850 are dropped, and every one of them is a marked skip.

@@ -85,6 +85,8 @@ def generate(runs, noise_spans, by_offset=False):
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     extra_rng = np.random.default_rng(args.seed + 1000)
+    # Draw the clock pattern apart from the waveform, so both builds see one waveform
+    pattern_rng = np.random.default_rng(args.seed + 2000)
     stim = strlib.Stim(os.path.join(args.out, "stim.txt"), args.lanes)
     meta = []
     stim.idle(8)
@@ -99,7 +101,8 @@ def generate(runs, noise_spans, by_offset=False):
         i, q = strlib.matched_signal(symbols, n, period, offset, beta=beta, esn0_db=esn0, rng=rng)
         values = begin(stim, rng, name, sps)
         print("gen: %s, %+d ppm, %d samples, %s input" % (name, ppm, n, pattern), flush=True)
-        stim.samples(i, q, np.zeros(n, dtype=int), strlib.counts_for(n, args.lanes, rng, pattern))
+        stim.samples(i, q, np.zeros(n, dtype=int),
+                     strlib.counts_for(n, args.lanes, pattern_rng, pattern))
 
         # Continue the same waveform with the appended frames
         longer = np.concatenate([symbols, framed(extra_rng, EXTRA_SYMBOLS, mode)])
@@ -107,7 +110,7 @@ def generate(runs, noise_spans, by_offset=False):
         i, q = strlib.matched_signal(longer, n_all, period, offset, beta=beta, esn0_db=esn0,
                                      rng=extra_rng)
         stim.samples(i[n:], q[n:], np.zeros(n_all - n, dtype=int),
-                     strlib.counts_for(n_all - n, args.lanes, extra_rng, pattern))
+                     strlib.counts_for(n_all - n, args.lanes, pattern_rng, pattern))
         meta.append(dict(name=name, kind="signal", mode=MODE_NAMES[mode], beta=beta, esn0=esn0,
                          sps=sps, lock_on=values["lock_on"], lock_off=values["lock_off"],
                          lock_span=values["lock_span"], lock_avg=values["lock_avg"],
@@ -118,7 +121,8 @@ def generate(runs, noise_spans, by_offset=False):
         i, q = filtered_noise(rng, n, 0.2, NOISE_SPS)
         values = begin(stim, rng, "noise", NOISE_SPS)
         print("gen: noise alone, %d samples" % n, flush=True)
-        stim.samples(i, q, np.zeros(n, dtype=int), strlib.counts_for(n, args.lanes, rng, "full"))
+        stim.samples(i, q, np.zeros(n, dtype=int),
+                     strlib.counts_for(n, args.lanes, pattern_rng, "full"))
         meta.append(dict(name="noise", kind="noise", beta=0.2, sps=NOISE_SPS,
                          lock_on=values["lock_on"], lock_off=values["lock_off"],
                          lock_span=values["lock_span"], lock_avg=values["lock_avg"]))

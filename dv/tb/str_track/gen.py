@@ -32,6 +32,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    # Draw the clock pattern apart from the waveform, so both builds see one waveform
+    pattern_rng = np.random.default_rng(args.seed + 2000)
     stim = strlib.Stim(os.path.join(args.out, "stim.txt"), args.lanes)
     meta = []
     stim.idle(8)
@@ -54,7 +56,8 @@ def main():
         stim.idle(4)
         stim.ctl(strlib.CTL_RESTART)
         stim.idle(4)
-        stim.samples(i, q, np.zeros(n, dtype=int), strlib.counts_for(n, args.lanes, rng, mode))
+        stim.samples(i, q, np.zeros(n, dtype=int),
+                     strlib.counts_for(n, args.lanes, pattern_rng, mode))
         np.save(os.path.join(args.out, name + ".npy"), symbols)
         meta.append(dict(name=name, kind=kind, sps=sps, ppm=ppm))
     stim.idle(48)
