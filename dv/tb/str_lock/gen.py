@@ -75,7 +75,9 @@ def begin(stim, rng, name, sps):
     return values
 
 
-def generate(runs, noise_spans):
+def generate(runs, noise_spans, by_offset=False):
+    """Stimulus of the runs. With by_offset, names carry the clock offset and the check counts
+    slip marks after lock."""
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--lanes", type=int, required=True)
@@ -83,11 +85,15 @@ def generate(runs, noise_spans):
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     extra_rng = np.random.default_rng(args.seed + 1000)
+    # Draw the clock pattern apart from the waveform, so both builds see one waveform
+    pattern_rng = np.random.default_rng(args.seed + 2000)
     stim = strlib.Stim(os.path.join(args.out, "stim.txt"), args.lanes)
     meta = []
     stim.idle(8)
     for mode, beta, esn0, sps, ppm, pattern in runs:
         name = "%s_b%03d_%gdB_%gsps" % (MODE_NAMES[mode], round(100 * beta), esn0, sps)
+        if by_offset:
+            name += "_%+dppm" % ppm
         period = sps / (1.0 + ppm * 1e-6)
         offset = float(rng.uniform(0, sps)) + 16 * sps
         symbols = framed(rng, SYMBOLS, mode)
@@ -95,7 +101,8 @@ def generate(runs, noise_spans):
         i, q = strlib.matched_signal(symbols, n, period, offset, beta=beta, esn0_db=esn0, rng=rng)
         values = begin(stim, rng, name, sps)
         print("gen: %s, %+d ppm, %d samples, %s input" % (name, ppm, n, pattern), flush=True)
-        stim.samples(i, q, np.zeros(n, dtype=int), strlib.counts_for(n, args.lanes, rng, pattern))
+        stim.samples(i, q, np.zeros(n, dtype=int),
+                     strlib.counts_for(n, args.lanes, pattern_rng, pattern))
 
         # Continue the same waveform with the appended frames
         longer = np.concatenate([symbols, framed(extra_rng, EXTRA_SYMBOLS, mode)])
@@ -103,17 +110,19 @@ def generate(runs, noise_spans):
         i, q = strlib.matched_signal(longer, n_all, period, offset, beta=beta, esn0_db=esn0,
                                      rng=extra_rng)
         stim.samples(i[n:], q[n:], np.zeros(n_all - n, dtype=int),
-                     strlib.counts_for(n_all - n, args.lanes, extra_rng, pattern))
+                     strlib.counts_for(n_all - n, args.lanes, pattern_rng, pattern))
         meta.append(dict(name=name, kind="signal", mode=MODE_NAMES[mode], beta=beta, esn0=esn0,
                          sps=sps, lock_on=values["lock_on"], lock_off=values["lock_off"],
-                         lock_span=values["lock_span"], lock_avg=values["lock_avg"]))
+                         lock_span=values["lock_span"], lock_avg=values["lock_avg"],
+                         slips_checked=by_offset))
     if noise_spans:
         values = strlib.cfg_values()
         n = int(noise_spans * (1 << values["lock_span"]) * NOISE_SPS)
         i, q = filtered_noise(rng, n, 0.2, NOISE_SPS)
         values = begin(stim, rng, "noise", NOISE_SPS)
         print("gen: noise alone, %d samples" % n, flush=True)
-        stim.samples(i, q, np.zeros(n, dtype=int), strlib.counts_for(n, args.lanes, rng, "full"))
+        stim.samples(i, q, np.zeros(n, dtype=int),
+                     strlib.counts_for(n, args.lanes, pattern_rng, "full"))
         meta.append(dict(name="noise", kind="noise", beta=0.2, sps=NOISE_SPS,
                          lock_on=values["lock_on"], lock_off=values["lock_off"],
                          lock_span=values["lock_span"], lock_avg=values["lock_avg"]))
