@@ -125,7 +125,9 @@ Counters and interrupts
 -----------------------
 
 Each counter adds a 3-bit event count in one 33-bit addition and saturates on the carry. The clear selects
-zero as the addend base, so the events of the clearing clock are kept. Interrupt status bits set on their
+zero as the addend base, so the events of the clearing clock are kept. The counter width is the parameter
+``CNT_W`` of ``pkd_regs`` and ``pkd_regs_cnt``. The product uses only the default of 32, and a unit bench
+may build the block with narrower counters to reach saturation in a short run. Interrupt status bits set on their
 source and clear on a W1C write, with the set winning. ``irq`` is a flop fed by the OR of the enabled bits.
 The commit-error and busy-cleared events come from ``pkd_regs_commit`` and are ORed into their ``irq_src``
 bits, which the top level ties to zero.
@@ -239,3 +241,11 @@ write and with the FRAME commit pending, and expects both refusals. A last phase
 and skew between address and data under random ``bready``, then 200 reads under random ``rready``, and
 compares every read with a model of the shadow words. The full register tests and the
 AXI4-Lite protocol checker are written separately from the interface specification.
+
+``regs_saturate`` builds the block with 10-bit counters, drives every counter past its top at rates from
+one event every other clock to seven per clock, and compares every counter with a saturating model after
+reset, at partial counts, at the top, under further events and reads, after writes without strobes, after
+a clear with one byte strobe and after clears that meet events. ``regs_irq_clear`` raises every interrupt
+status bit from its source, checks the ``irq`` edges, clears the bit with a write of 1 while a neighbour
+bit is kept, and issues the clear from three clocks before to five clocks after a new event of the
+source, expecting the bit to stay set when the event comes two clocks or more after the clear issues.

@@ -155,13 +155,14 @@ module pkd_regs_commit_chk (
 endmodule
 
 module pkd_regs_cnt_chk #(
-    parameter integer CNT_N = 20
+    parameter integer CNT_N = 20,
+    parameter integer CNT_W = 32
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        cnt_clr_en,
-    input logic [ 6:0] cnt_clr_word,
-    input logic [31:0] cnt_value   [0:CNT_N-1]
+    input logic             clk,
+    input logic             rst_n,
+    input logic             cnt_clr_en,
+    input logic [      6:0] cnt_clr_word,
+    input logic [CNT_W-1:0] cnt_value   [0:CNT_N-1]
 );
 
   default clocking cb @(posedge clk);
@@ -175,8 +176,8 @@ module pkd_regs_cnt_chk #(
   generate
     for (index = 0; index < CNT_N; index++) begin : g_cnt
       wire clear = cnt_clr_en && (cnt_clr_word == index);
-      wire [31:0] value = cnt_value[index];
-      logic [31:0] value_q;
+      wire [CNT_W-1:0] value = cnt_value[index];
+      logic [CNT_W-1:0] value_q;
       logic clear_q;
       logic live_q;
       always @(posedge clk or negedge rst_n) begin
@@ -193,9 +194,9 @@ module pkd_regs_cnt_chk #(
       a_grow :
       assert property (live_q && !clear_q |-> value >= value_q);
       a_stick :
-      assert property (live_q && !clear_q && value_q == 32'hFFFF_FFFF |-> value == 32'hFFFF_FFFF);
+      assert property (live_q && !clear_q && &value_q |-> &value);
       a_clear :
-      assert property (live_q && clear_q |-> value <= 32'd7);
+      assert property (live_q && clear_q |-> 32'(value) <= 32'd7);
     end
   endgenerate
 
@@ -280,7 +281,8 @@ bind pkd_regs_commit pkd_regs_commit_chk u_pkd_regs_commit_chk (
 );
 
 bind pkd_regs_cnt pkd_regs_cnt_chk #(
-    .CNT_N(CNT_N)
+    .CNT_N(CNT_N),
+    .CNT_W(CNT_W)
 ) u_pkd_regs_cnt_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -1,6 +1,8 @@
 // Register block cover points
 
-module pkd_regs_cov (
+module pkd_regs_cov #(
+    parameter integer CNT_W = 32
+) (
     input logic clk,
     input logic rst_n,
     input logic [15:0] s_axil_awaddr,
@@ -24,8 +26,9 @@ module pkd_regs_cov (
 
   localparam logic [15:0] IRQ_STATUS_ADDR = 16'(PKD_GLB_IRQ_STATUS * 4);
   localparam logic [15:0] COUNTER_BASE = 16'h1200;
+  localparam logic [31:0] COUNTER_FULL = 32'((64'd1 << CNT_W) - 64'd1);
 
-  // Counters read back at their limit
+  // Counters read back at the top of their width
   covergroup cg_regs_counter with function sample (int counter_index);
     saturated: coverpoint counter_index {bins counter[] = {[0 : PKD_CNT_N - 1]};}
   endgroup
@@ -45,7 +48,7 @@ module pkd_regs_cov (
     end else begin
       if (s_axil_rvalid && s_axil_rready && read_queue.size() != 0) begin
         if (read_queue[0] >= COUNTER_BASE && read_queue[0] < COUNTER_BASE + 16'(4 * PKD_CNT_N) &&
-            s_axil_rdata == 32'hFFFF_FFFF) begin
+            s_axil_rdata == COUNTER_FULL) begin
           counter_cg.sample(int'(read_queue[0] - COUNTER_BASE) / 4);
         end
         void'(read_queue.pop_front());
@@ -85,7 +88,9 @@ module pkd_regs_cov (
 
 endmodule
 
-bind pkd_regs pkd_regs_cov u_pkd_regs_cov (
+bind pkd_regs pkd_regs_cov #(
+    .CNT_W(CNT_W)
+) u_pkd_regs_cov (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axil_awaddr (s_axil_awaddr),

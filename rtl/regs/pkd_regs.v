@@ -3,7 +3,8 @@
 module pkd_regs #(
     parameter integer LANES = 4,
     parameter integer ROWS  = 32,
-    parameter integer COLS  = 4 * LANES
+    parameter integer COLS  = 4 * LANES,
+    parameter integer CNT_W = 32
 ) (
     clk,
     rst_n,
@@ -476,7 +477,8 @@ module pkd_regs #(
   // Statistics counters
   pkd_regs_cnt #(
       .CNT_N(PKD_CNT_N),
-      .EVT_W(PKD_EVT_W)
+      .EVT_W(PKD_EVT_W),
+      .CNT_W(CNT_W)
   ) u_cnt (
       .clk         (clk),
       .rst_n       (rst_n),

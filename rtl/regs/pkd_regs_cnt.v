@@ -2,7 +2,8 @@
 
 module pkd_regs_cnt #(
     parameter integer CNT_N = 20,
-    parameter integer EVT_W = 3
+    parameter integer EVT_W = 3,
+    parameter integer CNT_W = 32
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -14,18 +15,18 @@ module pkd_regs_cnt #(
     output reg  [           31:0] cnt_rd_data
 );
 
-  reg [31:0] cnt_value[0:CNT_N-1];
+  reg [CNT_W-1:0] cnt_value[0:CNT_N-1];
 
   // Saturating add, a clear keeps the events of its clock
   integer index;
-  reg [31:0] cnt_next[0:CNT_N-1];
-  reg [32:0] cnt_sum;
-  reg [31:0] cnt_base;
+  reg [CNT_W-1:0] cnt_next[0:CNT_N-1];
+  reg [  CNT_W:0] cnt_sum;
+  reg [CNT_W-1:0] cnt_base;
   always @(*) begin
     for (index = 0; index < CNT_N; index = index + 1) begin
-      cnt_base = (cnt_clr_en && (cnt_clr_word == index[6:0])) ? 32'd0 : cnt_value[index];
-      cnt_sum = {1'b0, cnt_base} + {30'd0, cnt_evt[EVT_W*index+:EVT_W]};
-      cnt_next[index] = cnt_sum[32] ? 32'hFFFF_FFFF : cnt_sum[31:0];
+      cnt_base = (cnt_clr_en && (cnt_clr_word == index[6:0])) ? {CNT_W{1'b0}} : cnt_value[index];
+      cnt_sum = {1'b0, cnt_base} + {{(CNT_W + 1 - EVT_W) {1'b0}}, cnt_evt[EVT_W*index+:EVT_W]};
+      cnt_next[index] = cnt_sum[CNT_W] ? {CNT_W{1'b1}} : cnt_sum[CNT_W-1:0];
     end
   end
 
@@ -34,7 +35,7 @@ module pkd_regs_cnt #(
     for (slot = 0; slot < CNT_N; slot = slot + 1) begin : g_cnt
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cnt_value[slot] <= 32'd0;
+          cnt_value[slot] <= {CNT_W{1'b0}};
         end else begin
           cnt_value[slot] <= cnt_next[slot];
         end
@@ -43,10 +44,10 @@ module pkd_regs_cnt #(
   endgenerate
 
   // Read the addressed counter
-  reg [31:0] cnt_rd_sel;
+  reg [CNT_W-1:0] cnt_rd_sel;
   integer entry;
   always @(*) begin
-    cnt_rd_sel = 32'd0;
+    cnt_rd_sel = {CNT_W{1'b0}};
     for (entry = 0; entry < CNT_N; entry = entry + 1) begin
       if (cnt_rd_word == entry[6:0]) begin
         cnt_rd_sel = cnt_rd_sel | cnt_value[entry];
