@@ -137,7 +137,10 @@ The report fails when:
   is hit by no run and is not a known miss, or a listed cover point is now hit.
 
 When the runs are a subset, an exclusion or a cover point of a file that no run of the subset built is
-reported and does not fail the report. A failing test fails ``make coverage`` as it fails ``make test``,
+reported and does not fail the report. The 90% rule still applies to every unit that the subset built, so
+a subset of a few unit tests fails the report on those units. To check that new tests hit a cover point,
+you run them as a subset and read the hit counts of the report, and the known miss of that point is
+reported as stale. A failing test fails ``make coverage`` as it fails ``make test``,
 and the report still runs. The data of
 a failed run that reached the end of its simulation is counted. The report is printed and written to
 ``build/coverage/report.txt``. It names the runs it comes from and
@@ -219,7 +222,9 @@ the report prints. A covergroup name stands for all of its bins.
      - A load request is refused
    * - ``cg_regs_counter.saturated``
      - ``pkd_regs``
-     - A read of counter 0 to 26 returns ``0xFFFFFFFF`` (bins ``counter[0]`` to ``counter[26]``)
+     - A read of counter 0 to 26 returns the top value of the block's ``CNT_W`` (bins ``counter[0]`` to
+       ``counter[26]``). That value is ``0xFFFFFFFF`` in the product and ``0x3FF`` in ``regs_saturate``,
+       which builds the block with 10-bit counters.
    * - ``cg_regs_irq.cleared``
      - ``pkd_regs``
      - Interrupt status bit 0 to 16 is cleared by a write of 1 to ``IRQ_STATUS`` after its source raised it
@@ -312,8 +317,13 @@ data is counted.
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
 only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
 ``pkd_mf_rotc``. Without them ``common`` is at 67.8% of its lines and 79.5% of its branches, and ``mf`` at
-96.3% of its lines. Every cover point was hit except the three known misses: the 27 counter saturation bins, and
-the clearing of ``CAP_ERR`` (``irq[12]``) and ``AGC_RELEARN`` (``irq[16]``). ``c_seq_swap_stalled`` was
+96.3% of its lines. Every cover point was hit except three, which were known misses at the time: the 27 counter saturation
+bins, and the clearing of ``CAP_ERR`` (``irq[12]``) and ``AGC_RELEARN`` (``irq[16]``). The tests
+``regs_saturate`` and ``regs_irq_clear`` were added for them and run as a subset with
+``make coverage PKD_COVERAGE_TESTS="regs_saturate regs_irq_clear"`` in both builds. Every bin of both
+groups was hit in that run (each saturation bin 14 times, each interrupt bin 30 times), so the three
+misses were removed. The whole suite was not run again after that change, and the figures above are those
+of the earlier run. ``c_seq_swap_stalled`` was
 given its present definition after that run and was checked again on ``seq_banks`` alone in both builds,
 where it was hit once. In that run it required the engine to hold an offered job back during the write,
 and no run hit it.
