@@ -137,10 +137,10 @@ The report fails when:
   is hit by no run and is not a known miss, or a listed cover point is now hit.
 
 When the runs are a subset, an exclusion or a cover point of a file that no run of the subset built is
-reported and does not fail the report. The 90% rule still applies to every unit that the subset built, so
-a subset of a few unit tests fails the report on those units. To check that new tests hit a cover point,
-you run them as a subset and read the hit counts of the report, and the known miss of that point is
-reported as stale. A failing test fails ``make coverage`` as it fails ``make test``,
+reported and does not fail the report. The 90% rule still applies to every unit that the subset built, so a
+subset that leaves one of its units below 90% fails the report. To check that new tests hit a cover point,
+you can run them alone as a subset and read the hit counts in the report, which also names the known miss
+of that point as stale. A failing test fails ``make coverage`` as it fails ``make test``,
 and the report still runs. The data of
 a failed run that reached the end of its simulation is counted. The report is printed and written to
 ``build/coverage/report.txt``. It names the runs it comes from and
@@ -322,8 +322,10 @@ bins, and the clearing of ``CAP_ERR`` (``irq[12]``) and ``AGC_RELEARN`` (``irq[1
 ``regs_saturate`` and ``regs_irq_clear`` were added for them and run as a subset with
 ``make coverage PKD_COVERAGE_TESTS="regs_saturate regs_irq_clear"`` in both builds. Every bin of both
 groups was hit in that run (each saturation bin 14 times, each interrupt bin 30 times), so the three
-misses were removed. The whole suite was not run again after that change, and the figures above are those
-of the earlier run. ``c_seq_swap_stalled`` was
+misses were removed. A subset run of the six register tests (``regs_basic``, ``regs_commit``,
+``regs_latency``, ``regs_smoke``, ``regs_saturate``, ``regs_irq_clear``) in both builds then passed the
+report, with ``regs`` at 99.1% of its lines (336 of 339) and 100.0% of its branches (137 of 137). The whole
+suite was not run again after that change, so the figures above are those of the earlier run. ``c_seq_swap_stalled`` was
 given its present definition after that run and was checked again on ``seq_banks`` alone in both builds,
 where it was hit once. In that run it required the engine to hold an offered job back during the write,
 and no run hit it.
