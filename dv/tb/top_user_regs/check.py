@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the LLR beats, the page change, the capture records and the counters of the register test."""
+"""Check the LLR beats, page change, capture records and counters of the register test."""
 
 import argparse
 import json
@@ -194,7 +194,8 @@ def main():
                 failures.append("frame at clock %d mixes two pages (%.3f with LLRs)" % (
                     frame["clock"], frame["nonzero"]))
             if frame["end"] < commit and frame["nonzero"] == 0.0:
-                failures.append("frame at clock %d before the commit has zero LLRs" % frame["clock"])
+                failures.append("frame at clock %d before the commit has zero LLRs"
+                                % frame["clock"])
         if not zero:
             failures.append("no frame took the page with LLR_SCALE 0")
         elif any(f["clock"] < commit for f in zero):
@@ -204,7 +205,8 @@ def main():
 
     # FRAME_PAGE flips at every accepted FRAME commit
     for before, after in (("status_before_setup_page", "status_after_setup_page"),
-                          ("status_before_page", "status_after_page")):
+                          ("status_before_page", "status_after_page"),
+                          ("status_after_page", "status_after_restore")):
         if before not in trace["reads"] or after not in trace["reads"]:
             failures.append("reads %s and %s missing" % (before, after))
             continue
@@ -220,15 +222,16 @@ def main():
     load_end = mark(trace, "load_end")
     sequence = [word & 0xFFFFFFFF for _, _, word in records]
     flags = [(word >> 56) & 0xFF for _, _, word in records]
-    gaps = sum(1 for a, b in zip(sequence, sequence[1:]) if b != a + 1)
+    gaps = sum(b - a - 1 for a, b in zip(sequence, sequence[1:]))
+    dropped = trace["reads"].get("cap_drop_before_commit", (0, None))[1]
     during = [r for r in records if load_start is not None and load_end is not None
               and load_start <= r[0] <= load_end]
-    print("check: %d capture records read, %d while the load ran, %d sequence gaps" % (
-        len(records), len(during), gaps), flush=True)
+    print("check: %d capture records read, %d while the load ran, %d sequence numbers missing, "
+          "CAP_DROP %s" % (len(records), len(during), gaps, dropped), flush=True)
     if not records or sequence[0] != 0:
         failures.append("capture records missing or not starting at sequence number 0")
-    if gaps:
-        failures.append("%d gaps in the capture sequence numbers" % gaps)
+    if dropped is None or gaps < 0 or gaps > dropped:
+        failures.append("%d capture sequence numbers missing, CAP_DROP %s" % (gaps, dropped))
     if any(f & 0x3 != 2 or f & 0xF0 for f in flags):
         failures.append("record flags do not show output mode")
     if not during:

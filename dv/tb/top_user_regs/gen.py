@@ -26,6 +26,7 @@ IMAGE = 0x0001_0000
 EMPTY = 0x0040_0000
 RING = (0x0008_0000, 64 * 64)
 RECORD = 64
+HOLD = 480
 SEQ_CTL = rm.SEQ + rm.CTL
 SEQ_STAT = rm.SEQ + rm.STAT
 SPAD_STAT = rm.SPAD + rm.STAT
@@ -334,9 +335,10 @@ def loads_and_counters(s):
 def configure_run(s, setup, lanes):
     """Commit the chain settings with output capture, then an empty memory-sourced run."""
     caplib.commit_front(s, setup)
+    s.rd(rm.MF + 0x180, 0x1, "filter_page_swapped", 0xFF0F)
+    s.rd(rm.MF + 0x100, 0, "coef_addr_reads_last_write", 0xFF)
     caplib.write_frame_layout(s, setup)
-    for name, value in (("MODE_MOD", toplib.mode_word(setup.fmt)),):
-        s.set(rm.DMAP, name, value)
+    s.set(rm.DMAP, "MODE_MOD", toplib.mode_word(setup.fmt))
     s.log(rm.STATUS, "status_before_setup_page")
     s.commit(rm.FRAME)
     s.log(rm.STATUS, "status_after_setup_page")
@@ -400,6 +402,8 @@ def live_run(s, frame_clocks):
     s.log(rm.STATUS, "status_before_page")
     s.set(rm.DMAP, "LLR_SCALE", 0)
     s.add("midframe", 24)
+    # Hold the port so that the frame in flight still holds the old page at the second commit
+    s.add("hold", HOLD)
     s.say("page_commit")
     s.wr(rm.COMMIT, rm.FRAME, "page_commit")
     s.rd(rm.COMMIT, rm.FRAME, "page_commit_pending", rm.FRAME)
@@ -408,11 +412,16 @@ def live_run(s, frame_clocks):
     s.rd(rm.DMAP + 0x014, 0x0000B400, "page_shadow_kept")
     s.add("waitbit", "%04x" % rm.COMMIT, 1, 0, int(6 * frame_clocks), "page_applied")
     s.log(rm.STATUS, "status_after_page")
-    s.log(rm.IRQ_STATUS, "irq_after_page")
-    s.add("wait", int(3 * frame_clocks))
+
+    s.say("FRAME commit while frames of the old page are in flight")
     s.set(rm.DMAP, "LLR_SCALE", 32)
-    s.commit(rm.FRAME, int(6 * frame_clocks))
-    s.say("scale_restored")
+    s.wr(rm.COMMIT, rm.FRAME, "second_page_commit")
+    s.add("wait", 16)
+    s.rd(CST, (1 << 3) | rm.FRAME, "busy_while_old_page_in_flight", 0xF)
+    s.add("waitbit", "%04x" % rm.COMMIT, 1, 0, int(6 * frame_clocks), "scale_restored")
+    s.rd(CST, 0, "busy_cleared", 0xF)
+    s.irq_bit("BUSY_CLEAR", 1, "busy_clear_irq")
+    s.log(rm.STATUS, "status_after_restore")
     s.add("wait", int(3 * frame_clocks))
 
     s.say("SEQ commit in lock waits for the sequencer")
@@ -426,6 +435,7 @@ def live_run(s, frame_clocks):
     s.rd(rm.SEQ + 0x000, 3 << 4, "seq_shadow_kept", 0xF0)
     s.log(rm.SPAD + rm.STAT + 0x8, "cap_seq_before_commit")
     s.add("capture", 0, 0, 0)
+    s.log(rm.counter("CAP_DROP"), "cap_drop_before_commit")
     s.wr(rm.SPAD + 0x108, 0, "cap_rd_zero")
     s.log(rm.STATUS, "status_before_relock")
     s.wr(rm.FSC + 0x100, 1, "relock")

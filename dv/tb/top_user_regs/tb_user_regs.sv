@@ -63,8 +63,9 @@ module tb_user_regs #(
                             input logic [3:0] strb, input logic [1:0] want);
     logic [1:0] resp;
     axil_write(addr, data, strb, resp);
-    check(resp === want, $sformatf("write of 0x%08h (strobes %b) to 0x%04h answered %0d, expected %0d",
-                                   data, strb, addr, resp, want));
+    check(resp === want,
+          $sformatf("write of 0x%08h (strobes %b) to 0x%04h answered %0d, expected %0d", data,
+                    strb, addr, resp, want));
   endtask
 
   task automatic read_resp(input logic [15:0] addr, output logic [31:0] data,
@@ -182,7 +183,8 @@ module tb_user_regs #(
       end
     end
     check(read_at - issued == longint'(delay),
-          $sformatf("read issued %0d clocks after the write, expected %0d", read_at - issued, delay));
+          $sformatf("read issued %0d clocks after the write, expected %0d", read_at - issued,
+                    delay));
   endtask
 
   // Two writes whose transfers issue in consecutive clocks
@@ -248,13 +250,14 @@ module tb_user_regs #(
     logic [31:0] ptr;
     logic [127:0] word;
     longint at;
+    longint index;
     if (!cap_on || clock < cap_next) return;
     cap_next = clock + SERVE_PERIOD;
     read_resp(A_SPAD_CAP_PTR, ptr, 2'b00);
     while (cap_rd != longint'(ptr)) begin
       at   = (cap_rd + cap_len > cap_size) ? 0 : cap_rd;
-      word = u_mem.mem.exists((cap_base + at) / BEAT_BYTES) ? u_mem.mem[(cap_base + at) / BEAT_BYTES]
-                                                             : '0;
+      index = (cap_base + at) / BEAT_BYTES;
+      word  = u_mem.mem.exists(index) ? u_mem.mem[index] : '0;
       $fdisplay(trace, "C %0d %0d %h", clock, at, word[63:0]);
       cap_rd = (at + cap_len) % cap_size;
       if (cap_rd == at) break;
@@ -326,8 +329,9 @@ module tb_user_regs #(
       end
     end
     $display("[regs] bank %0d load result %0d after %0d clocks", bank, status[11:8], clock - start);
-    check(int'(status[11:8]) == expected, $sformatf("load of bank %0d gave LOAD_RESULT %0d, expected %0d",
-                                                    bank, status[11:8], expected));
+    check(int'(status[11:8]) == expected,
+          $sformatf("load of bank %0d gave LOAD_RESULT %0d, expected %0d", bank, status[11:8],
+                    expected));
   endtask
 
   // Run the script line by line
@@ -430,8 +434,8 @@ module tb_user_regs #(
           probe(a[15:0], b, c[15:0], int'(d), value, resp_a, issued_a, issued_b);
           check(resp_a === 2'b00, $sformatf("probe read answered %0d", resp_a));
           check((value & f) === (e & f),
-                $sformatf("0x%04h read %0d clocks after the write is 0x%08h, expected 0x%08h under 0x%08h",
-                          c[15:0], d, value, e, f));
+                $sformatf("0x%04h read %0d clocks after the write is 0x%08h, expected 0x%08h",
+                          c[15:0], d, value & f, e & f));
           $fdisplay(trace, "R %0d %h %h %s", clock, c[15:0], value, label);
         end
         "irq": begin
@@ -484,6 +488,11 @@ module tb_user_regs #(
         "backpressure": begin
           void'($sscanf(line, "%s %d %d", command, a, b));
           u_fec.set_backpressure(int'(a), int'(b));
+        end
+        "hold": begin
+          void'($sscanf(line, "%s %d", command, a));
+          u_fec.hold(int'(a));
+          $fdisplay(trace, "M %0d hold", clock);
         end
         "drain": begin
           void'($sscanf(line, "%s %d", command, a));
