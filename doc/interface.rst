@@ -111,10 +111,35 @@ each with the prefix ``m_axi_``. The AXI4-Lite signals are ``s_axil_awaddr``, ``
 Reset
 -----
 
-While ``rst_n`` is low every output is inactive: ``irq``, ``m_axis_llr_tvalid``, ``s_axil_bvalid``,
-``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and the
-ready outputs are low. After reset is released all registers hold their reset values, no frame is locked
-and both weight banks are invalid. ADC samples that arrive during reset are dropped.
+``rst_n`` is asserted asynchronously and released on a clock edge. Inside the block it drives a two-flop
+synchronizer whose flops are cleared at once by a low ``rst_n``, and the block leaves reset at the second
+rising edge of ``clk`` at which ``rst_n`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - In reset
+   * - ``irq``, ``m_axis_llr_tvalid``
+     - low
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``
+     - low, and also in the first clock after the release
+   * - ``s_axil_bvalid``, ``s_axil_rvalid``
+     - low
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``
+     - low
+
+In silicon these outputs fall together with ``rst_n``. A testbench must check them from the first rising
+edge of ``clk`` after the fall of ``rst_n`` on, and at every edge while ``rst_n`` stays low. Before that
+edge an RTL simulation that starts from random initial state can show any value on them, because the
+synchronizer output starts at a random value and its asynchronous clear only acts on a falling edge of
+``rst_n``, which a simulation that starts with ``rst_n`` low never sees. The first rising edge clears the
+synchronizer, and with it every flop of the block.
+
+After the release every register holds its reset value, no frame is locked and both weight banks are
+invalid. ADC samples that arrive during reset are dropped. A reset in mid-operation abandons every
+transfer in flight on the AXI4-Lite and AXI4 ports without a response, so the manager of the AXI4-Lite
+port and the memory must be reset with the block.
 
 Frame format
 ------------
@@ -141,8 +166,9 @@ unique-word symbol, and this number is the frame position carried by every item 
        ``PILOT_SPACING`` data symbols. A pilot is the point +1 (zero phase, the data constellation's
        reference amplitude). The frame ends after ``FRAME_LEN`` symbols, wherever that falls.
 
-The frame length must be at least 256 symbols, a multiple of the window step, and longer than the unique
-word and header together. A frame-group commit that breaks one of these rules is refused. The mode indexes a
+The frame length must be at least 256 symbols and a multiple of the window step. The unique word and
+header together take at most 188 symbols, so they always fit. A commit that breaks one of these rules is
+refused. The mode indexes a
 16-entry table that gives the modulation (QPSK, 8PSK, 16APSK or 32APSK). A ``PILOT_LEN`` of zero sends no
 pilots.
 
@@ -243,7 +269,9 @@ with ``wstrb`` of zero changes nothing and is answered as usual.
 A write to a configuration word of a group whose commit is being checked or is pending (see `Commit
 groups`_) is refused with SLVERR and leaves the shadow unchanged. The test is made in clock ``t + 1`` of the
 write, so a configuration write that issues after the ``COMMIT`` write of its group is refused until the
-pending bit has cleared. This keeps the values that were checked equal to the values that become active.
+pending bit has cleared. Writes issue one per clock, so a configuration write never issues together with
+the ``COMMIT`` write, and one that issues before it is among the checked values and becomes active with the
+commit. This keeps the values that were checked equal to the values that become active.
 
 Commit groups
 ~~~~~~~~~~~~~
@@ -262,10 +290,11 @@ Configuration is grouped by the point at which it can change without corrupting 
        a block of 128 new samples, or any clock in which no partial block is held.
    * - FRAME
      - ``fsc``, ``dmap``
-     - The next frame start, or at once while frame sync is not locked.
+     - The next frame start while frame sync is locked, or any clock in which the frame unit ``STATE`` is
+       not lock.
    * - SEQ
      - ``seq``, ``spad``
-     - The next clock in which the sequencer is idle (not locked, no window in flight).
+     - The next clock in which the sequencer ``IDLE`` status is set (not locked, no window in flight).
 
 Software writes the shadows, then writes 1 to the group's bit of ``COMMIT``. A ``COMMIT`` write that
 issues in clock ``t`` is a request in clock ``t + 2``, and the group's bit reads 1 from clock ``t + 3``.
@@ -278,6 +307,11 @@ active. The group's bit clears in the next clock, which is the clock in which th
 values. The shadow cannot change while the bit reads 1, because configuration writes to the group are
 refused. A request while the group's bit reads 1 is absorbed and is not checked again.
 
+A FRONT commit therefore applies within 128 samples at the filter input, which is 128 x 2^``DEC_STAGES``
+ADC samples. When the ADC input stops while a partial block is held, the commit waits for the input. A SEQ
+commit requested while the sequencer runs a lock episode stays pending until lock is lost and every window
+has left (a write of ``RELOCK`` forces this).
+
 The frame length rule joins two groups (the frame length is in the FRAME group, the window step in the SEQ
 group). A request of either group checks its own shadow against the other group's active value and, when
 the other group's bit reads 1 or is requested in the same clock, against the other group's shadow as well.
@@ -285,14 +319,17 @@ Every order in which the two commits can complete then leaves a valid pair activ
 
 The frame-level settings in the ``dmap`` block (mode table, constellation, bit labels, LLR scale) are kept
 in two pages. A frame takes the active page at its start and keeps it until its last LLR has left the
-block. A FRAME commit makes the shadow the new active page. While frames of the page that would be
-overwritten are still in flight, the commit is pending with the busy bit of ``COMMIT_STATUS`` set, and it
-completes at the first frame start after they have drained. A frame is in flight for its page from its
-header decision until its last beat leaves the LLR port, or until the sequencer reports that it does not
-take the frame (see the sequencer and frame unit sections), so a frame that never reaches the demapper
-does not hold the commit. The commit writes the shadow into the page
-that new frames do not use and then flips ``FRAME_PAGE`` in ``STATUS``, so frames that start from then on
-take the new page.
+block. A FRAME commit writes the shadow into the page that new frames do not use and then flips
+``FRAME_PAGE`` in ``STATUS``, so frames that start from then on take the new page. While frames of the page
+that would be overwritten are still in flight, the commit stays pending with ``BUSY`` in ``COMMIT_STATUS``
+set, and it completes at the first safe point after they have drained. Frames that start meanwhile take
+the current page.
+
+A frame is in flight for its page from its header decision until its last beat (``tlast``) is accepted on
+the LLR port. A frame that the sequencer does not take, such as one that starts while the sequencer drains
+after a loss of lock (see the sequencer section), sends nothing to the LLR port. It is released shortly
+after its start, so it never holds a commit. A frame dropped for want of a descriptor entry
+(``FRAME_DROP``) is never in flight.
 
 Global block
 ~~~~~~~~~~~~

@@ -90,7 +90,7 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
    * - ``0x04C``
      - ``LOAD_REFUSED``
      - ``spad``
-     - Load requests refused (primary bank, or a load already running).
+     - Load requests refused (the valid primary bank, or a load already waiting or running).
    * - ``0x050``
      - ``NO_BANK``
      - ``seq``
@@ -122,7 +122,7 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
    * - ``0x06C``
      - ``INPUT_IDLE``
      - ``fe``
-     - Stops of the ADC input longer than ``IDLE_TIMEOUT`` (rises of ``fe_input_idle``).
+     - Stops of the ADC input longer than the input-idle timeout (``IDLE_TIMEOUT``), one per stop.
 
 An event is counted in the clock in which the unit reports it, and a read issued in clock ``t`` returns
 the count after the events of clock ``t + 1``.

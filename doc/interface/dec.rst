@@ -1,8 +1,7 @@
-Decimation (``dec``)
-^^^^^^^^^^^^^^^^^^^^
+Decimation (``dec``, block ``0x0400``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The decimation block has one configuration word in the FRONT commit group and no control or status words.
-Offsets are from the block base ``0x0400``.
 
 .. list-table::
    :header-rows: 1
@@ -20,4 +19,5 @@ Offsets are from the block base ``0x0400``.
      - 0
      - RW
      - FRONT
-     - Number of halfband stages in use, 0 to 4. Larger values act as 4. Each stage halves the sample rate.
+     - Number of halfband stages in use, 0 to 4. Each stage halves the sample rate. A commit with a larger
+       value is refused (FRONT code 1).

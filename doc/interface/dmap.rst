@@ -4,11 +4,13 @@ Soft demapper (``dmap``, block ``0x1000``)
 The configuration words of this block are the frame-level page. They are in the FRAME group and are kept
 twice, as described in `Commit groups`_. A frame uses the page named in its descriptor from its first
 symbol to its last LLR, so you can change the constellation, the labels and the LLR scale between
-frames without touching frames in flight. After a commit the demapper rebuilds the points of the newly
-active page from the ring fields, which takes about 70 clocks (``BUILD_BUSY`` reads 1 meanwhile). The first
-frame that takes the new page reaches the demapper long after that. The page and modulation are read when
-the frame's header has been decided (see `Frame descriptors`_), and the demapper waits for that decision
-when the first data symbols of a frame arrive early, which can happen at low symbol rates.
+frames without touching frames in flight. The demapper builds the points of each page from its ring
+fields. After reset it builds both pages one after the other, so ``BUILD_BUSY`` reads 1 after reset and
+falls to 0 at most 140 clocks after ``rst_n`` rises. After a FRAME commit it rebuilds the newly active page,
+which takes about 70 clocks. The first frame that takes the new page reaches the demapper long after that.
+The page and modulation are read when the frame's header has been decided (see `Frame descriptors`_), and
+the demapper waits for that decision when the first data symbols of a frame arrive early, which can happen
+at low symbol rates.
 
 The constellations are rings of points in the INT8 plane of the equalizer output. The reset values place
 every modulation at unit average energy with the pilot at 64, the 16APSK ring ratio at 2.57 and the 32APSK
@@ -230,14 +232,14 @@ The control and status words are outside the pages. Bits that are not listed rea
      - ``NVAR_CLEAR``
      - 0
      - RW
-     - 
+     - direct
      - Writing 1 clears both pilot blocks and both valid flags, so both estimates follow the carrier unit again.
    * - ``0x100``
      - 1
      - ``NVAR_HOLD``
      - 0
      - RW
-     - 
+     - direct
      - While 1, pilots are ignored and the estimates only follow the carrier unit's seed.
    * - ``0x180``
      - 15:0
@@ -266,40 +268,26 @@ The control and status words are outside the pages. Bits that are not listed rea
      - 1
      - RO
      - 
-     - A constellation build is running or pending.
+     - A constellation build is running or pending. It reads 1 after reset.
+
+A write of ``NVAR_CLEAR`` wins over a pilot block that closes in the clock in which the write lands. That
+block is discarded, and both estimates follow the carrier unit from the next clock.
 
 Decision-distance report
-~~~~~~~~~~~~~~~~~~~~~~~~
+""""""""""""""""""""""""
 
-For every window whose last symbol it accepts, the demapper sends the sequencer one report, in window
-order. The report carries the window's bank tag, the count ``n`` of the window's data symbols that are not
-erased, and the sum ``D`` over those symbols of the nearest squared distance
+The distance that the sequencer's fallback rule uses (``DIST_LO0`` to ``DIST_HI1``) is reported by the
+demapper once per window, in window order, for every window whose last symbol it accepts. The report gives
+the window's bank, the count ``n`` of its data symbols that are not erased, and the sum ``D`` over those
+symbols of the nearest squared distance
 
 ``d = min_p ((2*y_i - x_p)^2 + (2*y_q - y_p)^2)``
 
 where ``(y_i, y_q)`` is the INT8 symbol and ``(x_p, y_p)`` runs over the points of the frame's modulation
 in half INT8 steps, as in the constellation registers. The distance unit is therefore a quarter of an INT8
-step squared, and ``d`` is at most 522,242. Pilot, unique-word, header and erased symbols add nothing, so a
-window of those alone reports ``n = 0``, which the sequencer reads as "none". ``n`` is at most ``STEP``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Width
-     - Meaning
-   * - ``dmap_dist_valid``
-     - 1
-     - One report, 11 clocks after the beat with the window's last symbol enters the demapper pipeline,
-       which is at least 12 clocks after that beat's input handshake
-   * - ``dmap_dist_bank``
-     - 1
-     - Bank tag of the window
-   * - ``dmap_dist_sum``
-     - 24
-     - ``D``
-   * - ``dmap_dist_cnt``
-     - 6
-     - ``n``
+step squared, and ``d`` is at most 522,242. Pilot, unique-word, header and
+erased symbols add nothing, so a window of those alone reports ``n = 0``, which the sequencer reads as
+"none". ``n`` is at most ``STEP``. The sequencer waits for a report that it needs, so the time at which a
+report arrives never changes a fallback decision.
 
 The LLR stream that the block drives is specified in `LLR stream`_.

@@ -15,7 +15,7 @@ Bus responses
    * - Write to a configuration word of a group whose ``COMMIT`` bit reads 1
      - SLVERR
      - None, the shadow keeps its value.
-   * - Any access to an unmapped block (``0x1400`` to ``0xFFFE``)
+   * - Any access to an unmapped block (``0x1400`` to ``0xFFFF``)
      - DECERR
      - None, a read returns 0.
 
@@ -33,19 +33,16 @@ broken, the lowest code is reported. Field names are those of the unit tables.
      - Refused when
    * - FRONT
      - 1
-     - ``dec`` ``STAGES`` is above 4.
+     - ``dec`` ``DEC_STAGES`` is above 4.
    * - FRAME
      - 1
      - ``fsc`` ``UW_LEN`` is below 32 or above 128.
    * - FRAME
      - 2
-     - ``fsc`` ``HDR_REP`` is even or 0.
+     - ``fsc`` ``HDR_REP`` is even (0 included).
    * - FRAME
      - 3
      - ``fsc`` ``FRAME_LEN`` is below 256.
-   * - FRAME
-     - 4
-     - ``FRAME_LEN`` is not above ``UW_LEN`` + 4 x ``HDR_REP``.
    * - FRAME
      - 5
      - ``FRAME_LEN`` is not a multiple of the ``seq`` ``STEP`` (active, and shadow when a SEQ commit is
@@ -82,7 +79,9 @@ broken, the lowest code is reported. Field names are those of the unit tables.
      - 8
      - ``DIST_LAG`` is not larger than the batch size (``BATCH``, or ``COLS`` when ``BATCH`` is 0).
 
-Codes not listed are reserved for rules of the units that own them. They are given in those units' tables.
+FRAME code 4 is never reported. It stands for a frame too short for its unique word and header, but
+``UW_LEN`` + 4 x ``HDR_REP`` is at most 188 once codes 1 and 2 pass, so every frame length that passes
+code 3 also passes it. The other codes that are not listed are reserved and never reported.
 
 Interrupts
 ~~~~~~~~~~
@@ -152,14 +151,16 @@ the disable lands.
      - The AGC started to relearn its power estimate because tagging lasted past its programmed limit.
    * - 17
      - ``INPUT_IDLE``
-     - The ADC input stopped for longer than ``IDLE_TIMEOUT`` (``fe_input_idle`` rose).
+     - The ADC input stopped for longer than the front-end input-idle timeout (``IDLE_TIMEOUT``).
 
 Load errors
 ~~~~~~~~~~~
 
 The loader reports the result of the last load request in ``LOAD_RESULT`` of its status word (see the
-scratchpad table). A load request to the current primary bank, or a request while a load is running or
-waiting, is refused without any effect on either bank, counted in ``LOAD_REFUSED`` and reported by the
-``LOAD_REFUSED`` interrupt. A read error response (SLVERR or DECERR) during a load aborts it. A completed
-load whose magic number or layer counts are wrong, or that was aborted, leaves the bank invalid, is counted
-in ``LOAD_ERR`` and raises ``LOAD_ERR``. An invalid bank is never used for a window.
+scratchpad section). A load request is refused without any effect on either bank when it names the primary
+bank (``PRIMARY_NOW``) while that bank is valid, or when a load is already waiting or running. A refused
+request is counted in ``LOAD_REFUSED`` and raises the ``LOAD_REFUSED`` interrupt. A load of the primary bank
+while it is invalid is accepted, because no window can use it, so a load of bank 0 right after reset is
+accepted. A read error response (SLVERR or DECERR) during a load aborts it. A load that was aborted, or
+whose magic number or layer counts are wrong, leaves the bank invalid, is counted in ``LOAD_ERR`` and
+raises ``LOAD_ERR``. An invalid bank is never used for a window.

@@ -80,7 +80,7 @@ measures every case of the table and a read and a write meeting on a configurati
    * - ``0x01C``
      - ``STATUS``
      - RO
-     - 0
+     - ``0x00000004``
      - Levels from the units, see below.
 
 .. list-table:: ``COMMIT_STATUS``
@@ -129,7 +129,7 @@ field unchanged.
      - Frame sync is locked.
    * - 2
      - ``SEQ_IDLE``
-     - The sequencer is idle, so a SEQ commit applies at once.
+     - The sequencer is idle, so a SEQ commit applies at once. It reads 1 after reset.
    * - 4 to 3
      - ``BANK_VALID``
      - Weight bank 0 and bank 1 hold a valid image.

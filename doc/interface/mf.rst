@@ -1,98 +1,167 @@
-Matched filter
-^^^^^^^^^^^^^^
+Matched filter (``mf``, block ``0x0600``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The matched filter takes the decimated sample stream, filters it with 256 frequency-domain coefficients and passes the
-result on as the filtered sample stream. Software loads the coefficients through a register window into a shadow page
-and swaps pages with a FRONT commit, which takes effect at a filter block boundary.
+The matched filter convolves the decimated sample stream with a filter that you give as 256
+frequency-domain coefficients. You write the coefficients through control words into a shadow page, and a
+FRONT commit swaps the shadow page with the active one at a filter block boundary. The tag window settings
+are configuration words of the FRONT group. Bits that are not listed read as zero.
 
-Ports
-"""""
+.. list-table::
+   :header-rows: 1
 
-=================  =========  =====================  ==================================================================
-port               direction  width                  meaning
-=================  =========  =====================  ==================================================================
-``clk``            in         1                      clock
-``rst_n``          in         1                      active-low reset, already synchronized
-``dec_smp_cnt``    in         CNT_W                  input samples this clock, 0 to ``LANES``
-``dec_smp_i``      in         16 x ``LANES``         input I, lane 0 oldest
-``dec_smp_q``      in         16 x ``LANES``         input Q
-``dec_smp_tag``    in         ``LANES``              input erasure tags
-``mf_smp_cnt``     out        CNT_W                  output samples this clock, 0 or ``LANES``
-``mf_smp_i``       out        16 x ``LANES``         output I
-``mf_smp_q``       out        16 x ``LANES``         output Q
-``mf_smp_tag``     out        ``LANES``              output erasure tags
-``reg_mf_cfg``     in         32                     active configuration word
-``reg_mf_ctl``     in         96                     direct control words
-``reg_mf_ctl_wr``  in         3                      write strobe per control word
-``mf_stat``        out        96                     status words
-``mf_evt_ovf``     out        3                      output-buffer overflow events this clock
-``mf_blk``         out        1                      filter input at a block boundary after this clock's samples
-``reg_cmt_front``  in         1                      FRONT commit pulse, one clock after a commit was applied
-=================  =========  =====================  ==================================================================
+   * - Offset
+     - Bits
+     - Name
+     - Reset
+     - Access
+     - Group
+     - Meaning
+   * - ``0x000``
+     - 7:0
+     - ``TAG_DELAY``
+     - 64
+     - RW
+     - FRONT
+     - Centre ``C`` of the tag window, in samples behind the output sample.
+   * - ``0x000``
+     - 14:8
+     - ``TAG_SPAN``
+     - 64
+     - RW
+     - FRONT
+     - Half width ``S`` of the tag window, in samples.
+   * - ``0x100``
+     - 7:0
+     - ``COEF_ADDR``
+     - 0
+     - RW
+     - direct
+     - A write sets ``ADDR``, the address of the next coefficient.
+   * - ``0x104``
+     - 15:0
+     - ``COEF_I``
+     - 0
+     - RW
+     - direct
+     - Real part of one coefficient, Q2.14. A write of this word stores ``COEF_I`` and ``COEF_Q`` at
+       ``ADDR`` of the shadow page and then increments ``ADDR`` (255 wraps to 0).
+   * - ``0x104``
+     - 31:16
+     - ``COEF_Q``
+     - 0
+     - RW
+     - direct
+     - Imaginary part of the coefficient, Q2.14.
+   * - ``0x108``
+     - 0
+     - ``CLEAR``
+     - 0
+     - RW
+     - direct
+     - A write with this bit set clears ``PEAK`` and ``OVF``.
+   * - ``0x180``
+     - 0
+     - ``PAGE``
+     - 0
+     - RO
+     - 
+     - Active coefficient page.
+   * - ``0x180``
+     - 1
+     - ``BUSY``
+     - 0
+     - RO
+     - 
+     - A block in flight still reads the shadow page.
+   * - ``0x180``
+     - 2
+     - ``PEND``
+     - 0
+     - RO
+     - 
+     - A coefficient was written since the last swap.
+   * - ``0x180``
+     - 3
+     - ``OVF``
+     - 0
+     - RO
+     - 
+     - Sticky. An output burst did not fit the 128-sample output buffer.
+   * - ``0x180``
+     - 15:8
+     - ``ADDR``
+     - 0
+     - RO
+     - 
+     - Address of the next coefficient.
+   * - ``0x184``
+     - 8:0
+     - ``PEAK``
+     - 0
+     - RO
+     - 
+     - Highest output-buffer occupancy in samples since reset or the last ``CLEAR``.
+   * - ``0x188``
+     - 31:0
+     - ``BLOCKS``
+     - 0
+     - RO
+     - 
+     - Blocks filtered since reset, modulo 2 to the 32.
 
-The module has one parameter, ``LANES`` (4 or 1). CNT_W is $clog2(``LANES`` + 1). A control word is sampled in the clock
-of its write strobe. The output stream is pushed and never waits. Its burst pattern differs from the input's, but every
-input sample gives exactly one output sample, in order.
+The control words read back the last value written. A FRONT commit swaps the pages only while ``PEND`` is
+set, and the swap clears ``PEND``. Other FRONT commits leave the pages alone. A swap does not copy a page,
+so write all 256 coefficients before every commit.
 
-``mf_blk`` is high in every clock at which the last sample of a block (128 samples) was accepted in the clock before,
-or no sample was accepted and the fill is at a boundary. The register block applies a pending FRONT commit at the end
-of such a clock and pulses ``reg_cmt_front`` in the next one.
-
-Registers
-"""""""""
-
-Field positions are given as word offset and bits, and named in ``rtl/include/pkd_mf_regs.vh``.
-
-=======  ====  =====  =========  =====  ======  ======  ===============================================================
-section  word  bits   field      reset  access  group   meaning
-=======  ====  =====  =========  =====  ======  ======  ===============================================================
-config   0     7:0    TAG_DELAY  64     RW      FRONT   centre of the tag window behind the output sample, C
-config   0     14:8   TAG_SPAN   64     RW      FRONT   half width of the tag window, S
-control  0     7:0    COEF_ADDR  0      W       direct  coefficient address for the next data write
-control  1     15:0   COEF_I     0      W       direct  real part of one coefficient, Q2.14
-control  1     31:16  COEF_Q     0      W       direct  imaginary part of one coefficient, Q2.14
-control  2     0      CLEAR      0      W       direct  writing 1 clears PEAK and OVF
-status   0     0      PAGE       0      R       none    active coefficient page
-status   0     1      BUSY       0      R       none    a block in flight still reads the shadow page
-status   0     2      PEND       0      R       none    the shadow page was written since the last swap
-status   0     3      OVF        0      R       none    sticky, an output burst did not fit the buffer
-status   0     15:8   ADDR       0      R       none    next coefficient address
-status   1     8:0    PEAK       0      R       none    highest output-buffer occupancy in samples since reset or CLEAR
-status   2     31:0   BLOCKS     0      R       none    blocks filtered since reset
-=======  ====  =====  =========  =====  ======  ======  ===============================================================
-
-A write to COEF_DATA (control word 1) stores one coefficient at ADDR in the shadow page, then increments ADDR. A FRONT
-commit swaps the pages only while PEND is set, and clears PEND. Other FRONT commits leave the pages alone. A swap does
-not copy the page, so write all 256 coefficients before every commit.
-
-Output tag y[n] is set when any input tag x[j] with n - C - S <= j <= n - C + S was set. Keep S <= 64, S <= C and
-C + S <= 128. The unit clamps S to 64 and uses C - S as 0 when C < S and as 128 when it is larger.
+Output tag ``y[n]`` is set when any input tag ``x[j]`` with ``n - C - S <= j <= n - C + S`` is set. Keep
+``S <= 64``, ``S <= C`` and ``C + S <= 128``. The unit limits ``S`` to 64 and ``C - S`` to the range 0 to
+128.
 
 Loading coefficients
 """"""""""""""""""""
 
 To compute the coefficients of an RRC filter of roll-off alpha at a given number of samples per symbol:
 
-1. Compute the taps h[0] to h[L - 1] of the RRC impulse response (L <= 129), scaled to the gain you want (for example a
-   DC gain of 1, which keeps the output at the input level).
-2. Zero-pad to 256 samples and take the DFT, H[k] = sum of h[i] exp(-2 pi j i k / 256).
-3. For every address m from 0 to 255, take bin k = bitrev8(m) (the eight address bits reversed) and write
-   COEF_I = round(16384 Re H[k]) and COEF_Q = round(16384 Im H[k]), saturated to 16 bits.
+1. Compute the taps ``h[0]`` to ``h[L - 1]`` of the RRC impulse response (``L <= 129``), scaled to the gain
+   you want (a DC gain of 1, for example, keeps the output at the input level).
+2. Zero-pad to 256 samples and take the DFT, ``H[k] = sum of h[i] exp(-2 pi j i k / 256)``.
+3. For every address ``m`` from 0 to 255, take bin ``k = bitrev8(m)`` (the eight address bits reversed) and
+   write ``COEF_I = round(16384 Re H[k])`` and ``COEF_Q = round(16384 Im H[k])``, saturated to 16 bits.
 
-Then:
+Then load them:
 
-1. Wait until BUSY is clear. It is set while a block that uses the shadow page is still in flight after a swap.
-2. Write COEF_ADDR = 0, then 256 writes of COEF_DATA in address order.
-3. Request a FRONT commit. The block after the next block boundary uses the new page, and PAGE changes.
-4. Do not write coefficients between the commit request and the change of PAGE.
+1. Wait until ``BUSY`` is clear.
+2. Write ``COEF_ADDR`` with 0, then write the 256 coefficients in address order.
+3. Request a FRONT commit. The first block after the next block boundary uses the new page, and ``PAGE``
+   changes.
+4. Write no coefficient between the commit request and the change of ``PAGE``.
 
-The output is y[n] = sum of h[i] x[n - i] with 16-bit rounding and saturation as given in the design chapter. Taps
-after h[128] would wrap around the block and are not supported. With taps centred on h[64], the filter delays the
-signal by 64 samples in addition to the pipeline latency.
+The output is ``y[n] = sum of h[i] x[n - i]`` with 16-bit rounding and saturation as given in the design
+document. Taps after ``h[128]`` would wrap around the block and are not supported. With taps centred on
+``h[64]``, the filter delays the signal by 64 samples in addition to the pipeline latency.
+
+Requests that meet
+""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A coefficient write lands while ``BUSY`` is set
+     - The coefficient changes under a block in flight, which then uses a mix of old and new values.
+   * - A coefficient write lands in the clock of the swap
+     - The coefficient is written into the page that becomes active, and ``PEND`` stays set, so the next
+       FRONT commit swaps back.
+   * - A coefficient write lands after the swap
+     - It goes to the new shadow page, as any later write.
+   * - ``CLEAR`` lands in a clock with an output-buffer overflow
+     - The clear wins, and that overflow does not set ``OVF``.
 
 Latency
 """""""
 
-At continuous full rate (``LANES`` samples every clock) output y[n] leaves 174 clocks (696 samples) after x[n] entered
-in the large build, and 510 clocks (510 samples) in the small build. At lower rates a closed block waits up to one slot
-(32 clocks large, 128 small) before it is read, so the latency in clocks varies by up to one slot.
+At continuous full rate (``LANES`` samples in every clock) output ``y[n]`` leaves 174 clocks (696 samples)
+after ``x[n]`` entered in the large build, and 510 clocks (510 samples) in the small build. At lower rates
+a closed block waits up to one slot (32 clocks in the large build, 128 in the small) before it is read, so
+the latency in clocks varies by up to one slot.

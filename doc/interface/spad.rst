@@ -115,7 +115,9 @@ zero.
      - 0
      - RO
      - 
-     - Result of the last load request: 0 none, 1 done, 2 read error, 3 bad magic number, 4 bad layer counts, 5 refused (primary bank), 6 refused (load running). It reads 0 from an accepted request until that load ends. A refusal in the clock in which a load ends sets 6, and the load's outcome is still counted and interrupts.
+     - Result of the last load request or load end: 0 none, 1 done, 2 read error, 3 bad magic number,
+       4 bad layer counts, 5 refused (valid primary bank), 6 refused (load waiting or running). See
+       `Bank loads`_.
    * - ``0x180``
      - 12
      - ``CAP_STOPPED``
@@ -162,16 +164,23 @@ zero.
 Bank loads
 """"""""""
 
-A write of ``LOAD_START`` requests a load of ``LOAD_BANK``. The request is refused with ``LOAD_RESULT`` 6
-while another load waits or runs, and with ``LOAD_RESULT`` 5 when ``LOAD_BANK`` is the current ``PRIMARY``
-bank of the sequencer and that bank is valid. A load of the primary bank while it is invalid is accepted,
+A write of ``LOAD_START`` requests a load of ``LOAD_BANK`` from ``LOAD_ADDR``. The request is refused with
+``LOAD_RESULT`` 6 while another load waits or runs, and with ``LOAD_RESULT`` 5 when ``LOAD_BANK`` is the
+sequencer's ``PRIMARY_NOW`` and that bank is valid. A load of the primary bank while it is invalid is accepted,
 because no window can use it. After reset both banks are invalid and ``PRIMARY`` is 0, so you can load
 bank 0, then bank 1, and the sequencer starts on bank 0. An in-service update loads the bank that is not
 primary and then swaps ``PRIMARY``.
 
-From an accepted request on, the sequencer assigns no further window to the bank, and the load starts once
-no issued or pending job uses it. When a load ends, ``LOAD_RESULT`` takes the first code of this table
-whose condition holds. Only code 1 leaves the bank valid.
+For a ``LOAD_START`` write that issues in clock ``t``, the request is decided in clock ``t + 3``, and
+``LOAD_RESULT``, ``LOAD_BUSY`` and ``LOAD_TARGET`` show the decision from clock ``t + 4``. An accepted
+request sets ``LOAD_RESULT`` to 0. From then on the sequencer assigns no further window to the bank, and
+the load starts once no issued or pending job uses it. The load keeps the bank and address of its request,
+so writes of ``LOAD_ADDR`` and ``LOAD_BANK`` while it waits or runs only prepare the next request.
+
+When a load ends, ``LOAD_RESULT`` takes the first code of this table whose condition holds, also when a
+refusal (6) was reported while the load ran. Only code 1 leaves the bank valid. A refusal that is decided
+in the clock in which a load ends sets ``LOAD_RESULT`` to 6, and the load's outcome is then seen only in
+``BANK_VALID``, its counter and its interrupt.
 
 .. list-table::
    :header-rows: 1
@@ -190,8 +199,8 @@ whose condition holds. Only code 1 leaves the bank valid.
    * - 1, done
      - None of the above
 
-Commit the sequencer's window geometry before you load a bank, because the checks use the active ``K1``
-and ``STEP``.
+Commit the sequencer's window geometry before you load a bank, because the checks use the ``K1`` and
+``STEP`` that are active in the clock in which the load ends.
 
 Capture
 """""""
@@ -316,5 +325,12 @@ Requests that meet
      - The episode goes on, and the start is refused because the sequencer is no longer idle.
    * - A load is requested during a memory-sourced run
      - Handled as in service. The run's windows take no bank under load.
+   * - A load runs while capture is on
+     - Both go on. Capture writes use the write channels and the load reads the read channel, so neither
+       waits for the other. No window takes the bank under load, so no record comes from it.
+   * - A SEQ commit applies while a load waits or runs
+     - The load goes on. Its checks use the ``K1`` and ``STEP`` active when it ends.
+   * - A ``LOAD_START`` request and the end of a load in one clock
+     - The request is refused with 6, and ``LOAD_RESULT`` reads 6.
    * - Load and memory-source reads on the AXI4 manager
      - Free between the two IDs. Bursts of one ID keep their order.
