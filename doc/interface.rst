@@ -134,7 +134,7 @@ edge of ``clk`` after the fall of ``rst_n`` on, and at every edge while ``rst_n`
 edge an RTL simulation that starts from random initial state can show any value on them, because the
 synchronizer output starts at a random value and its asynchronous clear only acts on a falling edge of
 ``rst_n``, which a simulation that starts with ``rst_n`` low never sees. The first rising edge clears the
-synchronizer, and with it every flop of the block.
+synchronizer, and with it every control flop of the block.
 
 After the release every register holds its reset value, no frame is locked and both weight banks are
 invalid. ADC samples that arrive during reset are dropped. A reset in mid-operation abandons every

@@ -166,8 +166,8 @@ Bank loads
 
 A write of ``LOAD_START`` requests a load of ``LOAD_BANK`` from ``LOAD_ADDR``. The request is refused with
 ``LOAD_RESULT`` 6 while another load waits or runs, and with ``LOAD_RESULT`` 5 when ``LOAD_BANK`` is the
-sequencer's ``PRIMARY_NOW`` and that bank is valid. A load of the primary bank while it is invalid is accepted,
-because no window can use it. After reset both banks are invalid and ``PRIMARY`` is 0, so you can load
+sequencer's ``PRIMARY_NOW`` and that bank is valid. A load of the primary bank while it is invalid is
+accepted, because no window can use it. After reset both banks are invalid and ``PRIMARY`` is 0, so you can load
 bank 0, then bank 1, and the sequencer starts on bank 0. An in-service update loads the bank that is not
 primary and then swaps ``PRIMARY``.
 
@@ -327,10 +327,9 @@ Requests that meet
      - Handled as in service. The run's windows take no bank under load.
    * - A load runs while capture is on
      - Both go on. Capture writes use the write channels and the load reads the read channel, so neither
-       waits for the other. No window takes the bank under load, so no record comes from it.
+       waits for the other. Records of windows assigned before the request can still carry the bank, and
+       no later window takes it until the load ends.
    * - A SEQ commit applies while a load waits or runs
      - The load goes on. Its checks use the ``K1`` and ``STEP`` active when it ends.
-   * - A ``LOAD_START`` request and the end of a load in one clock
-     - The request is refused with 6, and ``LOAD_RESULT`` reads 6.
    * - Load and memory-source reads on the AXI4 manager
      - Free between the two IDs. Bursts of one ID keep their order.
