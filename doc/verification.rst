@@ -704,7 +704,8 @@ drawn again.
 You run the table with ``make mutants``. It runs the mutants and the unchanged tests in parallel, one per
 core and at most 8 (``MUTANT_JOBS`` sets the number), prints a line for each mutant as it ends and then
 the counts of killed, survived, proved and waived mutants, and fails on any survivor that is neither
-proved nor waived. ``make mutant-<id>`` runs one row. The logs are placed in ``build/mutants``.
+proved nor waived. ``make mutant-<id>`` runs one row. The logs are placed in ``build/mutants``, and the log of a
+mutant ends with the last 200 lines of its test's own log, because the copy is removed after the run.
 
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
@@ -722,9 +723,10 @@ gives the exact patterns, and ``shuf`` draws from each pool with a fixed random 
    grep -nE "$LOGIC" rtl/UNIT/*.v | grep -vE "$SKIP" | grep -E "$CONTROL" \
      | shuf -n N --random-source=<(yes pkd_mutants)
 
-The data lines are drawn the same way with ``grep -vE "$CONTROL"``. The RTL of ``fe``, ``str``, ``fsc``,
-``seq``, ``spad`` and ``regs`` is still changing, so their shares are drawn later, once, on the tree of
-that draw.
+The data lines are drawn the same way with ``grep -vE "$CONTROL"``. A unit whose RTL is still changing
+is drawn later, once, on the tree of that draw, and the table below gives the commit of every draw. The
+RTL of ``fe``, ``str``, ``fsc`` and ``seq`` is still changing. When the tree moves under a drawn row, the
+row keeps its line number and its note says where the old text now lies.
 
 .. list-table::
    :header-rows: 1
@@ -733,7 +735,7 @@ that draw.
      - Lines of logic
      - Share
      - Control, data
-     - Drawn
+     - Drawn on
    * - ``fe``
      - 1,166
      - 2
@@ -743,12 +745,12 @@ that draw.
      - 280
      - 1
      - 0, 1
-     - yes
+     - ``f23f43a``
    * - ``mf``
      - 2,135
      - 3
      - 2, 1
-     - yes
+     - ``f23f43a``
    * - ``str``
      - 1,862
      - 3
@@ -768,34 +770,35 @@ that draw.
      - 437
      - 1
      - 1, 0
-     - yes
+     - ``f23f43a``
    * - ``pp``
      - 683
      - 2
      - 1, 1
-     - yes
+     - ``f23f43a``
    * - ``spad``
      - 2,397
      - 3
      - 1, 2
-     - to come
+     - ``2936dde``
    * - ``dmap``
      - 1,709
      - 3
      - 1, 2
-     - yes
+     - ``f23f43a``
    * - ``regs``
      - 1,646
      - 2
      - 1, 1
-     - to come
+     - ``2936dde``
 
 Results
 ~~~~~~~
 
-The table below comes from one run of ``make mutants`` with ``MUTANT_JOBS`` 4 on the shared machine,
-which took 197 s. Of the 10 mutants drawn so far, 5 are control lines and 5 data lines, 9 were killed and 1
-is waived.
+The table below comes from one run of ``make mutants`` with ``MUTANT_JOBS`` 3 on commit ``2936dde`` and a
+shared machine, which took 252 s. Of the 15 mutants drawn so far, 7 are control lines and 8 data lines, 14
+were killed, none survived or was proved equivalent, and 1 is waived. The old text of each of the ten rows
+drawn on ``f23f43a`` still stands at its line on ``2936dde``, so none of their notes changed.
 
 .. list-table::
    :header-rows: 1
@@ -855,6 +858,31 @@ is waived.
      - ``mf_a_turn  = mf_im_neg;``
      - ``mf_model``, small
      - killed
+   * - ``spad_1`` (control)
+     - ``pkd_spad_cap_write.v`` line 279
+     - ``end else if (spad_cap_gen_issue) begin``
+     - ``spad_cap``, small
+     - killed
+   * - ``spad_2`` (data)
+     - ``pkd_spad.v`` line 294
+     - ``assign m_axi_awburst = 2'b00;``
+     - ``spad_cap``, small
+     - killed
+   * - ``spad_3`` (data)
+     - ``pkd_spad_cap_write.v`` line 240
+     - ``spad_cap_awlines <= spad_cap_lines0;``
+     - ``spad_cap``, small
+     - killed
+   * - ``regs_1`` (control)
+     - ``pkd_regs_commit.v`` line 252
+     - ``if (cmt_broken[GRP_FRAME]) begin``
+     - ``regs_commit``, small
+     - killed
+   * - ``regs_2`` (data)
+     - ``pkd_regs_commit.v`` line 255
+     - ``cmt_err_seq <= cmt_err_seq;``
+     - ``regs_commit``, small
+     - killed
 
 Two mutants survived their first test. ``mf_1`` makes the transform input valid one clock early. By the
 timing of the input stage it can change the output only when a block closes in the clock in which an empty
@@ -868,7 +896,13 @@ first stage in reset, while the valid bit of that stage is low. Every use of the
 flag pipeline and is gated by the valid bit of the last stage, so no port can see it. An eqy proof needs
 that pipeline and the packer as one sequential partition with more than 14 clocks of induction. A run at
 depth 20 had checked 2 clocks after 100 s and was stopped, and two runs with abc pdr did not decide the
-partition within 5 minutes, so the mutant is waived with that reason in its row. One waiver is left for the 20 mutants still to be drawn.
+partition within 5 minutes, so the mutant is waived with that reason in its row.
+
+The five mutants of ``spad`` and ``regs`` were killed by their first test. The kill of ``spad_3`` is
+narrower than it looks. The records of ``spad_cap`` have two lines, so both bursts of a split record have
+one line, and the wrong length shows only when the plan of a next record in one piece is already in place
+as the first address is taken. No unit test writes the 3-line input records of ``K1`` 60 or 64, whose
+two halves differ. One waiver is left for the 15 mutants still to be drawn.
 
 Networks in onnxruntime
 -----------------------

@@ -16,6 +16,7 @@ COLUMNS = ("id", "unit", "kind", "file", "line", "check", "build", "old", "new",
 # A mutant run that takes longer than this is stopped and counts as no kill
 WALL_LIMIT = 900
 NO_KILL = ("verilator exited", "time-out")
+TEST_LOG_LINES = 200
 
 
 def read_table():
@@ -101,6 +102,19 @@ def test_outcome(row, output):
     return "error", "no result line from the test runner"
 
 
+def keep_test_log(row, dest, log):
+    """Copy the test's own log into the mutant log, because the copy is removed after the run."""
+    path = os.path.join(dest, "build", "test", f"{row['check']}_{row['build']}", "run.log")
+    if not os.path.exists(path):
+        log.write(f"no test log at {os.path.relpath(path, dest)}\n")
+        return
+    with open(path, errors="replace") as handle:
+        lines = handle.readlines()
+    log.write(f"--- last {min(len(lines), TEST_LOG_LINES)} lines of {os.path.relpath(path, dest)}\n")
+    log.writelines(lines[-TEST_LOG_LINES:])
+    log.write("---\n")
+
+
 def eqy_outcome(row, dest, log):
     """Prove the mutated copy equivalent to the original with the row's own eqy script."""
     script = os.path.join(ROOT, "dv", "mutants", row["id"] + ".eqy")
@@ -138,6 +152,7 @@ def run_mutant(row, out):
                 command = [sys.executable, "dv/run_tests.py", row["check"], "--builds",
                            row["build"], "-j", "1"]
                 code, output = run(command, dest, log, env=env)
+                keep_test_log(row, dest, log)
                 if code is None:
                     fate, reason = "survived", "no kill (wall-clock limit)"
                 else:
