@@ -396,7 +396,8 @@ module tb_spad_cap_split;
         $fdisplay(trace, "w %032h", m_axi_wdata);
         aw_q[0].beat++;
         if (m_axi_wlast != (aw_q[0].beat == aw_q[0].len))
-          fail($sformatf("wlast at beat %0d of a %0d-beat burst", aw_q[0].beat, aw_q[0].len));
+          fail($sformatf("wlast %s at beat %0d of a %0d-beat burst", m_axi_wlast ? "set" : "clear",
+                         aw_q[0].beat, aw_q[0].len));
         if (m_axi_wlast) begin
           b_due.push_back(cycle + longint'($urandom_range(1, b_lat_max)));
           bursts++;
