@@ -871,7 +871,7 @@ drawn on ``f23f43a`` still stands at its line on ``2936dde``, so none of their n
    * - ``spad_3`` (data)
      - ``pkd_spad_cap_write.v`` line 240
      - ``spad_cap_awlines <= spad_cap_lines0;``
-     - ``spad_cap``, small
+     - ``spad_cap_split``, small
      - killed
    * - ``regs_1`` (control)
      - ``pkd_regs_commit.v`` line 252
@@ -898,11 +898,10 @@ that pipeline and the packer as one sequential partition with more than 14 clock
 depth 20 had checked 2 clocks after 100 s and was stopped, and two runs with abc pdr did not decide the
 partition within 5 minutes, so the mutant is waived with that reason in its row.
 
-The five mutants of ``spad`` and ``regs`` were killed by their first test. The kill of ``spad_3`` is
-narrower than it looks. The records of ``spad_cap`` have two lines, so both bursts of a split record have
-one line, and the wrong length shows only when the plan of a next record in one piece is already in place
-as the first address is taken. No unit test writes the 3-line input records of ``K1`` 60 or 64, whose
-two halves differ. One waiver is left for the 15 mutants still to be drawn.
+The five mutants of ``spad`` and ``regs`` were killed by their first test. ``spad_cap`` killed
+``spad_3`` on one narrow case only, because its records have two lines, so ``spad_3`` now runs against
+``spad_cap_split``, which writes input records of every length across 4 KB boundaries at every line offset
+and fails on the mutant at its first split record of two lines. One waiver is left for the 15 mutants still to be drawn.
 
 Networks in onnxruntime
 -----------------------
