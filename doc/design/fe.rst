@@ -188,8 +188,9 @@ A 14-bit counter of clocks in a row with ``adc_valid`` low sits beside the datap
 directly, ahead of the stage-0 register. It clears on a valid clock and saturates at 16,383, above the
 largest timeout of 255 x 64 = 16,320 clocks. ``fe_input_idle`` is registered from the counter's next
 value compared with ``IDLE_TIMEOUT`` shifted left by 6, so it rises in the clock after the timeout-th idle
-clock and falls in the clock after the first valid one. The flag does not touch the datapath or the loops,
-which already hold while no group arrives.
+clock and falls in the clock after the first valid one. A reset flag set by the first valid clock after
+reset gates the output, so the counter that runs from reset while the ADC has not started raises nothing.
+The flag does not touch the datapath or the loops, which already hold while no group arrives.
 
 Loop timing
 ~~~~~~~~~~~
@@ -352,9 +353,10 @@ behavioural model of the same input without the hold must settle outside those l
 The directed test ``fe_idle`` (``make test``) drives ``adc_valid`` clock by clock and compares
 ``fe_input_idle`` after every clock with the model. It runs gaps one clock short of, exactly at, one past
 and 200 past the timeout for ``IDLE_TIMEOUT`` 16, 1, 3 and 255, a 3,000-clock gap with the timeout off,
-an enable, a lowered, raised and cleared timeout while a gap lasts, a reset in a gap, and 20,000 clocks
-of sparse valid traffic. The bound checker asserts that the flag is low after every valid clock and rises
-only after an idle clock with a timeout set.
+an enable, a lowered, raised and cleared timeout while a gap lasts, a 1,500-clock gap from reset before
+the first sample, a reset in a gap followed by 1,100 idle clocks, and 20,000 clocks of sparse valid
+traffic. The bound checker asserts that the flag is low after every valid clock, rises only after an idle
+clock with a timeout set, and stays low until a valid clock has been seen since reset.
 
 Every multiplier has registers on both sides. The largest are the 16 x 16 products of the IQ and AGC steps
 and the 16 x 18 product of the AGC update.

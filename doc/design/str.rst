@@ -790,6 +790,15 @@ slips and kick, the integrator, the monitor and the lock detector are cleared. I
 pipeline still leave, so the old run can end on an on-time item without its midpoint. Reset does the same
 with ``eta = 0`` and drops every item in flight.
 
+While the front end's ``fe_input_idle`` is high (registered once in ``pkd_str``), ``str_lock`` is forced
+low and the lock detector is left alone. No item reaches the detector during a stop, so its averages,
+span count and lock decision are kept, and a lock held at the stop returns in the clock after the flag
+falls. Frame sync can then search on the first symbols after the resume, which is what brings relock after
+an input stop within the 4-frame target. The timing loop sees the forced-low lock and takes its
+acquisition gains and a cleared phase monitor for the stop, as it does outside lock. The input after a stop
+is not assumed to continue the old one. A changed signal is rejected by frame sync's confirmation, and the
+detector drops the lock at the end of the first span whose average falls below ``LOCK_OFF``.
+
 Measured results
 ----------------
 

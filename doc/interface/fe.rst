@@ -78,7 +78,9 @@ section. Offsets are from the block base ``0x0200``.
      - 16
      - RW
      - FRONT
-     - Input-idle timeout in units of 64 clocks (input-idle timeout, below). 0 turns the timeout off.
+     - Input-idle timeout in units of 64 clocks (input-idle timeout, below). 0 turns the timeout off. The
+       timeout is armed only once a sample has arrived since reset, so a stop before the first sample
+       declares nothing.
    * - ``0x008``
      - 23:0
      - ``DROP_LEVEL``
@@ -316,18 +318,21 @@ sync unit, to timing recovery and to the statistics block.
    * - ``fe_input_idle``
      - output, register
      - Set in the clock after ``adc_valid`` has been low for ``IDLE_TIMEOUT * 64`` consecutive clocks,
-       cleared in the clock after ``adc_valid`` is high again. Always low while ``IDLE_TIMEOUT`` is 0.
+       cleared in the clock after ``adc_valid`` is high again. Always low while ``IDLE_TIMEOUT`` is 0,
+       and from reset until the first clock with ``adc_valid`` high.
 
 The count starts again at every clock with ``adc_valid`` high and at reset, and saturates, so a stop of
-any length beyond the timeout gives one rise. The timeout in use is compared in every clock, so a FRONT
+any length beyond the timeout gives one rise. Reset also disarms the timeout until the next clock with
+``adc_valid`` high, so an ADC that has not started after reset is not an idle input and raises no
+``INPUT_IDLE`` event. The timeout in use is compared in every clock, so a FRONT
 commit that lowers ``IDLE_TIMEOUT`` during a stop can raise the flag at once, and one that raises it above
 the stop so far, or sets it to 0, clears the flag in the next clock. With the reset value the flag rises
 1,024 clocks into a stop (3.2 us).
 
 While ``fe_input_idle`` is high the block treats the input as lost:
 
-* timing recovery clears ``str_lock`` and restarts its lock detector, leaving the loop and the NCO as they
-  were;
+* timing recovery forces ``str_lock`` low and leaves its lock detector, loop and NCO as they were, so a
+  timing lock held at the stop returns in the clock after ``fe_input_idle`` falls;
 * frame sync declares loss of lock in the second clock after the rise (frame sync section), which counts
   in ``FRAME_LOST`` and raises the ``FRAME_LOST`` interrupt as any loss of lock does;
 * the sequencer flushes as on any loss of lock, so the open frame is completed with erased slots to the

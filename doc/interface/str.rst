@@ -260,7 +260,9 @@ The T/2 stream leaves 15 clocks after the newest input sample it uses. Lock, on-
 and slip codes follow the rules of the design section. An item's erasure tag is set when any of its
 four taps is tagged or the timing erasure (``ERASE_THR``) marks its clock. Only the tags of the taps keep
 an item from the timing loop and the lock detector. ``str_lock`` is a level that changes only at a lock
-decision, which is taken at the end of a span.
+decision, which is taken at the end of a span, and while ``fe_input_idle`` is high, which forces it low in
+the next clock and for as long as it stays high. The detector keeps its averages and its decision over an
+idle input, so a lock held at the stop returns in the clock after ``fe_input_idle`` falls.
 
 At the reset loop settings and Es/N0 of 10 dB and above, the unit supports a symbol-clock offset
 between the input and ``STEP`` of up to 100 ppm of either sign at every roll-off from 0.05, and up to

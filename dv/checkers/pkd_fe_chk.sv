@@ -230,6 +230,20 @@ module pkd_fe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(fe_input_idle) |-> ($past(!adc_valid) && ($past(reg_fe_cfg[56+:8]) != 8'd0)));
 
+  // Input idle stays low until a valid clock has been seen since reset
+  logic chk_adc_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_adc_seen <= 1'b0;
+    end else if (adc_valid) begin
+      chk_adc_seen <= 1'b1;
+    end
+  end
+
+  a_idle_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_adc_seen |-> !fe_input_idle);
+
 endmodule
 
 bind pkd_fe pkd_fe_chk #(

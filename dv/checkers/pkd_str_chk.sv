@@ -19,7 +19,7 @@ module pkd_str_chk #(
     input logic        [        30:0] str_step_used,
     input logic signed [        28:0] str_kick,
     input logic                       str_restart_r,
-    input logic                       str_lock_restart,
+    input logic                       str_idle_r,
     input logic                       str_mon_skip,
     input logic                       str_mon_insert,
     input logic                       str_mon_erase,
@@ -134,7 +134,11 @@ module pkd_str_chk #(
   // Lock moves only with a span decision or a restart, and a clock completes at most half its items
   a_lock_at_span :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(str_lock) |-> $changed(str_spans) || $past(str_lock_restart));
+      $changed(str_lock) |-> $changed(str_spans) || $past(str_restart_r) || $changed(str_idle_r));
+
+  // An idle input forces the lock low without touching the detector
+  a_lock_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) str_idle_r |-> !str_lock);
 
   a_lock_symbols :
   assert property (@(posedge clk) disable iff (!rst_n) str_lock_used <= (LANES + 1) / 2);
@@ -143,7 +147,7 @@ module pkd_str_chk #(
   a_average_at_span :
   assert property (@(posedge clk) disable iff (!rst_n)
       $changed(str_spread_on) || $changed(str_spread_mid) |-> $past(str_lock_update) ||
-      $past(str_swap) || $past(str_lock_restart));
+      $past(str_swap) || $past(str_restart_r));
 
 endmodule
 
@@ -165,7 +169,7 @@ bind pkd_str pkd_str_chk #(
     .str_step_used    (u_loop.str_step_used),
     .str_kick         (str_kick),
     .str_restart_r    (str_restart_r),
-    .str_lock_restart (str_lock_restart),
+    .str_idle_r       (str_idle_r),
     .str_mon_skip     (str_mon_skip),
     .str_mon_insert   (str_mon_insert),
     .str_mon_erase    (str_mon_erase),

@@ -123,6 +123,17 @@ module pkd_fe (
   reg [IDLE_W-1:0] fe_idle_run;
   wire [IDLE_W-1:0] fe_idle_run_next = (&fe_idle_run) ? fe_idle_run : fe_idle_run + 1'b1;
 
+  // Arm the timeout at the first group after reset, so that an ADC not yet started is not idle
+  reg fe_idle_armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_idle_armed <= 1'b0;
+    end else if (adc_valid) begin
+      fe_idle_armed <= 1'b1;
+    end
+  end
+
   // Count the clocks without a valid group, saturating
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +144,7 @@ module pkd_fe (
       fe_input_idle <= 1'b0;
     end else begin
       fe_idle_run   <= fe_idle_run_next;
-      fe_input_idle <= (cfg_idle_timeout != {PKD_FE_IDLE_TIMEOUT_W{1'b0}}) &&
+      fe_input_idle <= fe_idle_armed && (cfg_idle_timeout != {PKD_FE_IDLE_TIMEOUT_W{1'b0}}) &&
           (fe_idle_run_next >= fe_idle_limit);
     end
   end

@@ -445,9 +445,12 @@ module pkd_str (
       .str_error        (str_error)
   );
 
-  // Clear the lock while the input is idle
+  // Force the lock low while the input is idle. The detector keeps its averages over the stop,
+  // because no item reaches it then, so lock returns with the first samples after the resume
+  // and frame sync can search at once.
   reg  str_idle_r;
-  wire str_lock_restart = str_restart_r || str_idle_r;
+  wire str_lock_det;
+  assign str_lock = str_lock_det && !str_idle_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,7 +467,7 @@ module pkd_str (
   ) u_lock (
       .clk           (clk),
       .rst_n         (rst_n),
-      .str_restart   (str_lock_restart),
+      .str_restart   (str_restart_r),
       .str_open_loop (str_open_loop_r),
       .str_lock_span (str_lock_span_r),
       .str_lock_avg  (str_lock_avg_r),
@@ -476,7 +479,7 @@ module pkd_str (
       .str_out_tag   (str_t2_in_tag),
       .str_out_mid   (str_t2_mid),
       .str_out_slip  (str_t2_slip),
-      .str_lock      (str_lock),
+      .str_lock      (str_lock_det),
       .str_spread_on (str_spread_on),
       .str_spread_mid(str_spread_mid),
       .str_spans     (str_spans),

@@ -563,15 +563,26 @@ def settled_dc(adc_mean_i, adc_mean_q):
 
 
 def input_idle(valid, timeout, reset=None):
-    """fe_input_idle after every clock, given adc_valid, IDLE_TIMEOUT and reset of that clock."""
+    """fe_input_idle after every clock, given adc_valid, IDLE_TIMEOUT and reset of that clock.
+
+    The timeout is armed by the first valid clock after reset, so a stop before any sample
+    declares nothing.
+    """
     run = 0
+    armed = False
     idle = []
     for clock, high in enumerate(valid):
-        if (reset is not None and reset[clock]) or high:
+        if reset is not None and reset[clock]:
             run = 0
+            armed = False
+            idle.append(False)
+            continue
+        if high:
+            run = 0
+            armed = True
             idle.append(False)
             continue
         run = min(run + 1, IDLE_RUN_MAX)
         limit = int(timeout[clock]) * IDLE_UNIT
-        idle.append(limit != 0 and run >= limit)
+        idle.append(armed and limit != 0 and run >= limit)
     return idle

@@ -25,6 +25,9 @@ def main():
     def add(count, valid, timeout, reset=0):
         rows.extend([(valid, timeout, reset)] * count)
 
+    # A gap from reset before the first sample declares nothing
+    add(1500, 0, 16)
+
     # Gaps one short of, exactly at and past the timeout for several values
     for timeout in (16, 1, 3, 255):
         limit = timeout * fe.IDLE_UNIT
@@ -46,9 +49,11 @@ def main():
     add(30, 0, 0)
     add(20, 1, 16)
 
-    # Reset in the middle of a gap restarts the count
+    # Reset in the middle of a gap disarms the timeout until the next sample
     add(800, 0, 16)
     add(3, 0, 16, 1)
+    add(1100, 0, 16)
+    add(20, 1, 16)
     add(1100, 0, 16)
     add(20, 1, 16)
 
