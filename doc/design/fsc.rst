@@ -394,6 +394,18 @@ output, so every data item of the frame is caught. The register is cleared by th
 by a loss of lock. A bit with ``HDR_REP = 2t + 1`` is therefore decided right with up to ``t`` symbol
 errors.
 
+The header is reported as erased in the same way when the carrier of its frame is not trusted, by the
+rule of the frame descriptors in the interface specification. ``pkd_fsc_acc`` keeps a third unique-word
+sum beside ``Y_uw`` and the half words, of ``|I| + |Q|`` with the one's complement standing in for each
+magnitude. In the clock of the unique-word snapshot ``pkd_fsc_car`` takes bits 23 to 8 of ``A1``, ``A2``,
+``Y_uw`` and that sum, registers the four cross products of the half words and the three squares, adds them
+in the next clock and compares in the one after, so the result is held three clocks after the snapshot.
+The shortest header (4 symbols at 2 symbols per clock) closes two clocks after the unique word, and its
+vote reads the result in the clock after that, so the test is always in time. Every header voted while
+the fine stage runs is also reported as erased. Taking both cases into the existing erased-header path keeps
+the previous mode in the descriptor and ``MODE``, so a header derotated at a wrong frequency can never
+change the modulation of a frame.
+
 Pilot SNR and noise variance
 ----------------------------
 

@@ -477,15 +477,34 @@ the frame whose number is ``d`` modulo 16.
 A frame that starts in lock takes its entry at its start, with its frame number and the pending bit set. The
 header decision writes mode, modulation and page and clears the pending bit. A header in which every symbol
 of at least one mode bit carried an erasure tag (a dropout or clipping burst over the header, for example)
-is not decided. A header cut short by the acquisition itself does not count as erased. The header of the frame in which
-the search acquires is not decided at all, because that frame's unique word passed before the flywheel
+is not decided. A header cut short by the acquisition itself does not count as erased.
+
+The header of the frame in which the search acquires is not decided at all, because that frame's unique word passed before the flywheel
 was placed and gives no phase reference for the vote. It writes no entry and leaves ``MODE`` as it was,
-so from reset ``MODE`` reads 0 until the header of the first frame after the first acquisition. Its entry takes the
+so from reset ``MODE`` reads 0 until the first header that is decided after the fine stage of the first
+acquisition ends. The entry of a header that is not decided takes the
 mode of the previous decided header, and every data symbol of the frame leaves the unit with its erasure tag
 set, so the demapper erases it. The FEC is then told the previous frame's mode for a frame with every symbol
 erased. ``MODE`` in the status keeps the previous decided mode. When lock is lost before that decision, the
 entry is written with the mode of the previous header at the loss of lock. A frame that did not start in
 lock writes its entry at its header decision only when no frame in flight holds it.
+
+A header is also not decided when the carrier estimate of its frame cannot be trusted, because its
+symbols and the frame's data were then derotated wrongly. The carrier is trusted when both of the following
+hold for the derotated unique word of the same frame:
+
+* the two half-word sums (``A1`` and ``A2``, see the carrier loop in the design document) are within an
+  eighth of a turn of each other, ``Re(A2 conj(A1)) > 0`` and ``|Im(A2 conj(A1))| <= Re(A2 conj(A1))``, and
+* the magnitude of the unique-word sum is at least a quarter of the sum of ``|I| + |Q|`` over the same
+  symbols.
+
+Both tests are taken on bits 23 to 8 of the 24-bit block sums, and a unique word whose symbols were all
+erased gives no test and is trusted. Every header decided while ``FINE`` is set is also untrusted. The
+first test detects a frequency error between about ``1/(8H)`` and ``7/(8H)`` turn per symbol, and the
+second one an error above about ``0.7/UW_LEN`` turn per symbol, so a frame whose unique word sees an
+abrupt change of the carrier frequency under lock is erased whole. A change inside a frame is seen only at
+the next unique word, so the data between the change and that word are not erased. A whole-turn error per
+pilot period is too small for both tests and is left to the fine stage.
 
 An entry is held from the start of its frame until the demapper sends the frame's last beat
 (``tlast`` accepted on the LLR port). The unit then frees that entry and every entry of an older frame,

@@ -16,6 +16,7 @@ module pkd_fsc_acc (
     fsc_acc_freq_step,
     fsc_acc_su_i,
     fsc_acc_su_q,
+    fsc_acc_su_a,
     fsc_acc_s1_i,
     fsc_acc_s1_q,
     fsc_acc_s2_i,
@@ -72,6 +73,7 @@ module pkd_fsc_acc (
   input wire fsc_acc_freq_step;
   output reg signed [ACC_W-1:0] fsc_acc_su_i;
   output reg signed [ACC_W-1:0] fsc_acc_su_q;
+  output reg [ACC_W-1:0] fsc_acc_su_a;
   output reg signed [ACC_W-1:0] fsc_acc_s1_i;
   output reg signed [ACC_W-1:0] fsc_acc_s1_q;
   output reg signed [ACC_W-1:0] fsc_acc_s2_i;
@@ -127,6 +129,14 @@ module pkd_fsc_acc (
     end
   endfunction
 
+  // Take the one's complement for the magnitude, because the coherence test needs no exact value
+  function [ACC_W-1:0] fsc_acc_mag;
+    input [ACC_W-1:0] v;
+    begin
+      fsc_acc_mag = v[ACC_W-1] ? ~v : v;
+    end
+  endfunction
+
   function [2:0] lane_count;
     input [LANES-1:0] v;
     integer i;
@@ -141,6 +151,8 @@ module pkd_fsc_acc (
   // Mask each lane's contribution to each block
   reg [LANES*ACC_W-1:0] fsc_acc_m_uw_i;
   reg [LANES*ACC_W-1:0] fsc_acc_m_uw_q;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_uw_ai;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_uw_aq;
   reg [LANES*ACC_W-1:0] fsc_acc_m_h1_i;
   reg [LANES*ACC_W-1:0] fsc_acc_m_h1_q;
   reg [LANES*ACC_W-1:0] fsc_acc_m_h2_i;
@@ -188,18 +200,22 @@ module pkd_fsc_acc (
         fsc_acc_yi = -fsc_acc_yi;
         fsc_acc_yq = -fsc_acc_yq;
       end
-      fsc_acc_m_uw_i[ACC_W*l+:ACC_W] = fsc_acc_b_uw[l] ? fsc_acc_yi : {ACC_W{1'b0}};
-      fsc_acc_m_uw_q[ACC_W*l+:ACC_W] = fsc_acc_b_uw[l] ? fsc_acc_yq : {ACC_W{1'b0}};
-      fsc_acc_m_h1_i[ACC_W*l+:ACC_W] = fsc_acc_b_h1[l] ? fsc_acc_yi : {ACC_W{1'b0}};
-      fsc_acc_m_h1_q[ACC_W*l+:ACC_W] = fsc_acc_b_h1[l] ? fsc_acc_yq : {ACC_W{1'b0}};
-      fsc_acc_m_h2_i[ACC_W*l+:ACC_W] = fsc_acc_b_h2[l] ? fsc_acc_yi : {ACC_W{1'b0}};
-      fsc_acc_m_h2_q[ACC_W*l+:ACC_W] = fsc_acc_b_h2[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+      fsc_acc_m_uw_i[ACC_W*l+:ACC_W]  = fsc_acc_b_uw[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_uw_q[ACC_W*l+:ACC_W]  = fsc_acc_b_uw[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+      fsc_acc_m_uw_ai[ACC_W*l+:ACC_W] = fsc_acc_b_uw[l] ? fsc_acc_mag(fsc_acc_yi) : {ACC_W{1'b0}};
+      fsc_acc_m_uw_aq[ACC_W*l+:ACC_W] = fsc_acc_b_uw[l] ? fsc_acc_mag(fsc_acc_yq) : {ACC_W{1'b0}};
+      fsc_acc_m_h1_i[ACC_W*l+:ACC_W]  = fsc_acc_b_h1[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_h1_q[ACC_W*l+:ACC_W]  = fsc_acc_b_h1[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+      fsc_acc_m_h2_i[ACC_W*l+:ACC_W]  = fsc_acc_b_h2[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_h2_q[ACC_W*l+:ACC_W]  = fsc_acc_b_h2[l] ? fsc_acc_yq : {ACC_W{1'b0}};
     end
   end
 
   // Register the sums of the clock per block
   reg signed [ACC_W-1:0] fsc_acc_c_uw_i;
   reg signed [ACC_W-1:0] fsc_acc_c_uw_q;
+  reg [ACC_W-1:0] fsc_acc_c_uw_ai;
+  reg [ACC_W-1:0] fsc_acc_c_uw_aq;
   reg signed [ACC_W-1:0] fsc_acc_c_h1_i;
   reg signed [ACC_W-1:0] fsc_acc_c_h1_q;
   reg signed [ACC_W-1:0] fsc_acc_c_h2_i;
@@ -220,6 +236,8 @@ module pkd_fsc_acc (
     fsc_acc_c_hdr_tag <= fsc_acc_b_hdr_tag;
     fsc_acc_c_uw_i <= lane_sum(fsc_acc_m_uw_i);
     fsc_acc_c_uw_q <= lane_sum(fsc_acc_m_uw_q);
+    fsc_acc_c_uw_ai <= lane_sum(fsc_acc_m_uw_ai);
+    fsc_acc_c_uw_aq <= lane_sum(fsc_acc_m_uw_aq);
     fsc_acc_c_h1_i <= lane_sum(fsc_acc_m_h1_i);
     fsc_acc_c_h1_q <= lane_sum(fsc_acc_m_h1_q);
     fsc_acc_c_h2_i <= lane_sum(fsc_acc_m_h2_i);
@@ -338,6 +356,7 @@ module pkd_fsc_acc (
   // Hold the running sums
   reg signed [ACC_W-1:0] fsc_acc_a_uw_i;
   reg signed [ACC_W-1:0] fsc_acc_a_uw_q;
+  reg [ACC_W-1:0] fsc_acc_a_uw_a;
   reg signed [ACC_W-1:0] fsc_acc_a_h1_i;
   reg signed [ACC_W-1:0] fsc_acc_a_h1_q;
   reg signed [ACC_W-1:0] fsc_acc_a_h2_i;
@@ -366,6 +385,7 @@ module pkd_fsc_acc (
     if (fsc_acc_close_b[0]) begin
       fsc_acc_su_i <= fsc_acc_a_uw_i + fsc_acc_c_uw_i;
       fsc_acc_su_q <= fsc_acc_a_uw_q + fsc_acc_c_uw_q;
+      fsc_acc_su_a <= fsc_acc_a_uw_a + fsc_acc_c_uw_ai + fsc_acc_c_uw_aq;
       fsc_acc_s1_i <= fsc_acc_a_h1_i + fsc_acc_c_h1_i;
       fsc_acc_s1_q <= fsc_acc_a_h1_q + fsc_acc_c_h1_q;
       fsc_acc_s2_i <= fsc_acc_a_h2_i + fsc_acc_c_h2_i;
@@ -413,6 +433,7 @@ module pkd_fsc_acc (
       fsc_acc_open <= 3'b000;
       fsc_acc_a_uw_i <= {ACC_W{1'b0}};
       fsc_acc_a_uw_q <= {ACC_W{1'b0}};
+      fsc_acc_a_uw_a <= {ACC_W{1'b0}};
       fsc_acc_a_h1_i <= {ACC_W{1'b0}};
       fsc_acc_a_h1_q <= {ACC_W{1'b0}};
       fsc_acc_a_h2_i <= {ACC_W{1'b0}};
@@ -464,6 +485,7 @@ module pkd_fsc_acc (
       if (fsc_acc_unsync_b || fsc_acc_close_b[0]) begin
         fsc_acc_a_uw_i <= {ACC_W{1'b0}};
         fsc_acc_a_uw_q <= {ACC_W{1'b0}};
+        fsc_acc_a_uw_a <= {ACC_W{1'b0}};
         fsc_acc_a_h1_i <= {ACC_W{1'b0}};
         fsc_acc_a_h1_q <= {ACC_W{1'b0}};
         fsc_acc_a_h2_i <= {ACC_W{1'b0}};
@@ -474,6 +496,7 @@ module pkd_fsc_acc (
       end else begin
         fsc_acc_a_uw_i <= fsc_acc_a_uw_i + fsc_acc_c_uw_i;
         fsc_acc_a_uw_q <= fsc_acc_a_uw_q + fsc_acc_c_uw_q;
+        fsc_acc_a_uw_a <= fsc_acc_a_uw_a + fsc_acc_c_uw_ai + fsc_acc_c_uw_aq;
         fsc_acc_a_h1_i <= fsc_acc_a_h1_i + fsc_acc_c_h1_i;
         fsc_acc_a_h1_q <= fsc_acc_a_h1_q + fsc_acc_c_h1_q;
         fsc_acc_a_h2_i <= fsc_acc_a_h2_i + fsc_acc_c_h2_i;

@@ -115,6 +115,7 @@ module pkd_fsc_car (
   // Sum the blocks of the clock and snapshot the closed ones
   wire signed [ACC_W-1:0] fsc_car_su_i;
   wire signed [ACC_W-1:0] fsc_car_su_q;
+  wire [ACC_W-1:0] fsc_car_su_a;
   wire signed [ACC_W-1:0] fsc_car_s1_i;
   wire signed [ACC_W-1:0] fsc_car_s1_q;
   wire signed [ACC_W-1:0] fsc_car_s2_i;
@@ -156,6 +157,7 @@ module pkd_fsc_car (
       .fsc_acc_freq_step(fsc_car_omega_next != fsc_car_omega),
       .fsc_acc_su_i(fsc_car_su_i),
       .fsc_acc_su_q(fsc_car_su_q),
+      .fsc_acc_su_a(fsc_car_su_a),
       .fsc_acc_s1_i(fsc_car_s1_i),
       .fsc_acc_s1_q(fsc_car_s1_q),
       .fsc_acc_s2_i(fsc_car_s2_i),
@@ -429,6 +431,83 @@ module pkd_fsc_car (
     end
   end
 
+  // Check the carrier over the unique word
+  // The frame is trusted only when the half-word sums agree within an eighth of a turn and the
+  // whole word sums coherently to at least a quarter of its magnitude sum. The second test
+  // catches a frequency error of a whole turn per half word, which the first one aliases away.
+  localparam integer CHK_W = 16;
+  localparam integer PROD_W = 2 * CHK_W;
+  wire signed [CHK_W-1:0] fsc_car_a1_i = fsc_car_s1_i[ACC_W-1-:CHK_W];
+  wire signed [CHK_W-1:0] fsc_car_a1_q = fsc_car_s1_q[ACC_W-1-:CHK_W];
+  wire signed [CHK_W-1:0] fsc_car_a2_i = fsc_car_s2_i[ACC_W-1-:CHK_W];
+  wire signed [CHK_W-1:0] fsc_car_a2_q = fsc_car_s2_q[ACC_W-1-:CHK_W];
+  wire signed [CHK_W-1:0] fsc_car_yu_i = fsc_car_su_i[ACC_W-1-:CHK_W];
+  wire signed [CHK_W-1:0] fsc_car_yu_q = fsc_car_su_q[ACC_W-1-:CHK_W];
+  wire [CHK_W-1:0] fsc_car_yu_m = fsc_car_su_a[ACC_W-1-:CHK_W];
+  reg fsc_car_chk_v_c1;
+  reg fsc_car_chk_v_c2;
+  reg fsc_car_chk_ok_c1;
+  reg fsc_car_chk_ok_c2;
+  reg fsc_car_chk_half_c1;
+  reg fsc_car_chk_half_c2;
+  reg fsc_car_uw_trust;
+  reg signed [PROD_W-1:0] fsc_car_re1_c1;
+  reg signed [PROD_W-1:0] fsc_car_re2_c1;
+  reg signed [PROD_W-1:0] fsc_car_im1_c1;
+  reg signed [PROD_W-1:0] fsc_car_im2_c1;
+  reg signed [PROD_W-1:0] fsc_car_yi2_c1;
+  reg signed [PROD_W-1:0] fsc_car_yq2_c1;
+  reg [PROD_W-1:0] fsc_car_m2_c1;
+  reg signed [PROD_W:0] fsc_car_re_c2;
+  reg signed [PROD_W:0] fsc_car_im_c2;
+  reg [PROD_W:0] fsc_car_y2_c2;
+  reg [PROD_W-1:0] fsc_car_m2_c2;
+
+  // Multiply the half words across and square the whole word
+  always @(posedge clk) begin
+    fsc_car_re1_c1 <= fsc_car_a2_i * fsc_car_a1_i;
+    fsc_car_re2_c1 <= fsc_car_a2_q * fsc_car_a1_q;
+    fsc_car_im1_c1 <= fsc_car_a2_q * fsc_car_a1_i;
+    fsc_car_im2_c1 <= fsc_car_a2_i * fsc_car_a1_q;
+    fsc_car_yi2_c1 <= fsc_car_yu_i * fsc_car_yu_i;
+    fsc_car_yq2_c1 <= fsc_car_yu_q * fsc_car_yu_q;
+    fsc_car_m2_c1 <= fsc_car_yu_m * fsc_car_yu_m;
+    fsc_car_chk_ok_c1 <= fsc_car_su_ok;
+    fsc_car_chk_half_c1 <= fsc_car_sf_ok;
+  end
+
+  // Sum the products
+  always @(posedge clk) begin
+    fsc_car_re_c2 <= {fsc_car_re1_c1[PROD_W-1], fsc_car_re1_c1} + {fsc_car_re2_c1[PROD_W-1], fsc_car_re2_c1};
+    fsc_car_im_c2 <= {fsc_car_im1_c1[PROD_W-1], fsc_car_im1_c1} - {fsc_car_im2_c1[PROD_W-1], fsc_car_im2_c1};
+    fsc_car_y2_c2 <= {1'b0, fsc_car_yi2_c1} + {1'b0, fsc_car_yq2_c1};
+    fsc_car_m2_c2 <= fsc_car_m2_c1;
+    fsc_car_chk_ok_c2 <= fsc_car_chk_ok_c1;
+    fsc_car_chk_half_c2 <= fsc_car_chk_half_c1;
+  end
+
+  // Compare against the bounds
+  wire [PROD_W:0] fsc_car_im_abs = fsc_car_im_c2[PROD_W] ? ({(PROD_W + 1) {1'b0}} - fsc_car_im_c2)
+      : fsc_car_im_c2;
+  wire fsc_car_half_good = !fsc_car_chk_half_c2
+      || (!fsc_car_re_c2[PROD_W] && (fsc_car_re_c2 != {(PROD_W + 1) {1'b0}})
+          && (fsc_car_im_abs <= fsc_car_re_c2));
+  wire fsc_car_coh_good = {fsc_car_y2_c2, 4'd0} >= {5'd0, fsc_car_m2_c2};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_car_chk_v_c1 <= 1'b0;
+      fsc_car_chk_v_c2 <= 1'b0;
+      fsc_car_uw_trust <= 1'b1;
+    end else begin
+      fsc_car_chk_v_c1 <= fsc_car_uw_snap_v;
+      fsc_car_chk_v_c2 <= fsc_car_chk_v_c1;
+      if (fsc_car_chk_v_c2) begin
+        fsc_car_uw_trust <= !fsc_car_chk_ok_c2 || (fsc_car_half_good && fsc_car_coh_good);
+      end
+    end
+  end
+
   // Vote the header bits against the unique-word phase
   reg signed [15:0] fsc_car_ref_i;
   reg signed [15:0] fsc_car_ref_q;
@@ -492,8 +571,9 @@ module pkd_fsc_car (
       fsc_car_hdr_v_h1  <= fsc_car_hdr_snap_v && fsc_car_ref_ok;
       fsc_car_hdr_valid <= fsc_car_hdr_v_h1;
       if (fsc_car_hdr_v_h1) begin
-        fsc_car_hdr_mode   <= fsc_car_mode_c;
-        fsc_car_hdr_erased <= |(fsc_car_sh_tag & ~fsc_car_sh_seen);
+        fsc_car_hdr_mode <= fsc_car_mode_c;
+        fsc_car_hdr_erased <= |(fsc_car_sh_tag & ~fsc_car_sh_seen) || !fsc_car_uw_trust
+            || fsc_car_fine_on;
       end
     end
   end

@@ -118,7 +118,8 @@ module pkd_fsc_desc (
   wire fsc_force_write = fsc_unlock && fsc_desc_pend && !fsc_hdr_pulse;
   wire fsc_free_write = fsc_hdr_write && !fsc_hdr_pulse && !fsc_desc_busy[fsc_hdr_frame[3:0]];
   wire fsc_desc_we = fsc_hdr_pulse || fsc_force_write || fsc_free_write;
-  // A header voted on erased symbols keeps the previous mode, and its frame's data is erased
+  // A header voted on erased symbols or under an untrusted carrier keeps the previous mode, and
+  // its frame's data is erased
   wire fsc_wr_erased = fsc_car_hdr_erased && !fsc_force_write;
   wire [3:0] fsc_wr_mode = (fsc_force_write || fsc_car_hdr_erased) ? fsc_last_mode
       : fsc_car_hdr_mode;
