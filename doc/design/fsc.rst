@@ -539,6 +539,11 @@ pulse, or later when a test holds it back.
      - 3,000 noise symbols, then frames of mode 5, from Verilator random initial state on seeds 1, 2 and 3
      - ``STATE``, ``FINE``, ``MODE`` and ``FREQ`` read 0 until acquisition, and ``MODE`` reads 0 or 5
        until lock, on every seed
+   * - ``fsc_freq_step``
+     - Lock at 10 dB with ``FINE_EN`` 1 and 1,312-symbol frames as in ``fsc_fine``, then a step of the
+       carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases
+     - No locked data symbol erased in frames 3 to 5 before the step, and every locked data symbol from
+       the step on (3,636 per case) erased, so none is delivered wrong
    * - ``fsc_cordic``
      - The ``fsc_carrier`` stimulus with a correlator request forced onto the first clock of every
        carrier block request, so that every block waits a clock at the shared CORDIC

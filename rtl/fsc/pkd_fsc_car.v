@@ -115,7 +115,10 @@ module pkd_fsc_car (
   // Sum the blocks of the clock and snapshot the closed ones
   wire signed [ACC_W-1:0] fsc_car_su_i;
   wire signed [ACC_W-1:0] fsc_car_su_q;
+  // Only the top bits of the magnitude sum are compared
+  // verilator lint_off UNUSEDSIGNAL
   wire [ACC_W-1:0] fsc_car_su_a;
+  // verilator lint_on UNUSEDSIGNAL
   wire signed [ACC_W-1:0] fsc_car_s1_i;
   wire signed [ACC_W-1:0] fsc_car_s1_q;
   wire signed [ACC_W-1:0] fsc_car_s2_i;

@@ -21,6 +21,7 @@ def parse_args():
     parser.add_argument("--out", required=True)
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", default=None)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     return args
