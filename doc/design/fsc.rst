@@ -394,6 +394,18 @@ output, so every data item of the frame is caught. The register is cleared by th
 by a loss of lock. A bit with ``HDR_REP = 2t + 1`` is therefore decided right with up to ``t`` symbol
 errors.
 
+The header is reported as erased in the same way when the carrier of its frame is not trusted, by the
+rule of the frame descriptors in the interface specification. ``pkd_fsc_acc`` keeps a third unique-word
+sum beside ``Y_uw`` and the half words, of ``|I| + |Q|`` with the one's complement standing in for each
+magnitude. In the clock of the unique-word snapshot ``pkd_fsc_car`` takes bits 23 to 8 of ``A1``, ``A2``,
+``Y_uw`` and that sum, registers the four cross products of the half words and the three squares, adds them
+in the next clock and compares in the one after, so the result is held three clocks after the snapshot.
+The shortest header (4 symbols at 2 symbols per clock) closes two clocks after the unique word, and its
+vote reads the result in the clock after that, so the test is always in time. Every header voted while
+the fine stage runs is also reported as erased. Taking both cases into the existing erased-header path keeps
+the previous mode in the descriptor and ``MODE``, so a header derotated at a wrong frequency can never
+change the modulation of a frame.
+
 Pilot SNR and noise variance
 ----------------------------
 
@@ -527,6 +539,11 @@ pulse, or later when a test holds it back.
      - 3,000 noise symbols, then frames of mode 5, from Verilator random initial state on seeds 1, 2 and 3
      - ``STATE``, ``FINE``, ``MODE`` and ``FREQ`` read 0 until acquisition, and ``MODE`` reads 0 or 5
        until lock, on every seed
+   * - ``fsc_freq_step``
+     - Lock at 10 dB with ``FINE_EN`` 1 and 1,312-symbol frames as in ``fsc_fine``, then a step of the
+       carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases
+     - No locked data symbol erased in frames 3 to 5 before the step, and every locked data symbol from
+       the step on (3,636 per case) erased, so none is delivered wrong
    * - ``fsc_cordic``
      - The ``fsc_carrier`` stimulus with a correlator request forced onto the first clock of every
        carrier block request, so that every block waits a clock at the shared CORDIC
