@@ -189,7 +189,9 @@ Bits that are not listed read as zero.
      - RO
      - 
      - Window-store fill in T/2 samples, counted in whole segments from the oldest segment a waiting
-       window still reads.
+       window still reads. The lead of the first windows of a lock episode reaches before its first
+       segment, and those places hold no samples and are not counted, so ``FILL`` reads 0 while the
+       sequencer is idle.
    * - ``0x184``
      - 31:0
      - ``WINDOWS``

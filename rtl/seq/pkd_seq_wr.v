@@ -286,11 +286,23 @@ module pkd_seq_wr (
           seq_wm_pad} = seq_wd_mark[WM_DLY-1];
 
   // Report the ring fill in segments
+  // The occupancy reserves the lead segments before the episode's first one, which hold no
+  // samples, so the fill counts from segment 0 until the fetched windows have passed them. The
+  // fetched count starts at 0 in every episode, so its first compare with the lead is exact.
+  reg seq_lead_past;
+  wire seq_lead_now = ({{(IDX_W - 5) {1'b0}}, geo_lead_seg} <= seq_fetched);
+  wire [IDX_W-1:0] seq_fill_seg = (seq_lead_past || seq_lead_now) ? seq_occ : seq_seg;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      seq_lead_past <= 1'b0;
+      seq_ring_fill <= {IDX_W{1'b0}};
+    end else if (seq_clr) begin
+      seq_lead_past <= 1'b0;
       seq_ring_fill <= {IDX_W{1'b0}};
     end else begin
-      seq_ring_fill <= seq_occ[IDX_W-1] ? {IDX_W{1'b0}} : seq_occ;
+      seq_lead_past <= seq_lead_past || seq_lead_now;
+      seq_ring_fill <= seq_fill_seg[IDX_W-1] ? {IDX_W{1'b0}} : seq_fill_seg;
     end
   end
 
