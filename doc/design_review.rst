@@ -172,7 +172,7 @@ Third review
 
 The front-end loop hold (the frame unit's ``fsc_ref_hold`` output into the front end's DC and IQ loops) and
 the timing loop's acquisition and tracking gains were reviewed from the specification alone. The cases
-below were found. Those marked open are also in the known-issues list of the README.
+below were found. Those still open in part are also in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -190,33 +190,38 @@ below were found. Those marked open are also in the known-issues list of the REA
        10 Mbaud in the large build the hold falls up to 15.5 symbols early against a guard of 9, and up to
        6 reference symbols at the end of each held range update the loops.
      - high
-     - Open. A fix carries the front-end sample index of each on-time item to the frame unit, or at least
-       uses the mean block latency in the rule and widens the guard by the spread.
-     - none yet (``top_range`` runs decimated rates with the hold on and passes, which does not measure the
-       alignment)
+     - Fixed in part. After the led position leaves a held range the hold stays on for the longest interval
+       between burst starts of the item stream in this or the last frame, which covers the spread of the
+       filter latency. The lead itself still comes from ``REF_LEAD``, set from the latency rule.
+     - ``fsc_hold_burst`` case ``cover`` (no reference clock left unheld, where the led position alone
+       misses about 5,300). The alignment through the whole chain at decimated rates is not measured.
    * - TR-2
      - The half-frame limit on the hold counts steps of the led position, which stands still between output
        bursts at decimated rates. With pilot blocks of 8 every 8 symbols, no guard and 16-symbol bursts at
        10 Mbaud large, the front end can be held in about 15 of every 16 clocks.
      - high
-     - Open. Count held clocks against half of the clocks between wraps, or fix TR-1.
-     - none yet
+     - The hold is limited to half of the clocks of the frame before, and starts from the second wrap in
+       lock.
+     - ``fsc_hold_burst`` case ``dense`` (held clocks exactly half the frame before) and ``fsc_hold``
    * - TR-3
      - A FRAME commit that changes the layout or the lead applies at a flywheel frame start, when the first
        ``REF_LEAD`` symbols of the new frame have already passed the front end under the old layout, and the
        pilot tracker steps from its old block start by the new period. A commit that lowers ``REF_LEAD``
        reads as a wrap and restarts the half-frame count.
      - medium
-     - Open. The specification does not yet state the hold in the frame after a layout or lead change.
-     - none yet
+     - The specification states that the hold follows a commit from the clock it applies, that any change
+       of layout, lead or guard places the pilot tracker again, and that a wrap is a fall of more than half
+       a frame, so a lowered lead is not one.
+     - ``fsc_hold_burst`` case ``commit`` (equal to the model outside 19 clocks after the change)
    * - TR-4
      - The tracking gains halve the proportional gain at the first lock decision, when the integrator holds
        only about a quarter of a clock offset. At roll-off 0.05 and 10 dB the hold range falls from 316 to
        158 ppm, so an offset above about 205 ppm is held in acquisition and can slide after lock.
      - medium
-     - Open. The clock offset range that the reset gains support is not stated, and the tests run roll-off
-       0.05 at 100 ppm only.
-     - ``str_lock_low_rolloff`` (100 ppm only)
+     - The supported range is stated, +-100 ppm at every roll-off and +-500 ppm from roll-off 0.2, at 10 dB
+       and above. The gains are unchanged, because keeping the proportional gain at lock slipped more often.
+       Open at roll-off 0.05 and 10 dB in the large build, where one run marks a slip after lock.
+     - ``str_lock_offset`` (both ends of the range, a listed failure in the large build)
    * - TR-5
      - A timing ``RESTART`` or loss of ``str_lock`` while frame sync stays locked lets the hold run for up to
        ``MISS_N`` frames on a flywheel that has moved by unmarked slips.
@@ -228,3 +233,102 @@ below were found. Those marked open are also in the known-issues list of the REA
      - low
      - The table gives 149, which the tests use.
      - ``top_corner`` (80 Mbaud small with the hold on)
+
+Findings of the closure tests
+-----------------------------
+
+The top-level tests run from random initial state, the tests written from the interface specification alone
+and the unit tests of the release blockers found the cases below. Those marked open are also in the
+known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - CT-1
+     - At 2.13 samples per symbol an insert, or a slow real slip, moves the strobes through the half-symbol
+       point over many symbols, and symbols outside the ``SLIP_ERASE`` neighbourhood were decided wrong
+       with no flag (12 and 13 on a 32APSK insert ramp).
+     - high
+     - While locked, every item of an NCO clock is erased when the timing monitor phase lies within
+       ``ERASE_THR``/256 strobe of the half-symbol point (reset 48).
+     - ``str_events`` (no unerased wrong decision within 64 items of a slip) and ``top_corner`` (8 skips and
+       8 inserts at 2.13 samples per symbol through the whole chain)
+   * - CT-2
+     - When the ADC input stopped mid-frame, the open frame stayed open and held its page until ``RELOCK``,
+       so the LLR stream stopped inside a frame.
+     - high
+     - Input-idle timeout ``IDLE_TIMEOUT`` (reset 1,024 clocks, armed by the first sample after reset): loss
+       of lock, the open frame completed with erased slots, ``INPUT_IDLE`` counted with its interrupt. The
+       timing lock detector keeps its averages over the stop, so relock takes 4 frames.
+     - ``fe_idle``, ``fsc_idle``, ``seq_lock_idle`` and ``top_idle``
+   * - CT-3
+     - A carrier offset that steps at a frame start while frame lock holds gives a frame derotated at the old
+       frequency, delivered unerased with about 0.45 BER, because the differential correlator does not see
+       frequency.
+     - high
+     - Every unique word is tested: its two half-word sums must agree within 1/8 turn and the whole sum must
+       reach 1/4 of its summed magnitudes. A frame that fails, or whose header is decided during the fine
+       stage, has its data erased and keeps the previous mode.
+     - ``fsc_freq_step`` and ``top_freq``
+   * - CT-4
+     - Status ``MODE`` before the first lock read a value left by simulator initial state, because the
+       header vote used a reference that was never reset.
+     - low
+     - Every control register of the frame unit is reset, and no header is decided in the frame where the
+       search acquires.
+     - ``fsc_reset_state`` (three seeds from random initial state) and ``top_freq``
+   * - CT-5
+     - Under a lasting overrun at ``STEP`` 2, or an output stall longer than the record queue holds windows
+       (about 8,700 clocks at the top rate with frames over 1,024 symbols in the large build, or over 256 in
+       the small build), windows of dropped segments keep their records and engine batches, so the record
+       queue overflows and symbols are lost.
+     - high
+     - Open. A fix represents a run of windows of dropped segments by one record that runs no job, or admits
+       a frame only when records for all its windows are free and drops it whole otherwise.
+     - ``seq_step2`` and ``top_step2`` (both listed failures)
+   * - CT-6
+     - A frame whose first on-time item still waited for its midpoint when lock fell was not reported as
+       untaken, so its descriptor entry and page were held until a later frame.
+     - medium
+     - The frame is reported as not taken four clocks after the fall of lock.
+     - ``seq_lock_idle`` case ``untaken_lone``
+   * - CT-7
+     - In input capture the reader took three clocks per lost window, so at ``STEP`` 4 or below the lost
+       counts grew through a lock episode and the record numbering and overwrite check went wrong after about
+       32,768 windows.
+     - medium
+     - A lost window leaves as a void record in one clock, and the overwrite check accepts only a margin
+       between 1 and the ring size.
+     - ``seq_cap_wrap`` (9-bit window numbers, four wraps)
+   * - CT-8
+     - The sequencer's ``FILL`` read 32 after reset, counting the lead segments reserved before the
+       episode's first segment.
+     - low
+     - ``FILL`` counts from the episode's first segment.
+     - ``top_regs`` and ``top_user_regs`` (reset values)
+   * - CT-9
+     - A top-level checker armed its reset grace on the asynchronous fall of ``rst_n`` from a random count,
+       so seeds 1 to 3 failed at the first clock edge. In an RTL simulation from random state the outputs
+       can also be random until the first rising clock edge with ``rst_n`` low.
+     - low
+     - The checker counts reset clocks on the clock only. The reset section of the interface states that the
+       outputs are inactive from the first rising edge after ``rst_n`` falls at the latest.
+     - ``top_e2e_seeds`` (three further seeds in both builds) and ``top_regs``
+   * - CT-10
+     - The Gardner detector did not check that the two items before an on-time item are a midpoint and an
+       on-time item, which happens after ``RESTART``.
+     - low
+     - The detector uses a symbol only after a midpoint that follows an on-time item.
+     - ``str_gardner``
+   * - CT-11
+     - A coefficient write in the clock of a FRONT page swap lands in the page that becomes active and leaves
+       ``PEND`` set, so the next FRONT commit swaps back.
+     - low
+     - Documented in the filter section: write no coefficient until ``PAGE`` changes.
+     - none
