@@ -903,6 +903,54 @@ The five mutants of ``spad`` and ``regs`` were killed by their first test. ``spa
 ``spad_cap_split``, which writes input records of every length across 4 KB boundaries at every line offset
 and fails on the mutant at its first split record of two lines. One waiver is left for the 15 mutants still to be drawn.
 
+The five ``seq`` lines were drawn on commit ``11540e4`` from a control pool of 900 lines and a data pool of
+768 lines. Each mutant was run once with ``python3 dv/mutants/run_mutant.py run <id>`` against the row's
+test in the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Line
+     - New text
+     - Test
+     - Outcome
+   * - ``seq_1`` (control)
+     - ``pkd_seq_issue.v`` line 335
+     - ``seq_slot_first_layers[seq_assign_to] <= seq_head_alt_layers;``
+     - ``seq_mut_slots``, small
+     - killed
+   * - ``seq_2`` (control)
+     - ``pkd_seq_issue.v`` line 387
+     - ``if (seq_close[0]) begin``
+     - ``seq_mut_slots``, small
+     - killed
+   * - ``seq_3`` (control)
+     - ``pkd_seq_batq.v`` line 435
+     - ``assign seq_queue_win_count = seq_queue_win_count_mem[seq_release_head];``
+     - ``seq_stream``, small
+     - survived
+   * - ``seq_4`` (data)
+     - ``pkd_seq_src.v`` line 188
+     - ``src_off   <= 5'd1;``
+     - ``seq_wrap``, small
+     - survived
+   * - ``seq_5`` (data)
+     - ``pkd_seq_cap.v`` line 240
+     - ``cap_win <= {IDX_W{1'b1}};``
+     - ``seq_cap_wrap``, small
+     - survived
+
+Every ``seq`` mutant survived its first test. ``seq_1`` survived ``seq_sched`` because both banks of that
+test hold the same network, and ``seq_2`` survived ``seq_wrap`` because a one-layer job closes its slot
+at once. The new ``seq_mut_slots`` test runs two frames of the reference network at the full input rate
+with a one-layer network in bank 1, so both slots hold unfinished batches, and it kills both mutants by
+its watchdog. Note that ``seq_3``, ``seq_4`` and ``seq_5`` still survive and have no test or proof yet.
+No sequencer test drives the scratchpad source, so the word offset of ``seq_4`` is never read. The
+sequencer clears itself two clocks after reset, before a window can be taken, and ``seq_cap_wrap`` also
+clears after reset, so the reset value of ``seq_5`` is never seen. The cause of the ``seq_3`` survival
+has not been analysed.
+
 Networks in onnxruntime
 -----------------------
 
