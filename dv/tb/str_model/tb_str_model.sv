@@ -42,6 +42,7 @@ module tb_str_model;
       .mf_smp_i      (mf_smp_i),
       .mf_smp_q      (mf_smp_q),
       .mf_smp_tag    (mf_smp_tag),
+      .fe_input_idle (1'b0),
       .str_t2_cnt    (str_t2_cnt),
       .str_t2_i      (str_t2_i),
       .str_t2_q      (str_t2_q),
