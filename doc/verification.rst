@@ -905,7 +905,7 @@ and fails on the mutant at its first split record of two lines. One waiver is le
 
 The five ``seq`` lines were drawn on commit ``11540e4`` from a control pool of 900 lines and a data pool of
 768 lines. Each mutant was run once with ``python3 dv/mutants/run_mutant.py run <id>`` against the row's
-test in the small build.
+test in the row's build.
 
 .. list-table::
    :header-rows: 1
@@ -928,13 +928,13 @@ test in the small build.
    * - ``seq_3`` (control)
      - ``pkd_seq_batq.v`` line 435
      - ``assign seq_queue_win_count = seq_queue_win_count_mem[seq_release_head];``
-     - ``seq_stream``, small
-     - survived
+     - ``seq_mut_batq``, large
+     - killed
    * - ``seq_4`` (data)
      - ``pkd_seq_src.v`` line 188
      - ``src_off   <= 5'd1;``
-     - ``seq_wrap``, small
-     - survived
+     - ``seq_mut_src``, small
+     - killed
    * - ``seq_5`` (data)
      - ``pkd_seq_cap.v`` line 240
      - ``cap_win <= {IDX_W{1'b1}};``
@@ -945,11 +945,32 @@ Every ``seq`` mutant survived its first test. ``seq_1`` survived ``seq_sched`` b
 test hold the same network, and ``seq_2`` survived ``seq_wrap`` because a one-layer job closes its slot
 at once. The new ``seq_mut_slots`` test runs two frames of the reference network at the full input rate
 with a one-layer network in bank 1, so both slots hold unfinished batches, and it kills both mutants by
-its watchdog. Note that ``seq_3``, ``seq_4`` and ``seq_5`` still survive and have no test or proof yet.
-No sequencer test drives the scratchpad source, so the word offset of ``seq_4`` is never read. The
-sequencer clears itself two clocks after reset, before a window can be taken, and ``seq_cap_wrap`` also
-clears after reset, so the reset value of ``seq_5`` is never seen. The cause of the ``seq_3`` survival
-has not been analysed.
+its watchdog.
+
+``seq_3`` hands a batch slot the window count of the batch at the release head instead of the queue
+head. Every batch of an episode holds ``BATCH`` windows except the last, so the fault shows only when the
+two heads differ at a short batch, and ``seq_stream`` never had a backlog when an episode ended. The new
+``seq_mut_batq`` test uses ``K1`` 8, ``LEAD`` 0, ``STEP`` 4 and batches of 3 or 5, and holds the output
+back across the end of each episode, so the short last batch forms behind a queue of full ones. In the
+large build the slot then takes a wrong count and the symbols of a window are lost, which the harness
+watchdog reports (155 s for the mutant run). The small build's timing keeps both heads equal there, so the
+row runs the large build.
+
+``seq_4`` starts the memory-sourced word offset at 1 after every clear. No sequencer test drives the
+scratchpad source, and ``top_capture_src`` runs ``STEP`` 16 and 32 only, where the fault merely holds a
+word back one word early and no output changes. At ``STEP`` 2 the segment has one word, the offset never
+matches it, and the source counts no segment for its first 31 words, so it can overrun the ring. The new
+``seq_mut_src`` test runs ``pkd_seq_src`` alone at ``STEP`` 2, 4, 16 and 32 with a window release slower
+than the words and checks every offer against the writer's drop rule, in both directions. It kills
+``seq_4`` in the first run.
+
+``seq_5`` still survives and has no test or proof. The sequencer clears itself two clocks after reset,
+before any record or batch can reach the capture reader, and ``seq_cap_wrap`` also clears after reset, so
+the reset value of the window number is never seen at the sequencer's ports.
+
+The ``seq_mut_step2`` test runs the scenario of ``seq_mut_batq`` at ``STEP`` 2 with batches of 3 in the
+small build. It fails because one symbol of the window before those discarded at loss of lock leaves
+erased, and it is listed as a known issue until the cause is found.
 
 Networks in onnxruntime
 -----------------------
