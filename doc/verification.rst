@@ -134,7 +134,8 @@ appears once in the data file and three times in the lcov file.
 
 The report fails when:
 
-* a run listed in ``runs.tsv`` left no data file,
+* a run listed in ``runs.tsv`` left no data file, unless the run is a listed known issue, which can stop
+  before its simulation writes the data and is then named in the report and left out of the figures,
 * a line of a data file, of the lcov file, of the exclusions or of the known misses cannot be read,
 * ``verilator_coverage`` exits with an error, or a point of an unknown type or comment is found in the RTL,
 * a unit is below 90% of its lines or branches and is not a known miss, or a known miss now reaches 90% or

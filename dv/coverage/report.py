@@ -68,6 +68,11 @@ def read_runs(folder, failures):
             data = os.path.join(folder, data)
             if os.path.exists(data):
                 files.append(data)
+            elif status == "KNOWN":
+                # A listed failure can stop before the simulation writes its data, and it fails
+                # no check, so its run is named and left out of the figures
+                print(f"coverage: {run} [{build}] is a listed known issue and left no data, "
+                      f"so it is not counted", flush=True)
             else:
                 failures.add(f"coverage file of {run} [{build}] is missing ({status})")
     return files, runs

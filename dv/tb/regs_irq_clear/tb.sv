@@ -213,7 +213,8 @@ module tb_regs_irq_clear #(
       "SRC_DONE",
       "SRC_ERR",
       "SWAP_REFUSED",
-      "AGC_RELEARN"
+      "AGC_RELEARN",
+      "INPUT_IDLE"
   };
 
   // Note the clocks of status writes, source events and irq edges
