@@ -725,8 +725,8 @@ gives the exact patterns, and ``shuf`` draws from each pool with a fixed random 
 
 The data lines are drawn the same way with ``grep -vE "$CONTROL"``. A unit whose RTL is still changing
 is drawn later, once, on the tree of that draw, and the table below gives the commit of every draw. The
-RTL of ``fe``, ``str``, ``fsc`` and ``seq`` is still changing. When the tree moves under a drawn row, the
-row keeps its line number and its note says where the old text now lies.
+RTL of ``seq`` is still changing, so its five lines are still to be drawn. When the tree moves under a
+drawn row, the row keeps its line number and its note says where the old text now lies.
 
 .. list-table::
    :header-rows: 1
@@ -740,7 +740,7 @@ row keeps its line number and its note says where the old text now lies.
      - 1,166
      - 2
      - 1, 1
-     - to come
+     - ``cba1b21``
    * - ``dec``
      - 280
      - 1
@@ -755,12 +755,12 @@ row keeps its line number and its note says where the old text now lies.
      - 1,862
      - 3
      - 2, 1
-     - to come
+     - ``cba1b21``
    * - ``fsc``
      - 4,200
      - 5
      - 2, 3
-     - to come
+     - ``cba1b21``
    * - ``seq``
      - 4,501
      - 5
@@ -795,10 +795,11 @@ row keeps its line number and its note says where the old text now lies.
 Results
 ~~~~~~~
 
-The table below comes from one run of ``make mutants`` with ``MUTANT_JOBS`` 3 on commit ``2936dde`` and a
-shared machine, which took 252 s. Of the 15 mutants drawn so far, 7 are control lines and 8 data lines, 14
-were killed, none survived or was proved equivalent, and 1 is waived. The old text of each of the ten rows
-drawn on ``f23f43a`` still stands at its line on ``2936dde``, so none of their notes changed.
+The table below comes from one run of ``make mutants`` with ``MUTANT_JOBS`` 3 on commit ``a6ddd0d`` and a
+shared machine, which took 410 s. Of the 25 mutants drawn so far, 12 are control lines and 13 data lines,
+24 were killed, none survived or was proved equivalent, and 1 is waived. Every unchanged test of the table
+passed in the same run. The old text of every earlier row still stands at its line on ``a6ddd0d``, so
+none of their notes changed.
 
 .. list-table::
    :header-rows: 1
@@ -883,6 +884,56 @@ drawn on ``f23f43a`` still stands at its line on ``2936dde``, so none of their n
      - ``cmt_err_seq <= cmt_err_seq;``
      - ``regs_commit``, small
      - killed
+   * - ``fe_1`` (control)
+     - ``pkd_fe_loop.v`` line 199
+     - ``fe_valid_s10 <= 1'b1;``
+     - ``fe_exact``, small
+     - killed
+   * - ``fe_2`` (data)
+     - ``pkd_fe_loop.v`` line 125
+     - ``fe_dc_shift <= {1'b0, cfg_dc_shift};``
+     - ``fe_rates``, small
+     - killed
+   * - ``str_1`` (control)
+     - ``pkd_str_lock.v`` line 240
+     - ``str_t_v[k] = {TERM_W{1'b0}};``
+     - ``str_lock_exact``, small
+     - killed
+   * - ``str_2`` (control)
+     - ``pkd_str.v`` line 108
+     - ``str_lock_on_r <= reg_str_cfg[PKD_STR_LOCK_OFF_LSB+:PKD_STR_LOCK_OFF_W];``
+     - ``str_lock_rule``, small
+     - killed
+   * - ``str_3`` (data)
+     - ``pkd_str_loop.v`` line 185
+     - ``str_err_ok_g1 <= {LANES{1'b1}};``
+     - ``str_gardner``, small
+     - killed
+   * - ``fsc_1`` (control)
+     - ``pkd_fsc_car.v`` line 347
+     - ``wire fsc_car_is_uw = fsc_car_ang_v && fsc_car_ang_tag[TAG_LOCK] && (fsc_car_ang_tag[2:0] == KIND_UW)``
+     - ``fsc_confirm_loop``, small
+     - killed
+   * - ``fsc_2`` (control)
+     - ``pkd_fsc_sync.v`` line 93
+     - ``if (fsc_state != PKD_FSC_STATE_LOCK) begin``
+     - ``fsc_confirm_loop``, small
+     - killed
+   * - ``fsc_3`` (data)
+     - ``pkd_fsc_fine.v`` line 265
+     - ``fsc_fine_dw <= fsc_fine_scaled[32:1];``
+     - ``fsc_fine``, small
+     - killed
+   * - ``fsc_4`` (data)
+     - ``pkd_fsc_pos.v`` line 142
+     - ``fsc_i_s0 <= str_t2_q;``
+     - ``fsc_carrier``, small
+     - killed
+   * - ``fsc_5`` (data)
+     - ``pkd_fsc_acc.v`` line 392
+     - ``fsc_acc_s2_q <= fsc_acc_a_h2_q - fsc_acc_c_h2_q;``
+     - ``fsc_confirm_loop``, small
+     - killed
 
 Two mutants survived their first test. ``mf_1`` makes the transform input valid one clock early. By the
 timing of the input stage it can change the output only when a block closes in the clock in which an empty
@@ -901,7 +952,47 @@ partition within 5 minutes, so the mutant is waived with that reason in its row.
 The five mutants of ``spad`` and ``regs`` were killed by their first test. ``spad_cap`` killed
 ``spad_3`` on one narrow case only, because its records have two lines, so ``spad_3`` now runs against
 ``spad_cap_split``, which writes input records of every length across 4 KB boundaries at every line offset
-and fails on the mutant at its first split record of two lines. One waiver is left for the 15 mutants still to be drawn.
+and fails on the mutant at its first split record of two lines.
+
+The ten mutants of ``fe``, ``str`` and ``fsc`` were drawn on ``cba1b21``. Each runs against the shortest
+test of its unit that reaches the line and passes on the unchanged tree. ``fe_smoke`` passes with
+``fe_1``, so ``fe_1`` runs against ``fe_exact``, which checks every output clock from the first clock
+after reset. ``fe_2`` changes the DC loop shift only when decimation stages are set, and ``fe_rates`` is
+the only front-end test that sets them. ``fsc_3`` lies in the fine frequency stage, which only
+``fsc_fine`` and ``fsc_freq_step`` enable. ``fsc_freq_step`` runs as four cases and gives no single
+result line, so ``fsc_3`` runs against ``fsc_fine``, the longest row of the table.
+
+Four of the ten needed a new test. ``str_events`` and ``str_lock`` fail on ``cba1b21`` without any mutant,
+because the timing harness leaves ``fe_input_idle`` unconnected and its random initial value holds the
+lock low, so no row uses them.
+
+* ``str_1`` clears the saturated Gardner magnitude of the lock detector. The limit is reached only when
+  both products reach 2^30, with rail items on both sides. The new ``str_lock_exact`` test drives
+  ``pkd_str_lock`` alone with timed, swapped, noise and full-scale item streams, with broken alternation,
+  tags and skips, in three segments of different ``LOCK_SPAN``, ``LOCK_AVG`` and thresholds, one of them
+  open loop. It compares every change of both averages and every decision (count, lock and swap) with the
+  lock detector of the model and tolerates no difference.
+* ``str_2`` loads ``LOCK_OFF`` in place of ``LOCK_ON``. ``str_track`` passes with it, because a clean
+  signal passes both thresholds. The new ``str_lock_rule`` test plays clean signals at 4 and 2.13 samples
+  per symbol with ``LOCK_ON`` 255 and ``LOCK_OFF`` 8, which must never lock, and one at the reset
+  thresholds, which must lock, and it checks every span decision against the thresholds of its run. Its
+  bench holds ``fe_input_idle`` low with a ``force`` to work around the open port of the harness.
+* ``fsc_1`` lets the unique word move the carrier phase only in lock, so the loop takes no unique-word
+  update in the confirm state. The loop settles after lock either way, and ``fsc_carrier``, ``fsc_fine``,
+  ``fsc_sync``, ``fsc_reset_state`` and ``fsc_commit`` pass with it.
+* ``fsc_5`` subtracts the last clock of the second half-word sum instead of adding it. Only the frequency
+  pull-in before lock and the trust check of the unique word use that sum, and ``fsc_carrier`` and
+  ``fsc_fine`` pass with it.
+
+The new ``fsc_confirm_loop`` test kills both ``fsc`` survivors. It sends eight frames without pilot
+blocks at 20 dB and 0.0004 turn per symbol with ``CONFIRM_N`` 4 and ``FINE_EN`` 0, so that only the unique
+word can move the loop before lock. It requires at least three phase updates in the confirm state. It
+also forms the half-word sums ``A1`` and ``A2`` of every unique word from the derotated output items and
+requires every pull-in step to equal ``angle(A2) - angle(A1)`` within 3 units of 2^-16 turn. It is also
+the shortest test that kills ``fsc_2``, which then runs against it in place of ``fsc_sync``. The three
+new tests each take 16 s to 25 s in either build.
+
+No waiver was used in this draw, so one waiver is left for the five ``seq`` mutants still to be drawn.
 
 Networks in onnxruntime
 -----------------------
