@@ -8,9 +8,20 @@ set flop_delay [expr {$clk_period * 0.1}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Take the port delays from the clock at one flip-flop of the unit
+# The top-level tree reaches every unit with the same insertion delay, so after clock tree synthesis a
+# port path is charged only the skew inside the unit. With an ideal clock this changes nothing.
+set reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference [list -reference_pin $pin]
+    break
+  }
+}
+
 # Split the period between the driving and the receiving unit
-set_input_delay $io_delay -clock clk [all_inputs -no_clocks]
-set_output_delay $io_delay -clock clk [all_outputs]
+set_input_delay $io_delay -clock clk {*}$reference [all_inputs -no_clocks]
+set_output_delay $io_delay -clock clk {*}$reference [all_outputs]
 
 # Give most of the period to the receiver of a port that its driver takes straight from a flip-flop
 # These are the reg_* buses of the register block, the sequencer's seq_primary_now (reg_seq_primary
@@ -24,8 +35,8 @@ set flop_outputs [get_ports -quiet -filter "direction == output" \
     {reg_* seq_primary_now seq_tag_cnt* mxe_drn_valid mxe_drn_row* mxe_drn_job* spad_src_hold
      spad_src_run}]
 if {[llength $flop_inputs] > 0} {
-  set_input_delay $flop_delay -clock clk $flop_inputs
+  set_input_delay $flop_delay -clock clk {*}$reference $flop_inputs
 }
 if {[llength $flop_outputs] > 0} {
-  set_output_delay [expr {$clk_period - $flop_delay}] -clock clk $flop_outputs
+  set_output_delay [expr {$clk_period - $flop_delay}] -clock clk {*}$reference $flop_outputs
 }

@@ -3,9 +3,12 @@
 PKD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 PKD_LANES ?= 1
 
+# A submodule of the unit can be the top, with its own parameters and without LANES
+PKD_TOP ?= pkd_$(PKD_UNIT)
+
 export PLATFORM = asap7
-export DESIGN_NAME = pkd_$(PKD_UNIT)
-export DESIGN_NICKNAME = pkd_$(PKD_UNIT)
+export DESIGN_NAME = $(PKD_TOP)
+export DESIGN_NICKNAME = $(PKD_TOP)
 
 # Sources, with the macro path of the RAM wrappers
 export VERILOG_FILES = $(sort $(wildcard $(PKD_ROOT)/rtl/$(PKD_UNIT)/*.v)) \
@@ -13,7 +16,7 @@ export VERILOG_FILES = $(sort $(wildcard $(PKD_ROOT)/rtl/$(PKD_UNIT)/*.v)) \
     $(sort $(wildcard $(PKD_ROOT)/rtl/common/macros/*.v))
 export VERILOG_INCLUDE_DIRS = $(PKD_ROOT)/rtl/include
 export VERILOG_DEFINES = -DPKD_SYNTH_MACROS
-export VERILOG_TOP_PARAMS = LANES $(PKD_LANES) $(PKD_TOP_PARAMS)
+export VERILOG_TOP_PARAMS = $(if $(filter pkd_$(PKD_UNIT),$(PKD_TOP)),LANES $(PKD_LANES)) $(PKD_TOP_PARAMS)
 export SDC_FILE = $(PKD_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -1,0 +1,58 @@
+# Gate-level runs of the small build top with the engine at a reduced array
+
+FLOW_HOME ?= /opt/orfs/flow
+PKD_GLS_DIR ?= $(abspath $(BUILD_DIR)/gls)
+PKD_GLS_UNITS = fe dec mf str fsc seq spad mxe pp dmap regs
+PKD_GLS_NETLIST = $(PKD_GLS_DIR)/pkd_top_gl.v
+PKD_GLS_SHELL = $(PKD_GLS_DIR)/shell/results/asap7/pkd_top/base/1_2_yosys.v
+PKD_GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PKD_GLS_MACROS = $(sort $(wildcard rtl/common/macros/*.v))
+PKD_IVERILOG ?= iverilog
+
+# Array of the gate-level top, and the top parameters of each unit netlist
+PKD_GLS_ROWS ?= 8
+PKD_GLS_COLS ?= 2
+PKD_GLS_PARAMS_seq = ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)
+PKD_GLS_PARAMS_mxe = ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)
+PKD_GLS_PARAMS_pp = ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)
+PKD_GLS_PARAMS_regs = ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)
+PKD_GLS_PARAMS_spad = ROWS $(PKD_GLS_ROWS)
+PKD_GLS_UNIT_NETLIST = $(PKD_GLS_DIR)/synth/$(1)_small/results/asap7/pkd_$(1)/base/1_2_yosys.v
+
+.PHONY: gls gls-netlist gls-reset
+
+gls: gls-reset
+
+# Synthesize each unit that has no netlist yet, then the top with the units as black boxes
+gls-netlist:
+	@$(foreach unit,$(PKD_GLS_UNITS),test -s $(call PKD_GLS_UNIT_NETLIST,$(unit)) || \
+	  $(MAKE) --no-print-directory synth-$(unit)-small BUILD_DIR=$(PKD_GLS_DIR) \
+	  PKD_TOP_PARAMS="$(PKD_GLS_PARAMS_$(unit))";)
+	@mkdir -p $(PKD_GLS_DIR)/shell
+	@echo "== gls: top level with black-box units"
+	@env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/top/config.mk WORK_HOME=$(PKD_GLS_DIR)/shell PKD_TOP_SHELL=1 \
+	  PKD_TOP_PARAMS="ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)" $(PKD_GLS_SHELL) \
+	  > $(PKD_GLS_DIR)/shell/flow.log 2>&1 || { echo "gls: top synthesis failed"; exit 1; }
+	@echo "== gls: linking the unit netlists"
+	@for part in $(PKD_GLS_SHELL) $(foreach unit,$(PKD_GLS_UNITS),$(call PKD_GLS_UNIT_NETLIST,$(unit))); do \
+	  test -s $$part || { echo "gls: missing netlist $$part"; exit 1; }; \
+	done
+	@# The unit netlists are flat modules with their parameters applied, so drop the
+	@# parameter lists that synthesis leaves on the black-box instances.
+	@perl -0pe 's/^(\s*pkd_[a-z]+) #\(\n.*?\n\s*\) (u_\w+ \()/$$1 $$2/gms' $(PKD_GLS_SHELL) > $(PKD_GLS_NETLIST).tmp
+	@cat $(foreach unit,$(PKD_GLS_UNITS),$(call PKD_GLS_UNIT_NETLIST,$(unit))) >> $(PKD_GLS_NETLIST).tmp
+	@mv $(PKD_GLS_NETLIST).tmp $(PKD_GLS_NETLIST)
+	@echo "== gls: wrote $(PKD_GLS_NETLIST), $$(grep -c '_ASAP7_75t_R ' $(PKD_GLS_NETLIST)) cells"
+
+# Start the netlist from unknown state in Icarus and check the control outputs after reset
+gls-reset:
+	@test -s $(PKD_GLS_NETLIST) || { echo "gls: no netlist $(PKD_GLS_NETLIST), run make gls-netlist"; exit 1; }
+	@echo "== gls: compiling the reset bench"
+	@$(PKD_IVERILOG) -g2012 -Irtl/include -s tb_gls_reset -o $(PKD_GLS_DIR)/reset.vvp \
+	  dv/gls/tb_gls_reset.v $(PKD_GLS_NETLIST) $(PKD_GLS_CELLS) $(PKD_GLS_MACROS) \
+	  > $(PKD_GLS_DIR)/reset_build.log 2>&1 || { cat $(PKD_GLS_DIR)/reset_build.log; exit 1; }
+	@echo "== gls: running the reset bench"
+	@vvp -n $(PKD_GLS_DIR)/reset.vvp | tee $(PKD_GLS_DIR)/reset.log
+	@grep -q "^gls: PASS" $(PKD_GLS_DIR)/reset.log

@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Tabulate the layout runs and check each for routing, router DRC and slack at both corners."""
+
+import argparse
+import json
+import os
+import sys
+
+CORNERS = ("WC", "BC")
+CORNER_KEYS = tuple(f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")) + ("unrouted",)
+RUN_KEYS = ("unit", "top", "size")
+PHYSICAL = ("fill", "tap", "endcap", "tie", "antenna")
+
+
+def read_pairs(path, keys):
+    """Return the key and value lines of a report, or a reason why it cannot be used."""
+    pairs = {}
+    with open(path) as handle:
+        for line in handle:
+            key, _, value = line.strip().partition(" ")
+            if key not in keys or not value or key in pairs:
+                return f"unparsed line '{line.strip()}' in {os.path.basename(path)}"
+            pairs[key] = value
+    missing = [key for key in keys if key not in pairs]
+    if missing:
+        return f"{os.path.basename(path)} lacks " + ", ".join(missing)
+    return pairs
+
+
+def read_metric(metrics, key, path):
+    """Return one number of a flow metrics file, or raise with the missing name."""
+    if key not in metrics or not isinstance(metrics[key], (int, float)):
+        raise LookupError(f"{os.path.basename(path)} lacks {key}")
+    return metrics[key]
+
+
+def read_run(run):
+    """Return the figures of one layout run, or a reason why it failed."""
+    path = os.path.join(run, "run.txt")
+    if not os.path.exists(path):
+        return "not run"
+    info = read_pairs(path, RUN_KEYS)
+    if isinstance(info, str):
+        return info
+    rc_path = os.path.join(run, "flow.rc")
+    rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
+    if rc != "0":
+        return f"flow exit code {rc}"
+    top = info["top"]
+    logs = os.path.join(run, "logs", "asap7", top, "base")
+    corners = os.path.join(run, "reports", "asap7", top, "base", "6_pkd_corners.rpt")
+    route = os.path.join(logs, "5_2_route.json")
+    final = os.path.join(logs, "6_report.json")
+    for path in (corners, route, final):
+        if not os.path.exists(path):
+            return f"no report {os.path.basename(path)}"
+    figures = read_pairs(corners, CORNER_KEYS)
+    if isinstance(figures, str):
+        return figures
+    try:
+        for key in CORNER_KEYS:
+            figures[key] = float(figures[key])
+        route_metrics = json.load(open(route))
+        final_metrics = json.load(open(final))
+        figures["drc"] = read_metric(route_metrics, "detailedroute__route__drc_errors", route)
+        cells = read_metric(final_metrics, "finish__design__instance__count", final)
+        for key, value in final_metrics.items():
+            kind = key.rpartition("class:")[2]
+            if key.startswith("finish__design__instance__count__class:") and kind.startswith(PHYSICAL):
+                cells -= value
+        figures["cells"] = cells
+        figures["area"] = read_metric(final_metrics, "finish__design__instance__area", final)
+        figures["util"] = read_metric(final_metrics, "finish__design__instance__utilization", final)
+    except ValueError:
+        return "malformed number in a report"
+    except LookupError as error:
+        return str(error)
+    figures.update(info)
+    return figures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--limit", type=int, required=True)
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--units", required=True)
+    args = parser.parse_args()
+
+    # Check every run in order
+    failed = 0
+    rows = []
+    covered = set()
+    for name in args.runs.split():
+        print(f"pnr: reading {name}")
+        figures = read_run(os.path.join(args.dir, name))
+        if isinstance(figures, str):
+            rows.append([name] + ["-"] * 11 + [f"FAIL ({figures})"])
+            failed += 1
+            continue
+        covered.add(figures["unit"])
+        status = []
+        if figures["cells"] >= args.limit:
+            status.append(f"over {args.limit} cells")
+        if figures["unrouted"] > 0:
+            status.append(f"{figures['unrouted']:.0f} unrouted nets")
+        if figures["drc"] > 0:
+            status.append(f"{figures['drc']} DRC violations")
+        for key in CORNER_KEYS[:-1]:
+            if figures[key] < 0:
+                status.append(f"{key.replace('_', ' ')} slack below 0")
+        failed += bool(status)
+        rows.append([name, figures["unit"], f"{figures['top']} {figures['size']}", str(figures["cells"]),
+                     f"{figures['area']:.0f}", f"{100 * figures['util']:.1f}"]
+                    + [f"{figures[key]:.0f}" for key in CORNER_KEYS[:-1]]
+                    + [str(figures["drc"]), f"{figures['unrouted']:.0f}",
+                       "FAIL (" + ", ".join(status) + ")" if status else "pass"])
+
+    # Print one table and keep a copy beside the runs
+    head = ["run", "unit", "size", "cells", "area", "util%", "setup WC", "hold WC", "setup BC", "hold BC",
+            "DRC", "unrouted", "status"]
+    widths = [max(len(row[column]) for row in rows + [head]) for column in range(len(head))]
+    lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in [head] + rows]
+    print("\n".join(lines))
+    os.makedirs(args.dir, exist_ok=True)
+    with open(os.path.join(args.dir, "summary.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    # Every unit needs at least one passing or failing run
+    missing = [unit for unit in args.units.split() if unit not in covered]
+    if missing:
+        print("pnr: no finished layout of " + ", ".join(missing))
+        failed += 1
+    if failed:
+        print(f"pnr: {failed} checks failed")
+        return 1
+    print(f"pnr: all {len(rows)} runs routed, no DRC, no negative slack at {' or '.join(CORNERS)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
