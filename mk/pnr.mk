@@ -5,7 +5,7 @@ PKD_PNR_DIR ?= $(abspath $(BUILD_DIR)/pnr)
 PKD_PNR_CORES ?= 3
 PKD_PNR_LIMIT ?= 40000
 PKD_PNR_UNITS ?= fe dec mf str fsc seq mxe pp spad dmap regs
-PKD_PNR_RUNS ?= mxe_4x2 mf_fft mf_ifft dec str regs
+PKD_PNR_RUNS ?= mxe_4x2 mf_tw256 mf_w32 dec str regs
 
 PKD_PNR_TABLE = $(PYTHON) syn/pnr_report.py --dir $(PKD_PNR_DIR) --limit $(PKD_PNR_LIMIT) \
   --runs "$(PKD_PNR_RUNS)" --units "$(PKD_PNR_UNITS)"
@@ -36,10 +36,12 @@ pnr-$(1):
 	  echo "== pnr $(1): flow exit code $$$$(cat $(PKD_PNR_DIR)/$(1)/flow.rc)"
 endef
 
-# Engine at a reduced array, the filter by its two transforms, the small units whole
+# Engine at a reduced array, the filter by its twiddle stages, the small units whole
+# Each transform of the filter is over the cell limit alone, so the W256 and W32 twiddles of
+# the small build's two paths are laid out instead.
 $(eval $(call PKD_PNR_RULE,mxe_4x2,mxe,pkd_mxe,ROWS 4 COLS 2))
-$(eval $(call PKD_PNR_RULE,mf_fft,mf,pkd_mf_fft,PATHS 2 POS_W 7 LINE2_EXT 1))
-$(eval $(call PKD_PNR_RULE,mf_ifft,mf,pkd_mf_ifft,PATHS 2 POS_W 7 LINE2_EXT 1))
+$(eval $(call PKD_PNR_RULE,mf_tw256,mf,pkd_mf_tw256,PATHS 2 POS_W 7))
+$(eval $(call PKD_PNR_RULE,mf_w32,mf,pkd_mf_rotc,PATHS 2 POS_W 7 KIND 6))
 $(eval $(call PKD_PNR_RULE,dec,dec,pkd_dec,))
 $(eval $(call PKD_PNR_RULE,str,str,pkd_str,))
 $(eval $(call PKD_PNR_RULE,regs,regs,pkd_regs,))

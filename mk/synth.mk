@@ -66,6 +66,10 @@ endef
 $(foreach build,$(PKD_SYNTH_BUILDS),$(foreach unit,$(PKD_SYNTH_UNITS),\
   $(eval $(call PKD_SYNTH_RULE,$(unit),$(build)))))
 
+# Whole top of one build, kept out of the default list because it runs to a million cells
+$(if $(filter top,$(PKD_SYNTH_UNITS)),,$(foreach build,$(PKD_SYNTH_BUILDS),\
+  $(eval $(call PKD_SYNTH_RULE,top,$(build)))))
+
 # Cells by module and by kind, for the largest units in the small build and for one PE
 PKD_BREAKDOWN_UNITS ?= mf fsc seq dmap pp
 
