@@ -145,6 +145,14 @@ flip-flop has only an inverted output, so an inverter always follows it, and syn
 fan-out. ``make synth`` fails a unit whose count is not 0, and the 90 % output delay checks the delay of
 those inverters and buffers.
 
+Every port delay of ``syn/boundary.sdc`` is taken from the clock at one flip-flop of the unit, the first that
+OpenSTA lists (``-reference_pin``). With the ideal clock of the synthesis timing this changes nothing. In a layout
+the clock reaches that flip-flop through the unit's clock tree, and the budgets move with it. The top-level tree
+reaches every unit with the same insertion delay, so a port path is then charged only the skew between its own
+flip-flop and the reference. Without the reference pin a flip-flop driven output would have to fit the whole
+insertion delay into its 312.5 ps as well. The engine's layout at 4 x 2 has an insertion delay of about 235 ps
+at the slow corner, and its drain header outputs missed by 83 ps after the clock tree for that reason alone.
+
 The settings shared by every unit are these:
 
 .. list-table::
@@ -692,6 +700,126 @@ meets the clock with 1,723 ps of slack on a 16-cell path from the job controller
 ``mxe_job_ready``, and its boundary slack is 786 ps on the same path. Its synthesis took 40 minutes and 1.6 GB of
 memory on a loaded machine. The large build's 32 x 16 array has not been synthesized. The whole small top, about 1.1
 million cells by the sum of the units above, has not been synthesized either.
+
+Layout
+------
+
+``make pnr`` takes the units of the small build through the whole stock flow on ASAP7, from synthesis through
+floorplan, placement, clock tree, global and detailed routing to the final report. The runs go one at a time with
+3 cores each (``PKD_PNR_CORES``), because a layout takes most of the memory of a shared machine, and each run must
+stay under 40,000 cells (``PKD_PNR_LIMIT``). A run uses the unit's own ``syn/<unit>/config.mk`` through
+``syn/pnr.mk``, which sets ``syn/boundary.sdc`` as the SDC and adds ``syn/pnr_corners.tcl`` to the final report.
+The shared floorplan settings of ``syn/common.mk`` hold for every run (core utilization 40 %, placement density
+0.60).
+
+The SDC gives every port its boundary budget of the Timing section, so a unit that meets its layout meets its
+share of the period at the top level. The flow times the asynchronous reset after the clock tree by its recovery
+and removal checks, and the reset input ``rst_n`` has the half-period input delay of every other port. The SDC
+has no timing exception. Before the clock tree the flow times an ideal clock, and the figures of the final report
+are those of the routed design with parasitics extracted by OpenRCX.
+
+``syn/pnr_corners.tcl`` writes ``reports/asap7/<top>/base/6_pkd_corners.rpt`` with the worst setup and hold slack
+of each corner (``WC`` and ``BC``), recovery and removal included, and the number of signal nets with two or more
+pins and no routed wire. ``syn/pnr_report.py`` then reads that file, the router's DRC count in
+``logs/asap7/<top>/base/5_2_route.json`` and the cells, area and utilization in ``6_report.json``, and prints one
+table. The cell count leaves out fill, tap and tie cells. ``make pnr`` fails when a run is missing, a flow run
+fails, a report or figure is missing, a report has a line it cannot read, a run reaches the cell limit, a net is
+unrouted, the router leaves a DRC violation, a slack is negative at either corner, or a unit of the design has no
+finished run. ``make pnr-report`` prints the table of the runs that are there, and ``make pnr-<run>`` lays out a
+single run in ``build/pnr/<run>/``, keeping the flow log and its exit code beside the flow's own folders.
+
+What is laid out
+~~~~~~~~~~~~~~~~
+
+A unit under the cell limit is laid out whole. The engine is laid out at a reduced array by its parameters,
+because one PE is about 3,000 cells. The filter has no parameter below the small build's two paths, and each of its
+transforms is already 42,276 cells in ``pkd_mf_fft`` alone, so its two largest arithmetic stages are laid out one
+by one: the W256 twiddle with its three-multiply products and the W32 twiddle with its carry-save constant
+products. Both run on the small build's two paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unit
+     - Top module
+     - Parameters
+     - What it covers
+   * - ``mxe_4x2``
+     - ``mxe``
+     - ``pkd_mxe``
+     - ``LANES`` 1, ``ROWS`` 4, ``COLS`` 2
+     - the engine with its full control and drain at a 4 x 2 array
+   * - ``mf_tw256``
+     - ``mf``
+     - ``pkd_mf_tw256``
+     - ``PATHS`` 2, ``POS_W`` 7
+     - the W256 twiddle stage of the small build's forward transform (the inverse uses the same module)
+   * - ``mf_w32``
+     - ``mf``
+     - ``pkd_mf_rotc``
+     - ``PATHS`` 2, ``POS_W`` 7, ``KIND`` 6
+     - the W32 twiddle stage after stage 6 of the forward transform
+   * - ``dec``
+     - ``dec``
+     - ``pkd_dec``
+     - ``LANES`` 1
+     - the whole unit
+   * - ``str``
+     - ``str``
+     - ``pkd_str``
+     - ``LANES`` 1
+     - the whole unit
+   * - ``regs``
+     - ``regs``
+     - ``pkd_regs``
+     - ``LANES`` 1
+     - the whole unit
+
+``fe``, ``fsc``, ``seq``, ``pp``, ``spad`` and ``dmap`` are over the cell limit in the small build and have no
+run yet, because the submodules that would cover them under the limit have not been chosen. ``make pnr`` fails
+for them until they have.
+
+Layout results
+~~~~~~~~~~~~~~
+
+PNR_RESULTS
+
+Gate-level simulation
+---------------------
+
+The gate-level runs use the small build's top with the engine at an 8 x 2 array (``ROWS`` 8, ``COLS`` 2),
+because the full small array alone is 343,579 cells. The netlist is put together from the unit netlists rather
+than synthesized flat. ``make gls-netlist`` synthesizes every unit with the flow exactly as ``make synth`` does,
+with ``ROWS`` 8 and ``COLS`` 2 given to ``seq``, ``mxe``, ``pp`` and ``regs`` and ``ROWS`` 8 to ``spad``, in
+``build/gls/synth/``. It then synthesizes ``pkd_top`` with the units as black boxes (``syn/top/config.mk`` with
+``PKD_TOP_SHELL`` set), which leaves the reset synchronizer and the interrupt and counter wiring of the top as
+cells, and appends the unit netlists to it in ``build/gls/pkd_top_gl.v``. Synthesis writes the parameters of
+each black-box instance, which the flat unit netlists no longer have, so the target removes those lists. A unit
+whose netlist already exists is not synthesized again.
+
+The targets below read that netlist. The cell models are the platform's RVT models and ``empty.v`` in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell/``, and the macros use the models in ``rtl/common/macros/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make gls-netlist``
+     - synthesizes the missing unit netlists and the top, and links them
+   * - ``make gls`` or ``make gls-reset``
+     - starts the netlist from unknown state in Icarus, holds ``rst_n`` low for 16 clocks with every input idle
+       and known, and checks 18 control bits on each of the 256 clocks after the release
+   * - ``make gls-reset-rtl``
+     - runs the same bench on the RTL at the same array, so that a fix can be checked without synthesis
+
+The bench (``dv/gls/tb_gls_reset.v``) checks every valid and ready of the AXI4-Lite, AXI4 and AXI4-Stream
+ports that the top drives, the AXI4-Lite responses (``s_axil_bresp``, ``s_axil_rresp``), ``m_axi_wlast``,
+``m_axis_llr_tlast`` and ``irq``. It prints each unknown value with its clock and fails on any X or Z. Both
+targets fail when their netlist or sources are missing, and ``make gls-reset`` does not start synthesis.
+
+GLS_RESULTS
 
 Where the cells go
 ------------------

@@ -20,7 +20,7 @@ PKD_GLS_PARAMS_regs = ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)
 PKD_GLS_PARAMS_spad = ROWS $(PKD_GLS_ROWS)
 PKD_GLS_UNIT_NETLIST = $(PKD_GLS_DIR)/synth/$(1)_small/results/asap7/pkd_$(1)/base/1_2_yosys.v
 
-.PHONY: gls gls-netlist gls-reset
+.PHONY: gls gls-netlist gls-reset gls-reset-rtl
 
 gls: gls-reset
 
@@ -56,3 +56,14 @@ gls-reset:
 	@echo "== gls: running the reset bench"
 	@vvp -n $(PKD_GLS_DIR)/reset.vvp | tee $(PKD_GLS_DIR)/reset.log
 	@grep -q "^gls: PASS" $(PKD_GLS_DIR)/reset.log
+
+# Run the same bench on the RTL at the array of the netlist
+gls-reset-rtl:
+	@mkdir -p $(PKD_GLS_DIR)
+	@echo "== gls: compiling the reset bench on the RTL"
+	@$(PKD_IVERILOG) -g2012 -Irtl/include -s tb_gls_reset -s tb_gls_rtl_params -o $(PKD_GLS_DIR)/reset_rtl.vvp \
+	  dv/gls/tb_gls_reset.v dv/gls/tb_gls_rtl_params.v $$(grep '^rtl/' rtl/pkd_small.f) \
+	  > $(PKD_GLS_DIR)/reset_rtl_build.log 2>&1 || { cat $(PKD_GLS_DIR)/reset_rtl_build.log; exit 1; }
+	@echo "== gls: running the reset bench on the RTL"
+	@vvp -n $(PKD_GLS_DIR)/reset_rtl.vvp | tee $(PKD_GLS_DIR)/reset_rtl.log
+	@grep -q "^gls: PASS" $(PKD_GLS_DIR)/reset_rtl.log
