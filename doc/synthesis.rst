@@ -389,12 +389,12 @@ The rows do not all come from one run. The Run column gives the source of each r
 - ``earlier`` rows keep the figures of a previous run. Their netlists were not timed again, so they have no
   boundary figure under the current budgets.
 
-The ``new`` rows of ``fe``, ``mf``, ``dmap``, ``spad``, ``pp`` and ``seq`` in the small build and of ``dmap``,
-``spad`` and ``mxe`` in the large build are of the current RTL, and so are those of ``dec``, ``regs`` and ``mxe``, whose RTL has not
-changed since. The ``fsc`` rows predate one gate of the front-end hold qualifier (the timing lock term). The
-rows of ``str`` in both builds, of ``fe`` and ``seq`` in the large build predate the latest changes of those
-units (the timing loop gains, the front-end loop hold and the registered tag count), so treat them as
-estimates.
+The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
+``make synth-<unit>-small`` and timed against both SDC files on the RTL of this revision. ``fe``, ``dec``, ``mf``,
+``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and ``str`` and ``fsc`` have new figures.
+The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the large build's rows were not run again. Of
+those, the rows of ``fe``, ``str`` and ``seq`` in the large build predate the latest changes of those units (the
+timing loop gains, the front-end loop hold and the registered tag count), so treat them as estimates.
 
 Small build (``LANES`` = 1):
 
@@ -438,13 +438,13 @@ Small build (``LANES`` = 1):
      - ``u_ifft.u_s1.mf_pos_out[1]$_DFF_PN0_/QN``, ``mf_evt_ovf[0]``, 11 cells
      - new
    * - str
-     - 35,803
-     - 5,057
-     - 1,400
+     - 36,064
+     - 5,095
+     - 1,376
      - 0
-     - ``u_loop.str_freq_int[0]$_DFF_PN0_/QN``, ``u_loop.str_freq_int[15]$_DFF_PN0_/D``, 36 cells
-     - 1,309
-     - ``u_lock.str_spread_mid[0]$_DFFE_PN0P_/QN``, ``str_stat[96]``, 4 cells
+     - ``u_loop.str_freq_int[0]$_DFF_PN0_/QN``, ``u_loop.str_freq_int[34]$_DFF_PN0_/D``, 35 cells
+     - 1,276
+     - ``u_loop.str_err_g4[34]$_DFFE_PN0P_/QN``, ``str_stat[189]``, 4 cells
      - new
    * - dmap
      - 89,226
@@ -492,13 +492,13 @@ Small build (``LANES`` = 1):
      - ``mxe_drn_acc_i[96]``, ``g_lane[3].u_rq_i.pp_sum_s4[32]$_DFF_P_/D``, 31 cells
      - new
    * - fsc
-     - 118,733
-     - 16,378
-     - 1,058
+     - 119,203
+     - 16,413
+     - 1,077
      - 0
-     - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``u_pos.fsc_phase_reg[28]$_DFF_PN0_/D``, 43 cells
-     - 778
-     - ``u_pos.fsc_cnt_s0$_DFF_PN0_/QN``, ``fsc_frame_safe``, 14 cells
+     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``u_pos.fsc_step_pend[31]$_DFF_PN0_/D``, 40 cells
+     - 690
+     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 16 cells
      - new
    * - seq
      - 67,176
@@ -819,7 +819,32 @@ ports that the top drives, the AXI4-Lite responses (``s_axil_bresp``, ``s_axil_r
 ``m_axis_llr_tlast`` and ``irq``. It prints each unknown value with its clock and fails on any X or Z. Both
 targets fail when their netlist or sources are missing, and ``make gls-reset`` does not start synthesis.
 
-GLS_RESULTS
+The netlist of this revision is 644,782 cells. Its reset run takes about 5 minutes and 2.7 GB in Icarus 13. It
+fails, and ``make gls-reset-rtl`` fails the same way on the RTL. Every valid, every ready and ``irq`` are known
+from the first clock after the release, but six bits stay unknown on all 256 clocks because their registers have
+no reset and are written only with the first transfer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Register
+     - Unit
+   * - ``s_axil_bresp[1:0]``, ``s_axil_rresp[1:0]``
+     - ``fifo_entry`` of the response FIFOs (``pkd_regs_fifo`` in ``pkd_regs_axi``)
+     - ``regs``
+   * - ``m_axi_wlast``
+     - ``spad_cap_wq[0]`` of ``pkd_spad_cap_write``
+     - ``spad``
+   * - ``m_axis_llr_tlast``
+     - ``dmap_out`` of ``pkd_dmap_pack``
+     - ``dmap``
+
+Each of them is qualified by its valid, so no transfer is wrong, but the check holds every control output to a
+known value. The top-level test on the netlist has not been run. The top-level benches instantiate ``pkd_top``
+with its parameters and bind checkers inside the units, so they need a variant for a netlist, and their networks
+have 16 outputs per window, which an 8-row array cannot hold. A one-layer network with a ``STEP`` of 8 (48 inputs,
+8 outputs) fits the 8 x 2 array.
 
 Where the cells go
 ------------------
