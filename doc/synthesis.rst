@@ -390,11 +390,12 @@ The rows do not all come from one run. The Run column gives the source of each r
   boundary figure under the current budgets.
 
 The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
-``make synth-<unit>-small`` and timed against both SDC files on the RTL of this revision. ``fe``, ``dec``, ``mf``,
-``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and ``str`` and ``fsc`` have new figures.
-The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the large build's rows were not run again. Of
-those, the rows of ``fe``, ``str`` and ``seq`` in the large build predate the latest changes of those units (the
-timing loop gains, the front-end loop hold and the registered tag count), so treat them as estimates.
+``make synth-<unit>-small`` and timed against both SDC files on the RTL of this revision, and so was the large
+build's ``str``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
+``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
+rows of the large build were not run again. Of those, the rows of ``fe`` and ``seq`` in the large build predate
+the latest changes of those units (the front-end loop hold and the registered tag count), so treat them as
+estimates.
 
 Small build (``LANES`` = 1):
 
@@ -552,13 +553,13 @@ Large build (``LANES`` = 4):
      -
      - earlier
    * - str
-     - 107,008
-     - 14,773
-     - 1,372
+     - 108,104
+     - 14,890
+     - 1,432
      - 0
-     - ``u_loop.str_mon_phase[2]$_DFF_PN0_/QN``, ``u_loop.str_mon_freq[47]$_DFF_PN0_/D``, 35 cells
-     - 1,308
-     - ``str_t2_cnt[0]$_DFF_PN0_/QN``, ``str_t2_cnt[0]``, 3 cells
+     - ``u_nco.str_eta[0]$_DFFE_PN0P_/QN``, ``u_nco.str_floor_s1[6]$_DFF_P_/D``, 33 cells
+     - 1,233
+     - ``str_t2_cnt[1]$_DFF_PN0_/QN``, ``str_t2_cnt[1]``, 5 cells
      - new
    * - dmap
      - 280,257
@@ -682,10 +683,10 @@ timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 118,733, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
+- Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 43,812.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 200,252, ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 200,252, ``fe`` 112,532, ``str`` 108,104, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.

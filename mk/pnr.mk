@@ -20,6 +20,14 @@ pnr:
 pnr-report:
 	$(PKD_PNR_TABLE)
 
+# Time a finished layout again against the current SDC, for example after a change of the budgets
+pnr-retime-%:
+	@env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PKD_PNR_DIR)/$* \
+	  $$(sed -n 's/^unit \(.*\)/PKD_UNIT=\1/p; s/^top \(.*\)/PKD_TOP=\1/p' $(PKD_PNR_DIR)/$*/run.txt) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl > $(PKD_PNR_DIR)/$*/retime.log 2>&1
+	@cat $(PKD_PNR_DIR)/$*/reports/asap7/*/base/6_pkd_corners.rpt
+
 # Lay out one unit or submodule of the small build
 # Arguments are run name, unit, top module and top parameters.
 define PKD_PNR_RULE

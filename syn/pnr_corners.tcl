@@ -1,9 +1,10 @@
 # Corner slacks and unrouted nets of a layout
 
-# Load the final layout when run outside the final report step
+# Load the final layout against the current SDC when run outside the final report step
 if {[[ord::get_db] getChip] == "NULL"} {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
+  read_sdc $::env(SDC_FILE)
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
 }
