@@ -391,11 +391,10 @@ The rows do not all come from one run. The Run column gives the source of each r
 
 The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
 ``make synth-<unit>-small`` and timed against both SDC files on the RTL of this revision, and so was the large
-build's ``str``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
+build's ``str`` and ``seq``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
 ``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
-rows of the large build were not run again. Of those, the rows of ``fe`` and ``seq`` in the large build predate
-the latest changes of those units (the front-end loop hold and the registered tag count), so treat them as
-estimates.
+rows of the large build were not run again. Of those, the large build's ``fe`` row predates the latest change of
+that unit (the front-end loop hold), so treat it as an estimate.
 
 Small build (``LANES`` = 1):
 
@@ -616,20 +615,20 @@ Large build (``LANES`` = 4):
      - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 31 cells
      - new
    * - seq
-     - 85,716
-     - 19,977
-     - 80
+     - 86,103
+     - 20,006
+     - 278
      - 0
-     - ``u_tag.seq_rec_rd[6]$_DFFE_PN0P_/QN``, ``u_in.seq_data_run[14]$_DFF_PN0_/D``, 43 cells
+     - ``u_tag.seq_rec_rd[5]$_DFFE_PN0P_/QN``, ``u_in.seq_data_run[13]$_DFF_PN0_/D``, 40 cells
      - 178
      - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
      - new
 
 Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, so no path
-needed a fix and no timing exception was added. The smallest slack is that of ``seq`` in the large build, 80 ps
-on a 43-cell path from the read pointer of the record queue (``u_tag.seq_rec_rd``) through the sequencer's busy
-term and the start test of the input stage into its data run counter. About 550 ps of it is one inverter that
-drives the read address of the 16 record RAM macros, which has no buffer tree before placement. ``fsc``
+needed a fix and no timing exception was added. The smallest slack is that of ``seq`` in the large build, 278 ps
+on a 40-cell path from the read pointer of the record queue (``u_tag.seq_rec_rd``) through the sequencer's busy
+term and the start test of the input stage into its data run counter. The read pointer drives the read address
+of the record RAM macros, which has no buffer tree before placement. ``fsc``
 in the large build has the deepest path, 53 cells from the position counter into the phase accumulator with
 521 ps to spare. Depth counts cells, and a ripple adder bit is two of them, which is why paths of 30 to 50 cells
 still fit. Layout adds wire and clock-tree delay that these figures leave out.
