@@ -783,7 +783,13 @@ for them until they have.
 Layout results
 ~~~~~~~~~~~~~~
 
-PNR_RESULTS
+No run of the table has a final report yet, so ``make pnr`` has no passing row and fails. The engine at
+4 x 2 was taken through the same flow with the earlier ``syn/boundary.sdc``, which had no reference pin. It has
+24,955 cells after synthesis and 25,510 after the clock tree, at 41 % utilization, and it needed about 7.5 GB in
+the detailed router. After the clock tree its 57 drain header outputs missed the 90 % output delay by 83 ps, as
+the Timing section describes, and every other path met at both corners. Its detailed routing had not finished,
+and ``mf_tw256``, ``mf_w32``, ``dec``, ``str`` and ``regs`` have been synthesized (``mf_w32`` is 10,155 cells and
+``mf_tw256`` 13,981) but not laid out.
 
 Gate-level simulation
 ---------------------
