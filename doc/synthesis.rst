@@ -5,6 +5,8 @@ Every unit is synthesized on its own by the synthesis step of the stock OpenROAD
 with OpenSTA at the slow corner. You run both with ``make synth``. Each unit has a configuration
 ``syn/<unit>/config.mk`` that names its top module and includes the shared settings in ``syn/common.mk``. All units
 share the constraint files ``syn/constraint.sdc`` and ``syn/boundary.sdc`` and the timing script ``syn/timing.tcl``.
+``make pnr`` lays the units out through the whole flow (see Layout), and ``make gls`` runs the synthesized top at
+gate level (see Gate-level simulation).
 
 Running
 -------
@@ -68,6 +70,9 @@ These targets work on the runs that ``make synth`` leaves behind or on the sourc
    * - ``make synth-breakdown``
      - counts the cells of ``mf``, ``fsc``, ``seq``, ``dmap`` and ``pp`` in the small build and of one PE by
        module and by kind, in ``build/synth/breakdown/<unit>/breakdown.txt``
+   * - ``make synth-top-small``
+     - synthesizes and times the whole top of the small build with ``syn/top/config.mk``, which is not in the
+       default unit list because it is about 1.1 million cells at the full array
 
 Timing
 ~~~~~~
