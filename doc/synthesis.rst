@@ -727,7 +727,7 @@ are those of the routed design with parasitics extracted by OpenRCX.
 of each corner (``WC`` and ``BC``), recovery and removal included, and the number of signal nets with two or more
 pins and no routed wire. ``syn/pnr_report.py`` then reads that file, the router's DRC count in
 ``logs/asap7/<top>/base/5_2_route.json`` and the cells, area and utilization in ``6_report.json``, and prints one
-table. The cell count leaves out fill, tap and tie cells. ``make pnr`` fails when a run is missing, a flow run
+table. The cell count leaves out fill, tap, end-cap and antenna cells. ``make pnr`` fails when a run is missing, a flow run
 fails, a report or figure is missing, a report has a line it cannot read, a run reaches the cell limit, a net is
 unrouted, the router leaves a DRC violation, a slack is negative at either corner, or a unit of the design has no
 finished run. ``make pnr-report`` prints the table of the runs that are there, and ``make pnr-<run>`` lays out a

@@ -9,7 +9,7 @@ import sys
 CORNERS = ("WC", "BC")
 CORNER_KEYS = tuple(f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")) + ("unrouted",)
 RUN_KEYS = ("unit", "top", "size")
-PHYSICAL = ("fill", "tap", "endcap", "tie", "antenna")
+PHYSICAL = ("fill", "tap", "endcap", "antenna")
 
 
 def read_pairs(path, keys):
