@@ -396,10 +396,9 @@ The rows do not all come from one run. The Run column gives the source of each r
 
 The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
 ``make synth-<unit>-small`` and timed against both SDC files on the RTL of this revision, and so was the large
-build's ``str`` and ``seq``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
+build's ``fe``, ``str`` and ``seq``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
 ``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
-rows of the large build were not run again. Of those, the large build's ``fe`` row predates the latest change of
-that unit (the front-end loop hold), so treat it as an estimate.
+rows of the large build were not run again.
 
 Small build (``LANES`` = 1):
 
@@ -530,12 +529,12 @@ Large build (``LANES`` = 4):
      - Worst boundary path (start, end, depth)
      - Run
    * - fe
-     - 112,532
-     - 14,291
-     - 535
+     - 112,628
+     - 14,319
+     - 634
      - 0
-     - ``reg_fe_cfg[90]``, ``fe_drop_acc[31]$_DFFE_PP_/D``, 42 cells
-     - 677
+     - ``reg_fe_cfg[89]``, ``fe_drop_acc[26]$_DFFE_PP_/D``, 39 cells
+     - 668
      - ``u_loop.fe_agc_gain_state[31]$_DFFE_PN0P_/QN``, ``fe_stat[159]``, 16 cells
      - new
    * - dec
@@ -690,7 +689,7 @@ These units are over the 40,000-cell limit:
 - Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 43,812.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 200,252, ``fe`` 112,532, ``str`` 108,104, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 200,252, ``fe`` 112,628, ``str`` 108,104, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.
