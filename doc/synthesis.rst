@@ -5,6 +5,8 @@ Every unit is synthesized on its own by the synthesis step of the stock OpenROAD
 with OpenSTA at the slow corner. You run both with ``make synth``. Each unit has a configuration
 ``syn/<unit>/config.mk`` that names its top module and includes the shared settings in ``syn/common.mk``. All units
 share the constraint files ``syn/constraint.sdc`` and ``syn/boundary.sdc`` and the timing script ``syn/timing.tcl``.
+``make pnr`` lays the units out through the whole flow (see Layout), and ``make gls`` runs the synthesized top at
+gate level (see Gate-level simulation).
 
 Running
 -------
@@ -68,6 +70,9 @@ These targets work on the runs that ``make synth`` leaves behind or on the sourc
    * - ``make synth-breakdown``
      - counts the cells of ``mf``, ``fsc``, ``seq``, ``dmap`` and ``pp`` in the small build and of one PE by
        module and by kind, in ``build/synth/breakdown/<unit>/breakdown.txt``
+   * - ``make synth-top-small``
+     - synthesizes and times the whole top of the small build with ``syn/top/config.mk``, which is not in the
+       default unit list because it is about 1.1 million cells at the full array
 
 Timing
 ~~~~~~
@@ -144,6 +149,14 @@ buffer or a flip-flop (``flop_logic``, with the number of listed outputs in ``fl
 flip-flop has only an inverted output, so an inverter always follows it, and synthesis adds buffers for the
 fan-out. ``make synth`` fails a unit whose count is not 0, and the 90 % output delay checks the delay of
 those inverters and buffers.
+
+Every port delay of ``syn/boundary.sdc`` is taken from the clock at one flip-flop of the unit, the first that
+OpenSTA lists (``-reference_pin``). With the ideal clock of the synthesis timing this changes nothing. In a layout
+the clock reaches that flip-flop through the unit's clock tree, and the budgets move with it. The top-level tree
+reaches every unit with the same insertion delay, so a port path is then charged only the skew between its own
+flip-flop and the reference. Without the reference pin a flip-flop driven output would have to fit the whole
+insertion delay into its 312.5 ps as well. The engine's layout at 4 x 2 has an insertion delay of about 235 ps
+at the slow corner, and its drain header outputs missed by 83 ps after the clock tree for that reason alone.
 
 The settings shared by every unit are these:
 
@@ -381,12 +394,11 @@ The rows do not all come from one run. The Run column gives the source of each r
 - ``earlier`` rows keep the figures of a previous run. Their netlists were not timed again, so they have no
   boundary figure under the current budgets.
 
-The ``new`` rows of ``fe``, ``mf``, ``dmap``, ``spad``, ``pp`` and ``seq`` in the small build and of ``dmap``,
-``spad`` and ``mxe`` in the large build are of the current RTL, and so are those of ``dec``, ``regs`` and ``mxe``, whose RTL has not
-changed since. The ``fsc`` rows predate one gate of the front-end hold qualifier (the timing lock term). The
-rows of ``str`` in both builds, of ``fe`` and ``seq`` in the large build predate the latest changes of those
-units (the timing loop gains, the front-end loop hold and the registered tag count), so treat them as
-estimates.
+The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
+``make synth-<unit>-small`` and timed against both SDC files on the RTL of this revision, and so was the large
+build's ``fe``, ``str`` and ``seq``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
+``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
+rows of the large build were not run again.
 
 Small build (``LANES`` = 1):
 
@@ -430,13 +442,13 @@ Small build (``LANES`` = 1):
      - ``u_ifft.u_s1.mf_pos_out[1]$_DFF_PN0_/QN``, ``mf_evt_ovf[0]``, 11 cells
      - new
    * - str
-     - 35,803
-     - 5,057
-     - 1,400
+     - 36,064
+     - 5,095
+     - 1,376
      - 0
-     - ``u_loop.str_freq_int[0]$_DFF_PN0_/QN``, ``u_loop.str_freq_int[15]$_DFF_PN0_/D``, 36 cells
-     - 1,309
-     - ``u_lock.str_spread_mid[0]$_DFFE_PN0P_/QN``, ``str_stat[96]``, 4 cells
+     - ``u_loop.str_freq_int[0]$_DFF_PN0_/QN``, ``u_loop.str_freq_int[34]$_DFF_PN0_/D``, 35 cells
+     - 1,276
+     - ``u_loop.str_err_g4[34]$_DFFE_PN0P_/QN``, ``str_stat[189]``, 4 cells
      - new
    * - dmap
      - 89,226
@@ -484,13 +496,13 @@ Small build (``LANES`` = 1):
      - ``mxe_drn_acc_i[96]``, ``g_lane[3].u_rq_i.pp_sum_s4[32]$_DFF_P_/D``, 31 cells
      - new
    * - fsc
-     - 118,733
-     - 16,378
-     - 1,058
+     - 119,203
+     - 16,413
+     - 1,077
      - 0
-     - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``u_pos.fsc_phase_reg[28]$_DFF_PN0_/D``, 43 cells
-     - 778
-     - ``u_pos.fsc_cnt_s0$_DFF_PN0_/QN``, ``fsc_frame_safe``, 14 cells
+     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``u_pos.fsc_step_pend[31]$_DFF_PN0_/D``, 40 cells
+     - 690
+     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 16 cells
      - new
    * - seq
      - 67,176
@@ -517,12 +529,12 @@ Large build (``LANES`` = 4):
      - Worst boundary path (start, end, depth)
      - Run
    * - fe
-     - 112,532
-     - 14,291
-     - 535
+     - 112,628
+     - 14,319
+     - 634
      - 0
-     - ``reg_fe_cfg[90]``, ``fe_drop_acc[31]$_DFFE_PP_/D``, 42 cells
-     - 677
+     - ``reg_fe_cfg[89]``, ``fe_drop_acc[26]$_DFFE_PP_/D``, 39 cells
+     - 668
      - ``u_loop.fe_agc_gain_state[31]$_DFFE_PN0P_/QN``, ``fe_stat[159]``, 16 cells
      - new
    * - dec
@@ -544,13 +556,13 @@ Large build (``LANES`` = 4):
      -
      - earlier
    * - str
-     - 107,008
-     - 14,773
-     - 1,372
+     - 108,104
+     - 14,890
+     - 1,432
      - 0
-     - ``u_loop.str_mon_phase[2]$_DFF_PN0_/QN``, ``u_loop.str_mon_freq[47]$_DFF_PN0_/D``, 35 cells
-     - 1,308
-     - ``str_t2_cnt[0]$_DFF_PN0_/QN``, ``str_t2_cnt[0]``, 3 cells
+     - ``u_nco.str_eta[0]$_DFFE_PN0P_/QN``, ``u_nco.str_floor_s1[6]$_DFF_P_/D``, 33 cells
+     - 1,233
+     - ``str_t2_cnt[1]$_DFF_PN0_/QN``, ``str_t2_cnt[1]``, 5 cells
      - new
    * - dmap
      - 280,257
@@ -607,20 +619,20 @@ Large build (``LANES`` = 4):
      - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 31 cells
      - new
    * - seq
-     - 85,716
-     - 19,977
-     - 80
+     - 86,103
+     - 20,006
+     - 278
      - 0
-     - ``u_tag.seq_rec_rd[6]$_DFFE_PN0P_/QN``, ``u_in.seq_data_run[14]$_DFF_PN0_/D``, 43 cells
+     - ``u_tag.seq_rec_rd[5]$_DFFE_PN0P_/QN``, ``u_in.seq_data_run[13]$_DFF_PN0_/D``, 40 cells
      - 178
      - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
      - new
 
 Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, so no path
-needed a fix and no timing exception was added. The smallest slack is that of ``seq`` in the large build, 80 ps
-on a 43-cell path from the read pointer of the record queue (``u_tag.seq_rec_rd``) through the sequencer's busy
-term and the start test of the input stage into its data run counter. About 550 ps of it is one inverter that
-drives the read address of the 16 record RAM macros, which has no buffer tree before placement. ``fsc``
+needed a fix and no timing exception was added. The smallest slack is that of ``seq`` in the large build, 278 ps
+on a 40-cell path from the read pointer of the record queue (``u_tag.seq_rec_rd``) through the sequencer's busy
+term and the start test of the input stage into its data run counter. The read pointer drives the read address
+of the record RAM macros, which has no buffer tree before placement. ``fsc``
 in the large build has the deepest path, 53 cells from the position counter into the phase accumulator with
 521 ps to spare. Depth counts cells, and a ripple adder bit is two of them, which is why paths of 30 to 50 cells
 still fit. Layout adds wire and clock-tree delay that these figures leave out.
@@ -674,10 +686,10 @@ timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 118,733, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
+- Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 43,812.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 200,252, ``fe`` 112,532, ``str`` 107,008, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 200,252, ``fe`` 112,628, ``str`` 108,104, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.
@@ -692,6 +704,157 @@ meets the clock with 1,723 ps of slack on a 16-cell path from the job controller
 ``mxe_job_ready``, and its boundary slack is 786 ps on the same path. Its synthesis took 40 minutes and 1.6 GB of
 memory on a loaded machine. The large build's 32 x 16 array has not been synthesized. The whole small top, about 1.1
 million cells by the sum of the units above, has not been synthesized either.
+
+Layout
+------
+
+``make pnr`` takes the units of the small build through the whole stock flow on ASAP7, from synthesis through
+floorplan, placement, clock tree, global and detailed routing to the final report. The runs go one at a time with
+3 cores each (``PKD_PNR_CORES``), because a layout takes most of the memory of a shared machine, and each run must
+stay under 40,000 cells (``PKD_PNR_LIMIT``). A run uses the unit's own ``syn/<unit>/config.mk`` through
+``syn/pnr.mk``, which sets ``syn/boundary.sdc`` as the SDC and adds ``syn/pnr_corners.tcl`` to the final report.
+The shared floorplan settings of ``syn/common.mk`` hold for every run (core utilization 40 %, placement density
+0.60).
+
+The SDC gives every port its boundary budget of the Timing section, so a unit that meets its layout meets its
+share of the period at the top level. The flow times the asynchronous reset after the clock tree by its recovery
+and removal checks, and the reset input ``rst_n`` has the half-period input delay of every other port. The SDC
+has no timing exception. Before the clock tree the flow times an ideal clock, and the figures of the final report
+are those of the routed design with parasitics extracted by OpenRCX.
+
+``syn/pnr_corners.tcl`` writes ``reports/asap7/<top>/base/6_pkd_corners.rpt`` with the worst setup and hold slack
+of each corner (``WC`` and ``BC``), recovery and removal included, and the number of signal nets with two or more
+pins and no routed wire. ``syn/pnr_report.py`` then reads that file, the router's DRC count in
+``logs/asap7/<top>/base/5_2_route.json`` and the cells, area and utilization in ``6_report.json``, and prints one
+table. The cell count leaves out fill, tap, end-cap and antenna cells. ``make pnr`` fails when a run is missing, a flow run
+fails, a report or figure is missing, a report has a line it cannot read, a run reaches the cell limit, a net is
+unrouted, the router leaves a DRC violation, a slack is negative at either corner, or a unit of the design has no
+finished run. ``make pnr-report`` prints the table of the runs that are there, and ``make pnr-<run>`` lays out a
+single run in ``build/pnr/<run>/``, keeping the flow log and its exit code beside the flow's own folders.
+
+What is laid out
+~~~~~~~~~~~~~~~~
+
+A unit under the cell limit is laid out whole. The engine is laid out at a reduced array by its parameters,
+because one PE is about 3,000 cells. The filter has no parameter below the small build's two paths, and each of its
+transforms is already 42,276 cells in ``pkd_mf_fft`` alone, so its two largest arithmetic stages are laid out one
+by one: the W256 twiddle with its three-multiply products and the W32 twiddle with its carry-save constant
+products. Both run on the small build's two paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unit
+     - Top module
+     - Parameters
+     - What it covers
+   * - ``mxe_4x2``
+     - ``mxe``
+     - ``pkd_mxe``
+     - ``LANES`` 1, ``ROWS`` 4, ``COLS`` 2
+     - the engine with its full control and drain at a 4 x 2 array
+   * - ``mf_tw256``
+     - ``mf``
+     - ``pkd_mf_tw256``
+     - ``PATHS`` 2, ``POS_W`` 7
+     - the W256 twiddle stage of the small build's forward transform (the inverse uses the same module)
+   * - ``mf_w32``
+     - ``mf``
+     - ``pkd_mf_rotc``
+     - ``PATHS`` 2, ``POS_W`` 7, ``KIND`` 6
+     - the W32 twiddle stage after stage 6 of the forward transform
+   * - ``dec``
+     - ``dec``
+     - ``pkd_dec``
+     - ``LANES`` 1
+     - the whole unit
+   * - ``str``
+     - ``str``
+     - ``pkd_str``
+     - ``LANES`` 1
+     - the whole unit
+   * - ``regs``
+     - ``regs``
+     - ``pkd_regs``
+     - ``LANES`` 1
+     - the whole unit
+
+``fe``, ``fsc``, ``seq``, ``pp``, ``spad`` and ``dmap`` are over the cell limit in the small build and have no
+run yet, because the submodules that would cover them under the limit have not been chosen. ``make pnr`` fails
+for them until they have.
+
+Layout results
+~~~~~~~~~~~~~~
+
+No run of the table has a final report yet, so ``make pnr`` has no passing row and fails. The engine at
+4 x 2 was taken through the same flow with the earlier ``syn/boundary.sdc``, which had no reference pin. It has
+24,955 cells after synthesis and 25,510 after the clock tree, at 41 % utilization, and it needed about 7.5 GB in
+the detailed router. After the clock tree its 57 drain header outputs missed the 90 % output delay by 83 ps, as
+the Timing section describes, and every other path met at both corners. Its detailed routing had not finished,
+and ``mf_tw256``, ``mf_w32``, ``dec``, ``str`` and ``regs`` have been synthesized (``mf_w32`` is 10,155 cells and
+``mf_tw256`` 13,981) but not laid out.
+
+Gate-level simulation
+---------------------
+
+The gate-level runs use the small build's top with the engine at an 8 x 2 array (``ROWS`` 8, ``COLS`` 2),
+because the full small array alone is 343,579 cells. The netlist is put together from the unit netlists rather
+than synthesized flat. ``make gls-netlist`` synthesizes every unit with the flow exactly as ``make synth`` does,
+with ``ROWS`` 8 and ``COLS`` 2 given to ``seq``, ``mxe``, ``pp`` and ``regs`` and ``ROWS`` 8 to ``spad``, in
+``build/gls/synth/``. It then synthesizes ``pkd_top`` with the units as black boxes (``syn/top/config.mk`` with
+``PKD_TOP_SHELL`` set), which leaves the reset synchronizer and the interrupt and counter wiring of the top as
+cells, and appends the unit netlists to it in ``build/gls/pkd_top_gl.v``. Synthesis writes the parameters of
+each black-box instance, which the flat unit netlists no longer have, so the target removes those lists. A unit
+whose netlist already exists is not synthesized again.
+
+The targets below read that netlist. The cell models are the platform's RVT models and ``empty.v`` in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell/``, and the macros use the models in ``rtl/common/macros/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make gls-netlist``
+     - synthesizes the missing unit netlists and the top, and links them
+   * - ``make gls`` or ``make gls-reset``
+     - starts the netlist from unknown state in Icarus, holds ``rst_n`` low for 16 clocks with every input idle
+       and known, and checks 18 control bits on each of the 256 clocks after the release
+   * - ``make gls-reset-rtl``
+     - runs the same bench on the RTL at the same array, so that a fix can be checked without synthesis
+
+The bench (``dv/gls/tb_gls_reset.v``) checks every valid and ready of the AXI4-Lite, AXI4 and AXI4-Stream
+ports that the top drives, the AXI4-Lite responses (``s_axil_bresp``, ``s_axil_rresp``), ``m_axi_wlast``,
+``m_axis_llr_tlast`` and ``irq``. It prints each unknown value with its clock and fails on any X or Z. Both
+targets fail when their netlist or sources are missing, and ``make gls-reset`` does not start synthesis.
+
+The netlist of this revision is 644,782 cells. Its reset run takes about 5 minutes and 2.7 GB in Icarus 13. It
+fails, and ``make gls-reset-rtl`` fails the same way on the RTL. Every valid, every ready and ``irq`` are known
+from the first clock after the release, but six bits stay unknown on all 256 clocks because their registers have
+no reset and are written only with the first transfer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Register
+     - Unit
+   * - ``s_axil_bresp[1:0]``, ``s_axil_rresp[1:0]``
+     - ``fifo_entry`` of the response FIFOs (``pkd_regs_fifo`` in ``pkd_regs_axi``)
+     - ``regs``
+   * - ``m_axi_wlast``
+     - ``spad_cap_wq[0]`` of ``pkd_spad_cap_write``
+     - ``spad``
+   * - ``m_axis_llr_tlast``
+     - ``dmap_out`` of ``pkd_dmap_pack``
+     - ``dmap``
+
+Each of them is qualified by its valid, so no transfer is wrong, but the check holds every control output to a
+known value. The top-level test on the netlist has not been run. The top-level benches instantiate ``pkd_top``
+with its parameters and bind checkers inside the units, so they need a variant for a netlist, and their networks
+have 16 outputs per window, which an 8-row array cannot hold. A one-layer network with a ``STEP`` of 8 (48 inputs,
+8 outputs) fits the 8 x 2 array.
 
 Where the cells go
 ------------------
