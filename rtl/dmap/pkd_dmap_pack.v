@@ -204,7 +204,13 @@ module pkd_dmap_pack (
     if (dmap_write_b) begin
       dmap_queue[dmap_wr_ptr_b] <= dmap_entry_b;
     end
-    if (dmap_load) begin
+  end
+
+  // Reset the output beat, because it drives tlast and tuser
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmap_out <= {ENTRY_W{1'b0}};
+    end else if (dmap_load) begin
       dmap_out <= dmap_queue[dmap_rd_ptr];
     end
   end

@@ -27,9 +27,15 @@ module pkd_regs_fifo #(
 
   wire fifo_pop_take = fifo_pop && fifo_valid;
 
-  // Store entries
-  always @(posedge clk) begin
-    if (fifo_push) begin
+  // Store entries, reset because the head drives the response codes
+  integer entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        fifo_entry[entry] <= {WIDTH{1'b0}};
+      end
+    end else if (fifo_push) begin
       fifo_entry[fifo_wr_ptr] <= fifo_push_data;
     end
   end

@@ -315,12 +315,19 @@ module pkd_spad_cap_write (
     end
   end
 
-  always @(posedge clk) begin
-    for (entry = 0; entry < 3; entry = entry + 1) begin
-      if (spad_cap_s1_valid && (spad_cap_w_queue_slot == entry[1:0])) begin
-        spad_cap_w_queue[entry] <= {spad_cap_s1_last, spad_cap_s1_data};
-      end else if (spad_cap_w_fire && (entry < 2)) begin
-        spad_cap_w_queue[entry] <= spad_cap_w_queue[entry+1];
+  // Reset the queue, because its head drives wlast
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < 3; entry = entry + 1) begin
+        spad_cap_w_queue[entry] <= {(PKD_MAXI_DATA_W + 1) {1'b0}};
+      end
+    end else begin
+      for (entry = 0; entry < 3; entry = entry + 1) begin
+        if (spad_cap_s1_valid && (spad_cap_w_queue_slot == entry[1:0])) begin
+          spad_cap_w_queue[entry] <= {spad_cap_s1_last, spad_cap_s1_data};
+        end else if (spad_cap_w_fire && (entry < 2)) begin
+          spad_cap_w_queue[entry] <= spad_cap_w_queue[entry+1];
+        end
       end
     end
   end
