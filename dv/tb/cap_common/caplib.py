@@ -289,7 +289,8 @@ def read_trace(path):
     trace = {"beats": [], "records": [], "reads": [], "read_adc": {}, "counters": {}, "bursts": [],
              "accesses": [],
              "marks": [], "holds": [], "rings": [], "status": [], "polls": [], "play": None,
-             "end": None}
+             "end": None, "stops": [], "tails": []}
+    stops_before = {}
     with open(path) as handle:
         for line in handle:
             parts = line.split()
@@ -308,6 +309,7 @@ def read_trace(path):
             elif kind == "K":
                 name = parts[3] if len(parts) > 3 else ""
                 trace["counters"].setdefault(name, {})[COUNTERS[int(parts[1])]] = int(parts[2])
+                stops_before[name] = len(trace["stops"])
             elif kind == "A":
                 trace["bursts"].append((int(parts[1]), int(parts[2]), int(parts[3], 16),
                                         int(parts[4])))
@@ -330,9 +332,75 @@ def read_trace(path):
                 trace["play"] = int(parts[1])
             elif kind == "E":
                 trace["end"] = [int(p) for p in parts[1:]]
+            elif kind == "I":
+                trace["stops"].append(dict(zip(("clock", "adc", "lanes", "lost", "idle", "checked"),
+                                               (int(p) for p in parts[1:7]))))
             else:
                 raise ValueError("unparsed trace line: %s" % line.strip())
+    faults = split_stop_tails(trace, stops_before)
+    if faults:
+        for fault in faults:
+            print("check: ERROR " + fault, flush=True)
+        print("TEST FAILED: %d input stop checks failed" % len(faults), flush=True)
+        raise SystemExit(1)
     return trace
+
+
+def split_stop_tails(trace, stops_before):
+    """Take the frame that the idle flush completed after each input stop out of the trace.
+
+    The bench checked that FRAME_LOST and INPUT_IDLE rose by exactly one at the stop. The last frame
+    that ends between the stop and that check, when its last slot is erased, is the frame that was
+    open at the stop. Its beats leave the trace, and the counter snapshots taken after the check
+    lose the stop's FRAME_LOST and INPUT_IDLE rises and the frame's FRAME_OUT and ERASED_SYM, so
+    every check of a test applies to the frames before the stop as it did before.
+    """
+    faults = []
+    if not trace["stops"]:
+        return faults
+    lanes = trace["stops"][0]["lanes"]
+    frames, _ = llr_frames(trace, lanes)
+    removed = set()
+    frame_out = [0]
+    erased_out = [0]
+    for stop in trace["stops"]:
+        after = [f for f in frames if stop["clock"] < f["end"] <= stop["checked"]]
+        tail = after[-1] if after and after[-1]["erased"] and after[-1]["erased"][-1] else None
+        if tail is not None:
+            position = frames.index(tail)
+            erased = tail["erased"]
+            final = len(erased)
+            while final > 0 and erased[final - 1]:
+                final -= 1
+            print("check: frame at clock %d completed after the input stop at clock %d: %d symbols, "
+                  "the last %d erased" % (tail["clock"], stop["clock"], len(erased),
+                                          len(erased) - final), flush=True)
+            if any(erased[:final]):
+                faults.append("frame completed after the input stop has %d erased symbols before its "
+                              "erased end" % sum(erased[:final]))
+            if position > 0 and len(frames[position - 1]["words"]) != len(erased):
+                faults.append("frame completed after the input stop carries %d symbols, the frame "
+                              "before it %d" % (len(erased), len(frames[position - 1]["words"])))
+            if position == 0:
+                print("check: no frame before it, so its symbol count is not compared", flush=True)
+            removed.update(range(tail["first_beat"], tail["last_beat"] + 1))
+            frame_out.append(frame_out[-1] + 1)
+            erased_out.append(erased_out[-1] + sum(erased))
+        else:
+            frame_out.append(frame_out[-1])
+            erased_out.append(erased_out[-1])
+    trace["tails"] = [trace["beats"][index] for index in sorted(removed)]
+    trace["beats"] = [beat for index, beat in enumerate(trace["beats"]) if index not in removed]
+    for name, counts in trace["counters"].items():
+        seen = stops_before.get(name, 0)
+        if seen == 0:
+            continue
+        stop = trace["stops"][seen - 1]
+        counts["FRAME_LOST"] -= stop["lost"]
+        counts["INPUT_IDLE"] -= stop["idle"]
+        counts["FRAME_OUT"] -= frame_out[seen]
+        counts["ERASED_SYM"] -= erased_out[seen]
+    return faults
 
 
 def bytes_of(text):
@@ -353,14 +421,14 @@ def llr_frames(trace, lanes, first_clock=0, last_clock=None):
     frames = []
     faults = []
     current = None
-    for clock, adc_clock, user, data, last in trace["beats"]:
+    for index, (clock, adc_clock, user, data, last) in enumerate(trace["beats"]):
         if clock < first_clock or (last_clock is not None and clock > last_clock):
             continue
         if user & start_bit:
             if current is not None:
                 faults.append("frame start at clock %d inside a frame" % clock)
             current = dict(clock=clock, adc=adc_clock, mode=(user >> (2 * lanes + 1)) & 0xF,
-                           words=[], erased=[], beats=0)
+                           words=[], erased=[], beats=0, first_beat=index)
         if current is None:
             faults.append("beat at clock %d outside a frame" % clock)
             continue
@@ -380,6 +448,7 @@ def llr_frames(trace, lanes, first_clock=0, last_clock=None):
         if last:
             current["end"] = clock
             current["end_adc"] = adc_clock
+            current["last_beat"] = index
             frames.append(current)
             current = None
     return frames, faults

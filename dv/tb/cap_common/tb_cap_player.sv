@@ -17,6 +17,8 @@ module tb_cap_player #(
   localparam int RESET_CHECKED = 8;
   // Counter words the checks name, INPUT_IDLE included, which reads 0 where the block lacks it
   localparam int COUNTER_WORDS = 28;
+  // Clocks from the start of the stop check to the idle flush and an idle sequencer
+  localparam int STOP_BUDGET = 40000;
 
   int trace;
   int poll_period = 0;
@@ -322,6 +324,7 @@ module tb_cap_player #(
           $display("[player] playing %s from clock %0d", name, clock);
           u_adc.play(name, 1'b0, 0);
           $fdisplay(trace, "V %0d", clock);
+          play_snapshot();
         end
         "stop": u_adc.stop();
         "pause": begin
@@ -354,15 +357,22 @@ module tb_cap_player #(
           wait_bit(a[15:0], int'(b), c[0], count, name);
         end
         "drain": begin
+          string error;
           void'($sscanf(line, "%s %d", command, count));
           u_watchdog.arm("drain", 8000000);
           while (u_adc.running) begin
             poll_status();
             @(posedge clk);
           end
+          stop_snapshot(error);
+          if (error != "") fail(error);
           $display("[player] ADC file played, %0d clocks, draining %0d clocks", u_adc.clocks_sent,
                    count);
           wait_polled(count);
+          stop_check(STOP_BUDGET, error);
+          if (error != "") fail(error);
+          $fdisplay(trace, "I %0d %0d %0d %0d %0d %0d", stop_clock, u_adc.clocks_sent, LANES,
+                    stop_lost_rises, stop_idle_rises, clock);
         end
         "counters": begin
           name = "";
@@ -512,9 +522,11 @@ module tb_cap_player #(
   // Compare a counter with a value or a sink figure
   task automatic check_counter(input int index, input string op, input longint value);
     logic [31:0] count;
+    longint counted;
     longint wanted;
     bit good;
     read_counter(index, count);
+    counted = before_stops(index, count);
     wanted = value;
     case (op)
       "erased":  wanted = u_fec.erased;
@@ -523,27 +535,38 @@ module tb_cap_player #(
       default:   ;
     endcase
     case (op)
-      "ge": good = longint'(count) >= wanted;
-      "le": good = longint'(count) <= wanted;
-      default: good = longint'(count) == wanted;
+      "ge": good = counted >= wanted;
+      "le": good = counted <= wanted;
+      default: good = counted == wanted;
     endcase
-    $display("[chain] counter %0d reads %0d (%s %0d)", index, count, op, wanted);
-    if (!good) fail($sformatf("counter %0d reads %0d, expected %s %0d", index, count, op, wanted));
+    if (counted != longint'(count))
+      $display("[chain] counter %0d reads %0d, %0d before the input stops (%s %0d)", index, count,
+               counted, op, wanted);
+    else $display("[chain] counter %0d reads %0d (%s %0d)", index, count, op, wanted);
+    if (!good)
+      fail($sformatf("counter %0d reads %0d, expected %s %0d", index, counted, op, wanted));
   endtask
 
   // Hard decisions, counts and erasures since the last expected file
+  // The last frame after an input stop counts its unerased bits and the erasures before its
+  // final erased run, which the idle flush leaves
   task automatic check_frames(input int limit_ppm, input longint erased_max);
     longint ppm;
-    ppm = (u_fec.bits_checked == 0) ? 1000000 : (1000000 * u_fec.bit_errors) / u_fec.bits_checked;
+    longint bits;
+    longint errors;
+    longint erased;
+    bits = u_fec.all_bits();
+    errors = u_fec.all_errors();
+    erased = u_fec.late_erasures();
+    u_fec.report_tail();
+    ppm = (bits == 0) ? 1000000 : (1000000 * errors) / bits;
     $display("[chain] %0d frames checked, %0d skipped, %0d bits, %0d wrong (%0d ppm, limit %0d)",
-             u_fec.checked_frames, u_fec.frames_skipped, u_fec.bits_checked, u_fec.bit_errors, ppm,
-             limit_ppm);
-    $display("[chain] %0d symbols erased after the first frame, at most %0d allowed",
-             u_fec.erased_late, erased_max);
-    if (u_fec.bits_checked == 0) fail("no bits checked");
+             u_fec.checked_frames, u_fec.frames_skipped, bits, errors, ppm, limit_ppm);
+    $display("[chain] %0d symbols erased after the first frame, at most %0d allowed", erased,
+             erased_max);
+    if (bits == 0) fail("no bits checked");
     if (ppm > limit_ppm) fail($sformatf("%0d ppm of hard decisions wrong", ppm));
-    if (u_fec.erased_late > erased_max)
-      fail($sformatf("%0d symbols erased after the first frame", u_fec.erased_late));
+    if (erased > erased_max) fail($sformatf("%0d symbols erased after the first frame", erased));
     if (u_fec.count_errors != 0 || u_fec.mode_errors != 0) fail("count or mode errors");
   endtask
 
@@ -681,6 +704,7 @@ module tb_cap_player #(
       "play": begin
         void'($sscanf(text, "%s %s", word, name));
         u_adc.play(name, 1'b0, 0);
+        play_snapshot();
       end
       "lock": begin
         void'($sscanf(text, "%s %d", word, n));
@@ -695,9 +719,16 @@ module tb_cap_player #(
         chain_wait(n);
       end
       "drain": begin
+        string error;
         void'($sscanf(text, "%s %d", word, n));
         while (u_adc.running) chain_wait(POLL_CLOCKS);
+        lenient = 1'b1;
+        stop_snapshot(error);
+        if (error != "") fail(error);
         chain_wait(n);
+        stop_check(STOP_BUDGET, error);
+        if (error != "") fail(error);
+        lenient = 1'b0;
       end
       "mode": begin
         void'($sscanf(text, "%s %d %d", word, n, m));
@@ -718,6 +749,8 @@ module tb_cap_player #(
       "clear": begin
         void'($sscanf(text, "%s %d", word, n));
         reg_write(BASE_CNT + 16'(4 * n), 32'd0);
+        if (n == PKD_CNT_FRAME_LOST) stop_lost_rises = 0;
+        if (n == PKD_CNT_INPUT_IDLE) stop_idle_rises = 0;
       end
       "mark": mark();
       "report": begin

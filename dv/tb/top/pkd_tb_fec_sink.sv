@@ -81,6 +81,19 @@ module pkd_tb_fec_sink #(
   // Received frames written out for a later check, when the file is open
   int dump_file = 0;
 
+  // Input stop: the frame that closes last after it may be the one the idle flush completed,
+  // so its results are held back until another frame closes after it
+  bit input_stopped = 1'b0;
+  bit tail_held = 1'b0;
+  int tail_frame = -1;
+  longint tail_errors = 0;
+  longint tail_checked = 0;
+  int tail_erased = 0;
+  int tail_early_erased = 0;
+  int tail_symbols = 0;
+  bit tail_frame_first = 1'b0;
+  int tail_kept = 0;
+
   // Load the expected file: per frame a line "frame MODE COUNT BITS" and COUNT label lines
   task automatic load(input string path);
     int file;
@@ -157,6 +170,7 @@ module pkd_tb_fec_sink #(
     mode_errors = 0;
     frames_skipped = 0;
     clean_run = 0;
+    tail_held = 1'b0;
     longest_run = 0;
     low_clocks = 0;
     clocks = 0;
@@ -170,6 +184,55 @@ module pkd_tb_fec_sink #(
     in_frame = 1'b0;
     aligned = 1'b0;
     align = -1;
+    tail_held = 1'b0;
+  endtask
+
+  // Add one closed frame to the results
+  task automatic take_results(input longint errors, input longint checked, input int erased_count,
+                              input bit first);
+    if (!first) erased_late += erased_count;
+    clean_run = (erased_count == 0) ? clean_run + 1 : 0;
+    bits_checked += checked;
+    bit_errors += errors;
+    if (errors != 0) frame_errors++;
+  endtask
+
+  // Erased slots of the received frame that precede its final run of erased slots
+  function automatic int early_erasures();
+    int last;
+    int count;
+    last = rx_erase.size();
+    while (last > 0 && rx_erase[last-1]) last--;
+    count = 0;
+    for (int n = 0; n < last; n++) if (rx_erase[n]) count++;
+    return count;
+  endfunction
+
+  // Results with the held frame: its erasures before its final erased run, and its unerased bits
+  function automatic longint late_erasures();
+    return erased_late + (tail_held ? longint'(tail_early_erased) : 0);
+  endfunction
+
+  function automatic longint all_bits();
+    return bits_checked + (tail_held ? tail_checked : 0);
+  endfunction
+
+  function automatic longint all_errors();
+    return bit_errors + (tail_held ? tail_errors : 0);
+  endfunction
+
+  task automatic report_tail();
+    if (!tail_held) return;
+    if (dump_file != 0) $fdisplay(dump_file, "tail %0d %0d", tail_frame, tail_kept);
+    $display("[fec] frame %0d closed last after the input stop: %0d symbols, %0d erased, %0d of them before its final erased run, %0d of %0d bits wrong",
+             tail_frame, tail_symbols, tail_erased, tail_early_erased, tail_errors, tail_checked);
+  endtask
+
+  // A frame held back at the input stop counts as usual once another frame follows it
+  task automatic release_tail();
+    if (!tail_held) return;
+    take_results(tail_errors, tail_checked, tail_erased, tail_frame_first);
+    tail_held = 1'b0;
   endtask
 
   // Bit errors of the received frame against expected frame f, erased symbols skipped
@@ -268,8 +331,21 @@ module pkd_tb_fec_sink #(
     end
     errors = compare(f, checked);
     checked_frames++;
-    if (checked_frames > 1) erased_late += rx_erase.sum() with (longint'(item));
-    clean_run = (rx_erase.sum() with (int'(item)) == 0) ? clean_run + 1 : 0;
+    if (input_stopped) begin
+      release_tail();
+      tail_held = 1'b1;
+      tail_frame = f;
+      tail_errors = errors;
+      tail_checked = checked;
+      tail_erased = rx_erase.sum() with (int'(item));
+      tail_early_erased = early_erasures();
+      tail_kept = rx_erase.size();
+      while (tail_kept > 0 && rx_erase[tail_kept-1]) tail_kept--;
+      tail_symbols = rx_label.size();
+      tail_frame_first = (checked_frames == 1);
+    end else begin
+      take_results(errors, checked, rx_erase.sum() with (int'(item)), checked_frames == 1);
+    end
     if (dump_file != 0) begin
       $fdisplay(dump_file, "frame %0d %0d %0d %0d", f, rx_mode, rx_label.size(), errors);
       for (int n = 0; n < rx_label.size(); n++)
@@ -277,9 +353,6 @@ module pkd_tb_fec_sink #(
                   (n < exp_count[f]) ? rx_label[n] : -1,
                   (n < exp_count[f]) ? exp_label[exp_first[f]+n] : -1);
     end
-    bits_checked += checked;
-    bit_errors += errors;
-    if (errors != 0) frame_errors++;
     if (verbose)
       $display(
           "[fec] frame %0d: %0d symbols, %0d erased, %0d of %0d bits wrong",

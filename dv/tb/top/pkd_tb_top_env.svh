@@ -120,27 +120,35 @@ function automatic bit outputs_active();
       s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0;
 endfunction
 
-// Check the outputs from the fall of rst_n, which asserts reset asynchronously
+// Check the outputs at every clock edge from the first one after the fall of rst_n while it stays
+// low. Before that edge the synchronizer still holds its random initial value, which the reset
+// section allows, so that state is only reported.
 initial begin
   #101ps;
   if ($test$plusargs("reset_async")) begin
     if (outputs_active())
-      $display("TEST FAILED: output active after rst_n fell, before the first clock edge (irq %b ",
+      $display("[env] some output active after rst_n fell, before the first clock edge (irq %b ",
                irq, "tvalid %b bvalid %b rvalid %b awvalid %b wvalid %b arvalid %b bready %b ",
                m_axis_llr_tvalid, s_axil_bvalid, s_axil_rvalid, m_axi_awvalid, m_axi_wvalid,
                m_axi_arvalid, m_axi_bready, "rready %b awready %b wready %b arready %b)",
                m_axi_rready, s_axil_awready, s_axil_wready, s_axil_arready);
     else $display("[env] every output inactive after rst_n fell, before the first clock edge");
 
-    // Report the first clock edge from which every output is inactive
-    for (int edge_count = 1; edge_count <= 4; edge_count++) begin
+    // Check every edge of the power-up reset
+    for (int edge_count = 1; rst_n === 1'b0; edge_count++) begin
       @(posedge clk);
       #1ps;
-      if (!outputs_active()) begin
-        $display("[env] every output inactive from clock edge %0d of the power-up reset",
-                 edge_count);
+      if (rst_n !== 1'b0) break;
+      if (outputs_active()) begin
+        $display("TEST FAILED: output active at clock edge %0d of the power-up reset (irq %b ",
+                 edge_count, irq, "tvalid %b bvalid %b rvalid %b awvalid %b wvalid %b ",
+                 m_axis_llr_tvalid, s_axil_bvalid, s_axil_rvalid, m_axi_awvalid, m_axi_wvalid,
+                 "arvalid %b bready %b rready %b awready %b wready %b arready %b)",
+                 m_axi_arvalid, m_axi_bready, m_axi_rready, s_axil_awready, s_axil_wready,
+                 s_axil_arready);
         break;
       end
+      if (edge_count == 1) $display("[env] every output inactive from the first clock edge of the power-up reset");
     end
   end
 end
@@ -344,3 +352,106 @@ endtask
 task automatic read_counter(input int index, output logic [31:0] value);
   reg_read(BASE_CNT + 16'(4 * index), value);
 endtask
+
+// Input stop at the end of a vector file
+longint env_clock = 0;
+longint stop_clock = -1;
+longint stop_snapshot_clock = 0;
+bit stop_locked = 1'b0;
+logic [31:0] stop_lost = 0;
+logic [31:0] stop_idle = 0;
+// Rises of FRAME_LOST and INPUT_IDLE that input stops gave since reset
+int stop_lost_rises = 0;
+int stop_idle_rises = 0;
+// The idle counter must not have moved yet when the snapshot is taken this soon after the stop
+localparam int STOP_SNAPSHOT_LATE = 768;
+
+always @(posedge clk) begin
+  env_clock <= env_clock + 1;
+  if (u_adc.running) stop_clock <= -1;
+  else if (stop_clock < 0 && u_adc.clocks_sent != 0) stop_clock <= env_clock;
+  u_fec.input_stopped <= !u_adc.running && u_adc.clocks_sent != 0;
+end
+
+always @(negedge rst_n) begin
+  stop_lost_rises = 0;
+  stop_idle_rises = 0;
+end
+
+// INPUT_IDLE and the idle interrupt as a vector file starts to play
+logic [31:0] play_idle = 0;
+bit play_irq = 1'b0;
+
+task automatic play_snapshot();
+  logic [31:0] irq_status;
+  read_counter(PKD_CNT_INPUT_IDLE, play_idle);
+  reg_read(A_IRQ_STATUS, irq_status);
+  play_irq = irq_status[PKD_IRQ_INPUT_IDLE];
+  if (int'(play_idle) != stop_idle_rises)
+    $display("[env] INPUT_IDLE reads %0d and its interrupt %0d before the first sample of the file",
+             play_idle, play_irq);
+endtask
+
+// Read FRAME_LOST, INPUT_IDLE, the idle interrupt and frame lock just after the input stop
+task automatic stop_snapshot(output string error);
+  logic [31:0] irq_status;
+  logic [31:0] status;
+  error = "";
+  read_counter(PKD_CNT_FRAME_LOST, stop_lost);
+  read_counter(PKD_CNT_INPUT_IDLE, stop_idle);
+  reg_read(A_IRQ_STATUS, irq_status);
+  reg_read(A_STATUS, status);
+  stop_locked = status[1];
+  stop_snapshot_clock = env_clock;
+  $display("[env] input stopped at clock %0d, %0d ADC clocks sent, frame lock %0d, FRAME_LOST %0d, INPUT_IDLE %0d",
+           stop_clock, u_adc.clocks_sent, stop_locked, stop_lost, stop_idle);
+  if (stop_clock < 0) error = "input stop check while the ADC still runs";
+  else if (env_clock - stop_clock > STOP_SNAPSHOT_LATE)
+    error = $sformatf("input stop snapshot taken %0d clocks after the stop", env_clock - stop_clock);
+  else if (stop_idle != play_idle)
+    error = $sformatf("INPUT_IDLE rose from %0d to %0d while the file played", play_idle,
+                      stop_idle);
+  else if (!play_irq && irq_status[PKD_IRQ_INPUT_IDLE])
+    error = "INPUT_IDLE interrupt set while the file played";
+endtask
+
+// Wait for the idle flush, then check one INPUT_IDLE rise and one FRAME_LOST rise from lock
+task automatic stop_check(input longint budget, output string error);
+  logic [31:0] lost;
+  logic [31:0] idle;
+  logic [31:0] irq_status;
+  logic [31:0] status;
+  longint start;
+  error = "";
+  start = env_clock;
+  forever begin
+    read_counter(PKD_CNT_INPUT_IDLE, idle);
+    reg_read(A_STATUS, status);
+    if (idle != stop_idle && status[2]) break;
+    if (env_clock - start > budget) begin
+      error = $sformatf("INPUT_IDLE %0d and SEQ_IDLE %0d %0d clocks after the input stop", idle,
+                        status[2], env_clock - stop_clock);
+      return;
+    end
+    wait_clocks(16);
+  end
+  read_counter(PKD_CNT_FRAME_LOST, lost);
+  reg_read(A_IRQ_STATUS, irq_status);
+  $display("[env] after the input stop: INPUT_IDLE %0d, FRAME_LOST %0d, interrupt %0d, %0d clocks on",
+           idle, lost, irq_status[PKD_IRQ_INPUT_IDLE], env_clock - stop_clock);
+  if (idle != stop_idle + 1)
+    error = $sformatf("INPUT_IDLE rose from %0d to %0d after the input stop", stop_idle, idle);
+  else if (lost != stop_lost + 32'(stop_locked))
+    error = $sformatf("FRAME_LOST rose from %0d to %0d after the input stop, frame lock %0d",
+                      stop_lost, lost, stop_locked);
+  else if (!irq_status[PKD_IRQ_INPUT_IDLE]) error = "INPUT_IDLE interrupt not set after the stop";
+  stop_lost_rises += int'(lost - stop_lost);
+  stop_idle_rises += int'(idle - stop_idle);
+endtask
+
+// Counter value without the rises that input stops gave
+function automatic longint before_stops(input int index, input logic [31:0] value);
+  if (index == PKD_CNT_FRAME_LOST) return longint'(value) - stop_lost_rises;
+  if (index == PKD_CNT_INPUT_IDLE) return longint'(value) - stop_idle_rises;
+  return longint'(value);
+endfunction

@@ -309,13 +309,25 @@ def rate_runs(out, lanes, seed, runs, beta=0.25):
 # Slip repair checks on the frames the bench dumped
 
 def read_dump(path):
-    """Frames of a dump: (expected frame index, mode, [(erased, received label, sent label)])."""
+    """Frames of a dump: (expected frame index, mode, [(erased, received label, sent label)]).
+
+    The frame that the idle flush completed after the input stop keeps only its symbols ahead of
+    its final erased run, which the bench names in a tail line.
+    """
     frames = []
     with open(path) as handle:
         for line in handle:
             words = line.split()
             if words[0] == "frame":
                 frames.append((int(words[1]), int(words[2]), []))
+            elif words[0] == "tail":
+                index, kept = int(words[1]), int(words[2])
+                if not frames or frames[-1][0] != index:
+                    raise ValueError("tail line for frame %d after frame %s" % (
+                        index, frames[-1][0] if frames else None))
+                print("dump: frame %d closed after the input stop, its last %d symbols left out" %
+                      (index, len(frames[-1][2]) - kept))
+                del frames[-1][2][kept:]
             else:
                 frames[-1][2].append(tuple(int(w) for w in words))
     return frames

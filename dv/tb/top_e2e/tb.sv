@@ -42,6 +42,7 @@ module tb_top_e2e #(
 
   logic [31:0] value;
   int clocks;
+  string error;
 
   // Read the generator's settings
   task automatic read_settings();
@@ -171,21 +172,30 @@ module tb_top_e2e #(
   // Hard decisions, erasures and counters of a channel
   task automatic check_channel(input int index, input string what);
     longint ppm;
-    ppm = (u_fec.bits_checked == 0) ? 1000000 : (1000000 * u_fec.bit_errors) / u_fec.bits_checked;
+    longint bits;
+    longint errors;
+    bits = u_fec.all_bits();
+    errors = u_fec.all_errors();
+    u_fec.report_tail();
+    ppm = (bits == 0) ? 1000000 : (1000000 * errors) / bits;
     $display("[e2e] %s: %0d frames, %0d bits checked, %0d wrong (%0d ppm, limit %0d), %0d erased",
-             what, u_fec.checked_frames, u_fec.bits_checked, u_fec.bit_errors, ppm,
-             limit_ppm[index], u_fec.erased);
+             what, u_fec.checked_frames, bits, errors, ppm, limit_ppm[index], u_fec.erased);
     if (ppm > limit_ppm[index]) begin
       $display("TEST FAILED: %s: %0d ppm of hard decisions wrong, limit %0d", what, ppm,
                limit_ppm[index]);
       $fatal(1, "ber");
     end
-    if (u_fec.erased_late != 0) begin
+    if (u_fec.late_erasures() != 0) begin
       $display("TEST FAILED: %s: %0d erased symbols after the first frame", what,
-               u_fec.erased_late);
+               u_fec.late_erasures());
       $fatal(1, "erasures");
     end
-    axil_expect(BASE_CNT + 16'(4 * PKD_CNT_FRAME_LOST), 32'd0, 32'hFFFF_FFFF, "FRAME_LOST");
+    read_counter(PKD_CNT_FRAME_LOST, value);
+    if (before_stops(PKD_CNT_FRAME_LOST, value) != 0) begin
+      $display("TEST FAILED: %s: FRAME_LOST %0d, %0d of them before the input stop", what, value,
+               before_stops(PKD_CNT_FRAME_LOST, value));
+      $fatal(1, "lost counter");
+    end
     read_counter(PKD_CNT_FRAME_LOCK, value);
     if (value == 0) begin
       $display("TEST FAILED: %s: FRAME_LOCK counter is 0", what);
@@ -257,9 +267,18 @@ module tb_top_e2e #(
     u_fec.bits_checked = 0;
     u_fec.erased_late = 0;
     u_adc.play("adc_noisy.hex", 1'b0, 0);
+    play_snapshot();
     wait_frames(5, 300000, "noisy channel");
     wait (!u_adc.running);
-    wait_clocks(8000);
+    stop_snapshot(error);
+    if (error == "") begin
+      wait_clocks(8000);
+      stop_check(40000, error);
+    end
+    if (error != "") begin
+      $display("TEST FAILED: noisy channel: %s", error);
+      $fatal(1, "input stop");
+    end
     check_channel(1, "noisy channel");
     check_counters("noisy channel");
 

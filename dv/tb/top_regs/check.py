@@ -11,10 +11,10 @@ import toplib  # noqa: E402
 
 OKAY, SLVERR, DECERR = 0, 2, 3
 A_DMAP_STATUS1 = 0x1184
-# Bits whose table reset contradicts their own definition, and the value the definition gives:
-# SEQ_IDLE and IDLE read 1 while the sequencer is idle, which it is after reset, and
-# BUILD_BUSY clears once the build of about 70 clocks that follows reset is done
-SETTLED = {0x001C: (0x4, 0x4), 0x0D80: (0x1, 0x1), 0x1184: (0x4, 0x0)}
+# Bits whose reset value is not the value a later read gives: the sequencer IDLE reads 1 while the
+# sequencer is idle, which it is after reset, and BUILD_BUSY reads 1 after reset and falls within
+# 140 clocks of the release, so only the first read after reset sees it
+SETTLED = {0x0D80: (0x1, 0x1), 0x1184: (0x4, 0x0)}
 IRQ_CMT_ERR = 0
 IRQ_LOAD_ERR = 7
 IRQ_LOAD_REFUSED = 8
@@ -158,13 +158,24 @@ def main():
             status, one("load_empty_count")["data"]))
     if not (one("load_empty_irq")["data"] >> IRQ_LOAD_ERR) & 1:
         failures.append("load of an empty image: no LOAD_ERR interrupt")
+    # Check the load of the invalid primary bank, accepted and then ended on the bad magic number
     status = one("load_primary")["data"]
-    print("  load of the primary bank 0 while invalid: LOAD_RESULT %d, LOAD_REFUSED %d" % (
-        (status >> 8) & 0xF, one("load_primary_count")["data"]), flush=True)
-    if (status >> 8) & 0xF != 5 or one("load_primary_count")["data"] != 2:
-        failures.append("load of the primary bank: LOAD_RESULT %d, LOAD_REFUSED %d, the errors "
-                        "section refuses it" % ((status >> 8) & 0xF,
-                                                one("load_primary_count")["data"]))
+    done = one("load_primary_done")["data"]
+    print("  load of the primary bank 0 while invalid: LOAD_RESULT %d then %d, LOAD_REFUSED %d "
+          "then %d, LOAD_ERR %d" % ((status >> 8) & 0xF, (done >> 8) & 0xF,
+                                    one("load_primary_count")["data"],
+                                    one("load_primary_done_count")["data"],
+                                    one("load_primary_err")["data"]), flush=True)
+    if (status >> 8) & 0xF != 0 or one("load_primary_count")["data"] != 1:
+        failures.append("load of the invalid primary bank: LOAD_RESULT %d, LOAD_REFUSED %d, "
+                        "expected 0 and 1" % ((status >> 8) & 0xF,
+                                              one("load_primary_count")["data"]))
+    if (done >> 8) & 0xF != 3 or done & 0x13 or one("load_primary_err")["data"] != 2 or \
+            one("load_primary_done_count")["data"] != 1:
+        failures.append("load of the invalid primary bank after its end: spad status 0x%08x, "
+                        "LOAD_ERR %d, LOAD_REFUSED %d, expected LOAD_RESULT 3, 2 and 1" % (
+                            done, one("load_primary_err")["data"],
+                            one("load_primary_done_count")["data"]))
     if one("count_no_strobe")["data"] == 0 or one("count_clear")["data"] != 0:
         failures.append("LOAD_REFUSED reads %d after a write without strobes and %d after a clear"
                         % (one("count_no_strobe")["data"], one("count_clear")["data"]))

@@ -186,7 +186,7 @@ def main():
         script.add("wait", COMMIT_WAIT)
         script.add("access_read", "%04x" % A_CST, label + "_back_status")
 
-    # A load of an empty image, a request while it runs, and a load of the primary bank
+    # A load of an empty image, a request while it runs, and a load of the invalid primary bank
     script.say("load of an empty image, a second request while it runs, the primary bank")
     script.add("access_write", "%04x" % A_IRQ_ENABLE, "%08x" % (1 << 8), "f", "enable")
     script.add("access_write", "%04x" % A_SPAD_LOAD_ADDR, "00100000", "f", "load_addr")
@@ -205,6 +205,9 @@ def main():
     script.add("access_read", "%04x" % A_SPAD_STATUS, "load_primary")
     script.add("access_read", "124c", "load_primary_count")
     script.add("wait", 4000)
+    script.add("access_read", "%04x" % A_SPAD_STATUS, "load_primary_done")
+    script.add("access_read", "1248", "load_primary_err")
+    script.add("access_read", "124c", "load_primary_done_count")
 
     # Counters clear on a write with strobes, interrupts on a write of 1
     script.add("access_write", "124c", "00000000", "0", "count_no_strobe")

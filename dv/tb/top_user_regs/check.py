@@ -244,7 +244,7 @@ def main():
     # Stream counters
     counters = {name[6:]: value for name, (_, value) in trace["reads"].items()
                 if name.startswith("final_")}
-    if len(counters) != 27:
+    if len(counters) != 28:
         failures.append("%d final counters in the trace" % len(counters))
     else:
         print("check: FRAME_OUT %d, ERASED_SYM %d, FRAME_LOCK %d, FRAME_LOST %d, CAP_WRITTEN %d"
@@ -258,6 +258,15 @@ def main():
                 counters["ERASED_SYM"], erased_slots))
     if erased_frames == 0:
         failures.append("no erased symbols after RELOCK")
+
+    # One input-idle event, at the end of the file
+    at_play = trace["reads"].get("input_idle_at_play", (0, None))[1]
+    final = counters.get("INPUT_IDLE")
+    print("check: INPUT_IDLE %s as the file starts, %s after the drain" % (at_play, final),
+          flush=True)
+    if at_play is None or final is None or final - at_play != 1:
+        failures.append("INPUT_IDLE %s as the file starts and %s after the drain, one rise "
+                        "expected" % (at_play, final))
 
     for text in failures[:40]:
         print("check: ERROR " + text, flush=True)

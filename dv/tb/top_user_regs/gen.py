@@ -33,6 +33,8 @@ SPAD_STAT = rm.SPAD + rm.STAT
 CST = rm.COMMIT_STATUS
 ERR_SHIFT = {rm.FRONT: 8, rm.FRAME: 12, rm.SEQ_GROUP: 16}
 ERR_MASK = 0x000FFF00
+# Clocks from the release of rst_n by which BUILD_BUSY has fallen
+BUILD_CLOCKS = 140
 
 
 class Script:
@@ -101,6 +103,7 @@ def reset_values(s, lanes):
     s.say("reset values")
     # Read the build flag first, because a build may end soon after reset
     s.rd(rm.DMAP + 0x184, 1 << 2, "dmap_build_busy_at_reset", 1 << 2)
+    s.add("fallby", "%04x" % (rm.DMAP + 0x184), 2, BUILD_CLOCKS, "dmap_build_done")
     s.rd(rm.BUILD, rm.build_word(lanes), "global_BUILD")
     for block in rm.FIELDS:
         for offset, (value, _) in sorted(rm.words(block).items()):
@@ -110,7 +113,7 @@ def reset_values(s, lanes):
 
     s.say("undefined words and unmapped blocks")
     for addr in (0x0020, 0x01FC, rm.FE + 0x014, rm.FE + 0x0FC, rm.FE + 0x11C, rm.FE + 0x1A0,
-                 rm.DEC + 0x004, rm.SEQ + 0x018, rm.DMAP + 0x03C, rm.CNT + 0x06C, rm.CNT + 0x1FC):
+                 rm.DEC + 0x004, rm.SEQ + 0x018, rm.DMAP + 0x03C, rm.CNT + 0x070, rm.CNT + 0x1FC):
         s.wr(addr, 0xFFFFFFFF, "undefined_write_%04x" % addr)
         s.rd(addr, 0, "undefined_read_%04x" % addr)
     for addr in (0x1400, 0x2000, 0xFFFC):
@@ -363,6 +366,7 @@ def live_run(s, frame_clocks):
     s.say("locked run")
     s.add("capture", "%x" % RING[0], "%x" % RING[1], "%x" % RECORD)
     s.add("play", "adc.hex")
+    s.log(rm.counter("INPUT_IDLE"), "input_idle_at_play")
     s.add("waitbit", "%04x" % rm.STATUS, 1, 1, int(20 * frame_clocks), "frame_lock")
     s.rd(rm.STATUS, 0x3, "timing_and_frame_lock", 0x3)
     s.counter("FRAME_LOCK", 1, "frame_lock_counted")
@@ -447,6 +451,7 @@ def live_run(s, frame_clocks):
     s.log(rm.counter("FRAME_LOST"), "frame_lost_after_relock")
 
     s.add("drain", 6000)
+    s.irq_bit("INPUT_IDLE", 1, "input_idle_irq_after_stop")
     for name in rm.COUNTERS:
         s.log(rm.counter(name), "final_" + name)
 

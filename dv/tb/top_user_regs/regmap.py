@@ -37,15 +37,16 @@ FIELDS = {
         "VERSION": (0x004, 0, 32, 0x00010000, "RO"),
         "COMMIT": (0x00C, 0, 3, 0, "RW1S"),
         "COMMIT_STATUS": (0x010, 0, 32, 0, "RO"),
-        "IRQ_STATUS": (0x014, 0, 17, 0, "W1C"),
-        "IRQ_ENABLE": (0x018, 0, 17, 0, "RW"),
-        "STATUS": (0x01C, 0, 7, 0, "RO"),
+        "IRQ_STATUS": (0x014, 0, 18, 0, "W1C"),
+        "IRQ_ENABLE": (0x018, 0, 18, 0, "RW"),
+        "STATUS": (0x01C, 0, 7, 0x4, "RO"),
     },
     FE: {
         "CLIP_EN": (0x000, 0, 1, 1, "RW"), "IMP_EN": (0x000, 1, 1, 1, "RW"),
         "DROP_EN": (0x000, 2, 1, 1, "RW"), "BLANK_EN": (0x000, 3, 1, 1, "RW"),
         "GUARD_PRE": (0x000, 8, 7, 32, "RW"), "GUARD_POST": (0x000, 16, 8, 8, "RW"),
         "CLIP_LEVEL": (0x004, 0, 12, 2047, "RW"), "IMP_MULT": (0x004, 16, 8, 0xA0, "RW"),
+        "IDLE_TIMEOUT": (0x004, 24, 8, 16, "RW"),
         "DROP_LEVEL": (0x008, 0, 24, 512, "RW"), "DROP_SHIFT": (0x008, 24, 4, 4, "RW"),
         "AGC_TARGET": (0x00C, 0, 15, 1024, "RW"), "AGC_SHIFT": (0x00C, 16, 5, 7, "RW"),
         "PWR_SHIFT": (0x00C, 24, 5, 10, "RW"),
@@ -175,11 +176,12 @@ COUNTERS = ("FRAME_LOCK", "FRAME_LOST", "TIMING_SKIP", "TIMING_INSERT", "CYCLE_S
             "ERASED_SYM", "FB_WINDOW", "FB_ENTRY", "OVERFLOW_SEG", "CAP_DROP", "UW_UNCONFIRMED",
             "CLIP", "IMPULSE", "DROPOUT", "FRAME_OUT", "MIXED_FB", "FB_REDIRECT", "LOAD_DONE",
             "LOAD_ERR", "LOAD_REFUSED", "NO_BANK", "CAP_WRITTEN", "CAP_ERR", "SRC_ERR",
-            "SWAP_REFUSED", "FRAME_DROP", "AGC_RELEARN")
+            "SWAP_REFUSED", "FRAME_DROP", "AGC_RELEARN", "INPUT_IDLE")
 
 IRQ = dict(CMT_ERR=0, FRAME_LOCK=1, FRAME_LOST=2, TIMING_LOST=3, CYCLE_SLIP=4, OVERFLOW=5,
            LOAD_DONE=6, LOAD_ERR=7, LOAD_REFUSED=8, CAP_DROP=9, BUSY_CLEAR=10, FALLBACK=11,
-           CAP_ERR=12, SRC_DONE=13, SRC_ERR=14, SWAP_REFUSED=15, AGC_RELEARN=16)
+           CAP_ERR=12, SRC_DONE=13, SRC_ERR=14, SWAP_REFUSED=15, AGC_RELEARN=16,
+           INPUT_IDLE=17)
 
 STATUS_BITS = dict(TIMING_LOCK=0, FRAME_LOCK=1, SEQ_IDLE=2, BANK_VALID=3, LOAD_BUSY=5,
                    FRAME_PAGE=6)

@@ -17,6 +17,7 @@ module tb_user_regs #(
 
   int trace;
   longint clock = 0;
+  longint release_clock = 0;
   int failures = 0;
   int checks = 0;
   int line_number = 0;
@@ -450,6 +451,23 @@ module tb_user_regs #(
           void'($sscanf(line, "%s %h %d %d %d %s", command, a, b, c, d, label));
           wait_bit(a[15:0], int'(b), c[0], longint'(d));
         end
+        "fallby": begin
+          // Read back to back until a bit is 0, each read sampled two clocks after its issue
+          void'($sscanf(line, "%s %h %d %d %s", command, a, b, d, label));
+          forever begin
+            start = clock;
+            read_resp(a[15:0], value, 2'b00);
+            if (!value[b]) break;
+            if (start + 2 - release_clock >= longint'(d)) begin
+              check(1'b0, $sformatf("bit %0d of 0x%04h still 1 at clock %0d after the release",
+                                    b, a[15:0], start + 2 - release_clock));
+              break;
+            end
+          end
+          $display("[regs] %s: bit %0d of 0x%04h reads 0 at clock %0d after the release", label, b,
+                   a[15:0], start + 2 - release_clock);
+          $fdisplay(trace, "M %0d %s", clock, label);
+        end
         "midframe": begin
           // Wait until a frame's first beat and some beats after it have passed the port
           void'($sscanf(line, "%s %d", command, a));
@@ -528,6 +546,7 @@ module tb_user_regs #(
     wait_clocks(RESET_CLOCKS - 8);
     expect_reset_idle(8, "at power-up");
     rst_n <= 1'b1;
+    release_clock = clock;
     wait_clocks(2);
     u_watchdog.arm("script", 4000000);
     run_script("script.txt");
