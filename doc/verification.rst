@@ -85,6 +85,24 @@ share 9 of them). The CPU time of ``make test`` was spent as follows.
 The optimized player model of the large build is the longest build, and 16 other runs wait for it. The
 longest generator is that of ``fsc_fine`` in the small build.
 
+End of a vector file
+~~~~~~~~~~~~~~~~~~~~
+
+Every top-level bench stops the ADC at the end of its vector file and then drains the output, so every
+run ends with an input-idle timeout at the reset ``IDLE_TIMEOUT``. The bench reads ``FRAME_LOST``,
+``INPUT_IDLE`` and the ``INPUT_IDLE`` interrupt within 768 clocks of the last sample and again once the
+sequencer is idle after the drain. The run fails when ``INPUT_IDLE`` or its interrupt rose while the file
+played, or when ``INPUT_IDLE`` did not rise by exactly one after the stop, or ``FRAME_LOST`` by exactly
+one when frame sync was locked at the stop (by none otherwise). A script that pauses the input itself,
+as ``top_idle`` does, checks the idle events during the file on its own.
+
+The frame that was open at the stop is completed by the flush. Its beats must carry the full symbol
+count with ``tlast`` and end in a run of erased slots. The bench checks its unerased decisions and counts
+its erasures before that run with the others, and a post check drops the frame and rejects any erasure
+before that run. Every other check of erasures, bit errors, counters and model comparison applies to the
+frames before it as before. The counters that a check reads after the drain lose the two rises of the
+stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose the dropped frame.
+
 Coverage
 --------
 

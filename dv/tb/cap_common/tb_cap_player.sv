@@ -15,6 +15,9 @@ module tb_cap_player #(
   localparam int SRC_BUSY_BIT = 14;
   localparam int BEAT_BYTES = PKD_MAXI_DATA_W / 8;
   localparam int RESET_CHECKED = 8;
+  // The script paused the input, so idle events can come before the end of the file
+  bit paused = 1'b0;
+
   // Counter words the checks name, INPUT_IDLE included, which reads 0 where the block lacks it
   localparam int COUNTER_WORDS = 28;
   // Clocks from the start of the stop check to the idle flush and an idle sequencer
@@ -331,6 +334,7 @@ module tb_cap_player #(
           void'($sscanf(line, "%s %d", command, a));
           $fdisplay(trace, "M %0d pause %0d %0d", clock, u_adc.clocks_sent, a);
           u_adc.pause(int'(a));
+          paused = 1'b1;
         end
         "at": begin
           void'($sscanf(line, "%s %d %s", command, count, name));
@@ -364,7 +368,8 @@ module tb_cap_player #(
             poll_status();
             @(posedge clk);
           end
-          stop_snapshot(error);
+          // A script that pauses the input checks its own idle events during the file
+          stop_snapshot(!paused, error);
           if (error != "") fail(error);
           $display("[player] ADC file played, %0d clocks, draining %0d clocks", u_adc.clocks_sent,
                    count);
@@ -723,7 +728,7 @@ module tb_cap_player #(
         void'($sscanf(text, "%s %d", word, n));
         while (u_adc.running) chain_wait(POLL_CLOCKS);
         lenient = 1'b1;
-        stop_snapshot(error);
+        stop_snapshot(1'b1, error);
         if (error != "") fail(error);
         chain_wait(n);
         stop_check(STOP_BUDGET, error);
@@ -738,6 +743,8 @@ module tb_cap_player #(
       "adcbase": adc_base = u_adc.clocks_sent;
       "adcat": begin
         void'($sscanf(text, "%s %d", word, n));
+        if (u_adc.clocks_sent > adc_base + n)
+          fail($sformatf("ADC clock %0d already passed at %0d", n, u_adc.clocks_sent - adc_base));
         while (u_adc.clocks_sent < adc_base + n) begin
           if (!u_adc.running) begin
             fail("ADC vectors ended before the requested clock");

@@ -392,8 +392,9 @@ task automatic play_snapshot();
              play_idle, play_irq);
 endtask
 
-// Read FRAME_LOST, INPUT_IDLE, the idle interrupt and frame lock just after the input stop
-task automatic stop_snapshot(output string error);
+// Read FRAME_LOST, INPUT_IDLE, the idle interrupt and frame lock just after the input stop, and
+// check that the file played without an idle event unless the script paused the input itself
+task automatic stop_snapshot(input bit during_play, output string error);
   logic [31:0] irq_status;
   logic [31:0] status;
   error = "";
@@ -408,10 +409,10 @@ task automatic stop_snapshot(output string error);
   if (stop_clock < 0) error = "input stop check while the ADC still runs";
   else if (env_clock - stop_clock > STOP_SNAPSHOT_LATE)
     error = $sformatf("input stop snapshot taken %0d clocks after the stop", env_clock - stop_clock);
-  else if (stop_idle != play_idle)
+  else if (during_play && stop_idle != play_idle)
     error = $sformatf("INPUT_IDLE rose from %0d to %0d while the file played", play_idle,
                       stop_idle);
-  else if (!play_irq && irq_status[PKD_IRQ_INPUT_IDLE])
+  else if (during_play && !play_irq && irq_status[PKD_IRQ_INPUT_IDLE])
     error = "INPUT_IDLE interrupt set while the file played";
 endtask
 

@@ -12,6 +12,8 @@ from pkd_model import chain, dmap, network, waveform  # noqa: E402
 from pkd_model import str as timing_model  # noqa: E402
 
 ADC_RATE = {1: 320e6, 4: 1280e6}
+# BPSK symbols ahead of the first frame of every waveform
+LEAD_SYMBOLS = 64
 STORE_SIZE = {1: 1024, 4: 4096}
 IMAGE_BASE = 0x0001_0000
 QSHIFT = 7
@@ -189,7 +191,7 @@ def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, sli
     script.commit(SEQ)
     script.expect(A_CST, 0, 0x000FFF00)
 
-    # Bank 1 first, because a load of the primary bank is refused
+    # Load bank 1, make it primary, then load bank 0
     script.say("reference network into both banks, bank 1 primary, fallback off")
     script.add("load", "%x" % image, 1, 1)
     script.wr(A_SEQ_CTL, 1)
@@ -251,7 +253,7 @@ def make_wave(out, name, fmt, modes, sps, lanes, seed, beta=0.25, esn0_db=35.0, 
         symbols.append(built["symbols"])
         labels.append(built["labels"])
     channel = waveform.Channel(esn0_db=esn0_db, freq=freq, phase=0.4)
-    lead = np.exp(1j * np.pi / 4) * (1 - 2 * rng.integers(0, 2, 64))
+    lead = np.exp(1j * np.pi / 4) * (1 - 2 * rng.integers(0, 2, LEAD_SYMBOLS))
     sent = np.concatenate([lead] + symbols)
     samples = int(np.ceil(len(sent) * sps))
     x = waveform.shape(sent, sps, beta, samples, symbol_ppm=symbol_ppm, timing_offset=timing_offset)

@@ -2,6 +2,8 @@
 """Timing corners: exactly 2 samples per symbol at the top rate, and slips swept across windows."""
 
 import argparse
+import fractions
+import itertools
 import math
 import os
 import sys
@@ -10,7 +12,7 @@ import time
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
 
 import scenario  # noqa: E402
-from pkd_model import dmap, waveform  # noqa: E402
+from pkd_model import chain, dmap, waveform  # noqa: E402
 
 BETA = 0.25
 FORMAT = dict(frame_len=512, uw_len=64, hdr_rep=3, pilot_len=16, pilot_spacing=128)
@@ -24,15 +26,17 @@ EDGE_FRAMES = 34
 # Isolated errors from timing jitter without strobe headroom, in ppm of checked bits
 EDGE_BER = 1000
 
-# Skips and inserts alternate, one a frame, and each kind moves on by one symbol every time
+# Skips and inserts alternate, one a frame, from a frame well after lock
 SLIP_BAUD = {1: 80e6, 4: 300e6}
 PER_KIND = 20
-SLIP_FRAMES = 8 + 2 * PER_KIND + 4
+SLIP_FIRST_FRAME = 14
+SLIP_FRAMES = SLIP_FIRST_FRAME + 2 * PER_KIND + 4
 STEP_SKIP = 2
 STEP_INSERT = 4
-# Symbols by which the injections are moved so that the marks of both kinds sweep across a window
-# start inside a block of data symbols
-SLIP_SHIFT = {1: 30, 4: 16}
+# Frame position at the timing unit from which the marks of each kind cover 16 positions in a row,
+# inside the data block from 364 to 491
+SLIP_TARGET = 372
+WINDOW = 16
 # Symbols the timing erasure may add to the repair of one slip, at the rates of the window sweep
 TIMING_ERASED_MAX = 8
 
@@ -92,19 +96,18 @@ def slip_part(script, out, lanes, seed, fmt):
     script.add("fec", "expected_slip.txt", 0)
     script.add("dump", "frames_slip.txt")
     script.add("bp", 100, 512, 1)
+    script.add("adcbase")
     script.add("play", "adc_slip.hex")
     script.add("lock", wave["clocks"])
     script.add("frames", 1, wave["clocks"])
 
-    # Clock ceil(x * sps / LANES) presents the samples of symbol x whatever the rounding, so each
-    # kind moves on by exactly one symbol
+    # Inject at ADC clocks counted from the start of the file
     script.phase("slips", 2 * wave["clocks"])
     script.add("clear", scenario.CNT["TIMING_SKIP"])
     script.add("clear", scenario.CNT["TIMING_INSERT"])
-    script.add("adcbase")
-    for k in range(2 * PER_KIND):
-        symbol = k * fmt.frame_len + k // 2 + SLIP_SHIFT[lanes]
-        script.add("adcat", math.ceil(symbol * sps / lanes))
+    latency = chain.hold_lead(lanes, sps, scenario.decimation_for(sps), fmt.frame_len)
+    for k, clock in enumerate(slip_clocks(fmt, sps, lanes, latency)):
+        script.add("adcat", clock)
         script.wr(scenario.A_STR_CTL, STEP_SKIP if k % 2 == 0 else STEP_INSERT)
     script.add("locked")
     script.add("drain", 6000)
@@ -116,6 +119,51 @@ def slip_part(script, out, lanes, seed, fmt):
         script.counter(name, "eq", 0)
     script.counter("ERASED_SYM", "erased")
     script.counter("FRAME_OUT", "frames")
+
+
+def slip_clocks(fmt, sps, lanes, latency):
+    """ADC clocks of the injections, skips in even frames and inserts in odd ones.
+
+    A write acts on the symbol that the timing unit holds when it lands, and which symbol that is
+    depends on where the symbol's samples fall within an ADC clock. Every injection is therefore
+    timed on a symbol of one phase, whose index from the start of the file is a fixed value modulo
+    the period after which symbol * sps / LANES repeats its fraction (15 symbols at 300 Mbaud in
+    the large build, 1 at 80 Mbaud in the small one). Each kind then lands on its planned frame
+    positions plus one latency that is the same for all, and the planned positions of a kind are
+    16 in a row, so one of them is a window start whatever that latency is.
+    """
+    ratio = fractions.Fraction(sps / lanes).limit_denominator(1000)
+    period = ratio.denominator
+    phase = period // 2
+    first = {}
+    clocks = []
+    planned = {0: [], 1: []}
+    for k in range(2 * PER_KIND):
+        kind, j = k % 2, k // 2
+        base = (scenario.LEAD_SYMBOLS + (SLIP_FIRST_FRAME + k) * fmt.frame_len + latency
+                + SLIP_TARGET)
+
+        # Take the one position of the phase in each period, and repeat the first one a period on
+        residue = (phase - base) % period
+        first.setdefault(kind, residue)
+        if period == 1:
+            offset = j
+        else:
+            offset = first[kind] + (residue - first[kind]) % period
+            offset += period if j == period else 0
+        planned[kind].append(offset)
+        clocks.append(math.ceil((base + offset) * ratio))
+
+    # Check that each kind covers a window
+    for kind, offsets in planned.items():
+        run = sorted(set(offsets))
+        longest = max(sum(1 for _ in group) for _, group in itertools.groupby(
+            enumerate(run), key=lambda item: item[1] - item[0]))
+        print("  %s: planned positions %d to %d, %d in a row" % (
+            ("skips", "inserts")[kind], SLIP_TARGET + run[0], SLIP_TARGET + run[-1], longest),
+            flush=True)
+        assert longest >= WINDOW
+    return clocks
 
 
 def fast_part(script, out, lanes, seed, fmt):

@@ -270,7 +270,7 @@ module tb_top_e2e #(
     play_snapshot();
     wait_frames(5, 300000, "noisy channel");
     wait (!u_adc.running);
-    stop_snapshot(error);
+    stop_snapshot(1'b1, error);
     if (error == "") begin
       wait_clocks(8000);
       stop_check(40000, error);

@@ -57,6 +57,20 @@ def main():
     if named(trace, "irq_reset") != 0:
         failures.append("IRQ_STATUS 0x%08x after reset" % named(trace, "irq_reset"))
 
+    # Check that no idle event comes before the first ADC sample
+    idle, irq = named(trace, "idle_before_play"), named(trace, "irq_before_play")
+    print("before the first ADC sample: INPUT_IDLE %s, IRQ_STATUS 0x%08x" % (idle, irq or 0),
+          flush=True)
+    if idle != 0 or irq is None or (irq >> IRQ_INPUT_IDLE) & 1:
+        failures.append("INPUT_IDLE %s and IRQ_STATUS %s before the first ADC sample, no idle "
+                        "event expected" % (idle, None if irq is None else "0x%08x" % irq))
+
+    # Take the end of the file, whose frame and events the trace reader has set apart
+    if len(trace["stops"]) != 1:
+        return toplib.fail("%d input stops at the end of the file in the trace" %
+                           len(trace["stops"]))
+    end_stop = trace["stops"][0]
+
     # Take the stops as the bench made them
     pauses = [mark for mark in trace["marks"] if mark[1].startswith("pause")]
     stops = setup["stops"]
@@ -191,6 +205,8 @@ def main():
     for clock, step in rises:
         near = [s for s in declared
                 if s["bench_clock"] + timeout <= clock <= s["bench_clock"] + s["length"] + 1000]
+        if step == 1 and clock >= end_stop["clock"] + timeout:
+            continue
         if step != 1 or not near:
             failures.append("INPUT_IDLE changed by %d at clock %d, away from a declared stop" % (
                 step, clock))

@@ -103,6 +103,8 @@ def main():
     for address in (A_IRQ_STATUS, CNT_INPUT_IDLE, CNT_FRAME_LOST):
         script.add("watch", "%04x" % address)
     script.add("poll", POLL_CLOCKS)
+    script.read(CNT_INPUT_IDLE, "idle_before_play")
+    script.read(A_IRQ_STATUS, "irq_before_play")
     script.add("play", "adc.hex")
 
     # Stop the input, then clear the interrupt bits once lock is back

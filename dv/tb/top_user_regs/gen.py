@@ -107,6 +107,9 @@ def reset_values(s, lanes):
     s.rd(rm.BUILD, rm.build_word(lanes), "global_BUILD")
     for block in rm.FIELDS:
         for offset, (value, _) in sorted(rm.words(block).items()):
+            # Expect BUILD_BUSY clear, because the build after reset has ended by now
+            if block + offset == rm.DMAP + 0x184:
+                value &= ~(1 << 2)
             s.rd(block + offset, value, "reset_%04x" % (block + offset))
     for index, name in enumerate(rm.COUNTERS):
         s.rd(rm.CNT + 4 * index, 0, "reset_%s" % name)

@@ -89,6 +89,7 @@ FIELDS = {
         "PHASE_INIT": (0x00C, 16, 16, 0, "RW"),
         "ACQ_KP": (0x010, 0, 4, 0xF, "RW"), "ACQ_KI": (0x010, 4, 4, 3, "RW"),
         "TRACK_KP": (0x010, 8, 4, 0, "RW"), "TRACK_KI": (0x010, 12, 4, 2, "RW"),
+        "ERASE_THR": (0x010, 16, 8, 48, "RW"),
         "RESTART": (0x100, 0, 1, 0, "RW"), "STEP_SKIP": (0x100, 1, 1, 0, "RW"),
         "STEP_INSERT": (0x100, 2, 1, 0, "RW"),
         "FREQ": (0x180, 0, 32, 0, "RO"), "STEP_NOW": (0x184, 0, 32, 0x40000000, "RO"),
