@@ -372,12 +372,12 @@ def split_stop_tails(trace, stops_before):
             final = len(erased)
             while final > 0 and erased[final - 1]:
                 final -= 1
-            print("check: frame at clock %d completed after the input stop at clock %d: %d symbols, "
-                  "the last %d erased" % (tail["clock"], stop["clock"], len(erased),
-                                          len(erased) - final), flush=True)
+            print("check: frame at clock %d completed after the input stop at clock %d: %d "
+                  "symbols, the last %d erased" % (tail["clock"], stop["clock"], len(erased),
+                                                   len(erased) - final), flush=True)
             if any(erased[:final]):
-                faults.append("frame completed after the input stop has %d erased symbols before its "
-                              "erased end" % sum(erased[:final]))
+                faults.append("frame completed after the input stop has %d erased symbols before "
+                              "its erased end" % sum(erased[:final]))
             if position > 0 and len(frames[position - 1]["words"]) != len(erased):
                 faults.append("frame completed after the input stop carries %d symbols, the frame "
                               "before it %d" % (len(erased), len(frames[position - 1]["words"])))

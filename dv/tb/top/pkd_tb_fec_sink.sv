@@ -224,8 +224,10 @@ module pkd_tb_fec_sink #(
   task automatic report_tail();
     if (!tail_held) return;
     if (dump_file != 0) $fdisplay(dump_file, "tail %0d %0d", tail_frame, tail_kept);
-    $display("[fec] frame %0d closed last after the input stop: %0d symbols, %0d erased, %0d of them before its final erased run, %0d of %0d bits wrong",
-             tail_frame, tail_symbols, tail_erased, tail_early_erased, tail_errors, tail_checked);
+    $display("[fec] frame %0d closed last after the input stop: %0d symbols, %0d erased, ",
+             tail_frame, tail_symbols, tail_erased,
+             "%0d of them before its final erased run, %0d of %0d bits wrong", tail_early_erased,
+             tail_errors, tail_checked);
   endtask
 
   // A frame held back at the input stop counts as usual once another frame follows it

@@ -148,7 +148,8 @@ initial begin
                  s_axil_arready);
         break;
       end
-      if (edge_count == 1) $display("[env] every output inactive from the first clock edge of the power-up reset");
+      if (edge_count == 1)
+        $display("[env] every output inactive from the first clock edge of the power-up reset");
     end
   end
 end
@@ -404,11 +405,12 @@ task automatic stop_snapshot(input bit during_play, output string error);
   reg_read(A_STATUS, status);
   stop_locked = status[1];
   stop_snapshot_clock = env_clock;
-  $display("[env] input stopped at clock %0d, %0d ADC clocks sent, frame lock %0d, FRAME_LOST %0d, INPUT_IDLE %0d",
-           stop_clock, u_adc.clocks_sent, stop_locked, stop_lost, stop_idle);
+  $display("[env] input stopped at clock %0d, %0d ADC clocks sent, frame lock %0d, ", stop_clock,
+           u_adc.clocks_sent, stop_locked, "FRAME_LOST %0d, INPUT_IDLE %0d", stop_lost, stop_idle);
   if (stop_clock < 0) error = "input stop check while the ADC still runs";
   else if (env_clock - stop_clock > STOP_SNAPSHOT_LATE)
-    error = $sformatf("input stop snapshot taken %0d clocks after the stop", env_clock - stop_clock);
+    error = $sformatf("input stop snapshot taken %0d clocks after the stop",
+                      env_clock - stop_clock);
   else if (during_play && stop_idle != play_idle)
     error = $sformatf("INPUT_IDLE rose from %0d to %0d while the file played", play_idle,
                       stop_idle);
@@ -438,8 +440,8 @@ task automatic stop_check(input longint budget, output string error);
   end
   read_counter(PKD_CNT_FRAME_LOST, lost);
   reg_read(A_IRQ_STATUS, irq_status);
-  $display("[env] after the input stop: INPUT_IDLE %0d, FRAME_LOST %0d, interrupt %0d, %0d clocks on",
-           idle, lost, irq_status[PKD_IRQ_INPUT_IDLE], env_clock - stop_clock);
+  $display("[env] after the input stop: INPUT_IDLE %0d, FRAME_LOST %0d, interrupt %0d, ", idle,
+           lost, irq_status[PKD_IRQ_INPUT_IDLE], "%0d clocks on", env_clock - stop_clock);
   if (idle != stop_idle + 1)
     error = $sformatf("INPUT_IDLE rose from %0d to %0d after the input stop", stop_idle, idle);
   else if (lost != stop_lost + 32'(stop_locked))

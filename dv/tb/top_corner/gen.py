@@ -28,13 +28,13 @@ EDGE_BER = 1000
 
 # Skips and inserts alternate, one a frame, from a frame well after lock
 SLIP_BAUD = {1: 80e6, 4: 300e6}
-PER_KIND = 20
+PER_KIND = 36
 SLIP_FIRST_FRAME = 14
 SLIP_FRAMES = SLIP_FIRST_FRAME + 2 * PER_KIND + 4
 STEP_SKIP = 2
 STEP_INSERT = 4
-# Frame position at the timing unit from which the marks of each kind cover 16 positions in a row,
-# inside the data block from 364 to 491
+# Frame position at the timing unit from which the marks of each kind cover two windows, inside the
+# data block from 364 to 491
 SLIP_TARGET = 372
 WINDOW = 16
 # Symbols the timing erasure may add to the repair of one slip, at the rates of the window sweep
@@ -43,9 +43,11 @@ TIMING_ERASED_MAX = 8
 # Slips at the top rate, 2.13 samples per symbol, whose insert ramps last about 30 symbols
 FAST_BAUD = {1: 150e6, 4: 600e6}
 FAST_PER_KIND = 8
-FAST_FRAMES = 12 + 2 * FAST_PER_KIND + 4
-# Symbols by which the injections are moved so that the ramps fall among data symbols
-FAST_SHIFT = {1: 320, 4: 454}
+FAST_FIRST_FRAME = 14
+FAST_FRAMES = FAST_FIRST_FRAME + 2 * FAST_PER_KIND + 4
+# Frame position at the timing unit of every slip, inside the data block from 220 to 347, so that
+# the ramps and their erased windows stay clear of the header and the pilots
+FAST_TARGET = 270
 # Erased symbols per slip at the reset erasure reach, which erases whole windows around every tag
 FAST_ERASED_MAX = 96
 
@@ -121,6 +123,12 @@ def slip_part(script, out, lanes, seed, fmt):
     script.counter("FRAME_OUT", "frames")
 
 
+def longest_run(values):
+    run = sorted(values)
+    return max(sum(1 for _ in group) for _, group in itertools.groupby(
+        enumerate(run), key=lambda item: item[1] - item[0]))
+
+
 def slip_clocks(fmt, sps, lanes, latency):
     """ADC clocks of the injections, skips in even frames and inserts in odd ones.
 
@@ -129,41 +137,35 @@ def slip_clocks(fmt, sps, lanes, latency):
     timed on a symbol of one phase, whose index from the start of the file is a fixed value modulo
     the period after which symbol * sps / LANES repeats its fraction (15 symbols at 300 Mbaud in
     the large build, 1 at 80 Mbaud in the small one). Each kind then lands on its planned frame
-    positions plus one latency that is the same for all, and the planned positions of a kind are
-    16 in a row, so one of them is a window start whatever that latency is.
+    positions plus one latency, and the planned positions of a kind fill two windows in a row, so
+    two of them are window starts whatever that latency is.
     """
     ratio = fractions.Fraction(sps / lanes).limit_denominator(1000)
     period = ratio.denominator
     phase = period // 2
-    first = {}
-    clocks = []
-    planned = {0: [], 1: []}
-    for k in range(2 * PER_KIND):
-        kind, j = k % 2, k // 2
-        base = (scenario.LEAD_SYMBOLS + (SLIP_FIRST_FRAME + k) * fmt.frame_len + latency
-                + SLIP_TARGET)
+    bases = [scenario.LEAD_SYMBOLS + (SLIP_FIRST_FRAME + k) * fmt.frame_len + latency
+             + SLIP_TARGET for k in range(2 * PER_KIND)]
 
-        # Take the one position of the phase in each period, and repeat the first one a period on
-        residue = (phase - base) % period
-        first.setdefault(kind, residue)
-        if period == 1:
-            offset = j
-        else:
-            offset = first[kind] + (residue - first[kind]) % period
-            offset += period if j == period else 0
-        planned[kind].append(offset)
-        clocks.append(math.ceil((base + offset) * ratio))
-
-    # Check that each kind covers a window
-    for kind, offsets in planned.items():
-        run = sorted(set(offsets))
-        longest = max(sum(1 for _ in group) for _, group in itertools.groupby(
-            enumerate(run), key=lambda item: item[1] - item[0]))
+    # Give each injection the lowest free position of the phase from a start that makes the
+    # longest run, for each kind
+    offsets = [None] * len(bases)
+    for kind in (0, 1):
+        best = None
+        for start in range(period):
+            taken = []
+            for k in range(kind, len(bases), 2):
+                offset = start + (phase - bases[k] - start) % period
+                while offset in taken:
+                    offset += period
+                taken.append(offset)
+            if best is None or longest_run(taken) > longest_run(best):
+                best = taken
+        offsets[kind::2] = best
         print("  %s: planned positions %d to %d, %d in a row" % (
-            ("skips", "inserts")[kind], SLIP_TARGET + run[0], SLIP_TARGET + run[-1], longest),
-            flush=True)
-        assert longest >= WINDOW
-    return clocks
+            ("skips", "inserts")[kind], SLIP_TARGET + min(best), SLIP_TARGET + max(best),
+            longest_run(best)), flush=True)
+        assert longest_run(best) >= 2 * WINDOW
+    return [math.ceil((base + offset) * ratio) for base, offset in zip(bases, offsets)]
 
 
 def fast_part(script, out, lanes, seed, fmt):
@@ -182,17 +184,19 @@ def fast_part(script, out, lanes, seed, fmt):
     script.add("fec", "expected_fast.txt", 0)
     script.add("dump", "frames_fast.txt")
     script.add("bp", 100, 512, 1)
+    script.add("adcbase")
     script.add("play", "adc_fast.hex")
     script.add("lock", wave["clocks"])
     script.add("frames", 1, wave["clocks"])
 
-    # Inject one slip a frame, skips and inserts in turn
+    # Inject one slip a frame, skips and inserts in turn, at ADC clocks from the start of the file
     script.phase("fast slips", 2 * wave["clocks"])
     script.add("clear", scenario.CNT["TIMING_SKIP"])
     script.add("clear", scenario.CNT["TIMING_INSERT"])
-    script.add("adcbase")
+    latency = chain.hold_lead(lanes, sps, scenario.decimation_for(sps), fmt.frame_len)
     for k in range(2 * FAST_PER_KIND):
-        symbol = (k + 1) * fmt.frame_len + FAST_SHIFT[lanes]
+        symbol = (scenario.LEAD_SYMBOLS + (FAST_FIRST_FRAME + k) * fmt.frame_len + latency
+                  + FAST_TARGET)
         script.add("adcat", math.ceil(symbol * sps / lanes))
         script.wr(scenario.A_STR_CTL, STEP_SKIP if k % 2 == 0 else STEP_INSERT)
     script.add("locked")
