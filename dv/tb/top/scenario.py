@@ -12,6 +12,8 @@ from pkd_model import chain, dmap, network, waveform  # noqa: E402
 from pkd_model import str as timing_model  # noqa: E402
 
 ADC_RATE = {1: 320e6, 4: 1280e6}
+# BPSK symbols ahead of the first frame of every waveform
+LEAD_SYMBOLS = 64
 STORE_SIZE = {1: 1024, 4: 4096}
 IMAGE_BASE = 0x0001_0000
 QSHIFT = 7
@@ -189,7 +191,7 @@ def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, sli
     script.commit(SEQ)
     script.expect(A_CST, 0, 0x000FFF00)
 
-    # Bank 1 first, because a load of the primary bank is refused
+    # Load bank 1, make it primary, then load bank 0
     script.say("reference network into both banks, bank 1 primary, fallback off")
     script.add("load", "%x" % image, 1, 1)
     script.wr(A_SEQ_CTL, 1)
@@ -251,7 +253,7 @@ def make_wave(out, name, fmt, modes, sps, lanes, seed, beta=0.25, esn0_db=35.0, 
         symbols.append(built["symbols"])
         labels.append(built["labels"])
     channel = waveform.Channel(esn0_db=esn0_db, freq=freq, phase=0.4)
-    lead = np.exp(1j * np.pi / 4) * (1 - 2 * rng.integers(0, 2, 64))
+    lead = np.exp(1j * np.pi / 4) * (1 - 2 * rng.integers(0, 2, LEAD_SYMBOLS))
     sent = np.concatenate([lead] + symbols)
     samples = int(np.ceil(len(sent) * sps))
     x = waveform.shape(sent, sps, beta, samples, symbol_ppm=symbol_ppm, timing_offset=timing_offset)
@@ -309,13 +311,25 @@ def rate_runs(out, lanes, seed, runs, beta=0.25):
 # Slip repair checks on the frames the bench dumped
 
 def read_dump(path):
-    """Frames of a dump: (expected frame index, mode, [(erased, received label, sent label)])."""
+    """Frames of a dump: (expected frame index, mode, [(erased, received label, sent label)]).
+
+    The frame that the idle flush completed after the input stop keeps only its symbols ahead of
+    its final erased run, which the bench names in a tail line.
+    """
     frames = []
     with open(path) as handle:
         for line in handle:
             words = line.split()
             if words[0] == "frame":
                 frames.append((int(words[1]), int(words[2]), []))
+            elif words[0] == "tail":
+                index, kept = int(words[1]), int(words[2])
+                if not frames or frames[-1][0] != index:
+                    raise ValueError("tail line for frame %d after frame %s" % (
+                        index, frames[-1][0] if frames else None))
+                print("dump: frame %d closed after the input stop, its last %d symbols left out" %
+                      (index, len(frames[-1][2]) - kept))
+                del frames[-1][2][kept:]
             else:
                 frames[-1][2].append(tuple(int(w) for w in words))
     return frames
