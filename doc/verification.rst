@@ -400,7 +400,9 @@ proof with its mode, depth and run time. A proof passes only when ``sby`` exits 
 reads ``PASS`` and its log ends in ``DONE (PASS, rc=0)``. A proof that fails, stays undecided or runs past
 its time-out of 5 minutes fails the target, and so does a missing ``.sby`` file, log or status. The run
 times below come from one run of ``make -j 3 formal``, which took 86 s in all on the shared machine at a
-load average of about 27. Each proof uses one solver process.
+load average of about 27, except those of ``seq_in`` and ``seq_in4``, which come from one run of
+``make -j 2 formal-seq_in formal-seq_in4`` at a load average of about 14. Each proof uses one solver
+process.
 
 .. list-table::
    :header-rows: 1
@@ -447,7 +449,7 @@ load average of about 27. Each proof uses one solver process.
      - ``LANES`` 1, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 21 s
+     - pass, 6 s
      - ``make formal-seq_in``
    * - The same in the large build, whose repair stage pairs up to four items and places up to two
        symbols and two placeholders in a clock, and the symbol queue never holds more than 11 entries
@@ -455,7 +457,7 @@ load average of about 27. Each proof uses one solver process.
      - ``LANES`` 4, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 49 s
+     - pass, 17 s
      - ``make formal-seq_in4``
    * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
        open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
@@ -502,9 +504,10 @@ states what is left unproved.
      - Not proved
    * - The sequencer never loses, duplicates or reorders a symbol across slips at small window sizes
      - ``seq_in`` (small build) and ``seq_in4`` (large build), both full
-     - The window store, the windows and batches, the tag queue, and the erased entries that complete a
-       frame at loss of lock (lock is held high in the harness). The ``seq_stream``, ``seq_model`` and
-       ``seq_wrap`` tests cover them in simulation.
+     - The window store, the windows and batches, the tag queue, the erased entries that complete a
+       frame at loss of lock, and the untaken report of a frame start held at the fall of lock (lock is
+       held high in the harness). The ``seq_stream``, ``seq_model`` and ``seq_wrap`` tests cover them in
+       simulation.
    * - Every issued job completes within a stated bound
      - ``mxe`` (last row by ``A + K + N + 4 + max(2, Kp + Np)``), and ``seq_load`` for the wait of a
        bank load, counted in batch closes
@@ -602,7 +605,9 @@ Every expected entry is numbered, and one entry chosen at random is followed to 
 duplicate or a reordering shows as a mismatch at some number. Beside the properties, the harness asserts
 that each input register, the pairing register and the paired symbols hold the delayed items, that the
 repair state and frame position equal its own, and that the queue holds the followed entry at its place,
-which makes the proof inductive. Symbol types, descriptors and frame flags are not checked.
+which makes the proof inductive. As lock never falls, it also asserts that the pairing stage never marks
+its held item as an untaken frame start, so that report is not proved. Symbol types, descriptors and frame
+flags are not checked.
 
 In the large build a clock can carry two symbols with a skip each, which places four entries against the
 two that the queue gives back. The timing unit delivers no more than the symbol rate, so the harness
@@ -616,8 +621,9 @@ by clock 22 in the small build and by clock 9 in the large one. The earlier boun
 
 In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same slip table from the ports of
 ``pkd_seq_in``, with the configured frame length and quantizer shift. It also runs across loss of lock,
-where it expects the erased entries that complete the open frame, and it stops comparing after a restart
-that it cannot place (one given before the unit reports its end). ``fv_queue_order`` and
+where it expects the erased entries that complete the open frame and takes an item held at the fall of
+lock as no frame start, and it stops comparing after a restart that it cannot place (one given before the
+unit reports its end). ``fv_queue_order`` and
 ``fv_repair_count`` of ``pkd_seq_in_fv_chk`` check that the queue gives its entries back in the order
 they were placed and that each symbol in lock places the number of entries that its slip code and the
 frame position give.

@@ -452,6 +452,10 @@ module pkd_seq_in_fv (
 
       // Relate the pairing stage and the paired symbols to the reference
       assert (u_in.seq_pend_vld == next_wait);
+
+      // Keep the held item unreported. Lock stays high here, so its fall never marks the held
+      // item as an untaken frame start.
+      assert (!u_in.seq_pend_reported && !u_in.seq_lone_untaken);
       if (next_wait) begin
         assert (u_in.seq_pend_smp == next_smp && u_in.seq_pend_tag == next_tag);
         assert (u_in.seq_pend_slip == next_slip && u_in.seq_pend_pos0 == next_pos0);
