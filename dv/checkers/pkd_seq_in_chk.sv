@@ -107,6 +107,8 @@ module pkd_seq_in_ref_chk #(
   logic on_tag;
   logic [1:0] on_slip;
   logic on_pos0;
+  logic on_reported;
+  logic lock_seen;
   logic lost_track;
 
   always @(posedge clk or negedge rst_n) begin
@@ -114,6 +116,8 @@ module pkd_seq_in_ref_chk #(
     logic [15:0] smp;
     logic [35:0] real_entry;
     logic [35:0] hold;
+    logic start_pos0;
+    logic start_formed;
     if (!rst_n) begin
       expect_q.delete();
       state <= REF_WAIT;
@@ -121,6 +125,8 @@ module pkd_seq_in_ref_chk #(
       len <= 0;
       ins <= 1'b0;
       on_vld <= 1'b0;
+      on_reported <= 1'b0;
+      lock_seen <= 1'b0;
       lost_track <= 1'b0;
     end else begin
       automatic ref_state_t st = state;
@@ -132,7 +138,9 @@ module pkd_seq_in_ref_chk #(
       automatic logic ot = on_tag;
       automatic logic [1:0] osl = on_slip;
       automatic logic op = on_pos0;
+      automatic logic orp = on_reported;
       it = items_d[DELAY-1];
+      start_formed = 1'b0;
 
       // Loss of lock completes the open frame with erased entries
       if (st == REF_RUN && !it.lock) begin
@@ -153,13 +161,16 @@ module pkd_seq_in_ref_chk #(
             ot  = it.tag[lane];
             osl = it.slip[2*lane+:2];
             op  = it.pos0[lane];
+            orp = 1'b0;
           end else if (ov) begin
             ov = 1'b0;
+            start_pos0 = op && !orp;
+            start_formed = start_formed || start_pos0;
             real_entry = {2'b00, it.tag[lane], ot, smp, os};
             hold = {in_mark, 1'b1, 2'b11, 32'd0};
             if (st == REF_WAIT) begin
-              if (seq_start_ok && it.lock && op && osl != PKD_SLIP_INSERT && osl != PKD_SLIP_DROP)
-                  begin
+              if (seq_start_ok && it.lock && start_pos0 && osl != PKD_SLIP_INSERT &&
+                  osl != PKD_SLIP_DROP) begin
                 st = REF_RUN;
                 in_mark = 1'b0;
                 n = int'(frame_len_d);
@@ -170,8 +181,8 @@ module pkd_seq_in_ref_chk #(
               case (osl)
                 PKD_SLIP_INSERT: in_mark = 1'b1;
                 PKD_SLIP_SKIP, PKD_SLIP_DROP: begin
-                  if ((osl == PKD_SLIP_SKIP && !(op && p == 0)) || (osl == PKD_SLIP_DROP && p != 0))
-                      begin
+                  if ((osl == PKD_SLIP_SKIP && !(start_pos0 && p == 0)) ||
+                      (osl == PKD_SLIP_DROP && p != 0)) begin
                     expect_q.push_back(hold);
                     in_mark = 1'b0;
                     if (p == 0) n = int'(frame_len_d);
@@ -196,6 +207,15 @@ module pkd_seq_in_ref_chk #(
         end
       end
 
+      // Mark a held frame start as untaken when lock falls
+      // The mark is set in any state and holds until the next on-time item, so the item's symbol
+      // starts no frame and counts as no frame start even when its midpoint arrives in lock.
+      if (lock_seen && !it.lock && ov && op && !orp && osl != PKD_SLIP_INSERT &&
+          osl != PKD_SLIP_DROP && !start_formed) begin
+        orp = 1'b1;
+      end
+      lock_seen <= it.lock;
+
       // A restart is placed only once the unit reports its end
       if (seq_restart) begin
         if (st == REF_DONE && seq_in_end) st = REF_WAIT;
@@ -211,6 +231,7 @@ module pkd_seq_in_ref_chk #(
       on_tag <= ot;
       on_slip <= osl;
       on_pos0 <= op;
+      on_reported <= orp;
 
       if (seq_in_wd_valid && expect_q.size() >= 2) begin
         void'(expect_q.pop_front());
