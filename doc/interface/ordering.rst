@@ -56,7 +56,8 @@ Commits
      - The commit is not applied at it. It applies at the first safe point from clock ``t + 8`` on.
    * - A FRAME commit while frames of the other page are in flight
      - Pending with ``BUSY`` set. Frames that start meanwhile take the current page. The commit applies at
-       the first ``fsc_frame_safe`` after the count of that page reaches zero.
+       the first frame start in lock, or the first clock in which the frame unit ``STATE`` is not lock,
+       after the last frame of that page has left the LLR port.
    * - A frame of a page starts and another of the same page leaves the demapper in one clock
      - The page count is unchanged.
    * - A frame that the sequencer does not take, while a FRAME commit waits for its page
@@ -64,8 +65,8 @@ Commits
        its header is decided after the report. A finish and a report of the same page in one clock lower
        the count by two.
    * - Loss of frame lock while a FRAME commit is pending
-     - ``fsc_frame_safe`` is high while frame sync is not locked, so the commit applies as soon as the other
-       page has drained.
+     - Every clock in which the frame unit ``STATE`` is not lock is a safe point, so the commit applies as
+       soon as the other page has drained.
    * - A write that clears an error field lands in the clock of a refusal of that group
      - The field takes the new code.
 
@@ -96,8 +97,10 @@ Weight banks, sequencer and capture
 
    * - Requests that meet
      - Outcome
-   * - A load request to the current primary bank
+   * - A load request to the primary bank (``PRIMARY_NOW``) while it is valid
      - Refused. Neither bank changes, ``LOAD_RESULT`` reads 5, ``LOAD_REFUSED`` counts and interrupts.
+   * - A load request to the primary bank while it is invalid
+     - Accepted.
    * - A load request while a load is waiting or running
      - Refused in the same way with ``LOAD_RESULT`` 6. The running load continues.
    * - A load request to a bank that windows in flight still use

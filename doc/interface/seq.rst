@@ -157,10 +157,10 @@ Bits that are not listed read as zero.
    * - ``0x180``
      - 0
      - ``IDLE``
-     - 0
+     - 1
      - RO
      - 
-     - The sequencer is idle (not locked, no window in flight).
+     - The sequencer is idle (not locked, no window in flight). It reads 1 after reset.
    * - ``0x180``
      - 1
      - ``FALLBACK``

@@ -202,7 +202,7 @@ Offsets are from the block base ``0x0800``.
    * - ``0x184``
      - 31:0
      - ``STEP_NOW``
-     - ``STEP``
+     - ``0x40000000``
      - RO
      - status
      - Step ``W`` in use, ``STEP + FREQ`` clamped to ``0x0C000000`` to ``0x6FFFFFFF``. It

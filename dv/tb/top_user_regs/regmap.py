@@ -130,7 +130,7 @@ FIELDS = {
         "DIST_LO0": (0x010, 0, 16, 0, "RW"), "DIST_HI0": (0x010, 16, 16, 0xFFFF, "RW"),
         "DIST_LO1": (0x014, 0, 16, 0, "RW"), "DIST_HI1": (0x014, 16, 16, 0xFFFF, "RW"),
         "PRIMARY": (0x100, 0, 1, 0, "RW"), "FB_EN": (0x100, 1, 1, 1, "RW"),
-        "IDLE": (0x180, 0, 1, 0, "RO"), "FALLBACK": (0x180, 1, 1, 0, "RO"),
+        "IDLE": (0x180, 0, 1, 1, "RO"), "FALLBACK": (0x180, 1, 1, 0, "RO"),
         "LOAD_HOLD": (0x180, 2, 2, 0, "RO"), "PRIMARY_NOW": (0x180, 4, 1, 0, "RO"),
         "FILL": (0x180, 16, 16, 0, "RO"), "WINDOWS": (0x184, 0, 32, 0, "RO"),
     },

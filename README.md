@@ -15,17 +15,17 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 
 | Unit | Module | Features |
 |---|---|---|
-| Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples, DC and IQ loops also over the frame's reference symbols while locked, and the AGC relearns its estimate when tagging lasts past a programmed time |
+| Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples, DC and IQ loops also over the frame's reference symbols while locked, and the AGC relearns its estimate when tagging lasts past a programmed time; input-idle timeout |
 | Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
 | Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
-| Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs |
-| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots |
+| Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs, erasure of symbols whose timing phase lies near the half-symbol point |
+| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, loss of lock when the input stops |
 | Inference sequencer | `pkd_seq` | Slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, input capture and memory-sourced windows |
 | Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
 | Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers, the two-batch output buffer with per-bank column writes for mixed batches |
 | Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership; capture of input windows or output symbols to a memory ring, memory-sourced runs |
 | Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, per-window decision-distance reports, erasures, packing into AXI4-Stream beats |
-| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 27 saturating counters, 17 sticky interrupts with enables, generated C header |
+| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 28 saturating counters, 18 sticky interrupts with enables, generated C header |
 
 ## Repository
 
@@ -43,37 +43,48 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 The test command is
 
 ```
-make lint elab test
+make lint elab coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make elab` has Yosys elaborate both builds and
-refuse any latch, combinational loop, undriven or multiply driven net, and `make test` builds and runs every
-self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core. Runs of tests that share
-a bench, sources and build share one compiled model, a test with `cases` in its `test.cfg` runs each case
-as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized (`doc/verification.rst`).
-`python3 dv/run_tests.py NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. The tools are
-Verilator 5.052, ccache, slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy, onnx and onnxruntime
-(`dv/requirements.txt`). `bash .ci/run` installs ccache and the Python packages when they are missing and
-runs `make lint elab` beside `make test`. On a clean clone with an empty `HOME` and 8 cores it took
-8 min 16 s, of which `make test` took 493 s for 143 test runs on 104 compiled models.
+`make lint` runs Verilator `-Wall` and slang on both builds, and `make elab` has Yosys elaborate both builds
+and refuse any latch, combinational loop, undriven or multiply driven net. `make test` builds and runs every
+self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core, and `make coverage` runs the
+same tests with Verilator line and user coverage, prints the same tally and then checks line and branch
+coverage of every unit against 90% and every cover point of the test plan (`doc/verification.rst`). Runs of
+tests that share a bench, sources and build share one compiled model, a test with `cases` in its `test.cfg`
+runs each case as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized.
+`python3 dv/run_tests.py NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. `make formal`
+runs every SymbiYosys proof of `dv/formal/`, and `make mutants` plants the 30 one-line faults of
+`dv/mutants/mutants.tsv` in copies of the tree and runs each against its test. The tools are Verilator 5.052
+with `verilator_coverage`, ccache, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and yices, eqy,
+and Python 3 with NumPy, SciPy, onnx and onnxruntime (`dv/requirements.txt`). `bash .ci/run` installs ccache
+and the Python packages when they are missing and runs `make lint elab` beside `make coverage`, then
+`make formal` and `make mutants`. CI_TIME_PLACEHOLDER
 
 The top-level tests run the whole chain from ADC vectors to the LLR port with the AXI4 memory and FEC models,
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
-`top_rate` (sustained rate, modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per
-symbol, slips at window boundaries), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and clipping
-burst), `top_agc_step`, `top_freq`, `top_fallback`, `top_capture`, `top_capture_in`, `top_capture_page`,
-`top_capture_src` and `top_eq_gain`.
+`top_e2e_seeds` (the same on three further seeds from random initial state), `top_rate` (sustained rate,
+modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per symbol, slips at window
+boundaries and at 2.13 samples per symbol), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and
+clipping burst), `top_idle` (input stops shorter and longer than the idle timeout), `top_step2` (window step
+2 at the top rate), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
+beats, written from the interface specification), `top_agc_step`, `top_freq`, `top_fallback`,
+`top_capture`, `top_capture_in`, `top_capture_page`, `top_capture_src` and `top_eq_gain`. Every vector file
+ends with the ADC stopped, so every top-level test also sees the input-idle flush of its last frame, which the
+benches check (`doc/verification.rst`).
 
-Outside CI, `make formal` runs the SymbiYosys proofs listed in `doc/verification.rst`, `make synth` runs the
-OpenROAD flow's synthesis and an OpenSTA timing run on each unit of both builds (`doc/synthesis.rst`), and
-`make train` retrains the equalizer whose bank images are committed in `dv/tests/cases/equalizer/`.
+Outside CI, `make synth` runs the OpenROAD flow's synthesis and an OpenSTA timing run on each unit of both
+builds, `make pnr` lays out units through the whole flow one run at a time, each under 40,000 cells,
+`make pnr-report` prints their figures, `make gls-netlist` and `make gls` build the small build's gate-level
+top (engine at 8 x 2) and check its reset from unknown state in Icarus, and `make gls-reset-rtl` runs the same
+reset check on the RTL (`doc/synthesis.rst`). `make train` retrains the equalizer whose bank images are
+committed in `dv/tests/cases/equalizer/`.
 
 ## Measured results
 
-Every figure below was measured by `make test` in the named test, on both builds unless the row says
-otherwise. Synthesis and timing figures are in `doc/synthesis.rst` (`make synth`). `make formal` runs
-seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, `seq_fb`, `seq_load`) and
-`seq_in` bounded at 30 clocks, and all pass on the current RTL (`doc/verification.rst`).
+Every figure below was measured by `make test` (or the same runs in `make coverage`) in the named test, on
+both builds unless the row says otherwise, except the rows that name another make target. Synthesis,
+timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -95,11 +106,15 @@ seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, 
 | Reference network schedule (48 inputs, layers 32, 32, 16) | 224 cycles per two batches | 224 cycles, also with capture on | `seq_sched`, `spad_cap_sched` |
 | Mixed batch of the reference pair | 112 + 48 cycles per batch | 320 cycles per two batches | `seq_mixed` |
 | Timing lock, 2.13 to 8 samples per symbol, -100 and +100 ppm | within 4,096 symbols | 2,049 to 2,082 symbols | `str_track` |
-| RMS timing error after lock | at most 0.02 symbol | 0.004 to 0.015 symbol | `str_track` |
-| Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.12 (small) and 2.43 (large) times the largest value on noise, acquisition 2.30 and 2.46, hold 6.04 and 4.17, lock within 2,312 symbols | `str_lock` |
-| Timing lock at roll-off 0.05 and 10 dB, 8PSK at 3, 16APSK at 2.13, 32APSK at 2.13 and 4 samples per symbol | lock held at reset thresholds | every case in the large build, every case but 32APSK at 4 samples per symbol in the small build, whose waveform fails in both builds | `str_lock_low_rolloff` |
-| Exactly 2 samples per symbol at 640 Mbaud, skips and inserts at window boundaries at 300 Mbaud (large) and 80 Mbaud (small), no carrier offset, front-end loop hold on | every drop marked, every slip repaired in order, no unerased wrong decision around a slip | drops marked, every injected skip and insert repaired with some on window boundaries, no unerased wrong decision around them | `top_corner` |
-| Slip mark placement, injected skips and inserts at 2.13 to 8 samples per symbol | within the reset `SLIP_ERASE` of 2 | 0 or -1 items off, +2 and -2 on the 30-symbol insert ramps, no unerased wrong decision on any ramp | `str_events` |
+| RMS timing error after lock | at most 0.02 symbol | 0.003 to 0.014 symbol | `str_track` |
+| Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.64 (small) and 2.50 (large) times the largest value on noise, acquisition 2.44 and 2.44, hold 5.73 and 5.08, lock within 2,082 symbols, both builds on one waveform | `str_lock` |
+| Timing lock at roll-off 0.05 and 10 dB, 8PSK at 3, 16APSK at 2.13, 32APSK at 2.13 and 4 samples per symbol | lock held at reset thresholds | every case but 32APSK at 2.13 samples per symbol, in both builds on one waveform | `str_lock_low_rolloff` |
+| Exactly 2 samples per symbol at 640 Mbaud, skips and inserts at window boundaries at 300 Mbaud (large) and 80 Mbaud (small), no carrier offset, front-end loop hold on | every drop marked, every slip repaired in order, no unerased wrong decision around a slip | drops marked, 36 skips and 36 inserts repaired, planned over two windows on one sample phase, skips at window starts 384 and 400 (large) and 368, 384 and 400 (small), inserts at 384 and 416 (large) and 384 (small), no unerased wrong decision around them | `top_corner` |
+| Slip mark placement and erasure, injected skips and inserts at 2.13 to 8 samples per symbol, QPSK and 32APSK | within the reset `SLIP_ERASE` of 2, no unerased wrong decision within 64 items of a slip | -2 to +1 items off, 0 unerased wrong decisions (the 16 wrong decisions of the 32APSK insert ramp are erased) | `str_events` |
+| Slips at 2.13 samples per symbol through the whole chain, 8 skips and 8 inserts, 600 Mbaud (large) and 150 Mbaud (small), 35 dB | no unerased wrong decision within 64 symbols of a slip | 0, with 16 to 32 symbols erased per skip and 48 per insert | `top_corner` |
+| Symbols erased by the timing erasure in clean tracking at 2.13, 4 and 8 samples per symbol | none stated | 0 in `str_events`, 0 of 7,040 (large) and 6,880 (small) data symbols at 2.13 and 0 of 12,552 at 4 and 4.27 in `top_corner`, up to 6.4% of items at 10 dB in the large build at 2.13 | `str_events`, `top_corner`, `str_lock_offset` |
+| Clock offset +-100 ppm at roll-off 0.05, +-500 ppm at 0.2 and 0.35, 10 dB | lock held, no slip | every case in the small build, the +-500 ppm cases in the large build, one slip after lock at roll-off 0.05 and +100 ppm in the large build | `str_lock_offset` |
+| Gardner detector on broken on-time and midpoint orders, tags and skips | as the timing specification | every error sum as specified | `str_gardner` |
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
 | Pilot SNR estimate, 5 to 25 dB | within 1 dB | within 0.11 dB | `fsc_carrier` |
@@ -109,6 +124,22 @@ seven SymbiYosys proofs, six of them full (`mxe`, `mxe_pe`, `spad`, `seq_bank`, 
 | Front-end loop wander, 16APSK and 32APSK at 16 to 128 ADC samples per symbol, reset fields, 1 to 4 halfband stages | DC at most 0.04 of RMS, IQ 0.006, AGC 0.015 | DC 0.021 to 0.026, IQ 0.0010 to 0.0026, AGC 0.0016 to 0.0095 (unscaled at 128 samples per symbol DC 0.057, IQ 0.017) | `fe_rates` |
 | Engine, post-processing and demapper against the model | bit-exact | bit-exact | `mxe_model`, `pp_model`, `dmap_model` |
 | Window numbering wrap in one lock episode, window numbers of 12 bits (10 small), 20,480 windows (5,120 small), slips, a 600-clock stall | windows assigned without end, order and count kept | 5 wraps, every symbol exact, 20,463 of 20,480 (5,104 of 5,120) windows clean, the rest discarded at the final loss of lock | `seq_wrap` |
+| Input stop longer than `IDLE_TIMEOUT` mid-frame, 600 Mbaud (large) and 150 Mbaud (small) 32APSK with 10% backpressure | open frame completed to its LLR count with every missing symbol erased, loss of lock, counter and interrupt, relock within 4 frames | RESULT_IDLE | `top_idle` |
+| Frame lock after an input stop, frame unit alone | lost at once | 2 clocks after the idle flag | `fsc_idle` |
+| Carrier offset step of 0.01 to 0.16 turn per symbol under frame lock | no unerased wrong data | every locked data symbol after the step erased or right | `fsc_freq_step` |
+| Capture numbering over four wraps, 9-bit window numbers, `STEP` 2 | one record per window, in order | 2,048 records, numbering and overwrite check exact | `seq_cap_wrap` |
+| Input capture of every `K1` from 4 to 64 across 4 KB boundaries at every line offset | every burst, byte and record as the model | as the model | `spad_cap_split` |
+| Bank-load wait after a stall, reference pair | at most 9 S + N_L + 14 clocks (1,470) | 96 (large) and 403 (small) clocks, bound asserted in engine steps in every simulation | `seq_banks` |
+| AXI4-Lite read latency from `arvalid` to `rvalid` | as specified | 4 clocks on every idle read, 5 at reset release, every held read at its rule clock | `regs_latency` |
+| Counter saturation and interrupt clear, counters built at 10 bits | as specified | every counter holds at its top and clears, every interrupt clears with events around the write | `regs_saturate`, `regs_irq_clear` |
+| C register header against its generator and the interface tables | equal | equal, 231 offsets and 57 reset words checked against the tables | `regs_header` |
+| Reset values, commit refusals, counters, interrupts, LLR beat format and meeting requests, from the interface specification alone | as specified | RESULT_USERREGS | `top_user_regs`, `top_regs` |
+| Random initial state, `top_e2e` on seeds 2, 3 and 11 | passes | RESULT_SEEDS | `top_e2e_seeds` |
+| RTL line and branch coverage per unit, whole suite, both builds | at least 90% per unit | RESULT_COVERAGE | `make coverage` |
+| Test plan cover points | every point hit | RESULT_COVER_POINTS | `make coverage` |
+| SymbiYosys proofs | full | RESULT_FORMAL | `make formal` |
+| One-line RTL faults, 30 drawn with shuf, 15 control and 15 data | each killed or proved equivalent, at most 2 waived | RESULT_MUTANTS | `make mutants` |
+| Every control output after reset from unknown state, RTL in Icarus | known | known on 256 clocks after reset | `make gls-reset-rtl` |
 
 ## Known issues
 
