@@ -63,11 +63,13 @@ def read_run(run):
         route_metrics = json.load(open(route))
         final_metrics = json.load(open(final))
         figures["drc"] = read_metric(route_metrics, "detailedroute__route__drc_errors", route)
-        cells = read_metric(final_metrics, "finish__design__instance__count", final)
+        # Count the cells by class, because the total leaves out some physical classes (fill)
+        read_metric(final_metrics, "finish__design__instance__count", final)
+        cells = 0
         for key, value in final_metrics.items():
             kind = key.rpartition("class:")[2]
-            if key.startswith("finish__design__instance__count__class:") and kind.startswith(PHYSICAL):
-                cells -= value
+            if key.startswith("finish__design__instance__count__class:") and not kind.startswith(PHYSICAL):
+                cells += int(value)
         figures["cells"] = cells
         figures["area"] = read_metric(final_metrics, "finish__design__instance__area", final)
         figures["util"] = read_metric(final_metrics, "finish__design__instance__utilization", final)
