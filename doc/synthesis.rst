@@ -787,13 +787,39 @@ for them until they have.
 Layout results
 ~~~~~~~~~~~~~~
 
-No run of the table has a final report yet, so ``make pnr`` has no passing row and fails. The engine at
-4 x 2 was taken through the same flow with the earlier ``syn/boundary.sdc``, which had no reference pin. It has
-24,955 cells after synthesis and 25,510 after the clock tree, at 41 % utilization, and it needed about 7.5 GB in
-the detailed router. After the clock tree its 57 drain header outputs missed the 90 % output delay by 83 ps, as
-the Timing section describes, and every other path met at both corners. Its detailed routing had not finished,
-and ``mf_tw256``, ``mf_w32``, ``dec``, ``str`` and ``regs`` have been synthesized (``mf_w32`` is 10,155 cells and
-``mf_tw256`` 13,981) but not laid out.
+The engine at 4 x 2 is the only finished layout. It was taken through the stock flow with the settings of
+``syn/pnr.mk`` and the earlier ``syn/boundary.sdc``, which had no reference pin, and then timed again against the
+current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-report`` gives these figures for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (um²)
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted nets
+   * - ``mxe_4x2``
+     - 24,374
+     - 3,233
+     - 40.9 %
+     - 166 ps
+     - 58 ps
+     - 250 ps
+     - 23 ps
+     - 0
+     - 0
+
+Against the earlier SDC its 57 drain header outputs missed the 90 % output delay by 19 ps after routing, which is
+the clock's insertion delay inside the 312.5 ps budget that the reference pin now takes out. The detailed router
+needed about 7.5 GB. ``mf_tw256``, ``mf_w32``, ``dec``, ``str`` and ``regs`` have been synthesized (``mf_w32`` is
+10,155 cells and ``mf_tw256`` 13,981) but have no finished layout, and ``fe``, ``fsc``, ``seq``, ``pp``, ``spad``
+and ``dmap`` have no layout run, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------
