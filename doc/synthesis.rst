@@ -787,8 +787,9 @@ for them until they have.
 Layout results
 ~~~~~~~~~~~~~~
 
-The engine at 4 x 2 is the only finished layout. It was taken through the stock flow with the settings of
-``syn/pnr.mk`` and the earlier ``syn/boundary.sdc``, which had no reference pin, and then timed again against the
+The engine at 4 x 2 is the only finished layout. It was taken through the stock flow from
+``syn/mxe/config.mk`` with the same floorplan settings and the earlier ``syn/boundary.sdc``, which had no
+reference pin, and then timed again against the
 current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-report`` gives these figures for it.
 
 .. list-table::
