@@ -544,6 +544,12 @@ pulse, or later when a test holds it back.
        carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases
      - No locked data symbol erased in frames 3 to 5 before the step, and every locked data symbol from
        the step on (3,636 per case) erased, so none is delivered wrong
+   * - ``fsc_model``
+     - 14 clean frames at 0.002 turn per symbol with two skips and two inserts, a reset under traffic
+       and random lane counts after it, then 120 QPSK symbols in which the flywheel opens one more frame
+     - Every locked item has the model's position, type and descriptor, and every item the model's
+       erasure tag. The carrier is trusted in every sent frame. The frame opened in the QPSK tail is
+       untrusted, so its data items are tagged and read the previous mode
    * - ``fsc_cordic``
      - The ``fsc_carrier`` stimulus with a correlator request forced onto the first clock of every
        carrier block request, so that every block waits a clock at the shared CORDIC

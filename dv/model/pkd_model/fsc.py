@@ -324,6 +324,55 @@ def header_vote(cfg, uw_items, header_items, uw_found=True):
     return mode
 
 
+TRUST_SUM_W = 24
+TRUST_DROP = 8
+
+
+def _trust_word(value, signed=True):
+    """Bits 23 to 8 of a 24-bit block sum."""
+    value = int(value) & ((1 << TRUST_SUM_W) - 1)
+    if signed and value >> (TRUST_SUM_W - 1):
+        value -= 1 << TRUST_SUM_W
+    return value >> TRUST_DROP
+
+
+def carrier_trusted(cfg, uw_i, uw_q, present, fine=False):
+    """Carrier trust test of one frame from its derotated on-time unique-word items.
+
+    uw_i and uw_q are the 16-bit rotator outputs indexed by position, and present marks the items
+    that reached the carrier loop unerased. A header voted while the fine stage runs is never
+    trusted. The magnitude of each part is taken as its one's complement when negative.
+    """
+    if fine:
+        return False
+    present = np.asarray(present, bool)
+    if not present.any():
+        return True
+    uw = cfg.uw_symbols()
+    yi = np.where(present, uw * np.asarray(uw_i, dtype=np.int64), 0)
+    yq = np.where(present, uw * np.asarray(uw_q, dtype=np.int64), 0)
+    magnitude = np.where(yi < 0, -yi - 1, yi) + np.where(yq < 0, -yq - 1, yq)
+    h = half_word(cfg)
+
+    # Compare the two half words
+    half_good = True
+    if present[:h].any() and present[h:2 * h].any():
+        a1i = _trust_word(yi[:h].sum())
+        a1q = _trust_word(yq[:h].sum())
+        a2i = _trust_word(yi[h:2 * h].sum())
+        a2q = _trust_word(yq[h:2 * h].sum())
+        real = a2i * a1i + a2q * a1q
+        imag = a2q * a1i - a2i * a1q
+        half_good = real > 0 and abs(imag) <= real
+
+    # Compare the whole word with its magnitude sum
+    ui = _trust_word(yi.sum())
+    uq = _trust_word(yq.sum())
+    um = _trust_word(np.where(present, magnitude, 0).sum(), signed=False)
+    coherent_good = 16 * (ui * ui + uq * uq) >= um * um
+    return bool(half_good and coherent_good)
+
+
 # Rotator
 
 def rotate(phase, i, q):

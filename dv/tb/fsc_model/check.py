@@ -58,7 +58,6 @@ def check_segment(label, res, truth, cfg, table, page, pulses):
     # Pass-through fields
     for name in ("mid", "slip"):
         expect(np.array_equal(res[name], truth[name]), "%s %s passes through" % (label, name))
-    expect(not res["tag"].any(), "%s no erasure tags" % label)
 
     # Lock point
     locked = np.nonzero(res["lock"] == 1)[0]
@@ -103,17 +102,39 @@ def check_segment(label, res, truth, cfg, table, page, pulses):
                "" if len(bad) == 0 else "item %d: unit %d, model %d (%d items differ)"
                % (first + bad[0], res[name][first + bad[0]], model[name][bad[0]], len(bad)))
 
+    # Vote every header from the first frame after the acquisition
+    all_frame = np.concatenate([frames[:first] + offset, model["frame"]])
+    all_pos = np.concatenate([truth["pos"][:first], model["pos"]])
+    all_type = np.concatenate([truth["kind"][:first], model["type"]])
+    votes = {}
+    untrusted = []
+    last_mode = 0
+    for frame in range(frames[first] + offset - cfg.confirm_n + 1, int(model["frame"].max()) + 1):
+        mode, trusted = vote(cfg, res, truth, all_frame, all_pos, frame)
+        if trusted:
+            last_mode = mode
+        else:
+            untrusted.append(frame)
+        votes[frame] = last_mode
+    print("%s: frames with an untrusted carrier %s" % (label, untrusted), flush=True)
+    sent = [f for f in votes if np.any(frames == f - offset)]
+    expect(not set(untrusted) & set(sent),
+           "%s carrier trusted in every transmitted frame" % label)
+
+    # Erasure tags on the data of untrusted frames only
+    want_tag = (all_type == fsc.TYPE_DATA) & np.isin(all_frame, untrusted)
+    bad = np.nonzero(res["tag"].astype(bool) != want_tag)[0]
+    expect(len(bad) == 0, "%s erasure tags on the data of untrusted frames only (%d tagged)"
+           % (label, int(want_tag.sum())),
+           "" if len(bad) == 0 else "item %d: unit %d (%d items differ)"
+           % (bad[0], res["tag"][bad[0]], len(bad)))
+
     # Descriptor fields of every locked pilot and data item
     fields = [fsc.descriptor_fields(w) for w in res["dtab"][span]]
     selected = np.nonzero(model["type"] >= fsc.TYPE_PILOT)[0]
     bad = {"frame": [], "mode": [], "mod": [], "page": []}
-    votes = {}
-    all_frame = np.concatenate([frames[:first] + offset, model["frame"]])
-    all_pos = np.concatenate([truth["pos"][:first], model["pos"]])
     for k in selected:
         frame = model["frame"][k]
-        if frame not in votes:
-            votes[frame] = vote(cfg, res, truth, all_frame, all_pos, frame)
         want_mode = votes[frame]
         want = {"frame": (model["frame"][k]) & 0xFFFF, "mode": want_mode,
                 "mod": int(table[want_mode]), "page": page}
@@ -127,7 +148,6 @@ def check_segment(label, res, truth, cfg, table, page, pulses):
                       % (items[0] + (len(items),)))
         expect(not items, "%s descriptor %s of %d pilot and data items"
                % (label, name, len(selected)), detail)
-    sent = [f for f in votes if np.any(frames == f - offset)]
     expect(all(votes[f] == truth["mode"][np.argmax(frames == f - offset)] for f in sent),
            "%s header votes give the transmitted modes %s" % (label, [votes[f] for f in sent]))
 
@@ -142,8 +162,11 @@ def check_segment(label, res, truth, cfg, table, page, pulses):
 
 
 def vote(cfg, res, truth, all_frame, all_pos, frame):
-    """Model header vote on the unit's derotated on-time items of one frame."""
+    """Model header vote and carrier trust on the unit's derotated on-time items of one frame."""
     uw = np.full(cfg.uw_len, np.nan, dtype=complex)
+    uw_i = np.zeros(cfg.uw_len, dtype=np.int64)
+    uw_q = np.zeros(cfg.uw_len, dtype=np.int64)
+    present = np.zeros(cfg.uw_len, dtype=bool)
     header = np.full(4 * cfg.hdr_rep, np.nan, dtype=complex)
     raw_i = np.zeros(cfg.uw_len, dtype=np.int64)
     raw_q = np.zeros(cfg.uw_len, dtype=np.int64)
@@ -152,14 +175,20 @@ def vote(cfg, res, truth, all_frame, all_pos, frame):
     for k in pick:
         value = res["i"][k] + 1j * res["q"][k]
         p = all_pos[k]
+        if p < cfg.uw_len and res["tag"][k]:
+            continue
         if p < cfg.uw_len:
             uw[p] = value
+            uw_i[p] = res["i"][k]
+            uw_q[p] = res["q"][k]
+            present[p] = True
             raw_i[p] = truth["i"][k]
             raw_q[p] = truth["q"][k]
         else:
             header[p - cfg.uw_len] = value
     found = fsc.uw_accepted(cfg, raw_i, raw_q)
-    return fsc.header_vote(cfg, uw, header, found)
+    mode = fsc.header_vote(cfg, uw, header, found)
+    return mode, fsc.carrier_trusted(cfg, uw_i, uw_q, present)
 
 
 def check_rotation(label, res, truth, first, cfg, amp):
