@@ -499,7 +499,8 @@ hold for the derotated unique word of the same frame:
   symbols.
 
 Both tests are taken on bits 23 to 8 of the 24-bit block sums, and a unique word whose symbols were all
-erased gives no test and is trusted. Every header decided while ``FINE`` is set is also untrusted. The
+erased gives no test and is trusted. The tests are taken whether or not the correlator accepted the word,
+so a frame in lock whose unique-word positions hold other symbols is erased. Every header decided while ``FINE`` is set is also untrusted. The
 first test detects a frequency error between about ``1/(8H)`` and ``7/(8H)`` turn per symbol, and the
 second one an error above about ``0.7/UW_LEN`` turn per symbol, so a frame whose unique word sees an
 abrupt change of the carrier frequency under lock is erased whole. A change inside a frame is seen only at
