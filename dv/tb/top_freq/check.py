@@ -98,7 +98,11 @@ def main():
                 number, periods))
         if not mine:
             failures.append("acquisition %d: no frame delivered after the RELOCK" % number)
+        # Allow a frame erased whole, which the carrier trust test gives a frame it cannot trust
         for frame in unknown:
+            if np.all(frame["erased"]):
+                print("  frame at clock %d erased whole" % frame["clock"], flush=True)
+                continue
             failures.append("acquisition %d: frame at clock %d matches no sent frame" % (
                 number, frame["clock"]))
         for frame in mine:

@@ -124,7 +124,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Front-end loop wander, 16APSK and 32APSK at 16 to 128 ADC samples per symbol, reset fields, 1 to 4 halfband stages | DC at most 0.04 of RMS, IQ 0.006, AGC 0.015 | DC 0.021 to 0.026, IQ 0.0010 to 0.0026, AGC 0.0016 to 0.0095 (unscaled at 128 samples per symbol DC 0.057, IQ 0.017) | `fe_rates` |
 | Engine, post-processing and demapper against the model | bit-exact | bit-exact | `mxe_model`, `pp_model`, `dmap_model` |
 | Window numbering wrap in one lock episode, window numbers of 12 bits (10 small), 20,480 windows (5,120 small), slips, a 600-clock stall | windows assigned without end, order and count kept | 5 wraps, every symbol exact, 20,463 of 20,480 (5,104 of 5,120) windows clean, the rest discarded at the final loss of lock | `seq_wrap` |
-| Input stop longer than `IDLE_TIMEOUT` mid-frame, 600 Mbaud (large) and 150 Mbaud (small) 32APSK with 10% backpressure | open frame completed to its LLR count with every missing symbol erased, loss of lock, counter and interrupt, relock within 4 frames | RESULT_IDLE | `top_idle` |
+| Input stop longer than `IDLE_TIMEOUT` mid-frame, 600 Mbaud (large) and 150 Mbaud (small) 32APSK with 10% backpressure | open frame completed to its LLR count with every missing symbol erased, loss of lock, counter and interrupt, relock within 4 frames | as specified: frame completed to 900 symbols with every missing symbol erased and `tlast`, loss of lock, `INPUT_IDLE` counted and interrupting once per stop, none for the short stop or before the first sample, first clean frame 4 frames after the resume in both builds | `top_idle` |
 | Frame lock after an input stop, frame unit alone | lost at once | 2 clocks after the idle flag | `fsc_idle` |
 | Carrier offset step of 0.01 to 0.16 turn per symbol under frame lock | no unerased wrong data | every locked data symbol after the step erased or right | `fsc_freq_step` |
 | Capture numbering over four wraps, 9-bit window numbers, `STEP` 2 | one record per window, in order | 2,048 records, numbering and overwrite check exact | `seq_cap_wrap` |
@@ -133,8 +133,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | AXI4-Lite read latency from `arvalid` to `rvalid` | as specified | 4 clocks on every idle read, 5 at reset release, every held read at its rule clock | `regs_latency` |
 | Counter saturation and interrupt clear, counters built at 10 bits | as specified | every counter holds at its top and clears, every interrupt clears with events around the write | `regs_saturate`, `regs_irq_clear` |
 | C register header against its generator and the interface tables | equal | equal, 231 offsets and 57 reset words checked against the tables | `regs_header` |
-| Reset values, commit refusals, counters, interrupts, LLR beat format and meeting requests, from the interface specification alone | as specified | RESULT_USERREGS | `top_user_regs`, `top_regs` |
-| Random initial state, `top_e2e` on seeds 2, 3 and 11 | passes | RESULT_SEEDS | `top_e2e_seeds` |
+| Reset values, commit refusals, counters, interrupts, LLR beat format and meeting requests, from the interface specification alone | as specified | as specified in both builds, about 2,700 (small) and 1,900 (large) register checks, 0 of the LLR beats' hard decisions wrong | `top_user_regs`, `top_regs` |
+| Random initial state, `top_e2e` on seeds 2, 3 and 11 | passes | seeds 2 and 3 pass in both builds, seed 11 fails (a listed known issue) | `top_e2e_seeds` |
 | RTL line and branch coverage per unit, whole suite, both builds | at least 90% per unit | RESULT_COVERAGE | `make coverage` |
 | Test plan cover points | every point hit | RESULT_COVER_POINTS | `make coverage` |
 | SymbiYosys proofs | full | RESULT_FORMAL | `make formal` |
@@ -144,113 +144,110 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 ## Known issues
 
 A line and a reason each. This is the one list of unbuilt features, unmet or unmeasured targets, known
-failures and known weaknesses.
+failures and known weaknesses. A release has none of the data losses listed first, so this tree is not
+a release.
+
+Data loss still open:
+- Under a lasting overrun at `STEP` 2, or an output stall longer than the record queue holds windows (about
+  8,700 clocks at the top rate with frames over 1,024 symbols in the large build, or over 256 in the small
+  build, which the reset `FRAME_LEN` of 2,048 exceeds), windows of dropped segments keep their records and
+  engine batches, so the record queue overflows and symbols are lost (design review CT-5). The small-build
+  stall case was found by reasoning and is not run. `seq_step2` and `top_step2` fail on it.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
-- `str_lock_low_rolloff` (fails in the small build): at roll-off 0.05 and 10 dB the timing lock is
-  marginal in both builds at the reset gains. The 32APSK case at 4 samples per symbol fails only in the
-  small build because the test draws a different waveform per build (its clock pattern comes from the same
-  random generator). On the small build's waveform the large build fails the same way, timing 0.2 to 0.4
-  symbol off and lock lost once, and four of eight further draws fell short of twice `LOCK_ON` after lock
-  in both builds (a generator variant outside `make test`). The other cases pass since the timing loop
-  switches from acquisition to tracking gains at lock.
+- `seq_step2`, `top_step2` (both builds, `top_step2` passes its light case in the small build): the overrun
+  above.
+- `seq_mut_step2` (small build): at `STEP` 2 with batches of 3 and an output stall across the end of an
+  episode, symbol 91 of window 45 leaves erased although it is clean and lies before the windows discarded
+  at loss of lock. The cause is not found.
+- `str_lock_low_rolloff` (both builds): on one waveform both builds lose lock once on 32APSK at 2.13 samples
+  per symbol, roll-off 0.05, 10 dB. The case sits at the edge of the lock margin.
+- `str_lock_offset` (large build): at roll-off 0.05 and 10 dB, QPSK at 2.13 samples per symbol and +100 ppm
+  marks one slip after lock, and 8PSK at +100 ppm falls to 1.92 times `LOCK_ON`. The stated range of
+  +-100 ppm at roll-off 0.05 is therefore not reliably held at 10 dB in the large build (TR-4).
+- `top_freq` (seed 13, small build): 5 overflow segments are counted at the `RELOCK` of acquisition 6
+  while frame lock read high at the poll before. The frames stay whole and in order, and the check counts
+  any overflow in lock as a failure.
+- `top_e2e_seeds` (seed 11, both builds): the scratchpad checker's `read_valid` assertion fires at the first
+  clock edge of the power-up reset, from random initial state before the reset has cleared the unit. The
+  cause in the checker's enable is not found.
 
 Sign-off steps not done yet:
-- Coverage and mutation runs are not set up, and `make formal` runs outside CI. The slip-repair proof
-  (`seq_in`) is bounded at 30 clocks, and the large build's repair stage, the window store and the tag
-  queue are not proved. The bank-load wait (DR-8) is proved in batches (the bank is free once each batch
-  slot has closed four batches after the request). Its clock bound, about 960 clocks with the reference
-  network and no output stall, is computed, not proved or measured, and there is no bound while the output
-  buffer is held full.
-- `make synth` times every unit before placement, with an ideal clock and no wires, and every unit meets
-  3,125 ps. Against the unit boundary budgets (`syn/boundary.sdc`: half the period on each side of a port,
-  or 10 % and 90 % where the driver is a flip-flop), every unit timed again on its current RTL meets the
-  clock, and the paths that failed in `dmap`, `spad`, `pp`, `seq` and `fe` are registered. The large build's
-  `pp` and `mf` have no figure on their current RTL, and the rows of `str`, large `fe` and large
-  `seq` predate their latest changes. `seq` large keeps 80 ps on a path from the record queue's read pointer,
-  most of it one unbuffered inverter driving 16 RAM macros. The whole top has not been synthesized.
-- Most units are over the 40,000-cell unit limit, in the small build `fsc` 118,733, `mf` 99,458, `dmap`
+- `make pnr` fails. Only the engine at 4 x 2 has a finished layout (24,374 cells, every slack met at both
+  corners, no DRC), laid out with the earlier boundary SDC and timed again on the current one. The filter's
+  twiddle stages, `dec`, `str` and `regs` are synthesized but not laid out, `fe`, `fsc`, `seq`, `pp`, `spad`
+  and `dmap` have no layout run, and the large build is not laid out.
+- `make gls` has not passed. Its netlist run found `s_axil_bresp`, `s_axil_rresp`, `m_axi_wlast` and
+  `m_axis_llr_tlast` unknown after reset, because their registers had no reset. They are reset now and the
+  RTL check `make gls-reset-rtl` passes, but the gate-level netlist was not rebuilt and checked again. The
+  gate-level top-level test and the flat synthesis of the whole top have not been run.
+- `make synth` rows of `str`, `fe`, `fsc`, `seq`, `spad`, `regs` and `dmap` predate this tree's latest RTL
+  changes . The large build's `pp` and `mf` have no
+  figure on their current RTL.
+- Most units are over the 40,000-cell unit limit, in the small build `fsc` 119,203, `mf` 99,458, `dmap`
   89,226, `pp` 76,809, `seq` 67,176, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
-  large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells
-  with 1,723 ps of slack. Layout (`make pnr`), the fast corner and the gate-level run from X are not done.
+  large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells.
 - The filter's W32 twiddle sums about 20 rows of two constant products in one carry-save stage with no
   carry chain, past the letter of the one-multiply-per-stage budget. It meets the clock with 1,288 ps, and
   the filter design states it as an exception.
-- The `ram_macro` test does not cover every macro shape that the design's wrappers now use. A hand-run
-  simulation on the macro path passed for the filter's shapes, outside `make test`.
+- Not proved: the window store, windows and batches, the tag queue, the erased entries that complete a frame
+  at loss of lock, and the untaken report of a frame start held at the fall of lock (the slip-repair harness
+  holds lock high). The bank-load wait bound of 9 S + N_L + 14 clocks is asserted in engine steps in every
+  simulation, not proved in clocks, and there is no bound while the output buffer is held full. The
+  `seq_load` proof's inductive lemma reads the batch queue and slot state by hierarchical path.
+- Two mutants are waived, `dmap_3` and `seq_5`, each because the reset value it changes is overwritten before
+  any port can see it, with no eqy proof.
+- Coverage holes in units above 90% are listed in `build/coverage/holes.txt` and not all examined, among them
+  the saturation arms of `pkd_fe_loop` and `pkd_str_loop` and case arms of `pkd_seq_geo`. In the post checks
+  of the top-level tests the unerased symbols of the frame flushed at the end of the file are not compared
+  with the model.
 
 Known weaknesses:
 - The small build's tolerated `tready`-low run is not specified. At 150 Mbaud a 512-clock hold on top of
   10% backpressure overflowed 3 segments, and 12.95% backpressure overflowed one, so `top_fallback` uses
   128-clock runs in the small build.
-- An injected insert below 2.29 samples per symbol, and a slow real loop slip, move the strobes through the
-  half-symbol point over many symbols. A few symbols there can be decided wrong outside the `SLIP_ERASE`
-  neighbourhood, whatever the mark.
-- The sequencer counts a few overflow segments (7 to 11) when frame lock falls under backpressure, although
-  frames stay whole and in order.
-- With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at 10 dB with a 32-symbol unique word are
-  expected to settle a whole turn per pilot period off (an estimate, not measured). The data before the
-  unique-word phase step of the frame in which lock is declared carry about 10 degrees rms phase error at
-  10 dB without an erasure flag.
+- The sequencer counts a few overflow segments (5 to 11) when frame lock falls or `RELOCK` flushes under
+  backpressure, although frames stay whole and in order.
+- A carrier change inside a frame is detected only at the next unique word, so the data between the change
+  and that word is not erased. After a fine stage that ends without its second step, some data of the next
+  frame can still be wrong and unflagged. With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at
+  10 dB with a 32-symbol unique word are expected to settle a whole turn per pilot period off (an estimate,
+  not measured).
+- At low Es/N0 the reset `ERASE_THR` of 48 tags up to 6.4% of items in the large build at 2.13 samples per
+  symbol (`str_lock_offset`), and at the reset erasure reach each tag erases whole windows. Raise
+  `ERASE_THR` (96 to 128) or set it to 0 on such links. A timing drift slower than the monitor reference is
+  neither marked nor erased.
 - A frame whose header bits are all erased carries the previous frame's mode with every data symbol
   erased, and a short burst over only the header erases the whole frame.
 - Input capture reads one window-store word per free clock, so at 600 Mbaud it drops most records
   (dropped whole and counted, as specified). In the large build at 320 Mbaud it also falls behind with the
-  bench memory's 60-clock write latency and drops records (10 to 11 in `top_eq_gain`), as the
-  capture-buffer rule allows.
-- In input capture mode the capture reader takes three clocks per dropped window. At `STEP` 4 or below near
-  the top rate of the large build its lost-window counts grow through a lock episode, and after about
-  32,768 windows the record numbering and the overwrite check can go wrong.
-- At `STEP` 2 the engine falls behind at the full input rate and nothing refuses that geometry.
+  bench memory's 60-clock write latency and drops records, as the capture-buffer rule allows.
 - A window is assigned its bank about four windows after its samples arrive, which the specification
   does not state, so a swap during an input pause applies to up to four earlier windows.
-- A frame whose first position-0 item never forms a symbol is not reported as untaken, so its
-  descriptor entry and page count are released only by a later frame.
 - Dropouts shorter than 31 samples can be missed, because the detector works on fixed 16-sample blocks. A
   dropout at a DC offset is detected only after the DC loop and the dropout reference settle on it (about
   100,000 x 2^`DEC_STAGES` samples after reset), unless the offset is loaded with `DC_LOAD`. At 64 or more
-  ADC samples per symbol, 16-sample blocks of 32APSK at 128 codes can fall below the reset `DROP_LEVEL`
-  (18 of 82,432 blocks at 128 samples per symbol, counted on the model waveform), and `fe_dropout`
-  measures the floor only at 2.133 samples per symbol.
+  ADC samples per symbol, 16-sample blocks of 32APSK at 128 codes can fall below the reset `DROP_LEVEL`.
 - The frame unit holds the front end's DC and IQ loops over the unique word, header and pilots only while
   both it and timing recovery are locked. Until then the loops run blind and carry the bias of these
   real-valued symbols at zero carrier offset. The AGC step bounds are measured at `DEC_STAGES` 0 only.
-- The hold's lead (`REF_LEAD`) is a register set from a latency rule, which was checked by hand within one
-  symbol at 300 and 80 Mbaud without decimation only and must be rewritten when the filter or timing
-  latency changes. At rates that use decimation the filter's burst output makes the latency vary across a
-  block, so the hold can fall up to about 15 symbols early against a guard of 9 to 13, and its half-frame
-  limit no longer bounds the held time (design review TR-1 and TR-2). A FRAME commit that changes the
-  layout or the lead is not specified for the hold of the next frame (TR-3).
-- The timing loop's tracking gains halve the proportional gain at lock. At roll-off 0.05 and 10 dB an
-  offset above about 205 ppm is held in acquisition and can slide after lock (TR-4). The supported clock
-  offset range is not stated, and roll-off 0.05 is tested at 100 ppm only.
+- The hold's lead (`REF_LEAD`) is still set from a latency rule that must be rewritten when the filter or
+  timing latency changes. The varying filter latency at decimated rates is covered by a burst-period
+  extension of the hold, checked in the unit test `fsc_hold_burst` and not through the whole chain (TR-1).
 - The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
-  samples per symbol (two seeds, 0.79 to 0.88 dB over the target), and the banks are trained at that
-  back-off only. In the model the gain is 1.67 dB at 1 dB back-off. The training windows come from a
-  behavioural receiver model.
+  samples per symbol, and the banks are trained at that back-off only. In the model the gain is 1.67 dB at
+  1 dB back-off. The training windows come from a behavioural receiver model.
 - The clock count from the T/2 stream to the frame start is not stated, and `top_capture_page` assumes at
-  most 48 clocks beyond the front-end, filter and timing latencies. The specification does not say what
-  happens to a frame in flight when the ADC input stops without a loss of lock. It stays open, and holds
-  its page, until `RELOCK`.
+  most 48 clocks beyond the front-end, filter and timing latencies.
+- On the merged player one AXI4-Lite read of the frame unit's status took 6 clocks where an earlier player
+  took 5 with the same inputs. The register block gives 4 clocks on every idle read (`regs_latency`), so the
+  difference lies outside it, and its cause is not found.
+- `top_corner` hits a window boundary with a skip and an insert on its seed because the injections are
+  planned over two windows on one sample phase, but the timing unit moves a repair by 1 symbol (skips) or
+  2 (inserts) between injections, so a hit is very likely rather than certain.
+- `mf_gaps` runs in the large build only, because the small build's transform slot needs more clock lines
+  than the bench holds.
 - `top_e2e` and `top_smoke` keep benches of their own, so they add two compiled top-level models per build
-  beside the script player's. The Python stimulus generators take about 620 s of CPU time in `make test`
-  (`fsc_fine` small alone 113 s).
-- Before the first lock the frame unit's status `MODE` read a value that depended on the simulator's
-  initial values in one `top_freq` run, where the specification gives 0. The carrier unit's snapshot flags,
-  the suspected cause, are now reset, but that run was not repeated to confirm it.
-- On the merged player one AXI4-Lite read of the frame unit's status took 6 clocks where the old player
-  took 5, with the same inputs, which moves one frame of `top_freq` large by a clock. The cause is not
-  found.
-- While the frame unit searches, its correlator borrows the carrier loop's CORDIC, and a carrier block
-  then waits one clock. Only the first clocks after a return to search can collide, and no test forces it.
-  The unit's registered configuration copies (`*_r`) are not reset and follow the configuration one clock
-  after reset.
-- The Gardner detector does not check that the two items before an on-time item are a midpoint and an
-  on-time item, as the timing design states. The timing unit's own output always alternates, so no
-  result changes, and no test breaks the alternation.
-- The timing unit's tests draw the clock pattern of their input from the generator that draws the
-  waveform, so with a random or sparse pattern the two builds see different waveforms and no timing test
-  compares them on one.
-- The front-end unit benches repeat one preamble of about 30 lines each, and `fe_hold` repeats it again.
-- `pkd_seq.v` (796 lines), `pkd_seq_bat.v` (793) and `pkd_spad.v` (about 740) are over the 600-line
-  guideline. The sequencer's checker and two proofs reach into `pkd_seq_bat` by hierarchical path.
+  beside the script player's. The Python stimulus generators take about 500 s of CPU time in `make test`.
+- `pkd_spad.v` (645 lines, about 280 of them port declarations) is over the 600-line guideline, and
+  `pkd_top.v` (about 1,090 lines) is wiring only.
