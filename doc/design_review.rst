@@ -326,9 +326,3 @@ known-issues list of the README.
      - low
      - The detector uses a symbol only after a midpoint that follows an on-time item.
      - ``str_gardner``
-   * - CT-11
-     - A coefficient write in the clock of a FRONT page swap lands in the page that becomes active and leaves
-       ``PEND`` set, so the next FRONT commit swaps back.
-     - low
-     - Documented in the filter section: write no coefficient until ``PAGE`` changes.
-     - none

@@ -579,8 +579,7 @@ Every proof is full, and each of its properties has a concurrent twin in simulat
 
 Two twins are weaker than their proofs. The engine harness asserts exactly when ``mxe_idle`` is high,
 while ``idle_quiet`` only checks that an idle engine issues and drains nothing. ``fv_ref_entries`` is
-placed in ``dv/checkers/pkd_seq_in_chk.sv``, which the tests bind only where their ``checkers`` list
-names it.
+placed in ``dv/checkers/pkd_seq_in_chk.sv``, which every test that binds ``pkd_seq_chk.sv`` also binds.
 
 Assumptions and scope
 ~~~~~~~~~~~~~~~~~~~~~

@@ -245,6 +245,9 @@ Known weaknesses:
 - `top_corner` hits a window boundary with a skip and an insert on its seed because the injections are
   planned over two windows on one sample phase, but the timing unit moves a repair by 1 symbol (skips) or
   2 (inserts) between injections, so a hit is very likely rather than certain.
+- A filter coefficient write in the clock of a FRONT page swap lands in the page that becomes active and
+  leaves `PEND` set, so the next FRONT commit swaps back. The filter section of the interface documents it,
+  and no test covers it.
 - `mf_gaps` runs in the large build only, because the small build's transform slot needs more clock lines
   than the bench holds.
 - `top_e2e` and `top_smoke` keep benches of their own, so they add two compiled top-level models per build
