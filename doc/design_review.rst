@@ -75,7 +75,7 @@ finding is also in the known-issues list of the README.
      - high
      - Stop assigning the bank from the request on, bound the wait, and refuse a load of the current primary
        bank.
-     - ``spad_load`` (a load requested while the engine reads the bank waits and starts one clock after the bank is free, and a load of the primary bank is refused), ``make formal-seq_load`` (full proof that no window is assigned to the bank after the request and that the bank is free once each batch slot has closed four batches, about 960 clocks with the reference network and no output stall, computed) and ``make formal-seq_fb`` (the bank choice never picks a bank under load)
+     - ``spad_load`` (a load requested while the engine reads the bank waits and starts one clock after the bank is free, and a load of the primary bank is refused), ``make formal-seq_load`` (full proof that no window is assigned to the bank after the request and that the bank is free once each batch slot has closed four batches, computed as 9 S + N_L + 14 clocks, 1,038 with the reference network, and asserted in engine steps by ``a_load_wait`` in every simulation), ``seq_banks`` (waits of 96 and 403 clocks after a stall) and ``make formal-seq_fb`` (the bank choice never picks a bank under load)
    * - DR-9
      - A commit of new ring radii and mode table at a modulation change reaches the demapper while earlier
        frames are still upstream, so they are demapped with the new radii and no flag.
@@ -89,7 +89,7 @@ finding is also in the known-issues list of the README.
      - high
      - Separate ``ROWS`` and ``COLS`` parameters and one reduced-size layout configuration. Units are checked
        against 40,000 cells.
-     - ``make synth`` at the reduced 8 x 2 array gives 48,096 cells for the engine, still over the limit, and the full 32 x 4 array of the small build is 343,579 cells, so the finding is not yet closed. Units of both builds are listed in the synthesis document, and ``make pnr`` is not written.
+     - ``make pnr-mxe_4x2`` lays out the engine at 4 x 2 (24,374 cells, every slack met at both corners, no DRC). ``make synth`` gives 48,096 cells at 8 x 2 and 343,579 for the small build's full 32 x 4 array, and most other units are still over 40,000 cells, so the finding is not yet closed (see the README).
    * - DR-11
      - 10% backpressure in runs of 1,000 clocks overflows the store, and the plan budgeted only the average
        rate.
