@@ -168,6 +168,9 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 - `top_freq` (seed 13, small build): 5 overflow segments are counted at the `RELOCK` of acquisition 6
   while frame lock read high at the poll before. The frames stay whole and in order, and the check counts
   any overflow in lock as a failure.
+- `spad_cap_input`, `spad_cap_input_fast` (large build): in input capture, after the input-idle flush at the
+  end of the file, `CAP_SEQ` counts one record more than `CAP_WRITTEN` and `CAP_DROP` together, so one
+  sequence number is neither written nor counted as dropped. The small build passes. The cause is not found.
 - `top_e2e_seeds` (seed 11, both builds): the scratchpad checker's `read_valid` assertion fires at the first
   clock edge of the power-up reset, from random initial state before the reset has cleared the unit. The
   cause in the checker's enable is not found.
