@@ -24,7 +24,7 @@ MEASURED = 40
 # one with mode 15, so the bench can find it, and page B applies from frame SWITCH.
 MODES_FORMAT = dict(frame_len=512, uw_len=64, hdr_rep=3, pilot_len=16, pilot_spacing=128)
 CYCLE_A = [0, 4, 8, 12]
-CYCLE_B = [1, 5, 9, 13]
+CYCLE_B = [1, 7, 9, 13]
 MODE_B = 0x0055AAFF
 SWITCH = 12
 MODES_FRAMES = 22
