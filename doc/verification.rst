@@ -270,10 +270,11 @@ the report prints. A covergroup name stands for all of its bins.
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage PKD_COVERAGE_JOBS=4`` over the whole suite, 143
-runs on 104 compiled models in both builds, with the exclusions of ``dv/coverage/exclusions``. All runs
-passed but ``str_lock_low_rolloff`` in the small build, which failed as its known issue states and whose
-data is counted.
+The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
+over the whole suite, 220 runs on 144 compiled models in both builds, with the exclusions of
+``dv/coverage/exclusions``. Every run passed but the listed known issues. Seven of those stopped before
+their simulation wrote its data (``seq_step2`` and ``top_e2e_seeds`` seed 11 in both builds, three runs
+of ``top_step2``), so they are not counted, and the data of the others is.
 
 .. list-table::
    :header-rows: 1
@@ -291,21 +292,21 @@ data is counted.
      - 100.0% (15 of 15)
      - 100.0% (6 of 6)
    * - ``dmap``
-     - 100.0% (607 of 607)
-     - 100.0% (179 of 179)
+     - 100.0% (610 of 610)
+     - 100.0% (180 of 180)
      - 100.0% (78 of 78)
    * - ``fe``
-     - 98.4% (436 of 443)
-     - 96.0% (96 of 100)
-     - 96.4% (27 of 28)
+     - 98.5% (452 of 459)
+     - 96.2% (102 of 106)
+     - 96.7% (29 of 30)
    * - ``fsc``
-     - 99.7% (1,663 of 1,668)
-     - 99.0% (408 of 412)
-     - 97.8% (90 of 92)
+     - 99.6% (1,829 of 1,836)
+     - 98.7% (454 of 460)
+     - 97.1% (101 of 104)
    * - ``mf``
      - 98.3% (572 of 582)
      - 97.1% (198 of 204)
-     - 98.2% (55 of 56)
+     - 100.0% (56 of 56)
    * - ``mxe``
      - 100.0% (127 of 127)
      - 100.0% (26 of 26)
@@ -315,47 +316,38 @@ data is counted.
      - 100.0% (48 of 48)
      - 100.0% (6 of 6)
    * - ``regs``
-     - 99.1% (332 of 335)
-     - 100.0% (137 of 137)
-     - 97.7% (43 of 44)
+     - 99.1% (339 of 342)
+     - 100.0% (138 of 138)
+     - 100.0% (44 of 44)
    * - ``seq``
-     - 99.3% (1,678 of 1,690)
-     - 98.1% (463 of 472)
-     - 92.6% (137 of 148)
+     - 99.5% (1,718 of 1,727)
+     - 98.8% (477 of 483)
+     - 92.7% (139 of 150)
    * - ``spad``
-     - 99.6% (548 of 550)
-     - 99.5% (184 of 185)
+     - 100.0% (556 of 556)
+     - 100.0% (187 of 187)
      - 100.0% (122 of 122)
    * - ``str``
-     - 99.0% (875 of 884)
-     - 96.6% (196 of 203)
+     - 99.0% (897 of 906)
+     - 96.6% (200 of 207)
      - 95.5% (42 of 44)
    * - ``top``
-     - 100.0% (5 of 5)
+     - 100.0% (7 of 7)
      - 100.0% (2 of 2)
      - none
    * - Total
-     - 99.3% (7,273 of 7,321)
-     - 98.5% (2,084 of 2,115)
-     - 97.2% (626 of 644)
+     - 99.4% (7,537 of 7,582)
+     - 98.7% (2,159 of 2,188)
+     - 97.4% (643 of 660)
 
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
 only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
 ``pkd_mf_rotc``. Without them ``common`` is at 67.8% of its lines and 79.5% of its branches, and ``mf`` at
-96.3% of its lines. Every cover point was hit except three, which were known misses at the time: the 27 counter saturation
-bins, and the clearing of ``CAP_ERR`` (``irq[12]``) and ``AGC_RELEARN`` (``irq[16]``). The tests
-``regs_saturate`` and ``regs_irq_clear`` were added for them and run as a subset with
-``make coverage PKD_COVERAGE_TESTS="regs_saturate regs_irq_clear"`` in both builds. Every bin of both
-groups was hit in that run (each saturation bin 14 times, each interrupt bin 30 times), so the three
-misses were removed. A subset run of the six register tests (``regs_basic``, ``regs_commit``,
-``regs_latency``, ``regs_smoke``, ``regs_saturate``, ``regs_irq_clear``) in both builds then passed the
-report, with ``regs`` at 99.1% of its lines (336 of 339) and 100.0% of its branches (137 of 137). The whole
-suite was not run again after that change, so the figures above are those of the earlier run. ``c_seq_swap_stalled`` was
-given its present definition after that run and was checked again on ``seq_banks`` alone in both builds,
-where it was hit once. In that run it required the engine to hold an offered job back during the write,
-and no run hit it.
+96.3% of its lines. Every cover point of the plan was hit in that run, 111 points and bins in all,
+among them the counter saturation bins and the interrupt clears that ``regs_saturate`` and
+``regs_irq_clear`` reach, and entry 7 of the mode table, which the second page of ``top_rate`` sends.
 
-The remaining holes are in units above 90% and are listed in ``build/coverage/holes.txt``. Of those read
+The list of holes below was read on an earlier run and may have moved. The remaining holes are in units above 90% and are listed in ``build/coverage/holes.txt``. Of those read
 at the source, the saturation arms of the loop states in ``pkd_fe_loop`` (AGC gain) and ``pkd_str_loop``
 (integrator and increment) and the case arms of ``pkd_seq_geo`` for segment widths that no test programs
 need tests. The ``default`` arm of the constant table in ``pkd_mf_ccm`` may be an exclusion once its
@@ -367,39 +359,13 @@ arms of ``pkd_seq_tag``, one arm each of ``pkd_spad`` and ``pkd_str_nco``, and t
 Run time
 ~~~~~~~~
 
-The coverage run above shared the 8-core machine with other work at a load average of 26 to 32, so its
-wall time (1,918 s with the report, 1,899 s for the tests) cannot be compared with the 493 s of
-``make test`` in the clean-clone run of ``.ci/run``. The CPU time of each step is compared instead.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - ``make test``, clean-clone run
-     - ``make coverage``
-   * - Model builds
-     - 1,710 s
-     - 2,021 s
-   * - Simulations
-     - 973 s
-     - 1,102 s
-   * - Generators
-     - 585 s
-     - 420 s
-   * - Post steps
-     - 136 s
-     - 122 s
-   * - Script checks
-     - 44 s
-     - 37 s
-
-The two columns come from different machine loads. A direct comparison of ``top_smoke`` in the small build,
-with the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and
-8.3 s and 10.7 s to simulate. Coverage therefore costs between 18% and 70% more model build time and
-between 13% and 29% more simulation time, and the whole suite between 7% and 44% more CPU time, which
-puts ``make coverage`` at an estimated 530 s to 710 s on 8 free cores. That range is an estimate, not a
-measurement. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI runs it in
-place of ``make test`` and not beside it.
+In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 742 s of wall time
+on 8 cores, with one layout on 2 cores beside them, and the report took about one minute more. Their CPU
+time was 2,662 s for the model builds, 1,798 s for the simulations, 545 s for the generators, 155 s for the
+post steps and 37 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
+the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and 8.3 s
+and 10.7 s to simulate. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI
+runs it in place of ``make test`` and not beside it.
 
 Formal proofs
 -------------
@@ -417,9 +383,8 @@ You run every proof with ``make formal``, or one of them with ``make formal-<nam
 proof with its mode, depth and run time. A proof passes only when ``sby`` exits with 0, its status file
 reads ``PASS`` and its log ends in ``DONE (PASS, rc=0)``. A proof that fails, stays undecided or runs past
 its time-out of 5 minutes fails the target, and so does a missing ``.sby`` file, log or status. The run
-times below come from one run of ``make -j 3 formal``, which took 86 s in all on the shared machine at a
-load average of about 27, except those of ``seq_in`` and ``seq_in4``, which come from one run of
-``make -j 2 formal-seq_in formal-seq_in4`` at a load average of about 14. Each proof uses one solver
+times below come from the ``make -j 3 formal`` step of the clean-clone run of ``bash .ci/run``, which
+took about a minute in all. Each proof uses one solver
 process.
 
 .. list-table::
@@ -439,7 +404,7 @@ process.
      - ``ROWS`` 32, ``COLS`` 2, ``K`` 1 to 64
      - smtbmc bitwuzla, k-induction
      - full (induction depth 6)
-     - pass, 36 s
+     - pass, 6 s
      - ``make formal-mxe``
    * - Each of the three products is at most 32,512 in magnitude, every partial sum of a job of up to 64
        steps equals the exact sum of its terms and stays below 2^22, and the shadow takes that sum
@@ -447,7 +412,7 @@ process.
      - ``ACC_W`` 32, one element
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 46 s
+     - pass, 7 s
      - ``make formal-mxe_pe``
    * - The loader never owns, and so never writes, a bank that has a read at a port or in the first read
        stage, a bank it owns is invalid and has no window in flight, a load of the valid primary bank is
@@ -456,7 +421,7 @@ process.
      - ``ROWS`` 2
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 13 s
+     - pass, 2 s
      - ``make formal-spad``
    * - Across skips, inserts and dropped frames every kept symbol leaves the repair stage exactly once
        and in order, with its samples and tags, each skip places one erased placeholder before its symbol
@@ -467,7 +432,7 @@ process.
      - ``LANES`` 1, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 6 s
+     - pass, 3 s
      - ``make formal-seq_in``
    * - The same in the large build, whose repair stage pairs up to four items and places up to two
        symbols and two placeholders in a clock, and the symbol queue never holds more than 11 entries
@@ -475,7 +440,7 @@ process.
      - ``LANES`` 4, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 17 s
+     - pass, 15 s
      - ``make formal-seq_in4``
    * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
        open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
@@ -487,7 +452,7 @@ process.
      - ``COLS`` 2, 16 segments, ``IDX_W`` 8, networks of 1 or 2 layers
      - smtbmc bitwuzla, k-induction
      - full (induction depth 6)
-     - pass, 68 s
+     - pass, 21 s
      - ``make formal-seq_bank``
    * - A window is assigned only a bank that is valid and not under load request in its assignment
        clock, a window waiting at the head holds only such banks, and the primary bank changes only to
@@ -496,7 +461,7 @@ process.
      - ``REC_DEPTH`` 4
      - smtbmc yices, k-induction
      - full (induction depth 3)
-     - pass, 10 s
+     - pass, 1 s
      - ``make formal-seq_fb``
    * - From the first clock of a load request, a bank that no window uses stays unused and a bank seen
        free stays free until the load ends, and the bank is free (``seq_bank_free`` high) once each batch
@@ -505,7 +470,7 @@ process.
      - ``COLS`` 2, 16 segments, networks of 1 or 2 layers
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 6 s
+     - pass, 1 s
      - ``make formal-seq_load``
 
 Proof plan
@@ -819,11 +784,11 @@ drawn row, the row keeps its line number and its note says where the old text no
 Results
 ~~~~~~~
 
-The table below comes from one run of ``make mutants`` with ``MUTANT_JOBS`` 3 on commit ``a6ddd0d`` and a
-shared machine, which took 410 s. Of the 25 mutants drawn so far, 12 are control lines and 13 data lines,
-24 were killed, none survived or was proved equivalent, and 1 is waived. Every unchanged test of the table
-passed in the same run. The old text of every earlier row still stands at its line on ``a6ddd0d``, so
-none of their notes changed.
+The ``make mutants`` step of the clean-clone run of ``bash .ci/run`` ran all 30 mutants, 15 control and 15
+data lines, 8 at a time. 28 were killed, none survived or was proved equivalent, and 2 are waived
+(``dmap_3`` and ``seq_5``). Every unchanged test of the table passed in the same run. The table below
+lists the rows of the fe, str and fsc draw and their outcomes, and the rows of the other draws follow in
+their own tables.
 
 .. list-table::
    :header-rows: 1
