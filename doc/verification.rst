@@ -787,8 +787,7 @@ Results
 The ``make mutants`` step of the clean-clone run of ``bash .ci/run`` ran all 30 mutants, 15 control and 15
 data lines, 8 at a time. 28 were killed, none survived or was proved equivalent, and 2 are waived
 (``dmap_3`` and ``seq_5``). Every unchanged test of the table passed in the same run. The table below
-lists the rows of the fe, str and fsc draw and their outcomes, and the rows of the other draws follow in
-their own tables.
+lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in a table of their own.
 
 .. list-table::
    :header-rows: 1
