@@ -32,11 +32,11 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, one folder per unit, shared localparams in `rtl/include/`, file lists `pkd_large.f` and `pkd_small.f` |
-| `dv/` | Reference model (`dv/model/pkd_model`), testbenches (`dv/tb/<test>/`), bound checkers (`dv/checkers/`), formal harnesses (`dv/formal/`), test inputs (`dv/tests/cases/`), test runner |
+| `dv/` | Reference model (`dv/model/pkd_model`), testbenches (`dv/tb/<test>/`), bound checkers (`dv/checkers/`), formal harnesses (`dv/formal/`), cover modules, exclusions and coverage report (`dv/coverage/`), mutant table and runner (`dv/mutants/`), gate-level reset bench (`dv/gls/`), test inputs (`dv/tests/cases/`), test runner |
 | `doc/` | `interface.rst` (ports, streams, registers), `design.rst` (microarchitecture), `design_review.rst`, `verification.rst`, `synthesis.rst` |
 | `sw/` | C register header `pkd_regs.h` and its generator |
-| `syn/` | Elaboration script, synthesis configurations, constraints and timing script |
-| `mk/` | Make fragments for the flows outside CI (`make formal`, `make synth`, `make train`) |
+| `syn/` | Elaboration script, synthesis and layout configurations, constraints, timing and corner scripts, report readers |
+| `mk/` | Make fragments for `make coverage`, `make formal`, `make mutants`, and the flows outside CI (`make synth`, `make pnr`, `make gls`, `make train`) |
 
 ## Running the checks
 
