@@ -787,7 +787,8 @@ for them until they have.
 Layout results
 ~~~~~~~~~~~~~~
 
-The engine at 4 x 2 is the only finished layout. It was taken through the stock flow from
+Two runs have finished. The W32 twiddle of the filter's two paths was laid out by ``make pnr-mf_w32`` on
+this tree's RTL. The engine at 4 x 2 was taken through the stock flow from
 ``syn/mxe/config.mk`` with the same floorplan settings and the earlier ``syn/boundary.sdc``, which had no
 reference pin, and then timed again against the
 current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-report`` gives these figures for it.
@@ -815,11 +816,21 @@ current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-re
      - 23 ps
      - 0
      - 0
+   * - ``mf_w32``
+     - 9,873
+     - 1,275
+     - 40.3 %
+     - 753 ps
+     - 69 ps
+     - 1,194 ps
+     - 32 ps
+     - 0
+     - 0
 
 Against the earlier SDC its 57 drain header outputs missed the 90 % output delay by 19 ps after routing, which is
 the clock's insertion delay inside the 312.5 ps budget that the reference pin now takes out. The detailed router
-needed about 7.5 GB. ``mf_tw256``, ``mf_w32``, ``dec``, ``str`` and ``regs`` have been synthesized (``mf_w32`` is
-10,155 cells and ``mf_tw256`` 13,981) but have no finished layout, and ``fe``, ``fsc``, ``seq``, ``pp``, ``spad``
+needed about 7.5 GB. ``mf_tw256``, ``dec``, ``str`` and ``regs`` have been synthesized (``mf_tw256`` is 13,981 cells) but have
+no finished layout, and ``fe``, ``fsc``, ``seq``, ``pp``, ``spad``
 and ``dmap`` have no layout run, so ``make pnr`` fails.
 
 Gate-level simulation

@@ -178,9 +178,10 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
   cause in the checker's enable is not found.
 
 Sign-off steps not done yet:
-- `make pnr` fails. Only the engine at 4 x 2 has a finished layout (24,374 cells, every slack met at both
-  corners, no DRC), laid out with the earlier boundary SDC and timed again on the current one. The filter's
-  twiddle stages, `dec`, `str` and `regs` are synthesized but not laid out, `fe`, `fsc`, `seq`, `pp`, `spad`
+- `make pnr` fails. Two runs have finished with every slack met at both corners and no DRC: the engine at
+  4 x 2 (24,374 cells, laid out with the earlier boundary SDC and timed again on the current one) and the
+  filter's W32 twiddle on two paths (9,873 cells). The filter's W256 twiddle, `dec`, `str` and `regs` are
+  synthesized but not laid out, `fe`, `fsc`, `seq`, `pp`, `spad`
   and `dmap` have no layout run, and the large build is not laid out.
 - `make gls` has not passed. Its netlist run found `s_axil_bresp`, `s_axil_rresp`, `m_axi_wlast` and
   `m_axis_llr_tlast` unknown after reset, because their registers had no reset. They are reset now and the
