@@ -195,7 +195,7 @@ Loop filter
      - Update, once per clock with an error
      - Units
    * - kick ``k``
-     - ``k = clamp(floor(E * 2^8 / 2^p), -2^27, 2^27 - 1)``, added to the pending kick ``K``
+     - ``k = clamp(floor(E * 2^8 / 2^p), -2^25, 2^25 - 1)``, added to the pending kick ``K``
      - ``2^-30`` strobe
    * - integrator ``G``
      - ``G = clamp(G + floor(E * 2^16 / 2^i), -2^35, 2^35 - 1)``
@@ -206,7 +206,14 @@ Loop filter
 
 Here ``p`` and ``i`` are the proportional and integral shifts in use, ``KP_SHIFT`` and ``KI_SHIFT`` plus
 the offsets of the lock state (Acquisition and tracking gains, below). The pending kick is clamped to the
-same range as ``k``. Because the kick moves the phase once per symbol
+same range as ``k``.
+
+The kick clamp of 1/32 strobe is far above the kick of any timing error on a clean signal, so it acts on
+noise peaks of the error only. It keeps the phase step of the sample that takes the kick below one strobe
+from about 2.07 samples per symbol up, so a noise peak cannot make the NCO overrun and drop a symbol.
+With a clamp of 1/8 strobe, single kicks reached 0.077 strobe at Es/N0 of 10 dB and 2.13 samples per
+symbol in the large build, where the step is 0.94 strobe and two errors share a clock, and one of them
+dropped a symbol after lock. Clipping the peaks also lowers the loop jitter at low roll-off. Because the kick moves the phase once per symbol
 error, the proportional gain per symbol does not depend on how many samples arrive per clock.
 
 The loop has a fixed latency. The error of an on-time item that leaves in clock ``t`` changes the phase of
@@ -249,8 +256,8 @@ acquires with ``KP_SHIFT + ACQ_KP`` and ``KI_SHIFT + ACQ_KI``. While ``str_lock`
 are registered, so they change in the clock after ``str_lock``. The integrator keeps its value across
 the switch, so the frequency found in acquisition carries into tracking.
 
-The reset offsets are ``ACQ_KP`` -1, ``ACQ_KI`` +3, ``TRACK_KP`` 0 and ``TRACK_KI`` +2. Acquisition
-therefore has twice the proportional gain of the table above and 1/8 of its integral gain, and tracking
+The reset offsets are ``ACQ_KP`` -1, ``ACQ_KI`` +1, ``TRACK_KP`` 0 and ``TRACK_KI`` +2. Acquisition
+therefore has twice the proportional gain of the table above and half of its integral gain, and tracking
 has the table's proportional gain and 1/4 of its integral gain. With all four offsets at zero the loop
 runs at the table's settings throughout.
 
@@ -270,7 +277,7 @@ settings leave the loop underdamped at roll-off 0.05, and three effects follow.
 * The jitter variance ``2 * BL * N`` grows with the loop noise bandwidth ``BL = a/4 + b/(4a)``, in which
   the integrator term dominates while the damping is low.
 
-The acquisition offsets double the hold range and cut the pull-in overshoot by 16. The tracking offsets
+The acquisition offsets double the hold range and cut the pull-in overshoot by 4. The tracking offsets
 raise the damping, halve the frequency noise and cut the integrator term of ``BL`` by 4. The figures below
 are for 4 samples per symbol at an RMS of 8192 and Es/N0 of 10 dB, with the shifts of the table above.
 
@@ -299,19 +306,19 @@ are for 4 samples per symbol at an RMS of 8192 and Es/N0 of 10 dB, with the shif
      - 96
      - 645
    * - Acquisition, 0.05
-     - 2.02
-     - 0.00053
-     - 0.111
+     - 1.02
+     - 0.00062
+     - 0.122
      - 316
-     - 53
-     - 40
+     - 106
+     - 161
    * - Acquisition, 0.35
-     - 5.57
-     - 0.00382
-     - 0.035
+     - 2.77
+     - 0.00391
+     - 0.036
      - 2,412
-     - 48
-     - 40
+     - 96
+     - 161
    * - Tracking, 0.05
      - 0.71
      - 0.00037
@@ -327,6 +334,11 @@ are for 4 samples per symbol at an RMS of 8192 and Es/N0 of 10 dB, with the shif
      - 48
      - 161
 
+The integrator's time constant is ``2^(i - p) / s`` symbols, about 2,700 in acquisition at 3 samples per
+symbol, so the integrator holds about half of a clock offset at the first lock decision. The integral gain
+of acquisition is set for this at the cost of twice the frequency noise, because the proportional path
+must hold the rest with half its hold range once locked (Clock offset range, below).
+
 The predicted jitter is the linear figure, which holds only while the loop does not slide. The slope and
 noise density were evaluated in NumPy on framed symbols sampled at the exact strobe times.
 
@@ -334,30 +346,26 @@ Clock offset range
 ~~~~~~~~~~~~~~~~~~
 
 The tracking gains halve the proportional gain at lock, and with it the hold range of the proportional
-path, to 158 ppm at roll-off 0.05 and 10 dB. At lock the slow integrator of acquisition still leaves
-part of the clock offset to the proportional path, and the frequency noise adds to it. The supported
-range is therefore 100 ppm of either sign at every roll-off, and 500 ppm from roll-off 0.2 up, where
-the detector slope and the hold range are several times larger (interface specification, timing
-recovery). From roll-off 0.2 up the reset loop holds its range. At both ends QPSK at 2.13 samples per symbol
-(roll-off 0.2) and 16APSK at 3 (roll-off 0.35), at 10 dB, lock within 2,082 symbols, hold lock with at
-least 8.9 times ``LOCK_OFF`` and mark no slip (``make test``, ``str_lock_offset``). At roll-off 0.05 and
-10 dB the same test runs QPSK at 2.13 and 4 samples per symbol and 8PSK at 3. They lock within 2,319
-symbols and none loses lock, but in the large build QPSK at 2.13 and +100 ppm marks one slip after lock
-and 8PSK at +100 ppm falls to 1.92 times ``LOCK_ON`` after lock, so the test fails there and is kept as a
-known issue. The small build passes every case on the same waveform. The slip and the low measure come
-from the loop noise at low roll-off (Acquisition and tracking gains, and the 32APSK case of
-``str_lock_low_rolloff``) more than from the offset itself, and the gain offsets below did not remove
-them.
+path, to 158 ppm at roll-off 0.05 and 10 dB. At lock the integrator holds about half of the clock offset,
+and the proportional path the rest, with the frequency noise on top. The supported range is therefore
+100 ppm of either sign at every roll-off, and 500 ppm from roll-off 0.2 up, where the detector slope and
+the hold range are several times larger (interface specification, timing recovery).
 
-At 150 ppm and roll-off 0.05 the reset loop holds less well. In a run of the roll-off 0.05 cases at 150
-ppm, on the earlier draws and with the test's generator outside ``make test``, QPSK at 2.13 samples per
-symbol and -150 ppm slipped once and lost lock in the small build, and 8PSK at +150 ppm lost lock in the
-large build. With ``TRACK_KP`` equal to ``ACQ_KP`` (no halving at lock) neither lost lock, but QPSK at 2.13
-still slipped once and six of the twelve runs fell short of twice ``LOCK_ON`` after lock, because the
-wider tracking loop adds jitter. On the current draws at 100 ppm, ``TRACK_KP`` -1 with ``TRACK_KI`` +2 or
-+3 marked one to three slips after lock in QPSK at 2.13 and lost lock or fell below twice ``LOCK_OFF``
-on 8PSK at +100 ppm, more often than the reset offsets. Neither setting is therefore the reset, and
-offsets beyond 100 ppm at roll-off 0.05 are outside the specification.
+The reset loop holds both ranges in both builds. At roll-off 0.05 and 10 dB, QPSK at 2.13 and 4 samples
+per symbol and 8PSK at 3, and at the wide range QPSK at 2.13 samples per symbol (roll-off 0.2) and 16APSK
+at 3 (roll-off 0.35), each at both signs, lock within 2,082 symbols, mark no slip and never lose lock
+(``make test``, ``str_lock_offset``). The lowest margins are on 8PSK at +100 ppm, 8.70 and 6.67 times
+``LOCK_OFF`` after lock and 3.05 and 2.32 times ``LOCK_ON`` once settled, small and large build.
+
+Two changes brought the roll-off 0.05 cases into the range. With a kick clamp of 1/8 strobe, QPSK at 2.13
+samples per symbol and +100 ppm dropped a symbol after lock in the large build, because a noise peak of
+the error kicked the NCO past one strobe per sample (Loop filter, above). With ``ACQ_KI`` +3, 8PSK at
++100 ppm fell to 1.92 times ``LOCK_ON`` after lock, because the integrator had taken only a fifth of the
+offset and the proportional path held the rest with a lasting timing error. With the clamp of 1/32 strobe, the lowest
+settled margin over this test and ``str_lock_low_rolloff`` was 1.97, 2.32 and 2.06 times ``LOCK_ON`` for
+``ACQ_KI`` 0, +1 and +2 with ``TRACK_KI`` +2, 2.08 and 2.28 for ``ACQ_KI`` +1 and +2 with ``TRACK_KI`` +3,
+and 1.35 for ``ACQ_KI`` +3 with ``TRACK_KI`` +1, so ``ACQ_KI`` +1 with ``TRACK_KI`` +2 is the reset.
+Offsets beyond 100 ppm at roll-off 0.05 are outside the specification.
 
 ``OPEN_LOOP`` holds ``G`` at zero and discards every error, so the NCO runs at ``STEP`` and the strobe
 sequence follows from the NCO arithmetic alone. With ``OPEN_LOOP``, ``STEP = 0x4000_0000`` and
@@ -521,7 +529,7 @@ build at the same rate per sample, so the large build keeps more of the slow loo
      - ``top_corner``
    * - QPSK to 32APSK, 10 to 20 dB, roll-offs 0.05 to 0.35, clock offsets to 500 ppm, after lock
      - not applicable
-     - at most 0.0002 of the on-time items (small), up to 0.064 at 2.13 samples per symbol, 0.025
+     - at most 0.0001 of the on-time items (small), up to 0.065 at 2.13 samples per symbol, 0.004
        at 3 and 0.001 at 4 and 8 (large)
      - ``str_lock``, ``str_lock_low_rolloff``, ``str_lock_offset``
 
@@ -664,56 +672,56 @@ margin is 2, and the lock time bound is 4,096 symbols.
      - Hold margin
      - Acquisition margin
    * - QPSK, 0.05, 10 dB, 4
-     - 2,052 and 2,059
-     - 7.79 and 7.74
-     - 4.05 and 3.95
+     - 2,051 and 2,059
+     - 12.78 and 12.32
+     - 4.78 and 4.68
    * - QPSK, 0.20, 10 dB, 2.13
      - 2,055 and 2,079
-     - 14.71 and 14.51
+     - 14.86 and 14.75
      - 5.34 and 5.31
    * - QPSK, 0.35, 10 dB, 8
      - 2,049 and 2,051
-     - 15.27 and 15.27
+     - 15.23 and 15.20
      - 5.31 and 5.31
    * - QPSK, 0.05, 13 dB, 4
      - 2,050 and 2,055
-     - 10.84 and 10.50
-     - 5.20 and 5.02
+     - 9.08 and 11.34
+     - 4.90 and 5.07
    * - 8PSK, 0.20, 10 dB, 3
      - 2,051 and 2,060
-     - 12.90 and 12.50
-     - 5.16 and 5.12
+     - 13.04 and 12.29
+     - 5.16 and 5.11
    * - 8PSK, 0.35, 10 dB, 4
      - 2,052 and 2,063
-     - 13.95 and 13.65
-     - 5.34 and 5.30
+     - 12.60 and 12.21
+     - 5.26 and 5.22
    * - 16APSK, 0.05, 16 dB, 2.13
      - 2,055 and 2,082
-     - 5.73 and 5.08
-     - 4.06 and 4.02
+     - 12.37 and 6.99
+     - 4.45 and 4.04
    * - 16APSK, 0.20, 10 dB, 4
      - 2,050 and 2,055
-     - 9.86 and 9.82
-     - 3.46 and 3.46
+     - 9.97 and 10.00
+     - 3.47 and 3.48
    * - 16APSK, 0.35, 10 dB, 3
      - 2,051 and 2,062
      - 10.64 and 10.60
      - 3.70 and 3.69
    * - 32APSK, 0.05, 20 dB, 4
      - 2,050 and 2,057
-     - 8.28 and 9.16
-     - 3.31 and 3.47
+     - 9.60 and 10.22
+     - 3.44 and 3.66
    * - 32APSK, 0.20, 10 dB, 8
      - 2,049 and 2,050
-     - 6.98 and 6.83
-     - 2.69 and 2.68
+     - 6.95 and 6.85
+     - 2.71 and 2.70
    * - 32APSK, 0.35, 10 dB, 2.13
-     - 2,055 and 2,081
-     - 6.22 and 6.12
-     - 2.46 and 2.44
+     - 2,055 and 2,079
+     - 6.38 and 5.96
+     - 2.47 and 2.42
    * - 32APSK, 0.35, 10 dB, 4
      - 2,050 and 2,056
-     - 7.01 and 7.05
+     - 7.02 and 7.05
      - 2.44 and 2.45
    * - 32APSK, 0.35, 20 dB, 4
      - 2,051 and 2,053
@@ -723,12 +731,12 @@ margin is 2, and the lock time bound is 4,096 symbols.
        decisions
      - never locked
      - not applicable
-     - ``LOCK_ON`` is 2.64 and 2.50 times the largest measure (8.7 and 9.2 in 1/256)
+     - ``LOCK_ON`` is 2.89 and 2.17 times the largest measure (8.0 and 10.6 in 1/256)
 
 The largest measure on noise alone changes with the noise draw and with the loop gains, because the
 loop wanders on noise alone and the measure follows it. In the four draws run while the lock settings
 were chosen, with all gain offsets at zero, it lay between 8.2 and 10.7 (in 1/256). With the reset offsets
-it is 8.7 and 9.2 in the draws of this test, so ``LOCK_ON`` keeps a margin of 2.50.
+it is 8.0 and 10.6 in the draws of this test, so ``LOCK_ON`` keeps a margin of 2.17.
 
 At roll-off 0.05 and Es/N0 of 10 dB the loop holds timing least well, for the reasons given under
 Acquisition and tracking gains. These cases run in their own test with the same bounds and settings
@@ -743,37 +751,34 @@ Acquisition and tracking gains. These cases run in their own test with the same 
      - Acquisition margin
    * - 8PSK, 0.05, 10 dB, 3
      - 2,051 and 2,058
-     - 12.27 and 12.47
-     - 4.49 and 4.45
+     - 12.94 and 13.28
+     - 4.61 and 4.70
    * - 16APSK, 0.05, 10 dB, 2.13
-     - 2,055 and 2,080
-     - 7.10 and 8.15
-     - 3.17 and 3.14
+     - 2,055 and 2,079
+     - 9.53 and 9.26
+     - 3.32 and 3.22
    * - 32APSK, 0.05, 10 dB, 4
      - 2,051 and 2,055
-     - 3.49 and 3.79
-     - 2.48 and 2.55
+     - 5.80 and 5.88
+     - 2.68 and 2.63
    * - 32APSK, 0.05, 10 dB, 2.13
      - 2,055 and 2,081
-     - -2.48 and -1.35
-     - -0.86 and -0.47, lock lost once in each
+     - 6.65 and 6.35
+     - 2.35 and 2.63
 
-Both builds fail the 32APSK case at 2.13 samples per symbol, which is kept as a known issue of the
-test. Lock is lost once in each build, and the lowest measure after lock is below zero. The timing
-tests draw the sample count of every input clock from a generator of their own, apart from the one that
-draws the symbols, the noise, the sampling offset and ``PHASE_INIT``, so both builds see one waveform and
-differ only in how the samples are packed into clocks. On the earlier draws, which differed between the
-builds, the 32APSK case at 4 samples per symbol failed in the small build and passed in the large one,
-and in eight further draws given to both builds as one waveform, four fell short of twice ``LOCK_ON``
-after lock in both. 32APSK at roll-off 0.05 and 10 dB therefore sits at the edge of the test's bounds
-in both builds, for the loop noise described under Acquisition and tracking gains, and which of its
-cases fails depends on the draw.
+Every case holds lock in both builds with a margin of at least 2.35. The timing tests draw the sample
+count of every input clock from a generator of their own, apart from the one that draws the symbols, the
+noise, the sampling offset and ``PHASE_INIT``, so both builds see one waveform and differ only in how the
+samples are packed into clocks.
 
-With all four offsets at zero the test failed in both builds. Lock was lost on 16APSK at 2.13 samples
-per symbol in the large build, twice on 32APSK at 4 in the small build, and on 32APSK at 2.13 in both.
-Offsets that narrow the loop only once it is locked (``TRACK_KP`` 3 or 4 with ``TRACK_KI`` twice that,
-or ``TRACK_KI`` 4 to 6 alone) failed too, because the frequency error left by acquisition exceeds the
-hold range of the narrower loop and the timing slides until the slow integrator catches up.
+With the earlier kick clamp of 1/8 strobe and ``ACQ_KI`` +3, both builds lost lock once on 32APSK at 2.13
+samples per symbol, and the settled measure of the 32APSK case at 4 samples per symbol was 2.48 and 2.55
+times ``LOCK_ON``. The clamp alone lifted the lowest measure after lock
+of the 2.13 case from below zero to 1.9 and 2.1 times ``LOCK_ON``, and the acquisition gain brought it to
+the figures above. The measure itself is unchanged. With all four offsets at zero the test failed in both
+builds, and offsets that narrow the loop only once it is locked (``TRACK_KP`` 3 or 4 with ``TRACK_KI``
+twice that, or ``TRACK_KI`` 4 to 6 alone) failed too, because the frequency error left by acquisition
+exceeds the hold range of the narrower loop and the timing slides until the slow integrator catches up.
 
 Erasures, reset and restart
 ---------------------------
@@ -817,10 +822,10 @@ bounds, which are the specification's for this unit.
      - 2,049 to 2,082
    * - RMS timing error in 64-symbol blocks, from 1,024 symbols after lock
      - 0.02 symbol
-     - 0.003 to 0.014 symbol
+     - 0.003 to 0.013 symbol
    * - On-time EVM over the same symbols
      - -25 dB
-     - -28.5 to -31.0 dB
+     - -28.6 to -31.1 dB
    * - Slips and lock losses while tracking
      - none
      - none
@@ -830,5 +835,5 @@ lock time is set by the lock detector, whose first decision comes 2,048 used sym
 The largest timing error is at 3 samples per symbol, where the on-time and midpoint strobes sit half a sample
 apart in fractional interval, so the interpolator's error enters the detector unequally and follows the
 slowly drifting timing phase. At
-exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 10 to 32
+exactly 2 samples per symbol with a clock offset of +100 or +500 ppm and Es/N0 of 15 dB, 14 to 28
 symbols of about 12,850 are dropped, and every one of them is a marked skip.

@@ -140,7 +140,7 @@ Offsets are from the block base ``0x0800``.
    * - ``0x010``
      - 7:4
      - ``ACQ_KI``
-     - 3
+     - 1
      - RW
      - FRONT
      - Signed offset added to ``KI_SHIFT`` while ``str_lock`` is low.

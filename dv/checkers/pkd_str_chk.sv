@@ -111,7 +111,7 @@ module pkd_str_chk #(
 
   a_kick_clamped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_kick <= 29'sd134217727 && str_kick >= -29'sd134217728);
+      str_kick <= 29'sd33554431 && str_kick >= -29'sd33554432);
 
   // The timing erasure only adds tags, and only while the monitor runs
   a_erase_adds_tags :

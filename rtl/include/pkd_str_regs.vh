@@ -62,7 +62,7 @@ localparam integer PKD_STR_ERASE_THR_W = 8;
 
 // Configuration reset values and defined bits, word 0 in the low bits
 localparam [32*PKD_STR_CFG_WORDS-1:0] PKD_STR_CFG_RESET = {
-  32'h0030_203F,
+  32'h0030_201F,
   32'h0000_0817,
   32'h4508_0000,
   32'h828A_2000,

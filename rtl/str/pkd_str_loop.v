@@ -62,8 +62,8 @@ module pkd_str_loop #(
   localparam integer SHIFT_W = 6;
   localparam signed [INT_W-1:0] INT_MAX = 40'sh07_FFFF_FFFF;
   localparam signed [INT_W-1:0] INT_MIN = -40'sh08_0000_0000;
-  localparam signed [KICK_W-1:0] KICK_MAX = 29'sd134217727;
-  localparam signed [KICK_W-1:0] KICK_MIN = -29'sd134217728;
+  localparam signed [KICK_W-1:0] KICK_MAX = 29'sd33554431;
+  localparam signed [KICK_W-1:0] KICK_MIN = -29'sd33554432;
   localparam [STEP_W-1:0] STEP_MIN = 31'h0C00_0000;
   localparam [STEP_W-1:0] STEP_MAX = 31'h6FFF_FFFF;
   localparam signed [MON_W-1:0] MON_SYMBOL = 36'sh0_8000_0000;
@@ -71,8 +71,8 @@ module pkd_str_loop #(
   localparam signed [MON_W-1:0] MON_SETTLED = 36'sh0_2000_0000;
   localparam [7:0] MON_THR_MIN = 8'd64;
   localparam [4:0] INJ_LOG = 5'd28;
-  localparam signed [ERR_W+7:0] KICK_FULL_MAX = 44'sd134217727;
-  localparam signed [ERR_W+7:0] KICK_FULL_MIN = -44'sd134217728;
+  localparam signed [ERR_W+7:0] KICK_FULL_MAX = 44'sd33554431;
+  localparam signed [ERR_W+7:0] KICK_FULL_MIN = -44'sd33554432;
   localparam signed [ERR_W+15:0] INC_FULL_MAX = 52'sh07_FFFF_FFFF;
   localparam signed [ERR_W+15:0] INC_FULL_MIN = -52'sh08_0000_0000;
   localparam signed [INT_W:0] SUM_MAX = 41'sh07_FFFF_FFFF;

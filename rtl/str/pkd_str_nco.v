@@ -56,11 +56,11 @@ module pkd_str_nco #(
   localparam [INJ_W-1:0] INJ_SAMPLES = 8;
   localparam [HOLD_W-1:0] HOLD_CLOCKS = 7'd64;
   localparam signed [KICK_W-1:0] KICK_ZERO = 29'sd0;
-  localparam signed [KICK_W-1:0] KICK_MAX = 29'sd134217727;
-  localparam signed [KICK_W-1:0] KICK_MIN = -29'sd134217728;
+  localparam signed [KICK_W-1:0] KICK_MAX = 29'sd33554431;
+  localparam signed [KICK_W-1:0] KICK_MIN = -29'sd33554432;
   localparam [PEND_W-1:0] PEND_MAX = 3'd7;
-  localparam signed [KICK_W+1:0] SUM_MAX = 31'sd134217727;
-  localparam signed [KICK_W+1:0] SUM_MIN = -31'sd134217728;
+  localparam signed [KICK_W+1:0] SUM_MAX = 31'sd33554431;
+  localparam signed [KICK_W+1:0] SUM_MIN = -31'sd33554432;
 
   integer j;
   integer k;

@@ -15,7 +15,7 @@ SLIP_INSERT = 2
 
 # Reset gain offsets on KP_SHIFT and KI_SHIFT before and after lock
 ACQ_KP = -1
-ACQ_KI = 3
+ACQ_KI = 1
 TRACK_KP = 0
 TRACK_KI = 2
 
@@ -238,7 +238,7 @@ class ClosedLoop(OpenLoop):
         self.items = self.items[-3:]
         if total:
             kp_shift, ki_shift = self.shifts()
-            limit = 1 << 27
+            limit = 1 << 25
             self.kick = max(-limit, min(limit - 1, (total << 8) >> kp_shift))
             bound = 1 << 35
             self.integrator = max(-bound, min(bound - 1,

@@ -26,7 +26,7 @@ def cfg_values(**values):
     defaults = dict(step=ONE, recip=1 << 13, kp_shift=10, ki_shift=20,
                     open_loop=0, mu_force=0, mon_shift=8, mu_value=0,
                     lock_span=8, lock_avg=4, slip_thr=80, lock_on=23, lock_off=8,
-                    phase_init=0x8000, acq_kp=-1, acq_ki=3, track_kp=0, track_ki=2,
+                    phase_init=0x8000, acq_kp=-1, acq_ki=1, track_kp=0, track_ki=2,
                     erase_thr=48)
     defaults.update(values)
     return defaults

@@ -87,7 +87,7 @@ FIELDS = {
         "SLIP_THR": (0x008, 20, 8, 80, "RW"), "LOCK_AVG": (0x008, 28, 3, 4, "RW"),
         "LOCK_ON": (0x00C, 0, 8, 23, "RW"), "LOCK_OFF": (0x00C, 8, 8, 8, "RW"),
         "PHASE_INIT": (0x00C, 16, 16, 0, "RW"),
-        "ACQ_KP": (0x010, 0, 4, 0xF, "RW"), "ACQ_KI": (0x010, 4, 4, 3, "RW"),
+        "ACQ_KP": (0x010, 0, 4, 0xF, "RW"), "ACQ_KI": (0x010, 4, 4, 1, "RW"),
         "TRACK_KP": (0x010, 8, 4, 0, "RW"), "TRACK_KI": (0x010, 12, 4, 2, "RW"),
         "ERASE_THR": (0x010, 16, 8, 48, "RW"),
         "RESTART": (0x100, 0, 1, 0, "RW"), "STEP_SKIP": (0x100, 1, 1, 0, "RW"),
