@@ -99,8 +99,16 @@ as ``top_idle`` does, checks the idle events during the file on its own.
 The frame that was open at the stop is completed by the flush. Its beats must carry the full symbol
 count with ``tlast`` and end in a run of erased slots. The bench checks its unerased decisions and counts
 its erasures before that run with the others, and a post check drops the frame and rejects any erasure
-before that run. Every other check of erasures, bit errors, counters and model comparison applies to the
-frames before it as before. The counters that a check reads after the drain lose the two rises of the
+before that run. The post checks of the script tests (``dv/tb/top_common``) then compare every unerased
+hard decision of the dropped frame with the sent frame that follows the frame before it on the stream,
+and fail when more bits are wrong than four standard deviations above the run's own error rate on its
+other frames (none at a rate of zero). They also check where the erased run starts. Only windows of
+issued first-layer jobs leave computed, a batch is issued only with ``BATCH`` windows, and a window joins
+one only once its whole span has arrived. The run must therefore start at a batch boundary of the lock
+episode, counted from the episode's first frame, no later than the last batch that the played samples
+complete and no earlier than four windows before that for the samples a partial filter block can hold
+back, because a window is assigned some windows after its samples arrive. Every other check of
+erasures, bit errors, counters and model comparison applies to the frames before it as before. The counters that a check reads after the drain lose the two rises of the
 stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose the dropped frame.
 
 Coverage

@@ -2,6 +2,7 @@
 
 import argparse
 import dataclasses
+import json
 import os
 import sys
 
@@ -128,10 +129,172 @@ def on_time_pilot_amplitude(wave, setup, first_frame=2):
 # Trace of the player bench
 
 def read_trace(path):
-    """Player trace with the counters of the script's unnamed counters command."""
+    """Player trace with the counters of the script's unnamed counters command.
+
+    The frame that the idle flush completed at the end of the file leaves the trace, and its
+    unerased symbols and its erased end are checked here against the sent frames of the run.
+    """
     trace = caplib.read_trace(path)
     trace["counters"] = trace["counters"].get("", {})
+    faults = check_flush_tails(trace, os.path.dirname(os.path.abspath(path)))
+    if faults:
+        for fault in faults:
+            print("check: ERROR " + fault, flush=True)
+        print("TEST FAILED: %d checks of the frame completed by the idle flush failed" %
+              len(faults), flush=True)
+        raise SystemExit(1)
     return trace
+
+
+# Checks of the frame that the idle flush completes
+
+# Windows that the sequencer may still hold unassigned when the input stops, because a window is
+# assigned a few windows after its samples arrive
+ASSIGN_LAG_WINDOWS = 4
+# Taps of the matched filter on each side of its centre, in filter input samples
+FILTER_REACH = 64
+FILTER_BLOCK = 128
+# Samples the interpolator and the midpoint need beyond an on-time strobe
+STROBE_REACH = 4
+
+
+def flush_geometry(setup, lanes, adc_clocks):
+    """Window geometry and the last symbol, counted from the start of the sent frames, that the
+    samples played before the stop can deliver at most and at least."""
+    cols = 16 if lanes == 4 else 4
+    # A setup with its own window geometry gives the window lead as "lead", otherwise "lead" is
+    # the count of symbols ahead of the first frame
+    own = "k1" in setup
+    geometry = dict(step=setup.get("step", 16), k1=setup.get("k1", 48),
+                    lead=setup["lead"] if own else 8, batch=setup.get("batch", 0) or cols)
+    samples = adc_clocks * lanes
+    lead_symbols = 64 if own else setup.get("lead", 64)
+    sent_symbols = setup["frames"] * setup["frame_len"]
+    period = setup.get("period", samples / (lead_symbols + sent_symbols))
+    offset = setup.get("timing_offset", 0.0)
+    scale = 1 << setup.get("dec_stages", 0)
+    held = (FILTER_BLOCK - 1 + FILTER_REACH + STROBE_REACH) * scale
+    geometry["last_max"] = int(np.floor(samples / period - offset)) - lead_symbols
+    geometry["last_min"] = int(np.floor((samples - held) / period - offset)) - lead_symbols - 1
+    return geometry
+
+
+def flush_bounds(geometry, frame_start, episode_start):
+    """Frame positions between which the erased end of the flushed frame may start.
+
+    Windows of issued first-layer jobs leave as computed and every other window is erased. A batch
+    is issued only once it holds BATCH windows, and a window joins one only once its whole span has
+    arrived, so the erased end starts at a batch boundary of the episode after the last issued
+    window. Frames are a multiple of STEP long, and the episode starts at a frame start.
+    """
+    step, batch = geometry["step"], geometry["batch"]
+    beyond = (geometry["k1"] - geometry["lead"]) // 2 - 1
+
+    def issued(last, lag):
+        complete = (last - episode_start - beyond) // step + 1 - lag
+        end = max(complete, 0) // batch * batch * step + episode_start - frame_start
+        return max(end, 0)
+
+    return issued(geometry["last_min"], ASSIGN_LAG_WINDOWS), issued(geometry["last_max"], 0)
+
+
+def episode_start(body, tail, polls):
+    """Sent frame index of the first frame of the lock episode that the flushed frame ends, the
+    earliest of the frames in a row before it with no loss of frame lock between them."""
+    start = tail["index"]
+    following = tail
+    for frame in reversed([f for f in body if f["end"] < tail["clock"]]):
+        if frame["index"] != start - 1 or lock_lost_between(polls, frame["end"],
+                                                            following["clock"]):
+            break
+        start = frame["index"]
+        following = frame
+    return start
+
+
+def check_flush_tails(trace, folder):
+    """Compare every unerased symbol of each flushed frame with the sent frame, and check that its
+    erased end starts where the flush rules of the sequencer allow."""
+    faults = []
+    if not trace["tails"]:
+        if trace["stops"]:
+            print("check: no frame was open at the input stop, so the flush completed none",
+                  flush=True)
+        return faults
+    for name in ("setup.json", "sent.npy"):
+        if not os.path.exists(os.path.join(folder, name)):
+            return ["the flushed frame cannot be compared, %s is missing" % name]
+    with open(os.path.join(folder, "setup.json")) as handle:
+        setup = json.load(handle)
+    sent = np.load(os.path.join(folder, "sent.npy"))
+    lanes = trace["stops"][0]["lanes"]
+    bits = setup["bits"]
+    mask = (1 << bits) - 1
+    frame_len = setup["frame_len"]
+    layout = np.asarray(setup.get("layout", []))
+    if len(layout) != frame_len:
+        return ["the flushed frame cannot be placed, setup.json holds no frame layout"]
+    data = np.flatnonzero(layout == waveform.TYPE_DATA)
+
+    # Identify the frames before it, and take their error rate as the run's own
+    body, _ = frames_from_beats(trace["beats"], lanes)
+    identify(body, sent, bits)
+    checked = sum(f["checked"] for f in body)
+    rate = sum(f["errors"] for f in body) / checked if checked else 0.0
+    tails, tail_faults = frames_from_beats(trace["tails"], lanes)
+    faults += tail_faults
+
+    for tail, stop in zip(tails, trace["stops"][-len(tails):]):
+        before = [f for f in body if f["end"] < tail["clock"]]
+        index = before[-1]["index"] + 1 if before and before[-1]["index"] >= 0 else -1
+        direct = dict(tail)
+        identify([direct], sent, bits)
+        if index < 0:
+            index = direct["index"]
+        elif direct["index"] >= 0 and direct["index"] != index:
+            faults.append("flushed frame matches sent frame %d, but follows sent frame %d" % (
+                direct["index"], index - 1))
+        if index < 0 or index >= sent.shape[0]:
+            faults.append("flushed frame at clock %d matches no sent frame" % tail["clock"])
+            continue
+
+        # Unerased hard decisions against the sent labels
+        keep = ~tail["erased"]
+        wrong = np.bitwise_xor(sent[index][keep], tail["labels"][keep]) & mask
+        wrong_bits = sum(int(np.count_nonzero((wrong >> b) & 1)) for b in range(bits))
+        tail_bits = bits * int(np.count_nonzero(keep))
+        expected = rate * tail_bits
+        allowed = int(np.floor(expected + 4.0 * np.sqrt(expected)))
+        print("check: flushed frame is sent frame %d: %d unerased symbols, %d of %d bits wrong "
+              "(at most %d at the run's own rate of %.2e)" % (
+                  index, int(np.count_nonzero(keep)), wrong_bits, tail_bits, allowed, rate),
+              flush=True)
+        if wrong_bits > allowed:
+            faults.append("flushed frame %d has %d of %d unerased bits wrong" % (
+                index, wrong_bits, tail_bits))
+
+        # Erased end against the symbols the played samples could deliver
+        kept = int(np.count_nonzero(keep))
+        first = int(data[kept]) if kept < len(data) else frame_len
+        geometry = flush_geometry(setup, lanes, stop["adc"])
+        first_frame = episode_start(body, dict(tail, index=index), trace["polls"])
+        low, high = flush_bounds(geometry, index * frame_len, first_frame * frame_len)
+        unit = geometry["batch"] * geometry["step"]
+        phase = (index - first_frame) * frame_len % unit
+        last_kept = int(data[kept - 1]) if kept else -1
+        boundaries = [b for b in range(-phase, frame_len + 1, unit) if last_kept < b <= first]
+        print("check: its erased end starts at frame position %d after %d, allowed at a batch "
+              "boundary of an episode from sent frame %d, from %d to %d, delivered symbols end "
+              "between %d and %d" % (first, last_kept, first_frame, low, high,
+                                     geometry["last_min"] - index * frame_len,
+                                     geometry["last_max"] - index * frame_len), flush=True)
+        if not boundaries:
+            faults.append("erased end of the flushed frame starts at frame position %d, inside "
+                          "a batch of %d symbols" % (first, unit))
+        elif not any(low <= b <= high for b in boundaries):
+            faults.append("erased end of the flushed frame starts at frame position %d, outside "
+                          "the batch boundaries from %d to %d" % (first, low, high))
+    return faults
 
 
 def frames_from_beats(beats, lanes):
