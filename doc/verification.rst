@@ -105,11 +105,13 @@ and fail when more bits are wrong than four standard deviations above the run's 
 other frames (none at a rate of zero). They also check where the erased run starts. Only windows of
 issued first-layer jobs leave computed, a batch is issued only with ``BATCH`` windows, and a window joins
 one only once its whole span has arrived. The run must therefore start at a batch boundary of the lock
-episode, counted from the episode's first frame, no later than the last batch that the played samples
-complete and no earlier than four windows before that for the samples a partial filter block can hold
-back, because a window is assigned some windows after its samples arrive. Every other check of
-erasures, bit errors, counters and model comparison applies to the frames before it as before. The counters that a check reads after the drain lose the two rises of the
-stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose the dropped frame.
+episode, counted from the episode's first frame. The latest allowed boundary is the last one whose
+windows the played samples complete. The earliest is the last one they complete when a partial filter
+block of 128 samples is held back and the last four complete windows wait unassigned, because a window
+is assigned a few windows after its samples arrive. Every other check of erasures, bit errors, counters
+and model comparison applies to the frames before it as before. The counters that a check reads after
+the drain lose the two rises of the stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose
+the dropped frame.
 
 Coverage
 --------
