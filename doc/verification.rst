@@ -113,6 +113,35 @@ and model comparison applies to the frames before it as before. The counters tha
 the drain lose the two rises of the stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose
 the dropped frame.
 
+Slips on window boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slip part of ``top_corner`` plans 36 skips and 36 inserts on one sample phase over two windows of
+frame positions. From one injection to the next, the repair lands up to a symbol (skips) or two
+(inserts) away from where the plan puts it, so the first run alone cannot make a hit on a window start
+certain. The post check therefore takes the landing offset of every repair, its frame position less the
+planned one, and runs the slip section a second time on the same model. In that run every injection
+that the sample phase allows inside the data block is planned so that it lands on a window start at one
+of the offsets seen, the most frequent first, and the window starts of the block are taken in turn. Both
+runs get the full set of checks of the slip part, and the test fails when a kind lands on no window
+start in either run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - First run, repairs on window starts
+     - Aimed run, injections aimed
+     - Aimed run, repairs on window starts
+   * - small, 80 Mbaud
+     - 3 skips, 1 insert
+     - 36 of each kind
+     - 36 skips, 22 inserts
+   * - large, 300 Mbaud
+     - 4 skips, 2 inserts
+     - 14 of each kind
+     - 7 skips, 7 inserts
+
 Coverage
 --------
 

@@ -4,6 +4,7 @@
 import argparse
 import fractions
 import itertools
+import json
 import math
 import os
 import sys
@@ -37,6 +38,10 @@ STEP_INSERT = 4
 # data block from 364 to 491
 SLIP_TARGET = 372
 WINDOW = 16
+KINDS = ("skip", "insert")
+# Frame positions at which an aimed injection may be planned and land, inside the same data block
+AIM_LOW = SLIP_TARGET
+AIM_HIGH = 472
 # Symbols the timing erasure may add to the repair of one slip, at the rates of the window sweep
 TIMING_ERASED_MAX = 8
 
@@ -82,7 +87,9 @@ def edge_part(script, out, lanes, seed, fmt):
     script.counter("FRAME_OUT", "frames")
 
 
-def slip_part(script, out, lanes, seed, fmt):
+def slip_part(script, out, lanes, seed, fmt, aim=None):
+    """Slip section of the script. aim gives, for a kind, the landing offsets of an earlier run,
+    and its injections are then planned onto window starts from them."""
     sps = scenario.ADC_RATE[lanes] / SLIP_BAUD[lanes]
     modes = [CYCLE[n % 4] for n in range(SLIP_FRAMES)]
     print("slips: %.0f Mbaud, %d skips and %d inserts" % (SLIP_BAUD[lanes] / 1e6, PER_KIND,
@@ -108,8 +115,11 @@ def slip_part(script, out, lanes, seed, fmt):
     script.add("clear", scenario.CNT["TIMING_SKIP"])
     script.add("clear", scenario.CNT["TIMING_INSERT"])
     latency = chain.hold_lead(lanes, sps, scenario.decimation_for(sps), fmt.frame_len)
-    for k, clock in enumerate(slip_clocks(fmt, sps, lanes, latency)):
-        script.add("adcat", clock)
+    plan = slip_plan(fmt, sps, lanes, latency, aim or {})
+    with open(os.path.join(out, "slip_plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    for k, injection in enumerate(plan):
+        script.add("adcat", injection["clock"])
         script.wr(scenario.A_STR_CTL, STEP_SKIP if k % 2 == 0 else STEP_INSERT)
     script.add("locked")
     script.add("drain", 6000)
@@ -129,16 +139,19 @@ def longest_run(values):
         enumerate(run), key=lambda item: item[1] - item[0]))
 
 
-def slip_clocks(fmt, sps, lanes, latency):
-    """ADC clocks of the injections, skips in even frames and inserts in odd ones.
+def slip_plan(fmt, sps, lanes, latency, aim):
+    """ADC clocks and planned frame positions of the injections, skips in even frames and inserts
+    in odd ones.
 
     A write acts on the symbol that the timing unit holds when it lands, and which symbol that is
     depends on where the symbol's samples fall within an ADC clock. Every injection is therefore
     timed on a symbol of one phase, whose index from the start of the file is a fixed value modulo
     the period after which symbol * sps / LANES repeats its fraction (15 symbols at 300 Mbaud in
     the large build, 1 at 80 Mbaud in the small one). Each kind then lands on its planned frame
-    positions plus one latency, and the planned positions of a kind fill two windows in a row, so
-    two of them are window starts whatever that latency is.
+    positions plus one latency, and the planned positions of a kind fill two windows in a row.
+    The timing unit moves a repair by a symbol or two from injection to injection, so a kind
+    given in aim is planned instead so that every injection lands on a window start at one of
+    the offsets seen in an earlier run, taken in turn from the most frequent one.
     """
     ratio = fractions.Fraction(sps / lanes).limit_denominator(1000)
     period = ratio.denominator
@@ -162,10 +175,30 @@ def slip_clocks(fmt, sps, lanes, latency):
                 best = taken
         offsets[kind::2] = best
         print("  %s: planned positions %d to %d, %d in a row" % (
-            ("skips", "inserts")[kind], SLIP_TARGET + min(best), SLIP_TARGET + max(best),
+            KINDS[kind], SLIP_TARGET + min(best), SLIP_TARGET + max(best),
             longest_run(best)), flush=True)
         assert longest_run(best) >= 2 * WINDOW
-    return [math.ceil((base + offset) * ratio) for base, offset in zip(bases, offsets)]
+
+    # Aim the kinds of an earlier run without a window-start hit
+    for kind, seen in aim.items():
+        order = sorted(set(seen), key=lambda d: (-seen.count(d), abs(d)))
+        aimed = 0
+        for n, k in enumerate(range(KINDS.index(kind), len(bases), 2)):
+            landing = order[n % len(order)]
+            fits = [offset for offset in range(max(AIM_LOW - landing, AIM_LOW) - SLIP_TARGET,
+                                               min(AIM_HIGH - landing, AIM_HIGH) - SLIP_TARGET + 1)
+                    if (offset - phase + bases[k]) % period == 0
+                    and (SLIP_TARGET + offset + landing) % WINDOW == 0]
+
+            # Take the window starts of the block in turn
+            if fits:
+                offsets[k] = fits[(n // len(order)) % len(fits)]
+                aimed += 1
+        print("  %s: %d of %d injections aimed at window starts from landing offsets %s" % (
+            kind, aimed, PER_KIND, order), flush=True)
+    return [dict(kind=KINDS[k % 2], frame=SLIP_FIRST_FRAME + k, position=SLIP_TARGET + offset,
+                 clock=math.ceil((base + offset) * ratio))
+            for k, (base, offset) in enumerate(zip(bases, offsets))]
 
 
 def fast_part(script, out, lanes, seed, fmt):

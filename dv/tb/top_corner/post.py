@@ -2,8 +2,11 @@
 """Erasures and decisions of the timing corners against the model's slip repair."""
 
 import argparse
+import json
 import os
+import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
 
@@ -12,6 +15,7 @@ import numpy as np  # noqa: E402
 import scenario  # noqa: E402
 from pkd_model import waveform  # noqa: E402
 
+import gen  # noqa: E402
 from gen import FAST_PER_KIND, FORMAT, PER_KIND, SLIP_ERASE  # noqa: E402
 
 STEP = 16
@@ -23,6 +27,8 @@ NEAR = 32
 SLIP_REACH = 64
 # Erased data positions at most this far apart belong to one slip, across a pilot block
 GROUP_GAP = 40
+# Limit in seconds of the second run of the slip section
+AIMED_TIMEOUT = 600
 
 
 def data_positions(frames, fmt):
@@ -88,18 +94,74 @@ def check_edge(out, fmt):
     return failed
 
 
-def check_slips(out, fmt):
+def landing_offsets(matches, plan, fmt):
+    """Landing offset of every injection, its repair's frame position less the planned one, by
+    kind, from the repair of its kind in the injection's frame."""
+    seen = {"skip": [], "insert": []}
+    for injection in plan:
+        found = [p for k, p in matches if k == injection["kind"]
+                 and p // fmt.frame_len == injection["frame"]]
+        if len(found) == 1:
+            seen[injection["kind"]].append(found[0] % fmt.frame_len - injection["position"])
+    return seen
+
+
+def run_aimed(out, lanes, seed, fmt, seen):
+    """Run the slip section again in a folder of its own, with the kinds of seen aimed at window
+    starts from their landing offsets. Returns the folder, or None when the run failed."""
+    command = os.environ.get("PKD_SIM_COMMAND")
+    if not command:
+        print("TEST FAILED: PKD_SIM_COMMAND is not set, so the aimed run cannot be made")
+        return None
+    path = os.path.join(out, "aimed")
+    os.makedirs(path, exist_ok=True)
+    for name in os.listdir(path):
+        os.remove(os.path.join(path, name))
+    print("aimed run in %s" % path, flush=True)
+    script = scenario.Script()
+    script.add("mem", "mem.hex")
+    gen.slip_part(script, path, lanes, seed, fmt, aim=seen)
+    script.save(os.path.join(path, "script.txt"))
+    started = time.time()
+    with open(os.path.join(path, "run.log"), "w") as log:
+        try:
+            code = subprocess.run(command.split(), cwd=path, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=AIMED_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            print("TEST FAILED: the aimed run timed out after %d s" % AIMED_TIMEOUT)
+            return None
+    with open(os.path.join(path, "run.log")) as handle:
+        text = handle.read()
+    print("aimed run ended with code %d after %.0f s" % (code, time.time() - started), flush=True)
+    if code or "TEST FAILED" in text or "TEST PASSED" not in text:
+        print("TEST FAILED: the aimed run failed, see %s" % os.path.join(path, "run.log"))
+        return None
+    return path
+
+
+def check_slips(out, fmt, lanes, seed, aimed=False):
+    """Repairs, landing offsets and decisions of the slip section, then the same of a second run
+    aimed at window starts from the landing offsets. Every kind must land on a window start in
+    one of the two runs."""
+    what = "aimed slips" if aimed else "injected slips"
     frames = scenario.read_dump(os.path.join(out, "frames_slip.txt"))
-    matches, failed = repairs(frames, fmt, "injected slips")
+    matches, failed = repairs(frames, fmt, what)
+    with open(os.path.join(out, "slip_plan.json")) as handle:
+        plan = json.load(handle)
+    seen = landing_offsets(matches, plan, fmt)
+    hits = {}
     for kind in ("skip", "insert"):
         count = sum(1 for k, _ in matches if k == kind)
-        boundary = sorted({p % fmt.frame_len for k, p in matches if k == kind and p % STEP == 0})
-        print("  %d %s repairs, at window starts %s" % (count, kind, boundary))
+        starts = [p % fmt.frame_len for k, p in matches if k == kind and p % STEP == 0]
+        hits[kind] = sorted(set(starts))
+        print("  %d %s repairs, %d at window starts %s, landing offsets %s" % (
+            count, kind, len(starts), hits[kind], sorted(set(seen[kind]))))
         if count != PER_KIND:
             print("TEST FAILED: %d %s repairs seen, %d injected" % (count, kind, PER_KIND))
             failed += 1
-        if not boundary:
-            print("TEST FAILED: no %s fell on a window boundary" % kind)
+        if len(seen[kind]) != PER_KIND:
+            print("TEST FAILED: %d of %d %s repairs lie in the frame of their injection" % (
+                len(seen[kind]), PER_KIND, kind))
             failed += 1
 
     # A slip marked away from the symbol it concerns leaves symbols one place off, unflagged
@@ -116,6 +178,24 @@ def check_slips(out, fmt):
     far_erased, far = clean_fraction(present, erased, [(p, p) for p in places])
     print("  %d of %d data symbols (%.5f) erased further than %d symbols from every repair" % (
         far_erased, far, far_erased / max(far, 1), SLIP_REACH))
+    if aimed:
+        return failed, hits
+
+    # Aim every injection at a window start from the landing offsets, in a second run
+    if not all(seen.values()):
+        print("TEST FAILED: a kind has no landing offset, so the aimed run cannot be planned")
+        return failed + 1
+    path = run_aimed(out, lanes, seed, fmt, seen)
+    if path is None:
+        return failed + 1
+    aimed_failed, aimed_hits = check_slips(path, fmt, lanes, seed, aimed=True)
+    failed += aimed_failed
+    for kind in ("skip", "insert"):
+        print("  %s repairs at window starts %s in the first run and %s in the aimed run" % (
+            kind, hits[kind], aimed_hits[kind]))
+        if not hits[kind] and not aimed_hits[kind]:
+            print("TEST FAILED: no %s fell on a window boundary" % kind)
+            failed += 1
     return failed
 
 
@@ -167,7 +247,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     fmt = waveform.FrameFormat(**FORMAT)
-    failed = check_edge(args.out, fmt) + check_slips(args.out, fmt) + check_fast(args.out, fmt)
+    failed = (check_edge(args.out, fmt) + check_slips(args.out, fmt, args.lanes, args.seed)
+              + check_fast(args.out, fmt))
     if failed:
         return 1
     print("TEST PASSED")
