@@ -113,6 +113,24 @@ and model comparison applies to the frames before it as before. The counters tha
 the drain lose the two rises of the stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose
 the dropped frame.
 
+Long output stall
+~~~~~~~~~~~~~~~~~
+
+``top_stall_long`` holds ``tready`` low for longer than the sequencer's window records last. At the top
+rate of each build (150 Mbaud small, 600 Mbaud large) one window of 16 symbols arrives every 34.13
+clocks in the small build and every 8.53 in the large one, so the 256 and 1,024 records fill in 8,738
+clocks in both. The
+test stalls for 2.25 times that, 19,661 clocks, from the start of the seventh sent frame, with frames of
+the reset length of 2,048 symbols, 32APSK at 30 dB and 10% random backpressure around the stall (runs up
+to 128 clocks small and 512 large). After the drain it waits at most 200,000 clocks for the sequencer
+``IDLE`` bit, and the bench's cycle watchdog bounds every step. The post check requires every frame on the
+stream to carry its full LLR count and beat count, to match its sent frame and mode with at most 1e-3 of
+its unerased bits wrong, and to arrive in order. Erasures and missing frames are allowed only in the
+frames whose input overlaps the stall (from 4,000 clocks before it), and every missing frame must be
+counted in ``FRAME_DROP``. ``OVERFLOW_SEG`` must count at least one segment, ``FRAME_LOST`` and
+``NO_BANK`` none, and every frame from the fourth after the one in which the stall ends must be
+delivered whole with no erasure. ``FRAME_OUT`` and ``ERASED_SYM`` must agree with the stream.
+
 Slips on window boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
