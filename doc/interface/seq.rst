@@ -232,7 +232,8 @@ same way when frame sync declares loss of lock after an input-idle timeout and n
 fall on, the sequencer takes no further item of the episode.
 
 * Windows that are not yet in an issued first-layer job are discarded. Their symbols leave as erased
-  placeholders, in order.
+  placeholders, in order. This includes the windows of the batch that is still open at the fall, so
+  their symbols leave erased even when every sample of those windows had arrived.
 * Issued jobs finish, and their windows leave as computed.
 * The rest of the open frame is filled with erased placeholders of the types of the frame layout, so the
   frame carries exactly ``FRAME_LEN`` symbols (exactly the LLR count of its mode at the LLR port) and its
