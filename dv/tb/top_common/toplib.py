@@ -239,6 +239,7 @@ def check_flush_tails(trace, folder):
     # Identify the frames before it, and take their error rate as the run's own
     body, _ = frames_from_beats(trace["beats"], lanes)
     identify(body, sent, bits)
+    fill_indices(body, trace["polls"])
     checked = sum(f["checked"] for f in body)
     rate = sum(f["errors"] for f in body) / checked if checked else 0.0
     tails, tail_faults = frames_from_beats(trace["tails"], lanes)
