@@ -66,12 +66,14 @@ module pkd_spad_chk (
   end
 
   // Read requests of each bank, at the port and in the first stage
+  logic [1:0] port_read;
   logic [1:0] bank_read;
   always_comb begin
-    bank_read = 2'b00;
-    if (mxe_wt_rd_en) bank_read[mxe_wt_rd_bank] = 1'b1;
-    if (pp_par_rd_en) bank_read[pp_par_rd_bank] = 1'b1;
-    if (pp_tab_rd_en) bank_read[pp_tab_rd_bank] = 1'b1;
+    port_read = 2'b00;
+    if (mxe_wt_rd_en) port_read[mxe_wt_rd_bank] = 1'b1;
+    if (pp_par_rd_en) port_read[pp_par_rd_bank] = 1'b1;
+    if (pp_tab_rd_en) port_read[pp_tab_rd_bank] = 1'b1;
+    bank_read = port_read;
     if (spad_wt_rd_en_s1) bank_read[spad_wt_rd_bank_s1] = 1'b1;
     if (spad_par_rd_en_s1) bank_read[spad_par_rd_bank_s1] = 1'b1;
   end
@@ -146,11 +148,10 @@ module pkd_spad_chk (
   assert property (@(posedge clk) disable iff (!rst_n) spad_rd_beat_s1 |-> spad_own != 2'b00)
   else $error("beat written without a bank to own");
 
+  // Keep this one expression, because a property built with the property and loses its disable iff
+  // in Verilator 5.052 and then fires on random state while reset is held from time zero
   read_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (mxe_wt_rd_en |-> spad_bank_valid[mxe_wt_rd_bank])
-    and (pp_par_rd_en |-> spad_bank_valid[pp_par_rd_bank])
-    and (pp_tab_rd_en |-> spad_bank_valid[pp_tab_rd_bank]))
+  assert property (@(posedge clk) disable iff (!rst_n) (port_read & ~spad_bank_valid) == 2'b00)
   else $error("read of an invalid bank");
 
   // A load starts only after the bank was seen free with the request up
