@@ -391,7 +391,9 @@ window's oldest slot only when it reaches segment ``w - a + S``, so a read is sa
 ``seq_seg_done`` is below that limit. The limit is
 checked before the first read and at the last one, because the segment count only grows, and a window
 that fails it is sent void, which drops it whole in ``pkd_spad_cap``. Each word is registered and sent
-two clocks after its read.
+two clocks after its read. A restart of the sequencer clears the queues but not the window being read,
+because ``pkd_spad_cap`` has already opened its record. That window goes on to its last word, which is
+sent void, so the record is dropped whole and counted, and the sequencer does not wait for it.
 
 ``pkd_spad_cap`` takes these words in place of the output-buffer beats. Four samples fill half a data
 beat, the record has ``K1`` samples, and the header takes the bank, descriptor and erased flag of the
@@ -440,7 +442,9 @@ one 4 KB page with as many beats as its address asked for, the buffer bounds, th
 a kept window, that responses come only for records in flight, that ``CAP_PTR`` and the write position stay
 inside the ring, and the event ranges. ``pkd_spad_src_chk`` checks the source buffer and burst queue
 bounds, that beats arrive only during a run and that a word holds until the sequencer takes it, and
-``pkd_seq_cap_chk`` that capture reads one store bank only in clocks without a tile fetch.
+``pkd_seq_cap_chk`` that capture reads one store bank only in clocks without a tile fetch, that the batch
+queue holds at most eight batches and that every window sent to the capture writer ends with its last
+word, also across a restart.
 ``pkd_spad_eq_chk`` checks that the equalized-stream slice holds at most two beats with ``spad_eq_ready``
 low exactly when it holds two, that its head holds until its sink takes it, and that ``spad_eq_valid`` is
 low during a run. The memory-sourced runs are exercised at the top level by ``top_capture_src``.
@@ -484,7 +488,9 @@ latency per burst and random gaps between beats, and fails on a burst that cross
        output backpressure. Every record's mode, bank, sequence and ring offset, the shared samples of
        neighbouring windows, and the LLRs of every fully captured frame computed from the captured inputs
        through the bank's network against the LLR port, bit for bit, and ``CAP_WRITTEN`` and ``CAP_DROP``
-       against ``CAP_SEQ``. It does not reach drops, placeholders or void windows.
+       against ``CAP_SEQ``. In the large build the restart after the input-idle flush at the end of the
+       file meets a window being read, which is dropped whole. The test reaches no other drop and no
+       placeholder.
    * - ``spad_cap_sched``
      - The schedule test of the sequencer (reference network, a stall to build a backlog) with input
        capture forced on, so the capture reader reads the window store in every clock the tile fetch

@@ -243,6 +243,7 @@ Its sequence number is still used, so the gap shows in the records that follow.
 * In input mode, the window's samples cannot all be read from the window store before the writer reuses
   the oldest segment of the window (see below), or the window finds 8 batches or 1,024 windows (256 in
   the small build) already waiting to be read.
+* In input mode, the sequencer restarts after a lock episode while the window's samples are being read.
 * When the record's write is due to start, the ring has no room for it under the rule above. The check
   uses the value of ``CAP_RD`` in that clock.
 * Capture is stopped (``CAP_STOPPED``).
@@ -264,7 +265,8 @@ the free clocks do not suffice for every window, and records are dropped. A wind
 segment, lies before the start of the lock episode, or that has no bank is captured as a placeholder
 (zero samples, erased bit set). A window that is discarded on loss of lock is captured as it was stored,
 with the erased bit set when any of its samples is tagged. Windows still waiting for the store when the
-sequencer restarts after a lock episode are not offered.
+sequencer restarts after a lock episode are not offered, and a window that is being read at the restart
+is dropped whole.
 
 A SEQ commit sets ``CAP_PTR`` and ``CAP_SEQ`` to 0 and clears ``CAP_STOPPED``, so write ``CAP_RD`` to 0
 with it. Wait for ``CAP_BUSY`` to fall before the commit. If a commit finds it high, the records that have

@@ -464,9 +464,19 @@ module pkd_seq_cap_chk (
     input logic [3:0] seq_cap_rd_en,
     input logic cap_take,
     input logic cap_act,
-    input logic bq_push,
-    input logic [3:0] bq_cnt
+    input logic p_valid,
+    input logic seq_cap_valid,
+    input logic seq_cap_last,
+    input logic [3:0] batch_cnt
 );
+
+  // Track a window whose first word has left and whose last word has not
+  logic out_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_open <= 1'b0;
+    else if (seq_cap_valid) out_open <= !seq_cap_last;
+  end
 
   // Capture reads a store bank only in clocks the tile fetch leaves free
   cap_grant :
@@ -479,8 +489,13 @@ module pkd_seq_cap_chk (
   else $error("capture took a window while one is open");
 
   cap_batches :
-  assert property (@(posedge clk) disable iff (!rst_n) bq_cnt <= 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) batch_cnt <= 4'd8)
   else $error("capture batch queue over its bound");
+
+  // A sequencer restart never cuts a window that the capture writer has opened
+  cap_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n) out_open |-> cap_act || p_valid || seq_cap_valid)
+  else $error("capture window left open without its last word");
 
 endmodule
 
@@ -491,8 +506,10 @@ bind pkd_seq_cap pkd_seq_cap_chk u_pkd_seq_cap_chk (
     .seq_cap_rd_en(seq_cap_rd_en),
     .cap_take     (cap_take),
     .cap_act      (cap_act),
-    .bq_push      (bq_push),
-    .bq_cnt       (bq_cnt)
+    .p_valid      (p_valid),
+    .seq_cap_valid(seq_cap_valid),
+    .seq_cap_last (seq_cap_last),
+    .batch_cnt    (batch_cnt)
 );
 
 // Formal proof properties, load of the primary bank

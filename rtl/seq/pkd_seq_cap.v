@@ -288,9 +288,6 @@ module pkd_seq_cap #(
     if (!rst_n) begin
       cap_act   <= 1'b0;
       cap_setup <= 1'b0;
-    end else if (seq_clr) begin
-      cap_act   <= 1'b0;
-      cap_setup <= 1'b0;
     end else begin
       if (take_walk) begin
         cap_act   <= 1'b1;
@@ -350,6 +347,20 @@ module pkd_seq_cap #(
     seq_cap_rd_addr = cap_base + {{(BANK_AW - 5) {1'b0}}, cap_word};
   end
 
+  // Send a window that a restart meets to its last word and drop it there, because the capture
+  // writer has already opened its record
+  reg cap_cut;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_cut <= 1'b0;
+    end else if (take_walk) begin
+      cap_cut <= 1'b0;
+    end else if (seq_clr) begin
+      cap_cut <= 1'b1;
+    end
+  end
+
   // Stage of the read, the late check drops the window whole at its last word
   reg p_valid;
   reg p_last;
@@ -360,13 +371,14 @@ module pkd_seq_cap #(
     if (!rst_n) begin
       p_valid <= 1'b0;
     end else begin
-      p_valid <= (cap_go || take_skip) && !seq_clr;
+      p_valid <= cap_go || take_skip;
     end
   end
 
   always @(posedge clk) begin
     p_last <= take_skip || cap_last_now;
-    p_void <= take_skip || cap_void || (cap_last_now && cap_read && !cap_safe);
+    p_void <= take_skip || cap_void
+        || (cap_last_now && ((cap_read && !cap_safe) || cap_cut || seq_clr));
     p_bank <= cap_rbank;
   end
 
@@ -375,7 +387,7 @@ module pkd_seq_cap #(
     if (!rst_n) begin
       seq_cap_valid <= 1'b0;
     end else begin
-      seq_cap_valid <= p_valid && !seq_clr;
+      seq_cap_valid <= p_valid;
     end
   end
 
