@@ -81,6 +81,7 @@ rtl/spad/pkd_spad_load.v
 rtl/spad/pkd_spad_rd.v
 rtl/spad/pkd_spad_run.v
 rtl/spad/pkd_spad_src.v
+rtl/spad/pkd_spad_stream.v
 rtl/spad/pkd_spad_cap.v
 rtl/spad/pkd_spad_cap_pack.v
 rtl/spad/pkd_spad_cap_write.v

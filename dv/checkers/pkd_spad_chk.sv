@@ -600,7 +600,7 @@ module pkd_spad_eq_chk #(
 
 endmodule
 
-bind pkd_spad pkd_spad_eq_chk #(
+bind pkd_spad_stream pkd_spad_eq_chk #(
     .WIDTH(EQ_SLICE_W)
 ) u_pkd_spad_eq_chk (
     .clk          (clk),

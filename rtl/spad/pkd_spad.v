@@ -351,80 +351,60 @@ module pkd_spad #(
       .spad_irq_load_refused(spad_irq_load_refused)
   );
 
-
-  // Register the stream in a slice, so that spad_eq_ready and the outputs come from flip-flops
-  localparam integer EQ_SLICE_W = CNT_W + LANES * (2 * PKD_EQ_W + 1 + PKD_TYPE_W + PKD_DESC_IDX_W + 4);
-  wire spad_eq_out_valid;
-  wire spad_eq_out_ready;
-  wire spad_eq_take = spad_eq_out_valid && spad_eq_out_ready;
-
-  pkd_reg_slice #(
-      .WIDTH(EQ_SLICE_W)
-  ) u_eq_slice (
-      .clk(clk),
-      .rst_n(rst_n),
-      .slice_in_valid(pp_eq_valid),
-      .slice_in_ready(spad_eq_ready),
-      .slice_in_data({
-        pp_eq_wlast,
-        pp_eq_flast,
-        pp_eq_fstart,
-        pp_eq_bank,
-        pp_eq_desc,
-        pp_eq_type,
-        pp_eq_erase,
-        pp_eq_q,
-        pp_eq_i,
-        pp_eq_cnt
-      }),
-      .slice_out_valid(spad_eq_out_valid),
-      .slice_out_ready(spad_eq_out_ready),
-      .slice_out_data({
-        spad_eq_wlast,
-        spad_eq_flast,
-        spad_eq_fstart,
-        spad_eq_bank,
-        spad_eq_desc,
-        spad_eq_type,
-        spad_eq_erase,
-        spad_eq_q,
-        spad_eq_i,
-        spad_eq_cnt
-      })
-  );
-
-  // Write capture records
-  wire spad_src_go;
-  wire spad_cap_ready;
-  wire spad_cap_offer;
+  // Capture, memory-sourced runs and the equalized-stream slice
   wire [PKD_SPAD_CAP_BASE_W-1:0] spad_cap_ptr;
   wire [31:0] spad_cap_seq;
   wire spad_cap_stopped;
   wire spad_cap_busy;
+  wire [PKD_SPAD_SRC_RESULT_W-1:0] spad_src_result;
+  wire spad_src_arvalid;
+  wire [PKD_MAXI_ADDR_W-1:0] spad_src_araddr;
+  wire [7:0] spad_src_arlen;
+  wire spad_src_arready;
+  wire spad_src_rready;
+  wire spad_src_req = reg_spad_ctl_wr[PKD_SPAD_SRC_START_LSB/32]
+                    && reg_spad_ctl[PKD_SPAD_SRC_START_LSB];
 
-  pkd_spad_cap #(
+  pkd_spad_stream #(
       .LANES(LANES)
-  ) u_cap (
+  ) u_stream (
       .clk                 (clk),
       .rst_n               (rst_n),
       .spad_cap_mode       (reg_spad_cfg[PKD_SPAD_CAP_MODE_LSB+:PKD_SPAD_CAP_MODE_W]),
       .spad_cap_base       (reg_spad_cfg[PKD_SPAD_CAP_BASE_LSB+:PKD_SPAD_CAP_BASE_W]),
       .spad_cap_size       (reg_spad_cfg[PKD_SPAD_CAP_SIZE_LSB+:PKD_SPAD_CAP_SIZE_W]),
       .spad_cap_rd         (reg_spad_ctl[PKD_SPAD_CAP_RD_LSB+:PKD_SPAD_CAP_RD_W]),
-      .spad_cap_step       (reg_seq_step),
-      .spad_cap_k1         (reg_seq_k1),
-      .spad_cap_commit     (reg_cmt_seq),
-      .spad_cap_src        (spad_src_run),
-      .spad_cap_src_go     (spad_src_go),
-      .spad_cap_take       (spad_eq_take),
-      .spad_cap_cnt        (spad_eq_cnt),
-      .spad_cap_i          (spad_eq_i),
-      .spad_cap_q          (spad_eq_q),
-      .spad_cap_erase      (spad_eq_erase),
-      .spad_cap_bank       (spad_eq_bank[0]),
-      .spad_cap_desc       (spad_eq_desc[0+:PKD_DESC_IDX_W]),
-      .spad_cap_fstart     (spad_eq_fstart[0]),
-      .spad_cap_wlast      (|spad_eq_wlast),
+      .spad_src_base       (reg_spad_cfg[PKD_SPAD_SRC_BASE_LSB+:PKD_SPAD_SRC_BASE_W]),
+      .spad_src_count      (reg_spad_cfg[PKD_SPAD_SRC_COUNT_LSB+:PKD_SPAD_SRC_COUNT_W]),
+      .spad_src_req        (spad_src_req),
+      .reg_seq_k1          (reg_seq_k1),
+      .reg_seq_step        (reg_seq_step),
+      .reg_cmt_seq         (reg_cmt_seq),
+      .fsc_desc_tab        (fsc_desc_tab),
+      .pp_eq_valid         (pp_eq_valid),
+      .dmap_eq_ready       (dmap_eq_ready),
+      .pp_eq_cnt           (pp_eq_cnt),
+      .pp_eq_i             (pp_eq_i),
+      .pp_eq_q             (pp_eq_q),
+      .pp_eq_erase         (pp_eq_erase),
+      .pp_eq_type          (pp_eq_type),
+      .pp_eq_desc          (pp_eq_desc),
+      .pp_eq_bank          (pp_eq_bank),
+      .pp_eq_fstart        (pp_eq_fstart),
+      .pp_eq_flast         (pp_eq_flast),
+      .pp_eq_wlast         (pp_eq_wlast),
+      .spad_eq_valid       (spad_eq_valid),
+      .spad_eq_ready       (spad_eq_ready),
+      .spad_eq_cnt         (spad_eq_cnt),
+      .spad_eq_i           (spad_eq_i),
+      .spad_eq_q           (spad_eq_q),
+      .spad_eq_erase       (spad_eq_erase),
+      .spad_eq_type        (spad_eq_type),
+      .spad_eq_desc        (spad_eq_desc),
+      .spad_eq_bank        (spad_eq_bank),
+      .spad_eq_fstart      (spad_eq_fstart),
+      .spad_eq_flast       (spad_eq_flast),
+      .spad_eq_wlast       (spad_eq_wlast),
       .seq_cap_valid       (seq_cap_valid),
       .seq_cap_data        (seq_cap_data),
       .seq_cap_last        (seq_cap_last),
@@ -434,7 +414,17 @@ module pkd_spad #(
       .seq_cap_bank        (seq_cap_bank),
       .seq_cap_desc        (seq_cap_desc),
       .seq_cap_fstart      (seq_cap_fstart),
-      .fsc_desc_tab        (fsc_desc_tab),
+      .spad_cap_in_on      (spad_cap_in_on),
+      .seq_idle            (seq_idle),
+      .seq_src_free        (seq_src_free),
+      .seq_src_ready       (seq_src_ready),
+      .spad_src_hold       (spad_src_hold),
+      .spad_src_run        (spad_src_run),
+      .spad_src_valid      (spad_src_valid),
+      .spad_src_data       (spad_src_data),
+      .spad_src_tag        (spad_src_tag),
+      .spad_src_tail       (spad_src_tail),
+      .spad_src_last       (spad_src_last),
       .m_axi_awaddr        (m_axi_awaddr),
       .m_axi_awlen         (m_axi_awlen),
       .m_axi_awvalid       (m_axi_awvalid),
@@ -446,56 +436,29 @@ module pkd_spad #(
       .m_axi_bresp         (m_axi_bresp),
       .m_axi_bvalid        (m_axi_bvalid),
       .m_axi_bready        (m_axi_bready),
-      .spad_cap_ready      (spad_cap_ready),
-      .spad_cap_offer      (spad_cap_offer),
+      .spad_src_arvalid    (spad_src_arvalid),
+      .spad_src_araddr     (spad_src_araddr),
+      .spad_src_arlen      (spad_src_arlen),
+      .spad_src_arready    (spad_src_arready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .spad_src_rready     (spad_src_rready),
       .spad_cap_ptr        (spad_cap_ptr),
       .spad_cap_seq        (spad_cap_seq),
       .spad_cap_stopped    (spad_cap_stopped),
       .spad_cap_busy       (spad_cap_busy),
-      .spad_cap_evt_written(spad_evt_cap_written),
-      .spad_cap_evt_drop   (spad_evt_cap_drop),
-      .spad_cap_evt_err    (spad_evt_cap_err)
+      .spad_src_result     (spad_src_result),
+      .spad_evt_cap_written(spad_evt_cap_written),
+      .spad_evt_cap_drop   (spad_evt_cap_drop),
+      .spad_evt_cap_err    (spad_evt_cap_err),
+      .spad_irq_cap_drop   (spad_irq_cap_drop),
+      .spad_irq_cap_err    (spad_irq_cap_err),
+      .spad_irq_src_done   (spad_irq_src_done),
+      .spad_irq_src_err    (spad_irq_src_err)
   );
-
-  // Offer windows to the store reader in input mode
-  assign spad_cap_in_on = (reg_spad_cfg[PKD_SPAD_CAP_MODE_LSB+:PKD_SPAD_CAP_MODE_W] == PKD_SPAD_CAP_INPUT);
-
-  assign spad_irq_cap_drop = |spad_evt_cap_drop;
-  assign spad_irq_cap_err = |spad_evt_cap_err;
-
-  // Memory-sourced runs
-  wire [1:0] spad_src_mode = reg_spad_cfg[PKD_SPAD_CAP_MODE_LSB+:PKD_SPAD_CAP_MODE_W];
-  wire [15:0] spad_src_count = reg_spad_cfg[PKD_SPAD_SRC_COUNT_LSB+:PKD_SPAD_SRC_COUNT_W];
-  wire spad_src_req = reg_spad_ctl_wr[PKD_SPAD_SRC_START_LSB/32]
-                    && reg_spad_ctl[PKD_SPAD_SRC_START_LSB];
-  wire spad_src_active;
-  wire spad_src_rd_err;
-  wire [1:0] spad_src_result;
-
-  pkd_spad_run u_run (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .spad_src_req     (spad_src_req),
-      .spad_src_mode    (spad_src_mode),
-      .spad_src_count   (spad_src_count),
-      .seq_idle         (seq_idle),
-      .seq_src_free     (seq_src_free),
-      .spad_cap_offer   (spad_cap_offer),
-      .spad_cap_busy    (spad_cap_busy),
-      .spad_src_active  (spad_src_active),
-      .spad_src_rd_err  (spad_src_rd_err),
-      .spad_src_go      (spad_src_go),
-      .spad_src_hold    (spad_src_hold),
-      .spad_src_run     (spad_src_run),
-      .spad_src_result  (spad_src_result),
-      .spad_irq_src_done(spad_irq_src_done),
-      .spad_irq_src_err (spad_irq_src_err)
-  );
-
-
-  // Hold the stream back from the demapper during a run
-  assign spad_eq_valid = spad_eq_out_valid && !spad_src_run;
-  assign spad_eq_out_ready = spad_src_run ? spad_cap_ready : dmap_eq_ready;
 
   // Status words
   wire [31:0] spad_stat_load = {
@@ -521,11 +484,6 @@ module pkd_spad #(
   wire spad_load_arvalid;
   wire spad_load_arready;
   wire spad_load_rready;
-  wire spad_src_arvalid;
-  wire [PKD_MAXI_ADDR_W-1:0] spad_src_araddr;
-  wire [7:0] spad_src_arlen;
-  wire spad_src_arready;
-  wire spad_src_rready;
 
   pkd_spad_arb #(
       .ID_W     (PKD_MAXI_ID_W),
@@ -551,35 +509,6 @@ module pkd_spad #(
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_rready  (m_axi_rready)
-  );
-
-
-  pkd_spad_src u_src (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .spad_src_go     (spad_src_go),
-      .spad_src_base   (reg_spad_cfg[PKD_SPAD_SRC_BASE_LSB+:PKD_SPAD_SRC_BASE_W]),
-      .spad_src_count  (spad_src_count),
-      .spad_src_k1     (reg_seq_k1),
-      .spad_src_step   (reg_seq_step),
-      .spad_src_arvalid(spad_src_arvalid),
-      .spad_src_araddr (spad_src_araddr),
-      .spad_src_arlen  (spad_src_arlen),
-      .spad_src_arready(spad_src_arready),
-      .m_axi_rid       (m_axi_rid),
-      .m_axi_rdata     (m_axi_rdata),
-      .m_axi_rresp     (m_axi_rresp),
-      .m_axi_rlast     (m_axi_rlast),
-      .m_axi_rvalid    (m_axi_rvalid),
-      .spad_src_rready (spad_src_rready),
-      .spad_src_valid  (spad_src_valid),
-      .spad_src_data   (spad_src_data),
-      .spad_src_tag    (spad_src_tag),
-      .spad_src_tail   (spad_src_tail),
-      .spad_src_last   (spad_src_last),
-      .seq_src_ready   (seq_src_ready),
-      .spad_src_active (spad_src_active),
-      .spad_src_rd_err (spad_src_rd_err)
   );
 
   pkd_spad_rd u_rd (

@@ -7,7 +7,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . pkd_spad_fv.sv pkd_spad.v pkd_spad_load.v pkd_spad_run.v pkd_spad_arb.v pkd_spad_rd.v pkd_spad_src.v pkd_spad_bank.v pkd_spad_chkimg.v pkd_spad_cap.v pkd_spad_cap_pack.v pkd_spad_cap_write.v pkd_spad_store.v pkd_ram_1p.v pkd_ram_1r1w.v pkd_reg_slice.v --top pkd_spad_fv
+read_slang -I . pkd_spad_fv.sv pkd_spad.v pkd_spad_load.v pkd_spad_run.v pkd_spad_arb.v pkd_spad_rd.v pkd_spad_src.v pkd_spad_stream.v pkd_spad_bank.v pkd_spad_chkimg.v pkd_spad_cap.v pkd_spad_cap_pack.v pkd_spad_cap_write.v pkd_spad_store.v pkd_ram_1p.v pkd_ram_1r1w.v pkd_reg_slice.v --top pkd_spad_fv
 prep -top pkd_spad_fv
 
 [files]
@@ -18,6 +18,7 @@ rtl/spad/pkd_spad_run.v
 rtl/spad/pkd_spad_arb.v
 rtl/spad/pkd_spad_rd.v
 rtl/spad/pkd_spad_src.v
+rtl/spad/pkd_spad_stream.v
 rtl/spad/pkd_spad_bank.v
 rtl/spad/pkd_spad_chkimg.v
 rtl/spad/pkd_spad_cap.v

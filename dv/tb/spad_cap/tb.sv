@@ -606,7 +606,7 @@ module tb_spad_cap;
   task automatic settle(string name, bit expect_clean);
     int guard = 0;
     while (beat_q.size() != 0 || pp_eq_valid) @(posedge clk);
-    while (cap_busy() || u_dut.u_cap.u_pack.spad_cap_open) begin
+    while (cap_busy() || u_dut.u_stream.u_cap.u_pack.spad_cap_open) begin
       @(posedge clk);
       guard++;
       if (guard > 200000) fail("capture never went idle");
