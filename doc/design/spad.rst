@@ -16,7 +16,7 @@ sequencer, which puts them in place of the live input. The banks and their read 
 ``pkd_spad_load``, and its read engine is ``pkd_spad_rd``. ``pkd_spad_run`` decides the start and end of a
 memory-sourced run, and ``pkd_spad_arb`` shares the AR channel between the loader and the stream reader.
 ``pkd_spad_stream`` holds the equalized-stream slice, the capture writer, ``pkd_spad_run`` and the stream
-reader. ``pkd_spad`` itself decodes the control words, drives the fixed fields of the manager's channels and
+reader. ``pkd_spad`` itself decodes the control words, drives the fixed fields of the write channels and
 joins the status words.
 
 Parameters and ports
