@@ -69,7 +69,7 @@ random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with
 modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per symbol, slips at window
 boundaries and at 2.13 samples per symbol), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and
 clipping burst), `top_idle` (input stops shorter and longer than the idle timeout), `top_step2` (window step
-2 at the top rate), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
+2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
 beats, written from the interface specification), `top_agc_step`, `top_freq`, `top_fallback`,
 `top_capture`, `top_capture_in`, `top_capture_page`, `top_capture_src` and `top_eq_gain`. Every vector file
 ends with the ADC stopped, so every top-level test also sees the input-idle flush of its last frame, which the
@@ -108,14 +108,14 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Reference network schedule (48 inputs, layers 32, 32, 16) | 224 cycles per two batches | 224 cycles, also with capture on | `seq_sched`, `spad_cap_sched` |
 | Mixed batch of the reference pair | 112 + 48 cycles per batch | 320 cycles per two batches | `seq_mixed` |
 | Timing lock, 2.13 to 8 samples per symbol, -100 and +100 ppm | within 4,096 symbols | 2,049 to 2,082 symbols | `str_track` |
-| RMS timing error after lock | at most 0.02 symbol | 0.003 to 0.014 symbol | `str_track` |
-| Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.64 (small) and 2.50 (large) times the largest value on noise, acquisition 2.44 and 2.44, hold 5.73 and 5.08, lock within 2,082 symbols, both builds on one waveform | `str_lock` |
-| Timing lock at roll-off 0.05 and 10 dB, 8PSK at 3, 16APSK at 2.13, 32APSK at 2.13 and 4 samples per symbol | lock held at reset thresholds | every case but 32APSK at 2.13 samples per symbol, in both builds on one waveform | `str_lock_low_rolloff` |
-| Exactly 2 samples per symbol at 640 Mbaud, skips and inserts at window boundaries at 300 Mbaud (large) and 80 Mbaud (small), no carrier offset, front-end loop hold on | every drop marked, every slip repaired in order, no unerased wrong decision around a slip | drops marked, 36 skips and 36 inserts repaired, planned over two windows on one sample phase, skips at window starts 384 and 400 (large) and 368, 384 and 400 (small), inserts at 384 and 416 (large) and 384 (small), no unerased wrong decision around them | `top_corner` |
+| RMS timing error after lock | at most 0.02 symbol | 0.003 to 0.013 symbol | `str_track` |
+| Timing lock margin at reset thresholds (`LOCK_ON` 23, `LOCK_AVG` 4), QPSK to 32APSK, roll-offs 0.05 to 0.35, 10 to 20 dB, frame runs | at least 2 | `LOCK_ON` 2.89 (small) and 2.17 (large) times the largest value on noise, acquisition 2.44 and 2.42, hold 6.38 and 5.96, lock within 2,082 symbols, both builds on one waveform | `str_lock` |
+| Timing lock at roll-off 0.05 and 10 dB, 8PSK at 3, 16APSK at 2.13, 32APSK at 2.13 and 4 samples per symbol | lock held at reset thresholds | every case in both builds on one waveform, hold at least 5.80 (small) and 5.88 (large), acquisition at least 2.35 and 2.63 times `LOCK_ON` | `str_lock_low_rolloff` |
+| Exactly 2 samples per symbol at 640 Mbaud, skips and inserts at window boundaries at 300 Mbaud (large) and 80 Mbaud (small), no carrier offset, front-end loop hold on | every drop marked, every slip repaired in order, no unerased wrong decision around a slip | drops marked, 36 skips and 36 inserts repaired, no unerased wrong decision around them; first run on window starts: 3 skips and 1 insert (small), 4 and 2 (large); second run aimed at window starts from the first run's landings: 36 skips and 22 inserts of 36 aimed (small), 7 and 7 of 14 aimed (large), and the test fails if a kind lands on no window start | `top_corner` |
 | Slip mark placement and erasure, injected skips and inserts at 2.13 to 8 samples per symbol, QPSK and 32APSK | within the reset `SLIP_ERASE` of 2, no unerased wrong decision within 64 items of a slip | -2 to +1 items off, 0 unerased wrong decisions (the 16 wrong decisions of the 32APSK insert ramp are erased) | `str_events` |
 | Slips at 2.13 samples per symbol through the whole chain, 8 skips and 8 inserts, 600 Mbaud (large) and 150 Mbaud (small), 35 dB | no unerased wrong decision within 64 symbols of a slip | 0, with 16 to 32 symbols erased per skip and 48 per insert | `top_corner` |
-| Symbols erased by the timing erasure in clean tracking at 2.13, 4 and 8 samples per symbol | none stated | 0 in `str_events`, 0 of 7,040 (large) and 6,880 (small) data symbols at 2.13 and 0 of 12,552 at 4 and 4.27 in `top_corner`, up to 6.4% of items at 10 dB in the large build at 2.13 | `str_events`, `top_corner`, `str_lock_offset` |
-| Clock offset +-100 ppm at roll-off 0.05, +-500 ppm at 0.2 and 0.35, 10 dB | lock held, no slip | every case in the small build, the +-500 ppm cases in the large build, one slip after lock at roll-off 0.05 and +100 ppm in the large build | `str_lock_offset` |
+| Symbols erased by the timing erasure in clean tracking at 2.13, 4 and 8 samples per symbol | none stated | 0 in `str_events`, 0 of 8,040 (large) and 8,188 (small) data symbols at 2.13 and 0 of 23,793 and 24,020 at 4.27 and 4 in `top_corner`, up to 6.5% of items at 10 dB in the large build at 2.13 | `str_events`, `top_corner`, `str_lock_low_rolloff` |
+| Clock offset +-100 ppm at roll-off 0.05, +-500 ppm at 0.2 and 0.35, 10 dB | lock held, no slip | every case in both builds, no slip, no loss of lock, lock within 2,082 symbols, lowest margins on 8PSK at +100 ppm 8.70 (small) and 6.67 (large) in hold, 3.05 and 2.32 in acquisition | `str_lock_offset` |
 | Gardner detector on broken on-time and midpoint orders, tags and skips | as the timing specification | every error sum as specified | `str_gardner` |
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
@@ -136,7 +136,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Counter saturation and interrupt clear, counters built at 10 bits | as specified | every counter holds at its top and clears, every interrupt clears with events around the write | `regs_saturate`, `regs_irq_clear` |
 | C register header against its generator and the interface tables | equal | equal, 231 offsets and 57 reset words checked against the tables | `regs_header` |
 | Reset values, commit refusals, counters, interrupts, LLR beat format and meeting requests, from the interface specification alone | as specified | as specified in both builds, about 2,700 (small) and 1,900 (large) register checks, 0 of the LLR beats' hard decisions wrong | `top_user_regs`, `top_regs` |
-| Random initial state, `top_e2e` on seeds 2, 3 and 11 | passes | seeds 2 and 3 pass in both builds, seed 11 fails (a listed known issue) | `top_e2e_seeds` |
+| Random initial state, `top_e2e` on seeds 2, 3 and 11 | passes | seeds 2, 3 and 11 pass in both builds | `top_e2e_seeds` |
 | RTL line and branch coverage per unit, whole suite, both builds | at least 90% per unit | lines and branches: `common` 100.0/100.0%, `dec` 100.0/100.0%, `dmap` 100.0/100.0%, `fe` 98.5/96.2%, `fsc` 99.6/98.7%, `mf` 98.3/97.1%, `mxe` 100.0/100.0%, `pp` 100.0/100.0%, `regs` 99.1/100.0%, `seq` 99.5/98.8%, `spad` 100.0/100.0%, `str` 99.0/96.6%, `top` 100.0/100.0%, total 99.4/98.7% over 220 runs | `make coverage` |
 | Test plan cover points | every point hit | every point of the plan hit (111 points and bins) | `make coverage` |
 | SymbiYosys proofs of the engine schedule and drain (`mxe`), accumulator width (`mxe_pe`), loader ownership (`spad`), slip repair in both builds (`seq_in`, `seq_in4`), batch banks (`seq_bank`), bank choice (`seq_fb`) and load wait in batches (`seq_load`) | full | all eight full by k-induction, depths 6, 4, 4, 4, 4, 6, 3 and 4, about a minute with three at a time | `make formal` |
@@ -154,28 +154,19 @@ Data loss still open:
   8,700 clocks at the top rate with frames over 1,024 symbols in the large build, or over 256 in the small
   build, which the reset `FRAME_LEN` of 2,048 exceeds), windows of dropped segments keep their records and
   engine batches, so the record queue overflows and symbols are lost (design review CT-5). The small-build
-  stall case was found by reasoning and is not run. `seq_step2` and `top_step2` fail on it.
+  stall case is run by `top_stall_long`. `seq_step2`, `top_step2` and `top_stall_long` fail on it.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 - `seq_step2`, `top_step2` (both builds, `top_step2` passes its light case in the small build): the overrun
   above.
+- `top_stall_long` (both builds): a 19,661-clock `tready` hold with 2,048-symbol frames at the top rate
+  overflows the record queue (`a_rec_fifo`) about 8,440 clocks into the stall (the overrun above).
 - `seq_mut_step2` (small build): at `STEP` 2 with batches of 3 and an output stall across the end of an
   episode, symbol 91 of window 45 leaves erased although it is clean and lies before the windows discarded
   at loss of lock. The cause is not found.
-- `str_lock_low_rolloff` (both builds): on one waveform both builds lose lock once on 32APSK at 2.13 samples
-  per symbol, roll-off 0.05, 10 dB. The case sits at the edge of the lock margin.
-- `str_lock_offset` (large build): at roll-off 0.05 and 10 dB, QPSK at 2.13 samples per symbol and +100 ppm
-  marks one slip after lock, and 8PSK at +100 ppm falls to 1.92 times `LOCK_ON`. The stated range of
-  +-100 ppm at roll-off 0.05 is therefore not reliably held at 10 dB in the large build (TR-4).
 - `top_freq` (seed 13, small build): 5 overflow segments are counted at the `RELOCK` of acquisition 6
   while frame lock read high at the poll before. The frames stay whole and in order, and the check counts
   any overflow in lock as a failure.
-- `spad_cap_input`, `spad_cap_input_fast` (large build): in input capture, after the input-idle flush at the
-  end of the file, `CAP_SEQ` counts one record more than `CAP_WRITTEN` and `CAP_DROP` together, so one
-  sequence number is neither written nor counted as dropped. The small build passes. The cause is not found.
-- `top_e2e_seeds` (seed 11, both builds): the scratchpad checker's `read_valid` assertion fires at the first
-  clock edge of the power-up reset, from random initial state before the reset has cleared the unit. The
-  cause in the checker's enable is not found.
 
 Sign-off steps not done yet:
 - `make pnr` fails. Two runs have finished with every slack met at both corners and no DRC: the engine at
@@ -204,9 +195,7 @@ Sign-off steps not done yet:
 - Two mutants are waived, `dmap_3` and `seq_5`, each because the reset value it changes is overwritten before
   any port can see it, with no eqy proof.
 - Coverage holes in units above 90% are listed in `build/coverage/holes.txt` and not all examined, among them
-  the saturation arms of `pkd_fe_loop` and `pkd_str_loop` and case arms of `pkd_seq_geo`. In the post checks
-  of the top-level tests the unerased symbols of the frame flushed at the end of the file are not compared
-  with the model.
+  the saturation arms of `pkd_fe_loop` and `pkd_str_loop` and case arms of `pkd_seq_geo`.
 
 Known weaknesses:
 - The small build's tolerated `tready`-low run is not specified. At 150 Mbaud a 512-clock hold on top of
@@ -219,9 +208,9 @@ Known weaknesses:
   frame can still be wrong and unflagged. With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at
   10 dB with a 32-symbol unique word are expected to settle a whole turn per pilot period off (an estimate,
   not measured).
-- At low Es/N0 the reset `ERASE_THR` of 48 tags up to 6.4% of items in the large build at 2.13 samples per
-  symbol (`str_lock_offset`), and at the reset erasure reach each tag erases whole windows. Raise
-  `ERASE_THR` (96 to 128) or set it to 0 on such links. A timing drift slower than the monitor reference is
+- At low Es/N0 the reset `ERASE_THR` of 48 tags up to 6.5% of items in the large build at 2.13 samples per
+  symbol (`str_lock_low_rolloff`, 32APSK at roll-off 0.05 and 10 dB), and at the reset erasure reach each
+  tag erases whole windows. Raise `ERASE_THR` or set it to 0 on such links. A timing drift slower than the monitor reference is
   neither marked nor erased.
 - A frame whose header bits are all erased carries the previous frame's mode with every data symbol
   erased, and a short burst over only the header erases the whole frame.
@@ -245,12 +234,6 @@ Known weaknesses:
   1 dB back-off. The training windows come from a behavioural receiver model.
 - The clock count from the T/2 stream to the frame start is not stated, and `top_capture_page` assumes at
   most 48 clocks beyond the front-end, filter and timing latencies.
-- On the merged player one AXI4-Lite read of the frame unit's status took 6 clocks where an earlier player
-  took 5 with the same inputs. The register block gives 4 clocks on every idle read (`regs_latency`), so the
-  difference lies outside it, and its cause is not found.
-- `top_corner` hits a window boundary with a skip and an insert on its seed because the injections are
-  planned over two windows on one sample phase, but the timing unit moves a repair by 1 symbol (skips) or
-  2 (inserts) between injections, so a hit is very likely rather than certain.
 - A filter coefficient write in the clock of a FRONT page swap lands in the page that becomes active and
   leaves `PEND` set, so the next FRONT commit swaps back. The filter section of the interface documents it,
   and no test covers it.
@@ -258,5 +241,10 @@ Known weaknesses:
   than the bench holds.
 - `top_e2e` and `top_smoke` keep benches of their own, so they add two compiled top-level models per build
   beside the script player's. The Python stimulus generators take about 500 s of CPU time in `make test`.
-- `pkd_spad.v` (645 lines, about 280 of them port declarations) is over the 600-line guideline, and
-  `pkd_top.v` (about 1,090 lines) is wiring only.
+- `pkd_top.v` (about 1,090 lines) is over the 600-line guideline and is wiring only.
+- The testbench's AXI4-Lite tasks take one clock more for a read that directly follows a read, and for a
+  write that follows a write, because Verilator 5.052 applies the previous call's final `rready` or `bready`
+  clear after the next call's set in the same time step. The block answers every idle read 4 clocks after
+  `arvalid` and every write 3 clocks after `awvalid` (measured on `top_capture_src`).
+- The flushed-frame check of the top-level tests allows four unassigned windows and a held filter block at
+  the end of the file, because the specification states neither.
