@@ -219,9 +219,9 @@ below were found. Those still open in part are also in the known-issues list of 
        158 ppm, so an offset above about 205 ppm is held in acquisition and can slide after lock.
      - medium
      - The supported range is stated, +-100 ppm at every roll-off and +-500 ppm from roll-off 0.2, at 10 dB
-       and above. The gains are unchanged, because keeping the proportional gain at lock slipped more often.
-       Open at roll-off 0.05 and 10 dB in the large build, where one run marks a slip after lock.
-     - ``str_lock_offset`` (both ends of the range, a listed failure in the large build)
+       and above. The kick is clamped to 1/32 strobe so that a noise peak cannot overrun the NCO, and
+       ``ACQ_KI`` resets to +1 so that the integrator holds about half of the offset at lock.
+     - ``str_lock_offset`` (both ends of the range, both builds)
    * - TR-5
      - A timing ``RESTART`` or loss of ``str_lock`` while frame sync stays locked lets the hold run for up to
        ``MISS_N`` frames on a flywheel that has moved by unmarked slips.
@@ -291,7 +291,7 @@ known-issues list of the README.
      - high
      - Open. A fix represents a run of windows of dropped segments by one record that runs no job, or admits
        a frame only when records for all its windows are free and drops it whole otherwise.
-     - ``seq_step2`` and ``top_step2`` (both listed failures)
+     - ``seq_step2``, ``top_step2`` and ``top_stall_long`` (listed failures)
    * - CT-6
      - A frame whose first on-time item still waited for its midpoint when lock fell was not reported as
        untaken, so its descriptor entry and page were held until a later frame.
@@ -326,3 +326,17 @@ known-issues list of the README.
      - low
      - The detector uses a symbol only after a midpoint that follows an on-time item.
      - ``str_gardner``
+   * - CT-11
+     - A sequencer restart while a captured input window was being read left its capture record open, so
+       one sequence number was neither written nor counted as dropped.
+     - medium
+     - The window is finished as void, so it is dropped and counted in ``CAP_DROP``. The checker asserts
+       that no captured window is left open.
+     - ``spad_cap_input`` (large build), ``spad_cap_input_fast``
+   * - CT-12
+     - The scratchpad checker's ``read_valid`` property was checked while reset was held, because
+       Verilator ignores ``disable iff`` on a property built with the property ``and``. It fired on random
+       initial state before the first clock edge cleared the unit.
+     - low
+     - The property is one expression under ``disable iff``, the form of the formal harness.
+     - ``top_e2e_seeds`` (seed 11)
