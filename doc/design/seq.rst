@@ -47,10 +47,10 @@ two register stages, and ``pkd_seq_src`` places memory-sourced words in front of
      - 4 x 256 words
      - 4 x 64 words
      - 64-bit words of four INT8 complex samples, 4,096 and 1,024 T/2 samples
-   * - Window records
+   * - Record entries
      - 1,024
      - 256
-     - Windows that can wait between the store and the tag queue
+     - Runs of equal window records that can wait between the store and the tag queue
 
 Symbol repair and quantization
 ------------------------------
@@ -141,13 +141,16 @@ limit, the memory-sourced segment, and the assignment and distance report counts
 of them are compared only by the sign of their difference, which is correct while they lie less than
 ``2^(IDX_W - 1)`` apart. A lock episode can therefore run for any length of time.
 
-Within an episode the distance between two compared numbers is bounded by what the store can hold. The
-windows that wait for assignment have records (1,024 in the large build, 256 in the small one), the
+Within an episode the distance between two compared numbers is bounded by the windows in flight. The
+windows that wait for assignment share record entries (`Overflow`_), so their number is bounded by
+the frames in flight and not by the entries. At the top level the frame unit keeps at most 16 frames in
+flight, one per descriptor entry, so the waiting windows stay below ``16 * FRAME_LEN / STEP``. The
 windows between assignment and release sit in at most eight batches of ``COLS`` windows, and a ring
-distance is at most the ring size (1,024 and 256 segments at ``STEP`` 2). The sum stays below
-``2^(SLOT_W + 1)``, which is 2,048 in the large build and 512 in the small one, with ``SLOT_W`` the ring
-slot width (10 and 8). A distance report lags its window's assignment by ``DIST_LAG`` (at most 255)
-plus the windows in flight, which is below the same bound. The capture reader in input mode passes a
+distance is at most the ring size (1,024 and 256 segments at ``STEP`` 2). A distance report lags its
+window's assignment by ``DIST_LAG`` (at most 255) plus the windows in flight. With the default ``IDX_W``
+of 16 the sum stays below ``2^15`` while ``FRAME_LEN`` is at most ``1,900 * STEP`` (3,800 symbols at
+``STEP`` 2, 30,400 at ``STEP`` 16).
+Without an output stall the waiting windows stay below the ring size and the entries. The capture reader in input mode passes a
 window that has lost its record or its batch to the capture writer as a void record in the clock after
 it takes it, so it keeps up with one lost window per clock, which is the highest rate at which windows
 arrive. Its lag behind the assignment therefore grows only while records wait in its own record queue
@@ -156,7 +159,8 @@ lost-window counts stay below the windows that the record queues of the reader a
 hold together. The reader's overwrite check accepts a margin to the writer only between 1 and the ring
 size, so a window that the writer has passed is never taken as readable, even when the distance lies
 beyond half the number range. ``IDX_W`` must be at least ``SLOT_W + 2`` (12 in the large build, 10 in the
-small one), which the ``seq_wrap`` test uses to cross the wrap five times in one episode. The
+small one) and must hold the windows in flight above, and the ``seq_wrap`` test uses the smallest width
+with a short stall to cross the wrap five times in one episode. The
 ``seq_cap_wrap`` test runs the capture reader alone with 9-bit window numbers through four wraps at one
 window per clock and checks that every window gives exactly one record, in order, and that every record
 that is not void holds its own window's samples.
@@ -198,7 +202,8 @@ the OR of the window's tags and drop marks gives the held bit. Both bits leave w
 ``pkd_seq_fb`` keeps the two bits of every recorded window in a FIFO of the record depth
 (``pkd_ram_1r1w``), in window order. It assigns the head window when the window's segments are complete
 (the readiness rule below), the batch former has room, and the distance report of window
-``w - DIST_LAG`` has arrived. The reports are classified as they arrive (none, in or out, with
+``w - DIST_LAG`` has arrived. A void window (one whose span touches a dropped segment) is held, so its
+decision reads no distance and it does not wait for the report. The reports are classified as they arrive (none, in or out, with
 ``DIST_LO * n`` and ``DIST_HI * n`` formed in one multiply stage) and written into a 256-entry history
 indexed by the report count since reset. Windows are counted since reset as well, and the count at the
 last flush is the base of the window numbering, so reports of windows from before a flush are simply
@@ -299,9 +304,31 @@ Overflow
 The writer decides at the first word of each segment. When the segment would need a slot that a window
 still reads, the whole segment is dropped and counted on ``seq_evt_overflow``. Its words still pass the
 erasure tracker with their drop mark, so every window whose span touches it becomes erasure placeholders.
-Windows keep their order and every frame keeps its count. The records of the waiting windows bound how
-long the output may stall: 1,024 windows in the large build and 256 in the small one, which is 8 and 4
-frames of 2,048 symbols at a step of 16.
+Windows keep their order and every frame keeps its count. A dropped padding segment after the end of an
+episode is not counted, because it holds no symbol and completes only windows that were discarded at
+the loss of lock.
+
+A window whose span touches a dropped segment is void. Its record carries the drop bit, the bank choice
+assigns it no bank and no job, and it does not wait for a distance report. A batch of void windows runs
+no job and closes through the bypass, so it releases its segments as soon as it reaches the head of the
+batch queue and leaves at the output rate. A batch that also holds windows with a bank runs as usual and
+writes only those windows. The engine therefore spends no step on dropped input, the ring drains as
+fast as the output takes void windows, and a lasting overrun settles with the windows that the schedule
+can serve computed and the rest erased.
+
+The two record queues (the metric queue of ``pkd_seq_fb`` and the record queue of ``pkd_seq_tag``) are
+run-length queues (``pkd_seq_rlq``). An entry holds a record and a run count of up to 1,024 windows. A
+record equal to the newest entry extends that entry while it is unread, and a new entry is written
+otherwise. Before the compare the power bit of a held window and the erasure bits of a void window are
+cleared, because they are never read, so the metric entries of all void windows are equal and their tag
+records differ only where their symbol types differ. Within a frame the windows with one type pattern,
+no tag and no frame marker share an entry. A frame of ``P`` pilot blocks takes at most ``4 * P + 7``
+entries when it carries no tag, and 15 with the reset frame layout at ``STEP`` 16 (``FRAME_LEN`` 2,048,
+``UW_LEN`` 64, ``HDR_REP`` 3, 16 pilots every 512 data symbols). The entries (1,024 in the large build,
+256 in the small one) therefore hold the 16 frames that the frame unit keeps in flight for any output
+stall length as long as each frame takes at most 64 entries (16 in the small build). A new entry into a
+full queue is an overflow, which ``a_rec_fifo``, ``a_metric_fifo`` and ``a_rlq_ovf`` assert never
+happens, and ``a_rlq_take`` checks that every window leaves each queue once and in order.
 
 Loss of lock
 ------------
@@ -527,7 +554,12 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
      - ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 at the full input rate for 40 frames (16 small), which the
        schedule cannot serve in either build
      - Segments dropped, count, order and types kept, at least one wholly erased window per dropped
-       segment, and the batch period against the capacity formula. Fails at present, see below.
+       segment, and the batch period against the capacity formula
+   * - ``seq_stall_long``
+     - Reference geometry at the full input rate, frames of 2,048 symbols (1,024 small), 90% output
+       readiness and a 12,000-clock output stall, in which 1,500 windows (375 small) arrive against
+       1,024 (256) record entries, slips and tags
+     - As in overflow
    * - ``seq_step2``, step2_k24
      - As above with ``K1`` 24 for six frames
      - The batch period (28 clocks large) and every symbol as in order
@@ -575,8 +607,5 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        bank 0, every symbol bit-exact to its bank
 
 At the end of each episode the tests accept a run of wholly erased windows, because windows not yet
-issued when lock falls are discarded. ``seq_step2`` is marked as a known issue. Under a lasting overrun
-the windows that wait for assignment outgrow the window records (1,024 in the large build, 256 in the
-small one), because a window of a dropped segment keeps its record, so ``a_rec_fifo`` fires and symbols
-are lost in both builds. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
+issued when lock falls are discarded. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
 exercised only by the top-level chain. Capture and memory-sourced windows are not covered here.

@@ -46,7 +46,8 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
    * - ``0x020``
      - ``OVERFLOW_SEG``
      - ``seq``
-     - Window-store segments dropped on overflow.
+     - Window-store segments dropped on overflow. Padding segments after the end of a lock episode hold no
+       symbol and are not counted.
    * - ``0x024``
      - ``CAP_DROP``
      - ``spad``

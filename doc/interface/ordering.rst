@@ -119,7 +119,8 @@ Weight banks, sequencer and capture
        before ``LOAD_HOLD`` rises, the windows that follow desire a bank under load and take the other
        bank (``FB_REDIRECT``) until the load ends.
    * - A fallback decision needs the report of a window that the demapper has not finished
-     - The assignment waits for the report, so the outcome does not depend on timing.
+     - The assignment waits for the report, so the outcome does not depend on timing. A window of a dropped
+       segment is held and does not wait, because its decision reads no distance.
    * - A read error response during a load
      - The load is aborted and the bank is invalid, even if later bursts return without error.
    * - Capture and a layer-1 job both want the window store in one clock

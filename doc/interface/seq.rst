@@ -191,7 +191,8 @@ Bits that are not listed read as zero.
      - Window-store fill in T/2 samples, counted in whole segments from the oldest segment a waiting
        window still reads. The lead of the first windows of a lock episode reaches before its first
        segment, and those places hold no samples and are not counted, so ``FILL`` reads 0 while the
-       sequencer is idle.
+       sequencer is idle. Dropped segments of waiting windows are counted too, so under overflow
+       ``FILL`` can read above the store size.
    * - ``0x184``
      - 31:0
      - ``WINDOWS``
@@ -279,7 +280,9 @@ The decision for window ``w`` uses three facts about it.
 
 The demapper reports every window it finishes, in window order, including placeholders and windows of
 pilots only, so window ``w - DIST_LAG`` always has a report. If that report has not yet arrived when
-window ``w`` is next, the sequencer waits with the assignment of ``w``. Because the report comes from a
+window ``w`` is next, the sequencer waits with the assignment of ``w``, unless a segment of ``w``'s span
+was dropped. Such a window is held, so its decision reads no distance, and it is assigned without the
+wait. Because the report comes from a
 fixed earlier window, the decision never depends on timing. With the reset value the reference schedule
 still runs at 224 cycles per two batches (``make test``, ``seq_sched``, whose bench reports each window as
 it leaves the output buffer).
@@ -453,7 +456,15 @@ clocks, 0.67 windows per clock, where ``C`` gives 0.97 (``make test``, ``seq_str
 When ``D`` exceeds the rate that the schedule gives, the backlog grows until the window store is full.
 The store then drops input at segment granularity, as on output backpressure. Every window whose span
 touches a dropped segment leaves as erased placeholders, ``OVERFLOW_SEG`` counts every dropped segment, and
-every frame keeps its symbol count and its order. At ``STEP`` 2 and the full input rate this happens in
+every frame keeps its symbol count and its order. Such a window runs no engine job and takes no bank (it
+is not counted in ``NO_BANK``), so the engine serves only windows with stored input, and the store
+drains at the output rate through the windows that it erases. The same holds for an output stall of any
+length. The sequencer keeps the windows that wait in runs of equal records, and the record queue holds
+1,024 runs in the large build and 256 in the small one. A frame with no tagged sample takes at most
+``4 * P + 7`` runs, where ``P`` is its number of pilot blocks (15 with the reset frame layout at ``STEP``
+16). With the 16 frames that the frame unit keeps in flight, no symbol is lost while each frame takes at
+most 64 runs (16 in the small build), and ``FRAME_LEN`` must be at most ``1,900 * STEP`` for the window
+numbering (``IDX_W`` of 16). At ``STEP`` 2 and the full input rate this happens in
 both builds with a one-layer network of 8 or 24 inputs (``D`` of 1 and 0.25 windows per clock against
 0.67 and 0.24 in the large and small builds).
 

@@ -563,6 +563,69 @@ bind pkd_seq_tag pkd_seq_tag_chk #(
     .win_killed(seq_killed)
 );
 
+// Run-length record queue, windows leave once each and in order
+module pkd_seq_rlq_chk #(
+    parameter integer WIDTH = 8,
+    parameter integer DEPTH = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clr,
+    input logic push,
+    input logic [WIDTH-1:0] push_data,
+    input logic head_valid,
+    input logic [WIDTH-1:0] head_data,
+    input logic take,
+    input logic ovf
+);
+
+  logic [WIDTH-1:0] model[$];
+  logic take_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+    end else if (clr) begin
+      model.delete();
+    end else begin
+      if (take && model.size() != 0) void'(model.pop_front());
+      if (push) model.push_back(push_data);
+    end
+  end
+
+  always_comb begin
+    take_ok = model.size() != 0 && head_data == model[0];
+  end
+
+  a_rlq_ovf :
+  assert property (@(posedge clk) disable iff (!rst_n) !ovf)
+  else $error("pkd_seq_rlq_chk: record queue overflow");
+
+  a_rlq_take :
+  assert property (@(posedge clk) disable iff (!rst_n || clr) take |-> head_valid && take_ok)
+  else $error("pkd_seq_rlq_chk: window taken out of order or from an empty queue");
+
+  a_rlq_head :
+  assert property (@(posedge clk) disable iff (!rst_n || clr) head_valid |-> model.size() != 0)
+  else $error("pkd_seq_rlq_chk: head window with no window pushed");
+
+endmodule
+
+bind pkd_seq_rlq pkd_seq_rlq_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_pkd_seq_rlq_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clr       (seq_clr),
+    .push      (rlq_push),
+    .push_data (rlq_push_data),
+    .head_valid(rlq_head_valid),
+    .head_data (rlq_head_data),
+    .take      (rlq_take),
+    .ovf       (rlq_ovf)
+);
+
 // Formal proof properties, slip repair stage
 // Every entry pushed into the symbol queue leaves once and in order. In lock each symbol pushes one
 // entry, a skip two and an insert none. A skip at frame position 0 after a complete frame pushes only

@@ -19,6 +19,7 @@ module pkd_seq_fb (
     spad_load_req_bank,
     seq_rec_valid,
     seq_rec_held,
+    seq_rec_void,
     seq_rec_pwr_in,
     dmap_dist_valid,
     dmap_dist_bank,
@@ -71,6 +72,7 @@ module pkd_seq_fb (
 
   input wire seq_rec_valid;
   input wire seq_rec_held;
+  input wire seq_rec_void;
   input wire seq_rec_pwr_in;
 
   input wire dmap_dist_valid;
@@ -89,7 +91,7 @@ module pkd_seq_fb (
 
   output reg seq_fb_state;
   output reg seq_primary_now;
-  output reg seq_fb_ovf;
+  output wire seq_fb_ovf;
   output reg seq_evt_fb_entry;
   output reg seq_evt_fb_redirect;
   output reg seq_evt_no_bank;
@@ -97,57 +99,38 @@ module pkd_seq_fb (
 
   wire [1:0] bank_usable = spad_bank_valid & ~spad_load_req_bank;
 
-  // Window metrics in window order, held bit and power range bit
-  // The head entry sits in the RAM output register. The next entry is read in the clock that takes
-  // the head, so a window can be assigned in every clock.
-  reg [REC_AW:0] seq_metric_wr;
-  reg [REC_AW:0] seq_metric_rd;
-  reg seq_metric_head_valid;
-  wire [1:0] seq_metric_rdata;
+  // Window metrics in window order, void bit, held bit and power range bit
+  // Runs of equal metrics share one queue entry. The power bit of a held window is never read, so it
+  // is cleared, and every window of a dropped segment gives the same entry.
+  localparam integer RUN_W = 10;
+
+  wire seq_metric_head_valid;
+  wire [2:0] seq_metric_rdata;
   wire seq_take;
-  wire [REC_AW:0] seq_metric_cnt = seq_metric_wr - seq_metric_rd;
-  wire seq_metric_rd_en = (seq_metric_cnt != {(REC_AW + 1) {1'b0}}) && (!seq_metric_head_valid || seq_take);
+  // The entry count is read by the proof harness and the busy flag is not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  wire [REC_AW:0] seq_metric_cnt;
+  wire seq_metric_busy;
+  // verilator lint_on UNUSEDSIGNAL
+  wire rec_held = seq_rec_held || seq_rec_void;
 
-  pkd_ram_1r1w #(
-      .WIDTH (2),
-      .DEPTH (REC_DEPTH),
-      .ADDR_W(REC_AW)
+  pkd_seq_rlq #(
+      .WIDTH(3),
+      .DEPTH(REC_DEPTH),
+      .RUN_W(RUN_W)
   ) u_metric (
-      .clk        (clk),
-      .ram_wr_en  (seq_rec_valid),
-      .ram_wr_addr(seq_metric_wr[REC_AW-1:0]),
-      .ram_wr_data({seq_rec_held, seq_rec_pwr_in}),
-      .ram_rd_en  (seq_metric_rd_en),
-      .ram_rd_addr(seq_metric_rd[REC_AW-1:0]),
-      .ram_rd_data(seq_metric_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_clr       (seq_clr),
+      .rlq_push      (seq_rec_valid),
+      .rlq_push_data ({seq_rec_void, rec_held, seq_rec_pwr_in && !rec_held}),
+      .rlq_head_valid(seq_metric_head_valid),
+      .rlq_head_data (seq_metric_rdata),
+      .rlq_take      (seq_take),
+      .rlq_entries   (seq_metric_cnt),
+      .rlq_ovf       (seq_fb_ovf),
+      .rlq_busy      (seq_metric_busy)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_metric_wr <= {(REC_AW + 1) {1'b0}};
-      seq_metric_rd <= {(REC_AW + 1) {1'b0}};
-      seq_metric_head_valid <= 1'b0;
-      seq_fb_ovf <= 1'b0;
-    end else if (seq_clr) begin
-      seq_metric_wr <= {(REC_AW + 1) {1'b0}};
-      seq_metric_rd <= {(REC_AW + 1) {1'b0}};
-      seq_metric_head_valid <= 1'b0;
-      seq_fb_ovf <= 1'b0;
-    end else begin
-      seq_fb_ovf <= seq_rec_valid && (seq_metric_cnt == REC_DEPTH[REC_AW:0]);
-      if (seq_rec_valid) begin
-        seq_metric_wr <= seq_metric_wr + 1'b1;
-      end
-      if (seq_metric_rd_en) begin
-        seq_metric_rd <= seq_metric_rd + 1'b1;
-      end
-      if (seq_metric_rd_en) begin
-        seq_metric_head_valid <= 1'b1;
-      end else if (seq_take) begin
-        seq_metric_head_valid <= 1'b0;
-      end
-    end
-  end
 
   // Classify each distance report against the range of its bank
   reg rep_valid_r1;
@@ -249,10 +232,13 @@ module pkd_seq_fb (
   end
 
   // Class of the head window
+  // A void window is held, so its decision never reads the distance and it does not wait for it
+  wire seq_void = seq_metric_rdata[2];
   wire seq_held = seq_metric_rdata[1];
   wire seq_out = !seq_held && (!seq_metric_rdata[0] || (seq_lag_class == DIST_OUT));
   wire seq_in = !seq_held && !seq_out;
-  assign seq_take = seq_metric_head_valid && seq_win_avail && seq_as_ready && seq_lag_here;
+  assign seq_take = seq_metric_head_valid && seq_win_avail && seq_as_ready &&
+      (seq_lag_here || seq_void);
 
   // Hysteresis step of the head window
   reg [7:0] seq_run;
@@ -298,11 +284,12 @@ module pkd_seq_fb (
   wire other_ok = bank_usable[~want_bank];
   wire pick_bank = (!want_ok && other_ok) ? ~want_bank : want_bank;
 
-  wire seq_take_now = seq_take && (want_ok || other_ok);
+  // A void window takes no bank and runs no job
+  wire seq_take_now = seq_take && !seq_void && (want_ok || other_ok);
   wire seq_take_bank = pick_bank;
 
   // A head window may take any usable bank in this clock, so the batch former counts both as used
-  assign seq_head_use = {2{seq_metric_head_valid}} & bank_usable;
+  assign seq_head_use = {2{seq_metric_head_valid && !seq_void}} & bank_usable;
 
   // Assign windows and keep the state
   always @(posedge clk or negedge rst_n) begin
@@ -333,8 +320,8 @@ module pkd_seq_fb (
         seq_fb_state <= step_state;
         seq_run <= step_run;
         seq_evt_fb_entry <= step_entry;
-        seq_evt_fb_redirect <= !want_ok && other_ok;
-        seq_evt_no_bank <= !want_ok && !other_ok;
+        seq_evt_fb_redirect <= !seq_void && !want_ok && other_ok;
+        seq_evt_no_bank <= !seq_void && !want_ok && !other_ok;
       end
       if (seq_take && !seq_clr) begin
         seq_as_bank <= seq_take_bank;

@@ -76,32 +76,53 @@ module pkd_seq_tag (
   input wire [CNT_W-1:0] pp_tag_pop;
 
   output reg [2:0] seq_evt_erased;
-  output reg seq_rec_ovf;
+  output wire seq_rec_ovf;
   output wire seq_tag_busy;
 
   // Window records in the order the windows leave
-  reg [REC_AW:0] seq_rec_wr;
-  reg [REC_AW:0] seq_rec_rd;
-  wire [REC_AW:0] seq_rec_cnt = seq_rec_wr - seq_rec_rd;
-  wire [REC_W-1:0] seq_rec_rdata;
+  // Runs of equal records share one queue entry. The erasure bits of a window with a dropped segment
+  // are never read, so they are cleared, and such windows differ only where their symbol types do.
+  localparam integer RUN_W = 10;
+
+  wire [REC_W-1:0] rec_push_data = seq_rec_data[R_BAD] ?
+      {seq_rec_data[REC_W-1:R_ERASE+32], 32'd0, seq_rec_data[R_ERASE-1:0]} : seq_rec_data;
+  wire seq_rec_head_valid;
+  wire [REC_W-1:0] seq_rec_head;
+  reg [REC_W-1:0] seq_rec_rdata;
   reg seq_rec_fetch;
   reg [1:0] seq_hold_n;
   wire [2:0] seq_hold_want = {1'b0, seq_hold_n} + {2'd0, seq_rec_fetch};
-  wire seq_rec_rd_en = (seq_rec_cnt != {(REC_AW + 1) {1'b0}}) && (seq_hold_want < 3'd2);
+  wire seq_rec_rd_en = seq_rec_head_valid && (seq_hold_want < 3'd2);
+  // The entry count is read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [REC_AW:0] seq_rec_cnt;
+  // verilator lint_on UNUSEDSIGNAL
+  wire seq_rec_busy;
 
-  pkd_ram_1r1w #(
-      .WIDTH (REC_W),
-      .DEPTH (REC_DEPTH),
-      .ADDR_W(REC_AW)
+  pkd_seq_rlq #(
+      .WIDTH(REC_W),
+      .DEPTH(REC_DEPTH),
+      .RUN_W(RUN_W)
   ) u_rec (
-      .clk        (clk),
-      .ram_wr_en  (seq_rec_valid),
-      .ram_wr_addr(seq_rec_wr[REC_AW-1:0]),
-      .ram_wr_data(seq_rec_data),
-      .ram_rd_en  (seq_rec_rd_en),
-      .ram_rd_addr(seq_rec_rd[REC_AW-1:0]),
-      .ram_rd_data(seq_rec_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_clr       (seq_clr),
+      .rlq_push      (seq_rec_valid),
+      .rlq_push_data (rec_push_data),
+      .rlq_head_valid(seq_rec_head_valid),
+      .rlq_head_data (seq_rec_head),
+      .rlq_take      (seq_rec_rd_en),
+      .rlq_entries   (seq_rec_cnt),
+      .rlq_ovf       (seq_rec_ovf),
+      .rlq_busy      (seq_rec_busy)
   );
+
+  // Hold the taken record for one clock, as a RAM read would
+  always @(posedge clk) begin
+    if (seq_rec_rd_en) begin
+      seq_rec_rdata <= seq_rec_head;
+    end
+  end
 
   // Batch banks, one entry per batch
   reg [4:0] seq_tb_wcnt_q[0:3];
@@ -170,8 +191,6 @@ module pkd_seq_tag (
   // Walk the windows and their batches
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_rec_wr <= {(REC_AW + 1) {1'b0}};
-      seq_rec_rd <= {(REC_AW + 1) {1'b0}};
       seq_rec_fetch <= 1'b0;
       seq_hold_n <= 2'd0;
       seq_sym <= 5'd0;
@@ -180,11 +199,8 @@ module pkd_seq_tag (
       seq_tb_wr <= 3'd0;
       seq_tb_rd <= 3'd0;
       seq_bidx <= 4'd0;
-      seq_rec_ovf <= 1'b0;
       seq_evt_erased <= 3'd0;
     end else if (seq_clr) begin
-      seq_rec_wr <= {(REC_AW + 1) {1'b0}};
-      seq_rec_rd <= {(REC_AW + 1) {1'b0}};
       seq_rec_fetch <= 1'b0;
       seq_hold_n <= 2'd0;
       seq_sym <= 5'd0;
@@ -193,18 +209,10 @@ module pkd_seq_tag (
       seq_tb_wr <= 3'd0;
       seq_tb_rd <= 3'd0;
       seq_bidx <= 4'd0;
-      seq_rec_ovf <= 1'b0;
       seq_evt_erased <= 3'd0;
     end else begin
       seq_evt_erased <= emit_erased;
-      seq_rec_ovf <= seq_rec_valid && (seq_rec_cnt == REC_DEPTH[REC_AW:0]);
-      if (seq_rec_valid) begin
-        seq_rec_wr <= seq_rec_wr + 1'b1;
-      end
       seq_rec_fetch <= seq_rec_rd_en;
-      if (seq_rec_rd_en) begin
-        seq_rec_rd <= seq_rec_rd + 1'b1;
-      end
       seq_hold_n <= seq_hold_n + {1'b0, seq_rec_fetch} - {1'b0, seq_win_end};
 
       // Batch entries
@@ -332,7 +340,7 @@ module pkd_seq_tag (
     end
   end
 
-  assign seq_tag_busy = (seq_rec_cnt != {(REC_AW + 1) {1'b0}}) || seq_rec_fetch ||
+  assign seq_tag_busy = seq_rec_busy || seq_rec_fetch ||
       (seq_hold_n != 2'd0) || (seq_oq_cnt != {(OQ_AW + 1) {1'b0}}) || seq_tb_any;
 
 endmodule

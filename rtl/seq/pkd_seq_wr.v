@@ -205,7 +205,10 @@ module pkd_seq_wr (
       seq_evt_drop <= 1'b0;
     end else begin
       seq_wr_en <= seq_word_s1 && !seq_drop_s1;
-      seq_evt_drop <= seq_word && seq_seg_first && seq_full;
+      // Padding segments hold no symbol and complete only windows already discarded, so their
+      // drops are not counted
+      seq_evt_drop <= seq_word && seq_seg_first && seq_full && !seq_pad_word &&
+          !(seq_in_wd_valid && seq_src_tail);
       if (seq_last_s1) begin
         seq_seg_done <= seq_seg_done + 1'b1;
         if (!seq_pad_s1) begin

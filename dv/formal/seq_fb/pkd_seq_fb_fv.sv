@@ -19,6 +19,7 @@ module pkd_seq_fb_fv (
     spad_load_req_bank,
     seq_rec_valid,
     seq_rec_held,
+    seq_rec_void,
     seq_rec_pwr_in,
     dmap_dist_valid,
     dmap_dist_bank,
@@ -50,6 +51,7 @@ module pkd_seq_fb_fv (
   input wire [1:0] spad_load_req_bank;
   input wire seq_rec_valid;
   input wire seq_rec_held;
+  input wire seq_rec_void;
   input wire seq_rec_pwr_in;
   input wire dmap_dist_valid;
   input wire dmap_dist_bank;
@@ -93,6 +95,7 @@ module pkd_seq_fb_fv (
       .spad_load_req_bank  (spad_load_req_bank),
       .seq_rec_valid       (seq_rec_valid),
       .seq_rec_held        (seq_rec_held),
+      .seq_rec_void        (seq_rec_void),
       .seq_rec_pwr_in      (seq_rec_pwr_in),
       .dmap_dist_valid     (dmap_dist_valid),
       .dmap_dist_bank      (dmap_dist_bank),

@@ -233,6 +233,28 @@ def overflow(lanes, rng):
     return cfg, lines, layers, rows, None
 
 
+def stall_long(lanes, rng):
+    """Full rate with an output stall longer than the window records hold, frames of many windows."""
+    frames = 20 if lanes > 1 else 10
+    cfg = seqlib.Config(lanes, frame_len=2048 if lanes > 1 else 1024, pilot_spacing=240,
+                        stall_at=1500, stall_len=12000, ready_pct=90)
+    total = frames * cfg.frame_len
+    skips = [int(n) for n in rng.choice(np.arange(100, total - 100, 7), 6, replace=False)]
+    inserts = [int(n) + 3 for n in rng.choice(np.arange(100, total - 100, 7), 6, replace=False)]
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=2, skips=skips, inserts=inserts,
+                             tag_prob=0.0005)
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [ep], layers)
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    lines += seqlib.pack_items(cfg, rng, ep.items, 1, full_rate=True)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    # Windows that arrive during the stall, against the window records
+    records = 1024 if lanes > 1 else 256
+    stalled = cfg.stall_len * lanes // (2 * cfg.step)
+    print("gen: %d windows arrive during the stall, %d window records" % (stalled, records))
+    return cfg, lines, layers, rows, dict(stalled=stalled, records=records)
+
+
 def lock(lanes, rng):
     """Loss of lock in mid-frame, 3,000 clocks without lock, then a second episode."""
     cfg = seqlib.Config(lanes, frame_len=320, pilot_spacing=40, pilot_len=6, lead=4,
@@ -490,6 +512,15 @@ def check_overflow(out, lanes):
         if erased < stats["overflow"]:
             errors.append("%d dropped segments but only %d erased windows"
                           % (stats["overflow"], erased))
+    return errors
+
+
+def check_stall_long(out, lanes):
+    extra = _extra(out)
+    errors = check_overflow(out, lanes)
+    if extra["stalled"] <= extra["records"]:
+        errors.append("the stall covers %d windows, not more than the %d window records"
+                      % (extra["stalled"], extra["records"]))
     return errors
 
 
