@@ -336,7 +336,9 @@ Loss of lock
 When ``fsc_lock`` falls, the input stops. The repair stage sees the fall three clocks later through its own
 lock pipeline, in every clock and with or without items, so the flush never waits for the frame unit.
 Windows not yet in an issued first-layer job are discarded, which means their symbols leave erased, and
-issued jobs finish. The rest of the current frame is filled with erased placeholders of the right types,
+issued jobs finish. The tag queue decides the discard of a window at its first entry. A window whose
+first entry was queued before the fall reached the tag queue keeps its computed symbols, because the
+engine computes every window of a formed batch, so no window leaves partly erased. The rest of the current frame is filled with erased placeholders of the right types,
 then 48 or more words of erased padding complete the spans of the last windows. Once every window has left
 and the queues are empty, the sequencer is idle (``seq_idle``), and it starts again at the next frame start
 in lock. A SEQ commit therefore applies between lock episodes.

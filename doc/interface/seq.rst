@@ -233,7 +233,9 @@ same way when frame sync declares loss of lock after an input-idle timeout and n
 fall on, the sequencer takes no further item of the episode.
 
 * Windows that are not yet in an issued first-layer job are discarded. Their symbols leave as erased
-  placeholders, in order.
+  placeholders, in order. A window whose first symbol had already been queued for post-processing
+  when the fall reached the sequencer is not discarded and leaves as computed, so a window never
+  leaves partly erased.
 * Issued jobs finish, and their windows leave as computed.
 * The rest of the open frame is filled with erased placeholders of the types of the frame layout, so the
   frame carries exactly ``FRAME_LEN`` symbols (exactly the LLR count of its mode at the LLR port) and its

@@ -145,10 +145,26 @@ module pkd_seq_tag (
   wire seq_tb_any = (seq_tb_cnt != 3'd0);
   wire [1:0] seq_tb_head = seq_tb_rd[1:0];
   wire [IDX_W-1:0] seq_kill_dist = seq_win - seq_kill_from;
-  wire seq_killed = seq_kill_en && !seq_kill_dist[IDX_W-1];
+  wire seq_kill_now = seq_kill_en && !seq_kill_dist[IDX_W-1];
   wire seq_emit = (seq_hold_n != 2'd0) && seq_tb_any && (seq_oq_space >= OQ_LANES);
   wire [5:0] seq_left = geo_step - {1'b0, seq_sym};
   wire seq_win_end = seq_emit && (seq_left <= SYM_LANES);
+
+  // Decide the discard of a window at its first entry and keep it to its last. A loss of lock in the
+  // middle of a window would otherwise erase only its later symbols, and the window is computed
+  // either way.
+  reg seq_win_killed;
+  wire seq_killed = (seq_sym == 5'd0) ? seq_kill_now : seq_win_killed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_win_killed <= 1'b0;
+    end else if (seq_clr) begin
+      seq_win_killed <= 1'b0;
+    end else if (seq_emit) begin
+      seq_win_killed <= seq_killed;
+    end
+  end
 
   // Bank of the current window
   wire [15:0] head_bank = seq_tb_bank_q[seq_tb_head];
