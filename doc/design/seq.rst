@@ -374,7 +374,12 @@ nine batches' steps during the wait, which gives the bound of the interface spec
 for the reference network with no output stall). ``a_load_wait`` of ``pkd_seq_chk`` counts the engine's
 step requests (``mxe_act_rd_en``) in every wait of every simulation that binds it, top-level tests
 included, and asserts that they stay within nine times the steps of a batch of the networks valid at the
-request.
+request. ``a_load_wait_clocks`` asserts the bound of the interface specification in clocks in the same
+waits. It leaves out each clock in which the engine takes no step, no job is offered and the sequencer
+waits for windows (no batch is queued) or for a free output-buffer slot (a slot's last-layer job or
+bypass close is held by ``pp_obuf_busy``), because such a clock lengthens the wait by one clock, and it
+counts every other clock against ``9 * S + N_L + 14``. Without an output stall and with a backlog of
+windows no clock is left out.
 
 Ports
 -----

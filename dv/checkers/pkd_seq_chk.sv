@@ -21,7 +21,9 @@ module pkd_seq_chk #(
     input logic [1:0] load_req,
     input logic [5:0] net_layers,
     input logic [2*4*40-1:0] net_desc,
-    input logic act_rd_en
+    input logic act_rd_en,
+    input logic queue_valid,
+    input logic [1:0] out_wait
 );
 
   `include "pkd_job.vh"
@@ -113,6 +115,19 @@ module pkd_seq_chk #(
     return steps;
   endfunction
 
+  // Rows of the last layer of a bank's network
+  function automatic int net_last_rows(input int bank);
+    int layers;
+    layers = int'(net_layers[3*bank+:3]);
+    if (layers == 0) layers = 1;
+    return int'(net_desc[160*bank+40*(layers-1)+8+:6]);
+  endfunction
+
+  // A clock in which the engine takes no step, no job is offered and the sequencer waits for windows
+  // or for a free output-buffer slot lengthens the wait by one clock. Every other clock counts
+  // against the bound in clocks.
+  wire load_excused = !act_rd_en && !seq_job_valid && (!queue_valid || (|out_wait));
+
   // A bank-load wait has at most nine batches' steps, four closes per slot and the fifth batch of the
   // slot that closes its fourth first. A batch runs both networks when both banks were valid.
   logic [1:0] load_req_q;
@@ -120,9 +135,12 @@ module pkd_seq_chk #(
   int load_clocks[2];
   int load_steps[2];
   int load_limit[2];
+  int load_counted[2];
+  int load_clock_limit[2];
   int load_longest;
   int load_longest_steps;
   int load_waits;
+  int load_longest_counted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,6 +150,8 @@ module pkd_seq_chk #(
         load_clocks[bank] <= 0;
         load_steps[bank]  <= 0;
         load_limit[bank]  <= 0;
+        load_counted[bank] <= 0;
+        load_clock_limit[bank] <= 0;
       end
     end else begin
       load_req_q <= load_req;
@@ -142,9 +162,15 @@ module pkd_seq_chk #(
           load_steps[bank]  <= 0;
           load_limit[bank]  <= 9 * ((bank_valid[0] ? net_steps(0) : 0) +
                                     (bank_valid[1] ? net_steps(1) : 0));
+          load_counted[bank] <= 1;
+          load_clock_limit[bank] <= 9 * ((bank_valid[0] ? net_steps(0) : 0) +
+                                         (bank_valid[1] ? net_steps(1) : 0)) + 14 +
+              ((bank_valid[0] && (net_last_rows(0) > net_last_rows(1) || !bank_valid[1])) ?
+               net_last_rows(0) : (bank_valid[1] ? net_last_rows(1) : 0));
         end else if (load_wait[bank]) begin
           load_clocks[bank] <= load_clocks[bank] + 1;
           load_steps[bank]  <= load_steps[bank] + int'(act_rd_en);
+          load_counted[bank] <= load_counted[bank] + int'(!load_excused);
           if (bank_free[bank] || !load_req[bank]) load_wait[bank] <= 1'b0;
         end
       end
@@ -163,12 +189,26 @@ module pkd_seq_chk #(
           load_steps[bank],
           load_limit[bank]
       );
+
+    a_load_wait_clocks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     load_wait[bank] && bank_free[bank] |->
+                     load_counted[bank] <= load_clock_limit[bank])
+    else
+      $error(
+          "pkd_seq_chk: bank %0d load wait of %0d clocks counted %0d clocks, bound %0d",
+          bank,
+          load_clocks[bank],
+          load_counted[bank],
+          load_clock_limit[bank]
+      );
   end
 
   // Report the longest wait of the run
   initial begin
     load_longest = 0;
     load_longest_steps = 0;
+    load_longest_counted = 0;
     load_waits = 0;
   end
 
@@ -179,6 +219,7 @@ module pkd_seq_chk #(
         if (load_clocks[bank] > load_longest) begin
           load_longest <= load_clocks[bank];
           load_longest_steps <= load_steps[bank];
+          load_longest_counted <= load_counted[bank];
         end
       end
     end
@@ -186,8 +227,9 @@ module pkd_seq_chk #(
 
   final begin
     if (load_waits != 0) begin
-      $display("pkd_seq_chk: %0d bank-load waits, longest %0d clocks with %0d engine steps",
-               load_waits, load_longest, load_longest_steps);
+      $display("pkd_seq_chk: %0d bank-load waits, longest %0d clocks with %0d engine steps and %0d %s",
+               load_waits, load_longest, load_longest_steps, load_longest_counted,
+               "clocks counted against the bound");
     end
   end
 
@@ -212,7 +254,9 @@ bind pkd_seq pkd_seq_chk #(
     .load_req     (spad_load_req_bank),
     .net_layers   (spad_net_layers),
     .net_desc     (spad_net_desc),
-    .act_rd_en    (mxe_act_rd_en)
+    .act_rd_en    (mxe_act_rd_en),
+    .queue_valid  (u_sched.u_issue.seq_queue_valid),
+    .out_wait     (u_sched.u_issue.seq_out_wait)
 );
 
 // Symbol queue of the input stage

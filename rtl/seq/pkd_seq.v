@@ -333,6 +333,7 @@ module pkd_seq (
   wire seq_rec_valid;
   wire [REC_W-1:0] seq_rec_data;
   wire seq_rec_held;
+  wire seq_rec_void;
   wire seq_rec_pwr_in;
 
   pkd_seq_front #(
@@ -406,6 +407,7 @@ module pkd_seq (
       .seq_rec_valid    (seq_rec_valid),
       .seq_rec_data     (seq_rec_data),
       .seq_rec_held     (seq_rec_held),
+      .seq_rec_void     (seq_rec_void),
       .seq_rec_pwr_in   (seq_rec_pwr_in),
       .seq_era_busy     (seq_era_busy)
   );
@@ -462,6 +464,7 @@ module pkd_seq (
       .seq_rec_valid       (seq_rec_valid),
       .seq_rec_data        (seq_rec_data),
       .seq_rec_held        (seq_rec_held),
+      .seq_rec_void        (seq_rec_void),
       .seq_rec_pwr_in      (seq_rec_pwr_in),
       .dmap_dist_valid     (dmap_dist_valid),
       .dmap_dist_bank      (dmap_dist_bank),

@@ -26,6 +26,7 @@ module pkd_seq_era (
     seq_rec_valid,
     seq_rec_data,
     seq_rec_held,
+    seq_rec_void,
     seq_rec_pwr_in,
     seq_era_busy
 );
@@ -63,6 +64,7 @@ module pkd_seq_era (
   output reg seq_rec_valid;
   output reg [REC_W-1:0] seq_rec_data;
   output reg seq_rec_held;
+  output reg seq_rec_void;
   output reg seq_rec_pwr_in;
   output wire seq_era_busy;
 
@@ -103,6 +105,7 @@ module pkd_seq_era (
   // verilator lint_off UNUSEDSIGNAL
   reg [4*HIST_W-1:0] seq_h_tag;
   reg [HIST_W-1:0] seq_h_drop;
+  reg [HIST_W-1:0] seq_h_ovf;
   reg [HIST_W-1:0] seq_h_pad;
   reg [HIST_W-1:0] seq_h_pwr;
   reg [HIST_W-1:0] seq_h_fs;
@@ -121,6 +124,7 @@ module pkd_seq_era (
       seq_fwd <= 5'd0;
       seq_h_tag <= {4 * HIST_W{1'b0}};
       seq_h_drop <= {HIST_W{1'b1}};
+      seq_h_ovf <= {HIST_W{1'b0}};
       seq_h_pad <= {HIST_W{1'b0}};
       seq_rec_wait <= 6'd0;
       seq_rec_phase <= 5'd0;
@@ -128,6 +132,7 @@ module pkd_seq_era (
       seq_fwd <= 5'd0;
       seq_h_tag <= {4 * HIST_W{1'b0}};
       seq_h_drop <= {HIST_W{1'b1}};
+      seq_h_ovf <= {HIST_W{1'b0}};
       seq_h_pad <= {HIST_W{1'b0}};
       seq_rec_wait <= geo_rec_ofs;
       seq_rec_phase <= 5'd0;
@@ -135,6 +140,7 @@ module pkd_seq_era (
       seq_fwd <= fwd_next;
       seq_h_tag <= {seq_h_tag[4*HIST_W-5:0], word_tag} | {{(4 * HIST_W - 64) {1'b0}}, retro_mask};
       seq_h_drop <= {seq_h_drop[HIST_W-2:0], seq_wm_drop};
+      seq_h_ovf <= {seq_h_ovf[HIST_W-2:0], seq_wm_drop};
       seq_h_pad <= {seq_h_pad[HIST_W-2:0], seq_wm_pad};
       if (seq_rec_wait != 6'd0) begin
         seq_rec_wait <= seq_rec_wait - 6'd1;
@@ -170,6 +176,7 @@ module pkd_seq_era (
   reg seq_snap_s2;
   reg [63:0] seq_bits_s2;
   reg seq_bad_s2;
+  reg seq_ovf_s2;
   reg seq_pad_s2;
   reg seq_pwr_s2;
   reg [63:0] seq_types_s2;
@@ -185,6 +192,7 @@ module pkd_seq_era (
   // A window spans at most 64 samples and 16 words
   // verilator lint_off UNUSEDSIGNAL
   reg [HIST_W-1:0] span_drop;
+  reg [HIST_W-1:0] span_ovf;
   // verilator lint_on UNUSEDSIGNAL
   // Only the 16 words of the window's output are kept
   // verilator lint_off UNUSEDSIGNAL
@@ -198,6 +206,7 @@ module pkd_seq_era (
     word_mask = ~(16'hFFFF << geo_k1[6:2]);
     span_tags = seq_h_tag >> {geo_span_age, 2'b00};
     span_drop = seq_h_drop >> geo_span_age;
+    span_ovf  = seq_h_ovf >> geo_span_age;
     out_age   = geo_rec_ofs - {1'b0, geo_segw} + 6'd1;
     out_words = {seq_h_type, 64'd0} >> {{1'b0, geo_rec_ofs} + 7'd1, 2'b00};
   end
@@ -213,6 +222,7 @@ module pkd_seq_era (
   always @(posedge clk) begin
     seq_bits_s2 <= span_tags[63:0] & span_mask;
     seq_bad_s2  <= |(span_drop[15:0] & word_mask);
+    seq_ovf_s2  <= |(span_ovf[15:0] & word_mask);
     seq_pad_s2  <= seq_h_pad[geo_rec_ofs];
     seq_pwr_s2  <= seq_h_pwr[geo_span_age];
     seq_desc_s2 <= seq_h_desc[{geo_rec_ofs, 2'b00}+:4];
@@ -232,6 +242,7 @@ module pkd_seq_era (
   reg seq_snap_s3;
   reg [VEC_W-1:0] seq_vec_s3;
   reg seq_bad_s3;
+  reg seq_ovf_s3;
   reg seq_any_s3;
   reg seq_pad_s3;
   reg seq_pwr_s3;
@@ -263,6 +274,7 @@ module pkd_seq_era (
   always @(posedge clk) begin
     seq_vec_s3 <= dbl_lo;
     seq_bad_s3 <= seq_bad_s2;
+    seq_ovf_s3 <= seq_ovf_s2;
     seq_any_s3 <= |seq_bits_s2;
     seq_pad_s3 <= seq_pad_s2;
     seq_pwr_s3 <= seq_pwr_s2;
@@ -284,6 +296,7 @@ module pkd_seq_era (
   reg seq_snap_s4;
   reg [VEC_W-1:0] seq_vec_s4;
   reg seq_bad_s4;
+  reg seq_ovf_s4;
   reg seq_any_s4;
   reg seq_pad_s4;
   reg seq_pwr_s4;
@@ -303,6 +316,7 @@ module pkd_seq_era (
   always @(posedge clk) begin
     seq_vec_s4 <= dbl_hi;
     seq_bad_s4 <= seq_bad_s3;
+    seq_ovf_s4 <= seq_ovf_s3;
     seq_any_s4 <= seq_any_s3;
     seq_pad_s4 <= seq_pad_s3;
     seq_pwr_s4 <= seq_pwr_s3;
@@ -316,6 +330,7 @@ module pkd_seq_era (
   reg seq_snap_s5;
   reg [VEC_W-1:0] seq_vec_s5;
   reg seq_bad_s5;
+  reg seq_ovf_s5;
   reg seq_any_s5;
   reg seq_pad_s5;
   reg seq_pwr_s5;
@@ -335,6 +350,7 @@ module pkd_seq_era (
   always @(posedge clk) begin
     seq_vec_s5 <= seq_vec_s4 | (seq_vec_s4 >> geo_reach_ofs);
     seq_bad_s5 <= seq_bad_s4;
+    seq_ovf_s5 <= seq_ovf_s4;
     seq_any_s5 <= seq_any_s4;
     seq_pad_s5 <= seq_pad_s4;
     seq_pwr_s5 <= seq_pwr_s4;
@@ -367,6 +383,7 @@ module pkd_seq_era (
   always @(posedge clk) begin
     seq_rec_data   <= {seq_fl_s5, seq_fs_s5, seq_desc_s5, seq_bad_s5, sel_erase, seq_types_s5};
     seq_rec_held   <= seq_any_s5 || seq_bad_s5;
+    seq_rec_void   <= seq_ovf_s5;
     seq_rec_pwr_in <= seq_pwr_s5;
   end
 

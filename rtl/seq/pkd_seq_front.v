@@ -67,6 +67,7 @@ module pkd_seq_front (
     seq_rec_valid,
     seq_rec_data,
     seq_rec_held,
+    seq_rec_void,
     seq_rec_pwr_in,
     seq_era_busy
 );
@@ -160,6 +161,7 @@ module pkd_seq_front (
   output wire seq_rec_valid;
   output wire [REC_W-1:0] seq_rec_data;
   output wire seq_rec_held;
+  output wire seq_rec_void;
   output wire seq_rec_pwr_in;
   output wire seq_era_busy;
 
@@ -363,6 +365,7 @@ module pkd_seq_front (
       .seq_rec_valid (seq_rec_valid),
       .seq_rec_data  (seq_rec_data),
       .seq_rec_held  (seq_rec_held),
+      .seq_rec_void  (seq_rec_void),
       .seq_rec_pwr_in(seq_rec_pwr_in),
       .seq_era_busy  (seq_era_busy)
   );

@@ -439,6 +439,18 @@ module pkd_seq_issue (
     end
   end
 
+  // Slots held by a busy output-buffer slot, for the bound checker's load-wait clock count
+  // verilator lint_off UNUSEDSIGNAL
+  wire [1:0] seq_out_wait;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar wait_slot = 0; wait_slot < 2; wait_slot = wait_slot + 1) begin : g_out_wait
+    assign seq_out_wait[wait_slot] = seq_slot_active[wait_slot] && pp_obuf_busy[wait_slot] &&
+        (seq_slot_nobank[wait_slot] ? !seq_slot_bypassed[wait_slot] :
+         (job_last[wait_slot] &&
+          (seq_slot_job_next[wait_slot] < seq_slot_job_total[wait_slot])));
+  end
+
   assign seq_issue_busy = (|seq_slot_active) || seq_job_valid || seq_taken_any || seq_byp_valid;
 
 endmodule

@@ -28,6 +28,7 @@ module pkd_seq_sched (
     seq_rec_valid,
     seq_rec_data,
     seq_rec_held,
+    seq_rec_void,
     seq_rec_pwr_in,
     dmap_dist_valid,
     dmap_dist_bank,
@@ -95,7 +96,6 @@ module pkd_seq_sched (
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
   localparam integer REC_W = 103;
-  localparam integer REC_BAD = 96;
   localparam integer DESC_W = 40;
   localparam integer WV_W = PKD_MXE_COLS_MAX;
 
@@ -130,6 +130,7 @@ module pkd_seq_sched (
   input wire seq_rec_valid;
   input wire [REC_W-1:0] seq_rec_data;
   input wire seq_rec_held;
+  input wire seq_rec_void;
   input wire seq_rec_pwr_in;
 
   // Decision distance per finished window
@@ -229,7 +230,7 @@ module pkd_seq_sched (
       .spad_load_req_bank  (spad_load_req_bank),
       .seq_rec_valid       (seq_rec_valid),
       .seq_rec_held        (seq_rec_held),
-      .seq_rec_void        (seq_rec_data[REC_BAD]),
+      .seq_rec_void        (seq_rec_void),
       .seq_rec_pwr_in      (seq_rec_pwr_in),
       .dmap_dist_valid     (seq_src_geo ? seq_as_take : dmap_dist_valid),
       .dmap_dist_bank      (dmap_dist_bank),
