@@ -199,16 +199,16 @@ the word marks by the same five clocks, so the erasure tracker shifts the range 
 the tags. At the record snapshot the bit of the window's last input word gives the power decision, and
 the OR of the window's tags and drop marks gives the held bit. Both bits leave with the record.
 
-``pkd_seq_fb`` keeps the two bits of every recorded window in a FIFO of the record depth
-(``pkd_ram_1r1w``), in window order. It assigns the head window when the window's segments are complete
+``pkd_seq_fb`` keeps the two bits of every recorded window, and whether it is void, in a run-length
+queue of the record depth (``pkd_seq_rlq``, `Overflow`_), in window order. It assigns the head window when the window's segments are complete
 (the readiness rule below), the batch former has room, and the distance report of window
 ``w - DIST_LAG`` has arrived. A void window (one whose span touches a dropped segment) is held, so its
 decision reads no distance and it does not wait for the report. The reports are classified as they arrive (none, in or out, with
 ``DIST_LO * n`` and ``DIST_HI * n`` formed in one multiply stage) and written into a 256-entry history
 indexed by the report count since reset. Windows are counted since reset as well, and the count at the
 last flush is the base of the window numbering, so reports of windows from before a flush are simply
-never read. The head entry sits in the FIFO's output register, and the entry after it is read in the
-clock that assigns the head, so one window can be assigned per clock. That keeps up with the full input
+never read. The head entry sits in the queue's RAM output register, and the entry after it is read in
+the clock that assigns the last window of the head entry, so one window can be assigned per clock. That keeps up with the full input
 rate at every ``STEP``, including ``STEP`` 2 in the large build (two symbols, one window, per clock).
 
 The assignment step evaluates the class, the hysteresis and the bank of the window in one clock from
@@ -501,8 +501,10 @@ Verification
 
 The bound checkers of ``pkd_seq_chk.sv`` each read the signals of the module they are bound to
 (``pkd_seq_chk`` the sequencer ports, ``pkd_seq_in_chk``, ``pkd_seq_wr_chk``, ``pkd_seq_fb_chk``,
+``pkd_seq_rlq_chk``,
 ``pkd_seq_batq_chk``, ``pkd_seq_issue_chk``, ``pkd_seq_tag_chk`` and ``pkd_seq_store_chk`` their modules).
-Together they assert that the symbol and record queues never overflow, the job
+Together they assert that the symbol and record queues never overflow, every window leaves each
+run-length record queue once and in order (``pkd_seq_rlq_chk``), the job
 handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
 keeps the turn-around, tile arming stays in step with first-layer jobs, a segment is written only into a
 free slot, batches continue the window sequence, the tag queue is never popped beyond its count, and
