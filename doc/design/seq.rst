@@ -142,28 +142,27 @@ of them are compared only by the sign of their difference, which is correct whil
 ``2^(IDX_W - 1)`` apart. A lock episode can therefore run for any length of time.
 
 Within an episode the distance between two compared numbers is bounded by the windows in flight. The
-windows that wait for assignment share record entries (`Overflow`_), so their number is bounded by
-the frames in flight and not by the entries. At the top level the frame unit keeps at most 16 frames in
+windows that wait for assignment share record entries (`Overflow`_), so their number is bounded by the
+frames in flight and not by the entries. At the top level the frame unit keeps at most 16 frames in
 flight, one per descriptor entry, so the waiting windows stay below ``16 * FRAME_LEN / STEP``. The
 windows between assignment and release sit in at most eight batches of ``COLS`` windows, and a ring
 distance is at most the ring size (1,024 and 256 segments at ``STEP`` 2). A distance report lags its
 window's assignment by ``DIST_LAG`` (at most 255) plus the windows in flight. With the default ``IDX_W``
 of 16 the sum stays below ``2^15`` while ``FRAME_LEN`` is at most ``1,900 * STEP`` (3,800 symbols at
-``STEP`` 2, 30,400 at ``STEP`` 16).
-Without an output stall the waiting windows stay below the ring size and the entries. The capture reader in input mode passes a
-window that has lost its record or its batch to the capture writer as a void record in the clock after
-it takes it, so it keeps up with one lost window per clock, which is the highest rate at which windows
-arrive. Its lag behind the assignment therefore grows only while records wait in its own record queue
-(1,024 windows in the large build, 256 in the small one) and its batch queue (8 batches), and its
-lost-window counts stay below the windows that the record queues of the reader and of the bank choice
-hold together. The reader's overwrite check accepts a margin to the writer only between 1 and the ring
-size, so a window that the writer has passed is never taken as readable, even when the distance lies
-beyond half the number range. ``IDX_W`` must be at least ``SLOT_W + 2`` (12 in the large build, 10 in the
-small one) and must hold the windows in flight above, and the ``seq_wrap`` test uses the smallest width
-with a short stall to cross the wrap five times in one episode. The
-``seq_cap_wrap`` test runs the capture reader alone with 9-bit window numbers through four wraps at one
-window per clock and checks that every window gives exactly one record, in order, and that every record
-that is not void holds its own window's samples.
+``STEP`` 2, 30,400 at ``STEP`` 16). Without an output stall the waiting windows stay below the ring size
+and the entries. The capture reader in input mode passes a window that has lost its record or its batch
+to the capture writer as a void record in the clock after it takes it, so it keeps up with one lost
+window per clock, which is the highest rate at which windows arrive. Its lag behind the assignment
+therefore grows only while records wait in its own record queue (1,024 windows in the large build, 256 in
+the small one) and its batch queue (8 batches), and its lost-window counts stay below the windows that
+the record queues of the reader and of the bank choice hold together. The reader's overwrite check
+accepts a margin to the writer only between 1 and the ring size, so a window that the writer has passed
+is never taken as readable, even when the distance lies beyond half the number range. ``IDX_W`` must be
+at least ``SLOT_W + 2`` (12 in the large build, 10 in the small one) and must hold the windows in flight
+above, and the ``seq_wrap`` test uses the smallest width with a short stall to cross the wrap five times
+in one episode. The ``seq_cap_wrap`` test runs the capture reader alone with 9-bit window numbers through
+four wraps at one window per clock and checks that every window gives exactly one record, in order, and
+that every record that is not void holds its own window's samples.
 
 The window number since the last flush, which the distance rule compares with ``DIST_LAG``, is kept on
 its own and stops at 255, so it is never confused with an early window after a wrap.
@@ -199,17 +198,18 @@ the word marks by the same five clocks, so the erasure tracker shifts the range 
 the tags. At the record snapshot the bit of the window's last input word gives the power decision, and
 the OR of the window's tags and drop marks gives the held bit. Both bits leave with the record.
 
-``pkd_seq_fb`` keeps the two bits of every recorded window, and whether it is void, in a run-length
-queue of the record depth (``pkd_seq_rlq``, `Overflow`_), in window order. It assigns the head window when the window's segments are complete
-(the readiness rule below), the batch former has room, and the distance report of window
-``w - DIST_LAG`` has arrived. A void window (one whose span touches a dropped segment) is held, so its
-decision reads no distance and it does not wait for the report. The reports are classified as they arrive (none, in or out, with
-``DIST_LO * n`` and ``DIST_HI * n`` formed in one multiply stage) and written into a 256-entry history
-indexed by the report count since reset. Windows are counted since reset as well, and the count at the
-last flush is the base of the window numbering, so reports of windows from before a flush are simply
-never read. The head entry sits in the queue's RAM output register, and the entry after it is read in
-the clock that assigns the last window of the head entry, so one window can be assigned per clock. That keeps up with the full input
-rate at every ``STEP``, including ``STEP`` 2 in the large build (two symbols, one window, per clock).
+``pkd_seq_fb`` keeps the two bits of every recorded window, and whether it is void, in a run-length queue
+of the record depth (``pkd_seq_rlq``, `Overflow`_), in window order. It assigns the head window when the
+window's segments are complete (the readiness rule below), the batch former has room, and the distance
+report of window ``w - DIST_LAG`` has arrived. A void window (one whose span touches a dropped segment)
+is held, so its decision reads no distance and it does not wait for the report. The reports are
+classified as they arrive (none, in or out, with ``DIST_LO * n`` and ``DIST_HI * n`` formed in one
+multiply stage) and written into a 256-entry history indexed by the report count since reset. Windows are
+counted since reset as well, and the count at the last flush is the base of the window numbering, so
+reports of windows from before a flush are simply never read. The head entry sits in the queue's RAM
+output register, and the entry after it is read in the clock that assigns the last window of the head
+entry, so one window can be assigned per clock. That keeps up with the full input rate at every ``STEP``,
+including ``STEP`` 2 in the large build (two symbols, one window, per clock).
 
 The assignment step evaluates the class, the hysteresis and the bank of the window in one clock from
 registered inputs, and registers the window's bank, whether it has a bank, and the primary bank of its
@@ -319,29 +319,31 @@ can serve computed and the rest erased.
 The two record queues (the metric queue of ``pkd_seq_fb`` and the record queue of ``pkd_seq_tag``) are
 run-length queues (``pkd_seq_rlq``). An entry holds a record and a run count of up to 1,024 windows. A
 record equal to the newest entry extends that entry while it is unread, and a new entry is written
-otherwise. Before the compare the power bit of a held window and the erasure bits of a void window are
-cleared, because they are never read, so the metric entries of all void windows are equal and their tag
-records differ only where their symbol types differ. Within a frame the windows with one type pattern,
-no tag and no frame marker share an entry. A frame of ``P`` pilot blocks takes at most ``4 * P + 7``
-entries when it carries no tag, and 15 with the reset frame layout at ``STEP`` 16 (``FRAME_LEN`` 2,048,
-``UW_LEN`` 64, ``HDR_REP`` 3, 16 pilots every 512 data symbols). The entries (1,024 in the large build,
-256 in the small one) therefore hold the 16 frames that the frame unit keeps in flight for any output
-stall length as long as each frame takes at most 64 entries (16 in the small build). A new entry into a
-full queue is an overflow, which ``a_rec_fifo``, ``a_metric_fifo`` and ``a_rlq_ovf`` assert never
-happens, and ``a_rlq_take`` checks that every window leaves each queue once and in order.
+otherwise. Before the compare the power bit of a held window is cleared, and so are the erasure bits of a
+window whose span touches a dropped segment or lies before the episode, because they are never read. The
+metric entries of all void windows are therefore equal, and their tag records differ only where their
+symbol types differ. Within a frame the windows with one type pattern, no tag and no frame marker share
+an entry. A frame of ``P`` pilot blocks takes at most ``4 * P + 7`` entries when it carries no tag or all
+its windows are void, and 15 with the reset frame layout at ``STEP`` 16 (``FRAME_LEN`` 2,048, ``UW_LEN``
+64, ``HDR_REP`` 3, 16 pilots every 512 data symbols). The entries (1,024 in the large build, 256 in the
+small one) therefore hold the 16 frames that the frame unit keeps in flight for any output stall length
+as long as each frame takes at most 64 entries (16 in the small build). A new entry into a full queue is
+an overflow, which ``a_rec_fifo``, ``a_metric_fifo`` and ``a_rlq_ovf`` assert never happens, and
+``a_rlq_take`` checks that every window leaves each queue once and in order.
 
 Loss of lock
 ------------
 
-When ``fsc_lock`` falls, the input stops. The repair stage sees the fall three clocks later through its own
-lock pipeline, in every clock and with or without items, so the flush never waits for the frame unit.
+When ``fsc_lock`` falls, the input stops. The repair stage sees the fall three clocks later through its
+own lock pipeline, in every clock and with or without items, so the flush never waits for the frame unit.
 Windows not yet in an issued first-layer job are discarded, which means their symbols leave erased, and
 issued jobs finish. The tag queue decides the discard of a window at its first entry. A window whose
 first entry was queued before the fall reached the tag queue keeps its computed symbols, because the
-engine computes every window of a formed batch, so no window leaves partly erased. The rest of the current frame is filled with erased placeholders of the right types,
-then 48 or more words of erased padding complete the spans of the last windows. Once every window has left
-and the queues are empty, the sequencer is idle (``seq_idle``), and it starts again at the next frame start
-in lock. A SEQ commit therefore applies between lock episodes.
+engine computes every window of a formed batch, so no window leaves partly erased. The rest of the
+current frame is filled with erased placeholders of the right types, then 48 or more words of erased
+padding complete the spans of the last windows. Once every window has left and the queues are empty, the
+sequencer is idle (``seq_idle``), and it starts again at the next frame start in lock. A SEQ commit
+therefore applies between lock episodes.
 
 The pairing stage holds an on-time item until its midpoint arrives. When the fall of lock reaches it while
 the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
@@ -616,5 +618,6 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        bank 0, every symbol bit-exact to its bank
 
 At the end of each episode the tests accept a run of wholly erased windows, because windows not yet
-issued when lock falls are discarded. The benches report no decision distance (every report has ``n = 0``), so the distance rule is
-exercised only by the top-level chain. Capture and memory-sourced windows are not covered here.
+issued when lock falls are discarded. The benches report no decision distance (every report has ``n =
+0``), so the distance rule is exercised only by the top-level chain. Capture and memory-sourced windows
+are not covered here.
