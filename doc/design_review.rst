@@ -289,9 +289,12 @@ known-issues list of the README.
        the small build), windows of dropped segments keep their records and engine batches, so the record
        queue overflows and symbols are lost.
      - high
-     - Open. A fix represents a run of windows of dropped segments by one record that runs no job, or admits
-       a frame only when records for all its windows are free and drops it whole otherwise.
-     - ``seq_step2``, ``top_step2`` and ``top_stall_long`` (listed failures)
+     - Windows that touch a segment dropped on overflow are void: they run no job, take no bank and skip
+       the distance wait. The record queues of the bank choice and the tag queue hold runs of equal records
+       (``pkd_seq_rlq``). Open for pilot layouts denser than about 64 runs per frame (16 small) under a long
+       stall, and for ``FRAME_LEN`` above 1,900 x ``STEP``.
+     - ``seq_step2``, ``top_step2``, ``seq_stall_long``, with ``a_rec_fifo``, ``a_rlq_ovf`` and
+       ``a_rlq_take`` on in every simulation; ``top_stall_long`` (a listed failure)
    * - CT-6
      - A frame whose first on-time item still waited for its midpoint when lock fell was not reported as
        untaken, so its descriptor entry and page were held until a later frame.

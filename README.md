@@ -131,7 +131,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Carrier offset step of 0.01 to 0.16 turn per symbol under frame lock | no unerased wrong data | every locked data symbol after the step erased or right | `fsc_freq_step` |
 | Capture numbering over four wraps, 9-bit window numbers, `STEP` 2 | one record per window, in order | 2,048 records, numbering and overwrite check exact | `seq_cap_wrap` |
 | Input capture of every `K1` from 4 to 64 across 4 KB boundaries at every line offset | every burst, byte and record as the model | as the model | `spad_cap_split` |
-| Bank-load wait after a stall, reference pair | at most 9 S + N_L + 14 clocks (1,470) | 96 (large) and 403 (small) clocks, bound asserted in engine steps in every simulation | `seq_banks` |
+| Bank-load wait after a stall, reference pair | at most 9 S + N_L + 14 clocks (1,470) | 96 (large) and 403 (small) clocks, bound asserted in engine steps (`a_load_wait`) and in clocks outside output-stall and window-wait clocks (`a_load_wait_clocks`) in every simulation | `seq_banks` |
 | AXI4-Lite read latency from `arvalid` to `rvalid` | as specified | 4 clocks on every idle read, 5 at reset release, every held read at its rule clock | `regs_latency` |
 | Counter saturation and interrupt clear, counters built at 10 bits | as specified | every counter holds at its top and clears, every interrupt clears with events around the write | `regs_saturate`, `regs_irq_clear` |
 | C register header against its generator and the interface tables | equal | equal, 231 offsets and 57 reset words checked against the tables | `regs_header` |
@@ -150,23 +150,17 @@ failures and known weaknesses. A release has none of the data losses listed firs
 a release.
 
 Data loss still open:
-- Under a lasting overrun at `STEP` 2, or an output stall longer than the record queue holds windows (about
-  8,700 clocks at the top rate with frames over 1,024 symbols in the large build, or over 256 in the small
-  build, which the reset `FRAME_LEN` of 2,048 exceeds), windows of dropped segments keep their records and
-  engine batches, so the record queue overflows and symbols are lost (design review CT-5). The small-build
-  stall case is run by `top_stall_long`. `seq_step2`, `top_step2` and `top_stall_long` fail on it.
+- Windows of segments dropped on overflow are void (no job, no bank) and the record queues hold runs of
+  equal records, 1,024 runs in the large build and 256 in the small. Under an output stall the 16 frames
+  in flight fit only while each frame takes at most 64 runs (16 small), about 4 per pilot block plus 7, so
+  denser pilot layouts with a long stall can still overflow the queue. With 16-bit window numbers a long
+  stall also needs `FRAME_LEN` of at most 1,900 x `STEP`. Neither limit is enforced yet (design review CT-5).
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
-- `seq_step2`, `top_step2` (both builds, `top_step2` passes its light case in the small build): the overrun
-  above.
-- `top_stall_long` (both builds): a 19,661-clock `tready` hold with 2,048-symbol frames at the top rate
-  overflows the record queue (`a_rec_fifo`) about 8,440 clocks into the stall (the overrun above).
-- `seq_mut_step2` (small build): at `STEP` 2 with batches of 3 and an output stall across the end of an
-  episode, symbol 91 of window 45 leaves erased although it is clean and lies before the windows discarded
-  at loss of lock. The cause is not found.
-- `top_freq` (seed 13, small build): 5 overflow segments are counted at the `RELOCK` of acquisition 6
-  while frame lock read high at the poll before. The frames stay whole and in order, and the check counts
-  any overflow in lock as a failure.
+- `top_stall_long` (both builds): after a 19,661-clock `tready` hold with 2,048-symbol frames at the top
+  rate, the small build's sent frame 14, four frames after the stall, still carries 1,716 erased symbols,
+  and in the large build the erased end of the frame flushed at the end of the file starts at frame
+  position 76, outside the batch boundaries the check allows. No record queue overflow is seen.
 
 Sign-off steps not done yet:
 - `make pnr` fails. Two runs have finished with every slack met at both corners and no DRC: the engine at
@@ -189,7 +183,7 @@ Sign-off steps not done yet:
   the filter design states it as an exception.
 - Not proved: the window store, windows and batches, the tag queue, the erased entries that complete a frame
   at loss of lock, and the untaken report of a frame start held at the fall of lock (the slip-repair harness
-  holds lock high). The bank-load wait bound of 9 S + N_L + 14 clocks is asserted in engine steps in every
+  holds lock high). The bank-load wait bound of 9 S + N_L + 14 clocks is asserted in engine steps and in clocks outside output-stall and window-wait clocks in every
   simulation, not proved in clocks, and there is no bound while the output buffer is held full. The
   `seq_load` proof's inductive lemma reads the batch queue and slot state by hierarchical path.
 - Two mutants are waived, `dmap_3` and `seq_5`, each because the reset value it changes is overwritten before
@@ -201,8 +195,6 @@ Known weaknesses:
 - The small build's tolerated `tready`-low run is not specified. At 150 Mbaud a 512-clock hold on top of
   10% backpressure overflowed 3 segments, and 12.95% backpressure overflowed one, so `top_fallback` uses
   128-clock runs in the small build.
-- The sequencer counts a few overflow segments (5 to 11) when frame lock falls or `RELOCK` flushes under
-  backpressure, although frames stay whole and in order.
 - A carrier change inside a frame is detected only at the next unique word, so the data between the change
   and that word is not erased. After a fine stage that ends without its second step, some data of the next
   frame can still be wrong and unflagged. With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at
