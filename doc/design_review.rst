@@ -343,3 +343,16 @@ known-issues list of the README.
      - low
      - The property is one expression under ``disable iff``, the form of the formal harness.
      - ``top_e2e_seeds`` (seed 11)
+   * - CT-13
+     - At loss of lock the discard was applied symbol by symbol, so a window whose first symbol had already
+       left for post-processing could leave partly erased.
+     - medium
+     - The discard is decided once per window at its first symbol, so a window that had started leaving
+       keeps its computed symbols.
+     - ``seq_mut_step2``
+   * - CT-14
+     - Padding segments dropped after an episode ended were counted in ``OVERFLOW_SEG``, so a relock
+       under backpressure counted 5 to 11 overflow segments that held no symbol.
+     - low
+     - Padding segments are not counted.
+     - ``top_freq`` (seed 13, small build)
