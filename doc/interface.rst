@@ -374,3 +374,8 @@ Resource conflicts and ordering
 -------------------------------
 
 .. include:: interface/ordering.rst
+
+Chain latency
+-------------
+
+.. include:: interface/latency.rst

@@ -346,6 +346,9 @@ block reacquires as after any loss of lock. Samples that were held in the decima
 when the input stopped leave after it resumes and carry no lock. Frame lock and valid LLRs must return
 within 4 frames of clean input.
 
+Which symbols of the frame open at the stop leave computed, and from which symbol on they leave erased,
+follows from the samples held at the stop and the batch size, as the chain latency section gives it.
+
 Loop scaling
 ~~~~~~~~~~~~
 

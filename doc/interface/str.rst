@@ -256,6 +256,45 @@ Reading ``RESTART``, ``STEP_SKIP`` or ``STEP_INSERT`` returns the last value wri
 strobe takes effect in the clock after it reaches the unit, and the samples presented in the clock of the
 strobe take no NCO step.
 
+For a ``STEP_SKIP`` or ``STEP_INSERT`` write that issues in clock ``t``, the strobe reaches the unit in
+clock ``t + 3`` and the ramp of the injected step starts on the samples at the unit's input in clock
+``t + 4``. The mark falls on the symbol whose on-time strobe first lies more than half a symbol from the
+old timing, which is the strobe half way through the ramp (4 samples into an 8-sample ramp, 32 into a
+64-sample one), within the mark placement bound of the timing-recovery design section. At the ADC this is
+the symbol whose centre arrived a fixed number of clocks before ``t + 3``, because the samples at the
+unit's input trail the ADC by the latency of the front end, decimation and filter (see the chain latency
+section).
+
+.. list-table:: Injected steps at 2.13 ADC samples per symbol, ``DEC_STAGES`` 0, reset ``STEP`` for that
+   rate
+   :header-rows: 1
+
+   * - Build, step
+     - Ramp, samples
+     - Centre of the marked symbol at the ADC, clocks before ``t + 3``
+     - Marked item leaves timing recovery, clocks after ``t + 3``
+   * - large, skip
+     - 8
+     - 209
+     - 17
+   * - large, insert
+     - 64
+     - 203
+     - 24
+   * - small, skip
+     - 8
+     - 616
+     - 19
+   * - small, insert
+     - 64
+     - 587
+     - 50
+
+The figures were measured in ``make test`` (``top_latency``, case ``flow``), which allows each figure
+2 clocks either way, about the width of one symbol at this rate. At other rates the ramp length follows
+``STEP`` as the design section gives it, and the centre figure moves by the change in the chain latency
+and in half the ramp.
+
 The T/2 stream leaves 15 clocks after the newest input sample it uses. Lock, on-time and midpoint labels
 and slip codes follow the rules of the design section. An item's erasure tag is set when any of its
 four taps is tagged or the timing erasure (``ERASE_THR``) marks its clock. Only the tags of the taps keep

@@ -1,0 +1,100 @@
+The datapath from the ADC bus to the sequencer never stalls, so at a continuous input every event
+below follows the ADC sample that causes it by a fixed number of clocks, give or take a clock, and
+within one filter transform slot when decimation is on. A
+sample's clock is the clock in which its group is on the bus with ``adc_valid`` high. Samples are
+counted from the first one after reset, lane 0 of a group first, and a place in the waveform between
+two samples is given in the same count (sample 100.5 lies half way between samples 100 and 101). The
+strobe instant of an item is the place at which timing recovery interpolates it. Once timing is
+locked, the on-time item of a symbol sits at the symbol's centre and its midpoint item half a symbol
+later.
+
+.. list-table:: Latency at continuous input, in clocks after the clock of the sample at or just before
+   the strobe instant
+   :header-rows: 1
+
+   * - Event
+     - Large, ``DEC_STAGES`` 0
+     - Small, ``DEC_STAGES`` 0
+     - Large, ``DEC_STAGES`` 1
+     - Small, ``DEC_STAGES`` 1
+   * - Item leaves timing recovery
+     - 226 to 227
+     - 635 to 636
+     - 249 to 281
+     - 713 to 841
+   * - Item leaves the frame unit (``fsc_t2_*``)
+     - 245 to 246
+     - 654 to 655
+     - 268 to 300
+     - 732 to 860
+   * - Frame start in lock (the FRAME safe point), for the on-time item of unique-word symbol 0
+     - 226 to 227
+     - 634 to 635
+     - 249 to 281
+     - 710 to 838
+   * - Frame start, after the clock in which the on-time item of unique-word symbol 0 leaves timing
+       recovery
+     - 0 to 1
+     - -2 to -1
+     - -1 to 0
+     - -4 to -3
+   * - Window ``w`` assigned its bank, for the midpoint item of symbol ``STEP * (w + b + 1) - 1`` of
+       the lock episode, while the engine keeps up
+     - 266 to 403
+     - 682 to 683
+     - 297 to 329
+     - 788 to 916
+
+``b = floor((K1 - LEAD - 4) / (2 * STEP))`` is the number of segments after its own that a window
+waits for, 1 with the reset geometry. With decimation a filter block waits for its transform slot (see
+the matched filter section), so the events move by up to one slot, 32 clocks in the large build and 128
+in the small one, and the ranges are given as the earliest measured clock plus one slot. A frame start
+is the clock in which the flywheel passes the end of the frame, so it can come a few clocks before the
+first item of the new frame when items are sparse. A window is assigned only once the window before it
+has been assigned, the batch being formed has room for it and the distance report of window
+``w - DIST_LAG`` has arrived. In the large build at the reset ``DIST_LAG`` of 48 the report can hold an
+assignment back by up to one batch (137 clocks at 600 Mbaud), which the range at ``DEC_STAGES`` 0
+includes. While the engine is behind, an assignment comes later than the table gives, by up to the time
+the backlog takes to drain.
+The rows for ``DEC_STAGES`` 1 hold at 150 Mbaud (large) and 37.5 Mbaud (small). Each further halfband
+stage adds at least 5 clocks and its centre tap, and those settings have not been measured.
+
+The figures were measured in ``make test`` (``top_latency``, cases ``flow`` and ``flow_dec``, QPSK at
+2.13 and 8.53 ADC samples per symbol with the reset front-end guard) and the test checks them.
+
+Paused input
+~~~~~~~~~~~~
+
+The front-end delay line (``GUARD_PRE`` samples), the halfband stages and the matched filter advance
+only on new samples, so over a pause of the ADC they keep the samples they hold, and the events of those
+samples wait until the input returns. The matched filter keeps the incomplete block, and timing recovery
+needs two filter output samples beyond a strobe instant. The filter forms its blocks from its input
+count since reset, so the samples it holds at a stop follow from the number of ADC samples since reset.
+With ``A`` ADC samples since reset, ``S`` for ``DEC_STAGES`` (unchanged since the first sample), ``G``
+for ``GUARD_PRE`` and filter taps centred on ``h[64]``, the filter has taken ``floor(A / 2^S)`` samples and completed
+``B = floor(floor(A / 2^S) / 128)`` blocks, and every item whose strobe instant lies before
+
+.. code-block:: text
+
+   U = 2^S * (128 * B - 66) - 6 * (2^S - 1) - G
+
+leaves timing recovery. The items after it leave only when the input returns (they then carry no lock
+if the pause was longer than the input-idle timeout).
+
+Last symbols of the input-idle flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the input stops for longer than ``IDLE_TIMEOUT``, the frame open at the stop is delivered computed
+up to a point set by ``U`` and the batch size, and erased from there to its end. A symbol is formed once
+its midpoint item has left timing recovery, so the symbols formed are those whose midpoint strobe
+instant lies before ``U``. Count ``E`` symbols formed in the lock episode, from the symbol at its first
+frame start. ``R = max(floor(E / STEP) - b, 0)`` windows are then ready. A window leaves computed only
+when its batch closed before the loss of lock, so the first ``floor(R / N) * N * STEP`` symbols of the
+episode leave computed and every later symbol of the frame leaves erased, where ``N`` is the batch size
+(``BATCH``, or ``COLS`` when it is 0). With the reference geometry this point moves in steps of 256
+symbols in the large build and 64 in the small build.
+
+The rule holds when no segment was dropped in the windows concerned and when every closed batch has had
+its first-layer job issued before ``fsc_lock`` falls, which is the case when the engine keeps up, since
+the fall comes ``IDLE_TIMEOUT * 64 + 20`` clocks after the first clock without a sample. ``top_latency`` checks it on
+the frame flushed at the end of every case without an output stall (``make test``).
