@@ -265,8 +265,7 @@ the symbol whose centre arrived a fixed number of clocks before ``t + 3``, becau
 unit's input trail the ADC by the latency of the front end, decimation and filter (see the chain latency
 section).
 
-.. list-table:: Injected steps at 2.13 ADC samples per symbol, ``DEC_STAGES`` 0, reset ``STEP`` for that
-   rate
+.. list-table:: Injected steps at 2.13 ADC samples per symbol and ``DEC_STAGES`` 0
    :header-rows: 1
 
    * - Build, step
