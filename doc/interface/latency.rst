@@ -40,24 +40,24 @@ later.
      - -4 to -3
    * - Window ``w`` assigned its bank, for the midpoint item of symbol ``STEP * (w + b + 1) - 1`` of
        the lock episode, while the engine keeps up
-     - 266 to 403
+     - 266 to 267
      - 682 to 683
      - 297 to 329
      - 788 to 916
 
-``b = floor((K1 - LEAD - 4) / (2 * STEP))`` is the number of segments after its own that a window
-waits for, 1 with the reset geometry. With decimation a filter block waits for its transform slot (see
-the matched filter section), so the events move by up to one slot, 32 clocks in the large build and 128
-in the small one, and the ranges are given as the earliest measured clock plus one slot. A frame start
-is the clock in which the flywheel passes the end of the frame, so it can come a few clocks before the
-first item of the new frame when items are sparse. A window is assigned only once the window before it
-has been assigned, the batch being formed has room for it and the distance report of window
-``w - DIST_LAG`` has arrived. In the large build at the reset ``DIST_LAG`` of 48 the report can hold an
-assignment back by up to one batch (137 clocks at 600 Mbaud), which the range at ``DEC_STAGES`` 0
-includes. While the engine is behind, an assignment comes later than the table gives, by up to the time
-the backlog takes to drain.
-The rows for ``DEC_STAGES`` 1 hold at 150 Mbaud (large) and 37.5 Mbaud (small). Each further halfband
-stage adds at least 5 clocks and its centre tap, and those settings have not been measured.
+``b = floor((K1 - LEAD - 4) / (2 * STEP))`` is the number of segments after its own that a window waits
+for, 1 with the reset geometry. With decimation a filter block waits for its transform slot (see the
+matched filter section), so the events move by up to one slot, 32 clocks in the large build and 128 in
+the small one, and the ranges are given as the earliest measured clock plus one slot. A frame start is
+the clock in which the flywheel passes the end of the frame, so it can come a few clocks before the first
+item of the new frame when items are sparse. A window is assigned only once the window before it has been
+assigned and the batch being formed has room for it. A mixed batch runs both networks, so after a swap or
+a change of fallback state the engine can fall behind for a few batches. With the reference network in
+both banks, the assignments after a swap came up to 137 clocks later than the table gives in the large
+build at 600 Mbaud, and no later in the small build at 150 Mbaud. While the engine is behind for any
+reason, an assignment comes later than the table gives, by up to the time the backlog takes to drain. The
+rows for ``DEC_STAGES`` 1 hold at 150 Mbaud (large) and 37.5 Mbaud (small). Each further halfband stage
+adds at least 5 clocks and its centre tap, and those settings have not been measured.
 
 The figures were measured in ``make test`` (``top_latency``, cases ``flow`` and ``flow_dec``, QPSK at
 2.13 and 8.53 ADC samples per symbol with the reset front-end guard) and the test checks them.

@@ -11,7 +11,10 @@ import measure
 # from the ADC sample of a window's ready point to its assignment
 FSC_OUT = {(4, 0): (245, 246), (1, 0): (654, 655), (4, 1): (268, 300), (1, 1): (732, 860)}
 FRAME_START_ADC = {(4, 0): (226, 227), (1, 0): (634, 635), (4, 1): (249, 281), (1, 1): (710, 838)}
-ASSIGN = {(4, 0): (266, 403), (1, 0): (682, 683), (4, 1): (297, 329), (1, 1): (788, 916)}
+ASSIGN = {(4, 0): (266, 267), (1, 0): (682, 683), (4, 1): (297, 329), (1, 1): (788, 916)}
+# Mixed batches after a swap, with the reference network in both banks, delay the assignment by
+# at most this much more
+ASSIGN_AFTER_SWAP = 137
 FSC_DELAY = 19
 # Frame start in lock, in clocks after the first unique-word item leaves timing recovery
 FRAME_START = {(4, 0): (0, 1), (1, 0): (-2, -1), (4, 1): (-1, 0), (1, 1): (-4, -3)}
@@ -64,8 +67,13 @@ def main():
 
     # Assignment, swap and injected steps, on the run without backpressure
     if args.case.startswith("flow"):
-        within("window assignment, least", min(result["assign"]), ASSIGN[key], failures)
-        within("window assignment, most", max(result["assign"]), ASSIGN[key], failures)
+        within("window assignment before the swap, least", min(result["assign_before_swap"]),
+               ASSIGN[key], failures)
+        within("window assignment before the swap, most", max(result["assign_before_swap"]),
+               ASSIGN[key], failures)
+        low, high = ASSIGN[key]
+        within("window assignment after the swap, most", max(result["assign_after_swap"]),
+               (low, high + ASSIGN_AFTER_SWAP), failures)
         swap = result["swap"]
         print("check: swap strobe at clock %d, last window on bank %d at %+d, first on bank %d "
               "at %+d" % (swap["strobe"], swap["old_primary"], swap["last_old"],

@@ -83,8 +83,8 @@ def measure(out):
         if clock >= fall:
             break
         ready = episode + STEP * (window + READY_AHEAD + 1) - 1
-        assign.append(clock - arrival(symbol_sample(ready + 0.5)))
-    result["assign"] = assign
+        assign.append((clock, clock - arrival(symbol_sample(ready + 0.5))))
+    result["assign"] = [latency for _, latency in assign]
 
     # Swap: first window on the new primary against the write strobe
     swap = [c for c, _ in ev.get("D", [])]
@@ -93,6 +93,8 @@ def measure(out):
         strobe = swap[-1]
         before = [w for w in windows if w[0] <= strobe]
         after = [w for w in windows if w[0] > strobe]
+        result["assign_before_swap"] = [latency for clock, latency in assign if clock <= strobe]
+        result["assign_after_swap"] = [latency for clock, latency in assign if clock > strobe]
         result["swap"] = dict(strobe=strobe, last_old=before[-1][0] - strobe if before else None,
                               old_primary=before[-1][3] if before else None,
                               first_new=after[0][0] - strobe if after else None,
