@@ -69,7 +69,7 @@ random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with
 modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per symbol, slips at window
 boundaries and at 2.13 samples per symbol), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and
 clipping burst), `top_idle` (input stops shorter and longer than the idle timeout), `top_step2` (window step
-2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
+2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_latency` (chain latencies, the flushed frame's last symbols), `top_rate_hold` (`tready` holds in the small build), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
 beats, written from the interface specification), `top_agc_step`, `top_freq`, `top_fallback`,
 `top_capture`, `top_capture_in`, `top_capture_page`, `top_capture_src` and `top_eq_gain`. Every vector file
 ends with the ADC stopped, so every top-level test also sees the input-idle flush of its last frame, which the
@@ -141,6 +141,9 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Test plan cover points | every point hit | every point of the plan hit (111 points and bins) | `make coverage` |
 | SymbiYosys proofs of the engine schedule and drain (`mxe`), accumulator width (`mxe_pe`), loader ownership (`spad`), slip repair in both builds (`seq_in`, `seq_in4`), batch banks (`seq_bank`), bank choice (`seq_fb`) and load wait in batches (`seq_load`) | full | all eight full by k-induction, depths 6, 4, 4, 4, 4, 6, 3 and 4, about a minute with three at a time | `make formal` |
 | One-line RTL faults, 30 drawn with shuf, 15 control and 15 data | each killed or proved equivalent, at most 2 waived | 28 killed, 0 survived, 0 proved equivalent, 2 waived (`dmap_3`, `seq_5`) | `make mutants` |
+| Chain latency at 600 and 150 Mbaud (`DEC_STAGES` 0) and 150 and 37.5 Mbaud (`DEC_STAGES` 1) | as the chain latency table of the interface | frame start 226 to 227 (large) and 634 to 635 (small) clocks after the ADC, window assignment 266 to 267 and 682 to 683, step marks within 2 clocks | `top_latency` |
+| Computed symbols of the frame completed by the input-idle flush | first erased symbol where the interface's rule places it | exact in all 8 runs, both builds, `DEC_STAGES` 0 and 1 | `top_latency` |
+| Small build, 150 Mbaud, 128, 256 and 512-clock `tready` holds every 4 frames on 10% backpressure | no overflow | no overflow, peak fill 256, 384 and 896 of 1,024 | `top_rate_hold` |
 | Every control output after reset from unknown state, RTL in Icarus | known | known on 256 clocks after reset | `make gls-reset-rtl` |
 
 ## Known issues
@@ -192,9 +195,9 @@ Sign-off steps not done yet:
   the saturation arms of `pkd_fe_loop` and `pkd_str_loop` and case arms of `pkd_seq_geo`.
 
 Known weaknesses:
-- The small build's tolerated `tready`-low run is not specified. At 150 Mbaud a 512-clock hold on top of
-  10% backpressure overflowed 3 segments, and 12.95% backpressure overflowed one, so `top_fallback` uses
-  128-clock runs in the small build.
+- The small build's `tready` tolerance is measured, not a bound: 512-clock holds every 4 frames on 10%
+  random backpressure gave no overflow at 150 Mbaud (`top_rate_hold`). `top_fallback`, whose mixed batches
+  slow the engine, still uses 128-clock runs in the small build.
 - A carrier change inside a frame is detected only at the next unique word, so the data between the change
   and that word is not erased. After a fine stage that ends without its second step, some data of the next
   frame can still be wrong and unflagged. With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at
@@ -209,8 +212,10 @@ Known weaknesses:
 - Input capture reads one window-store word per free clock, so at 600 Mbaud it drops most records
   (dropped whole and counted, as specified). In the large build at 320 Mbaud it also falls behind with the
   bench memory's 60-clock write latency and drops records, as the capture-buffer rule allows.
-- A window is assigned its bank about four windows after its samples arrive, which the specification
-  does not state, so a swap during an input pause applies to up to four earlier windows.
+- A bank swap applies from the first window assigned 4 clocks after the write, and windows are assigned
+  after their samples have passed the whole chain (266 clocks after the ADC at 600 Mbaud, 682 at 150 Mbaud,
+  more while the engine is behind). A swap therefore also applies to windows whose samples reached the ADC
+  before the write, and during an input pause to every window still held in the front end and filter.
 - Dropouts shorter than 31 samples can be missed, because the detector works on fixed 16-sample blocks. A
   dropout at a DC offset is detected only after the DC loop and the dropout reference settle on it (about
   100,000 x 2^`DEC_STAGES` samples after reset), unless the offset is loaded with `DC_LOAD`. At 64 or more
@@ -224,8 +229,8 @@ Known weaknesses:
 - The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
   samples per symbol, and the banks are trained at that back-off only. In the model the gain is 1.67 dB at
   1 dB back-off. The training windows come from a behavioural receiver model.
-- The clock count from the T/2 stream to the frame start is not stated, and `top_capture_page` assumes at
-  most 48 clocks beyond the front-end, filter and timing latencies.
+- `top_capture_page` allows 48 clocks beyond the front-end, filter and timing latencies for a frame
+  start, where the interface states 1 to 2 clocks.
 - A filter coefficient write in the clock of a FRONT page swap lands in the page that becomes active and
   leaves `PEND` set, so the next FRONT commit swaps back. The filter section of the interface documents it,
   and no test covers it.
