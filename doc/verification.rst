@@ -103,6 +103,26 @@ before that run. Every other check of erasures, bit errors, counters and model c
 frames before it as before. The counters that a check reads after the drain lose the two rises of the
 stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose the dropped frame.
 
+Loop hold measurement
+~~~~~~~~~~~~~~~~~~~~~
+
+``top_hold`` measures the front-end loop hold through the whole chain. The checker ``pkd_fe_ref_chk``,
+bound to ``pkd_fe``, reads the hold that the loop stage applies (``u_loop.fe_ref_hold_r``) by
+hierarchical reference and, with ``+holdlog=<file>``, writes every run of held groups after each reset.
+It also asserts that every decision reaches the front end 1 to 16 groups ahead of the group it is for.
+The post step maps loop-stage sample ``n`` to ADC sample ``n - GUARD_PRE`` and takes the centre of sent
+symbol ``k`` at ADC sample ``k`` times the samples per symbol, as the waveform generator places it. A
+front-end sample belongs to its nearest symbol centre. Every held range of unique word and header,
+and of each pilot block, widened by ``REF_GUARD`` on both sides and merged where ranges meet, must lie
+in one held run, which may start at most ``LANES/2`` symbols and one group early and end at most one
+group late, and may fall short of the range by at most a quarter symbol at either end. Nothing may be
+held outside the ranges. The ranges from the first held run to the last are measured, at least 8 of
+them. The five cases run ``DEC_STAGES`` 0 to 4: 600, 150, 60, 30 and 10 Mbaud in the large build, and
+150, 30 and 10 Mbaud in the small build with 10 Mbaud also at 3 and 4 stages (4 and 2 samples per
+symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data symbols and
+``REF_GUARD`` 8. The runs near 2 samples per symbol send 40 frames, because the rate measurement after
+lock takes about 10,000 symbols there, and the others 20.
+
 Coverage
 --------
 

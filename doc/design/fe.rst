@@ -172,9 +172,14 @@ the DC loop to their mean and the IQ loop towards equal I and Q power of a signa
 32APSK test waveform with 24% such symbols the loops settled at an IQ gain of about 1.18 and a phase of
 -0.15, which left an image near -20 dB and a DC offset near -22 dB of the RMS. A blind estimate cannot
 tell these symbols from an impairment, but the frame sync unit knows where they fall once it is locked.
-It drives ``fsc_ref_hold`` ahead of time by the chain latency (the front-end loop hold in the frame sync
-interface section gives the lead and guard rule), and the front end registers it and uses it at ``s10``.
-A group that meets a registered hold of 1 gives no DC update in ``s11`` and no IQ update in ``s13``.
+``pkd_fe_ref`` counts the groups that leave ``s10`` and sends the count to the frame sync unit as
+``fe_ref_grp``. The unit returns a decision for each group number (``fsc_ref_hold`` with the low 8 bits
+of the number in ``fsc_ref_grp``, the front-end loop hold in the frame sync interface section gives the
+rule). Both are registered at the front end, and each decision is kept in one of 32 slots by the low 5
+bits of its group number, with the next 3 bits as a key. In the clock before a group reaches ``s10`` its
+slot is read, and the hold is 1 only when the slot was written for that group with a 1. A group that
+meets a registered hold of 1 gives no DC update in ``s11`` and no IQ update in ``s13``. Because
+decisions are matched by group number, a pause of the input only makes them wait in their slots.
 
 The AGC gain and ``AGC_PWR`` keep their updates on held groups. The reference symbols have the mean power
 of the data, so the AGC is not biased by them, and holding it would only slow its response to a level
@@ -325,7 +330,8 @@ against the model (within 10%, measured within 1%) and the mean states. A last r
 symbol with ``DEC_STAGES`` 0 must exceed the DC and IQ limits, which shows that the limits tell scaled
 from unscaled loops.
 
-The directed test ``fe_hold`` (``make test``) drives ``fsc_ref_hold`` directly. Its input is complex Gaussian
+The directed test ``fe_hold`` (``make test``) drives ``fsc_ref_hold`` and ``fsc_ref_grp`` directly, each
+clock for the group four ahead of ``fe_ref_grp``. Its input is complex Gaussian
 noise of 100 ADC codes RMS with the impairments of the smoke test, in which every fourth block of 256
 samples is replaced by a real-valued pattern with a nonzero mean, and the hold covers those groups and
 two more on either side at the loop stage. It checks that ``DC_I``, ``DC_Q``, ``IQ_GAIN`` and ``IQ_PHASE``

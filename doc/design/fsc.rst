@@ -81,10 +81,23 @@ Ports
      - out
      - 1
      - High whenever the unit is not locked, and in the clock of a frame start in lock.
-   * - ``fsc_ref_hold``
+   * - ``str_t2_at``
+     - in
+     - 24
+     - Filter output sample of the first on-time item of the clock, with 8 fraction bits.
+   * - ``dec_map_from``, ``dec_map_base``, ``dec_map_stages``
+     - in
+     - 16, 16, 3
+     - Decimation output sample from which the map applies, the front-end sample it is centred on,
+       and the stage count.
+   * - ``fe_ref_grp``
+     - in
+     - 16
+     - Groups that have passed the front end's loop stage.
+   * - ``fsc_ref_hold``, ``fsc_ref_grp``
      - out
-     - 1
-     - Hold the front end's DC and IQ loops in the clock this reaches their loop stage, see below.
+     - 1, 8
+     - Hold decision for the front-end group of that number, see below.
    * - ``fsc_frame_start``, ``fsc_frame_page``
      - out
      - 1, 1
@@ -247,32 +260,52 @@ symbols under any layout, so the new frame is tagged wholly with the new setting
 Front-end loop hold
 -------------------
 
-``pkd_fsc_ref`` forms ``fsc_ref_hold`` from the flywheel register ``P``, the lock state and the registered
-``str_lock``, by the rule of
-the front-end loop hold in the frame sync interface section. Stage 1 adds ``REF_LEAD`` to ``P``, stage 2
-subtracts ``FRAME_LEN`` when the sum reaches it, and stage 3 compares the led position ``q`` with the held
-ranges and registers the result, so the output follows ``P`` by three clocks and the front end adds one
-more at its input. The front end sits far from the unit on the floorplan, and both ends are registered.
+``pkd_fsc_ref`` decides the hold of each front-end group by the rule of the front-end loop hold in the
+frame sync interface section. It works in front-end sample indices modulo 2^16.
 
-The pilot blocks are followed by a tracker rather than found by a division of ``q``. It holds the start
-``s`` of the next block and ``s + PILOT_LEN + REF_GUARD``. When ``q`` falls by more than half a frame (a
-wrap), when the unit is not locked, or in the clock after any of the registered layout, lead and guard
-fields changed, the tracker returns to the first block after the header. Otherwise, when ``q``
-has reached the end of the held range of the block, it steps by ``PILOT_SPACING + PILOT_LEN``, one block
-per clock and never beyond the frame. ``q`` moves by at most three symbols per clock and a pilot period
-is at least nine, so the tracker keeps up. When lock is gained in mid-frame, the tracker starts at the
-first block and steps one block per clock until it reaches ``q``. It holds nothing on the way, because
-``q`` is past every range it passes.
+The anchor is the first on-time item of a clock without a slip code. Its timing position ``str_t2_at``
+is delayed two clocks to meet the item at the tagging stage's output, where its flywheel position is
+known. The filter input sample of the symbol centre is the integer part less 64, the centre that the
+filter coefficients are designed around. Decimation gives a map per stage count, so the front-end index
+of the centre is ``dec_map_base + (n - dec_map_from) * 2^S`` with the fraction carried along. The unit
+keeps the current and the previous map and uses the previous one for centres before the current map's
+first sample, until a centre at or after it has been seen, because the index difference wraps after
+2^15 samples.
 
-Beside the stages, a burst detector works on ``P`` itself. A 5-bit counter of clocks since ``P`` last
-moved marks a burst start when ``P`` moves after at least 16 still clocks, and a 12-bit counter of clocks
-since the last burst start gives each interval. The longest interval of the frame and that of the frame
-before are kept, their maximum is registered as ``E``, and both are cleared outside lock. A 12-bit
-extension counter is loaded with ``E`` in every clock in which ``q`` is inside a range and counts down
-after it, and the hold is the range test or a nonzero extension. A 22-bit counter takes the clocks
-between wraps of ``q``, half of it is registered at each wrap as the allowance of the next frame, and a
-22-bit count of held clocks stops the hold at the allowance. 22 bits cover a frame of 65,535 symbols at
-32 clocks per symbol (10 Mbaud). The allowance is used only from the second wrap in lock on.
+The rate is measured without a divider. Each anchor also carries a 12-bit unwrapped symbol count,
+which advances by the flywheel distance to the anchor before. When the front-end index of an anchor
+passes a multiple of 4,096, the count at that multiple is the anchor's count less the anchor's distance
+past it times the rate in force, and the difference of two such counts over 4,096 is the new rate,
+in symbols per front-end sample with 20 fraction bits. The first counts are taken at rate 0 and are
+rough, so the rate is used from the fifth crossing on, when each correction has shrunk by the ratio of
+the anchor spacing to 4,096. The rate, the crossings and the anchor are cleared outside lock and at a
+new map.
+
+The decision pipeline takes the front-end group count, registered at the input because the front end
+sits far away on the floorplan, and decides for the group 16 ahead of it:
+
+1. The distance from the anchor's front-end index to the group's first sample, 15 integer and 4
+   fraction bits.
+2. The distance times the rate.
+3. The anchor's flywheel position plus the product rounded to the nearest symbol.
+4. The sum less 0, 1, 2 or 3 frame lengths, chosen by compares, so ``q`` lies in the frame. A sum of
+   4 frame lengths or more holds nothing.
+5. The range test, the pilot block tracker and the clock budget, registered into ``fsc_ref_hold`` with
+   the low 8 bits of the group number in ``fsc_ref_grp``.
+
+The group count reaches the front end again 8 clocks after it left, so 16 groups ahead leave at least 8
+groups to spare and at most 16, which the front-end hold checker asserts. The pilot blocks are followed
+by a tracker rather than found by a division of ``q``. It holds the start ``s`` of the next block and
+``s + PILOT_LEN + REF_GUARD``. When ``q`` falls by more than half a frame (a wrap), when no decision is
+valid, or in the clock after any of the registered layout and guard fields changed, the tracker returns
+to the first block after the header. Otherwise, when ``q`` has reached the end of the held range of the
+block, it steps by ``PILOT_SPACING + PILOT_LEN``, one block per clock and never beyond the frame. ``q``
+moves by at most two symbols per clock and a pilot period is at least nine, so the tracker keeps up.
+
+A 22-bit counter takes the clocks between wraps of ``q``, half of it is registered at each wrap as the
+allowance of the next frame, and a 22-bit count of held decisions stops the hold at the allowance. 22
+bits cover a frame of 65,535 symbols at 32 clocks per symbol (10 Mbaud). The allowance is used only from
+the second wrap in lock on.
 
 Carrier NCO and rotator
 -----------------------
@@ -523,11 +556,14 @@ pulse, or later when a test holds it back.
        and no pilots. The stream carries the 64-symbol word, whose first 48 symbols are the shorter word
      - Lock declared in frame 2 after the word in both segments and held to the end, with no miss
    * - ``fsc_hold``
-     - 8 frames at 20 dB with ``REF_HOLD`` 1, ``REF_LEAD`` 300 and ``REF_GUARD`` 60, whose ranges cover
-       59% of the frame, and ``str_lock`` low for 300 clocks in frame lock
-     - ``fsc_ref_hold`` equals the rule of the interface section, computed in NumPy from the dumped
-       flywheel, state and registered timing lock, in every clock, none outside lock or without timing
-       lock, and the held clocks of each frame at the budget of half of the clocks of the frame before
+     - 14 frames at 20 dB with ``REF_HOLD`` 1 and ``REF_GUARD`` 8, timed as the chain delivers them
+       (8 front-end samples per symbol, items 200 clocks after their samples, the timing position of
+       each clock and the front-end group count driven beside the items), and ``str_lock`` low for 300
+       items in frame lock
+     - Every held range of the sent frames, before the timing drop and after the hold has restarted,
+       held in one run that starts at most ``W`` symbols and a group before the guard and ends at most a
+       group after it, neither end more than a quarter symbol inside the guard, nothing held elsewhere,
+       and no decision held 2 clocks after a clock without timing lock
    * - ``fsc_idle``
      - Lock at 20 dB, a 700-clock pause of the item stream in frame 2, then in frame 4 a pause of 1,024
        clocks followed by 3,000 clocks of ``fe_input_idle``, then frames from a new timing phase and a new
@@ -555,20 +591,20 @@ pulse, or later when a test holds it back.
        carrier block request, so that every block waits a clock at the shared CORDIC
      - The ``fsc_carrier`` checks against the waveform truth and the rotator model all pass
    * - ``fsc_hold_burst``
-     - Case ``cover``: the ``fsc_hold`` frames with ``REF_GUARD`` 4, delivered as 16-symbol bursts every
-       512 clocks (10 Mbaud with four halfband stages in the large build)
-     - ``fsc_ref_hold`` equals the model of the interface rule in every clock outside the catch-up after
-       lock, and every clock at which a ramp through the burst starts, led by ``REF_LEAD``, lies inside a
-       range (one symbol in from each edge) is held, where ``q`` alone misses some
+     - Case ``cover``: 8 frames with ``REF_GUARD`` 4 at 128 front-end samples per symbol in the large
+       build and 32 in the small, delivered as 16-symbol bursts every 512 clocks (10 Mbaud with four
+       halfband stages in the large build)
+     - The coverage of ``fsc_hold`` on every range after the hold has started
    * - ``fsc_hold_burst``
-     - Case ``dense``: the same bursts with pilot blocks of 8 every 8 data symbols and no guard
-     - Equal to the model, and the held clocks of each frame reach, and never pass, half of the clocks of
-       the frame before
+     - Case ``budget``: 16 smooth frames with ``REF_GUARD`` 60, whose ranges cover 71% of the frame
+     - The held groups of each frame after the start reach, and never pass, half of the frame
    * - ``fsc_hold_burst``
-     - Case ``commit``: a FRAME commit in frame 4, applied at the start of frame 5, of a pilot spacing of
-       200 in place of 224 and a ``REF_LEAD`` of 250 in place of 300
-     - Equal to the model with the new fields from the clock they are registered, outside 19 clocks after
-       the change, and the held-clock budget kept across the lowered lead
+     - Case ``commit``: 16 smooth frames whose items reach the unit 60 clocks after their samples, so
+       the front end is inside the unique word and header when a FRAME commit in frame 4, applied at the
+       start of frame 5, takes ``FRAME_LEN`` from 1,024 to 768 and ``PILOT_SPACING`` from 224 to 200
+     - The range active at the commit held in one run across it, nothing held at the old pilot
+       positions after it, and the coverage of ``fsc_hold`` on every range of the old layout before the
+       commit and of the new one after the tracker has caught up
    * - ``fsc_drop``
      - Modes alternating QPSK and 32APSK, frame ends held back for 40 frame starts, which wraps the
        table twice

@@ -407,7 +407,9 @@ The carrier offset keeps the unique word, header and pilots from adding a fixed 
 offset, these real-valued BPSK and pilot symbols have a nonzero mean and unequal I and Q power, which the
 DC and IQ loops remove as if they were impairments, whatever the rate. The frame sync unit can hold both
 loops over these symbols once it is locked (``REF_HOLD`` and the front-end loop hold in the frame sync
-section). A held group gives no DC or IQ update, as a tagged group does, but it is not tagged or blanked,
+section). The front end sends the frame sync unit the count of groups that have passed its loop stage
+(``fe_ref_grp``), and the unit returns a decision for each group by its number, so the hold follows the
+samples themselves. A held group gives no DC or IQ update, as a tagged group does, but it is not tagged or blanked,
 and the AGC gain and ``AGC_PWR`` take their usual updates from it. The ``DC_FREEZE``, ``IQ_FREEZE`` and
 load rules are unchanged by the hold.
 

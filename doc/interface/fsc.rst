@@ -158,7 +158,7 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - 0
      - RW
      - FRAME
-     - Lead of the loop hold over the flywheel in symbols, modulo ``FRAME_LEN``. It must be below ``FRAME_LEN``, and a larger value holds nothing.
+     - Not used. The loop hold is timed from the symbol stream (front-end loop hold, below).
    * - ``0x020``
      - 15:0
      - ``CAR_KP``
@@ -299,100 +299,69 @@ Front-end loop hold
 The unique word, the header and the pilots are real-valued symbols. Without a carrier offset they keep a
 nonzero mean and unequal I and Q power at the front end, and its blind DC and IQ loops would remove that
 as an impairment (about 24% of the symbols of a frame with pilot blocks of 16 every 128 data symbols).
-With ``REF_HOLD`` set, the unit therefore tells the front end when the samples of these symbols pass its
-loop stage, and the DC and IQ loops take no update from them. The AGC keeps running, because the
+With ``REF_HOLD`` set, the unit therefore tells the front end which of its samples belong to these
+symbols, and the DC and IQ loops take no update from them. The AGC keeps running, because the
 reference symbols have the mean power of the data and so do not bias it.
 
-The front end is ahead of the unit by the latency of the front end, decimation, matched filter and timing
-recovery, so the unit works on a led position ``q = (P + REF_LEAD) mod FRAME_LEN``, where ``P`` is the
-flywheel position (the position of the next on-time symbol). A clock is held when the unit is locked,
-timing recovery reports lock (``str_lock``), because the flywheel cannot follow unmarked slips without it,
-``REF_HOLD`` is 1, ``REF_LEAD`` is below ``FRAME_LEN`` and ``q`` lies in one of these ranges, with ``G``
-for ``REF_GUARD`` and ``H = UW_LEN + 4*HDR_REP``:
+The hold is timed from the symbol stream, not from a latency, so you program no lead for it. The front
+end counts the samples that pass its loop stage from reset, and every unit in between keeps to that
+count: decimation reports which front-end sample each of its output samples is centred on, the matched
+filter keeps one output per input, and timing recovery reports the filter sample and fractional
+interval of the first on-time item of each clock. From these the unit knows the front-end sample on
+which each symbol is centred. It measures the number of symbols per front-end sample from the symbol
+count at successive multiples of 4,096 front-end samples, and from the latest symbol it works out the
+frame position ``q`` of the front-end samples that are about to reach the loop stage. It decides for
+each group of ``LANES`` samples, by its group number, and the front end applies the decision when that
+group arrives. Filter and timing latencies, bursts of the filter output at decimated rates and pauses of
+the input therefore do not move the hold.
+
+Let ``q`` be the position of the symbol nearest to the first sample of a group, ``G`` be ``REF_GUARD``
+and ``H = UW_LEN + 4*HDR_REP``. The group is held when the unit is locked, timing recovery reports lock
+(``str_lock``), because the symbol positions cannot follow unmarked slips without it, ``REF_HOLD`` is 1,
+and ``q`` lies in one of these ranges:
 
 * ``q < H + G``, the unique word and header with the guard after them;
-* ``q >= FRAME_LEN - G``, the guard before the next unique word;
-* ``s - G <= q < s + PILOT_LEN + G`` for the start ``s`` of a pilot block of the frame, when
+* ``q >= FRAME_LEN - G - W``, the guard before the next unique word;
+* ``s - G - W <= q < s + PILOT_LEN + G`` for the start ``s`` of a pilot block of the frame, when
   ``PILOT_LEN`` is not 0.
 
-At rates that use decimation the filter sends each block of its output as a burst, so the flywheel
-stands still between bursts and then moves by a whole block of symbols, while the samples at the loop
-stage move evenly. ``q`` then runs ahead of the loop stage by up to a block, and a range would end too
-early at the loop stage. The unit therefore measures the burst period of its input: a burst starts at an
-on-time symbol that follows at least 16 clocks in which the flywheel did not move, and ``E`` is the
-longest interval between two burst starts in the current or the previous frame of ``q`` (at most 4,094
-clocks, and 0 when the stream has no such gaps, as without decimation). After ``q`` leaves a range, the
-hold stays on for ``E`` more clocks, which is the time the loop stage takes to reach the position that
-``q`` had when it left. With ``REF_LEAD`` from the rule below, taken for the first sample of a block, the
-hold then cannot end before the loop stage has passed the range, at any decimation setting. A pause of
-the item stream shorter than 4,095 clocks counts as a burst interval too, so it lengthens the hold in the
-frame it falls in and in the next.
+``W`` is ``LANES/2`` (2 in the large build and 0 in the small), so that a group whose later samples
+already belong to the range is held too. A front-end sample belongs to the symbol whose centre is
+nearest to it. Every front-end sample whose symbol lies within ``G`` symbols of a unique-word, header or
+pilot symbol is therefore held, at every ``DEC_STAGES`` setting and every rate, except for an error of
+the symbol positions, which stays below a quarter of a symbol while timing recovery tracks. A hold
+starts at most ``W`` symbols and one group early and ends at most one group late. The guard must cover
+the pulse-shaping span, which carries part of each reference symbol into its neighbours, and 8
+symbols is enough for a roll-off of 0.2 or more.
 
-The hold is limited in clocks. A wrap of ``q`` is a fall of more than ``FRAME_LEN / 2``, and the held
-clocks between two wraps may not exceed half of the clocks between the two wraps before. Beyond that
-nothing more is held until ``q`` wraps again, so a large guard, dense pilots or a long extension can
-never stop the loops for more than half of the time. The count starts at lock, and nothing is held until
-``q`` has wrapped twice in lock. Nothing is held while the unit searches or confirms, so the loops run
-blind until lock, and a loss of lock ends the hold within four clocks. ``q`` is formed four clocks
-before the hold reaches the loop stage. In the first clocks after lock, a pilot block that ``q`` is
-already inside can be missed.
+The unit needs five multiples of 4,096 front-end samples after lock to measure the rate, and holds
+nothing until then. The hold is limited in clocks. A wrap of ``q`` is a fall of more than
+``FRAME_LEN / 2``, and the held clocks between two wraps may not exceed half of the clocks between the
+two wraps before. Beyond that nothing more is held until ``q`` wraps again, so a large guard or dense
+pilots can never stop the loops for more than half of the time. The count starts at lock, and nothing
+is held until ``q`` has wrapped twice in lock. Nothing is held while the unit searches or confirms, so
+the loops run blind until lock, and a loss of lock or of ``str_lock`` ends the hold within two clocks
+of decisions. The rate is measured again after each lock and after each change of ``DEC_STAGES``. The
+front-end samples may run at most three frames ahead of the symbol the unit has last seen, which holds
+for every frame of 256 symbols or more, and no group is held beyond that.
 
-A FRAME commit that changes the layout, ``REF_LEAD`` or ``REF_GUARD`` in lock applies at a flywheel frame
-start, and the hold follows it from that clock on, for the current ``q`` formed with the new lead. The
-first ``REF_LEAD`` symbols of the new frame have already passed the loop stage by then and were held with
-the old layout. The pilot block tracker is placed again at the commit, which takes up to one clock per
-pilot block of the frame, and no pilot block is held while it catches up. A lower ``REF_LEAD`` moves
-``q`` back by the difference, which is not a wrap, so the held-clock count of the frame goes on.
+A FRAME commit that changes the layout (``FRAME_LEN``, ``UW_LEN``, ``HDR_REP``, ``PILOT_LEN`` or
+``PILOT_SPACING``) or ``REF_GUARD`` in lock applies at a flywheel frame start. Three clocks later every
+decision is made with the new layout, for the position that the group it is made for takes in the new
+frame numbering. Decisions made before, for the front-end samples between the loop stage and the unit,
+keep the old layout. So the first samples of the new frame, about the symbols in flight plus 16 groups,
+were decided by the old layout. A hold that is active at the commit goes on without a break when its
+group also lies in a range of the new layout, as the unique word and header of the new frame do when
+the commit changes only frame length or pilots, and ends at the next decision otherwise. A range of the
+new layout that the decisions enter in its middle is held from there to its end. The pilot block tracker
+is placed again at the commit, which takes up to one clock per pilot block of the frame, and no pilot
+block is held while it catches up. The clock budget of the frame goes on, because the commit is not a
+wrap of ``q``.
 
-The guard covers the pulse-shaping span, which carries part of each reference symbol into its neighbours,
-and the error of the lead. The rule for the lead, with ``R`` the symbol rate,
-``f`` the 320 MHz clock, ``N`` the ADC samples per symbol, ``S`` the active halfband stages and
-``M`` the matched filter's full-rate latency (174 clocks in the large build, 510 in the small), is
-
-``REF_LEAD = round((22 + 5*S + M') * R/f + (7*(2^S - 1) + 65.5*2^S) / N) mod FRAME_LEN``
-
-``M'`` is ``M`` when ``S`` is 0. With decimation it is ``M + 128*(2^S - 1)/LANES + T/2``, where
-``T`` is one transform slot (32 clocks in the large build, 128 in the small), because a block then
-waits for a slot, and you should add ``T/2 * R/f`` symbols, rounded up, to the guard. The rule gives the
-lead of the first sample of each block, which the burst extension above needs. The terms are
-the clocks of the hold path, the front-end output register, the halfband stages, the matched filter,
-timing recovery and the unit's input register, and the centre taps of the halfband stages, of the
-matched filter and of the Farrow interpolator in ADC samples. The lead and guard are FRAME fields, so
-after a FRONT commit that changes the rate you write them and commit FRAME as well.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Rate
-     - ``REF_LEAD``
-     - ``REF_GUARD``
-   * - large
-     - 640 Mbaud, 2 samples per symbol
-     - 425
-     - 8
-   * - large
-     - 300 Mbaud, 4.27 samples per symbol
-     - 199
-     - 8
-   * - small
-     - 160 Mbaud, 2 samples per symbol
-     - 299
-     - 8
-   * - small
-     - 80 Mbaud, 4 samples per symbol
-     - 149
-     - 8
-
-The rule was checked once by hand on the slip part of ``top_corner`` (300 Mbaud large, 80 Mbaud small,
-no carrier offset), outside ``make test``, with a probe bound into the front end that recorded the held
-groups and the samples at the loop stage. The held groups were centred on the samples with the largest
-improper power to within 0.7 symbol in the large build and 0.1 in the small. The loops settled at an IQ
-gain of 1.005 to 1.04 and a phase of -0.023 to -0.030 in both builds, where they had settled at about
-1.18 and -0.15 without the hold. The alignment has not been measured through the whole chain at rates that use decimation.
-``top_range`` runs such rates with the hold on this rule and passes, which shows no harm but does not
-measure the alignment. The unit test ``fsc_hold_burst`` checks the burst extension on a stream of
-16-symbol bursts every 512 clocks, with the loop stage modelled as a ramp through the burst starts.
+The unit test ``fsc_hold`` checks the coverage and the hold across a stretch without timing lock on a
+smooth stream, ``fsc_hold_burst`` on a stream delivered in bursts, past the budget and across a FRAME
+commit of a new frame length and pilot spacing during a hold, and ``top_hold`` measures it through the
+whole chain at every ``DEC_STAGES`` setting in both builds.
 
 Fine frequency
 """"""""""""""

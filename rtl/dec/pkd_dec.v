@@ -11,7 +11,10 @@ module pkd_dec (
     dec_smp_cnt,
     dec_smp_i,
     dec_smp_q,
-    dec_smp_tag
+    dec_smp_tag,
+    dec_map_from,
+    dec_map_base,
+    dec_map_stages
 );
 
   parameter integer LANES = 4;
@@ -41,6 +44,9 @@ module pkd_dec (
   output reg [SMP_W*LANES-1:0] dec_smp_i;
   output reg [SMP_W*LANES-1:0] dec_smp_q;
   output reg [LANES-1:0] dec_smp_tag;
+  output reg [PKD_REF_IDX_W-1:0] dec_map_from;
+  output reg [PKD_REF_IDX_W-1:0] dec_map_base;
+  output reg [PKD_DEC_STAGES_W-1:0] dec_map_stages;
 
   wire [PKD_DEC_STAGES_W-1:0] cfg_stages = reg_dec_cfg[PKD_DEC_STAGES_LSB+:PKD_DEC_STAGES_W];
   wire [PKD_DEC_STAGES_W-1:0] dec_use = (cfg_stages > STAGES_MAX) ? STAGES_MAX : cfg_stages;
@@ -108,6 +114,44 @@ module pkd_dec (
     end else begin
       dec_smp_cnt <= dec_st_cnt[dec_use];
       dec_smp_tag <= dec_st_tag[dec_use];
+    end
+  end
+
+  // Front-end index map of the output stream
+  // Every stage runs from reset, so output m of stage s is centred on front-end sample
+  // 2^s * m - 6 * (2^s - 1). The map is renewed at each change of the stage count and gives the
+  // front-end index of output sample dec_map_from, the later ones following at a step of 2^S.
+  localparam integer IDX_W = PKD_REF_IDX_W;
+  reg [IDX_W-1:0] dec_st_count[0:STAGES];
+  reg [IDX_W-1:0] dec_out_count;
+  reg [IDX_W-1:0] dec_centre[0:STAGES];
+  integer s;
+
+  always @(*) begin
+    for (s = 0; s <= STAGES; s = s + 1) begin
+      dec_centre[s] = (dec_st_count[s] << s) - PKD_REF_HB_CENTRE[IDX_W-1:0] * ((16'd1 << s) - 16'd1);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s <= STAGES; s = s + 1) begin
+        dec_st_count[s] <= {IDX_W{1'b0}};
+      end
+      dec_out_count <= {IDX_W{1'b0}};
+      dec_map_from <= {IDX_W{1'b0}};
+      dec_map_base <= {IDX_W{1'b0}};
+      dec_map_stages <= {PKD_DEC_STAGES_W{1'b0}};
+    end else begin
+      for (s = 0; s <= STAGES; s = s + 1) begin
+        dec_st_count[s] <= dec_st_count[s] + {{(IDX_W - CNT_W) {1'b0}}, dec_st_cnt[s]};
+      end
+      dec_out_count <= dec_out_count + {{(IDX_W - CNT_W) {1'b0}}, dec_st_cnt[dec_use]};
+      if (dec_use != dec_map_stages) begin
+        dec_map_from <= dec_out_count;
+        dec_map_base <= dec_centre[dec_use];
+        dec_map_stages <= dec_use;
+      end
     end
   end
 

@@ -15,6 +15,8 @@ module pkd_fe (
     reg_fe_ctl_wr,
     reg_dec_stages,
     fsc_ref_hold,
+    fsc_ref_grp,
+    fe_ref_grp,
     fe_input_idle,
     fe_stat,
     fe_evt_clip,
@@ -58,6 +60,8 @@ module pkd_fe (
   // verilator lint_on UNUSEDSIGNAL
   input wire [PKD_DEC_STAGES_W-1:0] reg_dec_stages;
   input wire fsc_ref_hold;
+  input wire [PKD_REF_GRP_W-1:0] fsc_ref_grp;
+  output wire [PKD_REF_IDX_W-1:0] fe_ref_grp;
   output reg fe_input_idle;
   output wire [32*PKD_FE_STAT_WORDS-1:0] fe_stat;
   output wire [PKD_EVT_W-1:0] fe_evt_clip;
@@ -539,6 +543,20 @@ module pkd_fe (
       .fe_evt_dropout(fe_evt_dropout)
   );
 
+  // Loop hold by group index
+  wire fe_ref_valid;
+  wire fe_ref_hold;
+
+  pkd_fe_ref u_ref (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fe_ref_valid(fe_ref_valid),
+      .fsc_ref_hold(fsc_ref_hold),
+      .fsc_ref_grp (fsc_ref_grp),
+      .fe_ref_grp  (fe_ref_grp),
+      .fe_ref_hold (fe_ref_hold)
+  );
+
   // AGC, blanking and loops
   pkd_fe_loop #(
       .LANES(LANES)
@@ -549,7 +567,7 @@ module pkd_fe (
       .reg_fe_ctl    (reg_fe_ctl),
       .ctl_word0_wr  (reg_fe_ctl_wr[0]),
       .fe_scale      (fe_scale),
-      .fsc_ref_hold  (fsc_ref_hold),
+      .fe_ref_hold   (fe_ref_hold),
       .fe_valid_s8   (fe_valid_s8),
       .fe_y_i_s8     (fe_y_i_s8),
       .fe_y_q_s8     (fe_y_q_s8),
@@ -567,7 +585,8 @@ module pkd_fe (
       .fe_smp_q      (fe_smp_q),
       .fe_smp_tag    (fe_smp_tag),
       .fe_stat       (fe_stat),
-      .fe_evt_relearn(fe_evt_relearn)
+      .fe_evt_relearn(fe_evt_relearn),
+      .fe_ref_valid  (fe_ref_valid)
   );
 
 endmodule

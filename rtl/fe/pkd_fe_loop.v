@@ -7,7 +7,7 @@ module pkd_fe_loop (
     reg_fe_ctl,
     ctl_word0_wr,
     fe_scale,
-    fsc_ref_hold,
+    fe_ref_hold,
     fe_valid_s8,
     fe_y_i_s8,
     fe_y_q_s8,
@@ -25,7 +25,8 @@ module pkd_fe_loop (
     fe_smp_q,
     fe_smp_tag,
     fe_stat,
-    fe_evt_relearn
+    fe_evt_relearn,
+    fe_ref_valid
 );
 
   parameter integer LANES = 4;
@@ -63,7 +64,7 @@ module pkd_fe_loop (
   input wire [32*PKD_FE_CTL_WORDS-1:0] reg_fe_ctl;
   input wire ctl_word0_wr;
   input wire [SCALE_W-1:0] fe_scale;
-  input wire fsc_ref_hold;
+  input wire fe_ref_hold;
   input wire fe_valid_s8;
   input wire [SMP_W*LANES-1:0] fe_y_i_s8;
   input wire [SMP_W*LANES-1:0] fe_y_q_s8;
@@ -82,6 +83,7 @@ module pkd_fe_loop (
   output reg [LANES-1:0] fe_smp_tag;
   output wire [32*PKD_FE_STAT_WORDS-1:0] fe_stat;
   output reg [PKD_EVT_W-1:0] fe_evt_relearn;
+  output wire fe_ref_valid;
 
   // Configuration fields
   wire cfg_blank_en = reg_fe_cfg[PKD_FE_BLANK_EN_LSB];
@@ -189,6 +191,8 @@ module pkd_fe_loop (
   reg fe_valid_s9;
   reg fe_valid_s10;
   reg [LANES-1:0] fe_tag_s9;
+
+  assign fe_ref_valid = fe_valid_s10;
   reg [LANES-1:0] fe_tag_s10;
   reg [LANES-1:0] fe_burst_s9;
   reg [LANES-1:0] fe_burst_s10;
@@ -400,7 +404,7 @@ module pkd_fe_loop (
       fe_relearn_act <= 1'b0;
       fe_evt_relearn <= {PKD_EVT_W{1'b0}};
     end else begin
-      fe_ref_hold_r <= fsc_ref_hold;
+      fe_ref_hold_r <= fe_ref_hold;
       fe_upd_s11 <= fe_valid_s10 && !(|fe_tag_s10);
       fe_upd_s12 <= fe_upd_s11;
       fe_upd_s13 <= fe_upd_s12;

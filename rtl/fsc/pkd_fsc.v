@@ -10,6 +10,11 @@ module pkd_fsc (
     str_t2_mid,
     str_t2_slip,
     str_lock,
+    str_t2_at,
+    dec_map_from,
+    dec_map_base,
+    dec_map_stages,
+    fe_ref_grp,
     fe_input_idle,
     fsc_t2_cnt,
     fsc_t2_i,
@@ -32,6 +37,7 @@ module pkd_fsc (
     reg_cmt_frame,
     fsc_frame_safe,
     fsc_ref_hold,
+    fsc_ref_grp,
     fsc_frame_start,
     fsc_frame_page,
     dmap_frame_done,
@@ -78,6 +84,11 @@ module pkd_fsc (
   input wire [LANES-1:0] str_t2_mid;
   input wire [2*LANES-1:0] str_t2_slip;
   input wire str_lock;
+  input wire [PKD_REF_AT_W-1:0] str_t2_at;
+  input wire [PKD_REF_IDX_W-1:0] dec_map_from;
+  input wire [PKD_REF_IDX_W-1:0] dec_map_base;
+  input wire [2:0] dec_map_stages;
+  input wire [PKD_REF_IDX_W-1:0] fe_ref_grp;
   input wire fe_input_idle;
   output wire [CNT_W-1:0] fsc_t2_cnt;
   output wire [LANES*16-1:0] fsc_t2_i;
@@ -103,6 +114,7 @@ module pkd_fsc (
   input wire reg_cmt_frame;
   output wire fsc_frame_safe;
   output wire fsc_ref_hold;
+  output wire [PKD_REF_GRP_W-1:0] fsc_ref_grp;
   output wire fsc_frame_start;
   output wire fsc_frame_page;
   input wire dmap_frame_done;
@@ -308,7 +320,10 @@ module pkd_fsc (
   wire [LANES*INFO_W-1:0] fsc_info_s1;
   wire fsc_lock_s1;
   wire [15:0] fsc_fnum_s1;
+  // The flywheel register is read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
   wire [POS_W-1:0] fsc_pos_reg;
+  // verilator lint_on UNUSEDSIGNAL
 
   pkd_fsc_pos #(
       .LANES(LANES)
@@ -693,21 +708,31 @@ module pkd_fsc (
   );
 
   // Front-end loop hold
-  pkd_fsc_ref u_ref (
+  pkd_fsc_ref #(
+      .LANES(LANES)
+  ) u_ref (
       .clk              (clk),
       .rst_n            (rst_n),
       .fsc_state        (fsc_state),
       .fsc_str_lock     (fsc_str_lock_r),
-      .fsc_pos_reg      (fsc_pos_reg),
+      .fsc_cnt_s1       (fsc_cnt_s1),
+      .fsc_mid_s1       (fsc_mid_s1),
+      .fsc_slip_s1      (fsc_slip_s1),
+      .fsc_pos_s1       (fsc_pos_s1),
+      .str_t2_at        (str_t2_at),
+      .dec_map_from     (dec_map_from),
+      .dec_map_base     (dec_map_base),
+      .dec_map_stages   (dec_map_stages),
+      .fe_ref_grp       (fe_ref_grp),
       .fsc_frame_len_r  (fsc_frame_len_r),
       .fsc_hdr_end_r    (fsc_hdr_end_r),
       .fsc_first_pilot_r(fsc_first_pilot_r),
       .fsc_period_r     (fsc_period_r),
       .fsc_pilot_len_r  (fsc_pilot_len_r),
       .reg_ref_hold     (reg_fsc_cfg[PKD_FSC_REF_HOLD_LSB]),
-      .reg_ref_lead     (reg_fsc_cfg[PKD_FSC_REF_LEAD_LSB+:PKD_FSC_REF_LEAD_W]),
       .reg_ref_guard    (reg_fsc_cfg[PKD_FSC_REF_GUARD_LSB+:PKD_FSC_REF_GUARD_W]),
-      .fsc_ref_hold     (fsc_ref_hold)
+      .fsc_ref_hold     (fsc_ref_hold),
+      .fsc_ref_grp      (fsc_ref_grp)
   );
 
   // Status words

@@ -23,6 +23,17 @@ localparam [1:0] PKD_TYPE_HDR = 2'd1;
 localparam [1:0] PKD_TYPE_PILOT = 2'd2;
 localparam [1:0] PKD_TYPE_DATA = 2'd3;
 
+// Front-end sample index of the loop hold
+// Indices count front-end samples from reset modulo 2^16. A symbol position carries 8 fraction bits.
+// The filter centres are the halfband centre tap, 6 inputs behind the newest pair, and the centre
+// the matched filter coefficients are designed around.
+localparam integer PKD_REF_IDX_W = 16;
+localparam integer PKD_REF_FRAC_W = 8;
+localparam integer PKD_REF_AT_W = PKD_REF_IDX_W + PKD_REF_FRAC_W;
+localparam integer PKD_REF_GRP_W = 8;
+localparam integer PKD_REF_HB_CENTRE = 6;
+localparam integer PKD_REF_MF_CENTRE = 64;
+
 // Frame format limits
 localparam integer PKD_POS_W = 16;
 localparam integer PKD_UW_MIN = 32;

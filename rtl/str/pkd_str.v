@@ -14,6 +14,7 @@ module pkd_str (
     str_t2_tag,
     str_t2_mid,
     str_t2_slip,
+    str_t2_at,
     str_lock,
     reg_str_cfg,
     reg_str_ctl,
@@ -49,6 +50,7 @@ module pkd_str (
   output reg [LANES-1:0] str_t2_tag;
   output reg [LANES-1:0] str_t2_mid;
   output reg [2*LANES-1:0] str_t2_slip;
+  output reg [PKD_REF_AT_W-1:0] str_t2_at;
   output wire str_lock;
   input wire [32*CFG_WORDS-1:0] reg_str_cfg;
   input wire [32*CTL_WORDS-1:0] reg_str_ctl;
@@ -170,13 +172,15 @@ module pkd_str (
   wire [LANES-1:0] str_tag_s5;
   wire [LANES-1:0] str_mid_s5;
   wire [2*LANES-1:0] str_slip_s5;
+  wire [PKD_REF_AT_W-1:0] str_at_s5;
 
   pkd_str_nco #(
       .LANES(LANES),
       .CNT_W(CNT_W),
       .STEP_MUL_W(STEP_MUL_W),
       .KICK_W(KICK_W),
-      .INJ_W(INJ_W)
+      .INJ_W(INJ_W),
+      .AT_W(PKD_REF_AT_W)
   ) u_nco (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -208,7 +212,8 @@ module pkd_str (
       .str_mu_s5          (str_mu_s5),
       .str_tag_s5         (str_tag_s5),
       .str_mid_s5         (str_mid_s5),
-      .str_slip_s5        (str_slip_s5)
+      .str_slip_s5        (str_slip_s5),
+      .str_at_s5          (str_at_s5)
   );
 
   // Interpolate I and Q in every lane
@@ -243,6 +248,7 @@ module pkd_str (
   reg [LANES-1:0] str_tag_dly[0:FARROW_DEPTH-1];
   reg [LANES-1:0] str_mid_dly[0:FARROW_DEPTH-1];
   reg [2*LANES-1:0] str_slip_dly[0:FARROW_DEPTH-1];
+  reg [PKD_REF_AT_W-1:0] str_at_dly[0:FARROW_DEPTH-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,7 +322,9 @@ module pkd_str (
     str_tag_dly[0]  <= str_tag_s5;
     str_mid_dly[0]  <= str_mid_s5;
     str_slip_dly[0] <= str_slip_s5;
+    str_at_dly[0]   <= str_at_s5;
     for (j = 1; j < FARROW_DEPTH; j = j + 1) begin
+      str_at_dly[j]   <= str_at_dly[j-1];
       str_tag_dly[j]  <= str_tag_dly[j-1];
       str_mid_dly[j]  <= str_mid_dly[j-1];
       str_slip_dly[j] <= (j == MARK_STAGE + 1) ? str_mark_slip_v : str_slip_dly[j-1];
@@ -376,6 +384,7 @@ module pkd_str (
       str_t2_in_tag  <= {LANES{1'b0}};
       str_t2_mid     <= {LANES{1'b0}};
       str_t2_slip    <= {2 * LANES{1'b0}};
+      str_t2_at      <= {PKD_REF_AT_W{1'b0}};
       str_evt_skip   <= 3'd0;
       str_evt_insert <= 3'd0;
     end else begin
@@ -386,6 +395,7 @@ module pkd_str (
       str_t2_in_tag  <= str_tag_v;
       str_t2_mid     <= str_mid_v;
       str_t2_slip    <= str_slip_v;
+      str_t2_at      <= str_at_dly[FARROW_DEPTH-1];
       str_evt_skip   <= str_skips_v;
       str_evt_insert <= str_inserts_v;
     end

@@ -5,7 +5,8 @@ module pkd_str_nco #(
     parameter integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1,
     parameter integer STEP_MUL_W = 33,
     parameter integer KICK_W = 29,
-    parameter integer INJ_W = 8
+    parameter integer INJ_W = 8,
+    parameter integer AT_W = 24
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -37,7 +38,8 @@ module pkd_str_nco #(
     output reg         [          LANES*15-1:0] str_mu_s5,
     output reg         [             LANES-1:0] str_tag_s5,
     output reg         [             LANES-1:0] str_mid_s5,
-    output reg         [           2*LANES-1:0] str_slip_s5
+    output reg         [           2*LANES-1:0] str_slip_s5,
+    output wire        [              AT_W-1:0] str_at_s5
 );
 
   // The shared definitions are used only in part here
@@ -83,6 +85,18 @@ module pkd_str_nco #(
     str_i_s0   <= mf_smp_i;
     str_q_s0   <= mf_smp_q;
     str_tag_s0 <= mf_smp_tag;
+  end
+
+  // Count the input samples ahead of the registered group
+  localparam integer IDX_W = PKD_REF_IDX_W;
+  reg [IDX_W-1:0] str_n_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_n_s0 <= {IDX_W{1'b0}};
+    end else begin
+      str_n_s0 <= str_n_s0 + {{(IDX_W - CNT_W) {1'b0}}, str_cnt_s0};
+    end
   end
 
   // Sample window, three samples of history then the new lanes
@@ -251,6 +265,7 @@ module pkd_str_nco #(
   reg [WIN*16-1:0] str_win_i_s1;
   reg [WIN*16-1:0] str_win_q_s1;
   reg [WIN-1:0] str_win_tag_s1;
+  reg [IDX_W-1:0] str_n_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,6 +287,7 @@ module pkd_str_nco #(
     str_win_i_s1   <= str_win_i_s0;
     str_win_q_s1   <= str_win_q_s0;
     str_win_tag_s1 <= str_win_tag_s0;
+    str_n_s1       <= str_n_s0;
   end
 
   // Select strobes by parity and drop whole symbols on overrun
@@ -364,6 +380,7 @@ module pkd_str_nco #(
   reg [WIN*16-1:0] str_win_i_s2;
   reg [WIN*16-1:0] str_win_q_s2;
   reg [WIN-1:0] str_win_tag_s2;
+  reg [IDX_W-1:0] str_n_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,6 +397,7 @@ module pkd_str_nco #(
     str_win_i_s2   <= str_win_i_s1;
     str_win_q_s2   <= str_win_q_s1;
     str_win_tag_s2 <= str_win_tag_s1;
+    str_n_s2       <= str_n_s1;
   end
 
   // Pack the emitted strobes from lane 0
@@ -390,8 +408,16 @@ module pkd_str_nco #(
   reg [LANES-1:0] str_tag_v;
   reg [LANES-1:0] str_pmid_v;
   reg [2*LANES-1:0] str_pslip_v;
+  reg [IDX_W-1:0] str_at_v;
+  reg [CNT_W-1:0] str_at_lane_v;
+  reg str_at_found;
 
+  // The strobe of lane j interpolates between window samples j + 1 and j + 2, so the first on-time
+  // item of the clock sits at input sample n + j - 2 plus its fractional interval
   always @(*) begin
+    str_at_v      = {IDX_W{1'b0}};
+    str_at_lane_v = {CNT_W{1'b0}};
+    str_at_found  = 1'b0;
     str_pos_v   = {CNT_W{1'b0}};
     str_tap_i_v = {LANES * 64{1'b0}};
     str_tap_q_v = {LANES * 64{1'b0}};
@@ -401,6 +427,11 @@ module pkd_str_nco #(
     str_pslip_v = {2 * LANES{1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
       if (str_emit_s2[j]) begin
+        if (!str_mid_s2[j] && !str_at_found) begin
+          str_at_found  = 1'b1;
+          str_at_v      = str_n_s2 + j[IDX_W-1:0] - 16'd2;
+          str_at_lane_v = str_pos_v;
+        end
         for (k = 0; k < LANES; k = k + 1) begin
           if (str_pos_v == k[CNT_W-1:0]) begin
             str_tap_i_v[64*k+:64] = str_win_i_s2[16*j+:64];
@@ -423,6 +454,8 @@ module pkd_str_nco #(
   reg [LANES-1:0] str_tag_s3;
   reg [LANES-1:0] str_mid_s3;
   reg [2*LANES-1:0] str_slip_s3;
+  reg [IDX_W-1:0] str_at_s3;
+  reg [CNT_W-1:0] str_at_lane_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,6 +472,8 @@ module pkd_str_nco #(
     str_tag_s3   <= str_tag_v;
     str_mid_s3   <= str_pmid_v;
     str_slip_s3  <= str_pslip_v;
+    str_at_s3    <= str_at_v;
+    str_at_lane_s3 <= str_at_lane_v;
   end
 
   // Multiply the phase by the reciprocal step
@@ -449,6 +484,10 @@ module pkd_str_nco #(
   reg [LANES-1:0] str_tag_s4;
   reg [LANES-1:0] str_mid_s4;
   reg [2*LANES-1:0] str_slip_s4;
+  reg [IDX_W-1:0] str_at_s4;
+  reg [CNT_W-1:0] str_at_lane_s4;
+  reg [IDX_W-1:0] str_at_int_s5;
+  reg [CNT_W-1:0] str_at_lane_s5;
   reg [15:0] str_recip_r;
   reg str_mu_force_r;
   reg [14:0] str_mu_value_r;
@@ -473,6 +512,8 @@ module pkd_str_nco #(
     str_tag_s4   <= str_tag_s3;
     str_mid_s4   <= str_mid_s3;
     str_slip_s4  <= str_slip_s3;
+    str_at_s4    <= str_at_s3;
+    str_at_lane_s4 <= str_at_lane_s3;
   end
 
   // Saturate the fractional interval or force it
@@ -499,6 +540,11 @@ module pkd_str_nco #(
     str_tag_s5   <= str_tag_s4;
     str_mid_s5   <= str_mid_s4;
     str_slip_s5  <= str_slip_s4;
+    str_at_int_s5 <= str_at_s4;
+    str_at_lane_s5 <= str_at_lane_s4;
   end
+
+  // Position of the first on-time item, its interval cut to the fraction bits
+  assign str_at_s5 = {str_at_int_s5, str_mu_s5[15*str_at_lane_s5+15-PKD_REF_FRAC_W+:PKD_REF_FRAC_W]};
 
 endmodule

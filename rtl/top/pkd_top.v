@@ -261,6 +261,12 @@ module pkd_top #(
   wire [32*FSC_STAT_N-1:0] fsc_stat;
   wire fsc_frame_safe;
   wire fsc_ref_hold;
+  wire [PKD_REF_GRP_W-1:0] fsc_ref_grp;
+  wire [PKD_REF_IDX_W-1:0] fe_ref_grp;
+  wire [PKD_REF_IDX_W-1:0] dec_map_from;
+  wire [PKD_REF_IDX_W-1:0] dec_map_base;
+  wire [2:0] dec_map_stages;
+  wire [PKD_REF_AT_W-1:0] str_t2_at;
   wire fsc_frame_start;
   wire fsc_frame_page;
   wire fsc_frame_untaken;
@@ -599,6 +605,8 @@ module pkd_top #(
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
       .reg_dec_stages(reg_dec_cfg[PKD_DEC_STAGES_LSB+:PKD_DEC_STAGES_W]),
       .fsc_ref_hold  (fsc_ref_hold),
+      .fsc_ref_grp   (fsc_ref_grp),
+      .fe_ref_grp    (fe_ref_grp),
       .fe_input_idle (fe_input_idle),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
@@ -621,7 +629,10 @@ module pkd_top #(
       .dec_smp_cnt(dec_smp_cnt),
       .dec_smp_i  (dec_smp_i),
       .dec_smp_q  (dec_smp_q),
-      .dec_smp_tag(dec_smp_tag)
+      .dec_smp_tag(dec_smp_tag),
+      .dec_map_from  (dec_map_from),
+      .dec_map_base  (dec_map_base),
+      .dec_map_stages(dec_map_stages)
   );
 
   // Matched filter
@@ -664,6 +675,7 @@ module pkd_top #(
       .str_t2_tag    (str_t2_tag),
       .str_t2_mid    (str_t2_mid),
       .str_t2_slip   (str_t2_slip),
+      .str_t2_at     (str_t2_at),
       .str_lock      (str_lock),
       .reg_str_cfg   (reg_str_cfg),
       .reg_str_ctl   (reg_str_ctl),
@@ -686,6 +698,11 @@ module pkd_top #(
       .str_t2_mid         (str_t2_mid),
       .str_t2_slip        (str_t2_slip),
       .str_lock           (str_lock),
+      .str_t2_at          (str_t2_at),
+      .dec_map_from       (dec_map_from),
+      .dec_map_base       (dec_map_base),
+      .dec_map_stages     (dec_map_stages),
+      .fe_ref_grp         (fe_ref_grp),
       .fe_input_idle      (fe_input_idle),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
@@ -708,6 +725,7 @@ module pkd_top #(
       .reg_cmt_frame      (reg_cmt_frame),
       .fsc_frame_safe     (fsc_frame_safe),
       .fsc_ref_hold       (fsc_ref_hold),
+      .fsc_ref_grp        (fsc_ref_grp),
       .fsc_frame_start    (fsc_frame_start),
       .fsc_frame_page     (fsc_frame_page),
       .fsc_nvar           (fsc_nvar),

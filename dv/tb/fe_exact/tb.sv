@@ -52,6 +52,7 @@ module tb_fe_exact #(
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
       .reg_dec_stages('0),
       .fsc_ref_hold  (1'b0),
+      .fsc_ref_grp   ('0),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),

@@ -16,9 +16,8 @@ SAMPLES = 98304
 PERIOD = 1024
 BURST = 256
 PATTERN_LEVEL = 160
-# Groups held on either side of a burst, and the clocks from the ADC bus to the hold register input
+# Groups held on either side of a burst
 HOLD_GUARD = 2
-HOLD_DELAY = 10
 
 # Impairments in ADC codes, as in the smoke test
 NOISE = 100
@@ -73,23 +72,22 @@ def main():
             name, model.dc_i / 65536, model.dc_q / 65536, model.iq_gain / (1 << 30),
             model.iq_phase / (1 << 30)), flush=True)
 
-    # One group per clock, the hold driven when its group reaches the loop stage
+    # One group per clock, and the hold decision of every group by its number after reset
     os.makedirs(args.out, exist_ok=True)
     lead_clocks = 6
-    clocks = lead_clocks + groups + HOLD_DELAY + 32
-    hold_line = np.zeros(clocks, bool)
-    hold_line[lead_clocks + HOLD_DELAY:lead_clocks + HOLD_DELAY + groups] = held
+    clocks = lead_clocks + groups + 32
     digits = common.hex_digits(12 * lanes)
     with open(os.path.join(args.out, "stimulus.txt"), "w") as handle:
         for clock in range(clocks):
             group = clock - lead_clocks
             if 0 <= group < groups:
-                handle.write("1 1 %d %0*x %0*x\n" % (
-                    hold_line[clock], digits, common.pack_lanes(data_i[group], 12), digits,
+                handle.write("1 1 %0*x %0*x\n" % (
+                    digits, common.pack_lanes(data_i[group], 12), digits,
                     common.pack_lanes(data_q[group], 12)))
             else:
-                handle.write("%d 0 %d %0*x %0*x\n" % (int(clock >= 2), hold_line[clock], digits, 0,
-                                                      digits, 0))
+                handle.write("%d 0 %0*x %0*x\n" % (int(clock >= 2), digits, 0, digits, 0))
+    with open(os.path.join(args.out, "held.txt"), "w") as handle:
+        handle.write("".join("%d\n" % int(h) for h in held))
     with open(os.path.join(args.out, "cfg.hex"), "w") as handle:
         handle.write("".join(common.to_hex(word, 32) for word in reversed(fe.pack_config(CFG))))
         handle.write("\n")

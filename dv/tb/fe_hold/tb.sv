@@ -22,6 +22,10 @@ module tb_fe_hold #(
   logic [     PKD_ADC_W*LANES-1:0] adc_i;
   logic [     PKD_ADC_W*LANES-1:0] adc_q;
   logic                            fsc_ref_hold;
+  logic [7:0]                      fsc_ref_grp;
+  logic [15:0]                     fe_ref_grp;
+  logic [15:0]                     target;
+  bit                              held[$];
   wire  [               CNT_W-1:0] fe_smp_cnt;
   wire  [     PKD_SMP_W*LANES-1:0] fe_smp_i;
   wire  [     PKD_SMP_W*LANES-1:0] fe_smp_q;
@@ -52,6 +56,8 @@ module tb_fe_hold #(
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
       .reg_dec_stages('0),
       .fsc_ref_hold  (fsc_ref_hold),
+      .fsc_ref_grp   (fsc_ref_grp),
+      .fe_ref_grp    (fe_ref_grp),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),
       .fe_evt_impulse(fe_evt_impulse),
@@ -77,7 +83,8 @@ module tb_fe_hold #(
     int out_groups;
     logic [3:0] s_rst;
     logic [3:0] s_valid;
-    logic [3:0] s_hold;
+    int held_fd;
+    int held_bit;
     logic [PKD_ADC_W*LANES-1:0] s_i;
     logic [PKD_ADC_W*LANES-1:0] s_q;
 
@@ -92,6 +99,10 @@ module tb_fe_hold #(
     adc_i = '0;
     adc_q = '0;
     fsc_ref_hold = 1'b0;
+    fsc_ref_grp = '0;
+    held_fd = $fopen("held.txt", "r");
+    while ($fscanf(held_fd, "%d\n", held_bit) == 1) held.push_back(held_bit[0]);
+    $fclose(held_fd);
     reg_fe_cfg = cfg_tab[0];
     reg_fe_ctl = '0;
     reg_fe_ctl_wr = '0;
@@ -103,11 +114,14 @@ module tb_fe_hold #(
 
     // Drive the stream and the hold, and dump the loop states every clock
     while (1) begin
-      code = $fscanf(stim_fd, "%h %h %h %h %h\n", s_rst, s_valid, s_hold, s_i, s_q);
-      if (code != 5) break;
+      code = $fscanf(stim_fd, "%h %h %h %h\n", s_rst, s_valid, s_i, s_q);
+      if (code != 4) break;
       rst_n <= s_rst[0];
       adc_valid <= s_valid[0];
-      fsc_ref_hold <= s_hold[0];
+      // Decide a few groups ahead of the loop stage, as the frame sync unit does
+      target = fe_ref_grp + 16'd4;
+      fsc_ref_grp <= target[7:0];
+      fsc_ref_hold <= (target < held.size()) ? held[target] : 1'b0;
       adc_i <= s_i;
       adc_q <= s_q;
       @(posedge clk);

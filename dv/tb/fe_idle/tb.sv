@@ -48,6 +48,7 @@ module tb_fe_idle #(
       .reg_fe_ctl_wr (reg_fe_ctl_wr),
       .reg_dec_stages('0),
       .fsc_ref_hold  (1'b0),
+      .fsc_ref_grp   ('0),
       .fe_input_idle (fe_input_idle),
       .fe_stat       (fe_stat),
       .fe_evt_clip   (fe_evt_clip),

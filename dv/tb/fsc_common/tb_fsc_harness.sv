@@ -24,6 +24,9 @@ module tb_fsc_harness #(
   logic [2*LANES-1:0] str_t2_slip = '0;
   logic str_lock = 1'b1;
   logic fe_input_idle = 1'b0;
+  // Front-end sample positions of the loop hold, from at.txt with +at, otherwise zero
+  logic [23:0] str_t2_at = '0;
+  logic [15:0] fe_ref_grp = '0;
   logic [CNT_W-1:0] fsc_t2_cnt;
   logic [LANES*16-1:0] fsc_t2_i;
   logic [LANES*16-1:0] fsc_t2_q;
@@ -79,6 +82,11 @@ module tb_fsc_harness #(
       .str_t2_mid         (str_t2_mid),
       .str_t2_slip        (str_t2_slip),
       .str_lock           (str_lock),
+      .str_t2_at          (str_t2_at),
+      .dec_map_from       (16'd0),
+      .dec_map_base       (16'd0),
+      .dec_map_stages     (3'd0),
+      .fe_ref_grp         (fe_ref_grp),
       .fe_input_idle      (fe_input_idle),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
@@ -406,7 +414,15 @@ module tb_fsc_harness #(
     logic [15:0] fl;
     int code;
     int clocks;
+    int at_fd;
+    logic [23:0] at_value;
+    logic [15:0] grp_value;
     probe_rot = $test$plusargs("rot");
+    at_fd = 0;
+    if ($test$plusargs("at")) begin
+      at_fd = $fopen("at.txt", "r");
+      if (at_fd == 0) fail("cannot open at.txt");
+    end
     void'($value$plusargs("done_delay=%d", done_delay));
     void'($value$plusargs("stall_at=%d", stall_at));
     void'($value$plusargs("stall_len=%d", stall_len));
@@ -451,6 +467,12 @@ module tb_fsc_harness #(
           str_t2_mid[l] = fl[1];
           str_t2_slip[2*l+:2] = fl[3:2];
         end
+      end
+      if (at_fd != 0) begin
+        code = $fscanf(at_fd, "%h %h", at_value, grp_value);
+        if (code != 2) fail("short at.txt");
+        str_t2_at = at_value;
+        fe_ref_grp = grp_value;
       end
       rst_n = !op[0];
       str_lock = !op[2];

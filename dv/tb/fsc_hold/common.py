@@ -1,7 +1,6 @@
 """Scenario of the hold test, shared by its generator and checker."""
 
 LEAD = 300
-FRAMES = 8
-# A guard this wide makes the held ranges pass half the frame, so the budget stops the hold
-REF_LEAD = 300
-REF_GUARD = 60
+FRAMES = 14
+REF_GUARD = 8
+TIMING_DROP = 300

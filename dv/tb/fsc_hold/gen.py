@@ -1,21 +1,20 @@
 #!/usr/bin/env python3
-"""Frames in lock with the front-end loop hold enabled, a guard that reaches the hold budget and a
-stretch without timing lock."""
+"""Frames in lock with the front-end loop hold enabled, timed as the chain would deliver them, and
+a stretch without timing lock."""
 
 import os
 import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "fsc_common"))
+sys.path.insert(0, HERE)
 import fsclib  # noqa: E402
-from common import FRAMES, LEAD, REF_GUARD, REF_LEAD  # noqa: E402
+import holdlib  # noqa: E402
+from common import FRAMES, LEAD, REF_GUARD, TIMING_DROP  # noqa: E402
 
-REF_HOLD_BIT = 30
-REF_GUARD_LSB = 24
-REF_LEAD_LSB = 20
 OP_TIMING_UNLOCK = 4
-TIMING_DROP = 300
 
 
 def main():
@@ -23,28 +22,23 @@ def main():
     rng = np.random.default_rng(args.seed)
     fmt = fsclib.default_format()
     fsclib.write_cfg(args.out, fmt)
-
-    # Set the hold fields in the configuration words
     path = os.path.join(args.out, "cfg.txt")
     with open(path) as handle:
         words = [int(line, 16) for line in handle]
-    words[4] |= 1 << REF_HOLD_BIT
-    words[5] |= REF_GUARD << REF_GUARD_LSB
-    words[7] |= REF_LEAD << REF_LEAD_LSB
-    with open(path, "w") as handle:
-        handle.write("".join("%08x\n" % word for word in words))
-    print("hold on, lead %d, guard %d, %d frames of %d symbols" % (REF_LEAD, REF_GUARD, FRAMES,
-                                                                   fmt.frame_len), flush=True)
+    holdlib.write_words(path, holdlib.hold_words(words[:-2], REF_GUARD) + words[-2:])
+    print("hold on, guard %d, %d frames of %d symbols, %d samples per symbol, %d clocks of "
+          "latency" % (REF_GUARD, FRAMES, fmt.frame_len, holdlib.SAMPLES, holdlib.LATENCY),
+          flush=True)
 
     stream = fsclib.Stream()
     fsclib.add_segment(stream, fmt, [0] * FRAMES, rng, esn0_db=20.0, freq=0.001, lead=LEAD)
 
-    # Drop the timing lock for a stretch of one item per clock while frame sync stays locked
+    # Drop the timing lock for a stretch while frame sync stays locked
     start = int(len(stream.i) * 0.6)
     for index in range(start, start + TIMING_DROP):
         stream.ops[index] = stream.ops.get(index, 0) | OP_TIMING_UNLOCK
-    print("timing lock low for %d clocks from item %d" % (TIMING_DROP, start), flush=True)
-    fsclib.write_stim(args.out, stream, args.lanes, rng)
+    print("timing lock low over %d items from item %d" % (TIMING_DROP, start), flush=True)
+    holdlib.write_timed(args.out, stream, args.lanes)
 
 
 if __name__ == "__main__":

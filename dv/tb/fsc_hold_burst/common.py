@@ -4,19 +4,23 @@ import argparse
 import os
 
 FRAMES = 8
+# Frames of the smooth cases, which take longer in clocks to measure the rate
+FRAMES_SMOOTH = 16
 LEAD = 300
 # Bursts of a decimated rate, 16 symbols every 512 clocks (10 Mbaud with 4 halfband stages large)
 BURST_SYMBOLS = 16
 BURST_PERIOD = 512
 CASES = {
-    "cover": dict(pilot_len=16, pilot_spacing=224, ref_lead=300, ref_guard=4, burst=True),
-    "dense": dict(pilot_len=8, pilot_spacing=8, ref_lead=300, ref_guard=0, burst=True),
-    "commit": dict(pilot_len=16, pilot_spacing=224, ref_lead=300, ref_guard=8, burst=False,
-                   new_spacing=200, new_lead=250),
+    "cover": dict(pilot_len=16, pilot_spacing=224, ref_guard=4, burst=True),
+    "budget": dict(pilot_len=16, pilot_spacing=224, ref_guard=60, burst=False),
+    "commit": dict(pilot_len=16, pilot_spacing=224, ref_guard=8, burst=False, latency=60,
+                   new_spacing=200, new_frame_len=768),
 }
-REF_HOLD_BIT = 30
-REF_GUARD_LSB = 24
-REF_LEAD_LSB = 20
+
+
+def samples_per_symbol(case, lanes):
+    """Front-end samples per symbol, so that a burst period carries BURST_SYMBOLS symbols."""
+    return BURST_PERIOD * lanes // BURST_SYMBOLS if CASES[case]["burst"] else 8
 
 
 def parse_args():

@@ -1,85 +1,59 @@
 #!/usr/bin/env python3
-"""Frames in lock with the loop hold on, delivered in bursts as at decimated rates, or smoothly with
-a FRAME commit of a new pilot spacing and a lower lead at a frame start."""
+"""Frames in lock with the loop hold on, delivered in bursts as at decimated rates, with a guard
+past the budget, or across a FRAME commit of a new frame length and pilot spacing during a hold."""
 
 import os
 import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "fsc_common"))
+sys.path.insert(0, os.path.join(HERE, "..", "fsc_hold"))
+sys.path.insert(0, HERE)
 import fsclib  # noqa: E402
-from common import (BURST_PERIOD, BURST_SYMBOLS, CASES, FRAMES, LEAD, REF_GUARD_LSB,  # noqa: E402
-                    REF_HOLD_BIT, REF_LEAD_LSB, parse_args)
+import holdlib  # noqa: E402
+from common import (BURST_PERIOD, CASES, FRAMES, FRAMES_SMOOTH, LEAD, parse_args,  # noqa: E402
+                    samples_per_symbol)
 
 OP_COMMIT = 0x80
-
-
-def hold_words(fmt, lead, guard):
-    words = fsclib.cfg_words(fmt)
-    words[4] |= 1 << REF_HOLD_BIT
-    words[5] |= guard << REF_GUARD_LSB
-    words[7] |= lead << REF_LEAD_LSB
-    return words
-
-
-def write_words(path, words):
-    with open(path, "w") as handle:
-        handle.write("".join("%08x\n" % word for word in words))
-
-
-def write_bursts(out, stream, lanes):
-    """Every BURST_SYMBOLS symbols in a burst at full rate, one burst every BURST_PERIOD clocks."""
-    empty = " ".join(["0 0"] + ["0 0 0"] * lanes)
-    lines = []
-    total = len(stream.i)
-    index = 0
-    while index < total:
-        stop = min(index + 2 * BURST_SYMBOLS, total)
-        used = 0
-        while index < stop:
-            count = min(lanes, stop - index)
-            fields = []
-            for j in range(index, index + count):
-                flag = stream.tag[j] | (stream.mid[j] << 1) | (stream.slip[j] << 2)
-                fields.append("%x %x %x" % (stream.i[j] & 0xFFFF, stream.q[j] & 0xFFFF, flag))
-            fields += ["0 0 0"] * (lanes - count)
-            lines.append(" ".join(["0 %x" % count] + fields))
-            index += count
-            used += 1
-        lines.extend([empty] * (BURST_PERIOD - used))
-    with open(os.path.join(out, "stim.txt"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    print("wrote %d clocks of %d items in bursts of %d symbols every %d clocks" % (
-        len(lines), total, BURST_SYMBOLS, BURST_PERIOD), flush=True)
+COMMIT_FRAME = 5
 
 
 def main():
     args = parse_args()
     case = CASES[args.case]
     rng = np.random.default_rng(args.seed)
+    samples = samples_per_symbol(args.case, args.lanes)
+    frames = FRAMES if case["burst"] else FRAMES_SMOOTH
     fmt = fsclib.default_format(pilot_len=case["pilot_len"], pilot_spacing=case["pilot_spacing"])
-    fsclib.write_cfg(args.out, fmt)
-    write_words(os.path.join(args.out, "cfg.txt"),
-                hold_words(fmt, case["ref_lead"], case["ref_guard"]) +
-                [fsclib.mode_word(fmt), fsclib.mode_word(fmt)])
-    if "new_spacing" in case:
-        new = fsclib.default_format(pilot_len=case["pilot_len"], pilot_spacing=case["new_spacing"])
-        write_words(os.path.join(args.out, "cfg2.txt"),
-                    hold_words(new, case["new_lead"], case["ref_guard"]))
-    print("case %s: %s" % (args.case, case), flush=True)
+    words = fsclib.cfg_words(fmt)
+    holdlib.write_words(os.path.join(args.out, "cfg.txt"),
+                        holdlib.hold_words(words, case["ref_guard"]) +
+                        [fsclib.mode_word(fmt), fsclib.mode_word(fmt)])
+    print("case %s: %s, %d samples per symbol" % (args.case, case, samples), flush=True)
 
     stream = fsclib.Stream()
-    fsclib.add_segment(stream, fmt, [0] * FRAMES, rng, esn0_db=20.0, freq=0.001, lead=LEAD)
     if "new_spacing" in case:
-        # Ask for the commit in frame 4, so that it applies at the start of frame 5
-        at = next(k for k in range(len(stream.i)) if stream.frame[k] == 4 and stream.pos[k] == 100)
+        new = fsclib.default_format(pilot_len=case["pilot_len"], pilot_spacing=case["new_spacing"],
+                                    frame_len=case["new_frame_len"])
+        holdlib.write_words(os.path.join(args.out, "cfg2.txt"),
+                            holdlib.hold_words(fsclib.cfg_words(new), case["ref_guard"]))
+        fsclib.add_segment(stream, fmt, [0] * COMMIT_FRAME, rng, esn0_db=20.0, freq=0.001,
+                           lead=LEAD)
+        fsclib.add_segment(stream, new, [0] * (frames - COMMIT_FRAME), rng, esn0_db=20.0,
+                           freq=0.001, lead=0)
+        # Ask for the commit in the frame before, so that it applies at the new frame's start
+        at = next(k for k in range(len(stream.i))
+                  if stream.frame[k] == COMMIT_FRAME - 1 and stream.pos[k] == 100)
         stream.ops[at] = stream.ops.get(at, 0) | OP_COMMIT
-        print("commit requested at item %d" % at, flush=True)
-    if case["burst"]:
-        write_bursts(args.out, stream, args.lanes)
+        print("commit of frame length %d and pilot spacing %d requested at item %d" % (
+            new.frame_len, new.pilot_spacing, at), flush=True)
     else:
-        fsclib.write_stim(args.out, stream, args.lanes, rng)
+        fsclib.add_segment(stream, fmt, [0] * frames, rng, esn0_db=20.0, freq=0.001, lead=LEAD)
+    holdlib.write_timed(args.out, stream, args.lanes,
+                        burst_period=BURST_PERIOD if case["burst"] else 0, samples=samples,
+                        latency=case.get("latency", holdlib.LATENCY))
 
 
 if __name__ == "__main__":

@@ -157,9 +157,13 @@ def decimation_for(sps):
 # Configuration
 
 def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, slip_erase=2,
-              image=IMAGE_BASE):
-    """Reset, then every group and both banks, for a rate of sps ADC samples per symbol."""
-    stages = decimation_for(sps)
+              image=IMAGE_BASE, stages=None):
+    """Reset, then every group and both banks, for a rate of sps ADC samples per symbol.
+
+    stages overrides the halfband stage count that decimation_for chooses.
+    """
+    if stages is None:
+        stages = decimation_for(sps)
     post = sps / (1 << stages)
     script.add("reset")
     script.say("FRONT group: %d halfband stages, %.4f samples per symbol at the filter" %
@@ -175,13 +179,11 @@ def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, sli
 
     script.say("FRAME group: frame of %d symbols, page and mode table" % fmt.frame_len)
     script.rmw(A_FSC_FORMAT, 0xFFF, fmt.uw_len | (fmt.hdr_rep << 8))
-    lead = chain.hold_lead(lanes, sps, stages, fmt.frame_len)
-    guard = chain.hold_guard(lanes, sps, stages)
+    guard = chain.REF_GUARD
     script.wr(A_FSC_LAYOUT, fmt.frame_len | (fmt.pilot_len << 16) | (guard << 24))
     script.wr(A_FSC_SPACING, fmt.pilot_spacing)
-    script.say("front-end loop hold over the reference symbols, lead %d, guard %d" % (lead, guard))
+    script.say("front-end loop hold over the reference symbols, guard %d" % guard)
     script.rmw(A_FSC_FORMAT, 1 << 30, 1 << 30)
-    script.rmw(A_FSC_ACCEPT, 0xFFF00000, lead << 20)
     script.rmw(A_FSC_CARRIER, 0x0F000000, QSHIFT << 24)
     write_page(script, page)
     script.commit(FRAME)
