@@ -35,8 +35,9 @@ Streams between units
      - 16-bit I and Q, erasure tag
    * - T/2
      - str to fsc
-     - ``str_t2_cnt``, ``_i``, ``_q``, ``_tag``, ``_mid``, ``_slip``
-     - as above, symbol phase (on-time or midpoint), slip code on on-time items
+     - ``str_t2_cnt``, ``_i``, ``_q``, ``_tag``, ``_mid``, ``_slip``, ``_at``
+     - as above, symbol phase (on-time or midpoint), slip code on on-time items, and per clock the
+       filter sample of the first on-time item
    * - Symbol-tagged T/2
      - fsc to seq
      - ``fsc_t2_*``, ``fsc_desc_tab``

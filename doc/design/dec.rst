@@ -103,6 +103,17 @@ equal to ``S``, a sample on ``dec_smp_*`` therefore leaves ``5*S + 1`` clocks af
 it depends on was on ``fe_smp_*``. With ``S = 0`` the chain is a pass-through: every group leaves one clock
 later with its count, values and tags unchanged.
 
+Front-end index map
+~~~~~~~~~~~~~~~~~~~
+
+For the front-end loop hold the chain reports which front-end sample its output is centred on. Every
+stage numbers its outputs from reset, and output ``m`` of stage ``s`` is centred on front-end sample
+``2^s * m - 6 * (2^s - 1)`` (the centre tap ``x[2m - 6]`` of each stage in turn). In the clock in which
+the output register first takes a new stage count ``S``, the chain registers ``dec_map_from``, the
+number of samples it has sent before, ``dec_map_base``, the centre of the first sample of stage ``S``
+it sends, and ``dec_map_stages``. Output sample ``n >= dec_map_from`` is then centred on front-end
+sample ``dec_map_base + (n - dec_map_from) * 2^S``. Indices are modulo 2^16.
+
 Pipeline
 --------
 

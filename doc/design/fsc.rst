@@ -272,8 +272,9 @@ keeps the current and the previous map and uses the previous one for centres bef
 first sample, until a centre at or after it has been seen, because the index difference wraps after
 2^15 samples.
 
-The rate is measured without a divider. Each anchor also carries a 12-bit unwrapped symbol count,
-which advances by the flywheel distance to the anchor before. When the front-end index of an anchor
+The rate is measured without a divider. Each anchor also carries a 12-bit running symbol count, which
+advances by the flywheel step of every on-time item (1, 2 for a skip, 0 for an insert), so it does not
+depend on the frame length. When the front-end index of an anchor
 passes a multiple of 4,096, the count at that multiple is the anchor's count less the anchor's distance
 past it times the rate in force, and the difference of two such counts over 4,096 is the new rate,
 in symbols per front-end sample with 20 fraction bits. The first counts are taken at rate 0 and are
@@ -297,8 +298,11 @@ The group count reaches the front end again 8 clocks after it left, so 16 groups
 groups to spare and at most 16, which the front-end hold checker asserts. The pilot blocks are followed
 by a tracker rather than found by a division of ``q``. It holds the start ``s`` of the next block and
 ``s + PILOT_LEN + REF_GUARD``. When ``q`` falls by more than half a frame (a wrap), when no decision is
-valid, or in the clock after any of the registered layout and guard fields changed, the tracker returns
-to the first block after the header. Otherwise, when ``q`` has reached the end of the held range of the
+valid, or while the registered layout and guard fields settle after a change, the tracker returns
+to the first block after the header. A change of those fields starts a settling time, 2 clocks, then
+up to the next anchor, then 6 clocks, during which each decision repeats the last, no wrap is taken
+and the clock budget neither restarts nor ends, because anchors of the old frame reduced by a new frame
+length would give wrong positions. A loss of lock ends the wait for the anchor. Otherwise, when ``q`` has reached the end of the held range of the
 block, it steps by ``PILOT_SPACING + PILOT_LEN``, one block per clock and never beyond the frame. ``q``
 moves by at most two symbols per clock and a pilot period is at least nine, so the tracker keeps up.
 
@@ -556,7 +560,7 @@ pulse, or later when a test holds it back.
        and no pilots. The stream carries the 64-symbol word, whose first 48 symbols are the shorter word
      - Lock declared in frame 2 after the word in both segments and held to the end, with no miss
    * - ``fsc_hold``
-     - 14 frames at 20 dB with ``REF_HOLD`` 1 and ``REF_GUARD`` 8, timed as the chain delivers them
+     - 20 frames at 20 dB with ``REF_HOLD`` 1 and ``REF_GUARD`` 8, timed as the chain delivers them
        (8 front-end samples per symbol, items 200 clocks after their samples, the timing position of
        each clock and the front-end group count driven beside the items), and ``str_lock`` low for 300
        items in frame lock
@@ -596,12 +600,12 @@ pulse, or later when a test holds it back.
        halfband stages in the large build)
      - The coverage of ``fsc_hold`` on every range after the hold has started
    * - ``fsc_hold_burst``
-     - Case ``budget``: 16 smooth frames with ``REF_GUARD`` 60, whose ranges cover 71% of the frame
+     - Case ``budget``: 16 smooth frames with ``REF_GUARD`` 60, whose ranges cover 59% of the frame
      - The held groups of each frame after the start reach, and never pass, half of the frame
    * - ``fsc_hold_burst``
      - Case ``commit``: 16 smooth frames whose items reach the unit 60 clocks after their samples, so
-       the front end is inside the unique word and header when a FRAME commit in frame 4, applied at the
-       start of frame 5, takes ``FRAME_LEN`` from 1,024 to 768 and ``PILOT_SPACING`` from 224 to 200
+       the front end is inside the unique word and header when a FRAME commit in frame 8, applied at the
+       start of frame 9, takes ``FRAME_LEN`` from 1,024 to 768 and ``PILOT_SPACING`` from 224 to 200
      - The range active at the commit held in one run across it, nothing held at the old pilot
        positions after it, and the coverage of ``fsc_hold`` on every range of the old layout before the
        commit and of the new one after the tracker has caught up

@@ -67,6 +67,13 @@ An item therefore leaves exactly 15 clocks after the clock of the newest sample 
 16 x 16 bits, and no stage holds more than one 16 x 16 product or two adds. The interpolator's multiply
 stages each form a 6 x 16 product of the high part beside their 16 x 16 product (Interpolator, below).
 
+For the front-end loop hold the unit also gives ``str_t2_at`` beside each clock's items: the input
+sample index, counted from reset modulo 2^16, and the top 8 bits of the fractional interval of the
+first on-time item of the clock. The strobe of window position ``j`` interpolates between window
+samples ``j + 1`` and ``j + 2``, which are input samples ``n + j - 2`` and ``n + j - 1`` when ``n``
+samples came before the clock's group, so the item sits at ``n + j - 2 + mu``. The value is don't-care
+in a clock without an on-time item.
+
 NCO
 ---
 

@@ -328,11 +328,11 @@ and ``q`` lies in one of these ranges:
 ``W`` is ``LANES/2`` (2 in the large build and 0 in the small), so that a group whose later samples
 already belong to the range is held too. A front-end sample belongs to the symbol whose centre is
 nearest to it. Every front-end sample whose symbol lies within ``G`` symbols of a unique-word, header or
-pilot symbol is therefore held, at every ``DEC_STAGES`` setting and every rate, except for an error of
-the symbol positions, which stays below a quarter of a symbol while timing recovery tracks. A hold
-starts at most ``W`` symbols and one group early and ends at most one group late. The guard must cover
-the pulse-shaping span, which carries part of each reference symbol into its neighbours, and 8
-symbols is enough for a roll-off of 0.2 or more.
+pilot symbol is therefore held, at every ``DEC_STAGES`` setting and every rate, and a hold starts at
+most ``W`` symbols and one group early and ends at most one group late. The symbol positions follow
+timing recovery, and the tests allow them an error of a quarter of a symbol at either end of a hold.
+The guard must cover the pulse-shaping span, which carries part of each reference symbol into its
+neighbours.
 
 The unit needs five multiples of 4,096 front-end samples after lock to measure the rate, and holds
 nothing until then. The hold is limited in clocks. A wrap of ``q`` is a fall of more than
@@ -346,17 +346,20 @@ front-end samples may run at most three frames ahead of the symbol the unit has 
 for every frame of 256 symbols or more, and no group is held beyond that.
 
 A FRAME commit that changes the layout (``FRAME_LEN``, ``UW_LEN``, ``HDR_REP``, ``PILOT_LEN`` or
-``PILOT_SPACING``) or ``REF_GUARD`` in lock applies at a flywheel frame start. Three clocks later every
-decision is made with the new layout, for the position that the group it is made for takes in the new
-frame numbering. Decisions made before, for the front-end samples between the loop stage and the unit,
-keep the old layout. So the first samples of the new frame, about the symbols in flight plus 16 groups,
-were decided by the old layout. A hold that is active at the commit goes on without a break when its
-group also lies in a range of the new layout, as the unique word and header of the new frame do when
-the commit changes only frame length or pilots, and ends at the next decision otherwise. A range of the
-new layout that the decisions enter in its middle is held from there to its end. The pilot block tracker
-is placed again at the commit, which takes up to one clock per pilot block of the frame, and no pilot
-block is held while it catches up. The clock budget of the frame goes on, because the commit is not a
-wrap of ``q``.
+``PILOT_SPACING``) or ``REF_GUARD`` in lock applies at a flywheel frame start. Decisions made before
+it, for the front-end samples between the loop stage and the unit, keep the old layout, so the first
+samples of the new frame, about the symbols in flight plus 16 groups, were decided by the old layout.
+Until a symbol of the new frame has passed the decision pipeline, each decision repeats the one
+before, because the positions of the old frame would be reduced by the new frame length. That is the
+first on-time item 2 clocks or more after the new fields reach the unit, then 6 clocks, so at most one
+symbol and 8 clocks. After that every decision is made with the new layout, for the position that its group takes in the new frame numbering. A hold that is
+active at the commit therefore goes on without a break when its group also lies in a range of the new
+layout, as the unique word and header of the new frame do when the commit changes only frame length or
+pilots, and ends after that time otherwise. A range of the new layout that the decisions enter in its
+middle is held from there to its end. The pilot block tracker is placed again after that time, which
+takes up to one clock per pilot block of the frame, and no pilot block is held while it catches up. The
+clock budget and the rate measurement go on, because the commit is neither a wrap of ``q`` nor a change
+of the symbol rate.
 
 The unit test ``fsc_hold`` checks the coverage and the hold across a stretch without timing lock on a
 smooth stream, ``fsc_hold_burst`` on a stream delivered in bursts, past the budget and across a FRAME

@@ -56,6 +56,8 @@ module pkd_fsc_ref (
   localparam integer LOW_W = CROSS_LOG + FRAC_W;
   localparam integer PC_W = CROSS_LOG + RATE_W;
   localparam integer UNW_W = CROSS_LOG;
+  localparam [UNW_W-1:0] ONE_STEP = 1;
+  localparam [UNW_W-1:0] TWO_STEPS = 2;
   localparam [2:0] CROSS_READY = 3'd5;
 
   // Led distance, front-end samples with 4 fraction bits, and the symbols it spans
@@ -153,21 +155,40 @@ module pkd_fsc_ref (
     fsc_ref_at_s1 <= fsc_ref_at_s0;
   end
 
-  // Find the first on-time item of the clock, which the timing position belongs to
+  // Find the first on-time item of the clock, which the timing position belongs to, and count the
+  // symbol steps of the clock as the flywheel takes them
   reg fsc_ref_found;
   reg [1:0] fsc_ref_first_slip;
   reg [POS_W-1:0] fsc_ref_first_pos;
+  reg [UNW_W-1:0] fsc_ref_steps;
 
   always @(*) begin
     fsc_ref_found = 1'b0;
     fsc_ref_first_slip = PKD_SLIP_NONE;
     fsc_ref_first_pos = {POS_W{1'b0}};
+    fsc_ref_steps = {UNW_W{1'b0}};
     for (l = LANES - 1; l >= 0; l = l - 1) begin
       if ((l < fsc_cnt_s1) && !fsc_mid_s1[l]) begin
         fsc_ref_found = 1'b1;
         fsc_ref_first_slip = fsc_slip_s1[2*l+:2];
         fsc_ref_first_pos = fsc_pos_s1[POS_W*l+:POS_W];
+        if (fsc_slip_s1[2*l+:2] == PKD_SLIP_SKIP) begin
+          fsc_ref_steps = fsc_ref_steps + TWO_STEPS;
+        end else if (fsc_slip_s1[2*l+:2] != PKD_SLIP_INSERT) begin
+          fsc_ref_steps = fsc_ref_steps + ONE_STEP;
+        end
       end
+    end
+  end
+
+  // Keep a running symbol count, so that the rate measurement never depends on the frame length
+  reg [UNW_W-1:0] fsc_ref_unw_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_ref_unw_run <= {UNW_W{1'b0}};
+    end else begin
+      fsc_ref_unw_run <= fsc_ref_unw_run + fsc_ref_steps;
     end
   end
 
@@ -215,6 +236,7 @@ module pkd_fsc_ref (
   end
 
   reg fsc_ref_valid_a1;
+  reg [UNW_W-1:0] fsc_ref_unw_a1;
   reg [POS_W-1:0] fsc_ref_pos_a1;
   reg [AT_W-1:0] fsc_ref_rel_a1;
   reg [IDX_W-1:0] fsc_ref_base_a1;
@@ -223,12 +245,14 @@ module pkd_fsc_ref (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_ref_valid_a1 <= 1'b0;
+      fsc_ref_unw_a1 <= {UNW_W{1'b0}};
       fsc_ref_pos_a1 <= {POS_W{1'b0}};
       fsc_ref_rel_a1 <= {AT_W{1'b0}};
       fsc_ref_base_a1 <= {IDX_W{1'b0}};
       fsc_ref_stages_a1 <= {STG_W{1'b0}};
     end else begin
       fsc_ref_valid_a1 <= fsc_ref_found && (fsc_ref_first_slip == PKD_SLIP_NONE);
+      fsc_ref_unw_a1 <= fsc_ref_unw_run + 1'b1;
       fsc_ref_pos_a1 <= fsc_ref_first_pos;
       fsc_ref_rel_a1 <= {
         fsc_ref_centre - (fsc_ref_use_old ? fsc_ref_old_from : fsc_ref_cur_from),
@@ -239,21 +263,13 @@ module pkd_fsc_ref (
     end
   end
 
-  // Anchor stage 2, front-end index of the symbol centre and its unwrapped symbol count
+  // Anchor stage 2, front-end index of the symbol centre
   wire [AT_W-1:0] fsc_ref_x_a1 = {fsc_ref_base_a1, {FRAC_W{1'b0}}} +
       (fsc_ref_rel_a1 << fsc_ref_stages_a1);
   reg fsc_ref_anc_valid;
   reg [AT_W-1:0] fsc_ref_anc_x;
   reg [POS_W-1:0] fsc_ref_anc_pos;
-  reg [UNW_W-1:0] fsc_ref_anc_unw;
 
-  // The unwrapped count keeps the low bits of each step only
-  // verilator lint_off UNUSEDSIGNAL
-  wire [POS_W-1:0] fsc_ref_step_raw = fsc_ref_pos_a1 - fsc_ref_anc_pos;
-  wire [POS_W-1:0] fsc_ref_step = (fsc_ref_pos_a1 < fsc_ref_anc_pos) ?
-      fsc_ref_step_raw + fsc_frame_len_r : fsc_ref_step_raw;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [UNW_W-1:0] fsc_ref_unw_a1 = fsc_ref_anc_unw + fsc_ref_step[UNW_W-1:0];
   wire fsc_ref_cross_a1 = fsc_ref_anc_valid &&
       (fsc_ref_x_a1[AT_W-1:LOW_W] != fsc_ref_anc_x[AT_W-1:LOW_W]);
   wire fsc_ref_rate_clear = !fsc_ref_lock || fsc_ref_map_new;
@@ -263,14 +279,12 @@ module pkd_fsc_ref (
       fsc_ref_anc_valid <= 1'b0;
       fsc_ref_anc_x <= {AT_W{1'b0}};
       fsc_ref_anc_pos <= {POS_W{1'b0}};
-      fsc_ref_anc_unw <= {UNW_W{1'b0}};
     end else if (fsc_ref_rate_clear) begin
       fsc_ref_anc_valid <= 1'b0;
     end else if (fsc_ref_valid_a1) begin
       fsc_ref_anc_valid <= 1'b1;
       fsc_ref_anc_x <= fsc_ref_x_a1;
       fsc_ref_anc_pos <= fsc_ref_pos_a1;
-      fsc_ref_anc_unw <= fsc_ref_anc_valid ? fsc_ref_unw_a1 : {UNW_W{1'b0}};
     end
   end
 
@@ -435,15 +449,44 @@ module pkd_fsc_ref (
   reg [CFG_W-1:0] fsc_ref_cfg_prev;
   reg fsc_ref_cfg_change;
 
+  // Repeat the last decision while the pipeline still holds positions of the old layout, because an
+  // anchor of the old frame reduced by the new frame length would give a wrong position. The
+  // anchors of the first 2 clocks after a change may still belong to the old frame, so the unit
+  // waits for one after them and then for the decision stages to take it.
+  localparam [1:0] SETTLE_PRE = 2'd2;
+  localparam [2:0] SETTLE_FLUSH = 3'd6;
+  reg [1:0] fsc_ref_settle_pre;
+  reg fsc_ref_settle_wait;
+  reg [2:0] fsc_ref_settle_flush;
+  wire fsc_ref_cfg_new = fsc_ref_cfg != fsc_ref_cfg_prev;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_ref_cfg_prev   <= {CFG_W{1'b0}};
-      fsc_ref_cfg_change <= 1'b0;
+      fsc_ref_cfg_prev     <= {CFG_W{1'b0}};
+      fsc_ref_cfg_change   <= 1'b0;
+      fsc_ref_settle_pre   <= 2'd0;
+      fsc_ref_settle_wait  <= 1'b0;
+      fsc_ref_settle_flush <= 3'd0;
     end else begin
       fsc_ref_cfg_prev   <= fsc_ref_cfg;
-      fsc_ref_cfg_change <= fsc_ref_cfg != fsc_ref_cfg_prev;
+      fsc_ref_cfg_change <= fsc_ref_cfg_new || (fsc_ref_settle_flush == 3'd1);
+      if (fsc_ref_cfg_new) begin
+        fsc_ref_settle_pre   <= SETTLE_PRE;
+        fsc_ref_settle_wait  <= 1'b1;
+        fsc_ref_settle_flush <= 3'd0;
+      end else if (fsc_ref_settle_pre != 2'd0) begin
+        fsc_ref_settle_pre <= fsc_ref_settle_pre - 2'd1;
+      end else if (fsc_ref_settle_wait && (fsc_ref_valid_a1 || !fsc_ref_lock)) begin
+        fsc_ref_settle_wait  <= 1'b0;
+        fsc_ref_settle_flush <= SETTLE_FLUSH;
+      end else if (fsc_ref_settle_flush != 3'd0) begin
+        fsc_ref_settle_flush <= fsc_ref_settle_flush - 3'd1;
+      end
     end
   end
+
+  wire fsc_ref_settling = (fsc_ref_settle_pre != 2'd0) || fsc_ref_settle_wait ||
+      (fsc_ref_settle_flush != 3'd0);
 
   // Stage 5, held regions and the pilot block tracker
   // The tracker restarts at every frame wrap of the led position and then steps one block per clock
@@ -459,7 +502,8 @@ module pkd_fsc_ref (
   reg [1:0] fsc_ref_wraps;
 
   wire [POS_W-1:0] fsc_ref_fall = fsc_ref_pos_s5 - fsc_ref_pos_s4;
-  wire fsc_ref_wrap = (fsc_ref_pos_s4 < fsc_ref_pos_s5) && (fsc_ref_fall > fsc_ref_budget_r);
+  wire fsc_ref_wrap = !fsc_ref_settling && (fsc_ref_pos_s4 < fsc_ref_pos_s5) &&
+      (fsc_ref_fall > fsc_ref_budget_r);
   wire [NEXT_W-1:0] fsc_ref_end_pos = {2'b00, fsc_ref_pos_s4};
   wire [NEXT_W-1:0] fsc_ref_start_pos = {2'b00, fsc_ref_pos_s4} +
       {{(NEXT_W - GUARD_W) {1'b0}}, fsc_ref_guard_r} +
@@ -471,7 +515,8 @@ module pkd_fsc_ref (
   wire fsc_ref_past = fsc_ref_end_pos >= fsc_ref_next_hi;
   wire fsc_ref_in_range = fsc_ref_in_head || fsc_ref_in_tail || fsc_ref_in_pilot;
   wire fsc_ref_room = (fsc_ref_wraps == 2'd2) && (fsc_ref_held < {1'b0, fsc_ref_allow});
-  wire fsc_ref_hold_c = fsc_ref_ok_s4 && fsc_ref_room && fsc_ref_in_range;
+  wire fsc_ref_hold_c = fsc_ref_settling ? (fsc_ref_hold && fsc_ref_lock) :
+      (fsc_ref_ok_s4 && fsc_ref_room && fsc_ref_in_range);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,7 +535,7 @@ module pkd_fsc_ref (
       fsc_ref_grp <= fsc_ref_grp_s4;
 
       // Step the pilot block tracker
-      if (fsc_ref_wrap || !fsc_ref_ok_s4 || fsc_ref_cfg_change) begin
+      if (fsc_ref_wrap || !fsc_ref_ok_s4 || fsc_ref_cfg_change || fsc_ref_settling) begin
         fsc_ref_next <= {2'b00, fsc_first_pilot_r};
         fsc_ref_next_hi <= fsc_ref_pilot_hi_r;
       end else if (fsc_ref_past && (fsc_ref_next < {2'b00, fsc_frame_len_r})) begin
@@ -499,7 +544,7 @@ module pkd_fsc_ref (
       end
 
       // Count the clocks of each frame and the held clocks against half of the last frame
-      if (!fsc_ref_ok_s4) begin
+      if (!fsc_ref_ok_s4 && !fsc_ref_settling) begin
         fsc_ref_clocks <= {CLK_W{1'b0}};
         fsc_ref_allow <= {(CLK_W - 1) {1'b0}};
         fsc_ref_held <= {CLK_W{1'b0}};

@@ -104,9 +104,9 @@ def front_delay(stages):
     return delay
 
 
-# Lead of the front-end loop hold
+# Symbols in flight from the front end's loop stage to the frame unit
 # The matched filter's full-rate latency is the one mf_stream measures, and a block holds 128 new
-# samples. The hold reaches the loop stage 4 clocks after the flywheel position it was formed from.
+# samples. The path term is the 4 clocks of a decision from the flywheel to the loop stage.
 MF_FULL_CLOCKS = {1: 510, 4: 174}
 MF_SLOT_CLOCKS = {1: 128, 4: 32}
 MF_BLOCK = 128
@@ -119,8 +119,8 @@ HB_CLOCKS = 5
 
 
 def hold_lead(lanes, sps, stages, frame_len):
-    """REF_LEAD for sps ADC samples per symbol, the lead of the frame unit's flywheel over the front
-    end's loop stage in symbols, reduced modulo the frame length.
+    """Symbols by which the front end's loop stage leads the frame unit's flywheel at sps ADC samples
+    per symbol, reduced modulo the frame length, as an estimate for placing events in a frame.
 
     The clocks are the hold path, the front-end output register, the halfband stages and the output
     register of decimation, the matched filter, timing recovery and the frame unit's input register.
@@ -136,13 +136,6 @@ def hold_lead(lanes, sps, stages, frame_len):
     samples = HB_SAMPLES * ((1 << used) - 1) + (MF_DELAY + STR_SAMPLES) * (1 << used)
     lead = clocks * lanes / sps + samples / sps
     return int(round(lead)) % frame_len
-
-
-def hold_guard(lanes, sps, stages):
-    """REF_GUARD for a rate, the reset value plus half a filter slot when blocks wait for one."""
-    if not dec.effective_stages(stages):
-        return REF_GUARD
-    return min(REF_GUARD + int(np.ceil(MF_SLOT_CLOCKS[lanes] / 2 * lanes / sps)), 255)
 
 
 # Timing, behavioural

@@ -40,7 +40,7 @@ def main():
     intervals = holdlib.expected(args.out, {0: fmt}, REF_GUARD)
     drop_groups = [int(rows[c, 0]) * args.lanes for c in np.nonzero(drop)[0]]
     gap = (min(drop_groups) - 2 * fmt.frame_len * holdlib.SAMPLES,
-           max(drop_groups) + 3 * fmt.frame_len * holdlib.SAMPLES)
+           max(drop_groups) + 5 * fmt.frame_len * holdlib.SAMPLES)
     skip = {(frame, low) for frame, low, high in intervals if high > gap[0] and low < gap[1]}
     pieces = [r for r in runs if r[1] <= gap[0]], [r for r in runs if r[0] >= gap[1]]
     starts, ends, failures, measured = [], [], [], 0

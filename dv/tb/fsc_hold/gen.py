@@ -34,7 +34,7 @@ def main():
     fsclib.add_segment(stream, fmt, [0] * FRAMES, rng, esn0_db=20.0, freq=0.001, lead=LEAD)
 
     # Drop the timing lock for a stretch while frame sync stays locked
-    start = int(len(stream.i) * 0.6)
+    start = int(len(stream.i) * 0.45)
     for index in range(start, start + TIMING_DROP):
         stream.ops[index] = stream.ops.get(index, 0) | OP_TIMING_UNLOCK
     print("timing lock low over %d items from item %d" % (TIMING_DROP, start), flush=True)

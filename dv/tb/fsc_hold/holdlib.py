@@ -100,8 +100,11 @@ def expected(out, layouts, guard, samples=SAMPLES):
     layouts maps a frame to its format, the format of the highest frame number not above it.
     """
     starts = [tuple(row) for row in np.load(os.path.join(out, "frame_starts.npy"))]
-    # The frame before the first is laid out as the first, because the unit holds it so
-    starts = [(-1, starts[0][1] - layouts[0].frame_len)] + starts
+    # The frames before the first and after the last are held as their neighbours, because the unit
+    # predicts them from the flywheel
+    last = layouts[max(layouts)]
+    starts = ([(-1, starts[0][1] - layouts[0].frame_len)] + starts +
+              [(starts[-1][0] + 1, starts[-1][1] + last.frame_len)])
     result = []
     for frame, first in starts:
         fmt = layouts[max([f for f in layouts if f <= frame] or [0])]
@@ -126,6 +129,8 @@ def held_runs(out, lanes):
     """Decided groups from hold.txt (front-end count, group, hold, then any layout columns),
     as runs of held front-end samples and the clock of each decision."""
     rows = np.loadtxt(os.path.join(out, "hold.txt"), dtype=np.int64, ndmin=2)
+    # Unwrap the 16-bit front-end count
+    rows[:, 0] += 65536 * np.cumsum(np.concatenate([[0], np.diff(rows[:, 0]) < 0]))
     decided = {}
     for clock, row in enumerate(rows):
         count, group, hold = int(row[0]), int(row[1]), int(row[2])

@@ -15,7 +15,7 @@ import fsclib  # noqa: E402
 import holdlib  # noqa: E402
 from common import CASES, parse_args, samples_per_symbol  # noqa: E402
 
-COMMIT_FRAME = 5
+COMMIT_FRAME = 9
 STATE_LOCK = 2
 # Clocks from a change of the registered layout to the first decision made with it
 LAYOUT_PATH = 3
@@ -73,9 +73,10 @@ def main():
                                 frame_len=case["new_frame_len"])
     changed = np.nonzero(((rows[1:, 5] != rows[:-1, 5]) | (rows[1:, 6] != rows[:-1, 6])) &
                          (rows[1:, 3] == STATE_LOCK))[0] + 1
-    if len(changed) != 1:
-        fsclib.fail("expected one layout change, saw %d" % len(changed))
-    clock = int(changed[0]) + LAYOUT_PATH
+    # The derived bounds follow the fields a clock later, so one commit changes them in a few clocks
+    if len(changed) == 0 or changed[-1] - changed[0] > LAYOUT_PATH:
+        fsclib.fail("expected one layout change, saw changes at clocks %s" % changed.tolist())
+    clock = int(changed[-1]) + LAYOUT_PATH
     count, group = int(rows[clock, 0]), int(rows[clock, 1])
     boundary = (count + ((group - count) & 0xFF)) * args.lanes
     intervals = holdlib.expected(args.out, {0: fmt, COMMIT_FRAME: new}, guard, samples)

@@ -17,7 +17,7 @@ from common import (BURST_PERIOD, CASES, FRAMES, FRAMES_SMOOTH, LEAD, parse_args
                     samples_per_symbol)
 
 OP_COMMIT = 0x80
-COMMIT_FRAME = 5
+COMMIT_FRAME = 9
 
 
 def main():
