@@ -138,9 +138,9 @@ module pkd_dec (
       for (s = 0; s <= STAGES; s = s + 1) begin
         dec_st_count[s] <= {IDX_W{1'b0}};
       end
-      dec_out_count <= {IDX_W{1'b0}};
-      dec_map_from <= {IDX_W{1'b0}};
-      dec_map_base <= {IDX_W{1'b0}};
+      dec_out_count  <= {IDX_W{1'b0}};
+      dec_map_from   <= {IDX_W{1'b0}};
+      dec_map_base   <= {IDX_W{1'b0}};
       dec_map_stages <= {PKD_DEC_STAGES_W{1'b0}};
     end else begin
       for (s = 0; s <= STAGES; s = s + 1) begin
@@ -148,8 +148,8 @@ module pkd_dec (
       end
       dec_out_count <= dec_out_count + {{(IDX_W - CNT_W) {1'b0}}, dec_st_cnt[dec_use]};
       if (dec_use != dec_map_stages) begin
-        dec_map_from <= dec_out_count;
-        dec_map_base <= dec_centre[dec_use];
+        dec_map_from   <= dec_out_count;
+        dec_map_base   <= dec_centre[dec_use];
         dec_map_stages <= dec_use;
       end
     end

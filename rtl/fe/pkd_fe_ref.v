@@ -79,9 +79,9 @@ module pkd_fe_ref (
   end
 
   // Look up the group that enters the loop stage next
-  wire [GRP_W-1:0] fe_ref_next = fe_ref_grp[GRP_W-1:0] + {{(GRP_W - 1) {1'b0}}, fe_ref_valid};
+  wire [ GRP_W-1:0] fe_ref_next = fe_ref_grp[GRP_W-1:0] + {{(GRP_W - 1) {1'b0}}, fe_ref_valid};
   wire [SLOT_W-1:0] fe_ref_slot = fe_ref_next[SLOT_W-1:0];
-  wire [KEY_W-1:0] fe_ref_key = fe_ref_next[GRP_W-1:SLOT_W];
+  wire [ KEY_W-1:0] fe_ref_key = fe_ref_next[GRP_W-1:SLOT_W];
 
   assign fe_ref_hold = fe_ref_slot_valid[fe_ref_slot] && fe_ref_slot_hold[fe_ref_slot] &&
       (fe_ref_slot_key[KEY_W*fe_ref_slot+:KEY_W] == fe_ref_key);

@@ -225,11 +225,11 @@ module pkd_fsc_ref (
         fsc_ref_cur_live <= 1'b1;
       end
       if (fsc_ref_map_change) begin
-        fsc_ref_old_from <= fsc_ref_cur_from;
-        fsc_ref_old_base <= fsc_ref_cur_base;
+        fsc_ref_old_from   <= fsc_ref_cur_from;
+        fsc_ref_old_base   <= fsc_ref_cur_base;
         fsc_ref_old_stages <= fsc_ref_cur_stages;
-        fsc_ref_cur_from <= fsc_ref_map_from;
-        fsc_ref_cur_base <= fsc_ref_map_base;
+        fsc_ref_cur_from   <= fsc_ref_map_from;
+        fsc_ref_cur_base   <= fsc_ref_map_base;
         fsc_ref_cur_stages <= fsc_ref_map_stages;
       end
     end
@@ -322,11 +322,11 @@ module pkd_fsc_ref (
       fsc_ref_crossings <= 3'd0;
     end else begin
       fsc_ref_cross_c1 <= !fsc_ref_rate_clear && fsc_ref_valid_a1 && fsc_ref_cross_a1;
-      fsc_ref_low_c1 <= fsc_ref_x_a1[LOW_W-1:0];
-      fsc_ref_unw_c1 <= fsc_ref_unw_a1;
+      fsc_ref_low_c1   <= fsc_ref_x_a1[LOW_W-1:0];
+      fsc_ref_unw_c1   <= fsc_ref_unw_a1;
       fsc_ref_cross_c2 <= !fsc_ref_rate_clear && fsc_ref_cross_c1;
-      fsc_ref_back_c2 <= fsc_ref_low_c1 * fsc_ref_rate;
-      fsc_ref_unw_c2 <= fsc_ref_unw_c1;
+      fsc_ref_back_c2  <= fsc_ref_low_c1 * fsc_ref_rate;
+      fsc_ref_unw_c2   <= fsc_ref_unw_c1;
       if (fsc_ref_rate_clear) begin
         fsc_ref_rate <= {RATE_W{1'b0}};
         fsc_ref_crossings <= 3'd0;
@@ -353,10 +353,10 @@ module pkd_fsc_ref (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_ref_ok_s1 <= 1'b0;
+      fsc_ref_ok_s1   <= 1'b0;
       fsc_ref_dist_s1 <= {DIST_W{1'b0}};
-      fsc_ref_pos_s1 <= {POS_W{1'b0}};
-      fsc_ref_grp_s1 <= {GRP_W{1'b0}};
+      fsc_ref_pos_s1  <= {POS_W{1'b0}};
+      fsc_ref_grp_s1  <= {GRP_W{1'b0}};
     end else begin
       fsc_ref_ok_s1 <= fsc_ref_lock && fsc_ref_anc_valid && fsc_ref_rate_ok && !fsc_ref_dist[AT_W-1];
       fsc_ref_dist_s1 <= fsc_ref_dist[AT_W-2:FRAC_W-4];
@@ -373,15 +373,15 @@ module pkd_fsc_ref (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_ref_ok_s2 <= 1'b0;
+      fsc_ref_ok_s2   <= 1'b0;
       fsc_ref_prod_s2 <= {PROD_W{1'b0}};
-      fsc_ref_pos_s2 <= {POS_W{1'b0}};
-      fsc_ref_grp_s2 <= {GRP_W{1'b0}};
+      fsc_ref_pos_s2  <= {POS_W{1'b0}};
+      fsc_ref_grp_s2  <= {GRP_W{1'b0}};
     end else begin
-      fsc_ref_ok_s2 <= fsc_ref_ok_s1 && fsc_ref_lock;
+      fsc_ref_ok_s2   <= fsc_ref_ok_s1 && fsc_ref_lock;
       fsc_ref_prod_s2 <= fsc_ref_dist_s1 * fsc_ref_rate;
-      fsc_ref_pos_s2 <= fsc_ref_pos_s1;
-      fsc_ref_grp_s2 <= fsc_ref_grp_s1;
+      fsc_ref_pos_s2  <= fsc_ref_pos_s1;
+      fsc_ref_grp_s2  <= fsc_ref_grp_s1;
     end
   end
 
@@ -400,7 +400,7 @@ module pkd_fsc_ref (
       fsc_ref_sum_s3 <= {(EXT_W + 2) {1'b0}};
       fsc_ref_grp_s3 <= {GRP_W{1'b0}};
     end else begin
-      fsc_ref_ok_s3  <= fsc_ref_ok_s2 && fsc_ref_lock;
+      fsc_ref_ok_s3 <= fsc_ref_ok_s2 && fsc_ref_lock;
       fsc_ref_sum_s3 <= {2'b00, fsc_ref_pos_s2} +
           {{(EXT_W + 2 - OFF_W) {1'b0}}, fsc_ref_round[PROD_W-1:PROD_W-OFF_W]};
       fsc_ref_grp_s3 <= fsc_ref_grp_s2;
@@ -546,13 +546,13 @@ module pkd_fsc_ref (
       // Count the clocks of each frame and the held clocks against half of the last frame
       if (!fsc_ref_ok_s4 && !fsc_ref_settling) begin
         fsc_ref_clocks <= {CLK_W{1'b0}};
-        fsc_ref_allow <= {(CLK_W - 1) {1'b0}};
-        fsc_ref_held <= {CLK_W{1'b0}};
-        fsc_ref_wraps <= 2'd0;
+        fsc_ref_allow  <= {(CLK_W - 1) {1'b0}};
+        fsc_ref_held   <= {CLK_W{1'b0}};
+        fsc_ref_wraps  <= 2'd0;
       end else if (fsc_ref_wrap) begin
         fsc_ref_clocks <= {{(CLK_W - 1) {1'b0}}, 1'b1};
-        fsc_ref_allow <= fsc_ref_clocks[CLK_W-1:1];
-        fsc_ref_held <= {CLK_W{1'b0}};
+        fsc_ref_allow  <= fsc_ref_clocks[CLK_W-1:1];
+        fsc_ref_held   <= {CLK_W{1'b0}};
         if (fsc_ref_wraps != 2'd2) begin
           fsc_ref_wraps <= fsc_ref_wraps + 2'd1;
         end

@@ -412,12 +412,7 @@ module pkd_str_nco #(
   reg [CNT_W-1:0] str_at_lane_v;
   reg str_at_found;
 
-  // The strobe of lane j interpolates between window samples j + 1 and j + 2, so the first on-time
-  // item of the clock sits at input sample n + j - 2 plus its fractional interval
   always @(*) begin
-    str_at_v      = {IDX_W{1'b0}};
-    str_at_lane_v = {CNT_W{1'b0}};
-    str_at_found  = 1'b0;
     str_pos_v   = {CNT_W{1'b0}};
     str_tap_i_v = {LANES * 64{1'b0}};
     str_tap_q_v = {LANES * 64{1'b0}};
@@ -427,11 +422,6 @@ module pkd_str_nco #(
     str_pslip_v = {2 * LANES{1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
       if (str_emit_s2[j]) begin
-        if (!str_mid_s2[j] && !str_at_found) begin
-          str_at_found  = 1'b1;
-          str_at_v      = str_n_s2 + j[IDX_W-1:0] - 16'd2;
-          str_at_lane_v = str_pos_v;
-        end
         for (k = 0; k < LANES; k = k + 1) begin
           if (str_pos_v == k[CNT_W-1:0]) begin
             str_tap_i_v[64*k+:64] = str_win_i_s2[16*j+:64];
@@ -443,6 +433,28 @@ module pkd_str_nco #(
           end
         end
         str_pos_v = str_pos_v + 1'b1;
+      end
+    end
+  end
+
+  // Find the first on-time item of the clock and its lane after packing
+  // The strobe of lane j interpolates between window samples j + 1 and j + 2, so the item sits at
+  // input sample n + j - 2 plus its fractional interval.
+  reg [CNT_W-1:0] str_at_count;
+
+  always @(*) begin
+    str_at_v = {IDX_W{1'b0}};
+    str_at_lane_v = {CNT_W{1'b0}};
+    str_at_found = 1'b0;
+    str_at_count = {CNT_W{1'b0}};
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (str_emit_s2[j]) begin
+        if (!str_mid_s2[j] && !str_at_found) begin
+          str_at_found = 1'b1;
+          str_at_v = str_n_s2 + j[IDX_W-1:0] - 16'd2;
+          str_at_lane_v = str_at_count;
+        end
+        str_at_count = str_at_count + 1'b1;
       end
     end
   end
@@ -472,8 +484,6 @@ module pkd_str_nco #(
     str_tag_s3   <= str_tag_v;
     str_mid_s3   <= str_pmid_v;
     str_slip_s3  <= str_pslip_v;
-    str_at_s3    <= str_at_v;
-    str_at_lane_s3 <= str_at_lane_v;
   end
 
   // Multiply the phase by the reciprocal step
@@ -512,8 +522,6 @@ module pkd_str_nco #(
     str_tag_s4   <= str_tag_s3;
     str_mid_s4   <= str_mid_s3;
     str_slip_s4  <= str_slip_s3;
-    str_at_s4    <= str_at_s3;
-    str_at_lane_s4 <= str_at_lane_s3;
   end
 
   // Saturate the fractional interval or force it
@@ -540,11 +548,21 @@ module pkd_str_nco #(
     str_tag_s5   <= str_tag_s4;
     str_mid_s5   <= str_mid_s4;
     str_slip_s5  <= str_slip_s4;
+  end
+
+  // Carry the position of the first on-time item beside the items
+  always @(posedge clk) begin
+    str_at_s3 <= str_at_v;
+    str_at_lane_s3 <= str_at_lane_v;
+    str_at_s4 <= str_at_s3;
+    str_at_lane_s4 <= str_at_lane_s3;
     str_at_int_s5 <= str_at_s4;
     str_at_lane_s5 <= str_at_lane_s4;
   end
 
-  // Position of the first on-time item, its interval cut to the fraction bits
-  assign str_at_s5 = {str_at_int_s5, str_mu_s5[15*str_at_lane_s5+15-PKD_REF_FRAC_W+:PKD_REF_FRAC_W]};
+  // Cut the interval of that item to the fraction bits
+  wire [PKD_REF_FRAC_W-1:0] str_at_frac = str_mu_s5[15*str_at_lane_s5+15-PKD_REF_FRAC_W+:PKD_REF_FRAC_W];
+
+  assign str_at_s5 = {str_at_int_s5, str_at_frac};
 
 endmodule
