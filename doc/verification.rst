@@ -114,9 +114,10 @@ The post step maps loop-stage sample ``n`` to ADC sample ``n - GUARD_PRE`` and t
 symbol ``k`` at ADC sample ``k`` times the samples per symbol, as the waveform generator places it. A
 front-end sample belongs to its nearest symbol centre. Every held range of unique word and header,
 and of each pilot block, widened by ``REF_GUARD`` on both sides and merged where ranges meet, must lie
-in one held run, which may start at most ``LANES/2`` symbols and one group early and end at most one
-group late, and may fall short of the range by at most a quarter symbol at either end. Nothing may be
-held outside the ranges. The ranges from the first held run to the last are measured, at least 8 of
+in one held run. The run must hold every sample whose position lies more than a quarter symbol inside
+the range, and may reach at most ``LANES/2`` symbols, a quarter symbol and one group beyond its start
+and a quarter symbol and one group beyond its end. Nothing may be held outside the ranges. The unit
+tests ``fsc_hold`` and ``fsc_hold_burst`` apply the same rule to the decisions of the frame unit. The ranges from the first held run to the last are measured, at least 8 of
 them. The five cases run ``DEC_STAGES`` 0 to 4: 600, 150, 60, 30 and 10 Mbaud in the large build, and
 150, 30 and 10 Mbaud in the small build with 10 Mbaud also at 3 and 4 stages (4 and 2 samples per
 symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data symbols and

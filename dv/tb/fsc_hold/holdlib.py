@@ -147,6 +147,16 @@ def held_runs(out, lanes):
     return [(a * lanes, b * lanes) for a, b in runs], decided, rows
 
 
+def within(run, low, high, lanes, samples, widen):
+    """True when a held run holds every sample whose symbol lies more than TOLERANCE inside the range
+    and starts and ends no further out than the group and widening allow."""
+    must_start = np.ceil(low + TOLERANCE * samples)
+    must_end = np.ceil(high - TOLERANCE * samples)
+    may_start = np.floor(low - (widen + TOLERANCE) * samples) - lanes
+    may_end = np.ceil(high + TOLERANCE * samples) + lanes
+    return may_start <= run[0] <= must_start and must_end <= run[1] <= may_end
+
+
 def measure(intervals, runs, lanes, skip=(), samples=SAMPLES):
     """Margins of every interval between the first and last run, and the failures."""
     failures = []
@@ -167,8 +177,7 @@ def measure(intervals, runs, lanes, skip=(), samples=SAMPLES):
         end = (cover[0][1] - high) / samples
         starts.append(start)
         ends.append(end)
-        if start < -TOLERANCE or end < -TOLERANCE or start > widen + TOLERANCE or \
-                end > lanes / samples + TOLERANCE:
+        if not within(cover[0], low, high, lanes, samples, widen):
             failures.append("frame %d range %.1f to %.1f: starts %.2f early, ends %.2f late" % (
                 frame, low / samples, high / samples, start, end))
     for run in runs[1:-1]:

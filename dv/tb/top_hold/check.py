@@ -5,6 +5,8 @@ import json
 import os
 import sys
 
+import numpy as np
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
@@ -71,7 +73,7 @@ def main():
     expected = joined
 
     # Measure the ranges between the first and the last held run
-    widen = lanes // 2 + lanes / sps
+    widen = lanes // 2
     first, last = held[0][0], held[-1][1]
     failures = 0
     measured = 0
@@ -89,8 +91,12 @@ def main():
         starts.append(start)
         ends.append(end)
         measured += 1
-        if start < -TOLERANCE or end < -TOLERANCE or start > widen + TOLERANCE or \
-                end > lanes / sps + TOLERANCE:
+        # Every sample whose symbol lies more than the tolerance inside the range is held, and the
+        # run reaches no further out than the widening and a group allow
+        must = (np.ceil(low + TOLERANCE * sps), np.ceil(high - TOLERANCE * sps))
+        may = (np.floor(low - (widen + TOLERANCE) * sps) - lanes,
+               np.ceil(high + TOLERANCE * sps) + lanes)
+        if not (may[0] <= cover[0][0] <= must[0] and must[1] <= cover[0][1] <= may[1]):
             print("range of symbols %.1f to %.1f: hold starts %.2f early and ends %.2f late" % (
                 low / sps + 0.5, high / sps + 0.5, start, end))
             failures += 1
