@@ -346,20 +346,20 @@ front-end samples may run at most three frames ahead of the symbol the unit has 
 for every frame of 256 symbols or more, and no group is held beyond that.
 
 A FRAME commit that changes the layout (``FRAME_LEN``, ``UW_LEN``, ``HDR_REP``, ``PILOT_LEN`` or
-``PILOT_SPACING``) or ``REF_GUARD`` in lock applies at a flywheel frame start. Decisions made before
-it, for the front-end samples between the loop stage and the unit, keep the old layout, so the first
-samples of the new frame, about the symbols in flight plus 16 groups, were decided by the old layout.
-Until a symbol of the new frame has passed the decision pipeline, each decision repeats the one
-before, because the positions of the old frame would be reduced by the new frame length. That is the
-first on-time item 2 clocks or more after the new fields reach the unit, then 6 clocks, so at most one
-symbol and 8 clocks. After that every decision is made with the new layout, for the position that its group takes in the new frame numbering. A hold that is
-active at the commit therefore goes on without a break when its group also lies in a range of the new
-layout, as the unique word and header of the new frame do when the commit changes only frame length or
-pilots, and ends after that time otherwise. A range of the new layout that the decisions enter in its
-middle is held from there to its end. The pilot block tracker is placed again after that time, which
-takes up to one clock per pilot block of the frame, and no pilot block is held while it catches up. The
-clock budget and the rate measurement go on, because the commit is neither a wrap of ``q`` nor a change
-of the symbol rate.
+``PILOT_SPACING``) or ``REF_GUARD`` in lock applies at a flywheel frame start. Decisions made before it,
+for the front-end samples between the loop stage and the unit, keep the old layout, so the first samples
+of the new frame, about the symbols in flight plus 16 groups, were decided by the old layout. Until a
+symbol of the new frame has passed the decision pipeline, each decision repeats the one before, because
+the positions of the old frame would be reduced by the new frame length. That is the first on-time item 2
+clocks or more after the new fields reach the unit, then 6 clocks, so at most one symbol and 8 clocks.
+After that every decision is made with the new layout, for the position that its group takes in the new
+frame numbering. A hold that is active at the commit therefore goes on without a break when its group
+also lies in a range of the new layout, as the unique word and header of the new frame do when the commit
+changes only frame length or pilots, and ends after that time otherwise. A range of the new layout that
+the decisions enter in its middle is held from there to its end. The pilot block tracker is placed again
+after that time, which takes up to one clock per pilot block of the frame, and no pilot block is held
+while it catches up. The clock budget and the rate measurement go on, because the commit is neither a
+wrap of ``q`` nor a change of the symbol rate.
 
 The unit test ``fsc_hold`` checks the coverage and the hold across a stretch without timing lock on a
 smooth stream, ``fsc_hold_burst`` on a stream delivered in bursts, past the budget and across a FRAME
