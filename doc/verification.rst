@@ -160,6 +160,27 @@ start in either run.
      - 14 of each kind
      - 7 skips, 7 inserts
 
+Loop hold measurement
+~~~~~~~~~~~~~~~~~~~~~
+
+``top_hold`` measures the front-end loop hold through the whole chain. The checker ``pkd_fe_ref_chk``,
+bound to ``pkd_fe``, reads the hold that the loop stage applies (``u_loop.fe_ref_hold_r``) by
+hierarchical reference and, with ``+holdlog=<file>``, writes every run of held groups after each reset.
+It also asserts that every decision reaches the front end 1 to 16 groups ahead of the group it is for.
+The post step maps loop-stage sample ``n`` to ADC sample ``n - GUARD_PRE`` and takes the centre of sent
+symbol ``k`` at ADC sample ``k`` times the samples per symbol, as the waveform generator places it. A
+front-end sample belongs to its nearest symbol centre. Every held range of unique word and header,
+and of each pilot block, widened by ``REF_GUARD`` on both sides and merged where ranges meet, must lie
+in one held run. The run must hold every sample whose position lies more than a quarter symbol inside
+the range, and may reach at most ``LANES/2`` symbols, a quarter symbol and one group beyond its start
+and a quarter symbol and one group beyond its end. Nothing may be held outside the ranges. The unit
+tests ``fsc_hold`` and ``fsc_hold_burst`` apply the same rule to the decisions of the frame unit. The ranges from the first held run to the last are measured, at least 8 of
+them. The five cases run ``DEC_STAGES`` 0 to 4: 600, 150, 60, 30 and 10 Mbaud in the large build, and
+150, 30 and 10 Mbaud in the small build with 10 Mbaud also at 3 and 4 stages (4 and 2 samples per
+symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data symbols and
+``REF_GUARD`` 8. The runs near 2 samples per symbol send 40 frames, because the rate measurement after
+lock takes about 10,000 symbols there, and the others 20.
+
 Coverage
 --------
 

@@ -5,7 +5,8 @@ module pkd_str_nco #(
     parameter integer CNT_W = (LANES > 1) ? $clog2(LANES + 1) : 1,
     parameter integer STEP_MUL_W = 33,
     parameter integer KICK_W = 29,
-    parameter integer INJ_W = 8
+    parameter integer INJ_W = 8,
+    parameter integer AT_W = 24
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -37,7 +38,8 @@ module pkd_str_nco #(
     output reg         [          LANES*15-1:0] str_mu_s5,
     output reg         [             LANES-1:0] str_tag_s5,
     output reg         [             LANES-1:0] str_mid_s5,
-    output reg         [           2*LANES-1:0] str_slip_s5
+    output reg         [           2*LANES-1:0] str_slip_s5,
+    output wire        [              AT_W-1:0] str_at_s5
 );
 
   // The shared definitions are used only in part here
@@ -83,6 +85,18 @@ module pkd_str_nco #(
     str_i_s0   <= mf_smp_i;
     str_q_s0   <= mf_smp_q;
     str_tag_s0 <= mf_smp_tag;
+  end
+
+  // Count the input samples ahead of the registered group
+  localparam integer IDX_W = PKD_REF_IDX_W;
+  reg [IDX_W-1:0] str_n_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_n_s0 <= {IDX_W{1'b0}};
+    end else begin
+      str_n_s0 <= str_n_s0 + {{(IDX_W - CNT_W) {1'b0}}, str_cnt_s0};
+    end
   end
 
   // Sample window, three samples of history then the new lanes
@@ -251,6 +265,7 @@ module pkd_str_nco #(
   reg [WIN*16-1:0] str_win_i_s1;
   reg [WIN*16-1:0] str_win_q_s1;
   reg [WIN-1:0] str_win_tag_s1;
+  reg [IDX_W-1:0] str_n_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,6 +287,7 @@ module pkd_str_nco #(
     str_win_i_s1   <= str_win_i_s0;
     str_win_q_s1   <= str_win_q_s0;
     str_win_tag_s1 <= str_win_tag_s0;
+    str_n_s1       <= str_n_s0;
   end
 
   // Select strobes by parity and drop whole symbols on overrun
@@ -364,6 +380,7 @@ module pkd_str_nco #(
   reg [WIN*16-1:0] str_win_i_s2;
   reg [WIN*16-1:0] str_win_q_s2;
   reg [WIN-1:0] str_win_tag_s2;
+  reg [IDX_W-1:0] str_n_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,6 +397,7 @@ module pkd_str_nco #(
     str_win_i_s2   <= str_win_i_s1;
     str_win_q_s2   <= str_win_q_s1;
     str_win_tag_s2 <= str_win_tag_s1;
+    str_n_s2       <= str_n_s1;
   end
 
   // Pack the emitted strobes from lane 0
@@ -390,6 +408,9 @@ module pkd_str_nco #(
   reg [LANES-1:0] str_tag_v;
   reg [LANES-1:0] str_pmid_v;
   reg [2*LANES-1:0] str_pslip_v;
+  reg [IDX_W-1:0] str_at_v;
+  reg [CNT_W-1:0] str_at_lane_v;
+  reg str_at_found;
 
   always @(*) begin
     str_pos_v   = {CNT_W{1'b0}};
@@ -416,6 +437,28 @@ module pkd_str_nco #(
     end
   end
 
+  // Find the first on-time item of the clock and its lane after packing
+  // The strobe of lane j interpolates between window samples j + 1 and j + 2, so the item sits at
+  // input sample n + j - 2 plus its fractional interval.
+  reg [CNT_W-1:0] str_at_count;
+
+  always @(*) begin
+    str_at_v = {IDX_W{1'b0}};
+    str_at_lane_v = {CNT_W{1'b0}};
+    str_at_found = 1'b0;
+    str_at_count = {CNT_W{1'b0}};
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (str_emit_s2[j]) begin
+        if (!str_mid_s2[j] && !str_at_found) begin
+          str_at_found = 1'b1;
+          str_at_v = str_n_s2 + j[IDX_W-1:0] - 16'd2;
+          str_at_lane_v = str_at_count;
+        end
+        str_at_count = str_at_count + 1'b1;
+      end
+    end
+  end
+
   reg [CNT_W-1:0] str_cnt_s3;
   reg [LANES*64-1:0] str_tap_i_s3;
   reg [LANES*64-1:0] str_tap_q_s3;
@@ -423,6 +466,8 @@ module pkd_str_nco #(
   reg [LANES-1:0] str_tag_s3;
   reg [LANES-1:0] str_mid_s3;
   reg [2*LANES-1:0] str_slip_s3;
+  reg [IDX_W-1:0] str_at_s3;
+  reg [CNT_W-1:0] str_at_lane_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -449,6 +494,10 @@ module pkd_str_nco #(
   reg [LANES-1:0] str_tag_s4;
   reg [LANES-1:0] str_mid_s4;
   reg [2*LANES-1:0] str_slip_s4;
+  reg [IDX_W-1:0] str_at_s4;
+  reg [CNT_W-1:0] str_at_lane_s4;
+  reg [IDX_W-1:0] str_at_int_s5;
+  reg [CNT_W-1:0] str_at_lane_s5;
   reg [15:0] str_recip_r;
   reg str_mu_force_r;
   reg [14:0] str_mu_value_r;
@@ -500,5 +549,20 @@ module pkd_str_nco #(
     str_mid_s5   <= str_mid_s4;
     str_slip_s5  <= str_slip_s4;
   end
+
+  // Carry the position of the first on-time item beside the items
+  always @(posedge clk) begin
+    str_at_s3 <= str_at_v;
+    str_at_lane_s3 <= str_at_lane_v;
+    str_at_s4 <= str_at_s3;
+    str_at_lane_s4 <= str_at_lane_s3;
+    str_at_int_s5 <= str_at_s4;
+    str_at_lane_s5 <= str_at_lane_s4;
+  end
+
+  // Cut the interval of that item to the fraction bits
+  wire [PKD_REF_FRAC_W-1:0] str_at_frac = str_mu_s5[15*str_at_lane_s5+15-PKD_REF_FRAC_W+:PKD_REF_FRAC_W];
+
+  assign str_at_s5 = {str_at_int_s5, str_at_frac};
 
 endmodule
