@@ -190,11 +190,12 @@ below were found. Those still open in part are also in the known-issues list of 
        10 Mbaud in the large build the hold falls up to 15.5 symbols early against a guard of 9, and up to
        6 reference symbols at the end of each held range update the loops.
      - high
-     - Fixed in part. After the led position leaves a held range the hold stays on for the longest interval
-       between burst starts of the item stream in this or the last frame, which covers the spread of the
-       filter latency. The lead itself still comes from ``REF_LEAD``, set from the latency rule.
-     - ``fsc_hold_burst`` case ``cover`` (no reference clock left unheld, where the led position alone
-       misses about 5,300). The alignment through the whole chain at decimated rates is not measured.
+     - The hold is timed from the symbol stream. The front end counts its sample groups, decimation and
+       timing recovery report the front-end sample at the centre of each symbol, and the frame unit decides
+       per front-end group, 16 groups ahead, from the measured symbol rate. No lead or latency constant is
+       left, so filter bursts, decimation and input pauses cannot shift the hold.
+     - ``top_hold`` (both builds, ``DEC_STAGES`` 0 to 4, every held range covered, never early),
+       ``fsc_hold``, ``fsc_hold_burst``
    * - TR-2
      - The half-frame limit on the hold counts steps of the led position, which stands still between output
        bursts at decimated rates. With pilot blocks of 8 every 8 symbols, no guard and 16-symbol bursts at
@@ -202,17 +203,19 @@ below were found. Those still open in part are also in the known-issues list of 
      - high
      - The hold is limited to half of the clocks of the frame before, and starts from the second wrap in
        lock.
-     - ``fsc_hold_burst`` case ``dense`` (held clocks exactly half the frame before) and ``fsc_hold``
+     - ``fsc_hold_burst`` case ``budget`` and ``fsc_hold``
    * - TR-3
      - A FRAME commit that changes the layout or the lead applies at a flywheel frame start, when the first
        ``REF_LEAD`` symbols of the new frame have already passed the front end under the old layout, and the
        pilot tracker steps from its old block start by the new period. A commit that lowers ``REF_LEAD``
        reads as a wrap and restarts the half-frame count.
      - medium
-     - The specification states that the hold follows a commit from the clock it applies, that any change
-       of layout, lead or guard places the pilot tracker again, and that a wrap is a fall of more than half
-       a frame, so a lowered lead is not one.
-     - ``fsc_hold_burst`` case ``commit`` (equal to the model outside 19 clocks after the change)
+     - The specification states the hold across a FRAME commit: samples already in flight keep the old
+       layout's decisions, each decision repeats the one before until a symbol of the new frame has passed
+       the decision pipeline, and an active hold carries across the commit when its samples also lie in a
+       range of the new layout. The lead no longer exists.
+     - ``fsc_hold_burst`` case ``commit`` (a header range held in one run across a change of frame length
+       and pilot spacing), unit level only
    * - TR-4
      - The tracking gains halve the proportional gain at the first lock decision, when the integrator holds
        only about a quarter of a clock offset. At roll-off 0.05 and 10 dB the hold range falls from 316 to

@@ -69,7 +69,7 @@ random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with
 modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per symbol, slips at window
 boundaries and at 2.13 samples per symbol), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and
 clipping burst), `top_idle` (input stops shorter and longer than the idle timeout), `top_step2` (window step
-2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_latency` (chain latencies, the flushed frame's last symbols), `top_rate_hold` (`tready` holds in the small build), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
+2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_latency` (chain latencies, the flushed frame's last symbols), `top_rate_hold` (`tready` holds in the small build), `top_hold` (the front-end loop hold at every decimation), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
 beats, written from the interface specification), `top_agc_step`, `top_freq`, `top_fallback`,
 `top_capture`, `top_capture_in`, `top_capture_page`, `top_capture_src` and `top_eq_gain`. Every vector file
 ends with the ADC stopped, so every top-level test also sees the input-idle flush of its last frame, which the
@@ -144,6 +144,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Chain latency at 600 and 150 Mbaud (`DEC_STAGES` 0) and 150 and 37.5 Mbaud (`DEC_STAGES` 1) | as the chain latency table of the interface | frame start 226 to 227 (large) and 634 to 635 (small) clocks after the ADC, window assignment 266 to 267 and 682 to 683, step marks within 2 clocks | `top_latency` |
 | Computed symbols of the frame completed by the input-idle flush | first erased symbol where the interface's rule places it | exact in all 8 runs, both builds, `DEC_STAGES` 0 and 1 | `top_latency` |
 | Small build, 150 Mbaud, 128, 256 and 512-clock `tready` holds every 4 frames on 10% backpressure | no overflow | no overflow, peak fill 256, 384 and 896 of 1,024 | `top_rate_hold` |
+| Front-end loop hold through the chain, `DEC_STAGES` 0 to 4, `REF_GUARD` 8 | every sample within the guard of a unique-word, header or pilot symbol held, never early | large: held from 0.12 to 2.00 symbols before the guard to 0.00 to 1.88 after it; small: from the first sample inside the guard to 0.00 to 0.47 after it; 23 to 47 ranges per case | `top_hold` |
 | Every control output after reset from unknown state, RTL in Icarus | known | known on 256 clocks after reset | `make gls-reset-rtl` |
 
 ## Known issues
@@ -223,9 +224,10 @@ Known weaknesses:
 - The frame unit holds the front end's DC and IQ loops over the unique word, header and pilots only while
   both it and timing recovery are locked. Until then the loops run blind and carry the bias of these
   real-valued symbols at zero carrier offset. The AGC step bounds are measured at `DEC_STAGES` 0 only.
-- The hold's lead (`REF_LEAD`) is still set from a latency rule that must be rewritten when the filter or
-  timing latency changes. The varying filter latency at decimated rates is covered by a burst-period
-  extension of the hold, checked in the unit test `fsc_hold_burst` and not through the whole chain (TR-1).
+- After each lock the frame unit measures the symbol rate over five times 4,096 front-end samples before
+  it holds the front-end DC and IQ loops, about 10,000 symbols near 2 samples per symbol. `REF_LEAD` has
+  no effect and is still stored by the register block. A FRAME commit during a hold is tested in the unit
+  test `fsc_hold_burst` only, and a `DEC_STAGES` change in lock is not tested.
 - The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
   samples per symbol, and the banks are trained at that back-off only. In the model the gain is 1.67 dB at
   1 dB back-off. The training windows come from a behavioural receiver model.
