@@ -65,12 +65,11 @@ store 1,064 clocks into the stall in the large build and 1,041 in the small one,
 add on top of random backpressure depends on the backlog that the backpressure has left when the hold
 starts.
 
-After a stall that overflows, the store goes on dropping segments after ``tready`` returns. The windows
-of dropped segments still pass through the engine in order, so the backlog of windows drains only at the
-difference between the engine rate and the input rate, and the samples that arrive meanwhile find the
-store full. Clean frames return only once that backlog has drained, which takes several times the
-length of the stall, and no bound is specified for it. Every frame keeps its symbol count and order
-throughout.
+After a stall that overflows, the store goes on dropping segments for a while after ``tready`` returns,
+until the windows held at the stall have left. Windows that touch a dropped segment run no engine job and
+leave as erased placeholders at the output rate, so the backlog drains in about the length of the stall
+and clean frames return soon after. Every frame keeps its symbol count and order throughout. No bound is
+specified for the return of clean frames, and the table gives measured figures.
 
 .. list-table:: 5,000-clock stall after 10% backpressure, QPSK at 600 Mbaud (large) and 150 Mbaud (small),
    frames of 1,024 symbols, measured in ``make test`` (``top_latency``, cases ``stall_clean`` and
@@ -83,22 +82,22 @@ throughout.
      - Frames with erased symbols
      - Unique word of the first clean frame at the ADC, clocks after the stall
    * - large, always high
-     - 2,595
-     - 18,456
-     - 42
-     - 18,347
+     - 959
+     - 4,273
+     - 16
+     - 4,148
    * - large, 10% in random runs of up to 512
-     - 5,336
-     - 41,786
-     - 85
-     - 41,806
+     - 1,197
+     - 6,308
+     - 20
+     - 6,328
    * - small, always high
-     - 652
-     - 18,433
-     - 11
-     - 18,484
+     - 240
+     - 4,233
+     - 5
+     - 5,377
    * - small, 10% in random runs of up to 512
-     - 1,019
-     - 31,506
-     - 17
-     - 31,148
+     - 256
+     - 4,495
+     - 5
+     - 5,093

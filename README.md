@@ -231,6 +231,9 @@ Known weaknesses:
 - The equalizer gain has been measured at the top level only at input back-off 2 dB, 30 dB Es/N0 and 4
   samples per symbol, and the banks are trained at that back-off only. In the model the gain is 1.67 dB at
   1 dB back-off. The training windows come from a behavioural receiver model.
+- After an output stall that overflows the window store, segments are dropped until the windows held at
+  the stall have left, 4,233 to 6,308 clocks after a 5,000-clock stall (`top_latency`). No recovery bound
+  is specified.
 - `top_capture_page` allows 48 clocks beyond the front-end, filter and timing latencies for a frame
   start, where the interface states 1 to 2 clocks.
 - A filter coefficient write in the clock of a FRONT page swap lands in the page that becomes active and
