@@ -206,7 +206,10 @@ Loop filter
 
 Here ``p`` and ``i`` are the proportional and integral shifts in use, ``KP_SHIFT`` and ``KI_SHIFT`` plus
 the offsets of the lock state (Acquisition and tracking gains, below). The pending kick is clamped to the
-same range as ``k``.
+same range as ``k``. The integrator is clamped once, on the sum, so an error that calls for a larger
+step than the whole range takes ``G`` from one limit to the other. ``k``, ``E``, ``F`` and ``W`` follow
+these equations exactly through every clamp, with shifts from 0 to 21 (``make test``,
+``str_loop_sat``).
 
 The kick clamp of 1/32 strobe is far above the kick of any timing error on a clean signal, so it acts on
 noise peaks of the error only. It keeps the phase step of the sample that takes the kick below one strobe

@@ -55,6 +55,7 @@ module pkd_str_loop #(
   localparam integer PROD_W = 33;
   localparam integer ERR_W = 36;
   localparam integer INT_W = 40;
+  localparam integer INC_W = INT_W + 1;
   localparam integer STEP_W = 31;
   localparam integer MON_W = 36;
   localparam integer FRQ_W = STEP_MUL_W + 17;
@@ -73,10 +74,12 @@ module pkd_str_loop #(
   localparam [4:0] INJ_LOG = 5'd28;
   localparam signed [ERR_W+7:0] KICK_FULL_MAX = 44'sd33554431;
   localparam signed [ERR_W+7:0] KICK_FULL_MIN = -44'sd33554432;
-  localparam signed [ERR_W+15:0] INC_FULL_MAX = 52'sh07_FFFF_FFFF;
-  localparam signed [ERR_W+15:0] INC_FULL_MIN = -52'sh08_0000_0000;
-  localparam signed [INT_W:0] SUM_MAX = 41'sh07_FFFF_FFFF;
-  localparam signed [INT_W:0] SUM_MIN = -41'sh08_0000_0000;
+  localparam signed [INC_W-1:0] INC_MAX = 41'sh0F_FFFF_FFFF;
+  localparam signed [INC_W-1:0] INC_MIN = -41'sh10_0000_0000;
+  localparam signed [ERR_W+15:0] INC_FULL_MAX = 52'sh0F_FFFF_FFFF;
+  localparam signed [ERR_W+15:0] INC_FULL_MIN = -52'sh10_0000_0000;
+  localparam signed [INT_W+1:0] SUM_MAX = 42'sh07_FFFF_FFFF;
+  localparam signed [INT_W+1:0] SUM_MIN = -42'sh08_0000_0000;
 
   integer k;
 
@@ -303,16 +306,16 @@ module pkd_str_loop #(
   wire str_loop_run = str_err_any_g4 && !str_open_loop && !str_hold;
   wire signed [ERR_W+7:0] str_kick_full = $signed({str_err_g4, 8'd0}) >>> str_kp_use;
   wire signed [ERR_W+15:0] str_inc_full = $signed({str_err_g4, 16'd0}) >>> str_ki_use;
-  reg signed [INT_W-1:0] str_inc_g5;
+  reg signed [INC_W-1:0] str_inc_g5;
   reg signed [INT_W-1:0] str_freq_int;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       str_kick   <= {KICK_W{1'b0}};
-      str_inc_g5 <= {INT_W{1'b0}};
+      str_inc_g5 <= {INC_W{1'b0}};
     end else if (str_restart || !str_loop_run) begin
       str_kick   <= {KICK_W{1'b0}};
-      str_inc_g5 <= {INT_W{1'b0}};
+      str_inc_g5 <= {INC_W{1'b0}};
     end else begin
       if (str_kick_full > KICK_FULL_MAX) begin
         str_kick <= KICK_MAX;
@@ -322,18 +325,20 @@ module pkd_str_loop #(
         str_kick <= str_kick_full[KICK_W-1:0];
       end
       if (str_inc_full > INC_FULL_MAX) begin
-        str_inc_g5 <= INT_MAX;
+        str_inc_g5 <= INC_MAX;
       end else if (str_inc_full < INC_FULL_MIN) begin
-        str_inc_g5 <= INT_MIN;
+        str_inc_g5 <= INC_MIN;
       end else begin
-        str_inc_g5 <= str_inc_full[INT_W-1:0];
+        str_inc_g5 <= str_inc_full[INC_W-1:0];
       end
     end
   end
 
   // Integrate the frequency
-  wire signed [INT_W:0] str_freq_sum = {str_freq_int[INT_W-1], str_freq_int} +
-      {str_inc_g5[INT_W-1], str_inc_g5};
+  // The increment is clamped to twice the integrator range, so that the clamped sum equals the
+  // clamp of the sum with the whole increment.
+  wire signed [INT_W+1:0] str_freq_sum = {{2{str_freq_int[INT_W-1]}}, str_freq_int} +
+      {str_inc_g5[INC_W-1], str_inc_g5};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -56,6 +56,22 @@ def step_for(samples_per_symbol):
     return int(round(2 ** 31 / samples_per_symbol))
 
 
+KICK_LIMIT = 1 << 25
+INTEGRATOR_LIMIT = 1 << 35
+
+
+def loop_update(total, integrator, nominal, kp_shift, ki_shift):
+    """One update of the loop filter by a clock's error sum.
+
+    Returns the kick, the new integrator and the clamped step W, with the shifts in use.
+    """
+    kick = max(-KICK_LIMIT, min(KICK_LIMIT - 1, (total << 8) >> kp_shift))
+    integrator = max(-INTEGRATOR_LIMIT, min(INTEGRATOR_LIMIT - 1,
+                                            integrator + ((total << 16) >> ki_shift)))
+    step = max(STEP_MIN, min(STEP_MAX, nominal + (integrator >> 8)))
+    return kick, integrator, step
+
+
 @dataclasses.dataclass
 class Item:
     i: int
@@ -238,12 +254,8 @@ class ClosedLoop(OpenLoop):
         self.items = self.items[-3:]
         if total:
             kp_shift, ki_shift = self.shifts()
-            limit = 1 << 25
-            self.kick = max(-limit, min(limit - 1, (total << 8) >> kp_shift))
-            bound = 1 << 35
-            self.integrator = max(-bound, min(bound - 1,
-                                               self.integrator + ((total << 16) >> ki_shift)))
-            self.step = max(STEP_MIN, min(STEP_MAX, self.nominal + (self.integrator >> 8)))
+            self.kick, self.integrator, self.step = loop_update(
+                total, self.integrator, self.nominal, kp_shift, ki_shift)
         return out
 
 
