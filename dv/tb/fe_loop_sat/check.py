@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""AGC gain at both limits and its return, against the model."""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from pkd_model import fe  # noqa: E402
+
+TOP = 0xFFFFFFFF
+LOADED = 0x01000000
+SETTLED = 2000
+GAIN_TOLERANCE = 0.02
+POWER_TOLERANCE = 0.01
+# Clocks from a sample at the port to the AGC update that it drives, with margin
+LATENCY = 24
+
+
+def read_dump(path, lanes):
+    gains, power = [], []
+    with open(path) as handle:
+        for text in handle:
+            parts = text.split()
+            if len(parts) != 13:
+                raise SystemExit("TEST FAILED: unparsed line: " + text.strip())
+            count = int(parts[1])
+            total = 0
+            for part in (parts[3], parts[4]):
+                word = int(part, 16)
+                for lane in range(count):
+                    value = (word >> (16 * lane)) & 0xFFFF
+                    value -= (value & 0x8000) << 1
+                    total += value * value
+            gains.append(int(parts[9], 16))
+            power.append((total, count))
+    return np.array(gains, dtype=np.int64), power
+
+
+def mean_power(power, first, last):
+    total = sum(p[0] for p in power[first:last])
+    count = sum(p[1] for p in power[first:last])
+    return total / max(count, 1) / 65536.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    with open(os.path.join(args.out, "meta.json")) as handle:
+        phases = {p["name"]: p for p in json.load(handle)}
+    gains, power = read_dump(os.path.join(args.out, "dump.txt"), args.lanes)
+    failures = []
+
+    def span(name):
+        p = phases[name]
+        return p["first"], min(p["last"] + LATENCY, len(gains)), np.array(p["gains"], np.int64)
+
+    # Rise to the top of the format and stay there
+    first, last, model = span("rise")
+    rtl = gains[first:phases["rise"]["last"]]
+    at_top = np.flatnonzero(rtl == TOP)
+    model_top = np.flatnonzero(model == TOP)
+    print("check: rise, gain at 0xFFFFFFFF from clock %s of the phase (model %s)" % (
+        at_top[0] if len(at_top) else None, model_top[0] if len(model_top) else None))
+    if not len(at_top) or not len(model_top):
+        failures.append("rise: the gain never reached the top of its format")
+    elif not (rtl[at_top[0]:] == TOP).all():
+        failures.append("rise: the gain left the top while the input stayed low")
+    elif abs(int(at_top[0]) - int(model_top[0])) > 0.1 * model_top[0] + LATENCY:
+        failures.append("rise: reached the top at clock %d, model at %d" % (at_top[0],
+                                                                            model_top[0]))
+    if len(at_top) and (np.diff(rtl[:at_top[0] + 1]) < 0).any():
+        failures.append("rise: the gain fell on its way up")
+
+    # Return from the top and the settled gain after a load
+    for name in ("return", "load"):
+        first, last, model = span(name)
+        end = phases[name]["last"]
+        rtl = gains[first:end]
+        left = np.flatnonzero(rtl < TOP)
+        settled = rtl[-SETTLED:].mean()
+        expected = model[-SETTLED:].mean()
+        got_power = mean_power(power, end - SETTLED + fe.LATENCY, end + fe.LATENCY)
+        want_power = phases[name]["power"]
+        print("check: %s, first below the top at clock %s, settled gain %.0f (model %.0f), "
+              "output power %.1f (model %.1f, target %d)" % (
+                  name, left[0] if len(left) else None, settled, expected, got_power,
+                  want_power, phases[name]["target"]))
+        if not len(left):
+            failures.append("%s: the gain never left the top" % name)
+        if abs(settled / expected - 1) > GAIN_TOLERANCE:
+            failures.append("%s: settled gain %.0f, model %.0f" % (name, settled, expected))
+        if abs(got_power / want_power - 1) > POWER_TOLERANCE:
+            failures.append("%s: output power %.1f, model %.1f" % (name, got_power, want_power))
+        if name == "load" and LOADED not in gains[first:first + 4]:
+            failures.append("load: the loaded gain never appeared")
+
+    # Fall with a zero target, to zero in the large build, and no wrap on the way. A gain of zero
+    # takes a zero step, so it stays there. The pipeline still holds errors of the last phase at
+    # first.
+    first, _, model = span("fall")
+    end = phases["fall"]["last"]
+    rtl = gains[first:end]
+    rises = int((np.diff(rtl[LATENCY:]) > 0).sum())
+    zero = np.flatnonzero(rtl == 0)
+    model_zero = np.flatnonzero(model == 0)
+    print("check: fall, %d rises, gain %08x at the end, zero from clock %s (model %s)" % (
+        rises, rtl[-1], zero[0] if len(zero) else None,
+        model_zero[0] if len(model_zero) else None))
+    if rises:
+        failures.append("fall: the gain rose %d times with a target of zero" % rises)
+    if len(model_zero) and not len(zero):
+        failures.append("fall: the model reached zero and the gain did not")
+    elif len(zero) and not (rtl[zero[0]:] == 0).all():
+        failures.append("fall: the gain left zero")
+    for text in failures:
+        print("TEST FAILED: " + text)
+    if failures:
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
