@@ -541,8 +541,27 @@ whole windows downstream. For low-Es/N0 links in the large build you should ther
 ``ERASE_THR`` (96 to 128) or set it to 0, and rely on the slip repair alone.
 
 Note that the erasure follows the monitor, which runs only while ``str_lock`` is high and measures the
-phase against its own slow reference. A drift that the reference follows, slower than about
-``2^MON_SHIFT`` clocks, is neither marked nor erased.
+phase against its own slow reference. A timing excursion or slip that the reference follows, slower than
+about ``2^MON_SHIFT`` clocks, is neither marked nor erased, and it leaves wrong decisions unflagged. The
+monitor sees only the NCO, whose phase moves in the same way for a slow slip as for a drift of the input
+timing that the loop follows correctly, so it cannot tell the two apart. At 2.13 samples per symbol the
+test below fails in both builds (``make test``, ``str_slow_slip``, a known failure).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Marks and slips
+     - Unflagged wrong decisions, small and large build
+   * - 32APSK, roll-off 0.35, 30 dB, symbol clock from -500 to +500 ppm, inside the supported range
+     - no slip
+     - 104 and 27 (7 and 1,191 items tagged)
+   * - QPSK, roll-off 0.05, 20 dB, symbol clock from 0 to +400 ppm, beyond the hold range
+     - no whole-symbol slip, one loss of lock in the small build
+     - 711 and 136
+   * - QPSK, roll-off 0.05, 10 dB, same step
+     - three slips of one symbol, none marked, two losses of lock
+     - 130 and 143 within 64 symbols of a slip
 
 Injected steps
 ~~~~~~~~~~~~~~
