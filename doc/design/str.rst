@@ -557,11 +557,11 @@ test below fails in both builds (``make test``, ``str_slow_slip``, a known failu
      - no slip
      - 104 and 27 (7 and 1,191 items tagged)
    * - QPSK, roll-off 0.05, 20 dB, symbol clock from 0 to +400 ppm, beyond the hold range
-     - no whole-symbol slip, one loss of lock in the small build
-     - 711 and 136
+     - no whole-symbol slip, one loss of lock in the large build
+     - 136 and 711
    * - QPSK, roll-off 0.05, 10 dB, same step
      - three slips of one symbol, none marked, two losses of lock
-     - 130 and 143 within 64 symbols of a slip
+     - 143 and 130 within 64 symbols of a slip
 
 Injected steps
 ~~~~~~~~~~~~~~
