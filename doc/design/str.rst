@@ -131,7 +131,9 @@ handled in order.
      - Drop it and keep the parity, so the next strobe is on-time (Lock detector, below)
 
 Every emitted on-time item takes one pending skip if there is one and carries it as its slip code, so
-two drops in a row mark two consecutive on-time items. The monitor's slips join the labels later (Phase
+two drops in a row mark two consecutive on-time items. Up to seven skips can wait, and a drop while seven
+wait is not counted. That needs a step of about 1.3 strobes per sample or more, below the supported 2
+samples per symbol, and the open-loop model comparison runs one at 1.375 (``make test``, ``str_model``). The monitor's slips join the labels later (Phase
 monitor and slips, below). At exactly 2 samples per symbol the step sits at the strobe limit, so a fast symbol clock or loop
 jitter makes the NCO overrun now and then. Every such drop is a marked skip, and the number of on-time items
 plus marked skips equals the number of symbols sent (``make test``, ``str_track``).

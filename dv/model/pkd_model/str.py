@@ -9,6 +9,9 @@ STEP_MAX = 0x6FFF_FFFF
 MU_MAX = (1 << 15) - 1
 LATENCY = 15
 
+# Overrun skips that can wait for an on-time item
+PENDING_MAX = 7
+
 SLIP_NONE = 0
 SLIP_SKIP = 1
 SLIP_INSERT = 2
@@ -132,11 +135,11 @@ class OpenLoop:
                 self.on_time = not self.on_time
             else:
                 if self.on_time:
-                    self.skips += 1
+                    self.skips = min(PENDING_MAX, self.skips + 1)
                 else:
                     emit = not self.drop
                     self.drop = True
-                    self.skips += 1
+                    self.skips = min(PENDING_MAX, self.skips + 1)
                 mid = True
             if not emit:
                 continue

@@ -42,6 +42,7 @@ def main():
         ("3 samples per symbol", strm.step_for(3.0), strm.recip_for(3.0), None),
         ("8 samples per symbol", strm.step_for(8.0), strm.recip_for(8.0), None),
         ("overrun near 2 samples per symbol", 0x41000000, strm.recip_for(1.97), None),
+        ("more overruns than skips can wait", 0x58000000, strm.recip_for(1.45), None),
     ]
     inputs = []
     expected = []
