@@ -493,10 +493,16 @@ lock sums. An erased item must still drive the loop, or a phase held near the ha
 never be pulled back.
 
 The threshold trades erasures in tracking against timing errors left unflagged. On the 32APSK insert
-ramp at 2.13 samples per symbol, 16 of its 30 symbols were decided wrong at 30 dB. On the earlier draws
-of the test, a threshold of 64 (a quarter strobe) still tagged all of them, and 80 and 96 left one and
-two unflagged. The reset value of
-48 (0.1875 strobe, 0.094 symbol) keeps a margin and tags about 25 of the 30 symbols. Through the whole
+ramp at 2.13 samples per symbol, 16 of its 30 symbols were decided wrong at 30 dB. On the test's own
+draw, thresholds up to 64 (a quarter strobe) flag every wrong decision near both steps in both builds,
+and ``top_corner`` passes at 64 in both builds, while 72 leaves one unflagged on the insert ramp in the
+large build. Four more draws of the waveform, run only to measure this edge, pass at 72 except draw 4,
+on which 64 already leaves one unflagged on the insert ramp in the small build. The lowest threshold
+that failed is therefore 64, and the edge moves by at least 8 between draws. The reset value of 48
+(0.1875 strobe, 0.094 symbol) stays 16 below it and tags about 25 of the 30 symbols. A value of 56
+passed every draw but would sit only one such spread below the edge. In the large build, draw 4 also
+leaves one wrong decision unflagged next to each 32APSK step at every threshold from 40 to 56, so that
+miss does not depend on the threshold. Through the whole
 chain the sequencer widens every tag to the windows it touches (``ERASE_REACH``, reset the whole window),
 which also covers the symbols that the equalizer spoils from mis-timed neighbours. With a reach of 0
 that effect is not covered, and at a threshold of 40 two symbols next to the erased stretch were decided
