@@ -348,13 +348,20 @@ among them the counter saturation bins and the interrupt clears that ``regs_satu
 ``regs_irq_clear`` reach, and entry 7 of the mode table, which the second page of ``top_rate`` sends.
 
 The list of holes below was read on an earlier run and may have moved. The remaining holes are in units above 90% and are listed in ``build/coverage/holes.txt``. Of those read
-at the source, the saturation arms of the loop states in ``pkd_fe_loop`` (AGC gain) and ``pkd_str_loop``
-(integrator and increment) and the case arms of ``pkd_seq_geo`` for segment widths that no test programs
-need tests. The ``default`` arm of the constant table in ``pkd_mf_ccm`` may be an exclusion once its
+at the source, the case arms of ``pkd_seq_geo`` for segment widths that no test programs need tests. The ``default`` arm of the constant table in ``pkd_mf_ccm`` may be an exclusion once its
 callers are checked. The other holes
 were not examined: a rotation arm of ``pkd_mf_ccm``, two case arms of ``pkd_mf_twid``, a line of
 ``pkd_mf_out``, an arm each in ``pkd_fsc_acc``, ``pkd_fsc_corr``, ``pkd_fsc_pos`` and ``pkd_fsc_sync``, two
-arms of ``pkd_seq_tag``, one arm each of ``pkd_spad`` and ``pkd_str_nco``, and three lines of ``pkd_regs``.
+arms of ``pkd_seq_tag``, one arm of ``pkd_spad``, and three lines of ``pkd_regs``.
+
+The saturation arms of the AGC gain in ``pkd_fe_loop`` and of the kick, increment and integrator in
+``pkd_str_loop`` are reached by ``fe_loop_sat`` and ``str_loop_sat``. They drive each loop to both
+limits of its state, check the value held there, and check the return against the model (the settled
+AGC gain within 2% and the output power within 1%, and every kick, ``FREQ`` and ``STEP_NOW`` value of
+the timing loop exactly). A coverage build of the timing tests without the lock tests left two arms of
+``pkd_str_nco`` unhit, the label swap and the cap of seven waiting overrun skips, and ``str_model`` now
+reaches the cap with a step of 1.375 strobes per sample. These arms were checked in coverage builds of
+those tests alone, not in a run of the whole suite with coverage.
 
 Run time
 ~~~~~~~~
