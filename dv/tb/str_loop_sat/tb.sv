@@ -140,11 +140,11 @@ module tb_str_loop_sat;
         if (code != 5) fail("bad G line");
         str_kp_shift = kp[4:0];
         str_ki_shift = ki[4:0];
-        str_acq_kp = acq_kp[3:0];
-        str_acq_ki = acq_ki[3:0];
+        str_acq_kp   = acq_kp[3:0];
+        str_acq_ki   = acq_ki[3:0];
         str_step_nom = step;
-        $display("bench: line %0d, shifts %0d and %0d, offsets %0d and %0d, STEP %h", line, kp,
-                 ki, acq_kp, acq_ki, step);
+        $display("bench: line %0d, shifts %0d and %0d, offsets %0d and %0d, STEP %h", line, kp, ki,
+                 acq_kp, acq_ki, step);
         continue;
       end else if (cmd != "S") begin
         fail({"unknown stimulus command ", cmd});
