@@ -138,7 +138,9 @@ handled in order.
      - Drop it and keep the parity, so the next strobe is on-time (Lock detector, below)
 
 Every emitted on-time item takes one pending skip if there is one and carries it as its slip code, so
-two drops in a row mark two consecutive on-time items. The monitor's slips join the labels later (Phase
+two drops in a row mark two consecutive on-time items. Up to seven skips can wait, and a drop while seven
+wait is not counted. That needs a step of about 1.3 strobes per sample or more, below the supported 2
+samples per symbol, and the open-loop model comparison runs one at 1.375 (``make test``, ``str_model``). The monitor's slips join the labels later (Phase
 monitor and slips, below). At exactly 2 samples per symbol the step sits at the strobe limit, so a fast symbol clock or loop
 jitter makes the NCO overrun now and then. Every such drop is a marked skip, and the number of on-time items
 plus marked skips equals the number of symbols sent (``make test``, ``str_track``).
@@ -213,7 +215,10 @@ Loop filter
 
 Here ``p`` and ``i`` are the proportional and integral shifts in use, ``KP_SHIFT`` and ``KI_SHIFT`` plus
 the offsets of the lock state (Acquisition and tracking gains, below). The pending kick is clamped to the
-same range as ``k``.
+same range as ``k``. The integrator is clamped once, on the sum, so an error that calls for a larger
+step than the whole range takes ``G`` from one limit to the other. ``k``, ``E``, ``F`` and ``W`` follow
+these equations exactly through every clamp, with shifts from 0 to 21 (``make test``,
+``str_loop_sat``).
 
 The kick clamp of 1/32 strobe is far above the kick of any timing error on a clean signal, so it acts on
 noise peaks of the error only. It keeps the phase step of the sample that takes the kick below one strobe
@@ -495,10 +500,16 @@ lock sums. An erased item must still drive the loop, or a phase held near the ha
 never be pulled back.
 
 The threshold trades erasures in tracking against timing errors left unflagged. On the 32APSK insert
-ramp at 2.13 samples per symbol, 16 of its 30 symbols were decided wrong at 30 dB. On the earlier draws
-of the test, a threshold of 64 (a quarter strobe) still tagged all of them, and 80 and 96 left one and
-two unflagged. The reset value of
-48 (0.1875 strobe, 0.094 symbol) keeps a margin and tags about 25 of the 30 symbols. Through the whole
+ramp at 2.13 samples per symbol, 16 of its 30 symbols were decided wrong at 30 dB. On the test's own
+draw, thresholds up to 64 (a quarter strobe) flag every wrong decision near both steps in both builds,
+and ``top_corner`` passes at 64 in both builds, while 72 leaves one unflagged on the insert ramp in the
+large build. Four more draws of the waveform, run only to measure this edge, pass at 72 except draw 4,
+on which 64 already leaves one unflagged on the insert ramp in the small build. The lowest threshold
+that failed is therefore 64, and the edge moves by at least 8 between draws. The reset value of 48
+(0.1875 strobe, 0.094 symbol) stays 16 below it and tags about 25 of the 30 symbols. A value of 56
+passed every draw but would sit only one such spread below the edge. In the large build, draw 4 also
+leaves one wrong decision unflagged next to each 32APSK step at every threshold from 40 to 56, so that
+miss does not depend on the threshold. Through the whole
 chain the sequencer widens every tag to the windows it touches (``ERASE_REACH``, reset the whole window),
 which also covers the symbols that the equalizer spoils from mis-timed neighbours. With a reach of 0
 that effect is not covered, and at a threshold of 40 two symbols next to the erased stretch were decided
@@ -545,8 +556,27 @@ whole windows downstream. For low-Es/N0 links in the large build you should ther
 ``ERASE_THR`` (96 to 128) or set it to 0, and rely on the slip repair alone.
 
 Note that the erasure follows the monitor, which runs only while ``str_lock`` is high and measures the
-phase against its own slow reference. A drift that the reference follows, slower than about
-``2^MON_SHIFT`` clocks, is neither marked nor erased.
+phase against its own slow reference. A timing excursion or slip that the reference follows, slower than
+about ``2^MON_SHIFT`` clocks, is neither marked nor erased, and it leaves wrong decisions unflagged. The
+monitor sees only the NCO, whose phase moves in the same way for a slow slip as for a drift of the input
+timing that the loop follows correctly, so it cannot tell the two apart. At 2.13 samples per symbol the
+test below fails in both builds (``make test``, ``str_slow_slip``, a known failure).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Marks and slips
+     - Unflagged wrong decisions, small and large build
+   * - 32APSK, roll-off 0.35, 30 dB, symbol clock from -500 to +500 ppm, inside the supported range
+     - no slip
+     - 104 and 27 (7 and 1,191 items tagged)
+   * - QPSK, roll-off 0.05, 20 dB, symbol clock from 0 to +400 ppm, beyond the hold range
+     - no whole-symbol slip, one loss of lock in the large build
+     - 136 and 711
+   * - QPSK, roll-off 0.05, 10 dB, same step
+     - three slips of one symbol, none marked, two losses of lock
+     - 143 and 130 within 64 symbols of a slip
 
 Injected steps
 ~~~~~~~~~~~~~~

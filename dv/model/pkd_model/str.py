@@ -9,6 +9,9 @@ STEP_MAX = 0x6FFF_FFFF
 MU_MAX = (1 << 15) - 1
 LATENCY = 15
 
+# Overrun skips that can wait for an on-time item
+PENDING_MAX = 7
+
 SLIP_NONE = 0
 SLIP_SKIP = 1
 SLIP_INSERT = 2
@@ -54,6 +57,22 @@ def recip_for(samples_per_symbol):
 
 def step_for(samples_per_symbol):
     return int(round(2 ** 31 / samples_per_symbol))
+
+
+KICK_LIMIT = 1 << 25
+INTEGRATOR_LIMIT = 1 << 35
+
+
+def loop_update(total, integrator, nominal, kp_shift, ki_shift):
+    """One update of the loop filter by a clock's error sum.
+
+    Returns the kick, the new integrator and the clamped step W, with the shifts in use.
+    """
+    kick = max(-KICK_LIMIT, min(KICK_LIMIT - 1, (total << 8) >> kp_shift))
+    integrator = max(-INTEGRATOR_LIMIT, min(INTEGRATOR_LIMIT - 1,
+                                            integrator + ((total << 16) >> ki_shift)))
+    step = max(STEP_MIN, min(STEP_MAX, nominal + (integrator >> 8)))
+    return kick, integrator, step
 
 
 @dataclasses.dataclass
@@ -116,11 +135,11 @@ class OpenLoop:
                 self.on_time = not self.on_time
             else:
                 if self.on_time:
-                    self.skips += 1
+                    self.skips = min(PENDING_MAX, self.skips + 1)
                 else:
                     emit = not self.drop
                     self.drop = True
-                    self.skips += 1
+                    self.skips = min(PENDING_MAX, self.skips + 1)
                 mid = True
             if not emit:
                 continue
@@ -238,12 +257,8 @@ class ClosedLoop(OpenLoop):
         self.items = self.items[-3:]
         if total:
             kp_shift, ki_shift = self.shifts()
-            limit = 1 << 25
-            self.kick = max(-limit, min(limit - 1, (total << 8) >> kp_shift))
-            bound = 1 << 35
-            self.integrator = max(-bound, min(bound - 1,
-                                               self.integrator + ((total << 16) >> ki_shift)))
-            self.step = max(STEP_MIN, min(STEP_MAX, self.nominal + (self.integrator >> 8)))
+            self.kick, self.integrator, self.step = loop_update(
+                total, self.integrator, self.nominal, kp_shift, ki_shift)
         return out
 
 
