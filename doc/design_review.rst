@@ -359,3 +359,23 @@ known-issues list of the README.
      - low
      - Padding segments are not counted.
      - ``top_freq`` (seed 13, small build)
+   * - CT-15
+     - The timing integrator clamped its increment before the sum, so with a shift below about 15 an
+       update from one limit toward the other stopped near zero instead of at the far limit.
+     - low
+     - The integrator is clamped once, on the sum.
+     - ``str_loop_sat``
+   * - CT-16
+     - A timing excursion or slip slower than the phase monitor's reference is neither marked nor erased,
+       so wrong decisions leave unflagged (104 small and 27 large after a -500 to +500 ppm step on 32APSK
+       at roll-off 0.35 and 30 dB, 2.13 samples per symbol).
+     - high
+     - Open. The monitor sees only the NCO, which moves the same way for a slow slip as for a drift that the
+       loop follows, so a fix needs a detector that works from the signal.
+     - ``str_slow_slip`` (a listed failure)
+   * - CT-17
+     - With ``AGC_SHIFT`` + ``DEC_STAGES`` at 0 a full-scale input drives ``AGC_GAIN`` to 0, and the step,
+       which is proportional to the gain, keeps it there until ``AGC_LOAD`` or reset.
+     - high
+     - Open.
+     - ``fe_loop_sat``
