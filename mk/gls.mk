@@ -9,6 +9,14 @@ PKD_GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 PKD_GLS_MACROS = $(sort $(wildcard rtl/common/macros/*.v))
 PKD_IVERILOG ?= iverilog
+PKD_VERILATOR ?= verilator
+PKD_GLS_JOBS ?= 2
+PKD_GLS_SEED ?= 1
+PKD_GLS_BENCH = dv/gls/tb_gls_top.sv dv/tb/top/pkd_tb_adc.sv dv/tb/top/pkd_tb_axi_mem.sv \
+  dv/tb/top/pkd_tb_fec_sink.sv dv/tb/top/pkd_tb_watchdog.sv
+PKD_GLS_VERILATOR = $(PKD_VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j $(PKD_GLS_JOBS) -Irtl/include -Idv/tb/common \
+  --top-module tb_gls_top
 
 # Array of the gate-level top, and the top parameters of each unit netlist
 PKD_GLS_ROWS ?= 8
@@ -20,7 +28,7 @@ PKD_GLS_PARAMS_regs = ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)
 PKD_GLS_PARAMS_spad = ROWS $(PKD_GLS_ROWS)
 PKD_GLS_UNIT_NETLIST = $(PKD_GLS_DIR)/synth/$(1)_small/results/asap7/pkd_$(1)/base/1_2_yosys.v
 
-.PHONY: gls gls-netlist gls-reset gls-reset-rtl
+.PHONY: gls gls-netlist gls-reset gls-reset-rtl gls-test gls-test-rtl
 
 gls: gls-reset
 
@@ -67,3 +75,27 @@ gls-reset-rtl:
 	@echo "== gls: running the reset bench on the RTL"
 	@vvp -n $(PKD_GLS_DIR)/reset_rtl.vvp | tee $(PKD_GLS_DIR)/reset_rtl.log
 	@grep -q "^gls: PASS" $(PKD_GLS_DIR)/reset_rtl.log
+
+# Build the vectors and bank image of the top-level test in one folder
+# Arguments are the folder and the Verilator sources.
+define PKD_GLS_TEST_RUN
+	@mkdir -p $(1)
+	@echo "== gls: generating the one-layer test at STEP 8"
+	@$(PYTHON) dv/gls/gen_top.py --out $(1) --seed $(PKD_GLS_SEED) > $(1)/gen.log 2>&1 || \
+	  { cat $(1)/gen.log; exit 1; }
+	@echo "== gls: compiling the top-level bench with Verilator"
+	@$(PKD_GLS_VERILATOR) $(2) --Mdir $(1)/obj -o sim > $(1)/build.log 2>&1 || \
+	  { tail -40 $(1)/build.log; exit 1; }
+	@echo "== gls: running the top-level bench"
+	@cd $(1) && ./obj/sim +verilator+rand+reset+2 +verilator+seed+$(PKD_GLS_SEED) | tee sim.log
+	@grep -q "^TEST PASSED" $(1)/sim.log
+endef
+
+# Run one short top-level test on the netlist with the platform's cell models
+gls-test:
+	@test -s $(PKD_GLS_NETLIST) || { echo "gls: no netlist $(PKD_GLS_NETLIST), run make gls-netlist"; exit 1; }
+	$(call PKD_GLS_TEST_RUN,$(PKD_GLS_DIR)/top,$(PKD_GLS_BENCH) $(PKD_GLS_NETLIST) $(PKD_GLS_CELLS) $(PKD_GLS_MACROS))
+
+# Run the same test on the RTL at the array of the netlist
+gls-test-rtl:
+	$(call PKD_GLS_TEST_RUN,$(PKD_GLS_DIR)/top_rtl,+define+PKD_GLS_RTL $(PKD_GLS_BENCH) $$(grep '^rtl/' rtl/pkd_small.f))

@@ -8,9 +8,9 @@ PKD_PNR_UNITS ?= fe dec mf str fsc seq mxe pp spad dmap regs
 PKD_PNR_RUNS ?= mxe_4x2 mf_tw256 mf_w32 dec str regs
 
 PKD_PNR_TABLE = $(PYTHON) syn/pnr_report.py --dir $(PKD_PNR_DIR) --limit $(PKD_PNR_LIMIT) \
-  --runs "$(PKD_PNR_RUNS)" --units "$(PKD_PNR_UNITS)"
+  --runs "$(PKD_PNR_RUNS)" --units "$(PKD_PNR_UNITS)" --defined "$(PKD_PNR_DEFINED)"
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-synth pnr-synth-report
 
 # Lay out one run at a time, because a run takes most of the memory of a shared machine
 pnr:
@@ -19,6 +19,14 @@ pnr:
 
 pnr-report:
 	$(PKD_PNR_TABLE)
+
+# Synthesize every run without laying it out, and check its cells against the limit
+pnr-synth:
+	@for run in $(PKD_PNR_RUNS); do $(MAKE) --no-print-directory pnr-synth-$$run; done
+	$(PKD_PNR_TABLE) --synth
+
+pnr-synth-report:
+	$(PKD_PNR_TABLE) --synth
 
 # Time a finished layout again against the current SDC, for example after a change of the budgets
 pnr-retime-%:
@@ -31,10 +39,11 @@ pnr-retime-%:
 # Lay out one unit or submodule of the small build
 # Arguments are run name, unit, top module and top parameters.
 define PKD_PNR_RULE
+PKD_PNR_DEFINED += $(1)
 .PHONY: pnr-$(1)
 pnr-$(1):
 	@mkdir -p $(PKD_PNR_DIR)/$(1)
-	@printf 'unit %s\ntop %s\nsize %s\n' '$(2)' '$(3)' '$(if $(4),$(4),LANES 1)' > $(PKD_PNR_DIR)/$(1)/run.txt
+	@printf 'unit %s\ntop %s\nsize %s\n' '$(2)' '$(3)' '$(if $(4),$(4),$(if $(filter pkd_$(2),$(3)),LANES 1,defaults))' > $(PKD_PNR_DIR)/$(1)/run.txt
 	@echo "== pnr $(1): $(3) $(4)"
 	@env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PKD_PNR_DIR)/$(1) \
@@ -42,6 +51,19 @@ pnr-$(1):
 	  > $(PKD_PNR_DIR)/$(1)/flow.log 2>&1; \
 	  echo $$$$? > $(PKD_PNR_DIR)/$(1)/flow.rc; \
 	  echo "== pnr $(1): flow exit code $$$$(cat $(PKD_PNR_DIR)/$(1)/flow.rc)"
+
+# Run only the synthesis step of the same flow in the same folder, which the layout then reuses
+.PHONY: pnr-synth-$(1)
+pnr-synth-$(1):
+	@mkdir -p $(PKD_PNR_DIR)/$(1)
+	@printf 'unit %s\ntop %s\nsize %s\n' '$(2)' '$(3)' '$(if $(4),$(4),$(if $(filter pkd_$(2),$(3)),LANES 1,defaults))' > $(PKD_PNR_DIR)/$(1)/synth_run.txt
+	@echo "== pnr synthesis $(1): $(3) $(4)"
+	@env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PKD_PNR_DIR)/$(1) \
+	  PKD_UNIT=$(2) PKD_TOP=$(3) PKD_TOP_PARAMS="$(4)" NUM_CORES=$(PKD_PNR_CORES) synth \
+	  > $(PKD_PNR_DIR)/$(1)/synth.log 2>&1; \
+	  echo $$$$? > $(PKD_PNR_DIR)/$(1)/synth.rc; \
+	  echo "== pnr synthesis $(1): flow exit code $$$$(cat $(PKD_PNR_DIR)/$(1)/synth.rc)"
 endef
 
 # Engine at a reduced array, the filter by its twiddle stages, the small units whole
@@ -53,3 +75,17 @@ $(eval $(call PKD_PNR_RULE,mf_w32,mf,pkd_mf_rotc,PATHS 2 POS_W 7 KIND 6))
 $(eval $(call PKD_PNR_RULE,dec,dec,pkd_dec,))
 $(eval $(call PKD_PNR_RULE,str,str,pkd_str,))
 $(eval $(call PKD_PNR_RULE,regs,regs,pkd_regs,))
+$(eval $(call PKD_PNR_RULE,fe_loop,fe,pkd_fe_loop,LANES 1))
+$(eval $(call PKD_PNR_RULE,fe_guard,fe,pkd_fe_guard,LANES 1))
+$(eval $(call PKD_PNR_RULE,fsc_corr,fsc,pkd_fsc_corr,SYM 1 TAG_W 36 ANG_TAG_W 16))
+$(eval $(call PKD_PNR_RULE,fsc_car,fsc,pkd_fsc_car,LANES 1 AUX_TAG_W 16))
+$(eval $(call PKD_PNR_RULE,fsc_pos,fsc,pkd_fsc_pos,LANES 1))
+$(eval $(call PKD_PNR_RULE,fsc_rot,fsc,pkd_fsc_rot,))
+$(eval $(call PKD_PNR_RULE,fsc_snr,fsc,pkd_fsc_snr,LANES 1))
+$(eval $(call PKD_PNR_RULE,seq_front,seq,pkd_seq_front,LANES 1 BANK_WORDS 64 IDX_W 16))
+$(eval $(call PKD_PNR_RULE,seq_sched,seq,pkd_seq_sched,LANES 1 COLS 4 BANK_WORDS 64 REC_DEPTH 256 IDX_W 16))
+$(eval $(call PKD_PNR_RULE,seq_store,seq,pkd_seq_store,COLS 4 BANK_WORDS 64 REC_DEPTH 256 IDX_W 16))
+$(eval $(call PKD_PNR_RULE,dmap_lane,dmap,pkd_dmap_lane,))
+$(eval $(call PKD_PNR_RULE,dmap_build,dmap,pkd_dmap_build,))
+$(eval $(call PKD_PNR_RULE,dmap_nvar,dmap,pkd_dmap_nvar,LANES 1))
+$(eval $(call PKD_PNR_RULE,dmap_pack,dmap,pkd_dmap_pack,LANES 1))

@@ -4,12 +4,14 @@
 import argparse
 import json
 import os
+import re
 import sys
 
 CORNERS = ("WC", "BC")
 CORNER_KEYS = tuple(f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")) + ("unrouted",)
 RUN_KEYS = ("unit", "top", "size")
 PHYSICAL = ("fill", "tap", "endcap", "antenna")
+STAT_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 
 
 def read_pairs(path, keys):
@@ -74,11 +76,75 @@ def read_run(run):
         figures["area"] = read_metric(final_metrics, "finish__design__instance__area", final)
         figures["util"] = read_metric(final_metrics, "finish__design__instance__utilization", final)
     except ValueError:
-        return "malformed number in a report"
+        return "malformed number or file in a report"
     except LookupError as error:
         return str(error)
     figures.update(info)
     return figures
+
+
+def read_synth(run):
+    """Return the synthesized cell count of one run, or a reason why it cannot be read."""
+    path = os.path.join(run, "synth_run.txt")
+    if not os.path.exists(path):
+        return "not synthesized"
+    info = read_pairs(path, RUN_KEYS)
+    if isinstance(info, str):
+        return info
+    rc_path = os.path.join(run, "synth.rc")
+    rc = open(rc_path).read().strip() if os.path.exists(rc_path) else "missing"
+    if rc != "0":
+        return f"synthesis exit code {rc}"
+    stat = os.path.join(run, "reports", "asap7", info["top"], "base", "synth_stat.txt")
+    if not os.path.exists(stat):
+        return "no report synth_stat.txt"
+
+    # Take the cell line of the top module only
+    inside = False
+    cells = None
+    with open(stat) as handle:
+        for line in handle:
+            if line.startswith("=== "):
+                inside = line.strip() == f"=== {info['top']} ==="
+            elif inside and STAT_CELLS.match(line):
+                cells = int(STAT_CELLS.match(line).group(1))
+    if cells is None:
+        return f"no cell count of {info['top']} in synth_stat.txt"
+    info["cells"] = cells
+    return info
+
+
+def synth_table(args):
+    """Tabulate the synthesized cells of every run against the limit."""
+    failed = 0
+    rows = []
+    covered = set()
+    for name in args.runs.split():
+        print(f"pnr: reading the synthesis of {name}")
+        info = read_synth(os.path.join(args.dir, name))
+        if isinstance(info, str):
+            rows.append([name, "-", "-", "-", f"FAIL ({info})"])
+            failed += 1
+            continue
+        covered.add(info["unit"])
+        over = info["cells"] >= args.limit
+        failed += over
+        rows.append([name, info["unit"], f"{info['top']} {info['size']}", str(info["cells"]),
+                     f"FAIL (over {args.limit} cells)" if over else "pass"])
+    head = ["run", "unit", "size", "cells", "status"]
+    widths = [max(len(row[column]) for row in rows + [head]) for column in range(len(head))]
+    lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in [head] + rows]
+    print("\n".join(lines))
+    os.makedirs(args.dir, exist_ok=True)
+    with open(os.path.join(args.dir, "synth_summary.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return failed, covered
+
+
+def check_lists(args):
+    """Return the defined runs that the run list leaves out."""
+    runs = args.runs.split()
+    return [name for name in args.defined.split() if name not in runs]
 
 
 def main():
@@ -87,10 +153,31 @@ def main():
     parser.add_argument("--limit", type=int, required=True)
     parser.add_argument("--runs", required=True)
     parser.add_argument("--units", required=True)
+    parser.add_argument("--defined", default="", help="every run that has a rule")
+    parser.add_argument("--synth", action="store_true", help="read the synthesis step only")
     args = parser.parse_args()
 
+    # Every defined run must be in the list, so none is left out of the check
+    left_out = check_lists(args)
+    if left_out:
+        print("pnr: runs defined but not listed: " + ", ".join(left_out))
+
+    # Synthesized cells only
+    if args.synth:
+        failed, covered = synth_table(args)
+        failed += bool(left_out)
+        missing = [unit for unit in args.units.split() if unit not in covered]
+        if missing:
+            print("pnr: no synthesized run of " + ", ".join(missing))
+            failed += 1
+        if failed:
+            print(f"pnr: {failed} synthesis checks failed")
+            return 1
+        print(f"pnr: all {len(args.runs.split())} runs synthesized under {args.limit} cells")
+        return 0
+
     # Check every run in order
-    failed = 0
+    failed = bool(left_out)
     rows = []
     covered = set()
     for name in args.runs.split():
