@@ -12,6 +12,7 @@ PKD_IVERILOG ?= iverilog
 PKD_VERILATOR ?= verilator
 PKD_GLS_JOBS ?= 2
 PKD_GLS_SEED ?= 1
+PKD_GLS_TEST_UNITS ?= $(PKD_GLS_UNITS)
 PKD_GLS_BENCH = dv/gls/tb_gls_top.sv dv/tb/top/pkd_tb_adc.sv dv/tb/top/pkd_tb_axi_mem.sv \
   dv/tb/top/pkd_tb_fec_sink.sv dv/tb/top/pkd_tb_watchdog.sv
 PKD_GLS_VERILATOR = $(PKD_VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style \
@@ -28,7 +29,7 @@ PKD_GLS_PARAMS_regs = ROWS $(PKD_GLS_ROWS) COLS $(PKD_GLS_COLS)
 PKD_GLS_PARAMS_spad = ROWS $(PKD_GLS_ROWS)
 PKD_GLS_UNIT_NETLIST = $(PKD_GLS_DIR)/synth/$(1)_small/results/asap7/pkd_$(1)/base/1_2_yosys.v
 
-.PHONY: gls gls-netlist gls-reset gls-reset-rtl gls-test gls-test-rtl
+.PHONY: gls gls-netlist gls-reset gls-reset-rtl gls-test gls-test-rtl gls-test-units
 
 gls: gls-reset
 
@@ -99,3 +100,15 @@ gls-test:
 # Run the same test on the RTL at the array of the netlist
 gls-test-rtl:
 	$(call PKD_GLS_TEST_RUN,$(PKD_GLS_DIR)/top_rtl,+define+PKD_GLS_RTL $(PKD_GLS_BENCH) $$(grep '^rtl/' rtl/pkd_small.f))
+
+# Run the test once per unit, with that unit's netlist in the RTL top and every other unit in RTL
+# The RTL top passes its parameters to the unit, which the flat netlist no longer has.
+gls-test-units:
+	@for unit in $(PKD_GLS_TEST_UNITS); do $(MAKE) --no-print-directory gls-test-unit-$$unit || exit 1; done
+
+gls-test-unit-%:
+	@test -s $(call PKD_GLS_UNIT_NETLIST,$*) || { echo "gls: no netlist of $*, run make gls-netlist"; exit 1; }
+	@echo "== gls: $* netlist in the RTL top"
+	$(call PKD_GLS_TEST_RUN,$(PKD_GLS_DIR)/top_$*,-Wno-PINNOTFOUND +define+PKD_GLS_RTL $(PKD_GLS_BENCH) \
+	  $$(grep '^rtl/' rtl/pkd_small.f | grep -v '^rtl/$*/') $(call PKD_GLS_UNIT_NETLIST,$*) $(PKD_GLS_CELLS) \
+	  $(PKD_GLS_MACROS))
