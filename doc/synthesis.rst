@@ -389,8 +389,6 @@ The rows do not all come from one run. The Run column gives the source of each r
 
 - ``new`` rows were synthesized with ``make synth-<unit>-<build>``, or their netlists timed again with
   ``make synth-sta``, against the current SDC files.
-- ``re-timed`` rows come from the netlist of an older run timed against an earlier version of the boundary
-  SDC. The ``dec`` RTL is unchanged since.
 - ``earlier`` rows keep the figures of a previous run. Their netlists were not timed again, so they have no
   boundary figure under the current budgets.
 
@@ -399,6 +397,12 @@ The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`
 build's ``fe``, ``str`` and ``seq``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
 ``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
 rows of the large build were not run again.
+
+The small build's ``fe``, ``dec`` and ``mf`` were synthesized and timed once more on commit ``b740bbb`` by
+``make gls-netlist``, which runs ``make synth-<unit>-small`` with ``BUILD_DIR`` set to ``build/gls``. ``dec`` and
+``mf`` gave exactly the figures of their rows, so the ``dec`` row is now a new run on the current SDC files, and
+``fe`` has the new figures above. The other rows were not refreshed, because the synthesis queue of the shared
+machine did not reach them.
 
 Small build (``LANES`` = 1):
 
@@ -415,13 +419,13 @@ Small build (``LANES`` = 1):
      - Worst boundary path (start, end, depth)
      - Run
    * - fe
-     - 43,812
-     - 5,666
-     - 1,084
+     - 44,004
+     - 5,701
+     - 1,297
      - 0
-     - ``reg_fe_cfg[90]``, ``fe_drop_acc[27]$_DFFE_PP_/D``, 32 cells
-     - 1,054
-     - ``u_loop.fe_agc_gain_state[31]$_DFFE_PN0P_/QN``, ``fe_stat[159]``, 8 cells
+     - ``reg_fe_cfg[90]``, ``fe_drop_low_s5$_DFF_P_/D``, 31 cells
+     - 990
+     - ``u_loop.fe_agc_gain_state[30]$_DFFE_PN0P_/QN``, ``fe_stat[158]``, 10 cells
      - new
    * - dec
      - 26,904
@@ -431,7 +435,7 @@ Small build (``LANES`` = 1):
      - ``fe_smp_i[0]``, ``g_stage[0].u_hb.g_out[0].g_part[0].pair0_s1[15]$_DFF_P_/D``, 18 cells
      - 823
      - ``fe_smp_i[0]``, ``g_stage[0].u_hb.g_out[0].g_part[0].pair0_s1[15]$_DFF_P_/D``, 18 cells
-     - re-timed
+     - new
    * - mf
      - 99,458
      - 16,943
@@ -687,7 +691,7 @@ timed again, so their boundary figures are open.
 These units are over the 40,000-cell limit:
 
 - Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
-  ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 43,812.
+  ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
   280,257, ``fsc`` 200,252, ``fe`` 112,628, ``str`` 108,104, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
@@ -735,11 +739,19 @@ single run in ``build/pnr/<run>/``, keeping the flow log and its exit code besid
 What is laid out
 ~~~~~~~~~~~~~~~~
 
-A unit under the cell limit is laid out whole. The engine is laid out at a reduced array by its parameters,
-because one PE is about 3,000 cells. The filter has no parameter below the small build's two paths, and each of its
-transforms is already 42,276 cells in ``pkd_mf_fft`` alone, so its two largest arithmetic stages are laid out one
-by one: the W256 twiddle with its three-multiply products and the W32 twiddle with its carry-save constant
-products. Both run on the small build's two paths.
+A unit under the cell limit is laid out whole. A unit over it is laid out at a reduced size where a parameter
+sets its size, or else by its largest submodules one at a time, each the top of its own run with the parameters
+that the small build gives it. The engine and post-processing are laid out at reduced arrays by ``ROWS`` and
+``COLS``, as in the gate-level top. The scratchpad gains little from fewer rows (50,349 cells at ``ROWS`` 8
+against 54,963 at 32), because most of its logic is the loader, capture and replay, so it is laid out by
+submodules like the filter, front end, frame unit, sequencer and demapper, which have no size parameter below
+the small build. The filter's transforms are 42,276 cells each in ``pkd_mf_fft`` alone, so its two largest
+arithmetic stages run on their own on the small build's two paths.
+
+The cells after synthesis are those of the run's own synthesis step (``make pnr-synth-<run>``) on this tree,
+which the layout then starts from, except where the table names another source. ``dec``, ``str`` and ``regs``
+give the cells of ``make synth``, which runs the same flow step with the same parameters against the unit SDC,
+and the three runs that have been laid out give the synthesis step of their layout run, on the RTL of that run.
 
 .. list-table::
    :header-rows: 1
@@ -748,41 +760,200 @@ products. Both run on the small build's two paths.
      - Unit
      - Top module
      - Parameters
+     - Cells after synthesis
      - What it covers
-   * - ``mxe_4x2``
-     - ``mxe``
-     - ``pkd_mxe``
-     - ``LANES`` 1, ``ROWS`` 4, ``COLS`` 2
-     - the engine with its full control and drain at a 4 x 2 array
+   * - ``regs``
+     - ``regs``
+     - ``pkd_regs``
+     - ``LANES`` 1
+     - 28,834 (``make synth``)
+     - the whole unit
+   * - ``spad_cap``
+     - ``spad``
+     - ``pkd_spad_cap``
+     - ``LANES`` 1
+     - 14,366
+     - the capture record writer with its record assembly, buffers and ring writer
+   * - ``spad_store``
+     - ``spad``
+     - ``pkd_spad_store``
+     - ``ROWS`` 32
+     - 37,924
+     - both weight banks with their macros, bank parameters and read ports
+   * - ``pp_8x2``
+     - ``pp``
+     - ``pkd_pp``
+     - ``LANES`` 1, ``ROWS`` 8, ``COLS`` 2
+     - 37,306
+     - the whole unit at the array of the gate-level top, four of the eight requantizers
+   * - ``seq_front``
+     - ``seq``
+     - ``pkd_seq_front``
+     - ``LANES`` 1, ``BANK_WORDS`` 64, ``IDX_W`` 16
+     - 30,509
+     - slip repair and quantization, the memory-sourced input, the window store writer with its segment ring and
+       power monitor, and the erasure and symbol record builder
+   * - ``seq_sched``
+     - ``seq``
+     - ``pkd_seq_sched``
+     - ``LANES`` 1, ``COLS`` 4, ``BANK_WORDS`` 64, ``REC_DEPTH`` 256, ``IDX_W`` 16
+     - 18,588
+     - bank choice and fallback, the batch former and queue, batch slots and job issue, and the symbol tag queue
+       with its RAM
+   * - ``seq_store``
+     - ``seq``
+     - ``pkd_seq_store``
+     - ``COLS`` 4, ``BANK_WORDS`` 64, ``REC_DEPTH`` 256, ``IDX_W`` 16
+     - 19,151
+     - the window store RAMs, the tile fetch and row port, and the input-window capture reader
+   * - ``fsc_pos``
+     - ``fsc``
+     - ``pkd_fsc_pos``
+     - ``LANES`` 1
+     - 5,155
+     - the frame flywheel, item tags and carrier phase, which hold the unit's deepest path
+   * - ``fsc_acc``
+     - ``fsc``
+     - ``pkd_fsc_acc``
+     - ``LANES`` 1
+     - 6,369
+     - the block sums of the carrier loop
+   * - ``fsc_vec``
+     - ``fsc``
+     - ``pkd_fsc_vec``
+     - ``W_IN`` 24, ``TAG_W`` 17
+     - 12,007
+     - the vectoring CORDIC shared by the carrier loop and the correlator angle
+   * - ``fsc_fine``
+     - ``fsc``
+     - ``pkd_fsc_fine``
+     - defaults
+     - 6,772
+     - the fine carrier frequency stage with its two reciprocals
+   * - ``fsc_tree``
+     - ``fsc``
+     - ``pkd_fsc_tree``
+     - ``N`` 128, ``W_IN`` 12, ``W_OUT`` 19
+     - 9,897
+     - one of the two adder trees of the unique-word correlator (the I and Q trees are the same module)
+   * - ``dmap_pack``
+     - ``dmap``
+     - ``pkd_dmap_pack``
+     - ``LANES`` 1
+     - 7,429
+     - the beat packer and output queue
+   * - ``dmap_nvar``
+     - ``dmap``
+     - ``pkd_dmap_nvar``
+     - ``LANES`` 1
+     - 6,202
+     - the noise variance and LLR scale with the table reciprocal
+   * - ``fe_loop``
+     - ``fe``
+     - ``pkd_fe_loop``
+     - ``LANES`` 1
+     - 20,373
+     - the AGC, blanking and the DC and IQ loops
+   * - ``fe_guard``
+     - ``fe``
+     - ``pkd_fe_guard``
+     - ``LANES`` 1
+     - 10,708
+     - the guards and the delay line
    * - ``mf_tw256``
      - ``mf``
      - ``pkd_mf_tw256``
      - ``PATHS`` 2, ``POS_W`` 7
+     - 13,981 (its layout run)
      - the W256 twiddle stage of the small build's forward transform (the inverse uses the same module)
-   * - ``mf_w32``
-     - ``mf``
-     - ``pkd_mf_rotc``
-     - ``PATHS`` 2, ``POS_W`` 7, ``KIND`` 6
-     - the W32 twiddle stage after stage 6 of the forward transform
    * - ``dec``
      - ``dec``
      - ``pkd_dec``
      - ``LANES`` 1
+     - 26,904 (``make synth``)
      - the whole unit
    * - ``str``
      - ``str``
      - ``pkd_str``
      - ``LANES`` 1
+     - 36,064 (``make synth``)
      - the whole unit
-   * - ``regs``
-     - ``regs``
-     - ``pkd_regs``
-     - ``LANES`` 1
-     - the whole unit
+   * - ``mxe_4x2``
+     - ``mxe``
+     - ``pkd_mxe``
+     - ``LANES`` 1, ``ROWS`` 4, ``COLS`` 2
+     - 24,751 (its layout run)
+     - the engine with its full control and drain at a 4 x 2 array
+   * - ``mf_w32``
+     - ``mf``
+     - ``pkd_mf_rotc``
+     - ``PATHS`` 2, ``POS_W`` 7, ``KIND`` 6
+     - 10,155 (its layout run)
+     - the W32 twiddle stage after stage 6 of the forward transform
 
-``fe``, ``fsc``, ``seq``, ``pp``, ``spad`` and ``dmap`` are over the cell limit in the small build and have no
-run yet, because the submodules that would cover them under the limit have not been chosen. ``make pnr`` fails
-for them until they have.
+The logic that no run covers is listed below. Its share is the unit's cells in ``make synth`` less those of its
+runs, which is only a guide because a flat unit and its submodules alone do not synthesize to the same cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Not laid out
+     - Reason
+   * - ``fe``
+     - the sample datapath of ``pkd_fe`` (stages 0 to 7 with the loop corrections), the dropout detector and the
+       input-idle timeout, about 13,000 cells
+     - logic of the unit's own top module, which no run can take without its submodules
+   * - ``fsc``
+     - the unique-word correlator ``pkd_fsc_corr`` apart from its adder tree (with ``pkd_fsc_det``), the logic
+       of the carrier loop ``pkd_fsc_car`` outside its submodules, the rotator ``pkd_fsc_rot``,
+       ``pkd_fsc_sync``, ``pkd_fsc_snr``, ``pkd_fsc_desc``, ``pkd_fsc_out``, ``pkd_fsc_ref`` and the logic of
+       ``pkd_fsc``
+     - the correlator is 54,772 cells with its two trees and its peak detector ``pkd_fsc_det``, about 35,000 of
+       them outside the trees and most of those the 128-entry history of its own module. The carrier loop is
+       55,070 cells, about 30,000 of them its own logic. Each needs an RTL split before that logic can be laid
+       out. The smaller modules have no run yet.
+   * - ``seq``
+     - ``pkd_seq_geo`` and the logic of ``pkd_seq``
+     - logic of the unit's own top module (the three runs sum to 68,248 cells against 67,176 for the unit)
+   * - ``pp``
+     - the requantizers and output buffer columns beyond 8 x 2
+     - the same modules, laid out at the reduced array
+   * - ``spad``
+     - the loader ``pkd_spad_load`` with its image check, ``pkd_spad_src``, ``pkd_spad_rd``, ``pkd_spad_run``,
+       ``pkd_spad_arb``, the register slice and the logic of ``pkd_spad``
+     - no run yet for these modules, which are smaller than the two that have one
+   * - ``dmap``
+     - the lane ``pkd_dmap_lane``, ``pkd_dmap_build``, ``pkd_dmap_dist``, the pipes, the register slice and the
+       logic of ``pkd_dmap``
+     - the lane is about 72,000 cells in one module (see Where the cells go), so it needs an RTL split, for
+       example into its distance and minimum stages, before it can be laid out. The smaller modules have no run
+       yet.
+   * - ``mf``
+     - every stage of the filter but the two twiddle stages
+     - each transform is over the limit alone, and its other stages have no run yet
+
+A submodule run takes the same ``syn/boundary.sdc`` as a unit, so every input and output port has the
+half-period budget. The submodule ports that the unit wires straight to its own ports keep their names, so the
+``reg_*`` inputs from the register block, the sequencer's ``seq_tag_cnt`` and ``seq_primary_now`` outputs and
+its ``spad_src_hold`` and ``spad_src_run`` inputs keep their flip-flop budgets. No SDC change was needed. Note
+that the budget on a port between two submodules of one unit is an assumption of the run, not the unit's own
+timing. Those paths are timed whole by the unit's synthesis and timing run (``make synth``), and the inputs of
+``pkd_spad_cap`` that the scratchpad slices from ``reg_spad_cfg`` get the stricter half-period budget because
+they do not carry the ``reg_`` name.
+
+``PKD_PNR_RUNS`` lists the runs with the riskiest first, so that a failing layout shows early. Risk is read from
+the unit's synthesis timing in the Results tables, then from the cell count and the macros to place. The order
+of the table is that of the list. ``regs`` comes first, with 43 ps of boundary slack on its 2,615 flip-flop
+driven outputs. The scratchpad, post-processing and sequencer runs follow, with 157 to 170 ps of boundary slack,
+macros and up to 37,924 cells. Then come the frame unit, whose position counter holds its deepest path, the
+demapper and the front end, the filter's W256 twiddle, ``dec`` and ``str``, and last the two runs that have
+already passed.
+
+``make pnr-synth`` runs only the synthesis step of every run and prints the cells against the limit, and
+``make pnr-synth-report`` prints that table again. Both fail on a run that is missing, failed or at the limit.
+``make pnr`` and ``make pnr-report`` also fail when a run has a rule in ``mk/pnr.mk`` but is not in
+``PKD_PNR_RUNS``, so no defined run drops out of the check.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -829,9 +1000,8 @@ current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-re
 
 Against the earlier SDC its 57 drain header outputs missed the 90 % output delay by 19 ps after routing, which is
 the clock's insertion delay inside the 312.5 ps budget that the reference pin now takes out. The detailed router
-needed about 7.5 GB. ``mf_tw256``, ``dec``, ``str`` and ``regs`` have been synthesized (``mf_tw256`` is 13,981 cells) but have
-no finished layout, and ``fe``, ``fsc``, ``seq``, ``pp``, ``spad``
-and ``dmap`` have no layout run, so ``make pnr`` fails.
+needed about 7.5 GB. Every other run of the table above has been synthesized under the cell limit but has no
+finished layout, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------
@@ -846,8 +1016,9 @@ cells, and appends the unit netlists to it in ``build/gls/pkd_top_gl.v``. Synthe
 each black-box instance, which the flat unit netlists no longer have, so the target removes those lists. A unit
 whose netlist already exists is not synthesized again.
 
-The targets below read that netlist. The cell models are the platform's RVT models and ``empty.v`` in
-``$FLOW_HOME/platforms/asap7/verilog/stdcell/``, and the macros use the models in ``rtl/common/macros/``.
+The targets below read that netlist or the unit netlists. The cell models are the platform's RVT models and
+``empty.v`` in ``$FLOW_HOME/platforms/asap7/verilog/stdcell/``, and the macros use the models in
+``rtl/common/macros/``.
 
 .. list-table::
    :header-rows: 1
@@ -861,16 +1032,80 @@ The targets below read that netlist. The cell models are the platform's RVT mode
        and known, and checks 18 control bits on each of the 256 clocks after the release
    * - ``make gls-reset-rtl``
      - runs the same bench on the RTL at the same array, so that a fix can be checked without synthesis
+   * - ``make gls-test``
+     - runs the top-level test below on the whole netlist in Verilator
+   * - ``make gls-test-unit-<unit>``
+     - runs the same test on the RTL top with the netlist of one unit in place of its RTL
+   * - ``make gls-test-units``
+     - runs ``gls-test-unit-<unit>`` for every unit of ``PKD_GLS_TEST_UNITS`` (all eleven by default), one at a
+       time
+   * - ``make gls-test-rtl``
+     - runs the same test on the RTL at the array of the netlist
 
-The bench (``dv/gls/tb_gls_reset.v``) checks every valid and ready of the AXI4-Lite, AXI4 and AXI4-Stream
+The reset bench (``dv/gls/tb_gls_reset.v``) checks every valid and ready of the AXI4-Lite, AXI4 and AXI4-Stream
 ports that the top drives, the AXI4-Lite responses (``s_axil_bresp``, ``s_axil_rresp``), ``m_axi_wlast``,
-``m_axis_llr_tlast`` and ``irq``. It prints each unknown value with its clock and fails on any X or Z. Both
-targets fail when their netlist or sources are missing, and ``make gls-reset`` does not start synthesis.
+``m_axis_llr_tlast`` and ``irq``. It prints each unknown value with its clock and fails on any X or Z. Every
+target fails when its netlist or sources are missing, and none of them but ``make gls-netlist`` starts
+synthesis.
 
-The netlist of this revision is 644,782 cells. Its reset run takes about 5 minutes and 2.7 GB in Icarus 13. It
-fails, and ``make gls-reset-rtl`` fails the same way on the RTL. Every valid, every ready and ``irq`` are known
-from the first clock after the release, but six bits stay unknown on all 256 clocks because their registers have
-no reset and are written only with the first transfer:
+Top-level test
+~~~~~~~~~~~~~~
+
+The top-level test (``dv/gls/tb_gls_top.sv``) is a short form of ``top_e2e`` that fits the 8 x 2 array.
+``dv/gls/gen_top.py`` fits a one-layer network of 48 inputs and 8 outputs in the Python model, as ``top_e2e``
+does, and writes its bank image, 11 clean QPSK frames of 512 symbols at 4 samples per symbol and 30 dB Es/N0
+with one more that flushes the chain, and the frames' labels. The bench configures the timing step, the filter
+coefficients, the frame layout and the sequencer with ``STEP`` 8, loads the image into both banks through the
+AXI4 manager, and plays the frames with ``tready`` low on 10 % of clocks in runs of up to 64. It passes when 3
+frames have been checked with every hard decision right and no symbol erased after the first checked frame,
+with timing and frame lock set and ``FRAME_LOST`` at 0. The first frame of LLRs is frame 7 of the file, and the
+test ends after about 27,500 clocks of 3.125 ns.
+
+The Verilator runs start from random initial state (``--x-initial unique``), because Verilator has no X. The
+per-unit run keeps the RTL top, which passes its parameters to the unit, and the flat netlist has none, so that
+run is built with ``-Wno-PINNOTFOUND``.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Result
+     - Build and run
+   * - ``make gls-reset-rtl``
+     - none, RTL at 8 x 2
+     - pass, every control output known on 256 clocks after reset
+     - 9 s in Icarus
+   * - ``make gls-test-rtl``
+     - none, RTL at 8 x 2
+     - pass, 3 frames, 2,328 bits, 0 wrong, 0 erased
+     - 2 min to build, 5 s to run
+   * - ``make gls-test-unit-dec``
+     - ``pkd_dec`` of ``make gls-netlist``, 26,904 cells, in the RTL top
+     - pass, 3 frames, 2,328 bits, 0 wrong, 0 erased
+     - 26 min to build with 2 jobs on a loaded machine and 0.9 GB, 57 s to run
+   * - ``make gls-test``
+     - whole netlist, about 645,000 cells
+     - not run
+     - see below
+   * - ``make gls``
+     - whole netlist
+     - not run on this tree
+     - see below
+
+``make gls-test`` has not been run because it does not fit the shared machine. Verilator built the 26,904-cell
+``dec`` netlist in 26 minutes with 0.9 GB, and its build time and memory grow with the cell count, so the whole
+netlist of about 645,000 cells needs about 24 times as much, near 20 GB and many hours, on a machine of 24 GB
+that runs a layout beside it. The per-unit runs cover every netlist with the same test at a cost that grows only
+with the largest unit (``fsc``, about 4.4 times ``dec``). Only ``dec`` has been run so far.
+
+The earlier netlist of 644,782 cells failed ``make gls``. Every valid, every ready and ``irq`` were known from the
+first clock after the release, but six bits stayed unknown on all 256 clocks because their registers had no reset
+and were written only with the first transfer. Each of them was qualified by its valid, so no transfer was
+wrong.
 
 .. list-table::
    :header-rows: 1
@@ -888,11 +1123,10 @@ no reset and are written only with the first transfer:
      - ``dmap_out`` of ``pkd_dmap_pack``
      - ``dmap``
 
-Each of them is qualified by its valid, so no transfer is wrong, but the check holds every control output to a
-known value. The top-level test on the netlist has not been run. The top-level benches instantiate ``pkd_top``
-with its parameters and bind checkers inside the units, so they need a variant for a netlist, and their networks
-have 16 outputs per window, which an 8-row array cannot hold. A one-layer network with a ``STEP`` of 8 (48 inputs,
-8 outputs) fits the 8 x 2 array.
+These registers are reset now, and ``make gls-reset-rtl`` passes on this tree. The netlist has not been rebuilt
+since. On this tree ``make gls-netlist`` has synthesized ``fe``, ``dec`` and ``mf``, and the other eight units
+were not reached, because each unit synthesis took 4 to 30 minutes on the shared machine. ``make gls`` therefore
+has not been run on a netlist with the fixes.
 
 Where the cells go
 ------------------

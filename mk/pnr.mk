@@ -5,7 +5,9 @@ PKD_PNR_DIR ?= $(abspath $(BUILD_DIR)/pnr)
 PKD_PNR_CORES ?= 3
 PKD_PNR_LIMIT ?= 40000
 PKD_PNR_UNITS ?= fe dec mf str fsc seq mxe pp spad dmap regs
-PKD_PNR_RUNS ?= mxe_4x2 mf_tw256 mf_w32 dec str regs
+# Riskiest first, so that a failing layout shows early
+PKD_PNR_RUNS ?= regs spad_cap spad_store pp_8x2 seq_front seq_sched seq_store fsc_pos fsc_acc fsc_vec \
+  fsc_fine fsc_tree dmap_pack dmap_nvar fe_loop fe_guard mf_tw256 dec str mxe_4x2 mf_w32
 
 PKD_PNR_TABLE = $(PYTHON) syn/pnr_report.py --dir $(PKD_PNR_DIR) --limit $(PKD_PNR_LIMIT) \
   --runs "$(PKD_PNR_RUNS)" --units "$(PKD_PNR_UNITS)" --defined "$(PKD_PNR_DEFINED)"
@@ -66,9 +68,10 @@ pnr-synth-$(1):
 	  echo "== pnr synthesis $(1): flow exit code $$$$(cat $(PKD_PNR_DIR)/$(1)/synth.rc)"
 endef
 
-# Engine at a reduced array, the filter by its twiddle stages, the small units whole
+# Small units whole, engine and post-processing at reduced arrays, the others by submodules
 # Each transform of the filter is over the cell limit alone, so the W256 and W32 twiddles of
-# the small build's two paths are laid out instead.
+# the small build's two paths are laid out instead. A submodule run takes the parameters that
+# the small build gives the submodule.
 $(eval $(call PKD_PNR_RULE,mxe_4x2,mxe,pkd_mxe,ROWS 4 COLS 2))
 $(eval $(call PKD_PNR_RULE,mf_tw256,mf,pkd_mf_tw256,PATHS 2 POS_W 7))
 $(eval $(call PKD_PNR_RULE,mf_w32,mf,pkd_mf_rotc,PATHS 2 POS_W 7 KIND 6))
@@ -81,7 +84,9 @@ $(eval $(call PKD_PNR_RULE,spad_store,spad,pkd_spad_store,ROWS 32))
 $(eval $(call PKD_PNR_RULE,fe_loop,fe,pkd_fe_loop,LANES 1))
 $(eval $(call PKD_PNR_RULE,fe_guard,fe,pkd_fe_guard,LANES 1))
 $(eval $(call PKD_PNR_RULE,fsc_tree,fsc,pkd_fsc_tree,N 128 W_IN 12 W_OUT 19))
-$(eval $(call PKD_PNR_RULE,fsc_car,fsc,pkd_fsc_car,LANES 1 AUX_TAG_W 16))
+$(eval $(call PKD_PNR_RULE,fsc_acc,fsc,pkd_fsc_acc,LANES 1))
+$(eval $(call PKD_PNR_RULE,fsc_vec,fsc,pkd_fsc_vec,W_IN 24 TAG_W 17))
+$(eval $(call PKD_PNR_RULE,fsc_fine,fsc,pkd_fsc_fine,))
 $(eval $(call PKD_PNR_RULE,fsc_pos,fsc,pkd_fsc_pos,LANES 1))
 $(eval $(call PKD_PNR_RULE,seq_front,seq,pkd_seq_front,LANES 1 BANK_WORDS 64 IDX_W 16))
 $(eval $(call PKD_PNR_RULE,seq_sched,seq,pkd_seq_sched,LANES 1 COLS 4 BANK_WORDS 64 REC_DEPTH 256 IDX_W 16))
