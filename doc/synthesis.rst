@@ -398,10 +398,10 @@ build's ``fe``, ``str`` and ``seq``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap
 ``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
 rows of the large build were not run again.
 
-The small build's ``fe``, ``dec`` and ``mf`` were synthesized and timed once more on commit ``b740bbb`` by
-``make gls-netlist``, which runs ``make synth-<unit>-small`` with ``BUILD_DIR`` set to ``build/gls``. ``dec`` and
-``mf`` gave exactly the figures of their rows, so the ``dec`` row is now a new run on the current SDC files, and
-``fe`` has the new figures above. The other rows were not refreshed, because the synthesis queue of the shared
+The small build's ``fe``, ``dec``, ``mf`` and ``dmap`` were synthesized and timed once more on the RTL of commit
+``b740bbb`` by ``make gls-netlist``, which runs ``make synth-<unit>-small`` with ``BUILD_DIR`` set to
+``build/gls``. ``dec`` and ``mf`` gave exactly the figures of their rows, so the ``dec`` row is now a new run on
+the current SDC files, and ``fe`` and ``dmap`` have the new figures above. The other rows were not refreshed, because the synthesis queue of the shared
 machine did not reach them.
 
 Small build (``LANES`` = 1):
@@ -455,13 +455,13 @@ Small build (``LANES`` = 1):
      - ``u_loop.str_err_g4[34]$_DFFE_PN0P_/QN``, ``str_stat[189]``, 4 cells
      - new
    * - dmap
-     - 89,226
-     - 11,471
-     - 1,279
+     - 89,381
+     - 11,481
+     - 1,333
      - 0
-     - ``reg_dmap_cfg_p0[165]``, ``u_nvar.dmap_quot_d2[0][22]$_DFF_P_/D``, 26 cells
-     - 674
-     - ``fsc_desc_tab[255]``, ``u_pack.dmap_eq_ready$_DFF_PN0_/D``, 23 cells
+     - ``reg_dmap_cfg_p0[163]``, ``u_nvar.dmap_quot_d2[0][22]$_DFF_P_/D``, 26 cells
+     - 635
+     - ``fsc_desc_tab[263]``, ``u_pack.dmap_eq_ready$_DFF_PN0_/D``, 24 cells
      - new
    * - regs
      - 28,834
@@ -661,7 +661,7 @@ units timed again:
      - ``pp_eq_desc`` to ``dmap_eq_ready``
      - -383 and -434
      - a two-entry register slice at the input, and the pending-descriptor wait decided on the slice head
-     - 674 (small), 434 (large)
+     - 635 (small), 434 (large)
    * - ``spad`` small
      - ``reg_spad_cfg`` and ``dmap_eq_ready`` to ``spad_eq_ready``
      - -542
@@ -690,7 +690,7 @@ timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,226, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
+- Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
   280,257, ``fsc`` 200,252, ``fe`` 112,628, ``str`` 108,104, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
