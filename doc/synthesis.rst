@@ -1124,9 +1124,10 @@ wrong.
      - ``dmap``
 
 These registers are reset now, and ``make gls-reset-rtl`` passes on this tree. The netlist has not been rebuilt
-since. On this tree ``make gls-netlist`` has synthesized ``fe``, ``dec`` and ``mf``, and the other eight units
-were not reached, because each unit synthesis took 4 to 30 minutes on the shared machine. ``make gls`` therefore
-has not been run on a netlist with the fixes.
+since. On this tree the unit synthesis of ``make gls-netlist`` has finished for ``fe``, ``dec``, ``mf``, ``regs``,
+``dmap``, ``str``, ``mxe``, ``seq`` and ``spad``, and ``pp``, ``fsc`` and the top were not reached, because each
+unit synthesis took 1 to 30 minutes on the shared machine. ``make gls`` therefore has not been run on a netlist
+with the fixes.
 
 Where the cells go
 ------------------
