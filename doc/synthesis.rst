@@ -958,8 +958,8 @@ already passed.
 Layout results
 ~~~~~~~~~~~~~~
 
-Two runs have finished. The W32 twiddle of the filter's two paths was laid out by ``make pnr-mf_w32`` on
-this tree's RTL. The engine at 4 x 2 was taken through the stock flow from
+Three runs have finished. The W32 and W256 twiddles of the filter's two paths were laid out by
+``make pnr-mf_w32`` and ``make pnr-mf_tw256`` on RTL that is unchanged in this tree. The engine at 4 x 2 was taken through the stock flow from
 ``syn/mxe/config.mk`` with the same floorplan settings and the earlier ``syn/boundary.sdc``, which had no
 reference pin, and then timed again against the
 current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-report`` gives these figures for it.
@@ -995,6 +995,16 @@ current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-re
      - 69 ps
      - 1,194 ps
      - 32 ps
+     - 0
+     - 0
+   * - ``mf_tw256``
+     - 13,638
+     - 1,767
+     - 40.6 %
+     - 298 ps
+     - 72 ps
+     - 996 ps
+     - 34 ps
      - 0
      - 0
 

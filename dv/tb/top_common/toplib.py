@@ -136,7 +136,8 @@ def read_trace(path):
     """
     trace = caplib.read_trace(path)
     trace["counters"] = trace["counters"].get("", {})
-    faults = check_flush_tails(trace, os.path.dirname(os.path.abspath(path)))
+    faults = check_flush_tails(trace, os.path.dirname(os.path.abspath(path)),
+                               trace["counters"].get("OVERFLOW_SEG", 0))
     if faults:
         for fault in faults:
             print("check: ERROR " + fault, flush=True)
@@ -212,9 +213,13 @@ def episode_start(body, tail, polls):
     return start
 
 
-def check_flush_tails(trace, folder):
+def check_flush_tails(trace, folder, overflow=0):
     """Compare every unerased symbol of each flushed frame with the sent frame, and check that its
-    erased end starts where the flush rules of the sequencer allow."""
+    erased end starts where the flush rules of the sequencer allow.
+
+    Segments dropped on overflow leave their windows erased, so in a run that counted overflow the
+    erased end may start earlier than the flush rules place it, never later.
+    """
     faults = []
     if not trace["tails"]:
         if trace["stops"]:
@@ -292,6 +297,9 @@ def check_flush_tails(trace, folder):
         if not boundaries:
             faults.append("erased end of the flushed frame starts at frame position %d, inside "
                           "a batch of %d symbols" % (first, unit))
+        elif overflow and first < low:
+            print("check: the erased end starts before the flush rules place it, allowed because "
+                  "%d overflow segments were counted" % overflow, flush=True)
         elif not any(low <= b <= high for b in boundaries):
             faults.append("erased end of the flushed frame starts at frame position %d, outside "
                           "the batch boundaries from %d to %d" % (first, low, high))

@@ -145,6 +145,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Computed symbols of the frame completed by the input-idle flush | first erased symbol where the interface's rule places it | exact in all 8 runs, both builds, `DEC_STAGES` 0 and 1 | `top_latency` |
 | Small build, 150 Mbaud, 128, 256 and 512-clock `tready` holds every 4 frames on 10% backpressure | no overflow | no overflow, peak fill 256, 384 and 896 of 1,024 | `top_rate_hold` |
 | Front-end loop hold through the chain, `DEC_STAGES` 0 to 4, `REF_GUARD` 8 | every sample within the guard of a unique-word, header or pilot symbol held, never early | large: held from 0.12 to 2.00 symbols before the guard to 0.00 to 1.88 after it; small: from the first sample inside the guard to 0.00 to 0.47 after it; 23 to 47 ranges per case | `top_hold` |
+| Gate-level top-level test, one-layer 48 x 8 network at `STEP` 8, clean QPSK, 10% `tready` low, small build at 8 x 2, RTL | passes | 3 frames, 2,328 bits, 0 wrong, 0 erased | `make gls-test-rtl` |
+| Same, `dec` netlist (26,904 cells, ASAP7 cell models) in the RTL top, Verilator | passes | 3 frames, 2,328 bits, 0 wrong, 0 erased | `make gls-test-unit-dec` |
 | Every control output after reset from unknown state, RTL in Icarus | known | known on 256 clocks after reset | `make gls-reset-rtl` |
 
 ## Known issues
@@ -174,18 +176,26 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
   position 76, outside the batch boundaries the check allows. No record queue overflow is seen.
 
 Sign-off steps not done yet:
-- `make pnr` fails. Two runs have finished with every slack met at both corners and no DRC: the engine at
-  4 x 2 (24,374 cells, laid out with the earlier boundary SDC and timed again on the current one) and the
-  filter's W32 twiddle on two paths (9,873 cells). The filter's W256 twiddle, `dec`, `str` and `regs` are
-  synthesized but not laid out, `fe`, `fsc`, `seq`, `pp`, `spad`
-  and `dmap` have no layout run, and the large build is not laid out.
-- `make gls` has not passed. Its netlist run found `s_axil_bresp`, `s_axil_rresp`, `m_axi_wlast` and
-  `m_axis_llr_tlast` unknown after reset, because their registers had no reset. They are reset now and the
-  RTL check `make gls-reset-rtl` passes, but the gate-level netlist was not rebuilt and checked again. The
-  gate-level top-level test and the flat synthesis of the whole top have not been run.
-- `make synth` rows of `str`, `fe`, `fsc`, `seq`, `spad`, `regs` and `dmap` predate this tree's latest RTL
-  changes . The large build's `pp` and `mf` have no
-  figure on their current RTL.
+- `make pnr` fails. Three runs have finished with every slack met at both corners and no DRC: the engine
+  at 4 x 2 (24,374 cells, laid out with the earlier boundary SDC and timed again on the current one), the
+  filter's W32 twiddle on two paths (9,873 cells) and its W256 twiddle (13,638 cells). The other runs of
+  `doc/synthesis.rst` are synthesized under 40,000 cells by `make pnr-synth` but not laid out: `regs`, `dec`
+  and `str` whole, `pp` at 8 x 2, and submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`. No run covers
+  the demapper lane (about 72,000 cells in one module), the correlator history and carrier loop logic of
+  `fsc` (about 35,000 and 30,000 cells), the logic of the `fe` top (about 13,000 cells) and the smaller
+  modules listed in `doc/synthesis.rst`, because these need an RTL split before they fit. The large build
+  is not laid out.
+- `make gls` has not passed on the current RTL. The registers of `s_axil_bresp`, `s_axil_rresp`,
+  `m_axi_wlast` and `m_axis_llr_tlast` are reset and `make gls-reset-rtl` passes, but the gate-level
+  netlist has been rebuilt for nine units only (not `pp`, `fsc` or the top), so `make gls` has not been run
+  on it. The gate-level top-level test passes on the RTL at 8 x 2 (`make gls-test-rtl`) and with the `dec`
+  netlist in the RTL top (`make gls-test-unit-dec`), and the other unit netlists have not been run that
+  way. The whole netlist does not fit the machine (an estimated 20 GB for Verilator), and the flat
+  synthesis of the whole top has not been run.
+- `make synth` rows of `str`, `fsc`, `seq`, `spad` and `regs` (both builds) and every large-build row other
+  than `fe`, `str` and `seq` predate this tree's latest RTL changes. The small build's `fe`, `dec`, `mf`
+  and `dmap` rows were synthesized again on an earlier tree of this release, before the front-end hold and
+  timing changes. The large build's `pp` and `mf` have no figure on their current RTL.
 - Most units are over the 40,000-cell unit limit, in the small build `fsc` 119,203, `mf` 99,458, `dmap`
   89,226, `pp` 76,809, `seq` 67,176, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
   large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells.
