@@ -225,6 +225,9 @@ Known weaknesses:
   symbol (`str_lock_low_rolloff`, 32APSK at roll-off 0.05 and 10 dB), and at the reset erasure reach each
   tag erases whole windows. Raise `ERASE_THR` or set it to 0 on such links. `ERASE_THR` stays 48 because
   over five `str_events` draws the lowest value that leaves a wrong decision unflagged is 64.
+- A study run outside `make test` on the timing unit alone, one run each, saw 32APSK at roll-off 0.05 and
+  30 dB in clean tracking leave wrong decisions with no slip: 380 (large) and 28 (small) at 2.13 samples
+  per symbol, and 8 (large) at 4. This is not analysed and no test in `make test` measures it.
 - With `AGC_SHIFT` + `DEC_STAGES` at 0, a full-scale input drives `AGC_GAIN` to 0, where it stays until
   `AGC_LOAD` or reset (`fe_loop_sat`).
 - A frame whose header bits are all erased carries the previous frame's mode with every data symbol
