@@ -21,6 +21,7 @@ rtl/regs/pkd_regs_units.v
 rtl/fe/pkd_fe.v
 rtl/fe/pkd_fe_guard.v
 rtl/fe/pkd_fe_loop.v
+rtl/fe/pkd_fe_agc.v
 rtl/fe/pkd_fe_ref.v
 rtl/dec/pkd_dec.v
 rtl/dec/pkd_dec_hb.v

@@ -155,6 +155,10 @@ AGC target rather than the input level. At the reset target its phase time const
 ``2^(IQ_SHIFT+5)`` samples. The AGC time constant is about ``2^(AGC_SHIFT+16) / (2*AGC_TARGET)`` samples,
 which is 4,096 samples at the reset values.
 
+The AGC gain, ``AGC_PWR``, the burst run and the impulse threshold are kept in ``pkd_fe_agc``, which
+``pkd_fe_loop`` instantiates beside the DC and IQ loops. It takes the lane powers of ``s10`` and the lane
+errors of ``s12`` and returns the gain state that scales the samples in ``s9``.
+
 ``AGC_PWR`` is the AGC's power estimate on its input and the reference for impulse detection. It holds on
 tagged clocks like every loop, except while relearning is active (the AGC relearning rule of the front-end
 interface section). The guard stage keeps a second run counter that sees only clip and impulse
