@@ -432,11 +432,14 @@ were not examined: a rotation arm of ``pkd_mf_ccm``, two case arms of ``pkd_mf_t
 ``pkd_mf_out``, an arm each in ``pkd_fsc_acc``, ``pkd_fsc_corr``, ``pkd_fsc_pos`` and ``pkd_fsc_sync``, two
 arms of ``pkd_seq_tag``, one arm of ``pkd_spad``, and three lines of ``pkd_regs``.
 
-The saturation arms of the AGC gain in ``pkd_fe_loop`` and of the kick, increment and integrator in
+The saturation arms of the AGC gain in ``pkd_fe_agc`` and of the kick, increment and integrator in
 ``pkd_str_loop`` are reached by ``fe_loop_sat`` and ``str_loop_sat``. They drive each loop to both
 limits of its state, check the value held there, and check the return against the model (the settled
 AGC gain within 2% and the output power within 1%, and every kick, ``FREQ`` and ``STEP_NOW`` value of
-the timing loop exactly). A coverage build of the timing tests without the lock tests left two arms of
+the timing loop exactly). For the AGC the lower limit is ``AGC_GAIN_MIN``. ``fe_loop_sat`` also checks
+that the gain never goes below it, that a full-scale tone at ``AGC_SHIFT`` 0 reaches it, that the gain
+leaves it within 24 clocks once the input is low, and the recovery bounds of the AGC gain limits in the
+front-end interface section after a full-scale burst at ``AGC_SHIFT`` 0 and at the reset AGC fields. A coverage build of the timing tests without the lock tests left two arms of
 ``pkd_str_nco`` unhit, the label swap and the cap of seven waiting overrun skips, and ``str_model`` now
 reaches the cap with a step of 1.375 strobes per sample. These arms were checked in coverage builds of
 those tests alone, not in a run of the whole suite with coverage.

@@ -120,7 +120,8 @@ valid and none of its ``LANES`` samples is tagged. The sums run over the lanes o
 IQ loops also skip a group that meets the reference hold, described below. A set
 ``*_FREEZE`` bit stops the loop's updates. Writing control word 0 with a ``*_LOAD`` bit set copies the
 load words into the loop's state in the next clock, and a load takes precedence over an update in the
-same clock. Every state saturates at the limits of its format rather than wrapping.
+same clock. Every state saturates at the limits of its format rather than wrapping, except that the AGC
+gain never falls below ``AGC_GAIN_MIN`` (the AGC gain limits of the front-end interface section).
 The shifts in the table are the values in use, each the field plus the halfband stage count (the loop
 scaling rule of the front-end interface section). The front end registers the stage count from
 ``reg_dec_stages``, clamped to 4, and from it registers the four shifts in use and the relearn length, so
@@ -143,7 +144,8 @@ a FRONT commit reaches the loops within two clocks.
      - ``IQ_GAIN -= (sum (z_q^2 - z_i^2)) >> IQ_SHIFT``
    * - ``AGC_GAIN``
      - unsigned, 1.0 = ``2^24``
-     - ``AGC_GAIN += (k_a * sum (AGC_TARGET - ((z_i^2 + z_q^2) >> 16))) >> AGC_SHIFT``
+     - ``AGC_GAIN += (k_a * sum (AGC_TARGET - ((z_i^2 + z_q^2) >> 16))) >> AGC_SHIFT``, then at least
+       ``AGC_GAIN_MIN`` = ``0x00040000``
    * - ``AGC_PWR``
      - unsigned, units of ``p_n``
      - ``AGC_PWR += (M_d - AGC_PWR) >> PWR_SHIFT``, ``M_d`` the lane mean of ``p`` of the delayed group

@@ -539,3 +539,44 @@ untagged samples must be within 10% of ``AGC_TARGET`` no later than these bounds
    * - Clip or impulse burst of at most ``4 * RELEARN - GUARD_PRE - GUARD_POST`` samples
      - gain and ``AGC_PWR`` held through the burst
      - none
+
+AGC gain limits
+~~~~~~~~~~~~~~~
+
+The AGC gain saturates at ``0xFFFFFFFF`` at the top and never falls below ``AGC_GAIN_MIN`` =
+``0x00040000`` (an applied gain ``k_a`` of 4, or 1/64). An update whose result lies below
+``AGC_GAIN_MIN`` sets the gain to ``AGC_GAIN_MIN``. The step is proportional to ``k_a``, so a gain with
+``k_a`` at 0 could never move again, and a hot input at a short shift would lock the AGC out until a load
+or reset. From ``AGC_GAIN_MIN`` a group with no output power steps the gain up by
+``(4 * LANES * AGC_TARGET) >> AGC_SHIFT``. This is at least 1 whenever
+``LANES * AGC_TARGET >= 2^(AGC_SHIFT - 2)``, which at the reset target holds for every shift in use up
+to 12 in the small build and 14 in the large build, and so for the reset ``AGC_SHIFT`` at every
+``DEC_STAGES``.
+
+The limit also bounds the gain for hot inputs. At ``AGC_GAIN_MIN`` a full-scale complex tone gives an
+output power of 4, so a target below about 8 cannot be reached on an input near full scale. An
+``AGC_LOAD`` can still set a lower gain, which holds while ``AGC_FREEZE`` is set and is raised to
+``AGC_GAIN_MIN`` or above by the next update.
+
+A full-scale burst is normally clipped or tagged as an impulse, so the gain holds through it. With
+detection off, or after a burst below ``CLIP_LEVEL`` that outlasts the relearn length, the gain follows
+the burst down, to ``AGC_GAIN_MIN`` at the shortest shifts, and returns at the AGC time constant when the
+burst ends. After the end of such a burst, and after a fall to ``AGC_GAIN_MIN``, the mean output power
+over 4,096 samples must be within 10% of ``AGC_TARGET`` no later than the bounds below, for a return to a
+level of 100 ADC codes or more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, detection off, return to a tone of 100 ADC codes
+     - Bound after the end
+     - Measured, small and large build (``fe_loop_sat``)
+   * - Full-scale burst of 32,768 samples, reset AGC fields, ``DEC_STAGES`` 0
+     - 40,960 samples
+     - 36,864 samples
+   * - Full-scale burst of 2,048 samples, ``AGC_SHIFT + DEC_STAGES`` 0
+     - 5,120 samples
+     - 4,096 samples (the first window), gain at ``AGC_GAIN_MIN`` for 7 clocks in the burst
+   * - Gain at ``AGC_GAIN_MIN`` after a zero target, ``AGC_SHIFT + DEC_STAGES`` 0
+     - 5,120 samples
+     - 4,096 samples (the first window), gain above ``AGC_GAIN_MIN`` from the fourth clock

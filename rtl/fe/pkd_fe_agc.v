@@ -48,6 +48,11 @@ module pkd_fe_agc (
   localparam [RUN_W-1:0] RUN_LANES = LANES[RUN_W-1:0];
   localparam integer TRAIL_W = $clog2(LANES + 1);
 
+  // Lowest gain an update can leave, an applied gain of 4 (1/64)
+  // The step is proportional to the applied gain, so a gain whose upper half is 0 could never
+  // rise again. From this floor a group with no output power still steps the gain up by
+  // (4 * LANES * AGC_TARGET) >> shift, which is nonzero at the reset target for every shift up to 12.
+  localparam [STATE_W-1:0] AGC_GAIN_MIN = 32'h0004_0000;
   localparam [STATE_W-1:0] AGC_GAIN_MAX = {STATE_W{1'b1}};
 
   input wire clk;
@@ -203,7 +208,7 @@ module pkd_fe_agc (
   wire signed [APROD_W+2:0] fe_agc_next = $signed(
       {{(APROD_W + 3 - STATE_W) {1'b0}}, fe_agc_gain_state}
   ) + fe_agc_step;
-  wire fe_agc_low = fe_agc_next < 0;
+  wire fe_agc_low = fe_agc_next < $signed({{(APROD_W + 3 - STATE_W) {1'b0}}, AGC_GAIN_MIN});
   wire fe_agc_high = fe_agc_next > $signed({{(APROD_W + 3 - STATE_W) {1'b0}}, AGC_GAIN_MAX});
   wire signed [PWR_W:0] fe_pwr_diff = $signed(
       {1'b0, fe_pwr_mean_s11}
@@ -226,7 +231,7 @@ module pkd_fe_agc (
     end else if (!ctl_agc_freeze) begin
       if (fe_upd_s14) begin
         if (fe_agc_low) begin
-          fe_agc_gain_state <= {STATE_W{1'b0}};
+          fe_agc_gain_state <= AGC_GAIN_MIN;
         end else if (fe_agc_high) begin
           fe_agc_gain_state <= AGC_GAIN_MAX;
         end else begin

@@ -34,6 +34,8 @@ EVENT_LATENCY = 9
 IQ_GAIN_RESET = 0x40000000
 AGC_GAIN_RESET = 0x01000000
 AGC_PWR_RESET = 0x04000000
+# Lowest AGC gain an update leaves, an applied gain of 4
+AGC_GAIN_MIN = 0x00040000
 
 # Configuration fields at reset
 CFG_RESET = {
@@ -400,8 +402,8 @@ class FrontEnd:
                 self.iq_phase = sat_s32(self.iq_phase - (sum_cross >> iq_shift))
                 self.iq_gain = sat_s32(self.iq_gain - (sum_diff >> iq_shift))
             if not self.agc_freeze:
-                self.agc_gain = sat_u32(self.agc_gain +
-                                        ((k_a * sum_agc) >> self.shift("AGC_SHIFT")))
+                self.agc_gain = max(AGC_GAIN_MIN, sat_u32(
+                    self.agc_gain + ((k_a * sum_agc) >> self.shift("AGC_SHIFT"))))
 
         # Power estimate, which also relearns on tagged groups during a long burst
         if self.agc_freeze:

@@ -18,6 +18,11 @@ GAIN_TOLERANCE = 0.02
 POWER_TOLERANCE = 0.01
 # Clocks from a sample at the port to the AGC update that it drives, with margin
 LATENCY = 24
+# Output power window and its bound, in samples from the end of the fall to the minimum gain or of a
+# full-scale burst
+WINDOW = 4096
+RECOVERY = {"lift": 5120, "recover0": 5120, "recover7": 40960}
+POWER_WITHIN = 0.1
 
 
 def read_dump(path, lanes):
@@ -101,24 +106,87 @@ def main():
         if name == "load" and LOADED not in gains[first:first + 4]:
             failures.append("load: the loaded gain never appeared")
 
-    # Fall with a zero target, to zero in the large build, and no wrap on the way. A gain of zero
-    # takes a zero step, so it stays there. The pipeline still holds errors of the last phase at
-    # first.
+    # Fall with a zero target, to the minimum gain in the large build, and no wrap on the way. The
+    # pipeline still holds errors of the last phase at first.
     first, _, model = span("fall")
     end = phases["fall"]["last"]
     rtl = gains[first:end]
     rises = int((np.diff(rtl[LATENCY:]) > 0).sum())
-    zero = np.flatnonzero(rtl == 0)
-    model_zero = np.flatnonzero(model == 0)
-    print("check: fall, %d rises, gain %08x at the end, zero from clock %s (model %s)" % (
-        rises, rtl[-1], zero[0] if len(zero) else None,
-        model_zero[0] if len(model_zero) else None))
+    bottom = np.flatnonzero(rtl == fe.AGC_GAIN_MIN)
+    model_bottom = np.flatnonzero(model == fe.AGC_GAIN_MIN)
+    print("check: fall, %d rises, gain %08x at the end, at the minimum from clock %s (model %s)" % (
+        rises, rtl[-1], bottom[0] if len(bottom) else None,
+        model_bottom[0] if len(model_bottom) else None))
     if rises:
         failures.append("fall: the gain rose %d times with a target of zero" % rises)
-    if len(model_zero) and not len(zero):
-        failures.append("fall: the model reached zero and the gain did not")
-    elif len(zero) and not (rtl[zero[0]:] == 0).all():
-        failures.append("fall: the gain left zero")
+    if len(model_bottom) and not len(bottom):
+        failures.append("fall: the model reached the minimum and the gain did not")
+    elif len(bottom) and not (rtl[bottom[0]:] == fe.AGC_GAIN_MIN).all():
+        failures.append("fall: the gain left the minimum")
+
+    # A low input lifts the gain off the minimum at once
+    first, _, _ = span("lift")
+    rtl = gains[first:phases["lift"]["last"]]
+    above = np.flatnonzero(rtl > fe.AGC_GAIN_MIN)
+    print("check: lift, gain %08x at the start, above the minimum from clock %s of the phase" % (
+        rtl[0], above[0] if len(above) else None))
+    if rtl[0] != fe.AGC_GAIN_MIN:
+        failures.append("lift: the gain did not start at the minimum")
+    if not len(above) or above[0] > LATENCY:
+        failures.append("lift: the gain did not leave the minimum within %d clocks" % LATENCY)
+
+    # The gain never goes below the minimum
+    low = np.flatnonzero(gains < fe.AGC_GAIN_MIN)
+    print("check: lowest gain %08x, %d clocks below the minimum %08x" % (
+        gains.min(), len(low), fe.AGC_GAIN_MIN))
+    if len(low):
+        failures.append("the gain was below the minimum from clock %d" % low[0])
+
+    # Full-scale burst at a shift of 0, which drives the gain to the minimum
+    first, _, model = span("burst0")
+    rtl = gains[first:phases["burst0"]["last"]]
+    bottom = np.flatnonzero(rtl == fe.AGC_GAIN_MIN)
+    print("check: burst0, gain at the minimum from clock %s of the phase, %d clocks there, "
+          "gain %08x at the end (model %08x)" % (bottom[0] if len(bottom) else None, len(bottom),
+                                                 rtl[-1], model[-1]))
+    if not len(bottom):
+        failures.append("burst0: the gain never reached the minimum")
+
+    # Return from the minimum and after each burst, the output power within 10% by the bound, then
+    # settled on the model
+    for name, bound in RECOVERY.items():
+        p = phases[name]
+        first, end = p["first"], p["last"]
+        model = np.array(p["gains"], np.int64)
+        start = first + fe.LATENCY + (bound - WINDOW) // args.lanes
+        got_bound = mean_power(power, start, start + WINDOW // args.lanes)
+        rtl = gains[first:end]
+        settled = rtl[-SETTLED:].mean()
+        expected = model[-SETTLED:].mean()
+        got_power = mean_power(power, end - SETTLED + fe.LATENCY, end + fe.LATENCY)
+        want_power = p["power"]
+        # Samples from the end of the burst to the end of the first window within 10% that stays so
+        step = WINDOW // 4 // args.lanes
+        settle = None
+        for clock in range(first + fe.LATENCY, end + fe.LATENCY - WINDOW // args.lanes, step):
+            value = mean_power(power, clock, clock + WINDOW // args.lanes)
+            if abs(value / p["target"] - 1) <= POWER_WITHIN:
+                if settle is None:
+                    settle = (clock - first - fe.LATENCY) * args.lanes + WINDOW
+            else:
+                settle = None
+        print("check: %s, output power %.1f over the %d samples before %d samples into the "
+              "phase (target %d), within 10%% from %s samples, settled gain %.0f (model %.0f), "
+              "output power %.1f (model %.1f)" % (name, got_bound, WINDOW, bound, p["target"],
+                                                  settle, settled, expected, got_power,
+                                                  want_power))
+        if abs(got_bound / p["target"] - 1) > POWER_WITHIN:
+            failures.append("%s: output power %.1f at %d samples is not within 10%% of %d" % (
+                name, got_bound, bound, p["target"]))
+        if abs(settled / expected - 1) > GAIN_TOLERANCE:
+            failures.append("%s: settled gain %.0f, model %.0f" % (name, settled, expected))
+        if abs(got_power / want_power - 1) > POWER_TOLERANCE:
+            failures.append("%s: output power %.1f, model %.1f" % (name, got_power, want_power))
     for text in failures:
         print("TEST FAILED: " + text)
     if failures:

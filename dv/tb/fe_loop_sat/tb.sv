@@ -58,8 +58,8 @@ module tb_fe_loop_sat #(
       .fe_evt_relearn(fe_evt_relearn)
   );
 
-  logic [32*PKD_FE_CFG_WORDS-1:0] cfg_tab[8];
-  logic [32*PKD_FE_CTL_WORDS-1:0] ctl_tab[8];
+  logic [32*PKD_FE_CFG_WORDS-1:0] cfg_tab[16];
+  logic [32*PKD_FE_CTL_WORDS-1:0] ctl_tab[16];
 
   // Watchdog
   initial begin
