@@ -28,6 +28,7 @@ module pkd_fe_chk #(
     input logic ctl_dc_load,
     input logic ctl_iq_load,
     input logic ctl_agc_load,
+    input logic ctl_agc_freeze,
     input logic [31:0] fe_dc_i_state,
     input logic [31:0] fe_iq_phase_state,
     input logic [31:0] fe_agc_gain_state,
@@ -185,6 +186,11 @@ module pkd_fe_chk #(
       fe_upd_s14 || ctl_agc_load
   ));
 
+  // An update never leaves the AGC gain below its minimum
+  a_agc_min :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_upd_s14 && !ctl_agc_freeze && !ctl_agc_load
+      |=> fe_agc_gain_state >= 32'h0004_0000);
+
   a_pwr_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       fe_agc_pwr_state
@@ -274,6 +280,7 @@ bind pkd_fe pkd_fe_chk #(
     .ctl_dc_load      (u_loop.ctl_dc_load),
     .ctl_iq_load      (u_loop.ctl_iq_load),
     .ctl_agc_load     (u_loop.ctl_agc_load),
+    .ctl_agc_freeze   (u_loop.ctl_agc_freeze),
     .fe_dc_i_state    (u_loop.fe_dc_i_state),
     .fe_iq_phase_state(u_loop.fe_iq_phase_state),
     .fe_agc_gain_state(u_loop.u_agc.fe_agc_gain_state),
