@@ -961,12 +961,12 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``regs_commit``, small
      - killed
    * - ``fe_1`` (control)
-     - ``pkd_fe_loop.v`` line 199
+     - ``pkd_fe_loop.v`` line 178
      - ``fe_valid_s10 <= 1'b1;``
      - ``fe_exact``, small
      - killed
    * - ``fe_2`` (data)
-     - ``pkd_fe_loop.v`` line 125
+     - ``pkd_fe_loop.v`` line 107
      - ``fe_dc_shift <= {1'b0, cfg_dc_shift};``
      - ``fe_rates``, small
      - killed

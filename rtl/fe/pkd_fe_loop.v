@@ -411,6 +411,8 @@ module pkd_fe_loop (
   end
 
   // AGC gain, input power and relearning
+  wire fe_relearn_act;
+
   pkd_fe_agc #(
       .LANES(LANES)
   ) u_agc (
@@ -438,8 +440,7 @@ module pkd_fe_loop (
   );
 
   // Status words
-  wire fe_relearn_act;
-  reg  fe_tag_act;
+  reg fe_tag_act;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
