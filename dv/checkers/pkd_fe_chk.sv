@@ -28,6 +28,7 @@ module pkd_fe_chk #(
     input logic ctl_dc_load,
     input logic ctl_iq_load,
     input logic ctl_agc_load,
+    input logic ctl_agc_freeze,
     input logic [31:0] fe_dc_i_state,
     input logic [31:0] fe_iq_phase_state,
     input logic [31:0] fe_agc_gain_state,
@@ -185,6 +186,11 @@ module pkd_fe_chk #(
       fe_upd_s14 || ctl_agc_load
   ));
 
+  // An update never leaves the AGC gain below its minimum
+  a_agc_min :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_upd_s14 && !ctl_agc_freeze && !ctl_agc_load
+      |=> fe_agc_gain_state >= 32'h0004_0000);
+
   a_pwr_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       fe_agc_pwr_state
@@ -263,20 +269,21 @@ bind pkd_fe pkd_fe_chk #(
     .fe_evt_relearn   (fe_evt_relearn),
     .fe_tag_s8        (u_guard.fe_tag_s8),
     .fe_burst_s8      (u_guard.fe_burst_s8),
-    .fe_relearn_act   (u_loop.fe_relearn_act),
+    .fe_relearn_act   (u_loop.u_agc.fe_relearn_act),
     .fe_lead          (u_guard.fe_lead),
     .cfg_guard_post   (u_guard.cfg_guard_post),
     .fe_lead_change   (u_guard.fe_lead_change),
     .fe_upd_s11       (u_loop.fe_corr_upd_s11),
     .fe_upd_s13       (u_loop.fe_corr_upd_s13),
-    .fe_upd_s14       (u_loop.fe_upd_s14),
-    .fe_pwr_upd       (u_loop.fe_pwr_upd),
+    .fe_upd_s14       (u_loop.u_agc.fe_upd_s14),
+    .fe_pwr_upd       (u_loop.u_agc.fe_pwr_upd),
     .ctl_dc_load      (u_loop.ctl_dc_load),
     .ctl_iq_load      (u_loop.ctl_iq_load),
     .ctl_agc_load     (u_loop.ctl_agc_load),
+    .ctl_agc_freeze   (u_loop.ctl_agc_freeze),
     .fe_dc_i_state    (u_loop.fe_dc_i_state),
     .fe_iq_phase_state(u_loop.fe_iq_phase_state),
-    .fe_agc_gain_state(u_loop.fe_agc_gain_state),
+    .fe_agc_gain_state(u_loop.u_agc.fe_agc_gain_state),
     .fe_drop_last_s6  (fe_drop_last_s6),
     .fe_drop_low      (fe_drop_low),
     .fe_drop_now      (fe_drop_now),
@@ -286,7 +293,7 @@ bind pkd_fe pkd_fe_chk #(
     .fe_drop_mask     (fe_drop_mask),
     .fe_drop_ref_i    (fe_drop_ref_i),
     .fe_drop_ref_q    (fe_drop_ref_q),
-    .fe_agc_pwr_state (u_loop.fe_agc_pwr_state),
+    .fe_agc_pwr_state (u_loop.u_agc.fe_agc_pwr_state),
     .fe_scale         (fe_scale),
     .fe_dc_shift      (u_loop.fe_dc_shift),
     .fe_input_idle    (fe_input_idle)
