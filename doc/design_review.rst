@@ -379,8 +379,9 @@ known-issues list of the README.
        built, and the rest needs a timing-error measure in the timing unit.
      - ``str_slow_slip`` (a listed failure)
    * - CT-17
-     - With ``AGC_SHIFT`` + ``DEC_STAGES`` at 0 a full-scale input drives ``AGC_GAIN`` to 0, and the step,
-       which is proportional to the gain, keeps it there until ``AGC_LOAD`` or reset.
+     - With ``AGC_SHIFT`` + ``DEC_STAGES`` at 0 a full-scale input drove ``AGC_GAIN`` to 0, and the step,
+       which is proportional to the gain, kept it there until ``AGC_LOAD`` or reset.
      - high
-     - Open.
-     - ``fe_loop_sat``
+     - Every update leaves at least ``AGC_GAIN_MIN`` (``0x00040000``, a gain of 1/64), from which a low
+       input steps the gain up at every reset ``AGC_SHIFT`` and ``DEC_STAGES``.
+     - ``fe_loop_sat`` (phases ``lift``, ``burst0``, ``recover0``, ``recover7``), ``a_agc_min``

@@ -122,6 +122,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Pilot SNR estimate, 5 to 25 dB | within 1 dB | within 0.11 dB | `fsc_carrier` |
 | AGC after a lasting 20 dB rise and fall | within 10% of target by `4 * RELEARN` + 40,960 and 40,960 samples | 37,888 and 30,720 samples, one relearn event | `fe_agc_step` |
 | Dropout detection at reset settings | within 31 samples, covered by `GUARD_PRE` | 31 samples worst case, no tag on traffic at 128 codes rms | `fe_dropout` |
+| AGC return after a full-scale burst, detection off | within 10% of target by 40,960 samples (reset AGC fields) and 5,120 samples (`AGC_SHIFT` + `DEC_STAGES` 0) | 36,864 and 4,096 samples | `fe_loop_sat` |
 | AGC output power | target 1024, within 2% | 1024.5 | `fe_loops` |
 | Front-end loop wander, 16APSK and 32APSK at 16 to 128 ADC samples per symbol, reset fields, 1 to 4 halfband stages | DC at most 0.04 of RMS, IQ 0.006, AGC 0.015 | DC 0.021 to 0.026, IQ 0.0010 to 0.0026, AGC 0.0016 to 0.0095 (unscaled at 128 samples per symbol DC 0.057, IQ 0.017) | `fe_rates` |
 | Engine, post-processing and demapper against the model | bit-exact | bit-exact | `mxe_model`, `pp_model`, `dmap_model` |
@@ -210,7 +211,7 @@ Sign-off steps not done yet:
 - Two mutants are waived, `dmap_3` and `seq_5`, each because the reset value it changes is overwritten before
   any port can see it, with no eqy proof.
 - Coverage holes in units above 90% are listed in `build/coverage/holes.txt` and not all examined, among them
-  the saturation arms of `pkd_fe_loop` and `pkd_str_loop` and case arms of `pkd_seq_geo`.
+  the case arms of `pkd_seq_geo`.
 
 Known weaknesses:
 - The small build's `tready` tolerance is measured, not a bound: 512-clock holds every 4 frames on 10%
@@ -228,8 +229,10 @@ Known weaknesses:
 - A study run outside `make test` on the timing unit alone, one run each, saw 32APSK at roll-off 0.05 and
   30 dB in clean tracking leave wrong decisions with no slip: 380 (large) and 28 (small) at 2.13 samples
   per symbol, and 8 (large) at 4. This is not analysed and no test in `make test` measures it.
-- With `AGC_SHIFT` + `DEC_STAGES` at 0, a full-scale input drives `AGC_GAIN` to 0, where it stays until
-  `AGC_LOAD` or reset (`fe_loop_sat`).
+- The AGC gain cannot fall below 1/64 (`AGC_GAIN_MIN`), so an `AGC_TARGET` below about 8 is not met on a
+  near-full-scale input. At an `AGC_SHIFT` + `DEC_STAGES` above log2(4 x `LANES` x `AGC_TARGET`) the rising
+  step from the minimum rounds to 0, which is not tested. The recovery bounds of `fe_loop_sat` are measured
+  at `DEC_STAGES` 0 only.
 - A frame whose header bits are all erased carries the previous frame's mode with every data symbol
   erased, and a short burst over only the header erases the whole frame.
 - Input capture reads one window-store word per free clock, so at 600 Mbaud it drops most records
