@@ -485,7 +485,7 @@ process.
        (none when its missing symbol ended a dropped frame), each insert drops its symbol and marks the
        next entry, an item of a dropped frame places nothing or the one placeholder that completes a short
        frame before it, and the symbol queue never overflows
-     - ``pkd_seq_in``
+     - ``pkd_seq_in``, ``pkd_seq_pair``
      - ``LANES`` 1, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
@@ -493,7 +493,7 @@ process.
      - ``make formal-seq_in``
    * - The same in the large build, whose repair stage pairs up to four items and places up to two
        symbols and two placeholders in a clock, and the symbol queue never holds more than 11 entries
-     - ``pkd_seq_in``
+     - ``pkd_seq_in``, ``pkd_seq_pair``
      - ``LANES`` 4, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
@@ -635,7 +635,8 @@ sequencer.
 
 The sequencer proofs cover the repair stage and its symbol queue, the part that handles slips, with one
 harness for both builds (``LANES`` 1 in ``seq_in`` and 4 in ``seq_in4``). Reset is applied only at the
-start, lock and the start permission are held high, the quantizer shift is 0 with samples inside INT8,
+start, lock, the start permission and the record queue room are held high, the quantizer shift is 0 with
+samples inside INT8,
 and items alternate between on-time and midpoint as the timing unit delivers them, up to ``LANES`` in a
 clock. Items may carry every slip code, code 3 of a dropped frame included. The frame layout is tied to a
 constant 16-symbol frame, so a 4-bit count follows the frame position. The harness delays the items by
@@ -645,8 +646,9 @@ duplicate or a reordering shows as a mismatch at some number. Beside the propert
 that each input register, the pairing register and the paired symbols hold the delayed items, that the
 repair state and frame position equal its own, and that the queue holds the followed entry at its place,
 which makes the proof inductive. As lock never falls, it also asserts that the pairing stage never marks
-its held item as an untaken frame start, so that report is not proved. Symbol types, descriptors and frame
-flags are not checked.
+its held item as an untaken frame start, so that report is not proved. As the room is held high, it
+asserts that no frame is dropped whole, so the drop of a frame that finds no room is not proved either.
+Symbol types, descriptors and frame flags are not checked.
 
 In the large build a clock can carry two symbols with a skip each, which places four entries against the
 two that the queue gives back. The timing unit delivers no more than the symbol rate, so the harness
@@ -661,11 +663,12 @@ by clock 22 in the small build and by clock 9 in the large one. The earlier boun
 In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same slip table from the ports of
 ``pkd_seq_in``, with the configured frame length and quantizer shift. It also runs across loss of lock,
 where it expects the erased entries that complete the open frame and takes an item held at the fall of
-lock as no frame start, and it stops comparing after a restart that it cannot place (one given before the
-unit reports its end). ``fv_queue_order`` and
+lock as no frame start, and across frames dropped whole for lack of record queue room (``seq_room_ok``
+low at the frame's first entry), whose items it expects to place nothing up to the next frame start, and
+it stops comparing after a restart that it cannot place (one given before the unit reports its end). ``fv_queue_order`` and
 ``fv_repair_count`` of ``pkd_seq_in_fv_chk`` check that the queue gives its entries back in the order
 they were placed and that each symbol in lock places the number of entries that its slip code and the
-frame position give.
+frame position give, outside frames dropped whole.
 
 The bank proof drives the batch former alone. A window assignment can arrive in any clock with any bank,
 has-bank bit and primary bank, and it is held until the batch former takes it, as the bank choice holds

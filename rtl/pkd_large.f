@@ -67,7 +67,9 @@ rtl/seq/pkd_seq_cap.v
 rtl/seq/pkd_seq_era.v
 rtl/seq/pkd_seq_fb.v
 rtl/seq/pkd_seq_rlq.v
+rtl/seq/pkd_seq_room.v
 rtl/seq/pkd_seq_in.v
+rtl/seq/pkd_seq_pair.v
 rtl/seq/pkd_seq_pwr.v
 rtl/seq/pkd_seq_src.v
 rtl/seq/pkd_seq_store.v

@@ -22,8 +22,9 @@ of every equalized symbol come from the sequencer.
                                                      |  queue head, pass order
                                             pkd_seq_issue (batch slots, jobs) -> seq_job -> mxe
 
-The input path (``pkd_seq_in``, ``pkd_seq_src``, ``pkd_seq_wr`` and ``pkd_seq_era``) sits in
-``pkd_seq_front``, and the bank choice, the batch former, the job issue and the tag queue sit in
+The input path (``pkd_seq_in`` with its input registers, quantizer and pairing stage ``pkd_seq_pair``,
+``pkd_seq_src``, ``pkd_seq_wr``, ``pkd_seq_era`` and ``pkd_seq_room``, which admits frames and folds
+windows so that the record queues never overflow) sits in ``pkd_seq_front``, and the bank choice, the batch former, the job issue and the tag queue sit in
 ``pkd_seq_sched``. The window store banks, the tile fetch and the capture reader (``pkd_seq_cap``) sit
 together in ``pkd_seq_store``. ``pkd_seq_geo`` derives the window geometry from the active configuration in
 two register stages, and ``pkd_seq_src`` places memory-sourced words in front of the writer.
@@ -47,10 +48,10 @@ two register stages, and ``pkd_seq_src`` places memory-sourced words in front of
      - 4 x 256 words
      - 4 x 64 words
      - 64-bit words of four INT8 complex samples, 4,096 and 1,024 T/2 samples
-   * - Record entries
+   * - Record entries (``REC_DEPTH``)
      - 1,024
      - 256
-     - Runs of equal window records that can wait between the store and the tag queue
+     - Runs of equal window records that can wait in each record queue
 
 Symbol repair and quantization
 ------------------------------
@@ -143,13 +144,15 @@ of them are compared only by the sign of their difference, which is correct whil
 
 Within an episode the distance between two compared numbers is bounded by the windows in flight. The
 windows that wait for assignment share record entries (`Overflow`_), so their number is bounded by the
-frames in flight and not by the entries. At the top level the frame unit keeps at most 16 frames in
-flight, one per descriptor entry, so the waiting windows stay below ``16 * FRAME_LEN / STEP``. The
+frames in flight and not by the entries. The sequencer takes a frame only while fewer than 16 frames are
+in flight in it (the frame unit, with one descriptor entry per frame, never sends more), so the waiting
+windows stay below ``16 * FRAME_LEN / STEP``. The
 windows between assignment and release sit in at most eight batches of ``COLS`` windows, and a ring
 distance is at most the ring size (1,024 and 256 segments at ``STEP`` 2). A distance report lags its
 window's assignment by ``DIST_LAG`` (at most 255) plus the windows in flight. With the default ``IDX_W``
 of 16 the sum stays below ``2^15`` while ``FRAME_LEN`` is at most ``1,900 * STEP`` (3,800 symbols at
-``STEP`` 2, 30,400 at ``STEP`` 16). Without an output stall the waiting windows stay below the ring size
+``STEP`` 2, 30,400 at ``STEP`` 16), which the commit rules require (FRAME and SEQ code 5). A run of the
+record queues counts up to ``2^(IDX_W - 1)`` windows, so no run ends at its count limit. Without an output stall the waiting windows stay below the ring size
 and the entries. The capture reader in input mode passes a window that has lost its record or its batch
 to the capture writer as a void record in the clock after it takes it, so it keeps up with one lost
 window per clock, which is the highest rate at which windows arrive. Its lag behind the assignment
@@ -317,19 +320,41 @@ fast as the output takes void windows, and a lasting overrun settles with the wi
 can serve computed and the rest erased.
 
 The two record queues (the metric queue of ``pkd_seq_fb`` and the record queue of ``pkd_seq_tag``) are
-run-length queues (``pkd_seq_rlq``). An entry holds a record and a run count of up to 1,024 windows. A
+run-length queues (``pkd_seq_rlq``). An entry holds a record and a run count of ``IDX_W - 1`` bits. A
 record equal to the newest entry extends that entry while it is unread, and a new entry is written
 otherwise. Before the compare the power bit of a held window is cleared, and so are the erasure bits of a
 window whose span touches a dropped segment or lies before the episode, because they are never read. The
 metric entries of all void windows are therefore equal, and their tag records differ only where their
-symbol types differ. Within a frame the windows with one type pattern, no tag and no frame marker share
-an entry. A frame of ``P`` pilot blocks takes at most ``4 * P + 7`` entries when it carries no tag or all
-its windows are void, and 15 with the reset frame layout at ``STEP`` 16 (``FRAME_LEN`` 2,048, ``UW_LEN``
-64, ``HDR_REP`` 3, 16 pilots every 512 data symbols). The entries (1,024 in the large build, 256 in the
-small one) therefore hold the 16 frames that the frame unit keeps in flight for any output stall length
-as long as each frame takes at most 64 entries (16 in the small build). A new entry into a full queue is
-an overflow, which ``a_rec_fifo``, ``a_metric_fifo`` and ``a_rlq_ovf`` assert never happens, and
-``a_rlq_take`` checks that every window leaves each queue once and in order.
+symbol types, descriptor or frame markers differ. Within a frame the windows with one type pattern, no
+tag and no frame marker share an entry. A new entry into a full queue is an overflow, which
+``a_rec_fifo``, ``a_metric_fifo`` and ``a_rlq_ovf`` assert never happens, and ``a_rlq_take`` checks that
+every window leaves each queue once and in order.
+
+``pkd_seq_room`` keeps both queues from overflowing, for every layout and stall, with the rules of the
+interface specification (Window rate and overflow). A tag entry is a pattern entry when the record's
+types, descriptor or frame markers differ from those of the record before it, and such an entry is
+written whatever the tags are. A frame of ``P`` pilot blocks has at most ``2 + 2 * P`` type changes. Each
+change makes the window that holds it and the window after it differ from their predecessors, and the
+first and last windows of a frame differ by their markers, so a frame takes at most ``4 * P + 7`` pattern
+entries, and never more than one entry per window. The budget ``B`` bounds both counts by shifting by the
+leading one of ``PILOT_SPACING + PILOT_LEN`` and of ``STEP``, from the configuration in two register
+stages, so a FRAME commit at a frame start reaches ``B`` three clocks later and the admission register in
+the fourth, when the frame's first symbol reaches the repair at the earliest.
+
+The module keeps a reserve ``R``. A frame taken adds its ``B`` to ``R`` and to a four-entry budget queue.
+Every pattern entry of the frame moves one unit from ``R`` into the queue, and the frame's last record
+returns what it did not use. The repair takes a frame at its first entry only when ``E + R + B`` stays
+within the queue less 8 entries (``E`` the tag queue's entries), fewer than 16 frames are in flight and
+the budget queue has room. Otherwise it drops the frame whole. It reports the frame as not taken with the
+descriptor of that entry, pulses ``seq_evt_frame_drop``, discards items up to the next item at frame
+position 0 (an insert or dropped-frame item excepted) and keeps its position at 0, so the next frame
+starts as after a frame that the frame unit dropped. A record that is not a pattern entry can add an
+entry only through its tags or power. While ``E + R`` or the metric queue's entries reach the queue less
+8, every record is folded. It leaves with the drop bit set and no erasure bits, and the metric queue
+takes it as void, so it merges with the void run before it. The margin of 8 covers the record taken while
+the fold flag settles and the one fold entry that ends a run of stored windows, so ``E + R`` never
+exceeds the queue, which ``a_room_fit`` asserts with ``a_room_budget`` (no frame exceeds its budget).
+Memory-sourced windows belong to no frame taken, so they are not charged.
 
 Loss of lock
 ------------
@@ -490,6 +515,10 @@ Ports
      - out
      - 3, 3, 3
      - Segments dropped, erased tag entries and windows on the non-primary bank per clock
+   * - ``seq_evt_frame_drop``
+     - out
+     - 1
+     - A frame dropped whole because the record queues had no room for it, in the clock of its report
    * - ``seq_evt_fb_entry``, ``seq_evt_mixed_fb``, ``seq_evt_fb_redirect``, ``seq_evt_no_bank``,
        ``seq_evt_swap_refused``
      - out
@@ -503,7 +532,7 @@ Verification
 
 The bound checkers of ``pkd_seq_chk.sv`` each read the signals of the module they are bound to
 (``pkd_seq_chk`` the sequencer ports, ``pkd_seq_in_chk``, ``pkd_seq_wr_chk``, ``pkd_seq_fb_chk``,
-``pkd_seq_rlq_chk``,
+``pkd_seq_rlq_chk``, ``pkd_seq_room_chk``,
 ``pkd_seq_batq_chk``, ``pkd_seq_issue_chk``, ``pkd_seq_tag_chk`` and ``pkd_seq_store_chk`` their modules).
 Together they assert that the symbol and record queues never overflow, every window leaves each
 run-length record queue once and in order (``pkd_seq_rlq_chk``), the job
@@ -571,6 +600,22 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        readiness and a 12,000-clock output stall, in which 1,500 windows (375 small) arrive against
        1,024 (256) record entries, slips and tags
      - As in overflow
+   * - ``seq_dense``, dense
+     - The densest pilots that the commit rules allow (``PILOT_LEN`` 1, ``PILOT_SPACING`` 10 small and
+       8 large, ``FRAME_LEN`` 256), reference geometry at the full input rate, tags on about a third of
+       the windows, slips, 90% output readiness and a 17,000-clock stall, in which 531 windows (2,125
+       large) arrive against 256 (1,024) record entries
+     - Every frame dropped whole is reported as not taken at its start (19 small and 119 large
+       measured), count, order, types and markers exact against the model of the frames kept, every
+       clean symbol exact, and seven frames after the stall exact
+   * - ``seq_dense``, dense_step2
+     - As dense with ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 and an input rate the schedule serves, tags on
+       about a third of the windows and an 8,000-clock stall
+     - As dense
+   * - ``seq_fold``
+     - ``REC_DEPTH`` of 64, ``K1`` 8, ``LEAD`` 0, ``STEP`` 2, no pilots, frames of 2,048 symbols, tags on
+       about three quarters of the windows and an 8,000-clock stall
+     - As dense, and at least one window folded (196 small and 592 large measured)
    * - ``seq_step2``, step2_k24
      - As above with ``K1`` 24 for six frames
      - The batch period (28 clocks large) and every symbol as in order

@@ -114,8 +114,9 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
      - Writes of ``PRIMARY`` refused because the named bank was invalid or under load.
    * - ``0x064``
      - ``FRAME_DROP``
-     - ``fsc``
-     - Frames dropped whole because no frame descriptor was free at their start.
+     - ``fsc``, ``seq``
+     - Frames dropped whole because no frame descriptor was free at their start, or because the
+       sequencer's record queues had no room for them (one event of each unit per clock at most).
    * - ``0x068``
      - ``AGC_RELEARN``
      - ``fe``

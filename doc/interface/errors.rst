@@ -45,14 +45,19 @@ broken, the lowest code is reported. Field names are those of the unit tables.
      - ``fsc`` ``FRAME_LEN`` is below 256.
    * - FRAME
      - 5
-     - ``FRAME_LEN`` is not a multiple of the ``seq`` ``STEP`` (active, and shadow when a SEQ commit is
-       checked, pending or requested in the same clock).
+     - ``FRAME_LEN`` is not a multiple of the ``seq`` ``STEP``, or is above ``1,900 * STEP`` (active, and
+       shadow when a SEQ commit is checked, pending or requested in the same clock).
    * - FRAME
      - 6
      - ``PILOT_LEN`` is not 0 and ``PILOT_SPACING`` is below 8.
    * - FRAME
      - 7
      - ``CONFIRM_N`` or ``MISS_N`` is 0.
+   * - FRAME
+     - 8
+     - ``PILOT_LEN`` is not 0 and ``FRAME_LEN`` is above ``6 * COLS * (PILOT_SPACING + PILOT_LEN)``
+       (96 and 24 pilot periods in the large and small builds), so no frame holds more than
+       ``6 * COLS`` pilot blocks.
    * - SEQ
      - 1
      - ``seq`` ``LEAD`` is not a multiple of 4.
@@ -68,7 +73,7 @@ broken, the lowest code is reported. Field names are those of the unit tables.
    * - SEQ
      - 5
      - The ``fsc`` ``FRAME_LEN`` (active, and shadow when a FRAME commit is checked, pending or requested in
-       the same clock) is not a multiple of ``STEP``.
+       the same clock) is not a multiple of ``STEP``, or is above ``1,900 * STEP``.
    * - SEQ
      - 6
      - ``spad`` ``CAP_MODE`` is not 0 and ``CAP_SIZE`` is 0, or ``CAP_MODE`` is 3.
@@ -115,7 +120,8 @@ the disable lands.
      - A carrier cycle slip was detected.
    * - 5
      - ``OVERFLOW``
-     - The window store dropped a segment, or a frame was dropped because its descriptor entry was held.
+     - The window store dropped a segment, or a frame was dropped because its descriptor entry was held
+       or the sequencer's record queues had no room for it.
    * - 6
      - ``LOAD_DONE``
      - A bank load completed with a valid image.

@@ -131,6 +131,12 @@ Weight banks, sequencer and capture
    * - The window store is full when new samples arrive
      - Whole segments are dropped and counted in ``OVERFLOW_SEG``. Every window that touches a dropped
        segment leaves as erasure placeholders, so the frame symbol count and order are kept.
+   * - A frame starts in an episode while the sequencer's record queues lack room for its budget, or 16
+       frames are in flight in the sequencer
+     - The frame is dropped whole, reported as not taken (its entry is freed) and counted in
+       ``FRAME_DROP``. The frames before and after it are whole.
+   * - Windows are recorded while the record queues are nearly full
+     - Each window is folded into a void run and leaves with every symbol erased, so no queue overflows.
    * - A frame starts in lock while the descriptor entry it needs is held by a frame in flight
      - The new frame is dropped whole and counted in ``FRAME_DROP``. The frame in flight keeps its entry
        and its mode.

@@ -213,7 +213,8 @@ slip code 3 are discarded in every state.
 A frame that starts in lock while the sequencer is not waiting in this way is not taken, and none of its
 symbols reaches the LLR port. This happens to frames that start while an episode drains after a loss of
 lock, in the three clocks after a SEQ commit, while a memory-sourced run is active, and to a frame whose
-first on-time item carries an insert mark. The sequencer reports every frame that it does not take,
+first on-time item carries an insert mark. Inside an episode a frame is not taken, and is dropped whole,
+when the record queues have no room for it (`Window rate and overflow`_). The sequencer reports every frame that it does not take,
 except a dropped frame (slip code 3), four clocks after the frame's first on-time item (the first item at
 frame position 0) arrives on the T/2 stream. The report (``seq_frame_untaken`` with the descriptor index
 ``seq_untaken_desc``) is made whatever the lock state of the item, and the frame unit frees the entry
@@ -461,15 +462,44 @@ The store then drops input at segment granularity, as on output backpressure. Ev
 touches a dropped segment leaves as erased placeholders, ``OVERFLOW_SEG`` counts every dropped segment, and
 every frame keeps its symbol count and its order. Such a window runs no engine job and takes no bank (it
 is not counted in ``NO_BANK``), so the engine serves only windows with stored input, and the store
-drains at the output rate through the windows that it erases. The same holds for an output stall of any
-length. The sequencer keeps the windows that wait in runs of equal records, and the record queue holds
-1,024 runs in the large build and 256 in the small one. A frame with no tagged sample takes at most
-``4 * P + 7`` runs, where ``P`` is its number of pilot blocks (15 with the reset frame layout at ``STEP``
-16). With the 16 frames that the frame unit keeps in flight, no symbol is lost while each frame takes at
-most 64 runs (16 in the small build), and ``FRAME_LEN`` must be at most ``1,900 * STEP`` for the window
-numbering (``IDX_W`` of 16). At ``STEP`` 2 and the full input rate this happens in
-both builds with a one-layer network of 8 or 24 inputs (``D`` of 1 and 0.25 windows per clock against
-0.67 and 0.24 in the large and small builds).
+drains at the output rate through the windows that it erases. At ``STEP`` 2 and the full input rate this
+happens in both builds with a one-layer network of 8 or 24 inputs (``D`` of 1 and 0.25 windows per clock
+against 0.67 and 0.24 in the large and small builds).
+
+The same holds for an output stall of any length. The windows that wait are kept in two record queues
+(the tag queue and the metric queue of the bank choice), each of 1,024 entries in the large build and 256
+in the small one, and one entry holds a run of equal window records. A frame takes entries where the
+symbol types of its windows change, and a window with tagged samples can take one more. The sequencer
+keeps both queues from overflowing, for every frame layout and stall, with three rules.
+
+* A frame is taken at its first symbol only when fewer than 16 frames are in flight (taken and not yet
+  past post-processing) and its budget ``B`` fits. It fits when the entries in the tag queue, the entries
+  still reserved for the frames taken before it and ``B`` together are at most the queue size less 8.
+  ``B`` is then reserved until the frame's last window is recorded.
+* Otherwise the frame is dropped whole. It is reported as not taken, as in `Lock episodes and frames`_,
+  four clocks after its first on-time item, and counted in ``FRAME_DROP``, and ``OVERFLOW`` is raised.
+  Its items are discarded up to the next frame start on the stream (frame position 0), where the rule is
+  applied again. The frames before and after it are whole, and the episode goes on.
+* While the tag queue's entries and reservations together, or the metric queue's entries, are at the
+  queue size less 8 or more, every recorded window is folded into a void run. It runs no job, takes no
+  bank and leaves with every symbol erased, as a window of a dropped segment does.
+
+The budget of a frame bounds its entries from the frame layout that is active at its start:
+
+.. code-block:: text
+
+   B   = min(4 * Pb + 7, FRAME_LEN >> floor(log2(STEP)))
+   Pb  = min((FRAME_LEN + PILOT_LEN) >> floor(log2(PILOT_SPACING + PILOT_LEN)), 6 * COLS)
+
+with ``Pb`` = 0 when ``PILOT_LEN`` is 0. A frame of ``P`` pilot blocks takes at most ``4 * P + 7``
+entries for the type changes of its windows and never more than one entry per window, and the commit
+rules keep ``P`` at or below ``6 * COLS`` (96 large, 24 small, FRAME code 8). With the reset frame layout
+at ``STEP`` 16, ``B`` is 23 and a frame takes at most 19 entries, so the large build keeps the 16 frames
+that the frame unit holds in flight for a stall of any length. The small build keeps at least 10 of them
+(202 entries after two budgets, at 19 a frame) and drops the later ones whole. With the densest pilots
+that the commit rules allow in the small build (``PILOT_SPACING`` 10, ``PILOT_LEN`` 1 and ``FRAME_LEN``
+256 at ``STEP`` 16), ``B`` is 16, one entry per window (``make test``, ``seq_dense``). Window numbering
+also bounds the frame length at ``1,900 * STEP`` (FRAME and SEQ code 5).
 
 Fallback counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -670,6 +670,84 @@ bind pkd_seq_rlq pkd_seq_rlq_chk #(
     .ovf       (rlq_ovf)
 );
 
+// Record queue room, reserved entries and frame budgets
+module pkd_seq_room_chk #(
+    parameter integer REC_DEPTH = 1024,
+    parameter integer ROOM_W = 12,
+    parameter integer BQ_AW = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clr,
+    input logic admit,
+    input logic frame_out,
+    input logic charged,
+    input logic [ROOM_W-1:0] used_next,
+    input logic [ROOM_W-1:0] bq_head,
+    input logic [BQ_AW:0] bq_cnt,
+    input logic [ROOM_W-1:0] reserved,
+    input logic [ROOM_W-1:0] admit_n,
+    input logic [ROOM_W-1:0] release_n,
+    input logic [4:0] frames,
+    input logic fold,
+    input logic [$clog2(REC_DEPTH):0] tag_entries,
+    input logic [$clog2(REC_DEPTH):0] metric_entries
+);
+
+  a_room_budget :
+  assert property (@(posedge clk) disable iff (!rst_n || clr) charged |-> used_next <= bq_head)
+  else $error("pkd_seq_room_chk: a frame took more pattern entries than its budget");
+
+  a_room_bq :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+      admit |-> bq_cnt < (1 << BQ_AW))
+  else $error("pkd_seq_room_chk: frame admitted into a full budget queue");
+
+  a_room_release :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+      ({1'b0, reserved} + {1'b0, admit_n}) >= {1'b0, release_n})
+  else $error("pkd_seq_room_chk: more entries released than reserved");
+
+  a_room_frames :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+      !(frame_out && frames == 5'd0 && !admit) && !(admit && frames >= 5'd16))
+  else $error("pkd_seq_room_chk: frames in flight %0d out of range, admit %0d, out %0d", frames, admit,
+              frame_out);
+
+  c_room_fold :
+  cover property (@(posedge clk) disable iff (!rst_n || clr) fold);
+
+  // Reserved and held entries together never exceed the tag queue
+  a_room_fit :
+  assert property (@(posedge clk) disable iff (!rst_n || clr)
+      int'(tag_entries) + int'(reserved) <= REC_DEPTH && int'(metric_entries) <= REC_DEPTH)
+  else $error("pkd_seq_room_chk: record queue entries and reservations exceed the queue");
+
+endmodule
+
+bind pkd_seq_room pkd_seq_room_chk #(
+    .REC_DEPTH(REC_DEPTH),
+    .ROOM_W   (ROOM_W),
+    .BQ_AW    (BQ_AW)
+) u_pkd_seq_room_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clr           (seq_clr),
+    .admit         (seq_in_admit),
+    .frame_out     (seq_frame_out),
+    .charged       (era_charged),
+    .used_next     (used_next),
+    .bq_head       (bq_head),
+    .bq_cnt        (seq_bq_cnt),
+    .reserved      (seq_reserved),
+    .admit_n       (admit_n),
+    .release_n     (release_n),
+    .frames        (seq_frames),
+    .fold          (seq_rec_fold),
+    .tag_entries   (seq_tag_entries),
+    .metric_entries(seq_metric_entries)
+);
+
 // Formal proof properties, slip repair stage
 // Every entry pushed into the symbol queue leaves once and in order. In lock each symbol pushes one
 // entry, a skip two and an insert none. A skip at frame position 0 after a complete frame pushes only
@@ -691,6 +769,8 @@ module pkd_seq_in_fv_chk #(
     input logic [3:0] wd_mark,
     input logic [1:0] state,
     input logic lock_s2,
+    input logic skip,
+    input logic skip_next,
     input logic [SYM_IN-1:0] sym_vld,
     input logic [2*SYM_IN-1:0] sym_slip,
     input logic [SYM_IN-1:0] sym_pos0,
@@ -744,7 +824,7 @@ module pkd_seq_in_fv_chk #(
     if (!rst_n) begin
       fv_pos <= 0;
       fv_len <= 0;
-    end else if (state == ST_RUN && lock_s2) begin
+    end else if (state == ST_RUN && lock_s2 && !skip && !skip_next) begin
       fv_pos <= fv_pos_next;
       fv_len <= fv_len_next;
     end else begin
@@ -773,7 +853,7 @@ module pkd_seq_in_fv_chk #(
 
   fv_repair_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state == ST_RUN && lock_s2 |-> int'(push_n) == fv_expect_n)
+    state == ST_RUN && lock_s2 && !skip && !skip_next |-> int'(push_n) == fv_expect_n)
   else $error("repair pushed %0d entries where the slips give %0d", push_n, fv_expect_n);
 
 endmodule
@@ -794,26 +874,39 @@ bind pkd_seq_in pkd_seq_in_fv_chk #(
     .wd_mark  (seq_in_wd_mark),
     .state    (seq_state),
     .lock_s2  (seq_lock_s2),
+    .skip     (seq_skip),
+    .skip_next(rep_skip),
     .sym_vld  (seq_sym_vld_s2),
     .sym_slip (seq_sym_slip_s2),
     .sym_pos0 (seq_sym_pos0_s2),
     .frame_len(cfg_frame_len)
 );
 
-// A frame reported as not taken is never taken, and a frame that starts an episode is not reported
+// A frame reported as not taken is never taken, and a frame that starts an episode is not reported.
+// A frame dropped whole in an episode is reported, and its items push nothing.
 module pkd_seq_in_untaken_chk (
     input logic clk,
     input logic rst_n,
     input logic [1:0] state,
     input logic [1:0] state_next,
-    input logic untaken
+    input logic skip,
+    input logic skip_next,
+    input logic untaken,
+    input logic drop,
+    input logic [3:0] push_n
 );
 
   localparam logic [1:0] ST_WAIT = 2'd0;
   localparam logic [1:0] ST_RUN = 2'd1;
 
   a_untaken_not_run :
-  assert property (@(posedge clk) disable iff (!rst_n) untaken |-> state != ST_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n) untaken |-> state != ST_RUN || skip);
+
+  a_drop_untaken :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> untaken && skip);
+
+  a_skip_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n) skip && skip_next |-> push_n == 4'd0);
 
   a_start_not_untaken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -826,7 +919,11 @@ bind pkd_seq_in pkd_seq_in_untaken_chk u_pkd_seq_in_untaken_chk (
     .rst_n     (rst_n),
     .state     (seq_state),
     .state_next(rep_state),
-    .untaken   (seq_in_untaken)
+    .skip      (seq_skip),
+    .skip_next (rep_skip),
+    .untaken   (seq_in_untaken),
+    .drop      (seq_in_drop),
+    .push_n    (4'(rep_n))
 );
 
 // Formal proof properties, bank load wait

@@ -16,6 +16,7 @@ module pkd_seq_in_ref_chk #(
     input logic [3:0] cfg_qshift,
     input logic [15:0] cfg_frame_len,
     input logic seq_start_ok,
+    input logic seq_room_ok,
     input logic seq_restart,
     input logic seq_in_wd_valid,
     input logic [63:0] seq_in_wd_data,
@@ -31,6 +32,7 @@ module pkd_seq_in_ref_chk #(
   typedef enum logic [1:0] {
     REF_WAIT,
     REF_RUN,
+    REF_SKIP,
     REF_DONE
   } ref_state_t;
 
@@ -118,6 +120,8 @@ module pkd_seq_in_ref_chk #(
     logic [35:0] hold;
     logic start_pos0;
     logic start_formed;
+    logic start_now;
+    logic resumed;
     if (!rst_n) begin
       expect_q.delete();
       state <= REF_WAIT;
@@ -143,7 +147,7 @@ module pkd_seq_in_ref_chk #(
       start_formed = 1'b0;
 
       // Loss of lock completes the open frame with erased entries
-      if (st == REF_RUN && !it.lock) begin
+      if ((st == REF_RUN || st == REF_SKIP) && !it.lock) begin
         if (p != 0) begin
           for (int k = p; k < n; k++) expect_q.push_back({2'b00, 2'b11, 32'd0});
         end
@@ -168,27 +172,44 @@ module pkd_seq_in_ref_chk #(
             start_formed = start_formed || start_pos0;
             real_entry = {2'b00, it.tag[lane], ot, smp, os};
             hold = {in_mark, 1'b1, 2'b11, 32'd0};
+            start_now = 1'b0;
+            resumed = 1'b0;
             if (st == REF_WAIT) begin
-              if (seq_start_ok && it.lock && start_pos0 && osl != PKD_SLIP_INSERT &&
-                  osl != PKD_SLIP_DROP) begin
+              if (seq_start_ok && seq_room_ok && it.lock && start_pos0 &&
+                  osl != PKD_SLIP_INSERT && osl != PKD_SLIP_DROP) begin
                 st = REF_RUN;
+                start_now = 1'b1;
                 in_mark = 1'b0;
                 n = int'(frame_len_d);
                 p = (n == 1) ? 0 : 1;
                 expect_q.push_back(real_entry);
               end
-            end else if (st == REF_RUN) begin
+            end else begin
+              // A frame that finds no room is dropped whole up to the next frame start
+              if (st == REF_SKIP && seq_room_ok && start_pos0 && osl != PKD_SLIP_INSERT &&
+                  osl != PKD_SLIP_DROP) begin
+                st = REF_RUN;
+                resumed = 1'b1;
+              end
+            end
+            if (st == REF_RUN && !start_now) begin
               case (osl)
                 PKD_SLIP_INSERT: in_mark = 1'b1;
                 PKD_SLIP_SKIP, PKD_SLIP_DROP: begin
-                  if ((osl == PKD_SLIP_SKIP && !(start_pos0 && p == 0)) ||
-                      (osl == PKD_SLIP_DROP && p != 0)) begin
+                  if (osl == PKD_SLIP_SKIP && !(start_pos0 && p == 0) && p == 0 &&
+                      !seq_room_ok) begin
+                    st = REF_SKIP;
+                  end else if ((osl == PKD_SLIP_SKIP && !(start_pos0 && p == 0)) ||
+                               (osl == PKD_SLIP_DROP && p != 0)) begin
                     expect_q.push_back(hold);
                     in_mark = 1'b0;
                     if (p == 0) n = int'(frame_len_d);
                     p = (p == n - 1) ? 0 : p + 1;
                   end
-                  if (osl == PKD_SLIP_SKIP) begin
+                  if (osl == PKD_SLIP_SKIP && st == REF_RUN && p == 0 && !seq_room_ok &&
+                      !start_now) begin
+                    st = REF_SKIP;
+                  end else if (osl == PKD_SLIP_SKIP && st == REF_RUN) begin
                     expect_q.push_back(real_entry | {in_mark, 35'd0});
                     in_mark = 1'b0;
                     if (p == 0) n = int'(frame_len_d);
@@ -196,10 +217,14 @@ module pkd_seq_in_ref_chk #(
                   end
                 end
                 default: begin
-                  expect_q.push_back(real_entry | {in_mark, 35'd0});
-                  in_mark = 1'b0;
-                  if (p == 0) n = int'(frame_len_d);
-                  p = (p == n - 1) ? 0 : p + 1;
+                  if (p == 0 && !seq_room_ok && !resumed) begin
+                    st = REF_SKIP;
+                  end else begin
+                    expect_q.push_back(real_entry | {in_mark, 35'd0});
+                    in_mark = 1'b0;
+                    if (p == 0) n = int'(frame_len_d);
+                    p = (p == n - 1) ? 0 : p + 1;
+                  end
                 end
               endcase
             end
@@ -273,6 +298,7 @@ bind pkd_seq_in pkd_seq_in_ref_chk #(
     .cfg_qshift     (cfg_qshift),
     .cfg_frame_len  (cfg_frame_len),
     .seq_start_ok   (seq_start_ok),
+    .seq_room_ok    (seq_room_ok),
     .seq_restart    (seq_restart),
     .seq_in_wd_valid(seq_in_wd_valid),
     .seq_in_wd_data (seq_in_wd_data),

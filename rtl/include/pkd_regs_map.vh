@@ -65,7 +65,7 @@ localparam integer PKD_ERR_RULES = 15;
 // FRONT group error codes (codes 2 to 15 are left to the front-end units)
 localparam [3:0] PKD_ERR_FRONT_DEC_STAGES = 4'd1;
 
-// FRAME group error codes (codes 8 to 15 are left to the demapper)
+// FRAME group error codes (codes 9 to 15 are left to the demapper)
 localparam [3:0] PKD_ERR_FRAME_UW_LEN = 4'd1;
 localparam [3:0] PKD_ERR_FRAME_HDR_REP = 4'd2;
 localparam [3:0] PKD_ERR_FRAME_LEN_MIN = 4'd3;
@@ -73,6 +73,10 @@ localparam [3:0] PKD_ERR_FRAME_LEN_HDR = 4'd4;
 localparam [3:0] PKD_ERR_FRAME_LEN_STEP = 4'd5;
 localparam [3:0] PKD_ERR_FRAME_PILOT = 4'd6;
 localparam [3:0] PKD_ERR_FRAME_CONFIRM = 4'd7;
+localparam [3:0] PKD_ERR_FRAME_PILOT_BLOCKS = 4'd8;
+
+// Pilot blocks a frame may hold per batch column (FRAME code 8), 96 large and 24 small
+localparam integer PKD_PILOT_BLOCKS_PER_COL = 6;
 
 // SEQ group error codes
 localparam [3:0] PKD_ERR_SEQ_LEAD = 4'd1;

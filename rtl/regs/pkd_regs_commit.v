@@ -104,6 +104,24 @@ module pkd_regs_commit #(
       .rem_multiple(cmt_len_a_step_s)
   );
 
+  // Frame length within the reach of the window numbering, FRAME_LEN at most 1,900 windows
+  localparam [10:0] NUMBER_WINDOWS = 11'd1900;
+  reg cmt_reach_s_step_a;
+  reg cmt_reach_s_step_s;
+  reg cmt_reach_a_step_s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_reach_s_step_a <= 1'b1;
+      cmt_reach_s_step_s <= 1'b1;
+      cmt_reach_a_step_s <= 1'b1;
+    end else begin
+      cmt_reach_s_step_a <= ({1'b0, cmt_frame_len_shadow} <= cmt_step_active * NUMBER_WINDOWS);
+      cmt_reach_s_step_s <= ({1'b0, cmt_frame_len_shadow} <= cmt_step_shadow * NUMBER_WINDOWS);
+      cmt_reach_a_step_s <= ({1'b0, cmt_frame_len_active} <= cmt_step_shadow * NUMBER_WINDOWS);
+    end
+  end
+
   // Check and pending state per group
   reg     [CHK_W-1:0] cmt_chk_cnt     [0:2];
   reg     [RULES-1:0] cmt_chk_rule    [0:2];
@@ -134,8 +152,11 @@ module pkd_regs_commit #(
   endgenerate
 
   // Join the remainder results to the captured rules
-  wire cmt_frame_step_bad = !cmt_len_s_step_a || (cmt_frame_other && !cmt_len_s_step_s);
-  wire cmt_seq_step_bad = !cmt_len_a_step_s || (cmt_seq_other && !cmt_len_s_step_s);
+  wire cmt_fit_s_step_a = cmt_len_s_step_a && cmt_reach_s_step_a;
+  wire cmt_fit_s_step_s = cmt_len_s_step_s && cmt_reach_s_step_s;
+  wire cmt_fit_a_step_s = cmt_len_a_step_s && cmt_reach_a_step_s;
+  wire cmt_frame_step_bad = !cmt_fit_s_step_a || (cmt_frame_other && !cmt_fit_s_step_s);
+  wire cmt_seq_step_bad = !cmt_fit_a_step_s || (cmt_seq_other && !cmt_fit_s_step_s);
   assign cmt_final_rule[GRP_FRONT] = cmt_chk_rule[GRP_FRONT];
   assign cmt_final_rule[GRP_FRAME] = cmt_chk_rule[GRP_FRAME]
                                    | ({{(RULES-1){1'b0}}, cmt_frame_step_bad} << STEP_RULE);

@@ -42,6 +42,8 @@ module pkd_regs_rules #(
   localparam [5:0] STEP_MAX = 6'd32;
   localparam [4:0] BATCH_MAX = COLS[4:0];
   localparam [1:0] CAP_MODE_BAD = 2'd3;
+  localparam integer PILOT_BLOCKS_N = PKD_PILOT_BLOCKS_PER_COL * COLS;
+  localparam [6:0] PILOT_BLOCKS_MAX = PILOT_BLOCKS_N[6:0];
 
   // Batch size as the sequencer forms it
   wire [4:0] rule_batch_size = ((rule_batch == 5'd0) || (rule_batch > BATCH_MAX)) ? BATCH_MAX : rule_batch;
@@ -57,6 +59,10 @@ module pkd_regs_rules #(
     rule_front_bits[PKD_ERR_FRONT_DEC_STAGES-1] = (rule_dec_stages > DEC_STAGES_MAX);
   end
 
+  // Pilot period times the most pilot blocks, so a frame no longer than it holds no more blocks
+  wire [16:0] rule_pilot_period = {1'b0, rule_pilot_spacing} + {9'd0, rule_pilot_len};
+  wire [23:0] rule_pilot_reach = rule_pilot_period * PILOT_BLOCKS_MAX;
+
   // FRAME group, the step rule is added by the commit check
   reg [RULES-1:0] rule_frame_bits;
   always @(*) begin
@@ -67,6 +73,8 @@ module pkd_regs_rules #(
     rule_frame_bits[PKD_ERR_FRAME_LEN_HDR-1] = ({1'b0, rule_frame_len} <= rule_uw_hdr_len);
     rule_frame_bits[PKD_ERR_FRAME_PILOT-1] = (rule_pilot_len != 8'd0) && (rule_pilot_spacing < 16'd8);
     rule_frame_bits[PKD_ERR_FRAME_CONFIRM-1] = (rule_confirm_n == 4'd0) || (rule_miss_n == 4'd0);
+    rule_frame_bits[PKD_ERR_FRAME_PILOT_BLOCKS-1] = (rule_pilot_len != 8'd0) &&
+        ({8'd0, rule_frame_len} > rule_pilot_reach);
   end
 
   // SEQ group, the frame-length rule is added by the commit check

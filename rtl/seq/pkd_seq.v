@@ -83,7 +83,8 @@ module pkd_seq (
     seq_src_free,
     seq_evt_src_err,
     seq_frame_untaken,
-    seq_untaken_desc
+    seq_untaken_desc,
+    seq_evt_frame_drop
 );
 
   parameter integer LANES = 4;
@@ -94,6 +95,8 @@ module pkd_seq (
   parameter integer COLS = 4 * LANES;
   // Window and segment number width, at least the ring slot width plus 2 (12 large, 10 small)
   parameter integer IDX_W = 16;
+  // Runs of window records that each record queue holds
+  parameter integer REC_DEPTH = (LANES > 1) ? 1024 : 256;
 
   `include "pkd_defs.vh"
   `include "pkd_job.vh"
@@ -104,7 +107,7 @@ module pkd_seq (
   localparam integer BANK_WORDS = (LANES > 1) ? 256 : 64;
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
-  localparam integer REC_DEPTH = (LANES > 1) ? 1024 : 256;
+  localparam integer REC_AW = $clog2(REC_DEPTH);
   localparam integer REC_W = 103;
   localparam integer DESC_W = 40;
 
@@ -211,6 +214,7 @@ module pkd_seq (
   // Frames not taken, for the descriptor table
   output wire seq_frame_untaken;
   output wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
+  output wire seq_evt_frame_drop;
 
   // A memory-sourced run uses a lead of 0 and erases whole windows
   wire seq_src_geo;
@@ -335,81 +339,102 @@ module pkd_seq (
   wire seq_rec_held;
   wire seq_rec_void;
   wire seq_rec_pwr_in;
+  wire [REC_AW:0] seq_tag_entries;
+  wire [REC_AW:0] seq_metric_entries;
+
+  // Count a frame out when post-processing takes its last tag entry
+  reg seq_frame_out;
+  integer out_lane;
+
+  always @(*) begin
+    seq_frame_out = 1'b0;
+    for (out_lane = 0; out_lane < LANES; out_lane = out_lane + 1) begin
+      if ((out_lane < pp_tag_pop) && seq_tag_flast[out_lane]) begin
+        seq_frame_out = 1'b1;
+      end
+    end
+  end
 
   pkd_seq_front #(
       .LANES     (LANES),
       .BANK_WORDS(BANK_WORDS),
-      .IDX_W     (IDX_W)
+      .IDX_W     (IDX_W),
+      .COLS      (COLS),
+      .REC_DEPTH (REC_DEPTH)
   ) u_front (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .seq_clr          (seq_clr),
-      .seq_start_ok     (seq_start_ok),
-      .seq_restart      (seq_restart),
-      .fsc_t2_cnt       (fsc_t2_cnt),
-      .fsc_t2_i         (fsc_t2_i),
-      .fsc_t2_q         (fsc_t2_q),
-      .fsc_t2_tag       (fsc_t2_tag),
-      .fsc_t2_mid       (fsc_t2_mid),
-      .fsc_t2_slip      (fsc_t2_slip),
-      .fsc_t2_type      (fsc_t2_type),
-      .fsc_t2_pos       (fsc_t2_pos),
-      .fsc_t2_desc      (fsc_t2_desc),
-      .fsc_lock         (fsc_lock),
-      .cfg_qshift       (cfg_qshift),
-      .cfg_slip_erase   (cfg_slip_erase),
-      .cfg_reach_all    (cfg_reach[7]),
-      .cfg_frame_len    (cfg_frame_len),
-      .cfg_uw_len       (cfg_uw_len),
-      .cfg_pilot_len    (cfg_pilot_len),
-      .cfg_pilot_spacing(cfg_pilot_spacing),
-      .geo_hdr          (geo_hdr_g1),
-      .geo_segw         (geo_segw_g1),
-      .geo_nseg         (geo_nseg),
-      .geo_lead_seg     (geo_lead_seg),
-      .geo_k4           (geo_k4_g1),
-      .geo_k1           (geo_k1_g1),
-      .geo_pwr_lo       (geo_pwr_lo),
-      .geo_pwr_hi       (geo_pwr_hi),
-      .geo_rec_ofs      (geo_rec_ofs),
-      .geo_span_age     (geo_span_age),
-      .geo_sel_shift    (geo_sel_g1),
-      .geo_reach_log    (geo_reach_log),
-      .geo_reach_ofs    (geo_reach_ofs),
-      .seq_fetched      (seq_fetched),
-      .spad_src_hold    (spad_src_hold),
-      .spad_src_run     (spad_src_run),
-      .spad_src_valid   (spad_src_valid),
-      .spad_src_data    (spad_src_data),
-      .spad_src_tag     (spad_src_tag),
-      .spad_src_tail    (spad_src_tail),
-      .spad_src_last    (spad_src_last),
-      .seq_src_ready    (seq_src_ready),
-      .seq_src_free     (seq_src_free),
-      .seq_src_geo      (seq_src_geo),
-      .seq_src_clr      (seq_src_clr),
-      .seq_evt_src_err  (seq_evt_src_err),
-      .seq_mx_end       (seq_mx_end),
-      .seq_mx_busy      (seq_mx_busy),
-      .seq_in_lost      (seq_in_lost),
-      .seq_frame_untaken(seq_frame_untaken),
-      .seq_untaken_desc (seq_untaken_desc),
-      .seq_wr_en        (seq_wr_en),
-      .seq_wr_bank      (seq_wr_bank),
-      .seq_wr_addr      (seq_wr_addr),
-      .seq_wr_data      (seq_wr_data),
-      .seq_seg_done     (seq_seg_done),
-      .seq_seg_real     (seq_seg_real),
-      .seq_wr_done      (seq_wr_done),
-      .seq_wr_busy      (seq_wr_busy),
-      .seq_ring_fill    (seq_ring_fill),
-      .seq_evt_drop     (seq_evt_drop),
-      .seq_rec_valid    (seq_rec_valid),
-      .seq_rec_data     (seq_rec_data),
-      .seq_rec_held     (seq_rec_held),
-      .seq_rec_void     (seq_rec_void),
-      .seq_rec_pwr_in   (seq_rec_pwr_in),
-      .seq_era_busy     (seq_era_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_clr           (seq_clr),
+      .seq_start_ok      (seq_start_ok),
+      .seq_restart       (seq_restart),
+      .fsc_t2_cnt        (fsc_t2_cnt),
+      .fsc_t2_i          (fsc_t2_i),
+      .fsc_t2_q          (fsc_t2_q),
+      .fsc_t2_tag        (fsc_t2_tag),
+      .fsc_t2_mid        (fsc_t2_mid),
+      .fsc_t2_slip       (fsc_t2_slip),
+      .fsc_t2_type       (fsc_t2_type),
+      .fsc_t2_pos        (fsc_t2_pos),
+      .fsc_t2_desc       (fsc_t2_desc),
+      .fsc_lock          (fsc_lock),
+      .cfg_qshift        (cfg_qshift),
+      .cfg_slip_erase    (cfg_slip_erase),
+      .cfg_reach_all     (cfg_reach[7]),
+      .cfg_frame_len     (cfg_frame_len),
+      .cfg_uw_len        (cfg_uw_len),
+      .cfg_pilot_len     (cfg_pilot_len),
+      .cfg_pilot_spacing (cfg_pilot_spacing),
+      .geo_hdr           (geo_hdr_g1),
+      .geo_segw          (geo_segw_g1),
+      .geo_nseg          (geo_nseg),
+      .geo_lead_seg      (geo_lead_seg),
+      .geo_k4            (geo_k4_g1),
+      .geo_k1            (geo_k1_g1),
+      .geo_pwr_lo        (geo_pwr_lo),
+      .geo_pwr_hi        (geo_pwr_hi),
+      .geo_rec_ofs       (geo_rec_ofs),
+      .geo_span_age      (geo_span_age),
+      .geo_sel_shift     (geo_sel_g1),
+      .geo_reach_log     (geo_reach_log),
+      .geo_reach_ofs     (geo_reach_ofs),
+      .seq_fetched       (seq_fetched),
+      .spad_src_hold     (spad_src_hold),
+      .spad_src_run      (spad_src_run),
+      .spad_src_valid    (spad_src_valid),
+      .spad_src_data     (spad_src_data),
+      .spad_src_tag      (spad_src_tag),
+      .spad_src_tail     (spad_src_tail),
+      .spad_src_last     (spad_src_last),
+      .seq_src_ready     (seq_src_ready),
+      .seq_src_free      (seq_src_free),
+      .seq_src_geo       (seq_src_geo),
+      .seq_src_clr       (seq_src_clr),
+      .seq_evt_src_err   (seq_evt_src_err),
+      .seq_mx_end        (seq_mx_end),
+      .seq_mx_busy       (seq_mx_busy),
+      .seq_in_lost       (seq_in_lost),
+      .seq_frame_untaken (seq_frame_untaken),
+      .seq_untaken_desc  (seq_untaken_desc),
+      .seq_wr_en         (seq_wr_en),
+      .seq_wr_bank       (seq_wr_bank),
+      .seq_wr_addr       (seq_wr_addr),
+      .seq_wr_data       (seq_wr_data),
+      .seq_seg_done      (seq_seg_done),
+      .seq_seg_real      (seq_seg_real),
+      .seq_wr_done       (seq_wr_done),
+      .seq_wr_busy       (seq_wr_busy),
+      .seq_ring_fill     (seq_ring_fill),
+      .seq_evt_drop      (seq_evt_drop),
+      .seq_rec_valid     (seq_rec_valid),
+      .seq_rec_data      (seq_rec_data),
+      .seq_rec_held      (seq_rec_held),
+      .seq_rec_void      (seq_rec_void),
+      .seq_rec_pwr_in    (seq_rec_pwr_in),
+      .seq_era_busy      (seq_era_busy),
+      .seq_frame_out     (seq_frame_out),
+      .seq_tag_entries   (seq_tag_entries),
+      .seq_metric_entries(seq_metric_entries),
+      .seq_evt_frame_drop(seq_evt_frame_drop)
   );
 
   // Bank choice, batches, jobs and tags
@@ -516,6 +541,8 @@ module pkd_seq (
       .seq_evt_fb_redirect (seq_evt_fb_redirect),
       .seq_evt_no_bank     (seq_evt_no_bank),
       .seq_evt_swap_refused(seq_evt_swap_refused),
+      .seq_tag_entries     (seq_tag_entries),
+      .seq_metric_entries  (seq_metric_entries),
       .seq_sched_busy      (seq_sched_busy)
   );
 

@@ -36,6 +36,7 @@ module pkd_seq_fb (
     seq_fb_state,
     seq_primary_now,
     seq_fb_ovf,
+    seq_metric_entries,
     seq_evt_fb_entry,
     seq_evt_fb_redirect,
     seq_evt_no_bank,
@@ -92,6 +93,7 @@ module pkd_seq_fb (
   output reg seq_fb_state;
   output reg seq_primary_now;
   output wire seq_fb_ovf;
+  output wire [REC_AW:0] seq_metric_entries;
   output reg seq_evt_fb_entry;
   output reg seq_evt_fb_redirect;
   output reg seq_evt_no_bank;
@@ -101,17 +103,20 @@ module pkd_seq_fb (
 
   // Window metrics in window order, void bit, held bit and power range bit
   // Runs of equal metrics share one queue entry. The power bit of a held window is never read, so it
-  // is cleared, and every window of a dropped segment gives the same entry.
-  localparam integer RUN_W = 10;
+  // is cleared, and every window of a dropped segment gives the same entry. A run is at most the
+  // windows in flight, so it never ends at its count limit.
+  localparam integer RUN_W = IDX_W - 1;
 
   wire seq_metric_head_valid;
   wire [2:0] seq_metric_rdata;
   wire seq_take;
-  // The entry count is read by the proof harness and the busy flag is not needed here
-  // verilator lint_off UNUSEDSIGNAL
   wire [REC_AW:0] seq_metric_cnt;
+  // The busy flag is not needed here
+  // verilator lint_off UNUSEDSIGNAL
   wire seq_metric_busy;
   // verilator lint_on UNUSEDSIGNAL
+
+  assign seq_metric_entries = seq_metric_cnt;
   wire rec_held = seq_rec_held || seq_rec_void;
 
   pkd_seq_rlq #(

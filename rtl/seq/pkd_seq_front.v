@@ -69,12 +69,18 @@ module pkd_seq_front (
     seq_rec_held,
     seq_rec_void,
     seq_rec_pwr_in,
-    seq_era_busy
+    seq_era_busy,
+    seq_frame_out,
+    seq_tag_entries,
+    seq_metric_entries,
+    seq_evt_frame_drop
 );
 
   parameter integer LANES = 4;
   parameter integer BANK_WORDS = 256;
   parameter integer IDX_W = 16;
+  parameter integer COLS = 16;
+  parameter integer REC_DEPTH = 1024;
 
   `include "pkd_defs.vh"
 
@@ -82,6 +88,7 @@ module pkd_seq_front (
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
   localparam integer REC_W = 103;
+  localparam integer REC_AW = $clog2(REC_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -165,6 +172,12 @@ module pkd_seq_front (
   output wire seq_rec_pwr_in;
   output wire seq_era_busy;
 
+  // Record queue room
+  input wire seq_frame_out;
+  input wire [REC_AW:0] seq_tag_entries;
+  input wire [REC_AW:0] seq_metric_entries;
+  output wire seq_evt_frame_drop;
+
   // Input, repair and quantization
   wire seq_in_wd_valid;
   wire [63:0] seq_in_wd_data;
@@ -181,6 +194,10 @@ module pkd_seq_front (
   wire seq_in_ovf;
   // verilator lint_on UNUSEDSIGNAL
   wire seq_src_hold;
+
+  // Frames admitted beside the record queues
+  wire seq_room_ok;
+  wire seq_in_admit;
 
   pkd_seq_in #(
       .LANES(LANES)
@@ -218,7 +235,10 @@ module pkd_seq_front (
       .seq_in_lost        (seq_in_lost),
       .seq_in_ovf         (seq_in_ovf),
       .seq_in_untaken     (seq_frame_untaken),
-      .seq_in_untaken_desc(seq_untaken_desc)
+      .seq_in_untaken_desc(seq_untaken_desc),
+      .seq_room_ok        (seq_room_ok),
+      .seq_in_admit       (seq_in_admit),
+      .seq_in_drop        (seq_evt_frame_drop)
   );
 
   // Memory-sourced words in place of the live input
@@ -339,6 +359,12 @@ module pkd_seq_front (
   );
 
   // Erasure records
+  wire seq_era_valid;
+  wire [REC_W-1:0] seq_era_data;
+  wire seq_era_held;
+  wire seq_era_void;
+  wire seq_era_pwr_in;
+
   pkd_seq_era u_era (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -362,12 +388,47 @@ module pkd_seq_front (
       .seq_wm_drop   (seq_wm_drop),
       .seq_wm_pad    (seq_wm_pad),
       .seq_wm_pwr    (seq_wm_pwr),
-      .seq_rec_valid (seq_rec_valid),
-      .seq_rec_data  (seq_rec_data),
-      .seq_rec_held  (seq_rec_held),
-      .seq_rec_void  (seq_rec_void),
-      .seq_rec_pwr_in(seq_rec_pwr_in),
+      .seq_rec_valid (seq_era_valid),
+      .seq_rec_data  (seq_era_data),
+      .seq_rec_held  (seq_era_held),
+      .seq_rec_void  (seq_era_void),
+      .seq_rec_pwr_in(seq_era_pwr_in),
       .seq_era_busy  (seq_era_busy)
+  );
+
+  // Fold windows and admit frames so the record queues never overflow
+  // The fold flag is read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire seq_rec_fold;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pkd_seq_room #(
+      .COLS     (COLS),
+      .REC_DEPTH(REC_DEPTH)
+  ) u_room (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_clr           (seq_clr),
+      .cfg_frame_len     (cfg_frame_len),
+      .cfg_pilot_len     (cfg_pilot_len),
+      .cfg_pilot_spacing (cfg_pilot_spacing),
+      .geo_segw          (geo_segw),
+      .seq_in_admit      (seq_in_admit),
+      .seq_frame_out     (seq_frame_out),
+      .seq_tag_entries   (seq_tag_entries),
+      .seq_metric_entries(seq_metric_entries),
+      .seq_era_valid     (seq_era_valid),
+      .seq_era_data      (seq_era_data),
+      .seq_era_held      (seq_era_held),
+      .seq_era_void      (seq_era_void),
+      .seq_era_pwr_in    (seq_era_pwr_in),
+      .seq_room_ok       (seq_room_ok),
+      .seq_rec_valid     (seq_rec_valid),
+      .seq_rec_data      (seq_rec_data),
+      .seq_rec_held      (seq_rec_held),
+      .seq_rec_void      (seq_rec_void),
+      .seq_rec_pwr_in    (seq_rec_pwr_in),
+      .seq_rec_fold      (seq_rec_fold)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Sequencer input, slip repair and quantization
+// Sequencer slip repair and symbol queue
 
 module pkd_seq_in (
     clk,
@@ -21,6 +21,7 @@ module pkd_seq_in (
     cfg_pilot_spacing,
     seq_start_ok,
     seq_restart,
+    seq_room_ok,
     seq_in_wd_valid,
     seq_in_wd_data,
     seq_in_wd_tag,
@@ -34,7 +35,9 @@ module pkd_seq_in (
     seq_in_lost,
     seq_in_ovf,
     seq_in_untaken,
-    seq_in_untaken_desc
+    seq_in_untaken_desc,
+    seq_in_admit,
+    seq_in_drop
 );
 
   parameter integer LANES = 4;
@@ -89,6 +92,7 @@ module pkd_seq_in (
 
   input wire seq_start_ok;
   input wire seq_restart;
+  input wire seq_room_ok;
 
   output reg seq_in_wd_valid;
   output reg [63:0] seq_in_wd_data;
@@ -104,241 +108,48 @@ module pkd_seq_in (
   output reg seq_in_ovf;
   output reg seq_in_untaken;
   output reg [3:0] seq_in_untaken_desc;
+  output reg seq_in_admit;
+  output reg seq_in_drop;
 
-  // Round half to even and saturate to INT8
-  function [7:0] quant;
-    input [15:0] value;
-    input [3:0] shift;
-    reg signed [16:0] wide;
-    reg signed [16:0] floor_val;
-    reg [15:0] rest;
-    reg [15:0] half;
-    reg up;
-    reg signed [16:0] rounded;
-    begin
-      wide = {value[15], value};
-      floor_val = wide >>> shift;
-      rest = value & ((16'd1 << shift) - 16'd1);
-      half = (shift == 4'd0) ? 16'd0 : (16'd1 << (shift - 4'd1));
-      up = (shift != 4'd0) && ((rest > half) || ((rest == half) && floor_val[0]));
-      rounded = floor_val + {16'd0, up};
-      if (rounded > 17'sd127) begin
-        quant = 8'h7F;
-      end else if (rounded < -17'sd128) begin
-        quant = 8'h80;
-      end else begin
-        quant = rounded[7:0];
-      end
-    end
-  endfunction
+  // Input registers, quantizer and pairing
+  wire [SYM_IN-1:0] seq_sym_vld_s2;
+  wire [32*SYM_IN-1:0] seq_sym_smp_s2;
+  wire [2*SYM_IN-1:0] seq_sym_tag_s2;
+  wire [2*SYM_IN-1:0] seq_sym_slip_s2;
+  wire [2*SYM_IN-1:0] seq_sym_type_s2;
+  wire [SYM_IN-1:0] seq_sym_pos0_s2;
+  wire [4*SYM_IN-1:0] seq_sym_desc_s2;
+  wire seq_lock_s2;
+  wire seq_lone_untaken;
+  wire [3:0] seq_lone_desc;
 
-  // Register the stream
-  reg [CNT_W-1:0] seq_cnt_s0;
-  reg [PKD_SMP_W*LANES-1:0] seq_i_s0;
-  reg [PKD_SMP_W*LANES-1:0] seq_q_s0;
-  reg [LANES-1:0] seq_tag_s0;
-  reg [LANES-1:0] seq_mid_s0;
-  reg [PKD_SLIP_W*LANES-1:0] seq_slip_s0;
-  reg [PKD_TYPE_W*LANES-1:0] seq_type_s0;
-  reg [LANES-1:0] seq_pos0_s0;
-  reg [PKD_DESC_IDX_W*LANES-1:0] seq_desc_s0;
-  reg seq_lock_s0;
-  integer lane;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_cnt_s0  <= {CNT_W{1'b0}};
-      seq_lock_s0 <= 1'b0;
-    end else begin
-      seq_cnt_s0  <= fsc_t2_cnt;
-      seq_lock_s0 <= fsc_lock;
-    end
-  end
-
-  always @(posedge clk) begin
-    seq_i_s0 <= fsc_t2_i;
-    seq_q_s0 <= fsc_t2_q;
-    seq_tag_s0 <= fsc_t2_tag;
-    seq_mid_s0 <= fsc_t2_mid;
-    seq_slip_s0 <= fsc_t2_slip;
-    seq_type_s0 <= fsc_t2_type;
-    seq_desc_s0 <= fsc_t2_desc;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      seq_pos0_s0[lane] <= (fsc_t2_pos[PKD_POS_W*lane+:PKD_POS_W] == {PKD_POS_W{1'b0}});
-    end
-  end
-
-  // Quantize every lane
-  reg [CNT_W-1:0] seq_cnt_s1;
-  reg [16*LANES-1:0] seq_smp_s1;
-  reg [LANES-1:0] seq_tag_s1;
-  reg [LANES-1:0] seq_mid_s1;
-  reg [PKD_SLIP_W*LANES-1:0] seq_slip_s1;
-  reg [PKD_TYPE_W*LANES-1:0] seq_type_s1;
-  reg [LANES-1:0] seq_pos0_s1;
-  reg [PKD_DESC_IDX_W*LANES-1:0] seq_desc_s1;
-  reg seq_lock_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_cnt_s1  <= {CNT_W{1'b0}};
-      seq_lock_s1 <= 1'b0;
-    end else begin
-      seq_cnt_s1  <= seq_cnt_s0;
-      seq_lock_s1 <= seq_lock_s0;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      seq_smp_s1[16*lane+:8]   <= quant(seq_i_s0[PKD_SMP_W*lane+:PKD_SMP_W], cfg_qshift);
-      seq_smp_s1[16*lane+8+:8] <= quant(seq_q_s0[PKD_SMP_W*lane+:PKD_SMP_W], cfg_qshift);
-    end
-    seq_tag_s1  <= seq_tag_s0;
-    seq_mid_s1  <= seq_mid_s0;
-    seq_slip_s1 <= seq_slip_s0;
-    seq_type_s1 <= seq_type_s0;
-    seq_pos0_s1 <= seq_pos0_s0;
-    seq_desc_s1 <= seq_desc_s0;
-  end
-
-  // Pair on-time and midpoint items into symbols
-  reg seq_pend_vld;
-  reg [15:0] seq_pend_smp;
-  reg seq_pend_tag;
-  reg [1:0] seq_pend_slip;
-  reg [1:0] seq_pend_type;
-  reg seq_pend_pos0;
-  reg [3:0] seq_pend_desc;
-  reg seq_pend_reported;
-
-  reg pair_vld;
-  reg [15:0] pair_smp;
-  reg pair_tag;
-  reg [1:0] pair_slip;
-  reg [1:0] pair_type;
-  reg pair_pos0;
-  reg [3:0] pair_desc;
-  reg pair_reported;
-  integer pair_n;
-  reg [SYM_IN-1:0] pair_sym_vld;
-  reg [32*SYM_IN-1:0] pair_sym_smp;
-  reg [2*SYM_IN-1:0] pair_sym_tag;
-  reg [2*SYM_IN-1:0] pair_sym_slip;
-  reg [2*SYM_IN-1:0] pair_sym_type;
-  reg [SYM_IN-1:0] pair_sym_pos0;
-  reg [4*SYM_IN-1:0] pair_sym_desc;
-
-  always @(*) begin
-    pair_vld = seq_pend_vld;
-    pair_smp = seq_pend_smp;
-    pair_tag = seq_pend_tag;
-    pair_slip = seq_pend_slip;
-    pair_type = seq_pend_type;
-    pair_pos0 = seq_pend_pos0;
-    pair_desc = seq_pend_desc;
-    pair_reported = seq_pend_reported;
-    pair_n = 0;
-    pair_sym_vld = {SYM_IN{1'b0}};
-    pair_sym_smp = {32 * SYM_IN{1'b0}};
-    pair_sym_tag = {2 * SYM_IN{1'b0}};
-    pair_sym_slip = {2 * SYM_IN{1'b0}};
-    pair_sym_type = {2 * SYM_IN{1'b0}};
-    pair_sym_pos0 = {SYM_IN{1'b0}};
-    pair_sym_desc = {4 * SYM_IN{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (lane < seq_cnt_s1) begin
-        if (!seq_mid_s1[lane]) begin
-          pair_vld = 1'b1;
-          pair_smp = seq_smp_s1[16*lane+:16];
-          pair_tag = seq_tag_s1[lane];
-          pair_slip = seq_slip_s1[2*lane+:2];
-          pair_type = seq_type_s1[2*lane+:2];
-          pair_pos0 = seq_pos0_s1[lane];
-          pair_desc = seq_desc_s1[4*lane+:4];
-          pair_reported = 1'b0;
-        end else if (pair_vld && (pair_n < SYM_IN)) begin
-          pair_sym_vld[pair_n] = 1'b1;
-          pair_sym_smp[32*pair_n+:32] = {seq_smp_s1[16*lane+:16], pair_smp};
-          pair_sym_tag[2*pair_n+:2] = {seq_tag_s1[lane], pair_tag};
-          pair_sym_slip[2*pair_n+:2] = pair_slip;
-          pair_sym_type[2*pair_n+:2] = pair_type;
-          pair_sym_pos0[pair_n] = pair_pos0 && !pair_reported;
-          pair_sym_desc[4*pair_n+:4] = pair_desc;
-          pair_n = pair_n + 1;
-          pair_vld = 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_pend_vld <= 1'b0;
-    end else begin
-      seq_pend_vld <= pair_vld;
-    end
-  end
-
-  always @(posedge clk) begin
-    seq_pend_smp  <= pair_smp;
-    seq_pend_tag  <= pair_tag;
-    seq_pend_slip <= pair_slip;
-    seq_pend_type <= pair_type;
-    seq_pend_pos0 <= pair_pos0;
-    seq_pend_desc <= pair_desc;
-  end
-
-  // Register the paired symbols
-  reg [SYM_IN-1:0] seq_sym_vld_s2;
-  reg [32*SYM_IN-1:0] seq_sym_smp_s2;
-  reg [2*SYM_IN-1:0] seq_sym_tag_s2;
-  reg [2*SYM_IN-1:0] seq_sym_slip_s2;
-  reg [2*SYM_IN-1:0] seq_sym_type_s2;
-  reg [SYM_IN-1:0] seq_sym_pos0_s2;
-  reg [4*SYM_IN-1:0] seq_sym_desc_s2;
-  reg seq_lock_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_sym_vld_s2 <= {SYM_IN{1'b0}};
-      seq_lock_s2 <= 1'b0;
-    end else begin
-      seq_sym_vld_s2 <= pair_sym_vld;
-      seq_lock_s2 <= seq_lock_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    seq_sym_smp_s2  <= pair_sym_smp;
-    seq_sym_tag_s2  <= pair_sym_tag;
-    seq_sym_slip_s2 <= pair_sym_slip;
-    seq_sym_type_s2 <= pair_sym_type;
-    seq_sym_pos0_s2 <= pair_sym_pos0;
-    seq_sym_desc_s2 <= pair_sym_desc;
-  end
-
-  // Report a frame whose first on-time item still waits for its midpoint when lock falls
-  // The frame ends with the lock, and its symbol never forms when the input has stopped. The item
-  // is then no longer a frame start, so neither a late midpoint nor lock reports or starts it again.
-  reg seq_lone_untaken;
-  reg [3:0] seq_lone_desc;
-  wire seq_lock_fall_s1 = seq_lock_s2 && !seq_lock_s1;
-  wire pair_lone = seq_lock_fall_s1 && pair_vld && pair_pos0 && !pair_reported &&
-      (pair_slip != PKD_SLIP_DROP) && (pair_slip != PKD_SLIP_INSERT) &&
-      ((pair_sym_vld & pair_sym_pos0) == {SYM_IN{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_pend_reported <= 1'b0;
-      seq_lone_untaken <= 1'b0;
-      seq_lone_desc <= 4'd0;
-    end else begin
-      seq_pend_reported <= pair_reported || pair_lone;
-      seq_lone_untaken <= pair_lone;
-      seq_lone_desc <= pair_desc;
-    end
-  end
+  pkd_seq_pair #(
+      .LANES(LANES)
+  ) u_pair (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fsc_t2_cnt      (fsc_t2_cnt),
+      .fsc_t2_i        (fsc_t2_i),
+      .fsc_t2_q        (fsc_t2_q),
+      .fsc_t2_tag      (fsc_t2_tag),
+      .fsc_t2_mid      (fsc_t2_mid),
+      .fsc_t2_slip     (fsc_t2_slip),
+      .fsc_t2_type     (fsc_t2_type),
+      .fsc_t2_pos      (fsc_t2_pos),
+      .fsc_t2_desc     (fsc_t2_desc),
+      .fsc_lock        (fsc_lock),
+      .cfg_qshift      (cfg_qshift),
+      .seq_sym_vld_s2  (seq_sym_vld_s2),
+      .seq_sym_smp_s2  (seq_sym_smp_s2),
+      .seq_sym_tag_s2  (seq_sym_tag_s2),
+      .seq_sym_slip_s2 (seq_sym_slip_s2),
+      .seq_sym_type_s2 (seq_sym_type_s2),
+      .seq_sym_pos0_s2 (seq_sym_pos0_s2),
+      .seq_sym_desc_s2 (seq_sym_desc_s2),
+      .seq_lock_s2     (seq_lock_s2),
+      .seq_lone_untaken(seq_lone_untaken),
+      .seq_lone_desc   (seq_lone_desc)
+  );
 
   // Repair state and frame tracker
   reg [1:0] seq_state;
@@ -349,6 +160,7 @@ module pkd_seq_in (
   reg [3:0] seq_last_desc;
   reg seq_ins_pend;
   reg seq_prev_pos0;
+  reg seq_skip;
 
   reg [FIFO_AW:0] seq_fifo_cnt;
   wire [FIFO_AW:0] seq_fifo_space = FIFO_N[FIFO_AW:0] - seq_fifo_cnt;
@@ -364,6 +176,9 @@ module pkd_seq_in (
   reg rep_untaken;
   reg [3:0] rep_untaken_desc;
   reg rep_prev_pos0;
+  reg rep_skip;
+  reg rep_admit;
+  reg rep_drop;
   reg [PUSH_W-1:0] rep_n;
   reg [E_W*PUSH_N-1:0] rep_push;
   reg [E_W-1:0] rep_entry;
@@ -433,6 +248,9 @@ module pkd_seq_in (
     rep_untaken = 1'b0;
     rep_untaken_desc = 4'd0;
     rep_prev_pos0 = seq_prev_pos0;
+    rep_skip = seq_skip;
+    rep_admit = 1'b0;
+    rep_drop = 1'b0;
     rep_n = {PUSH_W{1'b0}};
     rep_push = {E_W * PUSH_N{1'b0}};
     rep_entry = {E_W{1'b0}};
@@ -442,18 +260,31 @@ module pkd_seq_in (
     if ((rep_state == ST_RUN) && !seq_lock_s2) begin
       rep_state = ST_FILL;
       rep_lost  = 1'b1;
+      rep_skip  = 1'b0;
     end
 
     for (sym = 0; sym < SYM_IN; sym = sym + 1) begin
       if (seq_sym_vld_s2[sym]) begin
-        if ((rep_state == ST_WAIT) && seq_start_ok && seq_lock_s2 && seq_sym_pos0_s2[sym] &&
+        // Resume after a dropped frame at the next frame start of the stream
+        if ((rep_state == ST_RUN) && rep_skip && !rep_admit && seq_room_ok &&
+            seq_sym_pos0_s2[sym] && !rep_prev_pos0 &&
             (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
             (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
+          rep_skip  = 1'b0;
+          rep_admit = 1'b1;
+        end
+
+        if ((rep_state == ST_WAIT) && seq_start_ok && seq_room_ok && seq_lock_s2 &&
+            seq_sym_pos0_s2[sym] && (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
           rep_state = ST_RUN;
+          rep_admit = 1'b1;
           rep_pos = 16'd0;
           rep_data_run = 16'd0;
           rep_pilot_run = 8'd0;
           rep_ins = 1'b0;
+        end else if (rep_skip) begin
+          // Items of a dropped frame are discarded
         end else if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_INSERT)) begin
           rep_ins = 1'b1;
         end else if ((rep_state == ST_RUN) &&
@@ -463,6 +294,19 @@ module pkd_seq_in (
           // Skip placeholder at the expected position. A skip whose missing symbol ended a
           // dropped frame needs none, and a dropped item that finds the frame before it short
           // stands for its skipped last symbol.
+          if ((rep_pos == 16'd0) && seq_room_ok) begin
+            rep_admit = 1'b1;
+          end else if (rep_pos == 16'd0) begin
+            rep_skip = 1'b1;
+            rep_drop = 1'b1;
+            rep_untaken = 1'b1;
+            rep_untaken_desc = seq_sym_desc_s2[4*sym+:4];
+          end
+        end
+        if ((rep_state == ST_RUN) && !rep_skip &&
+            (((seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_SKIP) &&
+              !(seq_sym_pos0_s2[sym] && (rep_pos == 16'd0))) ||
+             ((seq_sym_slip_s2[2*sym+:2] == PKD_SLIP_DROP) && (rep_pos != 16'd0)))) begin
           rep_pred = predict(rep_pos, rep_data_run, rep_pilot_run);
           rep_entry = {E_W{1'b0}};
           rep_entry[E_TAG+:2] = 2'b11;
@@ -492,15 +336,32 @@ module pkd_seq_in (
         end
         // Report a frame that is not taken at its first on-time item, so that the frame unit
         // frees its descriptor entry. Items of a dropped frame hold no entry of their own.
-        if (seq_sym_pos0_s2[sym] && !rep_prev_pos0 && (rep_state != ST_RUN) &&
+        if (seq_sym_pos0_s2[sym] && !rep_prev_pos0 && ((rep_state != ST_RUN) || rep_skip) &&
             (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
           rep_untaken = 1'b1;
           rep_untaken_desc = seq_sym_desc_s2[4*sym+:4];
+          rep_drop = rep_drop || rep_skip;
         end
         rep_prev_pos0 = seq_sym_pos0_s2[sym];
 
+        // Take a frame at its first entry only when the record queues have room for it, and
+        // drop it whole otherwise. A dropped frame ends at the next frame start of the stream,
+        // and the position stays at 0 meanwhile.
+        if ((rep_state == ST_RUN) && !rep_skip && !rep_admit && (rep_pos == 16'd0) &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP) && seq_room_ok) begin
+          rep_admit = 1'b1;
+        end else if ((rep_state == ST_RUN) && !rep_skip && !rep_admit && (rep_pos == 16'd0) &&
+                     (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
+                     (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
+          rep_skip = 1'b1;
+          rep_drop = 1'b1;
+          rep_untaken = 1'b1;
+          rep_untaken_desc = seq_sym_desc_s2[4*sym+:4];
+        end
+
         // Push the symbol itself
-        if ((rep_state == ST_RUN) && (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
+        if ((rep_state == ST_RUN) && !rep_skip && (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
             (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
           rep_entry = {E_W{1'b0}};
           rep_entry[E_DATA+:32] = seq_sym_smp_s2[32*sym+:32];
@@ -574,9 +435,12 @@ module pkd_seq_in (
       seq_last_desc <= 4'd0;
       seq_ins_pend <= 1'b0;
       seq_prev_pos0 <= 1'b0;
+      seq_skip <= 1'b0;
       seq_in_lost <= 1'b0;
       seq_in_untaken <= 1'b0;
       seq_in_untaken_desc <= 4'd0;
+      seq_in_admit <= 1'b0;
+      seq_in_drop <= 1'b0;
     end else begin
       seq_state <= ((seq_state == ST_END) && seq_restart) ? ST_WAIT : rep_state;
       seq_next_pos <= rep_pos;
@@ -586,9 +450,12 @@ module pkd_seq_in (
       seq_last_desc <= rep_desc;
       seq_ins_pend <= rep_ins;
       seq_prev_pos0 <= rep_prev_pos0;
+      seq_skip <= rep_skip;
       seq_in_lost <= rep_lost;
       seq_in_untaken <= rep_untaken;
       seq_in_untaken_desc <= rep_untaken_desc;
+      seq_in_admit <= rep_admit;
+      seq_in_drop <= rep_drop;
     end
   end
 

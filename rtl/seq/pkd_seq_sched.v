@@ -80,6 +80,8 @@ module pkd_seq_sched (
     seq_evt_fb_redirect,
     seq_evt_no_bank,
     seq_evt_swap_refused,
+    seq_tag_entries,
+    seq_metric_entries,
     seq_sched_busy
 );
 
@@ -96,6 +98,7 @@ module pkd_seq_sched (
   localparam integer BANK_AW = $clog2(BANK_WORDS);
   localparam integer SLOT_W = BANK_AW + 2;
   localparam integer REC_W = 103;
+  localparam integer REC_AW = $clog2(REC_DEPTH);
   localparam integer DESC_W = 40;
   localparam integer WV_W = PKD_MXE_COLS_MAX;
 
@@ -192,6 +195,8 @@ module pkd_seq_sched (
   output wire seq_evt_fb_redirect;
   output wire seq_evt_no_bank;
   output wire seq_evt_swap_refused;
+  output wire [REC_AW:0] seq_tag_entries;
+  output wire [REC_AW:0] seq_metric_entries;
   output wire seq_sched_busy;
 
   // Bank choice and fallback
@@ -247,6 +252,7 @@ module pkd_seq_sched (
       .seq_fb_state        (seq_fb_state),
       .seq_primary_now     (seq_primary_now),
       .seq_fb_ovf          (seq_fb_ovf),
+      .seq_metric_entries  (seq_metric_entries),
       .seq_evt_fb_entry    (seq_evt_fb_entry),
       .seq_evt_fb_redirect (seq_evt_fb_redirect),
       .seq_evt_no_bank     (seq_evt_no_bank),
@@ -384,30 +390,31 @@ module pkd_seq_sched (
       .REC_DEPTH(REC_DEPTH),
       .IDX_W    (IDX_W)
   ) u_tag (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .seq_clr       (seq_clr),
-      .geo_step      (geo_step),
-      .seq_rec_valid (seq_rec_valid),
-      .seq_rec_data  (seq_rec_data),
-      .seq_tb_push   (seq_tb_push),
-      .seq_tb_wcnt   (seq_tb_wcnt),
-      .seq_tb_bank   (seq_tb_bank),
-      .seq_tb_ok     (seq_tb_ok),
-      .seq_tb_ready  (seq_tb_ready),
-      .seq_kill_en   (seq_kill_en),
-      .seq_kill_from (seq_kill_from),
-      .seq_tag_cnt   (seq_tag_cnt),
-      .seq_tag_erase (seq_tag_erase),
-      .seq_tag_type  (seq_tag_type),
-      .seq_tag_desc  (seq_tag_desc),
-      .seq_tag_bank  (seq_tag_bank),
-      .seq_tag_fstart(seq_tag_fstart),
-      .seq_tag_flast (seq_tag_flast),
-      .pp_tag_pop    (pp_tag_pop),
-      .seq_evt_erased(seq_evt_erased),
-      .seq_rec_ovf   (seq_rec_ovf),
-      .seq_tag_busy  (seq_tag_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_clr        (seq_clr),
+      .geo_step       (geo_step),
+      .seq_rec_valid  (seq_rec_valid),
+      .seq_rec_data   (seq_rec_data),
+      .seq_tb_push    (seq_tb_push),
+      .seq_tb_wcnt    (seq_tb_wcnt),
+      .seq_tb_bank    (seq_tb_bank),
+      .seq_tb_ok      (seq_tb_ok),
+      .seq_tb_ready   (seq_tb_ready),
+      .seq_kill_en    (seq_kill_en),
+      .seq_kill_from  (seq_kill_from),
+      .seq_tag_cnt    (seq_tag_cnt),
+      .seq_tag_erase  (seq_tag_erase),
+      .seq_tag_type   (seq_tag_type),
+      .seq_tag_desc   (seq_tag_desc),
+      .seq_tag_bank   (seq_tag_bank),
+      .seq_tag_fstart (seq_tag_fstart),
+      .seq_tag_flast  (seq_tag_flast),
+      .pp_tag_pop     (pp_tag_pop),
+      .seq_evt_erased (seq_evt_erased),
+      .seq_rec_ovf    (seq_rec_ovf),
+      .seq_rec_entries(seq_tag_entries),
+      .seq_tag_busy   (seq_tag_busy)
   );
 
   assign seq_sched_busy = seq_batq_busy || seq_issue_busy || seq_tag_busy;

@@ -24,6 +24,7 @@ module pkd_seq_tag (
     pp_tag_pop,
     seq_evt_erased,
     seq_rec_ovf,
+    seq_rec_entries,
     seq_tag_busy
 );
 
@@ -77,12 +78,14 @@ module pkd_seq_tag (
 
   output reg [2:0] seq_evt_erased;
   output wire seq_rec_ovf;
+  output wire [REC_AW:0] seq_rec_entries;
   output wire seq_tag_busy;
 
   // Window records in the order the windows leave
   // Runs of equal records share one queue entry. The erasure bits of a window with a dropped segment
   // are never read, so they are cleared, and such windows differ only where their symbol types do.
-  localparam integer RUN_W = 10;
+  // A run holds every window of a frame, so a run never ends at its count limit.
+  localparam integer RUN_W = IDX_W - 1;
 
   wire [REC_W-1:0] rec_push_data = seq_rec_data[R_BAD] ?
       {seq_rec_data[REC_W-1:R_ERASE+32], 32'd0, seq_rec_data[R_ERASE-1:0]} : seq_rec_data;
@@ -93,10 +96,7 @@ module pkd_seq_tag (
   reg [1:0] seq_hold_n;
   wire [2:0] seq_hold_want = {1'b0, seq_hold_n} + {2'd0, seq_rec_fetch};
   wire seq_rec_rd_en = seq_rec_head_valid && (seq_hold_want < 3'd2);
-  // The entry count is read by the bound checker only
-  // verilator lint_off UNUSEDSIGNAL
   wire [REC_AW:0] seq_rec_cnt;
-  // verilator lint_on UNUSEDSIGNAL
   wire seq_rec_busy;
 
   pkd_seq_rlq #(
@@ -355,6 +355,8 @@ module pkd_seq_tag (
       seq_tag_flast[lane] = head_ent[9];
     end
   end
+
+  assign seq_rec_entries = seq_rec_cnt;
 
   assign seq_tag_busy = seq_rec_busy || seq_rec_fetch ||
       (seq_hold_n != 2'd0) || (seq_oq_cnt != {(OQ_AW + 1) {1'b0}}) || seq_tb_any;

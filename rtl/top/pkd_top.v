@@ -298,6 +298,7 @@ module pkd_top #(
   wire seq_evt_swap_refused;
   wire seq_frame_untaken;
   wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
+  wire seq_evt_frame_drop;
   wire [PKD_EVT_W-1:0] seq_evt_overflow;
   wire [32*SEQ_STAT_N-1:0] seq_stat;
 
@@ -457,7 +458,8 @@ module pkd_top #(
   assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_ERR+:PKD_EVT_W] = spad_evt_cap_err;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_SRC_ERR+:PKD_EVT_W] = seq_evt_src_err;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_swap_refused};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = fsc_evt_frame_drop;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = fsc_evt_frame_drop +
+      {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_frame_drop};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = fe_evt_relearn;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_INPUT_IDLE+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, fe_input_idle & ~fe_input_idle_s1};
 
@@ -467,7 +469,7 @@ module pkd_top #(
   assign irq_src[PKD_IRQ_FRAME_LOST] = |fsc_evt_unlock;
   assign irq_src[PKD_IRQ_TIMING_LOST] = str_lock_s1 & ~str_lock;
   assign irq_src[PKD_IRQ_CYCLE_SLIP] = |fsc_evt_cycle_slip;
-  assign irq_src[PKD_IRQ_OVERFLOW] = |seq_evt_overflow || |fsc_evt_frame_drop;
+  assign irq_src[PKD_IRQ_OVERFLOW] = |seq_evt_overflow || |fsc_evt_frame_drop || seq_evt_frame_drop;
   assign irq_src[PKD_IRQ_LOAD_DONE] = spad_irq_load_done;
   assign irq_src[PKD_IRQ_LOAD_ERR] = spad_irq_load_err;
   assign irq_src[PKD_IRQ_LOAD_REFUSED] = spad_irq_load_refused;
@@ -825,7 +827,8 @@ module pkd_top #(
       .seq_src_free      (seq_src_free),
       .seq_evt_src_err   (seq_evt_src_err),
       .seq_frame_untaken (seq_frame_untaken),
-      .seq_untaken_desc  (seq_untaken_desc)
+      .seq_untaken_desc  (seq_untaken_desc),
+      .seq_evt_frame_drop(seq_evt_frame_drop)
   );
 
   // Scratchpad and loader

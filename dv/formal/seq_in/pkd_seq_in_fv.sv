@@ -78,6 +78,7 @@ module pkd_seq_in_fv (
       .cfg_pilot_spacing(16'd4),
       .seq_start_ok     (1'b1),
       .seq_restart      (1'b0),
+      .seq_room_ok      (1'b1),
       .seq_in_wd_valid  (seq_in_wd_valid),
       .seq_in_wd_data   (seq_in_wd_data),
       .seq_in_wd_tag    (seq_in_wd_tag),
@@ -379,20 +380,20 @@ module pkd_seq_in_fv (
   always @(*) begin
     stage_ok = 1'b1;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      s0_i = u_in.seq_i_s0[16*lane+:16];
-      s0_q = u_in.seq_q_s0[16*lane+:16];
+      s0_i = u_in.u_pair.seq_i_s0[16*lane+:16];
+      s0_q = u_in.u_pair.seq_q_s0[16*lane+:16];
       if (lane < d1_cnt) begin
         stage_ok = stage_ok && (s0_i == {{8{d1_smp[16*lane+7]}}, d1_smp[16*lane+:8]})
             && (s0_q == {{8{d1_smp[16*lane+15]}}, d1_smp[16*lane+8+:8]})
-            && (u_in.seq_tag_s0[lane] == d1_tag[lane]) && (u_in.seq_mid_s0[lane] == d1_mid[lane])
-            && (u_in.seq_slip_s0[2*lane+:2] == d1_slip[2*lane+:2])
-            && (u_in.seq_pos0_s0[lane] == d1_pos0[lane]);
+            && (u_in.u_pair.seq_tag_s0[lane] == d1_tag[lane]) && (u_in.u_pair.seq_mid_s0[lane] == d1_mid[lane])
+            && (u_in.u_pair.seq_slip_s0[2*lane+:2] == d1_slip[2*lane+:2])
+            && (u_in.u_pair.seq_pos0_s0[lane] == d1_pos0[lane]);
       end
       if (lane < d2_cnt) begin
-        stage_ok = stage_ok && (u_in.seq_smp_s1[16*lane+:16] == d2_smp[16*lane+:16])
-            && (u_in.seq_tag_s1[lane] == d2_tag[lane]) && (u_in.seq_mid_s1[lane] == d2_mid[lane])
-            && (u_in.seq_slip_s1[2*lane+:2] == d2_slip[2*lane+:2])
-            && (u_in.seq_pos0_s1[lane] == d2_pos0[lane]);
+        stage_ok = stage_ok && (u_in.u_pair.seq_smp_s1[16*lane+:16] == d2_smp[16*lane+:16])
+            && (u_in.u_pair.seq_tag_s1[lane] == d2_tag[lane]) && (u_in.u_pair.seq_mid_s1[lane] == d2_mid[lane])
+            && (u_in.u_pair.seq_slip_s1[2*lane+:2] == d2_slip[2*lane+:2])
+            && (u_in.u_pair.seq_pos0_s1[lane] == d2_pos0[lane]);
       end
     end
   end
@@ -439,11 +440,11 @@ module pkd_seq_in_fv (
 
       // Relate the delay stages to the input registers of the unit
       assert (d1_cnt <= LANES && d2_cnt <= LANES && d3_cnt <= LANES);
-      assert (u_in.seq_cnt_s0 == d1_cnt && u_in.seq_cnt_s1 == d2_cnt);
+      assert (u_in.u_pair.seq_cnt_s0 == d1_cnt && u_in.u_pair.seq_cnt_s1 == d2_cnt);
       assert (stage_ok && alt_ok);
       assert (age <= 3'd3);
-      if (age >= 3'd1) assert (u_in.seq_lock_s0);
-      if (age >= 3'd2) assert (u_in.seq_lock_s1);
+      if (age >= 3'd1) assert (u_in.u_pair.seq_lock_s0);
+      if (age >= 3'd2) assert (u_in.u_pair.seq_lock_s1);
       if (age >= 3'd3) assert (u_in.seq_lock_s2);
       if (age < 3'd1) assert (d1_cnt == 0 && d2_cnt == 0 && d3_cnt == 0);
       if (age < 3'd2) assert (d2_cnt == 0 && d3_cnt == 0);
@@ -451,14 +452,17 @@ module pkd_seq_in_fv (
       if (age >= 3'd1) assert (u_in.seq_lay_frame_last == 16'd15);
 
       // Relate the pairing stage and the paired symbols to the reference
-      assert (u_in.seq_pend_vld == next_wait);
+      assert (u_in.u_pair.seq_pend_vld == next_wait);
 
       // Keep the held item unreported. Lock stays high here, so its fall never marks the held
       // item as an untaken frame start.
-      assert (!u_in.seq_pend_reported && !u_in.seq_lone_untaken);
+      assert (!u_in.u_pair.seq_pend_reported && !u_in.seq_lone_untaken);
+
+      // The record queues always have room here, so no frame is dropped
+      assert (!u_in.seq_skip);
       if (next_wait) begin
-        assert (u_in.seq_pend_smp == next_smp && u_in.seq_pend_tag == next_tag);
-        assert (u_in.seq_pend_slip == next_slip && u_in.seq_pend_pos0 == next_pos0);
+        assert (u_in.u_pair.seq_pend_smp == next_smp && u_in.u_pair.seq_pend_tag == next_tag);
+        assert (u_in.u_pair.seq_pend_slip == next_slip && u_in.u_pair.seq_pend_pos0 == next_pos0);
       end
       assert (u_in.seq_sym_vld_s2 == sym_vld);
       for (sym = 0; sym < SYM_IN; sym = sym + 1) begin

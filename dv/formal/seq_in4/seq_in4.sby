@@ -7,10 +7,11 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -I . -G LANES=4 pkd_seq_in_fv.sv pkd_seq_in.v --top pkd_seq_in_fv
+read_slang -I . -G LANES=4 pkd_seq_in_fv.sv pkd_seq_in.v pkd_seq_pair.v --top pkd_seq_in_fv
 prep -top pkd_seq_in_fv
 
 [files]
 dv/formal/seq_in/pkd_seq_in_fv.sv
 rtl/seq/pkd_seq_in.v
+rtl/seq/pkd_seq_pair.v
 rtl/include/pkd_defs.vh
