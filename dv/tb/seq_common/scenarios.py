@@ -255,6 +255,139 @@ def stall_long(lanes, rng):
     return cfg, lines, layers, rows, dict(stalled=stalled, records=records)
 
 
+def _dense_run(lanes, rng, step, k1, lead, stall_len, rate, tag_prob, reach, pilots=True,
+               records=None, frame_len=256):
+    """Densest pilots the commit rules allow, many tagged windows and a long output stall."""
+    if records is None:
+        records = 1024 if lanes > 1 else 256
+    # Pilot period times 6 x COLS blocks must reach the frame length (FRAME code 8)
+    spacing = 8 if lanes > 1 else 10
+    cfg = seqlib.Config(lanes, frame_len=frame_len, pilot_len=1 if pilots else 0,
+                        pilot_spacing=spacing, reach=reach,
+                        slip_erase=1, stall_at=1500, stall_len=stall_len, ready_pct=90,
+                        step=step, k1=k1, lead=lead, qshift=4, drop_ok=1)
+    assert not pilots or cfg.frame_len <= 6 * cfg.cols * (cfg.pilot_spacing + cfg.pilot_len)
+    before = int(1500 * rate / (2 * cfg.frame_len)) + 1
+    during = int(stall_len * rate / (2 * cfg.frame_len)) + 1
+    # Frames after the stall, enough to drain the backlog at the output rate with room to spare
+    after = 8192 // frame_len
+    frames = before + during + after
+    total = frames * cfg.frame_len
+    # Slips inside frames, clear of the frame edges, so no repair reaches a dropped neighbour
+    places = [n for n in range(total) if 12 <= n % cfg.frame_len < cfg.frame_len - 12]
+    picks = sorted(int(n) for n in rng.choice(places, 24, replace=False))
+    skips, inserts = picks[0::2], [n + 3 for n in picks[1::2]]
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=2, skips=skips, inserts=inserts,
+                             tag_prob=tag_prob)
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [ep], layers)
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    full = rate >= lanes
+    lines += seqlib.pack_items(cfg, rng, ep.items, 1, full_rate=full, idle_prob=0.5)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    cfg.episode = ep
+    stalled = int(stall_len * rate / (2 * step))
+    print("gen: %d frames, pilots every %d data symbols, STEP %d, %d windows arrive during the "
+          "stall, %d window records" % (frames, spacing, step, stalled, records))
+    return cfg, lines, layers, rows, dict(stalled=stalled, records=records, frames=frames,
+                                          after=after, full=int(full), fold=int(not pilots))
+
+
+def dense(lanes, rng):
+    """Reference window geometry at the full input rate, a stall of 17,000 clocks."""
+    return _dense_run(lanes, rng, 16, 48, 8, 17000, lanes, 0.01, 5)
+
+
+def dense_step2(lanes, rng):
+    """Windows of two symbols, so the ring holds many stored windows with their own tag records,
+    at an input rate the schedule serves, a stall of 8,000 clocks."""
+    rate = 1.25 if lanes > 1 else 0.5
+    return _dense_run(lanes, rng, 2, 8, 0, 8000, rate, 0.05, 1)
+
+
+def tag_fold(lanes, rng):
+    """As dense_step2 with no pilots, three times the tags, frames of 1,024 windows and record queues
+    of 64 entries, so the stored windows of one frame differ only by their tags and power and fill
+    the queues."""
+    rate = 1.25 if lanes > 1 else 0.5
+    return _dense_run(lanes, rng, 2, 8, 0, 8000, rate, 0.15, 1, pilots=False, records=64,
+                      frame_len=2048)
+
+
+def _frame_starts(lines):
+    """Stimulus clock of the first on-time item of every frame, by frame in stream order."""
+    starts = []
+    for clock, (n, lock, chunk) in enumerate(lines):
+        for item in chunk:
+            if item[3] == 0 and item[6] == 0 and item[4] != seqlib.INSERT:
+                starts.append(clock)
+    return starts
+
+
+def check_dense_run(out, lanes, seed, name, index):
+    """Expected output without the frames that the sequencer dropped whole."""
+    rng = np.random.default_rng(seed + 100 * lanes + 1000 * index)
+    cfg, lines, layers, _, extra = globals()[name](lanes, rng)
+    ep = cfg.episode
+    exp, got, stats = seqlib.load(out)
+    drops, reports = [], []
+    with open(os.path.join(out, "untaken.txt")) as f:
+        for line in f:
+            kind, clock, desc = line.split()
+            if kind == "drop":
+                drops.append((int(clock), int(desc)))
+            elif kind == "report":
+                reports.append((int(clock), int(desc)))
+    errors = []
+    print("check: %d frames sent, %d dropped whole, %d reported as not taken, %d segments dropped, "
+          "%d windows folded" % (extra["frames"], len(drops), len(reports), stats["overflow"],
+                                 stats["folds"]))
+
+    # Match every drop to the frame that starts a few clocks before it
+    starts = _frame_starts(lines)
+    first = ep.symbols[0]["frame"]
+    dropped = set()
+    for clock, desc in drops:
+        near = [k for k, s in enumerate(starts) if 0 <= clock - s <= 40]
+        if len(near) != 1 or (first + near[0]) % 16 != desc:
+            errors.append("drop at clock %d (descriptor %d) matches no single frame start"
+                          % (clock, desc))
+            continue
+        dropped.add(first + near[0])
+    if not drops:
+        errors.append("the stall dropped no frame whole")
+    if sorted(drops) != sorted(reports):
+        errors.append("the frames reported as not taken %s are not the frames dropped %s"
+                      % (reports[:8], drops[:8]))
+    if extra["full"] and stats["overflow"] == 0:
+        errors.append("the stall did not overflow the window store")
+    if extra["fold"] and stats["folds"] == 0:
+        errors.append("the record queues folded no window")
+    if extra["stalled"] < 2 * extra["records"]:
+        errors.append("the stall covers %d windows, less than twice the %d window records"
+                      % (extra["stalled"], extra["records"]))
+
+    # Model the sequencer on the frames it kept
+    kept = seqlib.Episode()
+    kept.symbols = [s for s in ep.symbols if s["frame"] not in dropped]
+    rows = seqlib.expected(cfg, [kept], layers)
+    exp = np.array([[int(r[k]) for k in seqlib.ROW_KEYS] for r in rows], dtype=np.int64)
+    print("check: %d symbols, %d expected from %d kept frames" % (len(got), len(exp),
+                                                                   len(exp) // cfg.frame_len))
+    errors += seqlib.compare(exp, got, allow_extra_erase=True)
+
+    # Recovery, the frames before the last three are kept and leave exactly as computed
+    last = first + extra["frames"] - 1
+    tail = [f for f in range(last - 2 - extra["after"] // 4, last - 2)]
+    if any(f in dropped for f in tail):
+        errors.append("frames %s after the stall were dropped" % tail)
+    elif len(got) == len(exp):
+        span = np.isin(exp[:, 8], tail)
+        errors += seqlib.compare(exp[span], got[span])
+        print("check: frames %s after the stall exact, %d symbols" % (tail, int(span.sum())))
+    return errors
+
+
 def lock(lanes, rng):
     """Loss of lock in mid-frame, 3,000 clocks without lock, then a second episode."""
     cfg = seqlib.Config(lanes, frame_len=320, pilot_spacing=40, pilot_len=6, lead=4,
@@ -548,7 +681,7 @@ def _events(out):
             kind, clock, desc = line.split()
             if kind == "fall":
                 falls.append(int(clock))
-            else:
+            elif kind == "report":
                 reports.append((int(clock), int(desc)))
     return falls, reports
 

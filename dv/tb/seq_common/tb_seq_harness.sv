@@ -2,7 +2,8 @@
 
 module tb_seq_harness #(
     parameter integer LANES = 4,
-    parameter integer IDX_W = 16
+    parameter integer IDX_W = 16,
+    parameter integer REC_DEPTH = (LANES > 1) ? 1024 : 256
 );
 
   localparam integer ROWS = 32;
@@ -43,6 +44,7 @@ module tb_seq_harness #(
   logic seq_idle;
   logic seq_frame_untaken;
   logic [3:0] seq_untaken_desc;
+  logic seq_evt_frame_drop;
 
   // Engine and post-processing
   logic seq_job_valid;
@@ -140,7 +142,8 @@ module tb_seq_harness #(
       .LANES(LANES),
       .ROWS (ROWS),
       .COLS (COLS),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .REC_DEPTH(REC_DEPTH)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -224,7 +227,8 @@ module tb_seq_harness #(
       .seq_src_free      (),
       .seq_evt_src_err   (),
       .seq_frame_untaken (seq_frame_untaken),
-      .seq_untaken_desc  (seq_untaken_desc)
+      .seq_untaken_desc  (seq_untaken_desc),
+      .seq_evt_frame_drop(seq_evt_frame_drop)
   );
 
   pkd_mxe #(
@@ -357,6 +361,8 @@ module tb_seq_harness #(
   int p_stall_at = -1;
   int p_stall_len = 0;
   int p_expect = 0;
+  int p_drop_ok = 0;
+  int idle_clocks;
   int p_clocks = 0;
 
   task automatic read_params(string dir);
@@ -433,6 +439,7 @@ module tb_seq_harness #(
         "stall_at": p_stall_at = value;
         "stall_len": p_stall_len = value;
         "expect": p_expect = value;
+        "drop_ok": p_drop_ok = value;
         "clocks": p_clocks = value;
         default: begin
           $display("TEST FAILED: unknown parameter %s", key);
@@ -524,6 +531,7 @@ module tb_seq_harness #(
   int out_fd;
   int out_count = 0;
   int overflow_count = 0;
+  int fold_count = 0;
   int l0_fd;
   logic signed [7:0] out_i;
   logic signed [7:0] out_q;
@@ -543,6 +551,8 @@ module tb_seq_harness #(
     end
     if (rst_n) begin
       overflow_count += seq_evt_overflow;
+      // Count the windows that the record queues fold into void runs
+      fold_count += int'(dut.u_front.u_room.seq_rec_fold);
     end
   end
 
@@ -682,6 +692,7 @@ module tb_seq_harness #(
     if (rst_n && (untaken_fd != 0)) begin
       if (lock_q && !fsc_lock) $fdisplay(untaken_fd, "fall %0d 0", cyc - scen_start);
       if (seq_frame_untaken) $fdisplay(untaken_fd, "report %0d %0d", cyc - scen_start, seq_untaken_desc);
+      if (seq_evt_frame_drop) $fdisplay(untaken_fd, "drop %0d %0d", cyc - scen_start, seq_untaken_desc);
     end
   end
 
@@ -705,6 +716,7 @@ module tb_seq_harness #(
     stim_done = 0;
     out_count = 0;
     overflow_count = 0;
+    fold_count = 0;
     assign_run_max = 0;
     cnt_fb_window = 0;
     cnt_fb_entry = 0;
@@ -728,8 +740,17 @@ module tb_seq_harness #(
       drive_line();
     end
     $display("seq harness: stream done at clock %0d, %0d symbols out", cyc - scen_start, out_count);
-    while ((out_count < p_expect) && (cyc - scen_start < MAX_CLK)) begin
-      @(posedge clk);
+    if (p_drop_ok != 0) begin
+      // Frames dropped whole leave fewer symbols, so wait for the sequencer to empty instead
+      idle_clocks = 0;
+      while ((idle_clocks < 200) && (cyc - scen_start < MAX_CLK)) begin
+        @(posedge clk);
+        idle_clocks = seq_idle ? idle_clocks + 1 : 0;
+      end
+    end else begin
+      while ((out_count < p_expect) && (cyc - scen_start < MAX_CLK)) begin
+        @(posedge clk);
+      end
     end
     repeat (200) @(posedge clk);
     $fclose(out_fd);
@@ -739,6 +760,7 @@ module tb_seq_harness #(
     $fclose(stim_fd);
     fd = $fopen({dir, "/stats.txt"}, "w");
     $fdisplay(fd, "overflow %0d", overflow_count);
+    $fdisplay(fd, "folds %0d", fold_count);
     $fdisplay(fd, "symbols %0d", out_count);
     $fdisplay(fd, "idle %0d", seq_idle);
     $fdisplay(fd, "fb_window %0d", cnt_fb_window);
@@ -758,7 +780,7 @@ module tb_seq_harness #(
       $display("TEST FAILED: watchdog in %s, %0d of %0d symbols", dir, out_count, p_expect);
       $fatal(1);
     end
-    if (out_count != p_expect) begin
+    if ((p_drop_ok == 0) ? (out_count != p_expect) : (out_count > p_expect)) begin
       $display("TEST FAILED: %s gave %0d symbols, %0d expected", dir, out_count, p_expect);
       $fatal(1);
     end
