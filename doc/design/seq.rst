@@ -616,6 +616,11 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
      - ``REC_DEPTH`` of 64, ``K1`` 8, ``LEAD`` 0, ``STEP`` 2, no pilots, frames of 2,048 symbols, tags on
        about three quarters of the windows and an 8,000-clock stall
      - As dense, and at least one window folded (196 small and 592 large measured)
+   * - ``seq_rules``
+     - ``pkd_regs_rules`` and ``pkd_regs_commit`` alone, 4,000 FRAME and SEQ commits with random frame
+       lengths, pilot layouts and steps, a quarter at the pilot-block bound and a quarter at the
+       numbering bound, one step either side
+     - Every FRAME and SEQ error code against the commit rules table
    * - ``seq_step2``, step2_k24
      - As above with ``K1`` 24 for six frames
      - The batch period (28 clocks large) and every symbol as in order
