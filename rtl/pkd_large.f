@@ -99,4 +99,5 @@ rtl/dmap/pkd_dmap_lane.v
 rtl/dmap/pkd_dmap_nvar.v
 rtl/dmap/pkd_dmap_pack.v
 rtl/dmap/pkd_dmap_pipe.v
+rtl/dmap/pkd_dmap_seg.v
 rtl/top/pkd_top.v

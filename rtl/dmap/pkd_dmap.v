@@ -16,6 +16,7 @@ module pkd_dmap (
     pp_eq_flast,
     pp_eq_wlast,
     fsc_desc_tab,
+    fsc_seg_tab,
     reg_dmap_cfg_p0,
     reg_dmap_cfg_p1,
     reg_cmt_frame,
@@ -100,6 +101,7 @@ module pkd_dmap (
   input wire [LANES-1:0] pp_eq_flast;
   input wire [LANES-1:0] pp_eq_wlast;
   input wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  input wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
 
   // Registers
   input wire [CFG_W-1:0] reg_dmap_cfg_p0;
@@ -201,7 +203,26 @@ module pkd_dmap (
   // Hold a beat with data or pilot symbols while its frame's header is still pending
   wire dmap_room;
   wire dmap_desc_pend = fsc_desc_tab[dmap_in_desc*PKD_DESC_W+PKD_DESC_PEND_LSB];
-  assign dmap_accept = dmap_in_valid && dmap_room && !(dmap_needs_mode && dmap_desc_pend);
+  wire dmap_seg_hold;
+  wire [LANES-1:0] dmap_seg_erase;
+  assign dmap_accept = dmap_in_valid && dmap_room && !(dmap_needs_mode && dmap_desc_pend)
+      && !dmap_seg_hold;
+
+  // Hold a data symbol until the carrier on both sides of its segment is judged
+  pkd_dmap_seg #(
+      .LANES(LANES)
+  ) u_seg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dmap_seg_cnt   (dmap_in_cnt),
+      .dmap_seg_type  (dmap_in_type),
+      .dmap_seg_fstart(dmap_in_fstart),
+      .dmap_seg_desc  (dmap_in_desc),
+      .dmap_seg_accept(dmap_accept),
+      .fsc_seg_tab    (fsc_seg_tab),
+      .dmap_seg_hold  (dmap_seg_hold),
+      .dmap_seg_erase (dmap_seg_erase)
+  );
   wire dmap_accept_last = dmap_accept && ((dmap_in_flast & dmap_lanes_in) != {LANES{1'b0}});
 
   // Remember the descriptor of every frame whose last beat is inside, to name it when it is sent
@@ -265,7 +286,7 @@ module pkd_dmap (
     if (dmap_accept) begin
       dmap_i_s0     <= dmap_in_i;
       dmap_q_s0     <= dmap_in_q;
-      dmap_erase_s0 <= dmap_in_erase;
+      dmap_erase_s0 <= dmap_in_erase | dmap_seg_erase;
       dmap_type_s0  <= dmap_in_type;
       dmap_desc_s0  <= dmap_in_desc;
       dmap_bank_s0  <= dmap_in_bank;

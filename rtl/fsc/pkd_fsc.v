@@ -22,6 +22,7 @@ module pkd_fsc (
     fsc_t2_desc,
     fsc_lock,
     fsc_desc_tab,
+    fsc_seg_tab,
     reg_fsc_cfg,
     reg_fsc_ctl,
     reg_fsc_ctl_wr,
@@ -90,6 +91,7 @@ module pkd_fsc (
   output wire [4*LANES-1:0] fsc_t2_desc;
   output wire fsc_lock;
   output wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  output wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   input wire [32*CFG_WORDS-1:0] reg_fsc_cfg;
   input wire [32*CTL_WORDS-1:0] reg_fsc_ctl;
   input wire [CTL_WORDS-1:0] reg_fsc_ctl_wr;
@@ -140,6 +142,7 @@ module pkd_fsc (
   reg [15:0] fsc_kp_r;
   reg [15:0] fsc_ki_r;
   reg [15:0] fsc_slip_thresh_r;
+  reg [15:0] fsc_seg_thresh_r;
   reg [3:0] fsc_snr_avg_r;
   reg [3:0] fsc_fll_shift_r;
   reg [3:0] fsc_nvar_shift_r;
@@ -163,6 +166,7 @@ module pkd_fsc (
       fsc_kp_r <= PKD_FSC_CFG_RESET[PKD_FSC_CAR_KP_LSB+:PKD_FSC_CAR_KP_W];
       fsc_ki_r <= PKD_FSC_CFG_RESET[PKD_FSC_CAR_KI_LSB+:PKD_FSC_CAR_KI_W];
       fsc_slip_thresh_r <= PKD_FSC_CFG_RESET[PKD_FSC_SLIP_THRESH_LSB+:PKD_FSC_SLIP_THRESH_W];
+      fsc_seg_thresh_r <= PKD_FSC_CFG_RESET[PKD_FSC_SEG_THRESH_LSB+:PKD_FSC_SEG_THRESH_W];
       fsc_snr_avg_r <= PKD_FSC_CFG_RESET[PKD_FSC_SNR_AVG_LSB+:PKD_FSC_SNR_AVG_W];
       fsc_fll_shift_r <= PKD_FSC_CFG_RESET[PKD_FSC_FLL_SHIFT_LSB+:PKD_FSC_FLL_SHIFT_W];
       fsc_nvar_shift_r <= PKD_FSC_CFG_RESET[PKD_FSC_NVAR_SHIFT_LSB+:PKD_FSC_NVAR_SHIFT_W];
@@ -189,6 +193,7 @@ module pkd_fsc (
       fsc_kp_r <= reg_fsc_cfg[PKD_FSC_CAR_KP_LSB+:PKD_FSC_CAR_KP_W];
       fsc_ki_r <= reg_fsc_cfg[PKD_FSC_CAR_KI_LSB+:PKD_FSC_CAR_KI_W];
       fsc_slip_thresh_r <= reg_fsc_cfg[PKD_FSC_SLIP_THRESH_LSB+:PKD_FSC_SLIP_THRESH_W];
+      fsc_seg_thresh_r <= reg_fsc_cfg[PKD_FSC_SEG_THRESH_LSB+:PKD_FSC_SEG_THRESH_W];
       fsc_snr_avg_r <= reg_fsc_cfg[PKD_FSC_SNR_AVG_LSB+:PKD_FSC_SNR_AVG_W];
       fsc_fll_shift_r <= reg_fsc_cfg[PKD_FSC_FLL_SHIFT_LSB+:PKD_FSC_FLL_SHIFT_W];
       fsc_nvar_shift_r <= reg_fsc_cfg[PKD_FSC_NVAR_SHIFT_LSB+:PKD_FSC_NVAR_SHIFT_W];
@@ -528,6 +533,10 @@ module pkd_fsc (
   wire [15:0] fsc_car_phase_err;
   wire fsc_car_evt_slip;
   wire fsc_car_fine_active;
+  wire fsc_car_seg_valid;
+  wire fsc_car_seg_uw;
+  wire [PKD_DESC_IDX_W-1:0] fsc_car_seg_desc;
+  wire fsc_car_seg_bad;
 
   // The carrier CORDIC takes the correlator angles while the unit searches
   pkd_fsc_car #(
@@ -543,6 +552,7 @@ module pkd_fsc (
       .fsc_car_mid(fsc_mid_t),
       .fsc_car_type(fsc_type_t),
       .fsc_car_info(fsc_info_t),
+      .fsc_car_desc(fsc_desc_t),
       .fsc_car_lock(fsc_lock_t),
       .fsc_car_uw_good(fsc_uw_good),
       .fsc_car_kp(fsc_kp_r),
@@ -550,6 +560,7 @@ module pkd_fsc (
       .fsc_car_fll_shift(fsc_fll_shift_r),
       .fsc_car_fll_log2h(fsc_log2h_r),
       .fsc_car_slip_thresh(fsc_slip_thresh_r),
+      .fsc_car_seg_thresh(fsc_seg_thresh_r),
       .fsc_car_hold(fsc_car_hold_r),
       .fsc_car_freq_en(fsc_freq_en_r),
       .fsc_car_coarse_valid(fsc_car_coarse_valid),
@@ -569,6 +580,10 @@ module pkd_fsc (
       .fsc_car_hdr_erased(fsc_car_hdr_erased),
       .fsc_car_phase_err(fsc_car_phase_err),
       .fsc_car_evt_slip(fsc_car_evt_slip),
+      .fsc_car_seg_valid(fsc_car_seg_valid),
+      .fsc_car_seg_uw(fsc_car_seg_uw),
+      .fsc_car_seg_desc(fsc_car_seg_desc),
+      .fsc_car_seg_bad(fsc_car_seg_bad),
       .fsc_car_aux_valid(fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH)),
       .fsc_car_aux_x(fsc_corr_pick_i),
       .fsc_car_aux_y(fsc_corr_pick_q),
@@ -642,6 +657,10 @@ module pkd_fsc (
       .fsc_car_hdr_valid(fsc_car_hdr_valid),
       .fsc_car_hdr_mode(fsc_car_hdr_mode),
       .fsc_car_hdr_erased(fsc_car_hdr_erased),
+      .fsc_car_seg_valid(fsc_car_seg_valid),
+      .fsc_car_seg_uw(fsc_car_seg_uw),
+      .fsc_car_seg_desc(fsc_car_seg_desc),
+      .fsc_car_seg_bad(fsc_car_seg_bad),
       .reg_frame_page(reg_frame_page),
       .fsc_mode_tab(fsc_mode_tab),
       .dmap_frame_done(dmap_frame_done),
@@ -649,6 +668,7 @@ module pkd_fsc (
       .seq_frame_untaken(seq_frame_untaken),
       .seq_untaken_desc(seq_untaken_desc),
       .fsc_desc_tab(fsc_desc_tab),
+      .fsc_seg_tab(fsc_seg_tab),
       .fsc_drop_next(fsc_drop_next),
       .fsc_erase_valid(fsc_erase_valid),
       .fsc_erase_desc(fsc_erase_desc),

@@ -10,6 +10,7 @@ module pkd_fsc_car (
     fsc_car_mid,
     fsc_car_type,
     fsc_car_info,
+    fsc_car_desc,
     fsc_car_lock,
     fsc_car_uw_good,
     fsc_car_kp,
@@ -17,6 +18,7 @@ module pkd_fsc_car (
     fsc_car_fll_shift,
     fsc_car_fll_log2h,
     fsc_car_slip_thresh,
+    fsc_car_seg_thresh,
     fsc_car_hold,
     fsc_car_freq_en,
     fsc_car_coarse_valid,
@@ -36,6 +38,10 @@ module pkd_fsc_car (
     fsc_car_hdr_erased,
     fsc_car_phase_err,
     fsc_car_evt_slip,
+    fsc_car_seg_valid,
+    fsc_car_seg_uw,
+    fsc_car_seg_desc,
+    fsc_car_seg_bad,
     fsc_car_aux_valid,
     fsc_car_aux_x,
     fsc_car_aux_y,
@@ -61,11 +67,12 @@ module pkd_fsc_car (
   localparam [2:0] KIND_HALF2 = 3'd2;
   localparam [2:0] KIND_PILOT = 3'd3;
   localparam [2:0] KIND_HDR = 3'd4;
-  localparam integer VEC_TAG_W = 7;
+  localparam integer VEC_TAG_W = 7 + PKD_DESC_IDX_W;
   localparam integer TAG_LOCK = 3;
   localparam integer TAG_OK = 4;
   localparam integer TAG_USE = 5;
   localparam integer TAG_PAR = 6;
+  localparam integer TAG_DESC = 7;
 
   input wire clk;
   input wire rst_n;
@@ -76,6 +83,7 @@ module pkd_fsc_car (
   input wire [LANES-1:0] fsc_car_mid;
   input wire [2*LANES-1:0] fsc_car_type;
   input wire [LANES*INFO_W-1:0] fsc_car_info;
+  input wire [LANES*PKD_DESC_IDX_W-1:0] fsc_car_desc;
   input wire fsc_car_lock;
   input wire fsc_car_uw_good;
   input wire [15:0] fsc_car_kp;
@@ -83,6 +91,7 @@ module pkd_fsc_car (
   input wire [3:0] fsc_car_fll_shift;
   input wire [2:0] fsc_car_fll_log2h;
   input wire [15:0] fsc_car_slip_thresh;
+  input wire [15:0] fsc_car_seg_thresh;
   input wire fsc_car_hold;
   input wire fsc_car_freq_en;
   input wire fsc_car_coarse_valid;
@@ -102,6 +111,10 @@ module pkd_fsc_car (
   output reg fsc_car_hdr_erased;
   output reg [15:0] fsc_car_phase_err;
   output reg fsc_car_evt_slip;
+  output reg fsc_car_seg_valid;
+  output reg fsc_car_seg_uw;
+  output reg [PKD_DESC_IDX_W-1:0] fsc_car_seg_desc;
+  output reg fsc_car_seg_bad;
   input wire fsc_car_aux_valid;
   input wire [15:0] fsc_car_aux_x;
   input wire [15:0] fsc_car_aux_y;
@@ -183,6 +196,28 @@ module pkd_fsc_car (
       .fsc_acc_sh_tag(fsc_car_sh_tag)
   );
 
+  // Note the frame of the unique word and of the pilot block passing the tap
+  // The next frame's first pilot block comes at least 22 clocks after the last one of a frame,
+  // so the noted index still names the frame of every pilot block waiting for the CORDIC.
+  reg [PKD_DESC_IDX_W-1:0] fsc_car_uw_desc;
+  reg [PKD_DESC_IDX_W-1:0] fsc_car_pil_desc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_car_uw_desc  <= {PKD_DESC_IDX_W{1'b0}};
+      fsc_car_pil_desc <= {PKD_DESC_IDX_W{1'b0}};
+    end else begin
+      for (b = 0; b < LANES; b = b + 1) begin
+        if ((b < fsc_car_cnt) && !fsc_car_mid[b] && (fsc_car_type[2*b+:2] == PKD_TYPE_UW)) begin
+          fsc_car_uw_desc <= fsc_car_desc[PKD_DESC_IDX_W*b+:PKD_DESC_IDX_W];
+        end
+        if ((b < fsc_car_cnt) && !fsc_car_mid[b] && (fsc_car_type[2*b+:2] == PKD_TYPE_PILOT)) begin
+          fsc_car_pil_desc <= fsc_car_desc[PKD_DESC_IDX_W*b+:PKD_DESC_IDX_W];
+        end
+      end
+    end
+  end
+
   // Feed the angle CORDIC, whole unique word first, then its two halves, then the header
   reg [1:0] fsc_car_uw_seq;
   reg fsc_car_pil_pend;
@@ -199,35 +234,43 @@ module pkd_fsc_car (
     fsc_car_vec_v   = 1'b0;
     fsc_car_vec_x   = fsc_car_su_i;
     fsc_car_vec_y   = fsc_car_su_q;
-    fsc_car_vec_tag = {1'b0, fsc_car_su_fresh, fsc_car_su_ok, fsc_car_snap_lock, KIND_UW};
+    fsc_car_vec_tag = {
+      fsc_car_uw_desc, 1'b0, fsc_car_su_fresh, fsc_car_su_ok, fsc_car_snap_lock, KIND_UW
+    };
     case (fsc_car_uw_seq)
+      // Feed a word without a usable item as well, so that the segment check sees every word
       2'd1: begin
-        fsc_car_vec_v = fsc_car_su_ok;
+        fsc_car_vec_v = 1'b1;
       end
       2'd2: begin
         fsc_car_vec_v   = fsc_car_sf_ok;
         fsc_car_vec_x   = fsc_car_s1_i;
         fsc_car_vec_y   = fsc_car_s1_q;
-        fsc_car_vec_tag = {2'b00, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1};
+        fsc_car_vec_tag = {fsc_car_uw_desc, 2'b00, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1};
       end
       2'd3: begin
         fsc_car_vec_v   = fsc_car_sf_ok;
         fsc_car_vec_x   = fsc_car_s2_i;
         fsc_car_vec_y   = fsc_car_s2_q;
-        fsc_car_vec_tag = {2'b00, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2};
+        fsc_car_vec_tag = {fsc_car_uw_desc, 2'b00, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2};
       end
       default: begin
         if (fsc_car_hdr_pend) begin
           fsc_car_vec_v   = 1'b1;
           fsc_car_vec_x   = fsc_car_sy_i;
           fsc_car_vec_y   = fsc_car_sy_q;
-          fsc_car_vec_tag = {2'b00, 1'b1, fsc_car_snap_lock, KIND_HDR};
+          fsc_car_vec_tag = {fsc_car_uw_desc, 2'b00, 1'b1, fsc_car_snap_lock, KIND_HDR};
         end else begin
           fsc_car_vec_v = fsc_car_pil_pend;
           fsc_car_vec_x = fsc_car_sp_i;
           fsc_car_vec_y = fsc_car_sp_q;
           fsc_car_vec_tag = {
-            fsc_car_sp_par, fsc_car_sp_use, fsc_car_sp_ok, fsc_car_snap_lock, KIND_PILOT
+            fsc_car_pil_desc,
+            fsc_car_sp_par,
+            fsc_car_sp_use,
+            fsc_car_sp_ok,
+            fsc_car_snap_lock,
+            KIND_PILOT
           };
         end
       end
@@ -292,6 +335,8 @@ module pkd_fsc_car (
   assign fsc_car_aux_ang_tag = fsc_car_share_out_tag[AUX_TAG_W-1:0];
 
   // Fine frequency stage between acquisition and tracking
+  // A unique word without a usable item reaches only the segment check
+  wire fsc_car_uw_empty = (fsc_car_ang_tag[2:0] == KIND_UW) && !fsc_car_ang_tag[TAG_OK];
   reg [15:0] fsc_car_half1;
   wire [15:0] fsc_car_ferr = fsc_car_ang - fsc_car_half1;
   wire fsc_car_fine_on;
@@ -310,7 +355,7 @@ module pkd_fsc_car (
       .fsc_fine_hdr_lag   (fsc_car_hdr_lag),
       .fsc_fine_period    (fsc_car_period),
       .fsc_fine_start     (fsc_car_coarse_valid && !fsc_car_hold),
-      .fsc_fine_ang_valid (fsc_car_ang_v),
+      .fsc_fine_ang_valid (fsc_car_ang_v && !fsc_car_uw_empty),
       .fsc_fine_ang       (fsc_car_ang),
       .fsc_fine_kind      (fsc_car_ang_tag[2:0]),
       .fsc_fine_ok        (fsc_car_ang_tag[TAG_OK]),
@@ -431,6 +476,28 @@ module pkd_fsc_car (
         fsc_car_phase_err <= fsc_car_err_u1;
       end
       fsc_car_evt_slip <= fsc_car_slip_u1;
+    end
+  end
+
+  // Judge the carrier at every unique word and pilot block
+  // A block without a usable item, or a word the correlator did not find, gives no phase and is
+  // not trusted.
+  wire fsc_car_seg_kind = (fsc_car_ang_tag[2:0] == KIND_UW) || (fsc_car_ang_tag[2:0] == KIND_PILOT);
+  wire [15:0] fsc_car_ang_abs = fsc_car_ang[15] ? (16'd0 - fsc_car_ang) : fsc_car_ang;
+  wire fsc_car_seg_miss = !fsc_car_ang_tag[TAG_OK]
+      || ((fsc_car_ang_tag[2:0] == KIND_UW) && !fsc_car_uw_good);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_car_seg_valid <= 1'b0;
+      fsc_car_seg_uw <= 1'b0;
+      fsc_car_seg_desc <= {PKD_DESC_IDX_W{1'b0}};
+      fsc_car_seg_bad <= 1'b0;
+    end else begin
+      fsc_car_seg_valid <= fsc_car_ang_v && fsc_car_seg_kind;
+      fsc_car_seg_uw <= (fsc_car_ang_tag[2:0] == KIND_UW);
+      fsc_car_seg_desc <= fsc_car_ang_tag[TAG_DESC+:PKD_DESC_IDX_W];
+      fsc_car_seg_bad <= fsc_car_seg_miss || (fsc_car_ang_abs > fsc_car_seg_thresh);
     end
   end
 

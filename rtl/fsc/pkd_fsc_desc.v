@@ -15,6 +15,10 @@ module pkd_fsc_desc (
     fsc_car_hdr_valid,
     fsc_car_hdr_mode,
     fsc_car_hdr_erased,
+    fsc_car_seg_valid,
+    fsc_car_seg_uw,
+    fsc_car_seg_desc,
+    fsc_car_seg_bad,
     reg_frame_page,
     fsc_mode_tab,
     dmap_frame_done,
@@ -22,6 +26,7 @@ module pkd_fsc_desc (
     seq_frame_untaken,
     seq_untaken_desc,
     fsc_desc_tab,
+    fsc_seg_tab,
     fsc_drop_next,
     fsc_erase_valid,
     fsc_erase_desc,
@@ -58,6 +63,10 @@ module pkd_fsc_desc (
   input wire fsc_car_hdr_valid;
   input wire [3:0] fsc_car_hdr_mode;
   input wire fsc_car_hdr_erased;
+  input wire fsc_car_seg_valid;
+  input wire fsc_car_seg_uw;
+  input wire [PKD_DESC_IDX_W-1:0] fsc_car_seg_desc;
+  input wire fsc_car_seg_bad;
   input wire reg_frame_page;
   input wire [31:0] fsc_mode_tab;
   input wire dmap_frame_done;
@@ -65,6 +74,7 @@ module pkd_fsc_desc (
   input wire seq_frame_untaken;
   input wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
   output reg [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  output reg [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   output wire fsc_drop_next;
   output reg fsc_erase_valid;
   output reg [3:0] fsc_erase_desc;
@@ -233,6 +243,95 @@ module pkd_fsc_desc (
         fsc_pend_frame <= fsc_new_frame;
       end else if (fsc_hdr_pulse || fsc_force_write || fsc_untaken_cancel) begin
         fsc_desc_pend <= 1'b0;
+      end
+    end
+  end
+
+  // Judge the data segments of every frame started in lock
+  // Bound 0 of a frame is its unique word, bound k + 1 its pilot block k and the last bound the
+  // next frame's unique word. A segment lies between two bounds and is erased when either is
+  // untrusted, so the entry keeps the count of bounds judged and the first and last bad ones.
+  localparam [PKD_SEG_CNT_W-1:0] SEG_ALL = {PKD_SEG_CNT_W{1'b1}};
+  reg fsc_seg_cur_v;
+  reg [PKD_DESC_IDX_W-1:0] fsc_seg_cur;
+  wire [PKD_SEG_W-1:0] fsc_seg_cur_entry = fsc_seg_tab[PKD_SEG_W*fsc_seg_cur+:PKD_SEG_W];
+  wire [PKD_SEG_W-1:0] fsc_seg_new_entry = fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+:PKD_SEG_W];
+  wire [PKD_SEG_CNT_W-1:0] fsc_seg_cur_cnt = fsc_seg_cur_entry[PKD_SEG_CNT_LSB+:PKD_SEG_CNT_W];
+  wire fsc_seg_cur_wait = fsc_seg_cur_v && fsc_seg_cur_entry[PKD_SEG_WAIT_LSB];
+
+  // A unique word opens the entry of its frame only when that frame took it and has no bound yet
+  wire fsc_seg_open = fsc_car_seg_valid && fsc_car_seg_uw && fsc_seg_new_entry[PKD_SEG_WAIT_LSB]
+      && (fsc_seg_new_entry[PKD_SEG_CNT_LSB+:PKD_SEG_CNT_W] == {PKD_SEG_CNT_W{1'b0}});
+  wire fsc_seg_close = fsc_car_seg_valid && fsc_car_seg_uw && fsc_seg_cur_wait;
+  wire fsc_seg_step = fsc_car_seg_valid && !fsc_car_seg_uw && fsc_seg_cur_wait
+      && (fsc_car_seg_desc == fsc_seg_cur);
+
+  // Close a judged bound into an entry
+  function automatic [PKD_SEG_W-1:0] seg_mark;
+    input [PKD_SEG_W-1:0] entry;
+    input bad;
+    input [PKD_SEG_CNT_W-1:0] hi;
+    input wait_on;
+    reg [PKD_SEG_CNT_W-1:0] cnt;
+    begin
+      seg_mark = entry;
+      cnt = entry[PKD_SEG_CNT_LSB+:PKD_SEG_CNT_W];
+      seg_mark[PKD_SEG_WAIT_LSB] = wait_on;
+      if (cnt != SEG_ALL) begin
+        seg_mark[PKD_SEG_CNT_LSB+:PKD_SEG_CNT_W] = cnt + 1'b1;
+      end
+      if (bad) begin
+        seg_mark[PKD_SEG_BAD_LSB] = 1'b1;
+        seg_mark[PKD_SEG_HI_LSB+:PKD_SEG_CNT_W] = hi;
+        if (!entry[PKD_SEG_BAD_LSB]) begin
+          seg_mark[PKD_SEG_LO_LSB+:PKD_SEG_CNT_W] = cnt;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_seg_tab <= {PKD_DESC_N * PKD_SEG_W{1'b0}};
+      fsc_seg_cur_v <= 1'b0;
+      fsc_seg_cur <= {PKD_DESC_IDX_W{1'b0}};
+    end else begin
+      if (fsc_unlock) begin
+        // Give up the bounds not yet judged at loss of lock, which erases their segments
+        for (e = 0; e < PKD_DESC_N; e = e + 1) begin
+          if (fsc_seg_tab[PKD_SEG_W*e+PKD_SEG_WAIT_LSB]) begin
+            fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W] <= seg_mark(
+                fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W], 1'b1, SEG_ALL, 1'b0
+            );
+          end
+        end
+        fsc_seg_cur_v <= 1'b0;
+      end else begin
+        if (fsc_seg_step) begin
+          fsc_seg_tab[PKD_SEG_W*fsc_seg_cur+:PKD_SEG_W] <= seg_mark(
+              fsc_seg_cur_entry, fsc_car_seg_bad, fsc_seg_cur_cnt, 1'b1
+          );
+        end
+        if (fsc_seg_close) begin
+          fsc_seg_tab[PKD_SEG_W*fsc_seg_cur+:PKD_SEG_W] <= seg_mark(
+              fsc_seg_cur_entry, fsc_car_seg_bad, SEG_ALL, 1'b0
+          );
+        end
+        if (fsc_seg_open) begin
+          fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+:PKD_SEG_W] <= seg_mark(
+              fsc_seg_new_entry, fsc_car_seg_bad, {PKD_SEG_CNT_W{1'b0}}, 1'b1
+          );
+        end
+        if (fsc_car_seg_valid && fsc_car_seg_uw) begin
+          fsc_seg_cur_v <= fsc_seg_open;
+          fsc_seg_cur <= fsc_car_seg_desc;
+        end
+        // Take the entry at the frame start, which comes before the frame's unique word is judged
+        if (fsc_alloc) begin
+          fsc_seg_tab[PKD_SEG_W*fsc_new_frame[3:0]+:PKD_SEG_W] <= {
+            1'b1, {(PKD_SEG_W - 1) {1'b0}}
+          };
+        end
       end
     end
   end

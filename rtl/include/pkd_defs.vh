@@ -49,6 +49,15 @@ localparam integer PKD_DESC_PAGE_LSB = 22;
 localparam integer PKD_DESC_PEND_LSB = 23;
 localparam integer PKD_DESC_W = 24;
 
+// Carrier check of the data segments between pilot blocks, one entry per descriptor
+localparam integer PKD_SEG_CNT_W = 13;
+localparam integer PKD_SEG_CNT_LSB = 0;
+localparam integer PKD_SEG_LO_LSB = 13;
+localparam integer PKD_SEG_HI_LSB = 26;
+localparam integer PKD_SEG_BAD_LSB = 39;
+localparam integer PKD_SEG_WAIT_LSB = 40;
+localparam integer PKD_SEG_W = 41;
+
 // Equalized symbols and LLRs
 localparam integer PKD_EQ_W = 8;
 localparam integer PKD_LLR_W = 6;

@@ -258,6 +258,7 @@ module pkd_top #(
   wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   wire fsc_lock;
   wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   wire [32*FSC_STAT_N-1:0] fsc_stat;
   wire fsc_frame_safe;
   wire fsc_ref_hold;
@@ -698,6 +699,7 @@ module pkd_top #(
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
       .fsc_desc_tab       (fsc_desc_tab),
+      .fsc_seg_tab        (fsc_seg_tab),
       .reg_fsc_cfg        (reg_fsc_cfg),
       .reg_fsc_ctl        (reg_fsc_ctl),
       .reg_fsc_ctl_wr     (reg_fsc_ctl_wr),
@@ -1067,6 +1069,7 @@ module pkd_top #(
       .pp_eq_flast      (spad_eq_flast),
       .pp_eq_wlast      (spad_eq_wlast),
       .fsc_desc_tab     (fsc_desc_tab),
+      .fsc_seg_tab      (fsc_seg_tab),
       .reg_dmap_cfg_p0  (reg_dmap_cfg_p0),
       .reg_dmap_cfg_p1  (reg_dmap_cfg_p1),
       .reg_cmt_frame    (reg_cmt_frame),
