@@ -138,6 +138,13 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - RW
      - FRAME
      - Data symbols between pilot blocks. The unit needs at least 8 when ``PILOT_LEN`` is not 0.
+   * - ``0x018``
+     - 31:16
+     - ``SEG_THRESH``
+     - ``0x0C00``
+     - RW
+     - FRAME
+     - Phase error of a pilot block or unique word, in units of 1/65536 turn, beyond which the data on both sides of it are erased (carrier check of the data segments, below).
    * - ``0x01C``
      - 15:0
      - ``ACCEPT_FRAC``

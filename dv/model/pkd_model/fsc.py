@@ -37,7 +37,7 @@ FIELDS = {
     "MISS_N": (144, 4), "FREQ_EN": (152, 1), "FINE_EN": (153, 1),
     "FINE_UW": (154, 2), "FINE_PILOT": (156, 2),
     "FRAME_LEN": (160, 16), "PILOT_LEN": (176, 8),
-    "PILOT_SPACING": (192, 16),
+    "PILOT_SPACING": (192, 16), "SEG_THRESH": (208, 16),
     "ACCEPT_FRAC": (224, 16), "CORR_SHIFT": (240, 4),
     "CAR_KP": (256, 16), "CAR_KI": (272, 16),
     "SLIP_THRESH": (288, 16), "SNR_AVG": (304, 4), "FLL_SHIFT": (308, 4),
@@ -45,7 +45,7 @@ FIELDS = {
 }
 
 CFG_RESET = [0xF3C2A64B, 0x1EE69D58, 0, 0, 0x13032340, 0x08100800,
-             0x00000200, 0x00074000, 0x10006000, 0x08162000]
+             0x0C000200, 0x00074000, 0x10006000, 0x08162000]
 
 # CORDIC angles, 2^-20 turn
 ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163,
@@ -67,6 +67,7 @@ class Config:
     frame_len: int = 2048
     pilot_len: int = 16
     pilot_spacing: int = 512
+    seg_thresh: int = 0x0C00
     accept_frac: int = 0x4000
     corr_shift: int = 7
     car_kp: int = 0x6000
@@ -96,6 +97,7 @@ class Config:
                    fine_pilot=get("FINE_PILOT"),
                    frame_len=get("FRAME_LEN"), pilot_len=get("PILOT_LEN"),
                    pilot_spacing=get("PILOT_SPACING"),
+                   seg_thresh=get("SEG_THRESH"),
                    accept_frac=get("ACCEPT_FRAC"),
                    corr_shift=get("CORR_SHIFT"), car_kp=get("CAR_KP"),
                    car_ki=get("CAR_KI"), slip_thresh=get("SLIP_THRESH"),
@@ -110,6 +112,7 @@ class Config:
                   "FRAME_LEN": self.frame_len,
                   "PILOT_LEN": self.pilot_len,
                   "PILOT_SPACING": self.pilot_spacing,
+                  "SEG_THRESH": self.seg_thresh,
                   "ACCEPT_FRAC": self.accept_frac,
                   "CORR_SHIFT": self.corr_shift, "CAR_KP": self.car_kp,
                   "CAR_KI": self.car_ki, "SLIP_THRESH": self.slip_thresh,

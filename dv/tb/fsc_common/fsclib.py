@@ -45,14 +45,14 @@ def default_format(**changes):
 def cfg_words(fmt, confirm_n=2, miss_n=3, freq_en=1, accept_frac=0x4000,
               corr_shift=7, kp=0x6000, ki=0x1000, slip_thresh=0x2000,
               snr_avg=6, fll_shift=1, nvar_shift=8, fine_en=0, fine_uw=1,
-              fine_pilot=1):
+              fine_pilot=1, seg_thresh=0x0C00):
     pattern = fmt.uw_pattern
     words = [(pattern >> (32 * k)) & 0xFFFFFFFF for k in range(4)]
     words.append(fmt.uw_len | (fmt.hdr_rep << 8) | (confirm_n << 12)
                  | (miss_n << 16) | (freq_en << 24) | (fine_en << 25)
                  | (fine_uw << 26) | (fine_pilot << 28))
     words.append(fmt.frame_len | (fmt.pilot_len << 16))
-    words.append(fmt.pilot_spacing)
+    words.append(fmt.pilot_spacing | (seg_thresh << 16))
     words.append(accept_frac | (corr_shift << 16))
     words.append(kp | (ki << 16))
     words.append(slip_thresh | (snr_avg << 16) | (fll_shift << 20)
@@ -122,13 +122,14 @@ def frame_symbols(fmt, modes, rng, hdr_errors=0, kill_uw=()):
 def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
                 phase_noise=0.0, jumps=(), lead=300, hdr_errors=0, kill_uw=(),
                 slips=(), erase=(), noise_only=0, inject_uw_at=None, amp=AMP,
-                dense=False):
+                dense=False, extra_phase=None):
     """Append lead symbols, frames and their T/2 items to stream.
 
     freq is in turns per symbol, phase_noise the Wiener step in radians per
     symbol, jumps a list of (symbol index in segment, radians), slips a list
     of (symbol index, "skip" or "insert") and erase a list of (symbol index,
-    length) whose items are tagged and zeroed.
+    length) whose items are tagged and zeroed. extra_phase, when given, holds
+    radians added to the carrier phase of each symbol.
     """
     if noise_only:
         count = noise_only
@@ -155,6 +156,8 @@ def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
         theta = theta + np.concatenate([[0.0], np.cumsum(rng.normal(0, phase_noise, count))])
     for start, radians in jumps:
         theta[start:] += radians
+    if extra_phase is not None:
+        theta = theta + extra_phase[:count + 1]
     nxt = np.concatenate([symbols[1:], [0]])
     mids = 0.5 * (symbols + nxt)
     mid_theta = 0.5 * (theta[:-1] + theta[1:])

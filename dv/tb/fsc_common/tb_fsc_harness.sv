@@ -35,6 +35,8 @@ module tb_fsc_harness #(
   logic [4*LANES-1:0] fsc_t2_desc;
   logic fsc_lock;
   logic [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  logic [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
+  logic [PKD_DESC_N-1:0] seg_wait_prev = '0;
   logic [CFG_W-1:0] reg_fsc_cfg = PKD_FSC_CFG_RESET;
   logic [31:0] reg_fsc_ctl = '0;
   logic [0:0] reg_fsc_ctl_wr = '0;
@@ -91,6 +93,7 @@ module tb_fsc_harness #(
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
       .fsc_desc_tab       (fsc_desc_tab),
+      .fsc_seg_tab        (fsc_seg_tab),
       .reg_fsc_cfg        (reg_fsc_cfg + cfg_bump),
       .reg_fsc_ctl        (reg_fsc_ctl),
       .reg_fsc_ctl_wr     (reg_fsc_ctl_wr),
@@ -192,6 +195,21 @@ module tb_fsc_harness #(
         $fwrite(ev_fd, "%0d loop %0d %0d\n", cycle, pe, $signed(u_dut.fsc_car_omega));
       end
       if (fsc_frame_start) $fwrite(ev_fd, "%0d frame_start %0d\n", cycle, fsc_frame_page);
+      if (u_dut.fsc_car_seg_valid) begin
+        $fwrite(ev_fd, "%0d seg %0d %0d %0d\n", cycle, u_dut.fsc_car_seg_desc, u_dut.fsc_car_seg_uw,
+                u_dut.fsc_car_seg_bad);
+      end
+      for (int e = 0; e < PKD_DESC_N; e++) begin
+        logic [PKD_SEG_W-1:0] entry;
+        entry = fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W];
+        if (seg_wait_prev[e] && !entry[PKD_SEG_WAIT_LSB]) begin
+          $fwrite(ev_fd, "%0d segclose %0d %0d %0d %0d %0d %0d\n", cycle, e,
+                  fsc_desc_tab[PKD_DESC_W*e+PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W],
+                  entry[PKD_SEG_CNT_LSB+:PKD_SEG_CNT_W], entry[PKD_SEG_LO_LSB+:PKD_SEG_CNT_W],
+                  entry[PKD_SEG_HI_LSB+:PKD_SEG_CNT_W], entry[PKD_SEG_BAD_LSB]);
+        end
+        seg_wait_prev[e] <= entry[PKD_SEG_WAIT_LSB];
+      end
       if (fsc_evt_frame_drop != 0) $fwrite(ev_fd, "%0d drop %0d\n", cycle, fsc_evt_frame_drop);
       if (dmap_frame_done) $fwrite(ev_fd, "%0d done %0d\n", cycle, dmap_frame_desc);
       if (fsc_nvar_valid) begin

@@ -107,6 +107,7 @@ FIELDS = {
         "REF_HOLD": (0x010, 30, 1, 0, "RW"),
         "FRAME_LEN": (0x014, 0, 16, 2048, "RW"), "PILOT_LEN": (0x014, 16, 8, 16, "RW"),
         "REF_GUARD": (0x014, 24, 8, 8, "RW"), "PILOT_SPACING": (0x018, 0, 16, 512, "RW"),
+        "SEG_THRESH": (0x018, 16, 16, 0x0C00, "RW"),
         "ACCEPT_FRAC": (0x01C, 0, 16, 0x4000, "RW"), "CORR_SHIFT": (0x01C, 16, 4, 7, "RW"),
         "REF_LEAD": (0x01C, 20, 12, 0, "RW"),
         "CAR_KP": (0x020, 0, 16, 0x6000, "RW"), "CAR_KI": (0x020, 16, 16, 0x1000, "RW"),
