@@ -229,6 +229,16 @@ decided. The wait is decided on the head of the slice (a 16-to-1 select of the p
 ahead of the port, so ``dmap_eq_ready`` falls only when a second beat has arrived behind a held one. Beats
 of unique-word and header symbols pass, because they produce no LLR.
 
+``pkd_dmap_seg`` applies the carrier check of the data segments (frame sync interface section). It
+numbers the segments of the frame on the head of the slice: the count restarts at the beat with the frame
+start and rises by one at every item that follows a pilot item and is not one, so lane ``n`` takes the
+count of the items before it in the beat and the count left by the beat before. A beat with a data item
+of segment ``s`` is held while the frame's entry in ``fsc_seg_tab`` has its wait bit set and fewer than
+``s + 2`` bounds judged. When the beat is taken, a data item is erased in ``s0`` when the entry's bad bit is
+set and ``LO <= s + 1`` and ``s <= HI``. A bound judged later can only raise ``HI`` past ``s + 1``, so the
+decision for a taken beat is final. An entry at zero holds and erases nothing, which the demapper's own
+testbenches rely on.
+
 ``dmap_frame_done`` pulses with ``dmap_frame_page`` in the clock after a beat with ``tlast`` is accepted,
 and ``dmap_evt_erased`` counts the erased slots of each accepted beat in the same way.
 ``dmap_frame_desc`` names the descriptor entry of that frame. It is the head of a 4-entry queue that takes

@@ -67,7 +67,7 @@ Ports
      - Descriptor table, entry ``d`` at bits ``[PKD_DESC_W*d +: PKD_DESC_W]``.
    * - ``reg_fsc_cfg``, ``reg_fsc_ctl``, ``reg_fsc_ctl_wr``, ``fsc_stat``
      - in, in, in, out
-     - 320, 32, 1, 128
+     - 352, 32, 1, 128
      - Register words, see the interface specification.
    * - ``reg_dmap_cfg_p0``, ``reg_dmap_cfg_p1``, ``reg_frame_page``
      - in
@@ -332,6 +332,24 @@ A unique-word measurement counts only in a frame whose unique word the correlato
 position, so a missed or erased unique word leaves the loop alone. ``CAR_HOLD`` stops every update.
 Between blocks the phase is extrapolated at ``w``.
 
+Segment check
+-------------
+
+``pkd_fsc_car`` judges every unique word and pilot block that leaves the angle CORDIC, by the rule of the
+carrier check of the data segments in the interface specification. The CORDIC tag carries the
+descriptor index of the block, taken from the last on-time unique-word or pilot item seen at the tap. The
+first pilot block of a frame comes at least 22 clocks after the last one of the frame before, so the
+index still belongs to a block that waits for the CORDIC. A unique word without a usable item now also
+passes the CORDIC, so that it can be judged, and reaches neither the loop nor the fine stage. The
+verdict (``fsc_car_seg_valid``, ``_uw``, ``_desc``, ``_bad``) is registered one clock after the angle.
+
+``pkd_fsc_desc`` keeps the table ``fsc_seg_tab`` beside the descriptors, 41 bits per entry. The entry is
+set to wait when its frame takes its descriptor entry. A register names the entry being judged: a
+unique-word verdict closes that entry and opens the entry it names when that one waits with no bound
+yet, and a pilot verdict counts only for the named entry. A loss of lock closes every waiting entry with
+its remaining bounds failed. The demapper reads the table through a 16-to-1 select, as it reads the
+pending bits, and ``pkd_dmap_seg`` holds and erases the data symbols.
+
 Fine frequency stage
 --------------------
 
@@ -539,6 +557,14 @@ pulse, or later when a test holds it back.
      - 3,000 noise symbols, then frames of mode 5, from Verilator random initial state on seeds 1, 2 and 3
      - ``STATE``, ``FINE``, ``MODE`` and ``FREQ`` read 0 until acquisition, and ``MODE`` reads 0 or 5
        until lock, on every seed
+   * - ``fsc_seg_check``
+     - Lock at 10 dB and at 20 dB with ``FINE_EN`` 1 and the ``fsc_fine`` frame format, five frames of
+       clean tracking, then 30 frames with one carrier event each: phase steps of 20 to 80 degrees,
+       quarter-turn cycle slips and frequency steps of 0.00005 to 0.00025 turn per symbol, placed in
+       every data run of the frame at offsets that advance by 53 symbols
+     - No locked data symbol whose carrier phase error passes 45 degrees is left unerased, with the
+       demapper's segment rule applied to the closed entries. Every closed entry equals the model's
+       verdict on the derotated output items. The figures are in the table below
    * - ``fsc_freq_step``
      - Lock at 10 dB with ``FINE_EN`` 1 and 1,312-symbol frames as in ``fsc_fine``, then a step of the
        carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases

@@ -138,13 +138,6 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - RW
      - FRAME
      - Data symbols between pilot blocks. The unit needs at least 8 when ``PILOT_LEN`` is not 0.
-   * - ``0x018``
-     - 31:16
-     - ``SEG_THRESH``
-     - ``0x0C00``
-     - RW
-     - FRAME
-     - Phase error of a pilot block or unique word, in units of 1/65536 turn, beyond which the data on both sides of it are erased (carrier check of the data segments, below).
    * - ``0x01C``
      - 15:0
      - ``ACCEPT_FRAC``
@@ -208,6 +201,13 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - RW
      - FRAME
      - Right shift from the 16-bit T/2 sample to INT8 for the pilot power estimates. Program it equal to the sequencer's ``QSHIFT``.
+   * - ``0x028``
+     - 15:0
+     - ``SEG_THRESH``
+     - ``0x0C00``
+     - RW
+     - FRAME
+     - Phase error of a pilot block or unique word, in units of 1/65536 turn, beyond which the data on both sides of it are erased (carrier check of the data segments, below).
    * - ``0x100``
      - 0
      - ``RELOCK``
@@ -510,9 +510,9 @@ erased gives no test and is trusted. The tests are taken whether or not the corr
 so a frame in lock whose unique-word positions hold other symbols is erased. Every header decided while ``FINE`` is set is also untrusted. The
 first test detects a frequency error between about ``1/(8H)`` and ``7/(8H)`` turn per symbol, and the
 second one an error above about ``0.7/UW_LEN`` turn per symbol, so a frame whose unique word sees an
-abrupt change of the carrier frequency under lock is erased whole. A change inside a frame is seen only at
-the next unique word, so the data between the change and that word are not erased. A whole-turn error per
-pilot period is too small for both tests and is left to the fine stage.
+abrupt change of the carrier frequency under lock is erased whole. A change inside a frame is caught by
+the carrier check of the data segments below. A whole-turn error per pilot period is too small for both
+tests and is left to the fine stage.
 
 An entry is held from the start of its frame until the demapper sends the frame's last beat
 (``tlast`` accepted on the LLR port). The unit then frees that entry and every entry of an older frame,
@@ -538,3 +538,72 @@ header is not yet decided, its descriptor pulse is cancelled, so the frame is ne
 page. When the header is already decided, the frame leaves the count of its page in the clock after the
 report, as if its last beat had been sent. Without the report, a long drain or memory-sourced run with
 16 or more frames in lock would leave every entry held by a frame that is never sent.
+
+Carrier check of the data segments
+""""""""""""""""""""""""""""""""""
+
+The carrier is measured only at the unique word and the pilot blocks, so a phase step, a cycle slip or a
+frequency step between two of them shows first in the phase error of the next one. The data symbols up to
+that point have already left the unit. The unit therefore judges every such bound and the demapper holds
+each data symbol until the bounds on both sides of it are judged, then erases it when either one failed.
+
+The bounds of a frame are numbered from its unique word (bound 0) through its pilot blocks (bound
+``k + 1`` for block ``k``) to the next frame's unique word, which is the last bound. Segment ``s`` is the
+data between bound ``s`` and bound ``s + 1``: segment 0 runs from the header to the first pilot block,
+and the last segment from the last pilot block to the frame end. A bound fails when:
+
+* the magnitude of its phase error, the angle of its derotated sum in 1/65536 turn (the value that
+  ``PHASE_ERR`` reports), is above ``SEG_THRESH``,
+* it has no usable item (every symbol erased), or
+* it is a unique word that the correlator did not accept at the expected position.
+
+The phase error is the measured phase against the loop's prediction, because the symbols were derotated
+by the loop's extrapolated phase. Both neighbours of a failed bound are erased, because a correction
+lands only after the block's measurement and the first symbols after the block are still derotated with
+the old phase. A failed unique word erases the last segment of the frame before it and segment 0 of its
+own frame.
+
+The check covers every frame that starts in lock, and the table ``fsc_seg_tab`` holds one entry per
+descriptor entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 12:0
+     - ``CNT``, bounds judged so far
+   * - 25:13
+     - ``LO``, first failed bound
+   * - 38:26
+     - ``HI``, last failed bound, 8191 when the frame closed on a failed bound
+   * - 39
+     - ``BAD``, a bound of the frame failed
+   * - 40
+     - ``WAIT``, bounds of the frame are still to come
+
+The entry is cleared with ``WAIT`` set when its frame takes its descriptor entry. The frame's unique word
+opens it (bound 0), each pilot block of the frame adds a bound, and the next frame's unique word judges
+the last bound and clears ``WAIT``. A loss of lock clears ``WAIT`` in every entry that still waits and
+marks the bounds not judged as failed, so the segments whose last bound was not judged are erased.
+
+The demapper counts the segments of each frame from the symbol types it receives. A data symbol of
+segment ``s`` is held while ``WAIT`` is set and ``CNT`` is at most ``s + 1``, and it leaves with the
+erasure flag when ``BAD`` is set, ``LO <= s + 1`` and ``s <= HI``. Between two failed bounds of one frame
+every segment is erased, which costs segments only when the carrier has failed twice in one frame.
+
+The hold delays each data symbol until the end of the next pilot block has been measured, about 30
+clocks after that block leaves the unit. The symbols wait in the window store and the output buffer,
+which hold at least a pilot period when ``PILOT_SPACING + PILOT_LEN`` is at most the window store's
+size in symbols less the symbols that the window store holds at the rate and backpressure of the link
+(2,048 T/2 samples in the large build and 512 in the small). With ``SEG_THRESH`` set to 0x8000 or above
+only missing bounds fail, and the hold still applies.
+
+The reset ``SEG_THRESH`` of 0x0C00 (16.9 degrees) lies under the 22.5-degree decision distance of 8PSK
+and far under that of QPSK, and above the pilot block phase error of clean tracking at 10 dB with
+16-symbol blocks.
+
+A timing skip over a one-symbol pilot block leaves the unit without that block while the sequencer
+inserts a placeholder for it, so the two counts then differ by one until the frame ends. Use
+``PILOT_LEN`` of at least 2.
+

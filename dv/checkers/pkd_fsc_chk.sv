@@ -46,7 +46,13 @@ module pkd_fsc_chk #(
     input logic                fsc_fine_start,
     input logic                fsc_fine_uw_v,
     input logic                fsc_fine_pred_v,
-    input logic                fsc_idle_r
+    input logic                fsc_idle_r,
+    input logic                fsc_seg_valid,
+    input logic                fsc_seg_uw,
+    input logic [         3:0] fsc_seg_desc,
+    input logic                fsc_seg_desc_wait,
+    input logic                fsc_seg_cur_v,
+    input logic [         3:0] fsc_seg_cur
 );
 
   // Lanes at and above the count carry zeros
@@ -151,6 +157,11 @@ module pkd_fsc_chk #(
   a_idle_no_acq :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_idle_r |=> !fsc_acq_v);
 
+  // A pilot block judged for a frame whose segments wait belongs to the frame being judged
+  a_seg_pilot_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_seg_valid && !fsc_seg_uw && fsc_seg_desc_wait) |-> (fsc_seg_cur_v && fsc_seg_cur == fsc_seg_desc));
+
 endmodule
 
 bind pkd_fsc pkd_fsc_chk #(
@@ -198,5 +209,11 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_fine_start     (u_car.u_fine.fsc_fine_start),
     .fsc_fine_uw_v      (u_car.u_fine.fsc_fine_uw_v),
     .fsc_fine_pred_v    (u_car.u_fine.fsc_fine_pred_v),
-    .fsc_idle_r         (fsc_idle_r)
+    .fsc_idle_r         (fsc_idle_r),
+    .fsc_seg_valid      (fsc_car_seg_valid),
+    .fsc_seg_uw         (fsc_car_seg_uw),
+    .fsc_seg_desc       (fsc_car_seg_desc),
+    .fsc_seg_desc_wait  (fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+PKD_SEG_WAIT_LSB]),
+    .fsc_seg_cur_v      (u_desc.fsc_seg_cur_v),
+    .fsc_seg_cur        (u_desc.fsc_seg_cur)
 );

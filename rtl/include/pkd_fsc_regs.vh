@@ -5,7 +5,7 @@
 // verilator lint_off UNUSEDPARAM
 
 // Configuration words (FRAME group)
-localparam integer PKD_FSC_CFG_WORDS = 10;
+localparam integer PKD_FSC_CFG_WORDS = 11;
 
 // Unique-word pattern, bit k of the 128-bit pattern is symbol k
 localparam integer PKD_FSC_UW_PAT0_LSB = 32 * 0;
@@ -45,8 +45,6 @@ localparam integer PKD_FSC_REF_GUARD_LSB = 32 * 5 + 24;
 localparam integer PKD_FSC_REF_GUARD_W = 8;
 localparam integer PKD_FSC_PILOT_SPACING_LSB = 32 * 6 + 0;
 localparam integer PKD_FSC_PILOT_SPACING_W = 16;
-localparam integer PKD_FSC_SEG_THRESH_LSB = 32 * 6 + 16;
-localparam integer PKD_FSC_SEG_THRESH_W = 16;
 localparam integer PKD_FSC_ACCEPT_FRAC_LSB = 32 * 7 + 0;
 localparam integer PKD_FSC_ACCEPT_FRAC_W = 16;
 localparam integer PKD_FSC_CORR_SHIFT_LSB = 32 * 7 + 16;
@@ -71,13 +69,16 @@ localparam integer PKD_FSC_FLL_SHIFT_LSB = 32 * 9 + 20;
 localparam integer PKD_FSC_FLL_SHIFT_W = 4;
 localparam integer PKD_FSC_NVAR_SHIFT_LSB = 32 * 9 + 24;
 localparam integer PKD_FSC_NVAR_SHIFT_W = 4;
+localparam integer PKD_FSC_SEG_THRESH_LSB = 32 * 10 + 0;
+localparam integer PKD_FSC_SEG_THRESH_W = 16;
 
 // Configuration reset values and defined bits, word 0 in the low bits
 localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_RESET = {
+  32'h0000_0C00,
   32'h0816_2000,
   32'h1000_6000,
   32'h0007_4000,
-  32'h0C00_0200,
+  32'h0000_0200,
   32'h0810_0800,
   32'h1303_2340,
   32'h0000_0000,
@@ -86,10 +87,11 @@ localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_RESET = {
   32'hF3C2_A64B
 };
 localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_MASK = {
+  32'h0000_FFFF,
   32'h0FFF_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,
-  32'hFFFF_FFFF,
+  32'h0000_FFFF,
   32'hFFFF_FFFF,
   32'h7F0F_FFFF,
   32'hFFFF_FFFF,

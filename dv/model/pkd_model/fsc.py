@@ -26,7 +26,7 @@ DESC_W = 24
 STEP_HOLD_LEAD = 4
 FINE_PILOT_FRAMES = 4
 
-CFG_WORDS = 10
+CFG_WORDS = 11
 LATENCY = 19
 
 # Field positions in the flat configuration vector
@@ -37,15 +37,15 @@ FIELDS = {
     "MISS_N": (144, 4), "FREQ_EN": (152, 1), "FINE_EN": (153, 1),
     "FINE_UW": (154, 2), "FINE_PILOT": (156, 2),
     "FRAME_LEN": (160, 16), "PILOT_LEN": (176, 8),
-    "PILOT_SPACING": (192, 16), "SEG_THRESH": (208, 16),
+    "PILOT_SPACING": (192, 16),
     "ACCEPT_FRAC": (224, 16), "CORR_SHIFT": (240, 4),
     "CAR_KP": (256, 16), "CAR_KI": (272, 16),
     "SLIP_THRESH": (288, 16), "SNR_AVG": (304, 4), "FLL_SHIFT": (308, 4),
-    "NVAR_SHIFT": (312, 4),
+    "NVAR_SHIFT": (312, 4), "SEG_THRESH": (320, 16),
 }
 
 CFG_RESET = [0xF3C2A64B, 0x1EE69D58, 0, 0, 0x13032340, 0x08100800,
-             0x0C000200, 0x00074000, 0x10006000, 0x08162000]
+             0x00000200, 0x00074000, 0x10006000, 0x08162000, 0x00000C00]
 
 # CORDIC angles, 2^-20 turn
 ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163,
@@ -374,6 +374,58 @@ def carrier_trusted(cfg, uw_i, uw_q, present, fine=False):
     um = _trust_word(np.where(present, magnitude, 0).sum(), signed=False)
     coherent_good = 16 * (ui * ui + uq * uq) >= um * um
     return bool(half_good and coherent_good)
+
+
+# Carrier check of the data segments
+
+SEG_ALL = (1 << 13) - 1
+
+
+def block_angle(yi, yq):
+    """Angle of a derotated block sum in 1/65536 turn, as the loop measures it."""
+    turn = np.arctan2(float(np.sum(yq)), float(np.sum(yi))) / (2 * np.pi)
+    return int(np.round(turn * 65536.0))
+
+
+def bound_failed(cfg, angle, usable=True, accepted=True):
+    """A unique word or pilot block that the segment check does not trust."""
+    return (not usable) or (not accepted) or abs(int(angle)) > cfg.seg_thresh
+
+
+def segment_verdict(failed, closed_failed=None):
+    """Entry of a frame from the verdicts of its bounds in order.
+
+    failed lists the bounds from the frame's unique word on, the last one the next frame's unique
+    word. closed_failed, when given, is the verdict of that last bound and the rest are judged
+    before it. Returns (count, first failed, last failed, any failed) with the last failed bound
+    SEG_ALL when the frame closed on a failed bound.
+    """
+    bounds = list(failed) + ([] if closed_failed is None else [closed_failed])
+    bad = [k for k, value in enumerate(bounds) if value]
+    count = min(len(bounds), SEG_ALL)
+    if not bad:
+        return count, 0, 0, False
+    high = SEG_ALL if (closed_failed is not None and closed_failed) else bad[-1]
+    return count, bad[0], high, True
+
+
+def segment_of(cfg, pos):
+    """Segment of a data position: the number of pilot blocks before it in the frame."""
+    period = cfg.pilot_spacing + cfg.pilot_len
+    if not cfg.pilot_len:
+        return 0
+    return max(0, (int(pos) - cfg.header_end()) // period)
+
+
+def segment_erased(verdict, segment):
+    """A data symbol of the segment is erased when a bound on either side of it failed."""
+    _, low, high, bad = verdict
+    return bool(bad and low <= segment + 1 and segment <= high)
+
+
+def segment_held(verdict, waiting, segment):
+    """The demapper holds a data symbol until the bound after its segment is judged."""
+    return bool(waiting and verdict[0] <= segment + 1)
 
 
 # Rotator

@@ -52,11 +52,12 @@ def cfg_words(fmt, confirm_n=2, miss_n=3, freq_en=1, accept_frac=0x4000,
                  | (miss_n << 16) | (freq_en << 24) | (fine_en << 25)
                  | (fine_uw << 26) | (fine_pilot << 28))
     words.append(fmt.frame_len | (fmt.pilot_len << 16))
-    words.append(fmt.pilot_spacing | (seg_thresh << 16))
+    words.append(fmt.pilot_spacing)
     words.append(accept_frac | (corr_shift << 16))
     words.append(kp | (ki << 16))
     words.append(slip_thresh | (snr_avg << 16) | (fll_shift << 20)
                  | (nvar_shift << 24))
+    words.append(seg_thresh)
     return words
 
 

@@ -8,12 +8,15 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
-from common import (CHECK_FROM, CLEAN_FRAMES, HDR_REP, PILOT_LEN, PILOT_SPACING,  # noqa: E402
-                    UW_LEN)
+from common import (CHECK_FROM, CLEAN_FRAMES, FRAME_LEN, HDR_REP, PILOT_LEN,  # noqa: E402
+                    PILOT_SPACING, SEG_THRESH, UW_LEN, UW_PATTERN)
+from pkd_model import fsc as frame_model  # noqa: E402
 
+UW = 0
+PILOT = 2
 DATA = 3
-HEAD = UW_LEN + 4 * HDR_REP
-PERIOD = PILOT_SPACING + PILOT_LEN
+# Bounds whose measured angle lies this close to the threshold may go either way
+AMBIGUOUS = 8
 
 
 def closed_entries(events):
@@ -24,6 +27,40 @@ def closed_entries(events):
             _, frame, count, low, high, bad = values
             final[frame] = (count, low, high, bad)
     return final
+
+
+def model_verdicts(cfg, res, truth, count):
+    """Verdict of every frame from the derotated unique words and pilot blocks of the output."""
+    frame = res["dtab"] & 0xFFFF
+    on = (truth["mid"][:count] == 0) & (res["lock"] == 1) & (res["tag"] == 0)
+    uw = cfg.uw_symbols()
+    period = cfg.pilot_spacing + cfg.pilot_len
+    bounds = {}
+    for number in np.unique(frame[on]):
+        mine = on & (frame == number)
+        pos = res["pos"]
+        words = mine & (res["type"] == UW)
+        if not np.any(words):
+            continue
+        y_i = uw[pos[words]] * res["i"][words]
+        y_q = uw[pos[words]] * res["q"][words]
+        angles = [frame_model.block_angle(y_i, y_q)]
+        pilots = mine & (res["type"] == PILOT)
+        block = (pos - cfg.header_end() - cfg.pilot_spacing) // period
+        for k in sorted(set(block[pilots])):
+            sel = pilots & (block == k)
+            angles.append(frame_model.block_angle(res["i"][sel], res["q"][sel]))
+        bounds[int(number)] = angles
+    verdicts = {}
+    for number, angles in bounds.items():
+        if number + 1 not in bounds:
+            continue
+        closing = bounds[number + 1][0]
+        every = angles + [closing]
+        failed = [frame_model.bound_failed(cfg, a) for a in every]
+        unsure = any(abs(abs(a) - cfg.seg_thresh) <= AMBIGUOUS for a in every)
+        verdicts[number] = (frame_model.segment_verdict(failed[:-1], failed[-1]), unsure)
+    return verdicts
 
 
 def main():
@@ -39,6 +76,34 @@ def main():
     print("%d items out, %d bounds judged (%d untrusted), %d frames closed"
           % (count, len(judged), sum(v[2] for v in judged), len(final)), flush=True)
 
+    # Compare the closed entries with the model's verdicts on the same derotated items
+    cfg = frame_model.Config(uw_pattern=UW_PATTERN, uw_len=UW_LEN, hdr_rep=HDR_REP,
+                             frame_len=FRAME_LEN, pilot_len=PILOT_LEN,
+                             pilot_spacing=PILOT_SPACING, seg_thresh=SEG_THRESH)
+    expected = model_verdicts(cfg, res, truth, count)
+    compared = differ = unsure = 0
+    for number, (verdict, ambiguous) in sorted(expected.items()):
+        got = final.get(number)
+        if got is None:
+            continue
+        if ambiguous:
+            unsure += 1
+            if got[0] != verdict[0]:
+                failures.append("frame %d: %d bounds judged, the model has %d"
+                                % (number, got[0], verdict[0]))
+            continue
+        compared += 1
+        if tuple(int(v) for v in got) != tuple(int(v) for v in verdict):
+            differ += 1
+            if differ <= 5:
+                failures.append("frame %d: entry closed as %s, the model gives %s"
+                                % (number, got, verdict))
+    print("%d closed entries equal to the model's verdicts of %d compared, %d frames with a bound "
+          "within %d of the threshold" % (compared - differ, compared, unsure, AMBIGUOUS),
+          flush=True)
+    if compared == 0:
+        failures.append("no closed entry compared with the model")
+
     # Take the carrier error of every locked data symbol from the rotation applied to it
     frame = truth["frame"][:count]
     pos = truth["pos"][:count]
@@ -53,7 +118,7 @@ def main():
 
     # Apply the demapper's segment rule with the closed verdicts of the item's frame
     desc_frame = res["dtab"] & 0xFFFF
-    segment = (pos - HEAD) // PERIOD
+    segment = np.array([frame_model.segment_of(cfg, p) for p in pos])
     erased = res["tag"] == 1
     unjudged = np.zeros(count, dtype=bool)
     for k in np.nonzero(data)[0]:
@@ -61,8 +126,7 @@ def main():
         if verdict is None:
             unjudged[k] = True
             continue
-        _, low, high, bad = verdict
-        if bad and low <= segment[k] + 1 and segment[k] <= high:
+        if frame_model.segment_erased(verdict, int(segment[k])):
             erased[k] = True
     checked = data & ~unjudged
     last = int(frame[count - 1])
@@ -72,7 +136,12 @@ def main():
                         "verdict" % np.count_nonzero(late))
 
     # Count the erased share in clean tracking and the unerased wrong symbols everywhere
-    clean = checked & (frame < CHECK_FROM + CLEAN_FRAMES)
+    settle = checked & (frame == CHECK_FROM)
+    clean = checked & (frame > CHECK_FROM) & (frame < CHECK_FROM + CLEAN_FRAMES)
+    print("first frame in lock: %d locked data symbols, %d erased, %d wrong by the carrier, %d "
+          "of them unerased" % (np.count_nonzero(settle), np.count_nonzero(settle & erased),
+                                np.count_nonzero(settle & wrong),
+                                np.count_nonzero(settle & wrong & ~erased)), flush=True)
     events_part = checked & (frame >= CHECK_FROM + CLEAN_FRAMES)
     bad = checked & wrong & ~erased
     print("clean tracking: %d locked data symbols, %d erased (%.2f%%), %d wrong by the carrier"
