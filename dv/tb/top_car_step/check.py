@@ -24,6 +24,7 @@ def main():
     frames, faults = toplib.frames_from_beats(trace["beats"], setup["lanes"])
     failures += faults
     toplib.identify(frames, sent, setup["bits"], max_ber=0.45)
+    toplib.fill_indices(frames, trace["polls"])
     print("%d frames received, %d LLR beats" % (len(frames), len(trace["beats"])), flush=True)
 
     # Compare every unerased hard decision with the sent symbol
@@ -39,6 +40,11 @@ def main():
             continue
         seen.add(index)
         keep = ~frame["erased"]
+        if index >= len(sent):
+            if np.any(keep):
+                failures.append("frame at clock %d with unerased symbols lies past the last sent "
+                                "frame" % frame["clock"])
+            continue
         wrong = int(np.count_nonzero((frame["labels"] != sent[index]) & keep))
         unerased_wrong += wrong
         erased = int(np.count_nonzero(frame["erased"]))

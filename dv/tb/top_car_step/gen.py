@@ -21,9 +21,9 @@ FORMAT = dict(frame_len=1312, uw_len=32, hdr_rep=5, pilot_len=16, pilot_spacing=
 MODE = 0
 ESN0_DB = 20.0
 OFFSET = 0.004
-FRAMES = 16
+FRAMES = 20
 # Carrier events from this frame on, one per frame: (data position in the frame, kind, value)
-FIRST_EVENT = 5
+FIRST_EVENT = 8
 EVENTS = [
     (120, "phase", 50.0), (700, "slip", 90.0), (1000, "freq", 0.0002),
     (300, "phase", -60.0), (1290, "slip", -90.0), (80, "freq", -0.0002),
