@@ -266,6 +266,10 @@ the report prints. A covergroup name stands for all of its bins.
    * - ``c_fsc_unconfirmed``
      - ``pkd_fsc``
      - A unique-word candidate is not confirmed
+   * - ``c_fsc_seg_bad``
+     - ``pkd_fsc``
+     - A bound of a frame started in lock has failed the carrier check of the data segments while the
+       frame's later bounds are still to come
 
 Results
 ~~~~~~~
