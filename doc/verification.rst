@@ -827,7 +827,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``dmap_model``, small
      - killed
    * - ``dmap_3`` (data)
-     - ``pkd_dmap.v`` line 252
+     - ``pkd_dmap.v`` line 273
      - ``dmap_fstart_s0 <= 1'b1;``
      - ``dmap_model``, small
      - waived
@@ -902,7 +902,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``str_gardner``, small
      - killed
    * - ``fsc_1`` (control)
-     - ``pkd_fsc_car.v`` line 347
+     - ``pkd_fsc_car.v`` line 392
      - ``wire fsc_car_is_uw = fsc_car_ang_v && fsc_car_ang_tag[TAG_LOCK] && (fsc_car_ang_tag[2:0] == KIND_UW)``
      - ``fsc_confirm_loop``, small
      - killed

@@ -562,9 +562,12 @@ pulse, or later when a test holds it back.
        clean tracking, then 30 frames with one carrier event each: phase steps of 20 to 80 degrees,
        quarter-turn cycle slips and frequency steps of 0.00005 to 0.00025 turn per symbol, placed in
        every data run of the frame at offsets that advance by 53 symbols
-     - No locked data symbol whose carrier phase error passes 45 degrees is left unerased, with the
-       demapper's segment rule applied to the closed entries. Every closed entry equals the model's
-       verdict on the derotated output items. The figures are in the table below
+     - Every closed entry (35 per case) equals the model's verdict on the derotated output items. With
+       the demapper's segment rule applied, no locked data symbol whose carrier phase error passes 45
+       degrees is left unerased: 0 of 3,817 to 4,789 such symbols in the event frames, of which 75% to
+       84% are erased. In clean tracking 0 of 4,848 data symbols are erased at 10 and at 20 dB. At 10 dB
+       the first frame started in lock is derotated up to 125 degrees off after the fine stage (411 and
+       420 symbols wrong), and its two affected segments are erased
    * - ``fsc_freq_step``
      - Lock at 10 dB with ``FINE_EN`` 1 and 1,312-symbol frames as in ``fsc_fine``, then a step of the
        carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases

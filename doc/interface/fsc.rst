@@ -457,7 +457,8 @@ and extrapolated at the final frequency. That phase is off by the first-step err
 the middle of that block and the clock its step is applied (some 70 symbols at the top rate), about 10
 degrees rms at 10 dB Es/N0 with the reset values and a tenth of that at 30 dB, so these symbols are not
 erased. When the stage ended without its second step, the phase at those symbols can be a large part of a
-turn off, and they can be decided wrongly without an erasure flag.
+turn off. The unique word or the first pilot block of that frame then fails the carrier check of the data
+segments below, which erases them.
 
 Frame descriptors
 """""""""""""""""
@@ -512,7 +513,8 @@ first test detects a frequency error between about ``1/(8H)`` and ``7/(8H)`` tur
 second one an error above about ``0.7/UW_LEN`` turn per symbol, so a frame whose unique word sees an
 abrupt change of the carrier frequency under lock is erased whole. A change inside a frame is caught by
 the carrier check of the data segments below. A whole-turn error per pilot period is too small for both
-tests and is left to the fine stage.
+tests and for the segment check, because every pilot block is then in phase, and is left to the fine
+stage.
 
 An entry is held from the start of its frame until the demapper sends the frame's last beat
 (``tlast`` accepted on the LLR port). The unit then frees that entry and every entry of an older frame,
@@ -592,16 +594,25 @@ segment ``s`` is held while ``WAIT`` is set and ``CNT`` is at most ``s + 1``, an
 erasure flag when ``BAD`` is set, ``LO <= s + 1`` and ``s <= HI``. Between two failed bounds of one frame
 every segment is erased, which costs segments only when the carrier has failed twice in one frame.
 
-The hold delays each data symbol until the end of the next pilot block has been measured, about 30
-clocks after that block leaves the unit. The symbols wait in the window store and the output buffer,
-which hold at least a pilot period when ``PILOT_SPACING + PILOT_LEN`` is at most the window store's
-size in symbols less the symbols that the window store holds at the rate and backpressure of the link
-(2,048 T/2 samples in the large build and 512 in the small). With ``SEG_THRESH`` set to 0x8000 or above
-only missing bounds fail, and the hold still applies.
+The hold delays each data symbol until the next pilot block has been measured, about 30 clocks after
+that block leaves the unit, so the first data symbols of a segment wait up to a pilot period
+(``PILOT_SPACING + PILOT_LEN`` symbols) at the demapper. Where the path from the unit to the demapper is
+shorter than that, the symbols wait in the window store and the output buffer, so the store must hold
+the rest of a pilot period on top of what the link's backpressure leaves in it. In the small build at
+150 Mbaud with pilot blocks every 272 symbols and 10% backpressure (``top_rate``) the peak fill rose from
+480 to 640 of 1,024 T/2 samples and nothing overflowed. With blocks every 416 symbols (``top_freq``)
+the store overflows at a ``RELOCK`` under backpressure, where it did so on one seed before. The large
+build's store held every case run. The first frame after lock waits longest, because nothing is in
+flight downstream then (572 clocks in ``top_freq`` in the small build).
 
-The reset ``SEG_THRESH`` of 0x0C00 (16.9 degrees) lies under the 22.5-degree decision distance of 8PSK
-and far under that of QPSK, and above the pilot block phase error of clean tracking at 10 dB with
-16-symbol blocks.
+With ``SEG_THRESH`` of 0x8000 or above only missing bounds fail, and the hold still applies.
+
+Program ``SEG_THRESH`` with a margin below half the angle between neighbouring points of the densest
+ring in use, because the phase error of the data between two bounds that pass can come close to the
+threshold. That half angle is 45 degrees for QPSK, 22.5 for 8PSK, 15 for the outer ring of 16APSK and
+11.25 for the outer ring of 32APSK, so 0x0600 (8.4 degrees) suits 32APSK. The reset value of 0x0C00
+(16.9 degrees) suits QPSK and 8PSK. The pilot block phase error must stay well below the threshold in
+clean tracking, or the check erases segments at random.
 
 A timing skip over a one-symbol pilot block leaves the unit without that block while the sequencer
 inserts a placeholder for it, so the two counts then differ by one until the frame ends. Use

@@ -32,9 +32,9 @@ def data_runs():
     return runs
 
 
-def main():
+def main(whole_turn=False):
     args = fsclib.parse_args()
-    esn0 = float(args.case.replace("db", "")) if args.case else 10.0
+    esn0 = float(args.case.replace("db", "")) if args.case else 20.0
     rng = np.random.default_rng(args.seed)
     fmt = fsclib.default_format(frame_len=FRAME_LEN, uw_len=UW_LEN, uw_pattern=UW_PATTERN,
                                 hdr_rep=HDR_REP, pilot_len=PILOT_LEN,
@@ -52,7 +52,7 @@ def main():
     freq_steps = np.zeros(count + 1)
     freq_now = 0.0
     events = []
-    for k in range(EVENT_FRAMES):
+    for k in range(0 if whole_turn else EVENT_FRAMES):
         frame = CHECK_FROM + CLEAN_FRAMES + k
         kind = KINDS[k % len(KINDS)]
         run_start, run_len = runs[(k // len(KINDS)) % len(runs)]
@@ -73,6 +73,14 @@ def main():
             freq_now += value
             freq_steps[symbol:] += value
         events.append((frame, where, kind, value))
+    # Step the frequency by a whole turn per pilot period at the middle of a pilot block, which
+    # leaves every later block in phase
+    if whole_turn:
+        frame = CHECK_FROM + CLEAN_FRAMES
+        where = UW_LEN + 4 * HDR_REP + PILOT_SPACING + PILOT_LEN // 2
+        value = 1.0 / (PILOT_SPACING + PILOT_LEN)
+        freq_steps[LEAD + frame * FRAME_LEN + where:] += value
+        events.append((frame, where, "freq", value))
     ramp = 2 * np.pi * np.cumsum(np.concatenate([[0.0], freq_steps[:-1]]))
     extra = steps + ramp
     print("%.0f dB, offset %+.5f turn per symbol, %d clean frames, %d events"

@@ -1,0 +1,12 @@
+// Whole-turn frequency step under lock
+
+module tb_fsc_seg_turn;
+
+  parameter integer LANES = 4;
+
+  tb_fsc_harness #(
+      .LANES(LANES),
+      .MAX_CLOCKS(600000)
+  ) u_harness ();
+
+endmodule
