@@ -247,8 +247,8 @@ the report prints. A covergroup name stands for all of its bins.
      - A load request is refused
    * - ``cg_regs_counter.saturated``
      - ``pkd_regs``
-     - A read of counter 0 to 26 returns the top value of the block's ``CNT_W`` (bins ``counter[0]`` to
-       ``counter[26]``). That value is ``0xFFFFFFFF`` in the product and ``0x3FF`` in ``regs_saturate``,
+     - A read of counter 0 to 28 returns the top value of the block's ``CNT_W`` (bins ``counter[0]`` to
+       ``counter[28]``). That value is ``0xFFFFFFFF`` in the product and ``0x3FF`` in ``regs_saturate``,
        which builds the block with 10-bit counters.
    * - ``cg_regs_irq.cleared``
      - ``pkd_regs``

@@ -165,7 +165,9 @@
 #define PKD_CNT_AGC_RELEARN 26
 #define PKD_CNT_INPUT_IDLE_ADDR 0x126Cu
 #define PKD_CNT_INPUT_IDLE 27
-#define PKD_CNT_N 28
+#define PKD_CNT_SEG_ERASE_ADDR 0x1270u
+#define PKD_CNT_SEG_ERASE 28
+#define PKD_CNT_N 29
 #define PKD_CNT_W 32
 #define PKD_IRQ_CMT_ERR_BIT (1u << 0)
 #define PKD_IRQ_CMT_ERR 0

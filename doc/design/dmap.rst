@@ -264,6 +264,10 @@ Unit ports
      - in
      - ``PKD_DESC_N * PKD_DESC_W``
      - Frame descriptors (mode, modulation, page)
+   * - ``fsc_seg_tab``
+     - in
+     - ``PKD_DESC_N * PKD_SEG_W``
+     - Segment check of each frame's data (``pkd_dmap_seg``)
    * - ``reg_dmap_cfg_p0``, ``reg_dmap_cfg_p1``
      - in
      - 480 each

@@ -65,6 +65,10 @@ Ports
      - out
      - ``PKD_DESC_N`` x ``PKD_DESC_W``
      - Descriptor table, entry ``d`` at bits ``[PKD_DESC_W*d +: PKD_DESC_W]``.
+   * - ``fsc_seg_tab``
+     - out
+     - ``PKD_DESC_N`` x ``PKD_SEG_W``
+     - Segment check table, entry ``d`` at bits ``[PKD_SEG_W*d +: PKD_SEG_W]``, read by the demapper.
    * - ``reg_fsc_cfg``, ``reg_fsc_ctl``, ``reg_fsc_ctl_wr``, ``fsc_stat``
      - in, in, in, out
      - 352, 32, 1, 128
@@ -97,7 +101,7 @@ Ports
      - out
      - 16, 1
      - Pilot noise variance and its update pulse.
-   * - ``fsc_evt_lock``, ``_unlock``, ``_cycle_slip``, ``_unconfirmed``, ``_frame_drop``
+   * - ``fsc_evt_lock``, ``_unlock``, ``_cycle_slip``, ``_unconfirmed``, ``_frame_drop``, ``_seg_erase``
      - out
      - 3 each
      - Event increments for the statistics counters, 0 or 1 per clock.

@@ -1,8 +1,8 @@
-The statistics block at ``0x1200`` holds 28 counters of 32 bits, one word each. A counter adds the events
+The statistics block at ``0x1200`` holds 29 counters of 32 bits, one word each. A counter adds the events
 its unit reports in every clock (0 to 7 per clock) and saturates at ``0xFFFFFFFF``. A write of any value
 with at least one byte strobe set clears the counter. When a clear lands in a clock in which events are
 counted, the counter takes the count of that clock, so no event is lost. Counters reset to 0. Words from
-``0x070`` to ``0x1FC`` are undefined.
+``0x074`` to ``0x1FC`` are undefined.
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +123,11 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
      - ``INPUT_IDLE``
      - ``fe``
      - Stops of the ADC input longer than the input-idle timeout (``IDLE_TIMEOUT``), one per stop.
+   * - ``0x070``
+     - ``SEG_ERASE``
+     - ``fsc``
+     - Unique words and pilot blocks of frames in lock that failed the carrier check of the data
+       segments, whose neighbouring data segments are erased.
 
 An event is counted in the clock in which the unit reports it, and a read issued in clock ``t`` returns
 the count after the events of clock ``t + 1``.

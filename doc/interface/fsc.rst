@@ -565,8 +565,9 @@ lands only after the block's measurement and the first symbols after the block a
 the old phase. A failed unique word erases the last segment of the frame before it and segment 0 of its
 own frame.
 
-The check covers every frame that starts in lock, and the table ``fsc_seg_tab`` holds one entry per
-descriptor entry.
+The check covers every frame that starts in lock, and every failed bound of such a frame is counted
+in ``SEG_ERASE``, a unique word that ends one frame and starts the next once. The table
+``fsc_seg_tab`` holds one entry per descriptor entry.
 
 .. list-table::
    :header-rows: 1

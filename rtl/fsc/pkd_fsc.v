@@ -47,7 +47,8 @@ module pkd_fsc (
     fsc_evt_unlock,
     fsc_evt_cycle_slip,
     fsc_evt_unconfirmed,
-    fsc_evt_frame_drop
+    fsc_evt_frame_drop,
+    fsc_evt_seg_erase
 );
 
   parameter integer LANES = 4;
@@ -120,6 +121,7 @@ module pkd_fsc (
   output reg [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
   output wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
   output wire [PKD_EVT_W-1:0] fsc_evt_frame_drop;
+  output wire [PKD_EVT_W-1:0] fsc_evt_seg_erase;
 
   integer k;
   genvar lane;
@@ -669,6 +671,7 @@ module pkd_fsc (
       .seq_untaken_desc(seq_untaken_desc),
       .fsc_desc_tab(fsc_desc_tab),
       .fsc_seg_tab(fsc_seg_tab),
+      .fsc_evt_seg_erase(fsc_evt_seg_erase),
       .fsc_drop_next(fsc_drop_next),
       .fsc_erase_valid(fsc_erase_valid),
       .fsc_erase_desc(fsc_erase_desc),

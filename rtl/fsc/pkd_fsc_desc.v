@@ -27,6 +27,7 @@ module pkd_fsc_desc (
     seq_untaken_desc,
     fsc_desc_tab,
     fsc_seg_tab,
+    fsc_evt_seg_erase,
     fsc_drop_next,
     fsc_erase_valid,
     fsc_erase_desc,
@@ -75,6 +76,7 @@ module pkd_fsc_desc (
   input wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
   output reg [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
   output reg [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
+  output reg [PKD_EVT_W-1:0] fsc_evt_seg_erase;
   output wire fsc_drop_next;
   output reg fsc_erase_valid;
   output reg [3:0] fsc_erase_desc;
@@ -295,7 +297,13 @@ module pkd_fsc_desc (
       fsc_seg_tab <= {PKD_DESC_N * PKD_SEG_W{1'b0}};
       fsc_seg_cur_v <= 1'b0;
       fsc_seg_cur <= {PKD_DESC_IDX_W{1'b0}};
+      fsc_evt_seg_erase <= {PKD_EVT_W{1'b0}};
     end else begin
+      // Count each failed bound once, also a unique word that both closes and opens an entry
+      fsc_evt_seg_erase <= {
+        {(PKD_EVT_W - 1) {1'b0}},
+        fsc_car_seg_bad && !fsc_unlock && (fsc_seg_open || fsc_seg_close || fsc_seg_step)
+      };
       if (fsc_unlock) begin
         // Give up the bounds not yet judged at loss of lock, which erases their segments
         for (e = 0; e < PKD_DESC_N; e = e + 1) begin

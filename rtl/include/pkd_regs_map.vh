@@ -113,7 +113,8 @@ localparam integer PKD_CNT_SWAP_REFUSED = 24;
 localparam integer PKD_CNT_FRAME_DROP = 25;
 localparam integer PKD_CNT_AGC_RELEARN = 26;
 localparam integer PKD_CNT_INPUT_IDLE = 27;
-localparam integer PKD_CNT_N = 28;
+localparam integer PKD_CNT_SEG_ERASE = 28;
+localparam integer PKD_CNT_N = 29;
 localparam integer PKD_CNT_W = 32;
 
 // Interrupt status bits

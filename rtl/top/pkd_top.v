@@ -273,6 +273,7 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
   wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
   wire [PKD_EVT_W-1:0] fsc_evt_frame_drop;
+  wire [PKD_EVT_W-1:0] fsc_evt_seg_erase;
 
   // Sequencer
   wire seq_idle;
@@ -459,6 +460,7 @@ module pkd_top #(
   assign cnt_evt[PKD_EVT_W*PKD_CNT_SRC_ERR+:PKD_EVT_W] = seq_evt_src_err;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_swap_refused};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = fsc_evt_frame_drop;
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_SEG_ERASE+:PKD_EVT_W] = fsc_evt_seg_erase;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = fe_evt_relearn;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_INPUT_IDLE+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, fe_input_idle & ~fe_input_idle_s1};
 
@@ -719,6 +721,7 @@ module pkd_top #(
       .fsc_evt_cycle_slip (fsc_evt_cycle_slip),
       .fsc_evt_unconfirmed(fsc_evt_unconfirmed),
       .fsc_evt_frame_drop (fsc_evt_frame_drop),
+      .fsc_evt_seg_erase  (fsc_evt_seg_erase),
       .dmap_frame_done    (dmap_frame_done),
       .dmap_frame_desc    (dmap_frame_desc),
       .seq_frame_untaken  (seq_frame_untaken),

@@ -19,7 +19,7 @@ module tb_cap_player #(
   bit paused = 1'b0;
 
   // Counter words the checks name, INPUT_IDLE included, which reads 0 where the block lacks it
-  localparam int COUNTER_WORDS = 28;
+  localparam int COUNTER_WORDS = 29;
   // Clocks from the start of the stop check to the idle flush and an idle sequencer
   localparam int STOP_BUDGET = 40000;
 

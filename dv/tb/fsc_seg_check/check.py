@@ -162,7 +162,7 @@ def main():
     if np.any(bad):
         first = np.nonzero(bad)[0][:5]
         failures.append("%d unerased wrong data symbols, first at frames %s positions %s"
-                        % (np.count_nonzero(bad), list(frame[first]), list(pos[first])))
+                        % (np.count_nonzero(bad), [int(v) for v in frame[first]], [int(v) for v in pos[first]]))
     for failure in failures:
         print("  %s" % failure)
     if failures:

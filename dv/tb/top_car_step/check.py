@@ -67,8 +67,10 @@ def main():
           "%d unerased wrong in all" % (clean_erased, clean_symbols, event_erased, event_symbols,
                                         unerased_wrong), flush=True)
     if toplib.check_stream_counters(trace["counters"], frames, failures,
-                                    ("CYCLE_SLIP", "OVERFLOW_SEG")):
+                                    ("CYCLE_SLIP", "OVERFLOW_SEG", "SEG_ERASE")):
         toplib.check_overflow(trace["polls"], trace["counters"]["OVERFLOW_SEG"], failures, notes)
+        if trace["counters"]["SEG_ERASE"] == 0:
+            failures.append("SEG_ERASE counted no failed bound")
     for note in notes:
         print("note: %s" % note)
     for failure in failures:

@@ -244,7 +244,7 @@ def main():
     # Stream counters
     counters = {name[6:]: value for name, (_, value) in trace["reads"].items()
                 if name.startswith("final_")}
-    if len(counters) != 28:
+    if len(counters) != 29:
         failures.append("%d final counters in the trace" % len(counters))
     else:
         print("check: FRAME_OUT %d, ERASED_SYM %d, FRAME_LOCK %d, FRAME_LOST %d, CAP_WRITTEN %d"

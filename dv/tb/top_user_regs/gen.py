@@ -116,7 +116,7 @@ def reset_values(s, lanes):
 
     s.say("undefined words and unmapped blocks")
     for addr in (0x0020, 0x01FC, rm.FE + 0x014, rm.FE + 0x0FC, rm.FE + 0x11C, rm.FE + 0x1A0,
-                 rm.DEC + 0x004, rm.SEQ + 0x018, rm.DMAP + 0x03C, rm.CNT + 0x070, rm.CNT + 0x1FC):
+                 rm.DEC + 0x004, rm.SEQ + 0x018, rm.DMAP + 0x03C, rm.CNT + 0x074, rm.CNT + 0x1FC):
         s.wr(addr, 0xFFFFFFFF, "undefined_write_%04x" % addr)
         s.rd(addr, 0, "undefined_read_%04x" % addr)
     for addr in (0x1400, 0x2000, 0xFFFC):
