@@ -572,6 +572,13 @@ pulse, or later when a test holds it back.
        84% are erased. In clean tracking 0 of 4,848 data symbols are erased at 10 and at 20 dB. At 10 dB
        the first frame started in lock is derotated up to 125 degrees off after the fine stage (411 and
        420 symbols wrong), and its two affected segments are erased
+   * - ``fsc_seg_turn``
+     - The ``fsc_seg_check`` stimulus at 20 dB with one event, a frequency step of exactly one turn per
+       pilot period (1/416 turn per symbol) in the middle of the first pilot block of frame 8, held to
+       the end
+     - Fails, and is listed as a known issue. 953 data symbols wrong by the carrier are left unerased
+       (first at position 513 of frame 8), because pilot blocks can pass while the data between them
+       rotate. 95.6% of the locked data from frame 8 on are erased
    * - ``fsc_freq_step``
      - Lock at 10 dB with ``FINE_EN`` 1 and 1,312-symbol frames as in ``fsc_fine``, then a step of the
        carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases

@@ -55,13 +55,13 @@ module pkd_dmap_seg (
   reg lane_data;
 
   always @(*) begin
-    dmap_seg_run = dmap_seg_fstart ? {PKD_SEG_CNT_W{1'b0}} : dmap_seg_base;
-    dmap_seg_prev = dmap_seg_fstart ? 1'b0 : dmap_seg_after_pilot;
-    dmap_seg_hold = 1'b0;
+    dmap_seg_run   = dmap_seg_fstart ? {PKD_SEG_CNT_W{1'b0}} : dmap_seg_base;
+    dmap_seg_prev  = dmap_seg_fstart ? 1'b0 : dmap_seg_after_pilot;
+    dmap_seg_hold  = 1'b0;
     dmap_seg_erase = {LANES{1'b0}};
     for (n = 0; n < LANES; n = n + 1) begin
       lane_pilot = (dmap_seg_type[n*PKD_TYPE_W+:PKD_TYPE_W] == PKD_TYPE_PILOT);
-      lane_data = (dmap_seg_type[n*PKD_TYPE_W+:PKD_TYPE_W] == PKD_TYPE_DATA);
+      lane_data  = (dmap_seg_type[n*PKD_TYPE_W+:PKD_TYPE_W] == PKD_TYPE_DATA);
       if (n < dmap_seg_cnt) begin
         if (dmap_seg_prev && !lane_pilot && (dmap_seg_run != {PKD_SEG_CNT_W{1'b1}})) begin
           dmap_seg_run = dmap_seg_run + 1'b1;

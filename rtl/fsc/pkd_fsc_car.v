@@ -231,9 +231,9 @@ module pkd_fsc_car (
   wire fsc_car_fine_word;
 
   always @(*) begin
-    fsc_car_vec_v   = 1'b0;
-    fsc_car_vec_x   = fsc_car_su_i;
-    fsc_car_vec_y   = fsc_car_su_q;
+    fsc_car_vec_v = 1'b0;
+    fsc_car_vec_x = fsc_car_su_i;
+    fsc_car_vec_y = fsc_car_su_q;
     fsc_car_vec_tag = {
       fsc_car_uw_desc, 1'b0, fsc_car_su_fresh, fsc_car_su_ok, fsc_car_snap_lock, KIND_UW
     };

@@ -308,37 +308,31 @@ module pkd_fsc_desc (
         // Give up the bounds not yet judged at loss of lock, which erases their segments
         for (e = 0; e < PKD_DESC_N; e = e + 1) begin
           if (fsc_seg_tab[PKD_SEG_W*e+PKD_SEG_WAIT_LSB]) begin
-            fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W] <= seg_mark(
-                fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W], 1'b1, SEG_ALL, 1'b0
-            );
+            fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W] <=
+                seg_mark(fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W], 1'b1, SEG_ALL, 1'b0);
           end
         end
         fsc_seg_cur_v <= 1'b0;
       end else begin
         if (fsc_seg_step) begin
-          fsc_seg_tab[PKD_SEG_W*fsc_seg_cur+:PKD_SEG_W] <= seg_mark(
-              fsc_seg_cur_entry, fsc_car_seg_bad, fsc_seg_cur_cnt, 1'b1
-          );
+          fsc_seg_tab[PKD_SEG_W*fsc_seg_cur+:PKD_SEG_W] <=
+              seg_mark(fsc_seg_cur_entry, fsc_car_seg_bad, fsc_seg_cur_cnt, 1'b1);
         end
         if (fsc_seg_close) begin
-          fsc_seg_tab[PKD_SEG_W*fsc_seg_cur+:PKD_SEG_W] <= seg_mark(
-              fsc_seg_cur_entry, fsc_car_seg_bad, SEG_ALL, 1'b0
-          );
+          fsc_seg_tab[PKD_SEG_W*fsc_seg_cur+:PKD_SEG_W] <=
+              seg_mark(fsc_seg_cur_entry, fsc_car_seg_bad, SEG_ALL, 1'b0);
         end
         if (fsc_seg_open) begin
-          fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+:PKD_SEG_W] <= seg_mark(
-              fsc_seg_new_entry, fsc_car_seg_bad, {PKD_SEG_CNT_W{1'b0}}, 1'b1
-          );
+          fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+:PKD_SEG_W] <=
+              seg_mark(fsc_seg_new_entry, fsc_car_seg_bad, {PKD_SEG_CNT_W{1'b0}}, 1'b1);
         end
         if (fsc_car_seg_valid && fsc_car_seg_uw) begin
           fsc_seg_cur_v <= fsc_seg_open;
-          fsc_seg_cur <= fsc_car_seg_desc;
+          fsc_seg_cur   <= fsc_car_seg_desc;
         end
         // Take the entry at the frame start, which comes before the frame's unique word is judged
         if (fsc_alloc) begin
-          fsc_seg_tab[PKD_SEG_W*fsc_new_frame[3:0]+:PKD_SEG_W] <= {
-            1'b1, {(PKD_SEG_W - 1) {1'b0}}
-          };
+          fsc_seg_tab[PKD_SEG_W*fsc_new_frame[3:0]+:PKD_SEG_W] <= {1'b1, {(PKD_SEG_W - 1) {1'b0}}};
         end
       end
     end
