@@ -99,9 +99,87 @@ as ``top_idle`` does, checks the idle events during the file on its own.
 The frame that was open at the stop is completed by the flush. Its beats must carry the full symbol
 count with ``tlast`` and end in a run of erased slots. The bench checks its unerased decisions and counts
 its erasures before that run with the others, and a post check drops the frame and rejects any erasure
-before that run. Every other check of erasures, bit errors, counters and model comparison applies to the
-frames before it as before. The counters that a check reads after the drain lose the two rises of the
-stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose the dropped frame.
+before that run. The post checks of the script tests (``dv/tb/top_common``) then compare every unerased
+hard decision of the dropped frame with the sent frame that follows the frame before it on the stream,
+and fail when more bits are wrong than four standard deviations above the run's own error rate on its
+other frames (none at a rate of zero). They also check where the erased run starts. Only windows of
+issued first-layer jobs leave computed, a batch is issued only with ``BATCH`` windows, and a window joins
+one only once its whole span has arrived. The run must therefore start at a batch boundary of the lock
+episode, counted from the episode's first frame. The latest allowed boundary is the last one whose
+windows the played samples complete. The earliest is the last one they complete when a partial filter
+block of 128 samples is held back and the last four complete windows wait unassigned, because a window
+is assigned a few windows after its samples arrive. Every other check of erasures, bit errors, counters
+and model comparison applies to the frames before it as before. The counters that a check reads after
+the drain lose the two rises of the stop, and a post check's ``FRAME_OUT`` and ``ERASED_SYM`` also lose
+the dropped frame.
+
+Long output stall
+~~~~~~~~~~~~~~~~~
+
+``top_stall_long`` holds ``tready`` low for longer than the sequencer's window records last. At the top
+rate of each build (150 Mbaud small, 600 Mbaud large) one window of 16 symbols arrives every 34.13
+clocks in the small build and every 8.53 in the large one, so the 256 and 1,024 records fill in 8,738
+clocks in both. The
+test stalls for 2.25 times that, 19,661 clocks, from the start of the seventh sent frame, with frames of
+the reset length of 2,048 symbols, 32APSK at 30 dB and 10% random backpressure around the stall (runs up
+to 128 clocks small and 512 large). After the drain it waits at most 200,000 clocks for the sequencer
+``IDLE`` bit, and the bench's cycle watchdog bounds every step. The post check requires every frame on the
+stream to carry its full LLR count and beat count, to match its sent frame and mode with at most 1e-3 of
+its unerased bits wrong, and to arrive in order. Erasures and missing frames are allowed only in the
+frames whose input overlaps the stall (from 4,000 clocks before it), and every missing frame must be
+counted in ``FRAME_DROP``. ``OVERFLOW_SEG`` must count at least one segment, ``FRAME_LOST`` and
+``NO_BANK`` none, and every frame from the fourth after the one in which the stall ends must be
+delivered whole with no erasure. ``FRAME_OUT`` and ``ERASED_SYM`` must agree with the stream.
+
+Slips on window boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slip part of ``top_corner`` plans 36 skips and 36 inserts on one sample phase over two windows of
+frame positions. From one injection to the next, the repair lands up to a symbol (skips) or two
+(inserts) away from where the plan puts it, so the first run alone cannot make a hit on a window start
+certain. The post check therefore takes the landing offset of every repair, its frame position less the
+planned one, and runs the slip section a second time on the same model. In that run every injection
+that the sample phase allows inside the data block is planned so that it lands on a window start at one
+of the offsets seen, the most frequent first, and the window starts of the block are taken in turn. Both
+runs get the full set of checks of the slip part, and the test fails when a kind lands on no window
+start in either run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - First run, repairs on window starts
+     - Aimed run, injections aimed
+     - Aimed run, repairs on window starts
+   * - small, 80 Mbaud
+     - 3 skips, 1 insert
+     - 36 of each kind
+     - 36 skips, 22 inserts
+   * - large, 300 Mbaud
+     - 4 skips, 2 inserts
+     - 14 of each kind
+     - 7 skips, 7 inserts
+
+Loop hold measurement
+~~~~~~~~~~~~~~~~~~~~~
+
+``top_hold`` measures the front-end loop hold through the whole chain. The checker ``pkd_fe_ref_chk``,
+bound to ``pkd_fe``, reads the hold that the loop stage applies (``u_loop.fe_ref_hold_r``) by
+hierarchical reference and, with ``+holdlog=<file>``, writes every run of held groups after each reset.
+It also asserts that every decision reaches the front end 1 to 16 groups ahead of the group it is for.
+The post step maps loop-stage sample ``n`` to ADC sample ``n - GUARD_PRE`` and takes the centre of sent
+symbol ``k`` at ADC sample ``k`` times the samples per symbol, as the waveform generator places it. A
+front-end sample belongs to its nearest symbol centre. Every held range of unique word and header,
+and of each pilot block, widened by ``REF_GUARD`` on both sides and merged where ranges meet, must lie
+in one held run. The run must hold every sample whose position lies more than a quarter symbol inside
+the range, and may reach at most ``LANES/2`` symbols, a quarter symbol and one group beyond its start
+and a quarter symbol and one group beyond its end. Nothing may be held outside the ranges. The unit
+tests ``fsc_hold`` and ``fsc_hold_burst`` apply the same rule to the decisions of the frame unit. The ranges from the first held run to the last are measured, at least 8 of
+them. The five cases run ``DEC_STAGES`` 0 to 4: 600, 150, 60, 30 and 10 Mbaud in the large build, and
+150, 30 and 10 Mbaud in the small build with 10 Mbaud also at 3 and 4 stages (4 and 2 samples per
+symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data symbols and
+``REF_GUARD`` 8. The runs near 2 samples per symbol send 40 frames, because the rate measurement after
+lock takes about 10,000 symbols there, and the others 20.
 
 Coverage
 --------

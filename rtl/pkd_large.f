@@ -21,6 +21,7 @@ rtl/regs/pkd_regs_units.v
 rtl/fe/pkd_fe.v
 rtl/fe/pkd_fe_guard.v
 rtl/fe/pkd_fe_loop.v
+rtl/fe/pkd_fe_ref.v
 rtl/dec/pkd_dec.v
 rtl/dec/pkd_dec_hb.v
 rtl/mf/pkd_mf.v
@@ -66,6 +67,7 @@ rtl/seq/pkd_seq_issue.v
 rtl/seq/pkd_seq_cap.v
 rtl/seq/pkd_seq_era.v
 rtl/seq/pkd_seq_fb.v
+rtl/seq/pkd_seq_rlq.v
 rtl/seq/pkd_seq_in.v
 rtl/seq/pkd_seq_pwr.v
 rtl/seq/pkd_seq_src.v
@@ -81,6 +83,7 @@ rtl/spad/pkd_spad_load.v
 rtl/spad/pkd_spad_rd.v
 rtl/spad/pkd_spad_run.v
 rtl/spad/pkd_spad_src.v
+rtl/spad/pkd_spad_stream.v
 rtl/spad/pkd_spad_cap.v
 rtl/spad/pkd_spad_cap_pack.v
 rtl/spad/pkd_spad_cap_write.v

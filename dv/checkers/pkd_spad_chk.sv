@@ -66,12 +66,14 @@ module pkd_spad_chk (
   end
 
   // Read requests of each bank, at the port and in the first stage
+  logic [1:0] port_read;
   logic [1:0] bank_read;
   always_comb begin
-    bank_read = 2'b00;
-    if (mxe_wt_rd_en) bank_read[mxe_wt_rd_bank] = 1'b1;
-    if (pp_par_rd_en) bank_read[pp_par_rd_bank] = 1'b1;
-    if (pp_tab_rd_en) bank_read[pp_tab_rd_bank] = 1'b1;
+    port_read = 2'b00;
+    if (mxe_wt_rd_en) port_read[mxe_wt_rd_bank] = 1'b1;
+    if (pp_par_rd_en) port_read[pp_par_rd_bank] = 1'b1;
+    if (pp_tab_rd_en) port_read[pp_tab_rd_bank] = 1'b1;
+    bank_read = port_read;
     if (spad_wt_rd_en_s1) bank_read[spad_wt_rd_bank_s1] = 1'b1;
     if (spad_par_rd_en_s1) bank_read[spad_par_rd_bank_s1] = 1'b1;
   end
@@ -146,11 +148,10 @@ module pkd_spad_chk (
   assert property (@(posedge clk) disable iff (!rst_n) spad_rd_beat_s1 |-> spad_own != 2'b00)
   else $error("beat written without a bank to own");
 
+  // Keep this one expression, because a property built with the property and loses its disable iff
+  // in Verilator 5.052 and then fires on random state while reset is held from time zero
   read_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (mxe_wt_rd_en |-> spad_bank_valid[mxe_wt_rd_bank])
-    and (pp_par_rd_en |-> spad_bank_valid[pp_par_rd_bank])
-    and (pp_tab_rd_en |-> spad_bank_valid[pp_tab_rd_bank]))
+  assert property (@(posedge clk) disable iff (!rst_n) (port_read & ~spad_bank_valid) == 2'b00)
   else $error("read of an invalid bank");
 
   // A load starts only after the bank was seen free with the request up
@@ -463,9 +464,19 @@ module pkd_seq_cap_chk (
     input logic [3:0] seq_cap_rd_en,
     input logic cap_take,
     input logic cap_act,
-    input logic bq_push,
-    input logic [3:0] bq_cnt
+    input logic p_valid,
+    input logic seq_cap_valid,
+    input logic seq_cap_last,
+    input logic [3:0] batch_cnt
 );
+
+  // Track a window whose first word has left and whose last word has not
+  logic out_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_open <= 1'b0;
+    else if (seq_cap_valid) out_open <= !seq_cap_last;
+  end
 
   // Capture reads a store bank only in clocks the tile fetch leaves free
   cap_grant :
@@ -478,8 +489,13 @@ module pkd_seq_cap_chk (
   else $error("capture took a window while one is open");
 
   cap_batches :
-  assert property (@(posedge clk) disable iff (!rst_n) bq_cnt <= 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) batch_cnt <= 4'd8)
   else $error("capture batch queue over its bound");
+
+  // A sequencer restart never cuts a window that the capture writer has opened
+  cap_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n) out_open |-> cap_act || p_valid || seq_cap_valid)
+  else $error("capture window left open without its last word");
 
 endmodule
 
@@ -490,8 +506,10 @@ bind pkd_seq_cap pkd_seq_cap_chk u_pkd_seq_cap_chk (
     .seq_cap_rd_en(seq_cap_rd_en),
     .cap_take     (cap_take),
     .cap_act      (cap_act),
-    .bq_push      (bq_push),
-    .bq_cnt       (bq_cnt)
+    .p_valid      (p_valid),
+    .seq_cap_valid(seq_cap_valid),
+    .seq_cap_last (seq_cap_last),
+    .batch_cnt    (batch_cnt)
 );
 
 // Formal proof properties, load of the primary bank
@@ -582,7 +600,7 @@ module pkd_spad_eq_chk #(
 
 endmodule
 
-bind pkd_spad pkd_spad_eq_chk #(
+bind pkd_spad_stream pkd_spad_eq_chk #(
     .WIDTH(EQ_SLICE_W)
 ) u_pkd_spad_eq_chk (
     .clk          (clk),
