@@ -103,4 +103,5 @@ rtl/dmap/pkd_dmap_nvar.v
 rtl/dmap/pkd_dmap_pack.v
 rtl/dmap/pkd_dmap_pipe.v
 rtl/dmap/pkd_dmap_seg.v
+rtl/dmap/pkd_dmap_segbuf.v
 rtl/top/pkd_top.v

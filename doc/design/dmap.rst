@@ -9,10 +9,10 @@ by the reciprocal of the noise variance of the bank that equalized the symbol. P
 variance. Unique-word, header and pilot symbols then leave the stream, and the data symbols are packed
 into full beats.
 
-Input beats enter a two-entry register slice, and ``dmap_eq_ready`` is high while its second entry is free, so
-the port is driven straight from a flip-flop and depends on no input of the same clock. The datapath behind
-the slice is a fixed pipeline of 15 stages (``s0`` to ``s14``) that never stalls. Backpressure is taken by an
-output queue. The beat at the head of the slice is taken into ``s0`` while a room register shows that the
+Input beats enter the segment delay buffer (``pkd_dmap_segbuf``), and ``dmap_eq_ready`` is high while the
+buffer has room, so the port is driven straight from a flip-flop and depends on no input of the same clock.
+The datapath behind the buffer is a fixed pipeline of 15 stages (``s0`` to ``s14``) that never stalls.
+Backpressure is taken by an output queue. The beat at the head of the buffer is taken into ``s0`` while a room register shows that the
 queue has room for every beat already in the pipeline, unless the descriptor wait described under packing
 and flow control holds it.
 
@@ -24,10 +24,10 @@ Pipeline
 
    * - Stage
      - Work
-   * - slice
-     - Two-entry input slice, written on ``pp_eq_valid`` and ``dmap_eq_ready``
+   * - buffer
+     - Segment delay buffer, written on ``pp_eq_valid`` and ``dmap_eq_ready``
    * - ``s0``
-     - Input register, taken from the head of the slice on room and no descriptor wait
+     - Input register, taken from the head of the buffer on room, no descriptor wait and no segment hold
    * - ``s1``
      - Descriptor read (mode, modulation, page)
    * - ``s2``
@@ -51,7 +51,7 @@ Pipeline
 
 Every multiplier has registers on both sides, and no stage holds more than one multiply or two adds of up
 to 24 bits. The timing below counts from the clock in which a beat is taken into ``s0``. That is the clock
-after its handshake when the slice is empty and nothing holds the beat, and later while the room register
+after its handshake when the buffer is empty and nothing holds the beat, and later while the room register
 is low or the descriptor wait holds the beat or the one ahead of it. A beat taken in clock ``t`` leaves its
 LLRs in the output queue at the end of clock ``t + 15``, and an LLR beat can be presented on the port from
 clock ``t + 17``, so an LLR beat follows its input handshake by at least 18 clocks.
@@ -218,19 +218,19 @@ The queue has 24 entries, takes up to two writes per clock and feeds an output r
 AXI4-Stream payload stable while ``m_axis_llr_tready`` is low. The block counts the beats in the pipeline
 and those among them that end a frame, because a beat can add at most one queue entry, or two when it ends
 a frame. The room register for the next clock is high when the queue level, both counts and two further
-entries fit in 24, all taken after this clock's updates. It gates the take into ``s0``, and the slice
-keeps ``dmap_eq_ready`` high while it still has its second entry free. At the full rate of one
+entries fit in 24, all taken after this clock's updates. It gates the take into ``s0``, and the buffer
+keeps ``dmap_eq_ready`` high while it has room. At the full rate of one
 beat per clock the pipeline holds 15 beats, so the queue never throttles a stream that the port accepts,
-and the slice passes one beat per clock without a bubble.
+and the buffer passes one beat per clock without a bubble.
 
 A beat that holds a data or pilot symbol is not taken into ``s0`` while the descriptor entry named by its
 lane 0 has its pending bit set, so the frame's mode, modulation and page are read only after its header is
-decided. The wait is decided on the head of the slice (a 16-to-1 select of the pending bits), one beat
-ahead of the port, so ``dmap_eq_ready`` falls only when a second beat has arrived behind a held one. Beats
+decided. The wait is decided on the head of the buffer (a 16-to-1 select of the pending bits), so beats that
+arrive behind a held one fill the buffer. Beats
 of unique-word and header symbols pass, because they produce no LLR.
 
 ``pkd_dmap_seg`` applies the carrier check of the data segments (frame sync interface section). It
-numbers the segments of the frame on the head of the slice: the count restarts at the beat with the frame
+numbers the segments of the frame on the head of the buffer: the count restarts at the beat with the frame
 start and rises by one at every item that follows a pilot item and is not one, so lane ``n`` takes the
 count of the items before it in the beat and the count left by the beat before. A beat with a data item
 of segment ``s`` is held while the frame's entry in ``fsc_seg_tab`` has its wait bit set and fewer than
@@ -238,6 +238,17 @@ of segment ``s`` is held while the frame's entry in ``fsc_seg_tab`` has its wait
 set and ``LO <= s + 1`` and ``s <= HI``. A bound judged later can only raise ``HI`` past ``s + 1``, so the
 decision for a taken beat is final. An entry at zero holds and erases nothing, which the demapper's own
 testbenches rely on.
+
+The beats that wait behind a held beat stay in the segment delay buffer. It is a RAM behind the
+``pkd_ram_1r1w`` wrapper with two head registers in front of the pipeline. A beat that arrives while the
+RAM is empty and a head register is free goes straight to the head registers, so an empty buffer adds no
+clock to the slice it replaces. The RAM is read one clock ahead while a head register will be free. The
+buffer holds ``PKD_SEG_BUF_SMALL`` (1,024) beats in the small build and ``PKD_SEG_BUF_LARGE`` (512) in the
+large build, 28 and 93 bits a beat, which is 28,672 and 47,616 bits. ``dmap_eq_ready`` is low while the
+buffer is full. A data symbol that waits for its segment at the head of a full buffer leaves with its
+erasure flag instead, so the hold never stalls the chain upstream, whatever the pilot layout. With
+the check on (frame sync interface section) and full beats this does not happen, because the buffer then
+holds a pilot period with room to spare.
 
 ``dmap_frame_done`` pulses with ``dmap_frame_page`` in the clock after a beat with ``tlast`` is accepted,
 and ``dmap_evt_erased`` counts the erased slots of each accepted beat in the same way.

@@ -237,6 +237,13 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - 
      - The fine frequency stage is running.
    * - ``0x180``
+     - 3
+     - ``SEG_OFF``
+     - 0
+     - RO
+     - 
+     - The carrier check of the data segments is off for the committed pilot layout.
+   * - ``0x180``
      - 7:4
      - ``MODE``
      - 0
@@ -569,14 +576,34 @@ every segment is erased, which costs segments only when the carrier has failed t
 
 The hold delays each data symbol until the next pilot block has been measured, about 30 clocks after
 that block leaves the unit, so the first data symbols of a segment wait up to a pilot period
-(``PILOT_SPACING + PILOT_LEN`` symbols) at the demapper. Where the path from the unit to the demapper is
-shorter than that, the symbols wait in the window store and the output buffer, so the store must hold
-the rest of a pilot period on top of what the link's backpressure leaves in it. In the small build at
-150 Mbaud with pilot blocks every 272 symbols and 10% backpressure (``top_rate``) the peak fill rose from
-480 to 640 of 1,024 T/2 samples and nothing overflowed. With blocks every 416 symbols (``top_freq``)
-the store overflows at a ``RELOCK`` under backpressure, where it did so on one seed before. The large
-build's store held every case run. The first frame after lock waits longest, because nothing is in
-flight downstream then (572 clocks in ``top_freq`` in the small build).
+(``PILOT_SPACING + PILOT_LEN`` symbols) at the demapper. They wait in the demapper's own segment delay
+buffer, never in the window store, so the check adds no fill to the store and does not change the
+sustained rate. The buffer holds 1,024 beats in the small build and 512 beats of 4 symbols in the large
+build.
+
+The check is on only when ``PILOT_LEN`` is at least 2 and ``PILOT_SPACING + PILOT_LEN`` is at most the
+limit of the build in the table below. The limit keeps 256 symbols of the buffer for the next unique
+word, the judging delay and beats with fewer than ``LANES`` symbols. The unit compares its registered
+layout with the limit in the second clock after a FRAME commit and shows the result in ``SEG_OFF``. A
+frame takes the state of the check at its frame start. While the check is off, every frame's entry stays at
+zero, so data symbols pass with no hold and no segment erasure, and ``SEG_ERASE`` does not count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Segment delay buffer
+     - Limit on ``PILOT_SPACING + PILOT_LEN``
+   * - Small
+     - 1,024 beats of 1 symbol, 28,672 bits
+     - 768 symbols
+   * - Large
+     - 512 beats of 4 symbols, 47,616 bits
+     - 1,792 symbols
+
+A data symbol that still waits when the buffer is full leaves erased rather than stall the chain. With
+the check on this happens only when the windows end in beats of fewer than ``LANES`` symbols (an output
+count per window that is not a multiple of ``LANES``) and the pilot period is close to the limit.
 
 With ``SEG_THRESH`` of 0x8000 or above only missing bounds fail, and the hold still applies.
 

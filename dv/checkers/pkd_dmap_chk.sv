@@ -7,7 +7,8 @@ module pkd_dmap_chk #(
     parameter integer CNT_W   = (LANES > 1) ? $clog2(LANES + 1) : 1,
     parameter integer DEPTH   = 24,
     parameter integer LEVEL_W = $clog2(DEPTH + 1) + 1,
-    parameter integer NUM_W   = $clog2(2 * LANES + 1)
+    parameter integer NUM_W   = $clog2(2 * LANES + 1),
+    parameter integer SEG_BEATS = (LANES > 1) ? 512 : 1024
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -129,7 +130,8 @@ module pkd_dmap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (take && needs_mode) |-> !desc_pend)
   else $error("dmap: beat taken while its descriptor is pending");
 
-  // Input slice holds at most two beats and keeps its head until the pipeline takes it
+  // Segment delay buffer keeps its beats in order, is full exactly when ready is low, and keeps
+  // its head until the pipeline takes it
   int slice_level;
 
   always @(posedge clk or negedge rst_n) begin
@@ -139,14 +141,31 @@ module pkd_dmap_chk #(
 
   a_slice_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slice_level >= 0 && slice_level <= 2 && (slice_level == 0) == !head_valid &&
-      (slice_level == 2) == !dmap_eq_ready)
-  else $error("dmap: input slice level out of range");
+      slice_level >= 0 && slice_level <= SEG_BEATS && (slice_level == 0) == !head_valid &&
+      (slice_level == SEG_BEATS) == !dmap_eq_ready)
+  else $error("dmap: segment buffer level out of range");
 
   a_slice_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_valid && !take |=> head_valid && $stable(head_cnt) && $stable(head_wlast))
-  else $error("dmap: input slice head changed while waiting");
+  else $error("dmap: segment buffer head changed while waiting");
+
+  // Compare every beat leaving the buffer with a reference queue of the beats that entered it
+  typedef logic [CNT_W+LANES-1:0] beat_key_t;
+  beat_key_t seg_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_queue.delete();
+    end else begin
+      if (take) begin
+        if (seg_queue.size() == 0) $error("dmap: beat taken that never entered the buffer");
+        else if (seg_queue[0] != {head_cnt, head_wlast}) $error("dmap: segment buffer out of order");
+        if (seg_queue.size() != 0) void'(seg_queue.pop_front());
+      end
+      if (pp_eq_valid && dmap_eq_ready) seg_queue.push_back({pp_eq_cnt, pp_eq_wlast});
+    end
+  end
 
   a_take_head :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> head_valid)

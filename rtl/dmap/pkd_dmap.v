@@ -135,10 +135,13 @@ module pkd_dmap (
   genvar l;
   genvar p;
 
-  // Input slice, so that dmap_eq_ready comes from a flip-flop
+  // Segment delay buffer, so that the segment hold never stalls the chain upstream
   localparam integer IN_W = CNT_W + LANES * (2 * PKD_EQ_W + PKD_TYPE_W + 3) + PKD_DESC_IDX_W + 2;
+  localparam integer SEG_DEPTH = (LANES > 1) ? PKD_SEG_BUF_LARGE : PKD_SEG_BUF_SMALL;
+  localparam integer SEG_ADDR_W = $clog2(SEG_DEPTH);
 
   wire dmap_in_valid;
+  wire dmap_buf_full;
   wire dmap_accept;
   wire [CNT_W-1:0] dmap_in_cnt;
   wire [PKD_EQ_W*LANES-1:0] dmap_in_i;
@@ -151,14 +154,16 @@ module pkd_dmap (
   wire [LANES-1:0] dmap_in_flast;
   wire [LANES-1:0] dmap_in_wlast;
 
-  pkd_reg_slice #(
-      .WIDTH(IN_W)
-  ) u_in_slice (
+  pkd_dmap_segbuf #(
+      .WIDTH (IN_W),
+      .DEPTH (SEG_DEPTH),
+      .ADDR_W(SEG_ADDR_W)
+  ) u_segbuf (
       .clk(clk),
       .rst_n(rst_n),
-      .slice_in_valid(pp_eq_valid),
-      .slice_in_ready(dmap_eq_ready),
-      .slice_in_data({
+      .segbuf_in_valid(pp_eq_valid),
+      .segbuf_in_ready(dmap_eq_ready),
+      .segbuf_in_data({
         pp_eq_wlast,
         pp_eq_flast,
         pp_eq_fstart[0],
@@ -170,9 +175,10 @@ module pkd_dmap (
         pp_eq_i,
         pp_eq_cnt
       }),
-      .slice_out_valid(dmap_in_valid),
-      .slice_out_ready(dmap_accept),
-      .slice_out_data({
+      .segbuf_out_valid(dmap_in_valid),
+      .segbuf_out_ready(dmap_accept),
+      .segbuf_full(dmap_buf_full),
+      .segbuf_out_data({
         dmap_in_wlast,
         dmap_in_flast,
         dmap_in_fstart,
@@ -186,7 +192,7 @@ module pkd_dmap (
       })
   );
 
-  // Stage 0, take the beat at the head of the slice
+  // Stage 0, take the beat at the head of the buffer
   reg [LANES-1:0] dmap_lanes_in;
   reg dmap_needs_mode;
   integer n;
@@ -219,6 +225,7 @@ module pkd_dmap (
       .dmap_seg_fstart(dmap_in_fstart),
       .dmap_seg_desc  (dmap_in_desc),
       .dmap_seg_accept(dmap_accept),
+      .dmap_seg_full  (dmap_buf_full),
       .fsc_seg_tab    (fsc_seg_tab),
       .dmap_seg_hold  (dmap_seg_hold),
       .dmap_seg_erase (dmap_seg_erase)

@@ -8,6 +8,7 @@ module pkd_dmap_seg (
     dmap_seg_fstart,
     dmap_seg_desc,
     dmap_seg_accept,
+    dmap_seg_full,
     fsc_seg_tab,
     dmap_seg_hold,
     dmap_seg_erase
@@ -30,6 +31,7 @@ module pkd_dmap_seg (
   input wire dmap_seg_fstart;
   input wire [PKD_DESC_IDX_W-1:0] dmap_seg_desc;
   input wire dmap_seg_accept;
+  input wire dmap_seg_full;
   input wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   output reg dmap_seg_hold;
   output reg [LANES-1:0] dmap_seg_erase;
@@ -53,6 +55,7 @@ module pkd_dmap_seg (
   reg dmap_seg_next_prev;
   reg lane_pilot;
   reg lane_data;
+  reg lane_wait;
 
   always @(*) begin
     dmap_seg_run   = dmap_seg_fstart ? {PKD_SEG_CNT_W{1'b0}} : dmap_seg_base;
@@ -62,6 +65,7 @@ module pkd_dmap_seg (
     for (n = 0; n < LANES; n = n + 1) begin
       lane_pilot = (dmap_seg_type[n*PKD_TYPE_W+:PKD_TYPE_W] == PKD_TYPE_PILOT);
       lane_data  = (dmap_seg_type[n*PKD_TYPE_W+:PKD_TYPE_W] == PKD_TYPE_DATA);
+      lane_wait  = 1'b0;
       if (n < dmap_seg_cnt) begin
         if (dmap_seg_prev && !lane_pilot && (dmap_seg_run != {PKD_SEG_CNT_W{1'b1}})) begin
           dmap_seg_run = dmap_seg_run + 1'b1;
@@ -69,12 +73,15 @@ module pkd_dmap_seg (
         dmap_seg_prev = lane_pilot;
 
         // Wait until the bound after the segment is judged, then erase when either bound failed
+        // A symbol still waiting when the delay buffer is full leaves erased, so that the hold
+        // never stalls the chain upstream.
         if (lane_data) begin
-          if (dmap_seg_wait && (dmap_seg_judged <= {1'b0, dmap_seg_run} + 1'b1)) begin
+          lane_wait = dmap_seg_wait && (dmap_seg_judged <= {1'b0, dmap_seg_run} + 1'b1);
+          if (lane_wait && !dmap_seg_full) begin
             dmap_seg_hold = 1'b1;
           end
-          dmap_seg_erase[n] = dmap_seg_bad && (dmap_seg_lo <= {1'b0, dmap_seg_run} + 1'b1)
-              && ({1'b0, dmap_seg_run} <= dmap_seg_hi);
+          dmap_seg_erase[n] = (lane_wait && dmap_seg_full) || (dmap_seg_bad
+              && (dmap_seg_lo <= {1'b0, dmap_seg_run} + 1'b1) && ({1'b0, dmap_seg_run} <= dmap_seg_hi));
         end
       end
     end

@@ -278,6 +278,22 @@ module pkd_fsc (
     end
   end
 
+  // Turn the segment check off for a pilot period longer than the demapper's delay buffer holds
+  localparam integer SEG_BUF = (LANES > 1) ? PKD_SEG_BUF_LARGE : PKD_SEG_BUF_SMALL;
+  localparam integer SEG_PERIOD_LIMIT = SEG_BUF * LANES - PKD_SEG_MARGIN;
+  localparam [16:0] SEG_PERIOD_MAX = SEG_PERIOD_LIMIT[16:0];
+  localparam RST_SEG_ON = (RST_PILOT_LEN >= 8'd2)
+      && (({1'b0, RST_SPACING} + {9'd0, RST_PILOT_LEN}) <= SEG_PERIOD_MAX);
+  reg fsc_seg_on_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_seg_on_r <= RST_SEG_ON;
+    end else begin
+      fsc_seg_on_r <= (fsc_pilot_len_r >= 8'd2) && (fsc_period_w_r <= SEG_PERIOD_MAX);
+    end
+  end
+
   // Register the control strobes, the timing lock and the input-idle flag
   reg fsc_relock_r;
   reg fsc_car_hold_r;
@@ -678,6 +694,7 @@ module pkd_fsc (
       .fsc_car_seg_uw(fsc_car_seg_uw),
       .fsc_car_seg_desc(fsc_car_seg_desc),
       .fsc_car_seg_bad(fsc_car_seg_bad),
+      .fsc_seg_on(fsc_seg_on_r),
       .reg_frame_page(reg_frame_page),
       .fsc_mode_tab(fsc_mode_tab),
       .dmap_frame_done(dmap_frame_done),
@@ -768,7 +785,7 @@ module pkd_fsc (
     fsc_frame_num,
     8'd0,
     fsc_last_mode,
-    1'b0,
+    !fsc_seg_on_r,
     fsc_car_fine_active,
     fsc_state
   };

@@ -19,6 +19,7 @@ module pkd_fsc_desc (
     fsc_car_seg_uw,
     fsc_car_seg_desc,
     fsc_car_seg_bad,
+    fsc_seg_on,
     reg_frame_page,
     fsc_mode_tab,
     dmap_frame_done,
@@ -68,6 +69,7 @@ module pkd_fsc_desc (
   input wire fsc_car_seg_uw;
   input wire [PKD_DESC_IDX_W-1:0] fsc_car_seg_desc;
   input wire fsc_car_seg_bad;
+  input wire fsc_seg_on;
   input wire reg_frame_page;
   input wire [31:0] fsc_mode_tab;
   input wire dmap_frame_done;
@@ -331,8 +333,11 @@ module pkd_fsc_desc (
           fsc_seg_cur   <= fsc_car_seg_desc;
         end
         // Take the entry at the frame start, which comes before the frame's unique word is judged
+        // An entry left at zero while the check is off holds and erases nothing.
         if (fsc_alloc) begin
-          fsc_seg_tab[PKD_SEG_W*fsc_new_frame[3:0]+:PKD_SEG_W] <= {1'b1, {(PKD_SEG_W - 1) {1'b0}}};
+          fsc_seg_tab[PKD_SEG_W*fsc_new_frame[3:0]+:PKD_SEG_W] <= {
+            fsc_seg_on, {(PKD_SEG_W - 1) {1'b0}}
+          };
         end
       end
     end

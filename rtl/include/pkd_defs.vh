@@ -69,6 +69,12 @@ localparam integer PKD_SEG_BAD_LSB = 39;
 localparam integer PKD_SEG_WAIT_LSB = 40;
 localparam integer PKD_SEG_W = 41;
 
+// Segment delay buffer of the demapper in beats, and the room kept beyond a pilot period for the
+// next unique word, the judging delay and part-filled beats
+localparam integer PKD_SEG_BUF_SMALL = 1024;
+localparam integer PKD_SEG_BUF_LARGE = 512;
+localparam integer PKD_SEG_MARGIN = 256;
+
 // Equalized symbols and LLRs
 localparam integer PKD_EQ_W = 8;
 localparam integer PKD_LLR_W = 6;

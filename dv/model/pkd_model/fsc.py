@@ -380,6 +380,21 @@ def carrier_trusted(cfg, uw_i, uw_q, present, fine=False):
 
 SEG_ALL = (1 << 13) - 1
 
+# Segment delay buffer of the demapper in beats per build (lanes), and the room it keeps beyond a
+# pilot period
+SEG_BUF_BEATS = {1: 1024, 4: 512}
+SEG_MARGIN = 256
+
+
+def segment_period_max(lanes):
+    """Longest pilot period in symbols for which the segment check is on."""
+    return SEG_BUF_BEATS[lanes] * lanes - SEG_MARGIN
+
+
+def segment_check_on(cfg, lanes):
+    """The check runs only with pilot blocks of 2 or more symbols and a period the buffer holds."""
+    return cfg.pilot_len >= 2 and cfg.pilot_spacing + cfg.pilot_len <= segment_period_max(lanes)
+
 
 def block_angle(yi, yq):
     """Angle of a derotated block sum in 1/65536 turn, as the loop measures it."""

@@ -203,6 +203,9 @@ module tb_fsc_harness #(
         $fwrite(ev_fd, "%0d loop %0d %0d\n", cycle, pe, $signed(u_dut.fsc_car_omega));
       end
       if (fsc_frame_start) $fwrite(ev_fd, "%0d frame_start %0d\n", cycle, fsc_frame_page);
+      if (fsc_frame_start) begin
+        $fwrite(ev_fd, "%0d seg_off %0d\n", cycle, fsc_stat[PKD_FSC_SEG_OFF_LSB]);
+      end
       if (u_dut.fsc_car_seg_valid) begin
         $fwrite(ev_fd, "%0d seg %0d %0d %0d\n", cycle, u_dut.fsc_car_seg_desc, u_dut.fsc_car_seg_uw,
                 u_dut.fsc_car_seg_bad);
@@ -210,6 +213,9 @@ module tb_fsc_harness #(
       for (int e = 0; e < PKD_DESC_N; e++) begin
         logic [PKD_SEG_W-1:0] entry;
         entry = fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W];
+        if (!seg_wait_prev[e] && entry[PKD_SEG_WAIT_LSB]) begin
+          $fwrite(ev_fd, "%0d segopen %0d\n", cycle, e);
+        end
         if (seg_wait_prev[e] && !entry[PKD_SEG_WAIT_LSB]) begin
           $fwrite(ev_fd, "%0d segclose %0d %0d %0d %0d %0d %0d\n", cycle, e,
                   fsc_desc_tab[PKD_DESC_W*e+PKD_DESC_FRAME_LSB+:PKD_DESC_FRAME_W],

@@ -115,6 +115,7 @@ FIELDS = {
         "SEG_THRESH": (0x028, 0, 16, 0x0C00, "RW"),
         "RELOCK": (0x100, 0, 1, 0, "RW"), "CAR_HOLD": (0x100, 1, 1, 0, "RW"),
         "STATE": (0x180, 0, 2, 0, "RO"), "FINE": (0x180, 2, 1, 0, "RO"),
+        "SEG_OFF": (0x180, 3, 1, 0, "RO"),
         "MODE": (0x180, 4, 4, 0, "RO"), "FRAME_NUM": (0x180, 16, 16, 0, "RO"),
         "FREQ": (0x184, 0, 32, 0, "RO"), "PHASE_ERR": (0x188, 0, 16, 0, "RO"),
         "SIG_POW": (0x18C, 0, 16, 0, "RO"), "NOISE_POW": (0x18C, 16, 16, 0, "RO"),
