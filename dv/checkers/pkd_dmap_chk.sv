@@ -143,7 +143,7 @@ module pkd_dmap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       slice_level >= 0 && slice_level <= SEG_BEATS && (slice_level == 0) == !head_valid &&
       (slice_level == SEG_BEATS) == !dmap_eq_ready)
-  else $error("dmap: segment buffer level out of range");
+  else $error("dmap: segment buffer level out of range (%0d, head %0d, ready %0d)", slice_level, head_valid, dmap_eq_ready);
 
   a_slice_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,7 +17,6 @@ module pkd_dmap_segbuf #(
 );
 
   localparam integer CNT_W = ADDR_W + 1;
-  localparam integer HEAD_N = 2;
   localparam [CNT_W-1:0] CAP = DEPTH[CNT_W-1:0];
 
   // Beats in the RAM, the read in flight and the two head registers
@@ -34,22 +33,49 @@ module pkd_dmap_segbuf #(
   wire segbuf_push = segbuf_in_valid && segbuf_in_ready;
   wire segbuf_pop = segbuf_out_valid && segbuf_out_ready;
 
-  // Bypass the RAM while it is empty and a head register is free
-  wire segbuf_bypass = segbuf_push && (segbuf_ram_cnt == {CNT_W{1'b0}}) && !segbuf_rd_valid
-      && ((segbuf_head_cnt < HEAD_N[1:0]) || segbuf_pop);
-  wire segbuf_wr_en = segbuf_push && !segbuf_bypass;
-
   // Read ahead while the head registers can take the beat in the next clock
   wire [2:0] segbuf_head_after = {1'b0, segbuf_head_cnt} + {2'b00, segbuf_rd_valid}
       - {2'b00, segbuf_pop};
   wire segbuf_rd_en = (segbuf_ram_cnt != {CNT_W{1'b0}}) && (segbuf_head_after <= 3'd1);
 
-  // Fill the head registers with the arriving beat
-  wire segbuf_fill = segbuf_rd_valid || segbuf_bypass;
-  wire [WIDTH-1:0] segbuf_fill_data = segbuf_rd_valid ? segbuf_rd_data : segbuf_in_data;
+  // Bypass the RAM while it is empty and a head register is free behind the arriving read
+  wire segbuf_bypass = segbuf_push && (segbuf_ram_cnt == {CNT_W{1'b0}})
+      && (segbuf_head_after <= 3'd1);
+  wire segbuf_wr_en = segbuf_push && !segbuf_bypass;
 
   wire [CNT_W-1:0] segbuf_total_next = segbuf_total + {{(CNT_W - 1) {1'b0}}, segbuf_push}
       - {{(CNT_W - 1) {1'b0}}, segbuf_pop};
+
+  // Shift the head registers, the oldest beat in head 0, then append the read and the bypass
+  reg [WIDTH-1:0] segbuf_head0_next;
+  reg [WIDTH-1:0] segbuf_head1_next;
+  reg [1:0] segbuf_head_cnt_next;
+
+  always @(*) begin
+    segbuf_head0_next = segbuf_head0;
+    segbuf_head1_next = segbuf_head1;
+    segbuf_head_cnt_next = segbuf_head_cnt;
+    if (segbuf_pop) begin
+      segbuf_head0_next = segbuf_head1;
+      segbuf_head_cnt_next = segbuf_head_cnt_next - 2'd1;
+    end
+    if (segbuf_rd_valid) begin
+      if (segbuf_head_cnt_next == 2'd0) begin
+        segbuf_head0_next = segbuf_rd_data;
+      end else begin
+        segbuf_head1_next = segbuf_rd_data;
+      end
+      segbuf_head_cnt_next = segbuf_head_cnt_next + 2'd1;
+    end
+    if (segbuf_bypass) begin
+      if (segbuf_head_cnt_next == 2'd0) begin
+        segbuf_head0_next = segbuf_in_data;
+      end else begin
+        segbuf_head1_next = segbuf_in_data;
+      end
+      segbuf_head_cnt_next = segbuf_head_cnt_next + 2'd1;
+    end
+  end
 
   pkd_ram_1r1w #(
       .WIDTH (WIDTH),
@@ -87,24 +113,14 @@ module pkd_dmap_segbuf #(
       end
       segbuf_ram_cnt <= segbuf_ram_cnt + {{(CNT_W - 1) {1'b0}}, segbuf_wr_en}
           - {{(CNT_W - 1) {1'b0}}, segbuf_rd_en};
-      segbuf_head_cnt <= segbuf_head_cnt + {1'b0, segbuf_fill} - {1'b0, segbuf_pop};
+      segbuf_head_cnt <= segbuf_head_cnt_next;
     end
   end
 
-  // Shift the head registers, the oldest beat in head 0
+  // Register the head beats
   always @(posedge clk) begin
-    if (segbuf_pop) begin
-      segbuf_head0 <= (segbuf_head_cnt == 2'd2) ? segbuf_head1 : segbuf_fill_data;
-      if (segbuf_fill) begin
-        segbuf_head1 <= segbuf_fill_data;
-      end
-    end else if (segbuf_fill) begin
-      if (segbuf_head_cnt == 2'd0) begin
-        segbuf_head0 <= segbuf_fill_data;
-      end else begin
-        segbuf_head1 <= segbuf_fill_data;
-      end
-    end
+    segbuf_head0 <= segbuf_head0_next;
+    segbuf_head1 <= segbuf_head1_next;
   end
 
   assign segbuf_out_valid = (segbuf_head_cnt != 2'd0);
