@@ -905,7 +905,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``dmap_model``, small
      - killed
    * - ``dmap_3`` (data)
-     - ``pkd_dmap.v`` line 273
+     - ``pkd_dmap.v`` line 280
      - ``dmap_fstart_s0 <= 1'b1;``
      - ``dmap_model``, small
      - waived

@@ -329,10 +329,11 @@ distance reports. A phase at full rate checks that no bubble is added, reset is 
 traffic, and a last phase with noisy symbols and a held variance checks every LLR to within one step of
 the real-valued max-log LLR. The bit-exact checks against the model are separate tests. Both
 ``dmap_smoke`` and ``dmap_model`` time each distance report from the clock in which the window's last beat
-is taken into ``s0``, which they read inside the unit because the slice hides it, and they also check
+is taken into ``s0``, which they read inside the unit because the buffer hides it, and they also check
 that the report comes at least 12 clocks after the beat's handshake. ``pkd_dmap_chk`` asserts that the
-slice holds at most two beats, that ``dmap_eq_ready`` is low exactly when it holds two, and that its head
-stays stable until it is taken. ``fsc_desc`` sends a 32APSK frame whose descriptor entry still holds a
+segment delay buffer holds at most its depth, that ``dmap_eq_ready`` is low exactly when it is full, that
+its head stays stable until it is taken, and that beats leave it in the order they entered (checked on
+the count and window-end bits of each beat against a queue). ``fsc_desc`` sends a 32APSK frame whose descriptor entry still holds a
 QPSK frame with the pending bit set, and writes the decided entry 400 clocks after the first data beat is
 offered. It checks that the unique-word and header beats pass, the data beats wait the 400 clocks, every
 LLR beat of the frame carries mode 13 with 32APSK bits, and ``dmap_frame_desc`` names each frame's entry.

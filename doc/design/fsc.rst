@@ -385,7 +385,10 @@ passes the CORDIC, so that it can be judged, and reaches neither the loop nor th
 verdict (``fsc_car_seg_valid``, ``_uw``, ``_desc``, ``_bad``) is registered one clock after the angle.
 
 ``pkd_fsc_desc`` keeps the table ``fsc_seg_tab`` beside the descriptors, 41 bits per entry. The entry is
-set to wait when its frame takes its descriptor entry. A register names the entry being judged: a
+set to wait when its frame takes its descriptor entry, and left at zero instead while the check is off.
+The unit registers the on state from its registered layout (``PILOT_LEN`` at least 2 and the pilot
+period at most the build's limit, one comparison with a constant), so the state follows a FRAME commit by
+two clocks and is read as ``SEG_OFF``. A register names the entry being judged: a
 unique-word verdict closes that entry and opens the entry it names when that one waits with no bound
 yet, and a pilot verdict counts only for the named entry. A loss of lock closes every waiting entry with
 its remaining bounds failed. The demapper reads the table through a 16-to-1 select, as it reads the
@@ -619,6 +622,12 @@ pulse, or later when a test holds it back.
      - Fails, and is listed as a known issue. 953 data symbols wrong by the carrier are left unerased
        (first at position 513 of frame 8), because pilot blocks can pass while the data between them
        rotate. 95.6% of the locked data from frame 8 on are erased
+   * - ``fsc_seg_off``
+     - The ``fsc_seg_check`` stimulus at 20 dB with six event frames in two layouts for which the check is
+       off: 4,352-symbol frames with a pilot period of 2,016 symbols (past the limit of both builds), and
+       1,312-symbol frames with one-symbol pilot blocks
+     - The model's rule gives the check off, ``SEG_OFF`` reads 1 at every frame start in lock, bounds are
+       still measured and no segment entry ever waits, so no data symbol is held or erased by the check
    * - ``fsc_freq_step``
      - Lock at 10 dB with ``FINE_EN`` 1 and 1,312-symbol frames as in ``fsc_fine``, then a step of the
        carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases

@@ -128,7 +128,7 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
      - ``SEG_ERASE``
      - ``fsc``
      - Unique words and pilot blocks of frames in lock that failed the carrier check of the data
-       segments, whose neighbouring data segments are erased.
+       segments, whose neighbouring data segments are erased. Nothing is counted while ``SEG_OFF`` is set.
 
 An event is counted in the clock in which the unit reports it, and a read issued in clock ``t`` returns
 the count after the events of clock ``t + 1``.
