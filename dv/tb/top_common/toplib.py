@@ -14,6 +14,7 @@ import caplib  # noqa: E402
 from caplib import (A_CST, A_STATUS, BASE_DMAP, BASE_FE, BASE_FSC, BASE_MF,  # noqa: E402,F401
                     BASE_SEQ, COUNTERS, LOAD_OK, SEC_CTL, SEC_STAT, Script, sent_labels)
 from pkd_model import chain, dmap, fe, network, waveform  # noqa: E402,F401
+from pkd_model import fsc as frame_model  # noqa: E402
 from pkd_model import fsc as frame_model  # noqa: E402,F401
 
 GROUP_FRONT = caplib.FRONT
@@ -198,6 +199,33 @@ def flush_bounds(geometry, frame_start, episode_start):
     return issued(geometry["last_min"], ASSIGN_LAG_WINDOWS), issued(geometry["last_max"], 0)
 
 
+# Symbols that can pass after a pilot block before its verdict reaches the segment table
+JUDGE_SYMBOLS = 64
+
+
+def segment_bounds(layout, lanes, last_min, last_max):
+    """Segment starts at which the carrier check of the data segments may begin the erased end.
+
+    At the loss of lock the bound after the last judged one is failed, so the segment before it is
+    erased from its start. That segment holds the last delivered symbol, or ends just before it when
+    its closing pilot block was delivered but not yet judged. Returns the starts allowed, none when
+    the check is off for the layout.
+    """
+    pilot = np.flatnonzero(layout == waveform.TYPE_PILOT)
+    data = np.flatnonzero(layout == waveform.TYPE_DATA)
+    if not len(pilot) or not len(data):
+        return []
+    pilot_len = int(np.argmax(np.diff(pilot) != 1)) + 1 if np.any(np.diff(pilot) != 1) else len(pilot)
+    starts = [int(p) for p in data if p == data[0] or layout[p - 1] != waveform.TYPE_DATA]
+    spacing = (starts[1] - starts[0] - pilot_len) if len(starts) > 1 else len(data)
+    cfg = frame_model.Config(frame_len=len(layout), pilot_len=pilot_len, pilot_spacing=spacing)
+    if not frame_model.segment_check_on(cfg, lanes):
+        return []
+    before = [s for s in starts if s <= last_min - pilot_len - JUDGE_SYMBOLS]
+    low = before[-1] if before else starts[0]
+    return [s for s in starts if low <= s <= max(last_max, low)]
+
+
 def episode_start(body, tail, polls):
     """Sent frame index of the first frame of the lock episode that the flushed frame ends, the
     earliest of the frames in a row before it with no loss of frame lock between them."""
@@ -289,7 +317,12 @@ def check_flush_tails(trace, folder):
               "between %d and %d" % (first, last_kept, first_frame, low, high,
                                      geometry["last_min"] - index * frame_len,
                                      geometry["last_max"] - index * frame_len), flush=True)
-        if not boundaries:
+        segments = segment_bounds(layout, lanes, geometry["last_min"] - index * frame_len,
+                                  geometry["last_max"] - index * frame_len)
+        if first in segments:
+            print("check: the erased end starts at a data segment whose closing bound the loss of "
+                  "lock left unjudged (segment starts allowed %s)" % segments, flush=True)
+        elif not boundaries:
             faults.append("erased end of the flushed frame starts at frame position %d, inside "
                           "a batch of %d symbols" % (first, unit))
         elif not any(low <= b <= high for b in boundaries):
