@@ -94,6 +94,11 @@ episode leave computed and every later symbol of the frame leaves erased, where 
 (``BATCH``, or ``COLS`` when it is 0). With the reference geometry this point moves in steps of 256
 symbols in the large build and 64 in the small build.
 
+While the carrier check of the data segments is on, the loss of lock fails the first pilot block or
+unique word that was not wholly formed, so the data segment before it is erased from its start (the end
+of the pilot block before it, or the end of the header). The first erased data symbol is then the
+earlier of that segment start and the point above.
+
 The rule holds when no segment was dropped in the windows concerned and when every closed batch has had
 its first-layer job issued before ``fsc_lock`` falls, which is the case when the engine keeps up, since
 the fall comes ``IDLE_TIMEOUT * 64 + 20`` clocks after the first clock without a sample. ``top_latency`` checks it on

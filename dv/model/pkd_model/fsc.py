@@ -396,6 +396,48 @@ def segment_check_on(cfg, lanes):
     return cfg.pilot_len >= 2 and cfg.pilot_spacing + cfg.pilot_len <= segment_period_max(lanes)
 
 
+def layout_runs(layout, kind):
+    """Start and end of every run of symbols of one type in a frame layout."""
+    layout = np.asarray(layout)
+    runs = []
+    start = None
+    for pos, value in enumerate(layout):
+        if value == kind and start is None:
+            start = pos
+        if value != kind and start is not None:
+            runs.append((start, pos))
+            start = None
+    if start is not None:
+        runs.append((start, len(layout)))
+    return runs
+
+
+def layout_check_on(layout, lanes):
+    """The segment check's state for a frame layout, with the pilot length and spacing read from it."""
+    pilots = layout_runs(layout, TYPE_PILOT)
+    data = layout_runs(layout, TYPE_DATA)
+    if not pilots or not data:
+        return False
+    cfg = Config(frame_len=len(layout), pilot_len=pilots[0][1] - pilots[0][0],
+                 pilot_spacing=data[0][1] - data[0][0])
+    return segment_check_on(cfg, lanes)
+
+
+def unjudged_segment_start(layout, first_unformed):
+    """Start of the data segment whose closing bound is the first one not wholly formed.
+
+    At a loss of lock that bound is failed, so the segment is erased from its start.
+    """
+    pilots = layout_runs(layout, TYPE_PILOT)
+    data = layout_runs(layout, TYPE_DATA)
+    start = data[0][0]
+    for block_start, block_end in pilots:
+        if block_end > first_unformed:
+            break
+        start = block_end
+    return start
+
+
 def block_angle(yi, yq):
     """Angle of a derotated block sum in 1/65536 turn, as the loop measures it."""
     turn = np.arctan2(float(np.sum(yq)), float(np.sum(yi))) / (2 * np.pi)

@@ -2,8 +2,12 @@
 
 import json
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from pkd_model import fsc as frame_model  # noqa: E402
 
 TYPE_DATA = 3
 GUARD_PRE = 32
@@ -147,6 +151,10 @@ def measure(out):
     ready = max(formed // STEP - READY_AHEAD, 0)
     kept = (ready // COLS[lanes]) * COLS[lanes] * STEP
     predicted = kept % frame_len
+    # The loss of lock fails the first bound not wholly formed, which erases the segment before it
+    if frame_model.layout_check_on(layout, lanes):
+        first_unformed = formed % frame_len if formed % frame_len else frame_len
+        predicted = min(predicted, frame_model.unjudged_segment_start(layout, first_unformed))
     stop = first + samples // lanes
     rises = [c for c, _, v in ev.get("I", []) if v == 1 and c > stop]
     falls = [c for c, _, v in ev.get("L", []) if v == 0 and c > stop]
