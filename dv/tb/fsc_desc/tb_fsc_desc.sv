@@ -124,15 +124,27 @@ module tb_fsc_desc;
     return e;
   endfunction
 
+  // Clock of the latest LLR beat that starts a frame, and the clocks from a beat's offer to its LLRs
+  localparam int PIPE_CLOCKS = 17;
+  int first_out_clock = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tuser[2*LANES]) begin
+      first_out_clock <= cycle;
+    end
+  end
+
   // Send one frame as beats of up to LANES symbols, one window of the same descriptor
   task automatic send_frame(input int desc, input int first_data_hold);
     int total;
     int pos;
     int n;
     int stalled;
+    int data_offered;
     total = UW_LEN + HDR_LEN + DATA_LEN;
     pos = 0;
     stalled = 0;
+    data_offered = -1;
     while (pos < total) begin
       n = (total - pos < LANES) ? total - pos : LANES;
       @(negedge clk);
@@ -154,20 +166,29 @@ module tb_fsc_desc;
         if (p == total - 1) pp_eq_flast[l] = 1'b1;
         if (l == n - 1) pp_eq_wlast[l] = 1'b1;
       end
+      if (data_offered < 0 && pos + n > UW_LEN + HDR_LEN) data_offered = cycle;
       @(posedge clk);
       while (!dmap_eq_ready) begin
         if (pos < UW_LEN + HDR_LEN - LANES) fail("a unique-word or header beat was held");
-        stalled++;
         @(posedge clk);
       end
       pos += n;
     end
     @(negedge clk);
     pp_eq_valid = 1'b0;
+
+    // Take the hold from the first LLR beat of the frame, because held beats wait in the buffer
+    while (first_out_clock < data_offered) begin
+      if (cycle > data_offered + 4000) fail("no LLR beat of the frame");
+      @(negedge clk);
+    end
+    stalled = first_out_clock - data_offered - PIPE_CLOCKS;
     $display("clock %0d: frame with descriptor %0d sent, %0d clocks held", cycle, desc, stalled);
     if (first_data_hold >= 0 && stalled < first_data_hold - 8)
       fail($sformatf("held %0d clocks, expected about %0d", stalled, first_data_hold));
-    if (first_data_hold < 0 && stalled != 0) fail("a frame with a decided header was held");
+    // A frame with a decided header may only queue behind the drain of the frame before it
+    if (first_data_hold < 0 && stalled > (UW_LEN + HDR_LEN + DATA_LEN) / LANES + 8)
+      fail("a frame with a decided header was held");
   endtask
 
   // Write the decided descriptor HOLD clocks after the first data beat is offered
