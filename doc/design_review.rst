@@ -294,10 +294,13 @@ known-issues list of the README.
      - high
      - Windows that touch a segment dropped on overflow are void: they run no job, take no bank and skip
        the distance wait. The record queues of the bank choice and the tag queue hold runs of equal records
-       (``pkd_seq_rlq``). Open for pilot layouts denser than about 64 runs per frame (16 small) under a long
-       stall, and for ``FRAME_LEN`` above 1,900 x ``STEP``.
-     - ``seq_step2``, ``top_step2``, ``seq_stall_long``, with ``a_rec_fifo``, ``a_rlq_ovf`` and
-       ``a_rlq_take`` on in every simulation; ``top_stall_long`` (a listed failure)
+       (``pkd_seq_rlq``). A frame is taken only when the record queues hold its budget of runs and is
+       dropped whole otherwise (counted in ``FRAME_DROP``, reported untaken), windows fold into void runs
+       while the queues are short, FRAME refusal code 8 bounds the pilot blocks per frame, and code 5
+       bounds ``FRAME_LEN`` to 1,900 x ``STEP`` for the window numbering.
+     - ``seq_step2``, ``top_step2``, ``seq_stall_long``, ``seq_dense``, ``seq_fold``, ``seq_rules``, with
+       ``a_rec_fifo``, ``a_rlq_ovf``, ``a_rlq_take`` and ``a_room_fit`` on in every simulation;
+       ``top_stall_long`` (a listed failure on its recovery time)
    * - CT-6
      - A frame whose first on-time item still waited for its midpoint when lock fell was not reported as
        untaken, so its descriptor entry and page were held until a later frame.

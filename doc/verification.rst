@@ -325,8 +325,8 @@ the report prints. A covergroup name stands for all of its bins.
      - A load request is refused
    * - ``cg_regs_counter.saturated``
      - ``pkd_regs``
-     - A read of counter 0 to 26 returns the top value of the block's ``CNT_W`` (bins ``counter[0]`` to
-       ``counter[26]``). That value is ``0xFFFFFFFF`` in the product and ``0x3FF`` in ``regs_saturate``,
+     - A read of counter 0 to 28 returns the top value of the block's ``CNT_W`` (bins ``counter[0]`` to
+       ``counter[28]``). That value is ``0xFFFFFFFF`` in the product and ``0x3FF`` in ``regs_saturate``,
        which builds the block with 10-bit counters.
    * - ``cg_regs_irq.cleared``
      - ``pkd_regs``
@@ -344,6 +344,10 @@ the report prints. A covergroup name stands for all of its bins.
    * - ``c_fsc_unconfirmed``
      - ``pkd_fsc``
      - A unique-word candidate is not confirmed
+   * - ``c_fsc_seg_bad``
+     - ``pkd_fsc``
+     - A bound of a frame started in lock has failed the carrier check of the data segments while the
+       frame's later bounds are still to come
 
 Results
 ~~~~~~~
@@ -914,7 +918,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``dmap_model``, small
      - killed
    * - ``dmap_3`` (data)
-     - ``pkd_dmap.v`` line 252
+     - ``pkd_dmap.v`` line 280
      - ``dmap_fstart_s0 <= 1'b1;``
      - ``dmap_model``, small
      - waived
@@ -989,7 +993,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``str_gardner``, small
      - killed
    * - ``fsc_1`` (control)
-     - ``pkd_fsc_car.v`` line 347
+     - ``pkd_fsc_car.v`` line 392
      - ``wire fsc_car_is_uw = fsc_car_ang_v && fsc_car_ang_tag[TAG_LOCK] && (fsc_car_ang_tag[2:0] == KIND_UW)``
      - ``fsc_confirm_loop``, small
      - killed

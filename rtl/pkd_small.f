@@ -105,4 +105,6 @@ rtl/dmap/pkd_dmap_lane.v
 rtl/dmap/pkd_dmap_nvar.v
 rtl/dmap/pkd_dmap_pack.v
 rtl/dmap/pkd_dmap_pipe.v
+rtl/dmap/pkd_dmap_seg.v
+rtl/dmap/pkd_dmap_segbuf.v
 rtl/top/pkd_top.v

@@ -65,9 +65,13 @@ Ports
      - out
      - ``PKD_DESC_N`` x ``PKD_DESC_W``
      - Descriptor table, entry ``d`` at bits ``[PKD_DESC_W*d +: PKD_DESC_W]``.
+   * - ``fsc_seg_tab``
+     - out
+     - ``PKD_DESC_N`` x ``PKD_SEG_W``
+     - Segment check table, entry ``d`` at bits ``[PKD_SEG_W*d +: PKD_SEG_W]``, read by the demapper.
    * - ``reg_fsc_cfg``, ``reg_fsc_ctl``, ``reg_fsc_ctl_wr``, ``fsc_stat``
      - in, in, in, out
-     - 320, 32, 1, 128
+     - 352, 32, 1, 128
      - Register words, see the interface specification.
    * - ``reg_dmap_cfg_p0``, ``reg_dmap_cfg_p1``, ``reg_frame_page``
      - in
@@ -110,7 +114,7 @@ Ports
      - out
      - 16, 1
      - Pilot noise variance and its update pulse.
-   * - ``fsc_evt_lock``, ``_unlock``, ``_cycle_slip``, ``_unconfirmed``, ``_frame_drop``
+   * - ``fsc_evt_lock``, ``_unlock``, ``_cycle_slip``, ``_unconfirmed``, ``_frame_drop``, ``_seg_erase``
      - out
      - 3 each
      - Event increments for the statistics counters, 0 or 1 per clock.
@@ -369,6 +373,27 @@ A unique-word measurement counts only in a frame whose unique word the correlato
 position, so a missed or erased unique word leaves the loop alone. ``CAR_HOLD`` stops every update.
 Between blocks the phase is extrapolated at ``w``.
 
+Segment check
+-------------
+
+``pkd_fsc_car`` judges every unique word and pilot block that leaves the angle CORDIC, by the rule of the
+carrier check of the data segments in the interface specification. The CORDIC tag carries the
+descriptor index of the block, taken from the last on-time unique-word or pilot item seen at the tap. The
+first pilot block of a frame comes at least 22 clocks after the last one of the frame before, so the
+index still belongs to a block that waits for the CORDIC. A unique word without a usable item now also
+passes the CORDIC, so that it can be judged, and reaches neither the loop nor the fine stage. The
+verdict (``fsc_car_seg_valid``, ``_uw``, ``_desc``, ``_bad``) is registered one clock after the angle.
+
+``pkd_fsc_desc`` keeps the table ``fsc_seg_tab`` beside the descriptors, 41 bits per entry. The entry is
+set to wait when its frame takes its descriptor entry, and left at zero instead while the check is off.
+The unit registers the on state from its registered layout (``PILOT_LEN`` at least 2 and the pilot
+period at most the build's limit, one comparison with a constant), so the state follows a FRAME commit by
+two clocks and is read as ``SEG_OFF``. A register names the entry being judged: a
+unique-word verdict closes that entry and opens the entry it names when that one waits with no bound
+yet, and a pilot verdict counts only for the named entry. A loss of lock closes every waiting entry with
+its remaining bounds failed. The demapper reads the table through a 16-to-1 select, as it reads the
+pending bits, and ``pkd_dmap_seg`` holds and erases the data symbols.
+
 Fine frequency stage
 --------------------
 
@@ -579,6 +604,30 @@ pulse, or later when a test holds it back.
      - 3,000 noise symbols, then frames of mode 5, from Verilator random initial state on seeds 1, 2 and 3
      - ``STATE``, ``FINE``, ``MODE`` and ``FREQ`` read 0 until acquisition, and ``MODE`` reads 0 or 5
        until lock, on every seed
+   * - ``fsc_seg_check``
+     - Lock at 10 dB and at 20 dB with ``FINE_EN`` 1 and the ``fsc_fine`` frame format, five frames of
+       clean tracking, then 30 frames with one carrier event each: phase steps of 20 to 80 degrees,
+       quarter-turn cycle slips and frequency steps of 0.00005 to 0.00025 turn per symbol, placed in
+       every data run of the frame at offsets that advance by 53 symbols
+     - Every closed entry (35 per case) equals the model's verdict on the derotated output items. With
+       the demapper's segment rule applied, no locked data symbol whose carrier phase error passes 45
+       degrees is left unerased: 0 of 3,817 to 4,789 such symbols in the event frames, of which 75% to
+       84% are erased. In clean tracking 0 of 4,848 data symbols are erased at 10 and at 20 dB. At 10 dB
+       the first frame started in lock is derotated up to 125 degrees off after the fine stage (411 and
+       420 symbols wrong), and its two affected segments are erased
+   * - ``fsc_seg_turn``
+     - The ``fsc_seg_check`` stimulus at 20 dB with one event, a frequency step of exactly one turn per
+       pilot period (1/416 turn per symbol) in the middle of the first pilot block of frame 8, held to
+       the end
+     - Fails, and is listed as a known issue. 953 data symbols wrong by the carrier are left unerased
+       (first at position 513 of frame 8), because pilot blocks can pass while the data between them
+       rotate. 95.6% of the locked data from frame 8 on are erased
+   * - ``fsc_seg_off``
+     - The ``fsc_seg_check`` stimulus at 20 dB with six event frames in two layouts for which the check is
+       off: 4,352-symbol frames with a pilot period of 2,016 symbols (past the limit of both builds), and
+       1,312-symbol frames with one-symbol pilot blocks
+     - The model's rule gives the check off, ``SEG_OFF`` reads 1 at every frame start in lock, bounds are
+       still measured and no segment entry ever waits, so no data symbol is held or erased by the check
    * - ``fsc_freq_step``
      - Lock at 10 dB with ``FINE_EN`` 1 and 1,312-symbol frames as in ``fsc_fine``, then a step of the
        carrier offset by 0.01 to 0.16 turn per symbol at a frame start under the old lock, four cases

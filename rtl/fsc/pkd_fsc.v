@@ -27,6 +27,7 @@ module pkd_fsc (
     fsc_t2_desc,
     fsc_lock,
     fsc_desc_tab,
+    fsc_seg_tab,
     reg_fsc_cfg,
     reg_fsc_ctl,
     reg_fsc_ctl_wr,
@@ -52,7 +53,8 @@ module pkd_fsc (
     fsc_evt_unlock,
     fsc_evt_cycle_slip,
     fsc_evt_unconfirmed,
-    fsc_evt_frame_drop
+    fsc_evt_frame_drop,
+    fsc_evt_seg_erase
 );
 
   parameter integer LANES = 4;
@@ -101,6 +103,7 @@ module pkd_fsc (
   output wire [4*LANES-1:0] fsc_t2_desc;
   output wire fsc_lock;
   output wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  output wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   input wire [32*CFG_WORDS-1:0] reg_fsc_cfg;
   input wire [32*CTL_WORDS-1:0] reg_fsc_ctl;
   input wire [CTL_WORDS-1:0] reg_fsc_ctl_wr;
@@ -130,6 +133,7 @@ module pkd_fsc (
   output reg [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
   output wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
   output wire [PKD_EVT_W-1:0] fsc_evt_frame_drop;
+  output wire [PKD_EVT_W-1:0] fsc_evt_seg_erase;
 
   integer k;
   genvar lane;
@@ -152,6 +156,7 @@ module pkd_fsc (
   reg [15:0] fsc_kp_r;
   reg [15:0] fsc_ki_r;
   reg [15:0] fsc_slip_thresh_r;
+  reg [15:0] fsc_seg_thresh_r;
   reg [3:0] fsc_snr_avg_r;
   reg [3:0] fsc_fll_shift_r;
   reg [3:0] fsc_nvar_shift_r;
@@ -175,6 +180,7 @@ module pkd_fsc (
       fsc_kp_r <= PKD_FSC_CFG_RESET[PKD_FSC_CAR_KP_LSB+:PKD_FSC_CAR_KP_W];
       fsc_ki_r <= PKD_FSC_CFG_RESET[PKD_FSC_CAR_KI_LSB+:PKD_FSC_CAR_KI_W];
       fsc_slip_thresh_r <= PKD_FSC_CFG_RESET[PKD_FSC_SLIP_THRESH_LSB+:PKD_FSC_SLIP_THRESH_W];
+      fsc_seg_thresh_r <= PKD_FSC_CFG_RESET[PKD_FSC_SEG_THRESH_LSB+:PKD_FSC_SEG_THRESH_W];
       fsc_snr_avg_r <= PKD_FSC_CFG_RESET[PKD_FSC_SNR_AVG_LSB+:PKD_FSC_SNR_AVG_W];
       fsc_fll_shift_r <= PKD_FSC_CFG_RESET[PKD_FSC_FLL_SHIFT_LSB+:PKD_FSC_FLL_SHIFT_W];
       fsc_nvar_shift_r <= PKD_FSC_CFG_RESET[PKD_FSC_NVAR_SHIFT_LSB+:PKD_FSC_NVAR_SHIFT_W];
@@ -201,6 +207,7 @@ module pkd_fsc (
       fsc_kp_r <= reg_fsc_cfg[PKD_FSC_CAR_KP_LSB+:PKD_FSC_CAR_KP_W];
       fsc_ki_r <= reg_fsc_cfg[PKD_FSC_CAR_KI_LSB+:PKD_FSC_CAR_KI_W];
       fsc_slip_thresh_r <= reg_fsc_cfg[PKD_FSC_SLIP_THRESH_LSB+:PKD_FSC_SLIP_THRESH_W];
+      fsc_seg_thresh_r <= reg_fsc_cfg[PKD_FSC_SEG_THRESH_LSB+:PKD_FSC_SEG_THRESH_W];
       fsc_snr_avg_r <= reg_fsc_cfg[PKD_FSC_SNR_AVG_LSB+:PKD_FSC_SNR_AVG_W];
       fsc_fll_shift_r <= reg_fsc_cfg[PKD_FSC_FLL_SHIFT_LSB+:PKD_FSC_FLL_SHIFT_W];
       fsc_nvar_shift_r <= reg_fsc_cfg[PKD_FSC_NVAR_SHIFT_LSB+:PKD_FSC_NVAR_SHIFT_W];
@@ -268,6 +275,22 @@ module pkd_fsc (
       fsc_half_r <= 16'd1 << fsc_log2h_r;
       fsc_hdr_lag_r <= {1'b0, fsc_uw_len_r[7:1]} + {3'd0, fsc_hdr_rep_r, 1'b0};
       fsc_period_w_r <= {1'b0, fsc_pilot_spacing_r} + {9'd0, fsc_pilot_len_r};
+    end
+  end
+
+  // Turn the segment check off for a pilot period longer than the demapper's delay buffer holds
+  localparam integer SEG_BUF = (LANES > 1) ? PKD_SEG_BUF_LARGE : PKD_SEG_BUF_SMALL;
+  localparam integer SEG_PERIOD_LIMIT = SEG_BUF * LANES - PKD_SEG_MARGIN;
+  localparam [16:0] SEG_PERIOD_MAX = SEG_PERIOD_LIMIT[16:0];
+  localparam RST_SEG_ON = (RST_PILOT_LEN >= 8'd2)
+      && (({1'b0, RST_SPACING} + {9'd0, RST_PILOT_LEN}) <= SEG_PERIOD_MAX);
+  reg fsc_seg_on_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_seg_on_r <= RST_SEG_ON;
+    end else begin
+      fsc_seg_on_r <= (fsc_pilot_len_r >= 8'd2) && (fsc_period_w_r <= SEG_PERIOD_MAX);
     end
   end
 
@@ -543,6 +566,10 @@ module pkd_fsc (
   wire [15:0] fsc_car_phase_err;
   wire fsc_car_evt_slip;
   wire fsc_car_fine_active;
+  wire fsc_car_seg_valid;
+  wire fsc_car_seg_uw;
+  wire [PKD_DESC_IDX_W-1:0] fsc_car_seg_desc;
+  wire fsc_car_seg_bad;
 
   // The carrier CORDIC takes the correlator angles while the unit searches
   pkd_fsc_car #(
@@ -558,6 +585,7 @@ module pkd_fsc (
       .fsc_car_mid(fsc_mid_t),
       .fsc_car_type(fsc_type_t),
       .fsc_car_info(fsc_info_t),
+      .fsc_car_desc(fsc_desc_t),
       .fsc_car_lock(fsc_lock_t),
       .fsc_car_uw_good(fsc_uw_good),
       .fsc_car_kp(fsc_kp_r),
@@ -565,6 +593,7 @@ module pkd_fsc (
       .fsc_car_fll_shift(fsc_fll_shift_r),
       .fsc_car_fll_log2h(fsc_log2h_r),
       .fsc_car_slip_thresh(fsc_slip_thresh_r),
+      .fsc_car_seg_thresh(fsc_seg_thresh_r),
       .fsc_car_hold(fsc_car_hold_r),
       .fsc_car_freq_en(fsc_freq_en_r),
       .fsc_car_coarse_valid(fsc_car_coarse_valid),
@@ -584,6 +613,10 @@ module pkd_fsc (
       .fsc_car_hdr_erased(fsc_car_hdr_erased),
       .fsc_car_phase_err(fsc_car_phase_err),
       .fsc_car_evt_slip(fsc_car_evt_slip),
+      .fsc_car_seg_valid(fsc_car_seg_valid),
+      .fsc_car_seg_uw(fsc_car_seg_uw),
+      .fsc_car_seg_desc(fsc_car_seg_desc),
+      .fsc_car_seg_bad(fsc_car_seg_bad),
       .fsc_car_aux_valid(fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH)),
       .fsc_car_aux_x(fsc_corr_pick_i),
       .fsc_car_aux_y(fsc_corr_pick_q),
@@ -657,6 +690,11 @@ module pkd_fsc (
       .fsc_car_hdr_valid(fsc_car_hdr_valid),
       .fsc_car_hdr_mode(fsc_car_hdr_mode),
       .fsc_car_hdr_erased(fsc_car_hdr_erased),
+      .fsc_car_seg_valid(fsc_car_seg_valid),
+      .fsc_car_seg_uw(fsc_car_seg_uw),
+      .fsc_car_seg_desc(fsc_car_seg_desc),
+      .fsc_car_seg_bad(fsc_car_seg_bad),
+      .fsc_seg_on(fsc_seg_on_r),
       .reg_frame_page(reg_frame_page),
       .fsc_mode_tab(fsc_mode_tab),
       .dmap_frame_done(dmap_frame_done),
@@ -664,6 +702,8 @@ module pkd_fsc (
       .seq_frame_untaken(seq_frame_untaken),
       .seq_untaken_desc(seq_untaken_desc),
       .fsc_desc_tab(fsc_desc_tab),
+      .fsc_seg_tab(fsc_seg_tab),
+      .fsc_evt_seg_erase(fsc_evt_seg_erase),
       .fsc_drop_next(fsc_drop_next),
       .fsc_erase_valid(fsc_erase_valid),
       .fsc_erase_desc(fsc_erase_desc),
@@ -745,7 +785,7 @@ module pkd_fsc (
     fsc_frame_num,
     8'd0,
     fsc_last_mode,
-    1'b0,
+    !fsc_seg_on_r,
     fsc_car_fine_active,
     fsc_state
   };

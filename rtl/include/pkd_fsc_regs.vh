@@ -5,7 +5,7 @@
 // verilator lint_off UNUSEDPARAM
 
 // Configuration words (FRAME group)
-localparam integer PKD_FSC_CFG_WORDS = 10;
+localparam integer PKD_FSC_CFG_WORDS = 11;
 
 // Unique-word pattern, bit k of the 128-bit pattern is symbol k
 localparam integer PKD_FSC_UW_PAT0_LSB = 32 * 0;
@@ -69,9 +69,12 @@ localparam integer PKD_FSC_FLL_SHIFT_LSB = 32 * 9 + 20;
 localparam integer PKD_FSC_FLL_SHIFT_W = 4;
 localparam integer PKD_FSC_NVAR_SHIFT_LSB = 32 * 9 + 24;
 localparam integer PKD_FSC_NVAR_SHIFT_W = 4;
+localparam integer PKD_FSC_SEG_THRESH_LSB = 32 * 10 + 0;
+localparam integer PKD_FSC_SEG_THRESH_W = 16;
 
 // Configuration reset values and defined bits, word 0 in the low bits
 localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_RESET = {
+  32'h0000_0C00,
   32'h0816_2000,
   32'h1000_6000,
   32'h0007_4000,
@@ -84,6 +87,7 @@ localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_RESET = {
   32'hF3C2_A64B
 };
 localparam [32*PKD_FSC_CFG_WORDS-1:0] PKD_FSC_CFG_MASK = {
+  32'h0000_FFFF,
   32'h0FFF_FFFF,
   32'hFFFF_FFFF,
   32'hFFFF_FFFF,
@@ -111,6 +115,8 @@ localparam integer PKD_FSC_STATE_LSB = 32 * 0 + 0;
 localparam integer PKD_FSC_STATE_W = 2;
 localparam integer PKD_FSC_FINE_LSB = 32 * 0 + 2;
 localparam integer PKD_FSC_FINE_W = 1;
+localparam integer PKD_FSC_SEG_OFF_LSB = 32 * 0 + 3;
+localparam integer PKD_FSC_SEG_OFF_W = 1;
 localparam integer PKD_FSC_MODE_LSB = 32 * 0 + 4;
 localparam integer PKD_FSC_MODE_W = 4;
 localparam integer PKD_FSC_FRAME_NUM_LSB = 32 * 0 + 16;

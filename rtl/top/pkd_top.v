@@ -258,6 +258,7 @@ module pkd_top #(
   wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   wire fsc_lock;
   wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
+  wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   wire [32*FSC_STAT_N-1:0] fsc_stat;
   wire fsc_frame_safe;
   wire fsc_ref_hold;
@@ -278,6 +279,7 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
   wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
   wire [PKD_EVT_W-1:0] fsc_evt_frame_drop;
+  wire [PKD_EVT_W-1:0] fsc_evt_seg_erase;
 
   // Sequencer
   wire seq_idle;
@@ -466,6 +468,7 @@ module pkd_top #(
   assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_swap_refused};
   assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = fsc_evt_frame_drop +
       {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_frame_drop};
+  assign cnt_evt[PKD_EVT_W*PKD_CNT_SEG_ERASE+:PKD_EVT_W] = fsc_evt_seg_erase;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = fe_evt_relearn;
   assign cnt_evt[PKD_EVT_W*PKD_CNT_INPUT_IDLE+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, fe_input_idle & ~fe_input_idle_s1};
 
@@ -717,6 +720,7 @@ module pkd_top #(
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
       .fsc_desc_tab       (fsc_desc_tab),
+      .fsc_seg_tab        (fsc_seg_tab),
       .reg_fsc_cfg        (reg_fsc_cfg),
       .reg_fsc_ctl        (reg_fsc_ctl),
       .reg_fsc_ctl_wr     (reg_fsc_ctl_wr),
@@ -737,6 +741,7 @@ module pkd_top #(
       .fsc_evt_cycle_slip (fsc_evt_cycle_slip),
       .fsc_evt_unconfirmed(fsc_evt_unconfirmed),
       .fsc_evt_frame_drop (fsc_evt_frame_drop),
+      .fsc_evt_seg_erase  (fsc_evt_seg_erase),
       .dmap_frame_done    (dmap_frame_done),
       .dmap_frame_desc    (dmap_frame_desc),
       .seq_frame_untaken  (seq_frame_untaken),
@@ -1088,6 +1093,7 @@ module pkd_top #(
       .pp_eq_flast      (spad_eq_flast),
       .pp_eq_wlast      (spad_eq_wlast),
       .fsc_desc_tab     (fsc_desc_tab),
+      .fsc_seg_tab      (fsc_seg_tab),
       .reg_dmap_cfg_p0  (reg_dmap_cfg_p0),
       .reg_dmap_cfg_p1  (reg_dmap_cfg_p1),
       .reg_cmt_frame    (reg_cmt_frame),

@@ -26,7 +26,7 @@ DESC_W = 24
 STEP_HOLD_LEAD = 4
 FINE_PILOT_FRAMES = 4
 
-CFG_WORDS = 10
+CFG_WORDS = 11
 LATENCY = 19
 
 # Field positions in the flat configuration vector
@@ -41,11 +41,11 @@ FIELDS = {
     "ACCEPT_FRAC": (224, 16), "CORR_SHIFT": (240, 4),
     "CAR_KP": (256, 16), "CAR_KI": (272, 16),
     "SLIP_THRESH": (288, 16), "SNR_AVG": (304, 4), "FLL_SHIFT": (308, 4),
-    "NVAR_SHIFT": (312, 4),
+    "NVAR_SHIFT": (312, 4), "SEG_THRESH": (320, 16),
 }
 
 CFG_RESET = [0xF3C2A64B, 0x1EE69D58, 0, 0, 0x13032340, 0x08100800,
-             0x00000200, 0x00074000, 0x10006000, 0x08162000]
+             0x00000200, 0x00074000, 0x10006000, 0x08162000, 0x00000C00]
 
 # CORDIC angles, 2^-20 turn
 ATAN = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163,
@@ -67,6 +67,7 @@ class Config:
     frame_len: int = 2048
     pilot_len: int = 16
     pilot_spacing: int = 512
+    seg_thresh: int = 0x0C00
     accept_frac: int = 0x4000
     corr_shift: int = 7
     car_kp: int = 0x6000
@@ -96,6 +97,7 @@ class Config:
                    fine_pilot=get("FINE_PILOT"),
                    frame_len=get("FRAME_LEN"), pilot_len=get("PILOT_LEN"),
                    pilot_spacing=get("PILOT_SPACING"),
+                   seg_thresh=get("SEG_THRESH"),
                    accept_frac=get("ACCEPT_FRAC"),
                    corr_shift=get("CORR_SHIFT"), car_kp=get("CAR_KP"),
                    car_ki=get("CAR_KI"), slip_thresh=get("SLIP_THRESH"),
@@ -110,6 +112,7 @@ class Config:
                   "FRAME_LEN": self.frame_len,
                   "PILOT_LEN": self.pilot_len,
                   "PILOT_SPACING": self.pilot_spacing,
+                  "SEG_THRESH": self.seg_thresh,
                   "ACCEPT_FRAC": self.accept_frac,
                   "CORR_SHIFT": self.corr_shift, "CAR_KP": self.car_kp,
                   "CAR_KI": self.car_ki, "SLIP_THRESH": self.slip_thresh,
@@ -371,6 +374,115 @@ def carrier_trusted(cfg, uw_i, uw_q, present, fine=False):
     um = _trust_word(np.where(present, magnitude, 0).sum(), signed=False)
     coherent_good = 16 * (ui * ui + uq * uq) >= um * um
     return bool(half_good and coherent_good)
+
+
+# Carrier check of the data segments
+
+SEG_ALL = (1 << 13) - 1
+
+# Segment delay buffer of the demapper in beats per build (lanes), and the room it keeps beyond a
+# pilot period
+SEG_BUF_BEATS = {1: 1024, 4: 512}
+SEG_MARGIN = 256
+
+
+def segment_period_max(lanes):
+    """Longest pilot period in symbols for which the segment check is on."""
+    return SEG_BUF_BEATS[lanes] * lanes - SEG_MARGIN
+
+
+def segment_check_on(cfg, lanes):
+    """The check runs only with pilot blocks of 2 or more symbols and a period the buffer holds."""
+    return cfg.pilot_len >= 2 and cfg.pilot_spacing + cfg.pilot_len <= segment_period_max(lanes)
+
+
+def layout_runs(layout, kind):
+    """Start and end of every run of symbols of one type in a frame layout."""
+    layout = np.asarray(layout)
+    runs = []
+    start = None
+    for pos, value in enumerate(layout):
+        if value == kind and start is None:
+            start = pos
+        if value != kind and start is not None:
+            runs.append((start, pos))
+            start = None
+    if start is not None:
+        runs.append((start, len(layout)))
+    return runs
+
+
+def layout_check_on(layout, lanes):
+    """The segment check's state for a frame layout, with the pilot length and spacing read from it."""
+    pilots = layout_runs(layout, TYPE_PILOT)
+    data = layout_runs(layout, TYPE_DATA)
+    if not pilots or not data:
+        return False
+    cfg = Config(frame_len=len(layout), pilot_len=pilots[0][1] - pilots[0][0],
+                 pilot_spacing=data[0][1] - data[0][0])
+    return segment_check_on(cfg, lanes)
+
+
+def unjudged_segment_start(layout, first_unformed):
+    """Start of the data segment whose closing bound is the first one not wholly formed.
+
+    At a loss of lock that bound is failed, so the segment is erased from its start.
+    """
+    pilots = layout_runs(layout, TYPE_PILOT)
+    data = layout_runs(layout, TYPE_DATA)
+    start = data[0][0]
+    for block_start, block_end in pilots:
+        if block_end > first_unformed:
+            break
+        start = block_end
+    return start
+
+
+def block_angle(yi, yq):
+    """Angle of a derotated block sum in 1/65536 turn, as the loop measures it."""
+    turn = np.arctan2(float(np.sum(yq)), float(np.sum(yi))) / (2 * np.pi)
+    return int(np.round(turn * 65536.0))
+
+
+def bound_failed(cfg, angle, usable=True, accepted=True):
+    """A unique word or pilot block that the segment check does not trust."""
+    return (not usable) or (not accepted) or abs(int(angle)) > cfg.seg_thresh
+
+
+def segment_verdict(failed, closed_failed=None):
+    """Entry of a frame from the verdicts of its bounds in order.
+
+    failed lists the bounds from the frame's unique word on, the last one the next frame's unique
+    word. closed_failed, when given, is the verdict of that last bound and the rest are judged
+    before it. Returns (count, first failed, last failed, any failed) with the last failed bound
+    SEG_ALL when the frame closed on a failed bound.
+    """
+    bounds = list(failed) + ([] if closed_failed is None else [closed_failed])
+    bad = [k for k, value in enumerate(bounds) if value]
+    count = min(len(bounds), SEG_ALL)
+    if not bad:
+        return count, 0, 0, False
+    high = SEG_ALL if (closed_failed is not None and closed_failed) else bad[-1]
+    return count, bad[0], high, True
+
+
+def segment_of(cfg, pos):
+    """Segment of a data position: the number of pilot blocks before it in the frame."""
+    period = cfg.pilot_spacing + cfg.pilot_len
+    if not cfg.pilot_len:
+        return 0
+    return max(0, (int(pos) - cfg.header_end()) // period)
+
+
+def segment_erased(verdict, segment):
+    """A data symbol of the segment is erased when a bound on either side of it failed."""
+    _, low, high, bad = verdict
+    return bool(bad and low <= segment + 1 and segment <= high)
+
+
+def segment_held(verdict, waiting, segment):
+    """The demapper holds a data symbol until the bound after its segment is judged."""
+    return bool(waiting and verdict[0] <= segment + 1)
 
 
 # Rotator

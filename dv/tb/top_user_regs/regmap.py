@@ -112,8 +112,10 @@ FIELDS = {
         "CAR_KP": (0x020, 0, 16, 0x6000, "RW"), "CAR_KI": (0x020, 16, 16, 0x1000, "RW"),
         "SLIP_THRESH": (0x024, 0, 16, 0x2000, "RW"), "SNR_AVG": (0x024, 16, 4, 6, "RW"),
         "FLL_SHIFT": (0x024, 20, 4, 1, "RW"), "NVAR_SHIFT": (0x024, 24, 4, 8, "RW"),
+        "SEG_THRESH": (0x028, 0, 16, 0x0C00, "RW"),
         "RELOCK": (0x100, 0, 1, 0, "RW"), "CAR_HOLD": (0x100, 1, 1, 0, "RW"),
         "STATE": (0x180, 0, 2, 0, "RO"), "FINE": (0x180, 2, 1, 0, "RO"),
+        "SEG_OFF": (0x180, 3, 1, 0, "RO"),
         "MODE": (0x180, 4, 4, 0, "RO"), "FRAME_NUM": (0x180, 16, 16, 0, "RO"),
         "FREQ": (0x184, 0, 32, 0, "RO"), "PHASE_ERR": (0x188, 0, 16, 0, "RO"),
         "SIG_POW": (0x18C, 0, 16, 0, "RO"), "NOISE_POW": (0x18C, 16, 16, 0, "RO"),
@@ -177,7 +179,7 @@ COUNTERS = ("FRAME_LOCK", "FRAME_LOST", "TIMING_SKIP", "TIMING_INSERT", "CYCLE_S
             "ERASED_SYM", "FB_WINDOW", "FB_ENTRY", "OVERFLOW_SEG", "CAP_DROP", "UW_UNCONFIRMED",
             "CLIP", "IMPULSE", "DROPOUT", "FRAME_OUT", "MIXED_FB", "FB_REDIRECT", "LOAD_DONE",
             "LOAD_ERR", "LOAD_REFUSED", "NO_BANK", "CAP_WRITTEN", "CAP_ERR", "SRC_ERR",
-            "SWAP_REFUSED", "FRAME_DROP", "AGC_RELEARN", "INPUT_IDLE")
+            "SWAP_REFUSED", "FRAME_DROP", "AGC_RELEARN", "INPUT_IDLE", "SEG_ERASE")
 
 IRQ = dict(CMT_ERR=0, FRAME_LOCK=1, FRAME_LOST=2, TIMING_LOST=3, CYCLE_SLIP=4, OVERFLOW=5,
            LOAD_DONE=6, LOAD_ERR=7, LOAD_REFUSED=8, CAP_DROP=9, BUSY_CLEAR=10, FALLBACK=11,

@@ -130,6 +130,10 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Input stop longer than `IDLE_TIMEOUT` mid-frame, 600 Mbaud (large) and 150 Mbaud (small) 32APSK with 10% backpressure | open frame completed to its LLR count with every missing symbol erased, loss of lock, counter and interrupt, relock within 4 frames | as specified: frame completed to 900 symbols with every missing symbol erased and `tlast`, loss of lock, `INPUT_IDLE` counted and interrupting once per stop, none for the short stop or before the first sample, first clean frame 4 frames after the resume in both builds | `top_idle` |
 | Frame lock after an input stop, frame unit alone | lost at once | 2 clocks after the idle flag | `fsc_idle` |
 | Carrier offset step of 0.01 to 0.16 turn per symbol under frame lock | no unerased wrong data | every locked data symbol after the step erased or right | `fsc_freq_step` |
+| Output stall longer than the window records, reference geometry, 12,000 clocks at the full rate | no symbol lost, order and count kept | 2,241 (large) and 565 (small) segments dropped and erased, no record queue overflow | `seq_stall_long` |
+| Densest allowed pilot layout, tags and slips, 17,000-clock and 8,000-clock stalls | no symbol lost or misordered, frames dropped whole counted and released | 19 (small) and 119 (large) frames dropped whole, each reported untaken, every kept frame exact in count and order, 7 frames after the stall exact | `seq_dense` |
+| Record queues of 64 entries, `STEP` 2, heavy tags | no overflow, every frame exact | 196 (small) and 592 (large) windows folded into void runs, every frame exact | `seq_fold` |
+| FRAME and SEQ commit rules, 4,000 commits a quarter at each bound | as the rules table | every refusal code reached and as specified | `seq_rules` |
 | Capture numbering over four wraps, 9-bit window numbers, `STEP` 2 | one record per window, in order | 2,048 records, numbering and overwrite check exact | `seq_cap_wrap` |
 | Input capture of every `K1` from 4 to 64 across 4 KB boundaries at every line offset | every burst, byte and record as the model | as the model | `spad_cap_split` |
 | Bank-load wait after a stall, reference pair | at most 9 S + N_L + 14 clocks (1,470) | 96 (large) and 403 (small) clocks, bound asserted in engine steps (`a_load_wait`) and in clocks outside output-stall and window-wait clocks (`a_load_wait_clocks`) in every simulation | `seq_banks` |
@@ -157,11 +161,6 @@ failures and known weaknesses. A release has none of the data losses listed firs
 a release.
 
 Data loss still open:
-- Windows of segments dropped on overflow are void (no job, no bank) and the record queues hold runs of
-  equal records, 1,024 runs in the large build and 256 in the small. Under an output stall the 16 frames
-  in flight fit only while each frame takes at most 64 runs (16 small), about 4 per pilot block plus 7, so
-  denser pilot layouts with a long stall can still overflow the queue. With 16-bit window numbers a long
-  stall also needs `FRAME_LEN` of at most 1,900 x `STEP`. Neither limit is enforced yet (design review CT-5).
 - A timing excursion or slip slower than the timing unit's phase monitor reference is neither marked nor
   erased, so wrong decisions leave unflagged. After a symbol-clock step from -500 to +500 ppm at roll-off
   0.35, 32APSK at 30 dB and 2.13 samples per symbol leaves 104 (small) and 27 (large) wrong decisions
@@ -171,10 +170,10 @@ Data loss still open:
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 - `str_slow_slip` (both builds): the slow slips and excursions above.
-- `top_stall_long` (both builds): after a 19,661-clock `tready` hold with 2,048-symbol frames at the top
-  rate, the small build's sent frame 14, four frames after the stall, still carries 1,716 erased symbols,
-  and in the large build the erased end of the frame flushed at the end of the file starts at frame
-  position 76, outside the batch boundaries the check allows. No record queue overflow is seen.
+- `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
+  leave erased at the output rate, so input after the stall is dropped until they drain, and the small
+  build's first clean frame comes 5 frames after the stall where the test asks 4. The interface states no
+  bound for it, and the test's 4 frames are the recovery figure of the requirements for a dropout.
 
 Sign-off steps not done yet:
 - `make pnr` fails. Three runs have finished with every slack met at both corners and no DRC: the engine
@@ -203,7 +202,8 @@ Sign-off steps not done yet:
 - The filter's W32 twiddle sums about 20 rows of two constant products in one carry-save stage with no
   carry chain, past the letter of the one-multiply-per-stage budget. It meets the clock with 1,288 ps, and
   the filter design states it as an exception.
-- Not proved: the window store, windows and batches, the tag queue, the erased entries that complete a frame
+- Not proved: a frame dropped whole for lack of record-queue room (the slip-repair harness holds room
+  high), the window store, windows and batches, the tag queue, the erased entries that complete a frame
   at loss of lock, and the untaken report of a frame start held at the fall of lock (the slip-repair harness
   holds lock high). The bank-load wait bound of 9 S + N_L + 14 clocks is asserted in engine steps and in clocks outside output-stall and window-wait clocks in every
   simulation, not proved in clocks, and there is no bound while the output buffer is held full. The
