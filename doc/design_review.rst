@@ -388,3 +388,15 @@ known-issues list of the README.
      - Every update leaves at least ``AGC_GAIN_MIN`` (``0x00040000``, a gain of 1/64), from which a low
        input steps the gain up at every reset ``AGC_SHIFT`` and ``DEC_STAGES``.
      - ``fe_loop_sat`` (phases ``lift``, ``burst0``, ``recover0``, ``recover7``), ``a_agc_min``
+   * - CT-18
+     - A phase step, cycle slip or frequency step between pilot blocks left its data wrong and unflagged
+       until the next unique word, as did data of the first frame after a fine stage without its second
+       step.
+     - high
+     - Every unique word and pilot block in lock is judged against ``SEG_THRESH``, and the data segments
+       on both sides of a failed one are erased. The demapper holds data in a segment buffer behind the RAM
+       wrapper until its segment is judged, so the hold never stalls the chain. The check is off past the
+       buffer's pilot period (768 symbols small, 1,792 large) or below a ``PILOT_LEN`` of 2. Open for a
+       frequency step of a whole turn per pilot period.
+     - ``fsc_seg_check``, ``top_car_step``, ``fsc_seg_off``, ``top_freq``, ``top_rate``; ``fsc_seg_turn``
+       (a listed failure)

@@ -19,13 +19,13 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 | Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
 | Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
 | Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs, erasure of symbols whose timing phase lies near the half-symbol point |
-| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, loss of lock when the input stops |
+| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, carrier check of the data segments at every unique word and pilot block (off past the pilot-period limit, `SEG_OFF`), loss of lock when the input stops |
 | Inference sequencer | `pkd_seq` | Slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, input capture and memory-sourced windows |
 | Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
 | Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers, the two-batch output buffer with per-bank column writes for mixed batches |
 | Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership; capture of input windows or output symbols to a memory ring, memory-sourced runs |
-| Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, per-window decision-distance reports, erasures, packing into AXI4-Stream beats |
-| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 28 saturating counters, 18 sticky interrupts with enables, generated C header |
+| Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, per-window decision-distance reports, erasures, a segment delay buffer (1,024 beats small, 512 large) that holds data until its segment's carrier is judged, packing into AXI4-Stream beats |
+| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 29 saturating counters, 18 sticky interrupts with enables, generated C header |
 
 ## Repository
 
@@ -69,7 +69,7 @@ random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with
 modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per symbol, slips at window
 boundaries and at 2.13 samples per symbol), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and
 clipping burst), `top_idle` (input stops shorter and longer than the idle timeout), `top_step2` (window step
-2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_latency` (chain latencies, the flushed frame's last symbols), `top_rate_hold` (`tready` holds in the small build), `top_hold` (the front-end loop hold at every decimation), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
+2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_latency` (chain latencies, the flushed frame's last symbols), `top_rate_hold` (`tready` holds in the small build), `top_hold` (the front-end loop hold at every decimation), `top_car_step` (carrier steps mid-frame), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
 beats, written from the interface specification), `top_agc_step`, `top_freq`, `top_fallback`,
 `top_capture`, `top_capture_in`, `top_capture_page`, `top_capture_src` and `top_eq_gain`. Every vector file
 ends with the ADC stopped, so every top-level test also sees the input-idle flush of its last frame, which the
@@ -118,6 +118,10 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Clock offset +-100 ppm at roll-off 0.05, +-500 ppm at 0.2 and 0.35, 10 dB | lock held, no slip | every case in both builds, no slip, no loss of lock, lock within 2,082 symbols, lowest margins on 8PSK at +100 ppm 8.70 (small) and 6.67 (large) in hold, 3.05 and 2.32 in acquisition | `str_lock_offset` |
 | Gardner detector on broken on-time and midpoint orders, tags and skips | as the timing specification | every error sum as specified | `str_gardner` |
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
+| Carrier events between pilot blocks (phase steps of 20 to 80 degrees, quarter-turn slips, frequency steps), 30 per case at 10 and 20 dB | no unerased wrong data | 0 unerased of 3,817 to 4,789 symbols wrong by the carrier, every closed segment entry as the model | `fsc_seg_check` |
+| Data erased by the carrier check in clean tracking | none stated | 0 of 4,848 data symbols at 10 and 20 dB | `fsc_seg_check` |
+| Carrier steps mid-frame through the whole chain, 20 dB QPSK | no unerased wrong hard decision | 0, 9,272 of 13,332 symbols erased after the steps, 0 of 3,636 before | `top_car_step` |
+| Carrier check off past the segment buffer (2,016-symbol pilot period, or `PILOT_LEN` 1) | check off, no hold | `SEG_OFF` set at every frame start, no entry waits | `fsc_seg_off` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
 | Pilot SNR estimate, 5 to 25 dB | within 1 dB | within 0.11 dB | `fsc_carrier` |
 | AGC after a lasting 20 dB rise and fall | within 10% of target by `4 * RELEARN` + 40,960 and 40,960 samples | 37,888 and 30,720 samples, one relearn event | `fe_agc_step` |
@@ -170,6 +174,7 @@ Data loss still open:
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 - `str_slow_slip` (both builds): the slow slips and excursions above.
+- `fsc_seg_turn` (both builds): the whole-turn frequency step of the known weaknesses.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
   leave erased at the output rate, so input after the stall is dropped until they drain, and the small
   build's first clean frame comes 5 frames after the stall where the test asks 4. The interface states no
@@ -217,11 +222,16 @@ Known weaknesses:
 - The small build's `tready` tolerance is measured, not a bound: 512-clock holds every 4 frames on 10%
   random backpressure gave no overflow at 150 Mbaud (`top_rate_hold`). `top_fallback`, whose mixed batches
   slow the engine, still uses 128-clock runs in the small build.
-- A carrier change inside a frame is detected only at the next unique word, so the data between the change
-  and that word is not erased. After a fine stage that ends without its second step, some data of the next
-  frame can still be wrong and unflagged. With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at
-  10 dB with a 32-symbol unique word are expected to settle a whole turn per pilot period off (an estimate,
-  not measured).
+- A frequency step of a whole turn per pilot period leaves every pilot block in phase, so the carrier check
+  of the data segments and the unique-word tests miss it and the data between blocks rotate unflagged
+  (`fsc_seg_turn`). With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at 10 dB with a 32-symbol
+  unique word are expected to settle so (an estimate, not measured).
+- The carrier check of the data segments is off, with status `SEG_OFF` set, when `PILOT_LEN` is below 2 or
+  the pilot period (`PILOT_SPACING` + `PILOT_LEN`) exceeds the demapper's segment buffer, 768 symbols in the
+  small build and 1,792 in the large. Such layouts carry the carrier change weakness of a check that sees
+  only the unique words.
+- A data symbol that still waits for its segment's verdict at the head of a full segment buffer leaves
+  erased. This release has no counter or cover point of its own for it.
 - At low Es/N0 the reset `ERASE_THR` of 48 tags up to 6.5% of items in the large build at 2.13 samples per
   symbol (`str_lock_low_rolloff`, 32APSK at roll-off 0.05 and 10 dB), and at the reset erasure reach each
   tag erases whole windows. Raise `ERASE_THR` or set it to 0 on such links. `ERASE_THR` stays 48 because
