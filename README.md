@@ -176,9 +176,12 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 - `str_slow_slip` (both builds): the slow slips and excursions above.
 - `fsc_seg_turn` (both builds): the whole-turn frequency step of the known weaknesses.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
-  leave erased at the output rate, so input after the stall is dropped until they drain, and the small
-  build's first clean frame comes 5 frames after the stall where the test asks 4. The interface states no
-  bound for it, and the test's 4 frames are the recovery figure of the requirements for a dropout.
+  leave erased at the output rate, so input after the stall is dropped until they drain. In the small
+  build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
+  no bound, and the 4 frames are the requirements' recovery figure for a dropout). In the large build the
+  frame completed after the input stop has 768 erased symbols before its erased end, which the bench's
+  check of the stop does not allow even in a run with overflow; whether they are dropped segments is not
+  traced.
 
 Sign-off steps not done yet:
 - `make pnr` fails. Three runs have finished with every slack met at both corners and no DRC: the engine
