@@ -353,10 +353,9 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
-over the whole suite, 220 runs on 144 compiled models in both builds, with the exclusions of
-``dv/coverage/exclusions``. Every run passed but the listed known issues. Seven of those stopped before
-their simulation wrote its data (``seq_step2`` and ``top_e2e_seeds`` seed 11 in both builds, three runs
-of ``top_step2``), so they are not counted, and the data of the others is.
+over the whole suite, 271 runs on 166 compiled models in both builds, with the exclusions of
+``dv/coverage/exclusions``. Every run passed but the six listed known issues, and every run, those six
+included, wrote its data, so all 271 are counted.
 
 .. list-table::
    :header-rows: 1
@@ -370,21 +369,21 @@ of ``top_step2``), so they are not counted, and the data of the others is.
      - 100.0% (132 of 132)
      - 100.0% (6 of 6)
    * - ``dec``
-     - 100.0% (79 of 79)
-     - 100.0% (15 of 15)
+     - 100.0% (98 of 98)
+     - 100.0% (19 of 19)
      - 100.0% (6 of 6)
    * - ``dmap``
-     - 100.0% (610 of 610)
-     - 100.0% (180 of 180)
-     - 100.0% (78 of 78)
+     - 100.0% (679 of 679)
+     - 100.0% (207 of 207)
+     - 100.0% (82 of 82)
    * - ``fe``
-     - 98.5% (452 of 459)
-     - 96.2% (102 of 106)
+     - 99.4% (492 of 495)
+     - 98.3% (118 of 120)
      - 96.7% (29 of 30)
    * - ``fsc``
-     - 99.6% (1,829 of 1,836)
-     - 98.7% (454 of 460)
-     - 97.1% (101 of 104)
+     - 99.7% (2,029 of 2,035)
+     - 98.8% (509 of 515)
+     - 98.1% (104 of 106)
    * - ``mf``
      - 98.3% (572 of 582)
      - 97.1% (198 of 204)
@@ -398,34 +397,34 @@ of ``top_step2``), so they are not counted, and the data of the others is.
      - 100.0% (48 of 48)
      - 100.0% (6 of 6)
    * - ``regs``
-     - 99.1% (339 of 342)
-     - 100.0% (138 of 138)
+     - 99.1% (349 of 352)
+     - 100.0% (140 of 140)
      - 100.0% (44 of 44)
    * - ``seq``
-     - 99.5% (1,718 of 1,727)
-     - 98.8% (477 of 483)
-     - 92.7% (139 of 150)
+     - 99.4% (1,856 of 1,867)
+     - 99.0% (517 of 522)
+     - 93.5% (159 of 170)
    * - ``spad``
      - 100.0% (556 of 556)
      - 100.0% (187 of 187)
      - 100.0% (122 of 122)
    * - ``str``
-     - 99.0% (897 of 906)
-     - 96.6% (200 of 207)
-     - 95.5% (42 of 44)
+     - 100.0% (936 of 936)
+     - 100.0% (213 of 213)
+     - 97.7% (43 of 44)
    * - ``top``
      - 100.0% (7 of 7)
      - 100.0% (2 of 2)
      - none
    * - Total
-     - 99.4% (7,537 of 7,582)
-     - 98.7% (2,159 of 2,188)
-     - 97.4% (643 of 660)
+     - 99.6% (8,052 of 8,085)
+     - 99.2% (2,316 of 2,335)
+     - 97.8% (671 of 686)
 
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
 only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
 ``pkd_mf_rotc``. Without them ``common`` is at 67.8% of its lines and 79.5% of its branches, and ``mf`` at
-96.3% of its lines. Every cover point of the plan was hit in that run, 111 points and bins in all,
+96.3% of its lines. Every cover point of the plan was hit in that run, 113 points and bins in all,
 among them the counter saturation bins and the interrupt clears that ``regs_saturate`` and
 ``regs_irq_clear`` reach, and entry 7 of the mode table, which the second page of ``top_rate`` sends.
 
@@ -451,10 +450,10 @@ those tests alone, not in a run of the whole suite with coverage.
 Run time
 ~~~~~~~~
 
-In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 742 s of wall time
-on 8 cores, with one layout on 2 cores beside them, and the report took about one minute more. Their CPU
-time was 2,662 s for the model builds, 1,798 s for the simulations, 545 s for the generators, 155 s for the
-post steps and 37 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
+In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 841 s of wall time
+on 8 cores, with one layout on 3 cores beside them, and the report took about one minute more. Their CPU
+time was 2,987 s for the model builds, 2,168 s for the simulations, 519 s for the generators, 187 s for the
+post steps and 29 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
 the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and 8.3 s
 and 10.7 s to simulate. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI
 runs it in place of ``make test`` and not beside it.

@@ -60,8 +60,8 @@ with `verilator_coverage`, ccache, slang, Yosys with `read_slang`, SymbiYosys wi
 and Python 3 with NumPy, SciPy, onnx and onnxruntime (`dv/requirements.txt`). `bash .ci/run` installs ccache
 and the Python packages when they are missing and runs `make lint elab` beside `make coverage`, then
 `make formal` and `make mutants`. On a clean clone with an empty `HOME` and 8 cores, with one layout on
-2 cores beside it, it took 16 min 34 s, of which the tests of `make coverage` took 742 s for 220 runs on
-144 compiled models.
+3 cores beside it, it took 17 min 33 s, of which the tests of `make coverage` took 841 s for 271 runs on
+166 compiled models.
 
 The top-level tests run the whole chain from ADC vectors to the LLR port with the AXI4 memory and FEC models,
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
@@ -90,8 +90,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| Sustained rate, large build, 600 Mbaud 32APSK, 40,960 symbols after lock, `tready` low on 10.5% of clocks in random runs up to 512 | no overflow, no erasure, every symbol in order | no overflow, no erased symbol, 0 of 193,500 bits wrong, 1.644 data symbols per clock, peak window-store fill 1,728 of 4,096 T/2 samples | `top_rate` |
-| Sustained rate, small build, 150 Mbaud 32APSK, same stimulus | same | no overflow, no erased symbol, 0 of 193,500 bits wrong, 0.412 data symbols per clock, peak fill 480 of 1,024 | `top_rate` |
+| Sustained rate, large build, 600 Mbaud 32APSK, 40,960 symbols after lock, `tready` low on 11.6% (large) and 10.2% (small) of clocks in random runs up to 512 | no overflow, no erasure, every symbol in order | no overflow, no erased symbol, 0 of 192,300 bits wrong, 1.644 data symbols per clock, peak window-store fill 2,048 of 4,096 T/2 samples, engine busy 0.819 of the reference schedule | `top_rate` |
+| Sustained rate, small build, 150 Mbaud 32APSK, same stimulus | same | no overflow, no erased symbol, 0 of 192,840 bits wrong, 0.412 data symbols per clock, peak fill 256 of 1,024, engine busy 0.820 | `top_rate` |
 | QPSK to 32APSK by header mode with register radii and labels, mode table and constellation committed between frames under backpressure (DR-9) | old frames keep the old page | 0 of 22,892 bits wrong | `top_rate` |
 | Symbol rates: large 10, 30, 60, 150, 600 Mbaud, small 10, 20, 150 Mbaud | lock and clean frames | every rate locks and delivers clean frames | `top_range` |
 | 20,000-clock `tready` stall at 600 Mbaud, 1,024-symbol frames (large) | stored frames keep their modes, order kept | 0 of 71,940 bits wrong, 32 frames dropped whole and counted in `FRAME_DROP`, 14 frames erased | `top_stall` |
@@ -146,8 +146,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | C register header against its generator and the interface tables | equal | equal, 231 offsets and 57 reset words checked against the tables | `regs_header` |
 | Reset values, commit refusals, counters, interrupts, LLR beat format and meeting requests, from the interface specification alone | as specified | as specified in both builds, about 2,700 (small) and 1,900 (large) register checks, 0 of the LLR beats' hard decisions wrong | `top_user_regs`, `top_regs` |
 | Random initial state, `top_e2e` on seeds 2, 3 and 11 | passes | seeds 2, 3 and 11 pass in both builds | `top_e2e_seeds` |
-| RTL line and branch coverage per unit, whole suite, both builds | at least 90% per unit | lines and branches: `common` 100.0/100.0%, `dec` 100.0/100.0%, `dmap` 100.0/100.0%, `fe` 98.5/96.2%, `fsc` 99.6/98.7%, `mf` 98.3/97.1%, `mxe` 100.0/100.0%, `pp` 100.0/100.0%, `regs` 99.1/100.0%, `seq` 99.5/98.8%, `spad` 100.0/100.0%, `str` 99.0/96.6%, `top` 100.0/100.0%, total 99.4/98.7% over 220 runs | `make coverage` |
-| Test plan cover points | every point hit | every point of the plan hit (111 points and bins) | `make coverage` |
+| RTL line and branch coverage per unit, whole suite, both builds | at least 90% per unit | lines and branches: `common` 100.0/100.0%, `dec` 100.0/100.0%, `dmap` 100.0/100.0%, `fe` 99.4/98.3%, `fsc` 99.7/98.8%, `mf` 98.3/97.1%, `mxe` 100.0/100.0%, `pp` 100.0/100.0%, `regs` 99.1/100.0%, `seq` 99.4/99.0%, `spad` 100.0/100.0%, `str` 100.0/100.0%, `top` 100.0/100.0%, total 99.6/99.2% over 271 runs | `make coverage` |
+| Test plan cover points | every point hit | every point of the plan hit (113 points and bins) | `make coverage` |
 | SymbiYosys proofs of the engine schedule and drain (`mxe`), accumulator width (`mxe_pe`), loader ownership (`spad`), slip repair in both builds (`seq_in`, `seq_in4`), batch banks (`seq_bank`), bank choice (`seq_fb`) and load wait in batches (`seq_load`) | full | all eight full by k-induction, depths 6, 4, 4, 4, 4, 6, 3 and 4, about a minute with three at a time | `make formal` |
 | One-line RTL faults, 30 drawn with shuf, 15 control and 15 data | each killed or proved equivalent, at most 2 waived | 28 killed, 0 survived, 0 proved equivalent, 2 waived (`dmap_3`, `seq_5`) | `make mutants` |
 | Chain latency at 600 and 150 Mbaud (`DEC_STAGES` 0) and 150 and 37.5 Mbaud (`DEC_STAGES` 1) | as the chain latency table of the interface | frame start 226 to 227 (large) and 634 to 635 (small) clocks after the ADC, window assignment 266 to 267 and 682 to 683, step marks within 2 clocks | `top_latency` |
