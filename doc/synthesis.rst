@@ -958,8 +958,11 @@ already passed.
 Layout results
 ~~~~~~~~~~~~~~
 
-Three runs have finished. The W32 and W256 twiddles of the filter's two paths were laid out by
-``make pnr-mf_w32`` and ``make pnr-mf_tw256`` on RTL that is unchanged in this tree. The engine at 4 x 2 was taken through the stock flow from
+Four runs have finished. The W32 and W256 twiddles of the filter's two paths were laid out by
+``make pnr-mf_w32`` and ``make pnr-mf_tw256`` on RTL that is unchanged in this tree. ``make pnr-dec`` ran
+on the decimation RTL before it gained the three outputs that report the centre sample of its output to the
+frame unit's loop hold (``dec_map_from``, ``dec_map_base``, ``dec_map_stages``), so its row is not a figure
+of this tree's ``dec``. The engine at 4 x 2 was taken through the stock flow from
 ``syn/mxe/config.mk`` with the same floorplan settings and the earlier ``syn/boundary.sdc``, which had no
 reference pin, and then timed again against the
 current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-report`` gives these figures for it.
@@ -1005,6 +1008,16 @@ current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-re
      - 72 ps
      - 996 ps
      - 34 ps
+     - 0
+     - 0
+   * - ``dec`` (earlier RTL)
+     - 28,002
+     - 4,327
+     - 42.1 %
+     - 730 ps
+     - 56 ps
+     - 1,174 ps
+     - 23 ps
      - 0
      - 0
 

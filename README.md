@@ -186,9 +186,10 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
 Sign-off steps not done yet:
 - `make pnr` fails. Three runs have finished with every slack met at both corners and no DRC: the engine
   at 4 x 2 (24,374 cells, laid out with the earlier boundary SDC and timed again on the current one), the
-  filter's W32 twiddle on two paths (9,873 cells) and its W256 twiddle (13,638 cells). The other runs of
-  `doc/synthesis.rst` are synthesized under 40,000 cells by `make pnr-synth` but not laid out: `regs`, `dec`
-  and `str` whole, `pp` at 8 x 2, and submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`. No run covers
+  filter's W32 twiddle on two paths (9,873 cells) and its W256 twiddle (13,638 cells). `dec` was laid out
+  with every slack met and no DRC (28,002 cells) on its RTL before it gained the outputs for the loop
+  hold, and its current RTL is not laid out. The other runs of `doc/synthesis.rst` are synthesized under
+  40,000 cells by `make pnr-synth` but not laid out: `regs` and `str` whole, `pp` at 8 x 2, and submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`. No run covers
   the demapper lane (about 72,000 cells in one module), the correlator history and carrier loop logic of
   `fsc` (about 35,000 and 30,000 cells), the logic of the `fe` top (about 13,000 cells) and the smaller
   modules listed in `doc/synthesis.rst`, because these need an RTL split before they fit. The large build
