@@ -282,7 +282,9 @@ Known weaknesses:
   than the bench holds.
 - `top_e2e` and `top_smoke` keep benches of their own, so they add two compiled top-level models per build
   beside the script player's. The Python stimulus generators take about 500 s of CPU time in `make test`.
-- `pkd_top.v` (about 1,090 lines) is over the 600-line guideline and is wiring only.
+- Five files are over the 600-line guideline: `pkd_top.v` (1,122 lines, wiring only), `pkd_fsc.v` (793),
+  `pkd_fsc_car.v` (686), `pkd_dmap.v` (658) and `pkd_seq.v` (636, mostly ports and wiring). The last four
+  grew past it with the carrier check of the data segments and the frame admission, and are not split yet.
 - The testbench's AXI4-Lite tasks take one clock more for a read that directly follows a read, and for a
   write that follows a write, because Verilator 5.052 applies the previous call's final `rready` or `bready`
   clear after the next call's set in the same time step. The block answers every idle read 4 clocks after
