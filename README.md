@@ -77,9 +77,11 @@ benches check (`doc/verification.rst`).
 
 Outside CI, `make synth` runs the OpenROAD flow's synthesis and an OpenSTA timing run on each unit of both
 builds, `make pnr` lays out units through the whole flow one run at a time, each under 40,000 cells,
+`make pnr-synth` runs only the synthesis step of each layout run and checks its cells against the limit,
 `make pnr-report` prints their figures, `make gls-netlist` and `make gls` build the small build's gate-level
-top (engine at 8 x 2) and check its reset from unknown state in Icarus, and `make gls-reset-rtl` runs the same
-reset check on the RTL (`doc/synthesis.rst`). `make train` retrains the equalizer whose bank images are
+top (engine at 8 x 2) and check its reset from unknown state in Icarus, `make gls-reset-rtl` runs the same
+reset check on the RTL, and `make gls-test-rtl` and `make gls-test-unit-<unit>` run a short top-level test
+on the RTL at 8 x 2 and with one unit's netlist in the RTL top (`doc/synthesis.rst`). `make train` retrains the equalizer whose bank images are
 committed in `dv/tests/cases/equalizer/`.
 
 ## Measured results
