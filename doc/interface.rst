@@ -227,7 +227,9 @@ for each unit that has registers, and bits 8 and 7 select a section of the block
    * - ``0x100`` to ``0x17C``
      - Control
      - Read and write. Takes effect when the write lands (see the timing table below), with a one-clock
-       strobe to the unit. A read returns the last value written.
+       strobe to the unit. The unit acts on the whole word as it reads after the write, so an action bit
+       whose byte is not strobed acts with its last written value (after a write that set ``LOAD_START``, a
+       write of byte 0 alone to change ``LOAD_BANK`` requests a load). A read returns the last value written.
    * - ``0x180`` to ``0x1FC``
      - Status
      - Read only. Writes are accepted and ignored.
