@@ -126,7 +126,9 @@ field unchanged.
      - Symbol timing is locked.
    * - 1
      - ``FRAME_LOCK``
-     - Frame sync is locked.
+     - Frame sync is locked, as the frame unit's lock flag on its item stream (``fsc_lock``) gives it. The
+       flag follows the frame unit's ``STATE`` by 18 clocks, so after ``RELOCK`` ``STATE`` reads search 18
+       clocks before this bit falls.
    * - 2
      - ``SEQ_IDLE``
      - The sequencer is idle, so a SEQ commit applies at once. It reads 1 after reset.
