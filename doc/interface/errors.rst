@@ -114,7 +114,9 @@ the disable lands.
      - Frame sync lost lock.
    * - 3
      - ``TIMING_LOST``
-     - Symbol timing lost lock.
+     - Symbol timing lost lock, at every fall of ``str_lock``. This includes the fall that an input stop
+       forces (timing recovery section), although the lock detector keeps its decision there and lock
+       returns when the input does.
    * - 4
      - ``CYCLE_SLIP``
      - A carrier cycle slip was detected.

@@ -331,8 +331,9 @@ the stop so far, or sets it to 0, clears the flag in the next clock. With the re
 
 While ``fe_input_idle`` is high the block treats the input as lost:
 
-* timing recovery forces ``str_lock`` low and leaves its lock detector, loop and NCO as they were, so a
-  timing lock held at the stop returns in the clock after ``fe_input_idle`` falls;
+* timing recovery forces ``str_lock`` low, which raises the ``TIMING_LOST`` interrupt when it was high,
+  and leaves its lock detector, loop and NCO as they were, so a timing lock held at the stop returns in
+  the clock after ``fe_input_idle`` falls;
 * frame sync declares loss of lock in the second clock after the rise (frame sync section), which counts
   in ``FRAME_LOST`` and raises the ``FRAME_LOST`` interrupt as any loss of lock does;
 * the sequencer flushes as on any loss of lock, so the open frame is completed with erased slots to the
