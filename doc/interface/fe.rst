@@ -345,7 +345,9 @@ A stop shorter than the timeout declares nothing. The chain holds its state and 
 return, and frame sync keeps its flywheel position, because the stream only pauses. After a longer stop the
 block reacquires as after any loss of lock. Samples that were held in the decimation and filter buffers
 when the input stopped leave after it resumes and carry no lock. Frame lock and valid LLRs must return
-within 4 frames of clean input.
+within 4 frames of clean input, which means that the first frame delivered without erasure starts within
+4 frame lengths of the first clean ADC sample (the first sample after the resume, or after the end of a
+dropout or clipping burst).
 
 Which symbols of the frame open at the stop leave computed, and from which symbol on they leave erased,
 follows from the samples held at the stop and the batch size, as the chain latency section gives it.
