@@ -125,11 +125,12 @@ The writer takes one word per clock.
 
 A window's span covers ``a = ceil(LEAD / (2 * STEP))`` segments before its own and
 ``b = floor((K1 - LEAD - 4) / (2 * STEP))`` after it. A window is ready when segment ``w + b`` is
-complete, and a segment is released when every window that reads it has been fetched. The oldest
-segment still needed is therefore ``F - a``, where ``F`` is the count of windows fetched. The writer's
-full check reserves the ring slots from there to its own segment. ``FILL`` counts the same segments,
-but from segment 0 as long as ``F`` is below ``a``, because the lead segments before the episode hold
-no samples.
+complete and its record has been built (see symbol tags and erasure). With the reference geometry the
+record comes two words after the end of that segment. A segment is released when every window that reads it has
+been fetched. The oldest segment still needed is therefore ``F - a``, where ``F`` is the count of windows
+fetched. The writer's full check reserves the ring slots from there to its own segment. ``FILL`` counts
+the same segments, but from segment 0 as long as ``F`` is below ``a``, because the lead segments before
+the episode hold no samples.
 
 Window and segment numbers
 --------------------------

@@ -45,8 +45,10 @@ later.
      - 297 to 329
      - 788 to 916
 
-``b = floor((K1 - LEAD - 4) / (2 * STEP))`` is the number of segments after its own that a window waits
-for, 1 with the reset geometry. With decimation a filter block waits for its transform slot (see the
+``b = floor((K1 - LEAD - 4) / (2 * STEP))`` is the number of segments after its own that a window's span
+covers, 1 with the reset geometry. A window is ready a few symbols after segment ``w + b`` is complete (4
+with the reset geometry, see `Last symbols of the input-idle flush`_), and the assignment figures include
+that wait. With decimation a filter block waits for its transform slot (see the
 matched filter section), so the events move by up to one slot, 32 clocks in the large build and 128 in
 the small one, and the ranges are given as the earliest measured clock plus one slot. A frame start is
 the clock in which the flywheel passes the end of the frame, so it can come a few clocks before the first
@@ -88,11 +90,23 @@ When the input stops for longer than ``IDLE_TIMEOUT``, the frame open at the sto
 up to a point set by ``U`` and the batch size, and erased from there to its end. A symbol is formed once
 its midpoint item has left timing recovery, so the symbols formed are those whose midpoint strobe
 instant lies before ``U``. Count ``E`` symbols formed in the lock episode, from the symbol at its first
-frame start. ``R = max(floor(E / STEP) - b, 0)`` windows are then ready. A window leaves computed only
-when its batch closed before the loss of lock, so the first ``floor(R / N) * N * STEP`` symbols of the
-episode leave computed and every later symbol of the frame leaves erased, where ``N`` is the batch size
-(``BATCH``, or ``COLS`` when it is 0). With the reference geometry this point moves in steps of 256
-symbols in the large build and 64 in the small build.
+frame start. Window ``w`` of the episode is ready once ``E >= STEP * w + D``, that is once segment
+``w + b`` is complete and 16 more symbols have formed after the later of the window's last input sample
+and its last output symbol. ``c`` counts the symbols from the window's first output symbol to that later
+one, and ``R`` windows are ready:
+
+.. code-block:: text
+
+   c = max((K1 - LEAD) / 2, STEP)
+   D = max(STEP * (b + 1), c + 16)
+   R = max(floor((E - D) / STEP) + 1, 0)
+
+With the reset geometry (``K1`` 48, ``LEAD`` 8, ``STEP`` 16) ``c`` is 20, ``D`` is 36 and
+``R = max(floor((E - 20) / 16), 0)``. A window leaves computed only when its batch closed before the loss
+of lock, so the first ``floor(R / N) * N * STEP`` symbols of the episode leave computed and every later
+symbol of the frame leaves erased, where ``N`` is the batch size (``BATCH``, or ``COLS`` when it is 0).
+With the reset geometry this point moves in steps of 256 symbols in the large build and 64 in the small
+build.
 
 While the carrier check of the data segments is on, the loss of lock fails the first pilot block or
 unique word that was not wholly formed, so the data segment before it is erased from its start (the end
@@ -101,5 +115,9 @@ earlier of that segment start and the point above.
 
 The rule holds when no segment was dropped in the windows concerned and when every closed batch has had
 its first-layer job issued before ``fsc_lock`` falls, which is the case when the engine keeps up, since
-the fall comes ``IDLE_TIMEOUT * 64 + 20`` clocks after the first clock without a sample. ``top_latency`` checks it on
-the frame flushed at the end of every case without an output stall (``make test``).
+the fall comes ``IDLE_TIMEOUT * 64 + 20`` clocks after the first clock without a sample.
+
+``top_latency`` compares the first erased data symbol of the frame flushed at the end of every case
+without an output stall (``make test``) with a count that takes a window as ready once segment ``w + b``
+is complete (``D = STEP * (b + 1)``). In each of its runs that count gives the same symbol as the rule
+above, and no other test of the suite tells the two apart.

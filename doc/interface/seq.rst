@@ -402,11 +402,11 @@ backpressure, because a window's bank is fixed at assignment. A SEQ commit does 
 
 For a swap write that issues in clock ``t``, every window assigned in clock ``t + 4`` or later takes the
 new primary, and every window assigned up to clock ``t + 3`` the old one. The swap therefore follows the
-assignment, not the arrival of a window's samples. A window is assigned once segment ``w + b`` (``b``
-segments after its own) has arrived, which follows the ADC sample of the segment's last midpoint item by
-the latency that the chain latency section gives while the engine keeps up. Windows whose samples all
-reached the ADC before the write can still take the new bank, and over an input pause or an engine
-backlog the windows that have not been assigned take the bank in force when they are.
+assignment, not the arrival of a window's samples. A window is assigned once it is ready (see the chain
+latency section), and while the engine keeps up that follows the ADC sample of the last midpoint item of
+segment ``w + b`` (``b`` segments after its own) by the latency that the chain latency table gives. Windows
+whose samples all reached the ADC before the write can still take the new bank, and over an input pause
+or an engine backlog the windows that have not been assigned take the bank in force when they are.
 
 Batches and banks
 ~~~~~~~~~~~~~~~~~
