@@ -331,8 +331,9 @@ the stop so far, or sets it to 0, clears the flag in the next clock. With the re
 
 While ``fe_input_idle`` is high the block treats the input as lost:
 
-* timing recovery forces ``str_lock`` low and leaves its lock detector, loop and NCO as they were, so a
-  timing lock held at the stop returns in the clock after ``fe_input_idle`` falls;
+* timing recovery forces ``str_lock`` low, which raises the ``TIMING_LOST`` interrupt when it was high,
+  and leaves its lock detector, loop and NCO as they were, so a timing lock held at the stop returns in
+  the clock after ``fe_input_idle`` falls;
 * frame sync declares loss of lock in the second clock after the rise (frame sync section), which counts
   in ``FRAME_LOST`` and raises the ``FRAME_LOST`` interrupt as any loss of lock does;
 * the sequencer flushes as on any loss of lock, so the open frame is completed with erased slots to the
@@ -344,7 +345,9 @@ A stop shorter than the timeout declares nothing. The chain holds its state and 
 return, and frame sync keeps its flywheel position, because the stream only pauses. After a longer stop the
 block reacquires as after any loss of lock. Samples that were held in the decimation and filter buffers
 when the input stopped leave after it resumes and carry no lock. Frame lock and valid LLRs must return
-within 4 frames of clean input.
+within 4 frames of clean input, which means that the first frame delivered without erasure starts within
+4 frame lengths of the first clean ADC sample (the first sample after the resume, or after the end of a
+dropout or clipping burst).
 
 Which symbols of the frame open at the stop leave computed, and from which symbol on they leave erased,
 follows from the samples held at the stop and the batch size, as the chain latency section gives it.
