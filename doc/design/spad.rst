@@ -353,7 +353,9 @@ never depends on how far the window has been packed.
 The write engine takes the head record one clock after its header is read. A plan stage places the
 record by the ring rule of the interface specification against the write position ``P`` of the records
 already started and ``CAP_RD``, and registers the fit, the next position, the line address and the 4 KB
-split, so the ring arithmetic has a clock of its own and the record is decided in the next clock. When the record fits, the engine issues one address (two when the record
+split, so the ring arithmetic has a clock of its own and the record is decided in the next clock. The fit
+is false in a ring shorter than two records (``CAP_SIZE`` below twice the record's line count), which
+would otherwise take its first record and then never place a second. When the record fits, the engine issues one address (two when the record
 crosses a 4 KB page) and then generates the record's beats, the header beat, the data beats from the RAM
 and zero padding, into a three-entry queue in front of the data channel, one beat per clock. The next
 record is placed in the clock after the last beat of the current one is generated, so a one-line record
@@ -424,8 +426,9 @@ distance report of "none" for every assigned window, because the demapper sees n
 ends, ``pkd_seq_src`` clears the sequencer again with the live geometry before the input stage may start.
 
 During the run ``spad_eq_valid`` is held low, and the head of the slice leaves only when capture is ready,
-which it is at a window's first beat only when its buffer has room for the record. The write engine waits while the ring
-is full instead of dropping. The run ends when ``SRC_COUNT`` windows have been offered to capture, no
+which it is at a window's first beat only when its buffer has room for the record. The write engine waits
+while the ring is full instead of dropping, except in a ring shorter than two records, where it drops
+every record at the head as in live capture. The run ends when ``SRC_COUNT`` windows have been offered to capture, no
 record is buffered or in flight and the reader is idle. ``SRC_ERR`` counts records of the run whose held
 bit is set, in the sequencer.
 
@@ -448,7 +451,9 @@ queue holds at most eight batches and that every window sent to the capture writ
 word, also across a restart.
 ``pkd_spad_eq_chk`` checks that the equalized-stream slice holds at most two beats with ``spad_eq_ready``
 low exactly when it holds two, that its head holds until its sink takes it, and that ``spad_eq_valid`` is
-low during a run. The memory-sourced runs are exercised at the top level by ``top_capture_src``.
+low during a run. ``pkd_spad_ring_chk``, bound to ``pkd_spad_cap_write``, checks that no record is
+placed in a ring shorter than two records and that such a record is dropped as soon as it could start,
+also during a run. The memory-sourced runs are exercised at the top level by ``top_capture_src``.
 
 The tests below run both builds under ``make test``. Their images come from ``gen.py``, which writes them
 in the format of the interface specification, and the testbench compares every read-back against the image

@@ -234,7 +234,13 @@ position ``P`` that follows the records already started, and needs ``S = CAP_SIZ
 
 So ``CAP_PTR`` never catches up with ``CAP_RD`` from behind. Every record between two SEQ commits has the
 same length, so you find the next record the same way: when ``CAP_RD + R`` would pass ``S``, the record
-is at offset 0. A ring of ``R`` bytes or less can hold no record, and every record is dropped.
+is at offset 0.
+
+A ring holds records only when ``S`` is at least ``2 * R``. In a smaller ring a record after the first
+could only be placed by a wrap from ``P = R``, which needs ``S < D`` and never fits. Such a ring (for
+example ``CAP_SIZE`` 64 or 128 at ``R`` 64, or 192 at ``R`` 128) therefore takes no record at all. Every
+record offered to it is dropped and counted in ``CAP_DROP``, the first one included, in live capture and
+in a memory-sourced run alike, and ``CAP_PTR`` stays at 0.
 
 A record is dropped, counted in ``CAP_DROP`` and the ``CAP_DROP`` interrupt raised, in each of these cases.
 Its sequence number is still used, so the gap shows in the records that follow.
@@ -245,7 +251,9 @@ Its sequence number is still used, so the gap shows in the records that follow.
   the small build) already waiting to be read.
 * In input mode, the sequencer restarts after a lock episode while the window's samples are being read.
 * When the record's write is due to start, the ring has no room for it under the rule above. The check
-  uses the value of ``CAP_RD`` in that clock.
+  uses the value of ``CAP_RD`` in that clock. A memory-sourced run waits for room instead.
+* When the record's write is due to start, the ring is shorter than ``2 * R`` bytes, also in a
+  memory-sourced run.
 * Capture is stopped (``CAP_STOPPED``).
 
 The capture buffer of output mode holds 32 data beats and 16 records, which is 16 records at ``STEP``
@@ -287,8 +295,9 @@ During a run the sequencer ignores the live stream and the sequencer is not idle
 for the run to end. The windows take their bank as live windows do, from the power metric and the
 hysteresis (no distance report is used, so the distance is "none"), and run in batches of the usual size.
 Nothing reaches the LLR port. Capture holds the output buffer back when its buffer or the ring is full,
-so no record is dropped for want of room and every window of the run is captured, unless a write error
-stops capture. Each record carries frame number 0 and window index ``w mod 256`` for window ``w`` of the
+so no record is dropped for want of room and every window of the run is captured, unless the ring is
+shorter than ``2 * R`` bytes (every record is then dropped, see `Capture`_) or a write error stops
+capture. Each record carries frame number 0 and window index ``w mod 256`` for window ``w`` of the
 run, and its sequence number continues the count since the last SEQ commit.
 
 A read of the stream that returns SLVERR or DECERR erases every window whose samples came from the failed

@@ -613,3 +613,50 @@ bind pkd_spad_stream pkd_spad_eq_chk #(
     .spad_eq_valid(spad_eq_valid),
     .spad_src_run (spad_src_run)
 );
+
+// Capture ring placement checker
+
+module pkd_spad_ring_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [25:0] spad_cap_size,
+    input logic [1:0] spad_cap_head_lines,
+    input logic spad_cap_decide,
+    input logic spad_cap_stale,
+    input logic spad_cap_can_go,
+    input logic spad_cap_go,
+    input logic spad_cap_head_drop,
+    input logic spad_cap_src
+);
+
+  // A ring shorter than two records holds none
+  logic ring_short;
+  assign ring_short = 27'(spad_cap_size) < 27'({spad_cap_head_lines, 1'b0});
+
+  ring_short_none :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_cap_go |-> !ring_short)
+  else $error("record placed in a ring of %0d lines, shorter than two records", spad_cap_size);
+
+  // Such a record is dropped once it could start, also in a memory-sourced run
+  ring_short_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spad_cap_decide && !spad_cap_stale && spad_cap_can_go && ring_short |-> spad_cap_head_drop)
+  else $error("record kept waiting for a ring of %0d lines that can never hold it", spad_cap_size);
+
+  c_ring_short_src :
+  cover property (@(posedge clk) disable iff (!rst_n) spad_cap_head_drop && ring_short && spad_cap_src);
+
+endmodule
+
+bind pkd_spad_cap_write pkd_spad_ring_chk u_pkd_spad_ring_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .spad_cap_size      (spad_cap_size),
+    .spad_cap_head_lines(spad_cap_head_lines),
+    .spad_cap_decide    (spad_cap_decide),
+    .spad_cap_stale     (spad_cap_stale),
+    .spad_cap_can_go    (spad_cap_can_go),
+    .spad_cap_go        (spad_cap_go),
+    .spad_cap_head_drop (spad_cap_head_drop),
+    .spad_cap_src       (spad_cap_src)
+);

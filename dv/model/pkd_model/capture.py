@@ -101,8 +101,13 @@ class Ring:
         self.errors = 0
 
     def fits(self, read):
-        """Offset at which the next record goes, or None when the ring has no room."""
+        """Offset at which the next record goes, or None when the ring has no room.
+
+        A ring shorter than two records never has room.
+        """
         size, length, position = self.size, self.length, self.position
+        if size < 2 * length:
+            return None
         gap = (read - position) % size or size
         if position + length <= size:
             return position if length < gap else None
