@@ -428,9 +428,13 @@ ends, ``pkd_seq_src`` clears the sequencer again with the live geometry before t
 During the run ``spad_eq_valid`` is held low, and the head of the slice leaves only when capture is ready,
 which it is at a window's first beat only when its buffer has room for the record. The write engine waits
 while the ring is full instead of dropping, except in a ring shorter than two records, where it drops
-every record at the head as in live capture. The run ends when ``SRC_COUNT`` windows have been offered to capture, no
-record is buffered or in flight and the reader is idle. ``SRC_ERR`` counts records of the run whose held
-bit is set, in the sequencer.
+every record at the head as in live capture. ``pkd_spad_run`` counts the windows whose last beat
+(``spad_eq_wlast``) has left the slice during the run, and the run ends when that count reaches
+``SRC_COUNT``, no record is buffered or in flight and the reader is idle. The count is taken at the last
+beat because a window whose record is refused at its first beat (capture stopped) leaves no state in
+capture while the rest of its beats still wait in the output buffer, and those beats would reach the
+demapper once the run flag falls. ``SRC_ERR`` counts records of the run whose held bit is set, in the
+sequencer.
 
 Verification
 ------------
@@ -450,10 +454,12 @@ bounds, that beats arrive only during a run and that a word holds until the sequ
 queue holds at most eight batches and that every window sent to the capture writer ends with its last
 word, also across a restart.
 ``pkd_spad_eq_chk`` checks that the equalized-stream slice holds at most two beats with ``spad_eq_ready``
-low exactly when it holds two, that its head holds until its sink takes it, and that ``spad_eq_valid`` is
-low during a run. ``pkd_spad_ring_chk``, bound to ``pkd_spad_cap_write``, checks that no record is
-placed in a ring shorter than two records and that such a record is dropped as soon as it could start,
-also during a run. The memory-sourced runs are exercised at the top level by ``top_capture_src``.
+low exactly when it holds two, that its head holds until its sink takes it, that ``spad_eq_valid`` is
+low during a run, and that a run ends only when all ``SRC_COUNT`` of its windows have passed the output
+buffer into the slice and the slice is empty. ``pkd_spad_ring_chk``, bound to ``pkd_spad_cap_write``,
+checks that no record is placed in a ring shorter than two records and that such a record is dropped as
+soon as it could start, also during a run. The memory-sourced runs are exercised at the top level by
+``top_capture_src``.
 
 The tests below run both builds under ``make test``. Their images come from ``gen.py``, which writes them
 in the format of the interface specification, and the testbench compares every read-back against the image

@@ -294,19 +294,23 @@ sets ``SRC_BUSY`` and ``SRC_RESULT`` 0, and a start with ``SRC_COUNT`` 0 ends at
 During a run the sequencer ignores the live stream and the sequencer is not idle, so a SEQ commit waits
 for the run to end. The windows take their bank as live windows do, from the power metric and the
 hysteresis (no distance report is used, so the distance is "none"), and run in batches of the usual size.
-Nothing reaches the LLR port. Capture holds the output buffer back when its buffer or the ring is full,
-so no record is dropped for want of room and every window of the run is captured, unless the ring is
-shorter than ``2 * R`` bytes (every record is then dropped, see `Capture`_) or a write error stops
-capture. Each record carries frame number 0 and window index ``w mod 256`` for window ``w`` of the
-run, and its sequence number continues the count since the last SEQ commit.
+No symbol of the run reaches the LLR port, during the run or after its end, whatever becomes of its
+records. Capture holds the output buffer back when its buffer or the ring is full, so no record is
+dropped for want of room and every window of the run is captured, unless the ring is shorter than
+``2 * R`` bytes (every record is then dropped, see `Capture`_) or a write error stops capture. Each
+record carries frame number 0 and window index ``w mod 256`` for window ``w`` of the run, and its
+sequence number continues the count since the last SEQ commit.
 
 A read of the stream that returns SLVERR or DECERR erases every window whose samples came from the failed
 burst. Such a window leaves as a placeholder (every output symbol erased, data zero), counts once in
 ``SRC_ERR`` and raises the ``SRC_ERR`` interrupt. The run goes on with the next window.
 
-The run ends when the last window's record has been written or dropped. ``SRC_BUSY`` then clears,
-``SRC_RESULT`` reads 1, or 2 when a window was erased for a read error, and the ``SRC_DONE`` interrupt is
-raised.
+The run ends once every symbol of its last window has left the output buffer, every record of the run
+has been written, dropped or failed, with no write response outstanding, and the whole stream has been
+read. ``SRC_BUSY`` then clears, ``SRC_RESULT`` reads 1, or 2 when a window was erased for a read error,
+and the ``SRC_DONE`` interrupt is raised. When ``SRC_BUSY`` reads 0, every window of the run has been
+counted, in ``CAP_WRITTEN`` when its record was published, in ``CAP_ERR`` once for each error response
+that its record got, and otherwise in ``CAP_DROP``, and ``CAP_SEQ`` has grown by ``SRC_COUNT``.
 
 The start is decided in the clock after the write. The stream is read with up to four bursts of ID 1
 outstanding, each only when a 32-beat buffer has room for it, and its words enter the window store no

@@ -563,7 +563,11 @@ module pkd_spad_eq_chk #(
     input logic head_ready,
     input logic [WIDTH-1:0] head_data,
     input logic spad_eq_valid,
-    input logic spad_src_run
+    input logic spad_src_go,
+    input logic spad_src_run,
+    input logic [15:0] spad_src_count,
+    input logic pp_eq_win_last,
+    input logic spad_cap_stopped
 );
 
   // Two beats at most, and ready low exactly when both entries are full
@@ -598,20 +602,50 @@ module pkd_spad_eq_chk #(
   c_eq_full :
   cover property (@(posedge clk) disable iff (!rst_n) pp_eq_valid && !spad_eq_ready);
 
+  // Count the windows of a run that have entered the slice
+  int run_windows;
+  logic run_was;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_windows <= 0;
+      run_was <= 1'b0;
+    end else begin
+      run_was <= spad_src_run;
+      if (spad_src_go) run_windows <= 0;
+      else if (spad_src_run && pp_eq_valid && spad_eq_ready && pp_eq_win_last)
+        run_windows <= run_windows + 1;
+    end
+  end
+
+  // A run ends only once every window of it has left the output buffer and the slice
+  eq_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_was && !spad_src_run |-> level == 0 && run_windows == int'(spad_src_count))
+  else $error("run ended with %0d of %0d windows past the output buffer and %0d beats in the slice",
+              run_windows, spad_src_count, level);
+
+  c_run_end_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n) run_was && !spad_src_run && spad_cap_stopped);
+
 endmodule
 
 bind pkd_spad_stream pkd_spad_eq_chk #(
     .WIDTH(EQ_SLICE_W)
 ) u_pkd_spad_eq_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .pp_eq_valid  (pp_eq_valid),
-    .spad_eq_ready(spad_eq_ready),
-    .head_valid   (spad_eq_out_valid),
-    .head_ready   (spad_eq_out_ready),
-    .head_data    (u_eq_slice.slice_out_data),
-    .spad_eq_valid(spad_eq_valid),
-    .spad_src_run (spad_src_run)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pp_eq_valid     (pp_eq_valid),
+    .spad_eq_ready   (spad_eq_ready),
+    .head_valid      (spad_eq_out_valid),
+    .head_ready      (spad_eq_out_ready),
+    .head_data       (u_eq_slice.slice_out_data),
+    .spad_eq_valid   (spad_eq_valid),
+    .spad_src_go     (spad_src_go),
+    .spad_src_run    (spad_src_run),
+    .spad_src_count  (spad_src_count),
+    .pp_eq_win_last  (|pp_eq_wlast),
+    .spad_cap_stopped(spad_cap_stopped)
 );
 
 // Capture ring placement checker

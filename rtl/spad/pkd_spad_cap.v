@@ -45,7 +45,6 @@ module pkd_spad_cap #(
     m_axi_bvalid,
     m_axi_bready,
     spad_cap_ready,
-    spad_cap_offer,
     spad_cap_ptr,
     spad_cap_seq,
     spad_cap_stopped,
@@ -124,9 +123,8 @@ module pkd_spad_cap #(
   input wire m_axi_bvalid;
   output wire m_axi_bready;
 
-  // Room for the next window in a memory-sourced run, and every window offered
+  // Room for the next window in a memory-sourced run
   output wire spad_cap_ready;
-  output wire spad_cap_offer;
 
   // Status and events
   output reg [LINE_W-1:0] spad_cap_ptr;
@@ -192,7 +190,6 @@ module pkd_spad_cap #(
       .spad_cap_data_reserved(spad_cap_data_reserved),
       .spad_cap_rec_reserved (spad_cap_rec_reserved),
       .spad_cap_ready        (spad_cap_ready),
-      .spad_cap_offer        (spad_cap_offer),
       .spad_cap_accept       (spad_cap_accept),
       .spad_cap_refuse       (spad_cap_refuse),
       .spad_cap_data_beats   (spad_cap_data_beats),

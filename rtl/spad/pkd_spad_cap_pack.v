@@ -35,7 +35,6 @@ module pkd_spad_cap_pack #(
     spad_cap_data_reserved,
     spad_cap_rec_reserved,
     spad_cap_ready,
-    spad_cap_offer,
     spad_cap_accept,
     spad_cap_refuse,
     spad_cap_data_beats,
@@ -105,7 +104,6 @@ module pkd_spad_cap_pack #(
 
   // Window starts, buffer writes and status
   output wire spad_cap_ready;
-  output wire spad_cap_offer;
   output wire spad_cap_accept;
   output wire spad_cap_refuse;
   output wire [DBEAT_W-1:0] spad_cap_data_beats;
@@ -178,7 +176,6 @@ module pkd_spad_cap_pack #(
   assign spad_cap_accept = spad_cap_start && !spad_cap_stopped && spad_cap_room
                          && !spad_cap_stream_void;
   assign spad_cap_ready = spad_cap_open || spad_cap_stopped || spad_cap_room;
-  assign spad_cap_offer = spad_cap_start;
   assign spad_cap_refuse = spad_cap_start && !spad_cap_accept;
   wire spad_cap_kept = spad_cap_open ? spad_cap_keep : spad_cap_accept;
   assign spad_cap_hold = spad_cap_open && spad_cap_keep;

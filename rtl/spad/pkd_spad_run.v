@@ -8,7 +8,7 @@ module pkd_spad_run (
     spad_src_count,
     seq_idle,
     seq_src_free,
-    spad_cap_offer,
+    spad_eq_win_end,
     spad_cap_busy,
     spad_src_active,
     spad_src_rd_err,
@@ -33,10 +33,10 @@ module pkd_spad_run (
   input wire [PKD_SPAD_CAP_MODE_W-1:0] spad_src_mode;
   input wire [PKD_SPAD_SRC_COUNT_W-1:0] spad_src_count;
 
-  // Sequencer, capture and reader state
+  // Sequencer, output-buffer stream, capture and reader state
   input wire seq_idle;
   input wire seq_src_free;
-  input wire spad_cap_offer;
+  input wire spad_eq_win_end;
   input wire spad_cap_busy;
   input wire spad_src_active;
   input wire spad_src_rd_err;
@@ -49,7 +49,7 @@ module pkd_spad_run (
   output reg spad_irq_src_done;
   output reg spad_irq_src_err;
 
-  reg [PKD_SPAD_SRC_COUNT_W-1:0] spad_src_offered;
+  reg [PKD_SPAD_SRC_COUNT_W-1:0] spad_src_left;
   reg spad_src_empty;
 
   // Accept a start only while the sequencer is idle and output capture is active
@@ -58,8 +58,9 @@ module pkd_spad_run (
                                            || (spad_src_mode != PKD_SPAD_CAP_OUTPUT)))
                        || (spad_src_hold && !spad_src_ok);
 
-  // Windows of the run that capture has seen, and the end once every record has left
-  wire spad_src_last_win = spad_src_offered == spad_src_count;
+  // Count the windows whose last beat has left the output buffer. A window dropped at its first beat
+  // leaves no capture state, and only its last beat shows that none of it can reach the demapper.
+  wire spad_src_last_win = spad_src_left == spad_src_count;
   wire spad_src_end = spad_src_run && spad_src_last_win && !spad_cap_busy && !spad_src_active;
   assign spad_src_go = spad_src_ok && (spad_src_count != {PKD_SPAD_SRC_COUNT_W{1'b0}});
 
@@ -68,7 +69,7 @@ module pkd_spad_run (
       spad_src_hold     <= 1'b0;
       spad_src_run      <= 1'b0;
       spad_src_result   <= PKD_SPAD_SRC_NONE;
-      spad_src_offered  <= {PKD_SPAD_SRC_COUNT_W{1'b0}};
+      spad_src_left     <= {PKD_SPAD_SRC_COUNT_W{1'b0}};
       spad_src_empty    <= 1'b0;
       spad_irq_src_err  <= 1'b0;
       spad_irq_src_done <= 1'b0;
@@ -79,12 +80,12 @@ module pkd_spad_run (
       spad_src_empty <= spad_src_ok && (spad_src_count == {PKD_SPAD_SRC_COUNT_W{1'b0}});
       spad_irq_src_done <= spad_src_end || spad_src_empty;
       if (spad_src_go) begin
-        spad_src_run     <= 1'b1;
-        spad_src_offered <= {PKD_SPAD_SRC_COUNT_W{1'b0}};
+        spad_src_run  <= 1'b1;
+        spad_src_left <= {PKD_SPAD_SRC_COUNT_W{1'b0}};
       end else if (spad_src_end) begin
         spad_src_run <= 1'b0;
-      end else if (spad_src_run && spad_cap_offer) begin
-        spad_src_offered <= spad_src_offered + {{(PKD_SPAD_SRC_COUNT_W - 1) {1'b0}}, 1'b1};
+      end else if (spad_src_run && spad_eq_win_end) begin
+        spad_src_left <= spad_src_left + {{(PKD_SPAD_SRC_COUNT_W - 1) {1'b0}}, 1'b1};
       end
       if (spad_src_end) begin
         spad_src_result <= spad_src_rd_err ? PKD_SPAD_SRC_DONE_ERR : PKD_SPAD_SRC_DONE;

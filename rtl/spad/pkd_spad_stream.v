@@ -250,7 +250,6 @@ module pkd_spad_stream #(
   // Write capture records
   wire spad_src_go;
   wire spad_cap_ready;
-  wire spad_cap_offer;
 
   pkd_spad_cap #(
       .LANES(LANES)
@@ -297,7 +296,6 @@ module pkd_spad_stream #(
       .m_axi_bvalid        (m_axi_bvalid),
       .m_axi_bready        (m_axi_bready),
       .spad_cap_ready      (spad_cap_ready),
-      .spad_cap_offer      (spad_cap_offer),
       .spad_cap_ptr        (spad_cap_ptr),
       .spad_cap_seq        (spad_cap_seq),
       .spad_cap_stopped    (spad_cap_stopped),
@@ -316,6 +314,7 @@ module pkd_spad_stream #(
   // Decide the start and end of memory-sourced runs
   wire spad_src_active;
   wire spad_src_rd_err;
+  wire spad_eq_win_end = spad_eq_take && |spad_eq_wlast;
 
   pkd_spad_run u_run (
       .clk              (clk),
@@ -325,7 +324,7 @@ module pkd_spad_stream #(
       .spad_src_count   (spad_src_count),
       .seq_idle         (seq_idle),
       .seq_src_free     (seq_src_free),
-      .spad_cap_offer   (spad_cap_offer),
+      .spad_eq_win_end  (spad_eq_win_end),
       .spad_cap_busy    (spad_cap_busy),
       .spad_src_active  (spad_src_active),
       .spad_src_rd_err  (spad_src_rd_err),
