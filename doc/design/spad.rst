@@ -459,7 +459,7 @@ low during a run, and that a run ends only when all ``SRC_COUNT`` of its windows
 buffer into the slice and the slice is empty. ``pkd_spad_ring_chk``, bound to ``pkd_spad_cap_write``,
 checks that no record is placed in a ring shorter than two records and that such a record is dropped as
 soon as it could start, also during a run. The memory-sourced runs are exercised at the top level by
-``top_capture_src``.
+``top_capture_src`` and at the unit level by ``spad_src``.
 
 The tests below run both builds under ``make test``. Their images come from ``gen.py``, which writes them
 in the format of the interface specification, and the testbench compares every read-back against the image
@@ -508,3 +508,13 @@ latency per burst and random gaps between beats, and fails on a burst that cross
        capture forced on, so the capture reader reads the window store in every clock the tile fetch
        leaves free. Its own check still requires every symbol bit-exact and 224 clocks per two batches,
        and the bench fails if capture read no store word.
+   * - ``spad_src``
+     - Memory-sourced runs against a stand-in for the sequencer and the output buffer, with random ready
+       on every channel, a software reader that checks every record and counts from the ring model.
+       Cases: ``ring_r`` (``STEP`` 16, a 64-byte ring, 6 windows), ``ring_wrap`` (``STEP`` 32, a 192-byte
+       ring for a run and for live capture, then a 256-byte ring that holds records), ``write_err``
+       (SLVERR on record 9 of 16 and DECERR on record 0 of 20, with the last window held back until
+       capture has stopped and paused inside, then a clean run) and ``read_err`` (SLVERR and DECERR on a
+       stream burst, also in a ring too short for any record). Every run must end with nothing of it left
+       in the output buffer and no beat offered to the demapper, with its counts, ``CAP_PTR``,
+       ``CAP_SEQ``, ``SRC_RESULT`` and one ``SRC_DONE`` interrupt as the model gives them
