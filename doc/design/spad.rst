@@ -353,7 +353,9 @@ never depends on how far the window has been packed.
 The write engine takes the head record one clock after its header is read. A plan stage places the
 record by the ring rule of the interface specification against the write position ``P`` of the records
 already started and ``CAP_RD``, and registers the fit, the next position, the line address and the 4 KB
-split, so the ring arithmetic has a clock of its own and the record is decided in the next clock. When the record fits, the engine issues one address (two when the record
+split, so the ring arithmetic has a clock of its own and the record is decided in the next clock. The fit
+is false in a ring shorter than two records (``CAP_SIZE`` below twice the record's line count), which
+would otherwise take its first record and then never place a second. When the record fits, the engine issues one address (two when the record
 crosses a 4 KB page) and then generates the record's beats, the header beat, the data beats from the RAM
 and zero padding, into a three-entry queue in front of the data channel, one beat per clock. The next
 record is placed in the clock after the last beat of the current one is generated, so a one-line record
@@ -424,10 +426,15 @@ distance report of "none" for every assigned window, because the demapper sees n
 ends, ``pkd_seq_src`` clears the sequencer again with the live geometry before the input stage may start.
 
 During the run ``spad_eq_valid`` is held low, and the head of the slice leaves only when capture is ready,
-which it is at a window's first beat only when its buffer has room for the record. The write engine waits while the ring
-is full instead of dropping. The run ends when ``SRC_COUNT`` windows have been offered to capture, no
-record is buffered or in flight and the reader is idle. ``SRC_ERR`` counts records of the run whose held
-bit is set, in the sequencer.
+which it is at a window's first beat only when its buffer has room for the record. The write engine waits
+while the ring is full instead of dropping, except in a ring shorter than two records, where it drops
+every record at the head as in live capture. ``pkd_spad_run`` counts the windows whose last beat
+(``spad_eq_wlast``) has left the slice during the run, and the run ends when that count reaches
+``SRC_COUNT``, no record is buffered or in flight and the reader is idle. The count is taken at the last
+beat because a window whose record is refused at its first beat (capture stopped) leaves no state in
+capture while the rest of its beats still wait in the output buffer, and those beats would reach the
+demapper once the run flag falls. ``SRC_ERR`` counts records of the run whose held bit is set, in the
+sequencer.
 
 Verification
 ------------
@@ -447,8 +454,12 @@ bounds, that beats arrive only during a run and that a word holds until the sequ
 queue holds at most eight batches and that every window sent to the capture writer ends with its last
 word, also across a restart.
 ``pkd_spad_eq_chk`` checks that the equalized-stream slice holds at most two beats with ``spad_eq_ready``
-low exactly when it holds two, that its head holds until its sink takes it, and that ``spad_eq_valid`` is
-low during a run. The memory-sourced runs are exercised at the top level by ``top_capture_src``.
+low exactly when it holds two, that its head holds until its sink takes it, that ``spad_eq_valid`` is
+low during a run, and that a run ends only when all ``SRC_COUNT`` of its windows have passed the output
+buffer into the slice and the slice is empty. ``pkd_spad_ring_chk``, bound to ``pkd_spad_cap_write``,
+checks that no record is placed in a ring shorter than two records and that such a record is dropped as
+soon as it could start, also during a run. The memory-sourced runs are exercised at the top level by
+``top_capture_src`` and at the unit level by ``spad_src``.
 
 The tests below run both builds under ``make test``. Their images come from ``gen.py``, which writes them
 in the format of the interface specification, and the testbench compares every read-back against the image
@@ -497,3 +508,13 @@ latency per burst and random gaps between beats, and fails on a burst that cross
        capture forced on, so the capture reader reads the window store in every clock the tile fetch
        leaves free. Its own check still requires every symbol bit-exact and 224 clocks per two batches,
        and the bench fails if capture read no store word.
+   * - ``spad_src``
+     - Memory-sourced runs against a stand-in for the sequencer and the output buffer, with random ready
+       on every channel, a software reader that checks every record and counts from the ring model.
+       Cases: ``ring_r`` (``STEP`` 16, a 64-byte ring, 6 windows), ``ring_wrap`` (``STEP`` 32, a 192-byte
+       ring for a run and for live capture, then a 256-byte ring that holds records), ``write_err``
+       (SLVERR on record 9 of 16 and DECERR on record 0 of 20, with the last window held back until
+       capture has stopped and paused inside, then a clean run) and ``read_err`` (SLVERR and DECERR on a
+       stream burst, also in a ring too short for any record). Every run must end with nothing of it left
+       in the output buffer and no beat offered to the demapper, with its counts, ``CAP_PTR``,
+       ``CAP_SEQ``, ``SRC_RESULT`` and one ``SRC_DONE`` interrupt as the model gives them
