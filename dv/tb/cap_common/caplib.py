@@ -289,7 +289,7 @@ def read_trace(path):
     trace = {"beats": [], "records": [], "reads": [], "read_adc": {}, "counters": {}, "bursts": [],
              "accesses": [],
              "marks": [], "holds": [], "rings": [], "status": [], "polls": [], "play": None,
-             "end": None, "stops": [], "tails": []}
+             "end": None, "stops": [], "tails": [], "memstats": {}}
     stops_before = {}
     with open(path) as handle:
         for line in handle:
@@ -328,6 +328,9 @@ def read_trace(path):
                     clock=int(parts[1]), kind=parts[2], addr=int(parts[3], 16),
                     data=int(parts[4], 16), strb=int(parts[5], 16), resp=int(parts[6]),
                     irq=int(parts[7]), name=parts[8] if len(parts) > 8 else ""))
+            elif kind == "W":
+                trace["memstats"][parts[6]] = dict(zip(("clock", "bursts", "ahead", "first",
+                                                        "peak"), (int(p) for p in parts[1:6])))
             elif kind == "V":
                 trace["play"] = int(parts[1])
             elif kind == "E":

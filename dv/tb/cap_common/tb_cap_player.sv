@@ -113,11 +113,22 @@ module tb_cap_player #(
   task automatic cap_service();
     logic [31:0] value;
     longint at;
+    longint steps;
     string text;
     if (!cap_on || cap_hold) return;
     reg_read(A_SPAD_CAP_PTR, value);
     if (longint'(value) >= cap_size) fail($sformatf("CAP_PTR 0x%08h outside the ring", value));
+    steps = 0;
     while (cap_rd != longint'(value)) begin
+      // Stop reading when the ring rule never reaches CAP_PTR, and leave the verdict to the check
+      if (steps > cap_size / cap_len) begin
+        $display("[player] ring reader stopped: CAP_PTR %0d is not reached from CAP_RD %0d", value,
+                 cap_rd);
+        $fdisplay(trace, "M %0d reader stopped at CAP_PTR %0d CAP_RD %0d", clock, value, cap_rd);
+        cap_on = 1'b0;
+        return;
+      end
+      steps++;
       at   = (cap_rd + cap_len > cap_size) ? 0 : cap_rd;
       text = "";
       for (longint b = 0; b < cap_len / BEAT_BYTES; b++) begin
@@ -200,6 +211,30 @@ module tb_cap_player #(
     $display("[player] %s after %0d clocks", what, clock - start);
   endtask
 
+  // Wait as above, but note a bit that never reads the value and go on, so the script can read
+  // the state it was left in
+  task automatic wait_bit_soft(input logic [15:0] addr, input int bit_index, input logic level,
+                               input longint budget, input string what);
+    logic [31:0] value;
+    longint start;
+    start = clock;
+    forever begin
+      reg_read(addr, value);
+      if (value[bit_index] === level) begin
+        $display("[player] %s after %0d clocks", what, clock - start);
+        $fdisplay(trace, "M %0d wait %s done %0d", clock, what, clock - start);
+        return;
+      end
+      if (clock - start > budget) begin
+        $display("[player] %s: bit %0d of 0x%04h still not %0d after %0d clocks", what, bit_index,
+                 addr, level, clock - start);
+        $fdisplay(trace, "M %0d wait %s open %0d", clock, what, clock - start);
+        return;
+      end
+      wait_polled(64);
+    end
+  endtask
+
   // Run the script line by line
   task automatic run_script(input string path);
     int file;
@@ -213,10 +248,12 @@ module tb_cap_player #(
     logic [31:0] value;
     longint count;
     int clocks;
+    bit ended;
     file = $fopen(path, "r");
     if (file == 0) fail($sformatf("cannot open %s", path));
     line_number = 0;
-    while ($fgets(
+    ended = 1'b0;
+    while (!ended && $fgets(
         line, file
     ) > 0) begin
       line_number++;
@@ -291,6 +328,25 @@ module tb_cap_player #(
           u_mem.set_timing(4, int'(a), int'(b), 75);
           u_mem.write_ready_percent = int'(c);
         end
+        "writetiming": begin
+          logic [31:0] d;
+          logic [31:0] e;
+          void'($sscanf(line, "%s %d %d %d %d %d", command, a, b, c, d, e));
+          u_mem.aw_ready_percent = int'(a);
+          u_mem.write_ready_percent = int'(b);
+          u_mem.b_latency_min = int'(c);
+          u_mem.b_latency_max = int'(d);
+          u_mem.write_early = e[0];
+        end
+        "memstats": begin
+          void'($sscanf(line, "%s %s", command, name));
+          $display("[player] %s: %0d write bursts, %0d with data before the address, %0d %s %0d",
+                   name, u_mem.write_bursts, u_mem.data_ahead_bursts, u_mem.data_first_bursts,
+                   "of them closed before it, write data buffer peak", u_mem.peak_write_buffer);
+          $fdisplay(trace, "W %0d %0d %0d %0d %0d %s", clock, u_mem.write_bursts,
+                    u_mem.data_ahead_bursts, u_mem.data_first_bursts, u_mem.peak_write_buffer,
+                    name);
+        end
         "error": begin
           void'($sscanf(line, "%s %h %h %d", command, a, b, c));
           u_mem.add_error(a, b, c[1:0]);
@@ -359,6 +415,25 @@ module tb_cap_player #(
           phase = name;
           u_watchdog.arm(name, count + watchdog_margin);
           wait_bit(a[15:0], int'(b), c[0], count, name);
+        end
+        "wait_bit_soft": begin
+          void'($sscanf(line, "%s %h %d %d %d %s", command, a, b, c, count, name));
+          phase = name;
+          u_watchdog.arm(name, count + watchdog_margin);
+          wait_bit_soft(a[15:0], int'(b), c[0], count, name);
+        end
+        "require": begin
+          // End the script here when the masked value differs, so a hung block is reported by
+          // the post check with the reads taken so far
+          void'($sscanf(line, "%s %h %h %h %s", command, a, b, c, name));
+          reg_read(a[15:0], value);
+          $fdisplay(trace, "R %0d %0d %h %h %s", clock, u_adc.clocks_sent, a[15:0], value, name);
+          if ((value & b) != (c & b)) begin
+            $display("[player] %s: 0x%04h reads 0x%08h, the script ends here", name, a[15:0],
+                     value);
+            $fdisplay(trace, "M %0d ended at %s", clock, name);
+            ended = 1'b1;
+          end
         end
         "drain": begin
           string error;

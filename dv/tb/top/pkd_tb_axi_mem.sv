@@ -50,6 +50,12 @@ module pkd_tb_axi_mem #(
   } burst_t;
 
   typedef struct {
+    logic [DATA_W-1:0]   data;
+    logic [DATA_W/8-1:0] strb;
+    logic                last;
+  } beat_t;
+
+  typedef struct {
     logic [ADDR_W-1:0] lo;
     logic [ADDR_W-1:0] hi;
     logic [1:0]        resp;
@@ -65,6 +71,14 @@ module pkd_tb_axi_mem #(
   int valid_percent = 80;
   // Write channels take ready_percent unless this is set (0 to 100)
   int write_ready_percent = -1;
+  // The address channel takes the write channel's figure unless this is set (0 to 100)
+  int aw_ready_percent = -1;
+  // Write responses take the read latency unless these are set
+  int b_latency_min = -1;
+  int b_latency_max = -1;
+  // Take write data before its address, up to write_buffer beats ahead
+  bit write_early = 1'b0;
+  int write_buffer = 32;
 
   // Error ranges
   error_t errors[$];
@@ -77,13 +91,23 @@ module pkd_tb_axi_mem #(
   longint error_beats = 0;
   longint unloaded_beats = 0;
   int peak_reads = 0;
+  // Write bursts whose first or last data beat was taken before their address
+  longint data_ahead_bursts = 0;
+  longint data_first_bursts = 0;
+  int peak_write_buffer = 0;
 
   // Bursts in flight
   burst_t reads[$];
   burst_t writes[$];
   burst_t responses[$];
+  beat_t wbuf[$];
   int read_beat;
   int write_beat;
+  // Address and data bursts taken, and the beat count of the data burst under way
+  longint aw_taken = 0;
+  longint w_started = 0;
+  longint w_closed = 0;
+  int w_open = 0;
   logic read_error;
   longint now = 0;
 
@@ -143,6 +167,53 @@ module pkd_tb_axi_mem #(
     return (write_ready_percent >= 0) ? write_ready_percent : ready_percent;
   endfunction
 
+  function automatic int aw_ready();
+    return (aw_ready_percent >= 0) ? aw_ready_percent : write_ready();
+  endfunction
+
+  function automatic int response_delay();
+    if (b_latency_min >= 0 && b_latency_max >= b_latency_min)
+      return $urandom_range(b_latency_max, b_latency_min);
+    return $urandom_range(latency_max, latency_min);
+  endfunction
+
+  task automatic bus_fault(input string what);
+    $display("TEST FAILED: mem: %s (clock %0d)", what, now);
+    $fatal(1, "axi memory");
+  endtask
+
+  // Store one write beat at its place in the burst
+  task automatic store(input logic [ADDR_W-1:0] addr, input int beat, input logic [DATA_W-1:0] data,
+                       input logic [DATA_W/8-1:0] strb);
+    longint index;
+    logic [DATA_W-1:0] word;
+    index = longint'((addr >> BEAT_SHIFT) + ADDR_W'(beat));
+    word  = mem.exists(index) ? mem[index] : '0;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      if (strb[b]) word[8*b+:8] = data[8*b+:8];
+    end
+    mem[index] = word;
+    write_beats++;
+  endtask
+
+  // Take one data beat into the oldest address that waits for data, and queue the response of a
+  // burst that it completes
+  task automatic take_beat(input beat_t beat);
+    burst_t burst;
+    if (beat.last != (write_beat == writes[0].len - 1))
+      bus_fault($sformatf(
+                "wlast %0d on beat %0d of a %0d-beat burst", beat.last, write_beat, writes[0].len));
+    store(writes[0].addr, write_beat, beat.data, beat.strb);
+    if (write_beat == writes[0].len - 1) begin
+      burst = writes.pop_front();
+      burst.due = now + response_delay();
+      responses.push_back(burst);
+      write_beat = 0;
+    end else begin
+      write_beat++;
+    end
+  endtask
+
   function automatic logic [1:0] response_at(input logic [ADDR_W-1:0] addr);
     foreach (errors[k]) begin
       if (addr >= errors[k].lo && addr <= errors[k].hi) return errors[k].resp;
@@ -177,13 +248,19 @@ module pkd_tb_axi_mem #(
 
   always @(posedge clk or negedge rst_n) begin
     burst_t burst;
+    beat_t  beat;
     if (!rst_n) begin
       reads.delete();
       writes.delete();
       responses.delete();
+      wbuf.delete();
       serving = -1;
       read_beat = 0;
       write_beat = 0;
+      aw_taken = 0;
+      w_started = 0;
+      w_closed = 0;
+      w_open = 0;
       m_axi_arready <= 1'b0;
       m_axi_awready <= 1'b0;
       m_axi_wready <= 1'b0;
@@ -237,36 +314,57 @@ module pkd_tb_axi_mem #(
 
       // Accept write addresses and data
       if (m_axi_awvalid && m_axi_awready) begin
+        if (m_axi_awsize != 3'(BEAT_SHIFT) || m_axi_awburst != 2'b01)
+          bus_fault($sformatf(
+                    "write burst of size %0d type %0d, only full-beat INCR is served",
+                    m_axi_awsize,
+                    m_axi_awburst
+                    ));
         burst.id   = m_axi_awid;
         burst.addr = m_axi_awaddr;
         burst.len  = int'(m_axi_awlen) + 1;
         burst.due  = 0;
         writes.push_back(burst);
         write_bursts++;
+        aw_taken++;
       end
-      m_axi_awready <= (writes.size() < MAX_READS) && ($urandom_range(99) < write_ready());
-      if (m_axi_wvalid && m_axi_wready && writes.size() != 0) begin
-        longint index;
-        logic [DATA_W-1:0] word;
-        index = longint'((writes[0].addr >> BEAT_SHIFT) + ADDR_W'(write_beat));
-        word  = mem.exists(index) ? mem[index] : '0;
-        for (int b = 0; b < BEAT_BYTES; b++) begin
-          if (m_axi_wstrb[b]) word[8*b+:8] = m_axi_wdata[8*b+:8];
+
+      // Note data bursts that start or close before their address
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (w_open == 0) begin
+          w_started++;
+          if (w_started > aw_taken) data_ahead_bursts++;
         end
-        mem[index] = word;
-        write_beats++;
-        if (write_beat == writes[0].len - 1) begin
-          burst = writes.pop_front();
-          burst.due = now + $urandom_range(latency_max, latency_min);
-          responses.push_back(burst);
-          write_beat = 0;
-        end else begin
-          write_beat++;
+        w_open++;
+        if (m_axi_wlast) begin
+          w_closed++;
+          if (w_closed > aw_taken) data_first_bursts++;
+          w_open = 0;
+        end else if (w_open > 256) begin
+          bus_fault("write data burst of more than 256 beats without wlast");
         end
       end
-      m_axi_wready <= (writes.size() != 0 || (m_axi_awvalid && m_axi_awready)) && ($urandom_range(
-          99
-      ) < write_ready());
+
+      beat.data = m_axi_wdata;
+      beat.strb = m_axi_wstrb;
+      beat.last = m_axi_wlast;
+      if (!write_early) begin
+        m_axi_awready <= (writes.size() < MAX_READS) && ($urandom_range(99) < aw_ready());
+        if (m_axi_wvalid && m_axi_wready && writes.size() != 0) take_beat(beat);
+        m_axi_wready <= (writes.size() != 0 || (m_axi_awvalid && m_axi_awready)) && ($urandom_range(
+            99
+        ) < write_ready());
+      end else begin
+        if (m_axi_wvalid && m_axi_wready) begin
+          wbuf.push_back(beat);
+          if (wbuf.size() > peak_write_buffer) peak_write_buffer = wbuf.size();
+        end
+
+        // Pair the data in order with the addresses, whichever came first
+        while (writes.size() != 0 && wbuf.size() != 0) take_beat(wbuf.pop_front());
+        m_axi_awready <= (writes.size() < MAX_READS) && ($urandom_range(99) < aw_ready());
+        m_axi_wready  <= (wbuf.size() < write_buffer) && ($urandom_range(99) < write_ready());
+      end
 
       // Write responses in completion order
       if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
