@@ -181,6 +181,34 @@ symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data
 ``REF_GUARD`` 8. The runs near 2 samples per symbol send 40 frames, because the rate measurement after
 lock takes about 10,000 symbols there, and the others 20.
 
+Capture rings, write errors and early write data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below capture windows into the ring through the AXI4 memory model, most of them in
+memory-sourced runs. The ring reader of ``tb_cap_player`` advances ``CAP_RD`` past every record that
+``CAP_PTR`` publishes, finds each record where the ring rule of the scratchpad section places it, and
+reports a ``CAP_PTR`` that the rule never reaches. Every record of a memory-sourced run must equal,
+byte for byte, the record that the model builds from the network output of its window, and no beat may
+reach the LLR port in such a run. A run's end is awaited for a fixed number of clocks, after which the
+script reads the state it was left in, so the post check reports ``SRC_BUSY``, the counters and
+``SPAD_STAT`` of a run that hangs.
+
+``top_capture_ring`` runs six windows on one loaded bank into rings too small for two records:
+``STEP`` 16 (records of 64 bytes) with ``CAP_SIZE`` 64 (case ``step16_ring64``) and ``STEP`` 32 (records
+of 128 bytes) with ``CAP_SIZE`` 192 (case ``step32_ring192``). The run must end within 50,000 clocks,
+many times the 500 to 700 clocks that the same windows take on a ring of eight records, with
+``SRC_RESULT`` 1 and the ``SRC_DONE`` interrupt, and ``CAP_WRITTEN`` and ``CAP_DROP`` must together count
+all six windows. A ring of ``R`` bytes or less must write no record, and the test does not fix how many
+records the 192-byte ring takes. A SEQ commit to a ring of eight
+records must then apply and clear ``CAP_PTR``, ``CAP_SEQ`` and ``CAP_STOPPED``, and a second run of the
+same windows must write all six. A refusal of the small ring at the commit or at ``SRC_START`` passes
+in place of the run when it is reported (``ERR_SEQ`` with the ``CMT_ERR`` interrupt, or ``SRC_RESULT`` 3
+with the ``SRC_ERR`` interrupt) and no capture counter moves. The case ``live_ring192`` captures the
+output of 12 live frames at ``STEP`` 32 (``K1`` 64, ``LEAD`` 0, a one-layer network fitted by least
+squares) into the 192-byte ring. Its LLR stream must decode with at most 1e-3 of its bits wrong,
+``CAP_SEQ`` must count 16 windows for every frame that reached the port or the idle flush, every window
+must be written or dropped and counted, and the SEQ commit after the run must apply.
+
 Coverage
 --------
 
