@@ -209,6 +209,16 @@ squares) into the 192-byte ring. Its LLR stream must decode with at most 1e-3 of
 ``CAP_SEQ`` must count 16 windows for every frame that reached the port or the idle flush, every window
 must be written or dropped and counted, and the SEQ commit after the run must apply.
 
+``top_capture_werr`` runs 24 windows at ``STEP`` 16 into a ring of 32 records, so every record has an
+address of its own, and the memory model answers the write burst of one record with an error: SLVERR on
+record 3 (case ``slverr``) and DECERR on record 5 (``decerr``), early in the run, and SLVERR on record 22
+while the last records are in flight (``slverr_late``). The run must end with ``SRC_RESULT`` 1,
+``CAP_STOPPED`` set, the ``SRC_DONE``, ``CAP_ERR`` and ``CAP_DROP`` interrupts raised, the records before
+the failed one published and read, ``CAP_ERR`` 1, every later window counted in ``CAP_DROP`` and
+``CAP_PTR`` at the start of the failed record. No beat may reach the LLR port during the run or in the
+2,000 clocks after it, which also keeps ``a_frame_start`` of the port checker quiet. A SEQ commit once
+``CAP_BUSY`` is low then clears the stop, and the same windows run again with every record written.
+
 Coverage
 --------
 
