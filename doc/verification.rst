@@ -184,7 +184,7 @@ lock takes about 10,000 symbols there, and the others 20.
 Capture rings, write errors and early write data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests below capture windows into the ring through the AXI4 memory model, most of them in
+Three top-level tests capture windows into the ring through the AXI4 memory model, most of them in
 memory-sourced runs. The ring reader of ``tb_cap_player`` advances ``CAP_RD`` past every record that
 ``CAP_PTR`` publishes, finds each record where the ring rule of the scratchpad section places it, and
 reports a ``CAP_PTR`` that the rule never reaches. Every record of a memory-sourced run must equal,
@@ -218,6 +218,15 @@ the failed one published and read, ``CAP_ERR`` 1, every later window counted in 
 ``CAP_PTR`` at the start of the failed record. No beat may reach the LLR port during the run or in the
 2,000 clocks after it, which also keeps ``a_frame_start`` of the port checker quiet. A SEQ commit once
 ``CAP_BUSY`` is low then clears the stop, and the same windows run again with every record written.
+
+``top_capture_early`` lets the memory model take write data before the address of its burst. ``awready``
+is high on 40% of clocks and ``wready`` on every clock while the model's data buffer of 32 beats has room,
+and each write response comes 1 to 60 clocks after both the address and the last beat are in. A run of
+40 windows at ``STEP`` 16, a SEQ commit to ``STEP`` 32 once ``CAP_BUSY`` is low, and a run of 24 windows
+must write every record of 64 and then 128 bytes. The memory model pairs data with addresses in order
+and stops the run on a ``wlast`` that does not close its burst. The four cases run the same stimulus on
+simulator seeds 1 to 4, which draw the bus timing, and each case fails unless the data of some burst was
+complete before its address was taken.
 
 Coverage
 --------
