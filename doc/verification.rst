@@ -181,6 +181,53 @@ symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data
 ``REF_GUARD`` 8. The runs near 2 samples per symbol send 40 frames, because the rate measurement after
 lock takes about 10,000 symbols there, and the others 20.
 
+Capture rings, write errors and early write data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three top-level tests capture windows into the ring through the AXI4 memory model, most of them in
+memory-sourced runs. The ring reader of ``tb_cap_player`` advances ``CAP_RD`` past every record that
+``CAP_PTR`` publishes, finds each record where the ring rule of the scratchpad section places it, and
+reports a ``CAP_PTR`` that the rule never reaches. Every record of a memory-sourced run must equal,
+byte for byte, the record that the model builds from the network output of its window, and no beat may
+reach the LLR port in such a run. A run's end is awaited for a fixed number of clocks, after which the
+script reads the state it was left in, so the post check reports ``SRC_BUSY``, the counters and
+``SPAD_STAT`` of a run that hangs.
+
+``top_capture_ring`` runs six windows on one loaded bank into rings too small for two records:
+``STEP`` 16 (records of 64 bytes) with ``CAP_SIZE`` 64 (case ``step16_ring64``) and ``STEP`` 32 (records
+of 128 bytes) with ``CAP_SIZE`` 192 (case ``step32_ring192``). The run must end within 50,000 clocks,
+many times the 500 to 700 clocks that the same windows take on a ring of eight records, with
+``SRC_RESULT`` 1 and the ``SRC_DONE`` interrupt, and ``CAP_WRITTEN`` and ``CAP_DROP`` must together count
+all six windows. A ring of ``R`` bytes or less must write no record, and the test does not fix how many
+records the 192-byte ring takes. A SEQ commit to a ring of eight
+records must then apply and clear ``CAP_PTR``, ``CAP_SEQ`` and ``CAP_STOPPED``, and a second run of the
+same windows must write all six. A refusal of the small ring at the commit or at ``SRC_START`` passes
+in place of the run when it is reported (``ERR_SEQ`` with the ``CMT_ERR`` interrupt, or ``SRC_RESULT`` 3
+with the ``SRC_ERR`` interrupt) and no capture counter moves. The case ``live_ring192`` captures the
+output of 12 live frames at ``STEP`` 32 (``K1`` 64, ``LEAD`` 0, a one-layer network fitted by least
+squares) into the 192-byte ring. Its LLR stream must decode with at most 1e-3 of its bits wrong,
+``CAP_SEQ`` must count 16 windows for every frame that reached the port or the idle flush, every window
+must be written or dropped and counted, and the SEQ commit after the run must apply.
+
+``top_capture_werr`` runs 24 windows at ``STEP`` 16 into a ring of 32 records, so every record has an
+address of its own, and the memory model answers the write burst of one record with an error: SLVERR on
+record 3 (case ``slverr``) and DECERR on record 5 (``decerr``), early in the run, and SLVERR on record 22
+while the last records are in flight (``slverr_late``). The run must end with ``SRC_RESULT`` 1,
+``CAP_STOPPED`` set, the ``SRC_DONE``, ``CAP_ERR`` and ``CAP_DROP`` interrupts raised, the records before
+the failed one published and read, ``CAP_ERR`` 1, every later window counted in ``CAP_DROP`` and
+``CAP_PTR`` at the start of the failed record. No beat may reach the LLR port during the run or in the
+2,000 clocks after it, which also keeps ``a_frame_start`` of the port checker quiet. A SEQ commit once
+``CAP_BUSY`` is low then clears the stop, and the same windows run again with every record written.
+
+``top_capture_early`` lets the memory model take write data before the address of its burst. ``awready``
+is high on 40% of clocks and ``wready`` on every clock while the model's data buffer of 32 beats has room,
+and each write response comes 1 to 60 clocks after both the address and the last beat are in. A run of
+40 windows at ``STEP`` 16, a SEQ commit to ``STEP`` 32 once ``CAP_BUSY`` is low, and a run of 24 windows
+must write every record of 64 and then 128 bytes. The memory model pairs data with addresses in order
+and stops the run on a ``wlast`` that does not close its burst. The four cases run the same stimulus on
+simulator seeds 1 to 4, which draw the bus timing, and each case fails unless the data of some burst was
+complete before its address was taken.
+
 Coverage
 --------
 
