@@ -51,7 +51,9 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
    * - ``0x024``
      - ``CAP_DROP``
      - ``spad``
-     - Captured windows that could not be written in time.
+     - Captured windows dropped whole, for want of room in the capture buffer or the ring, on a ring
+       shorter than two records, while capture is stopped, or written but not published after a write
+       error (capture section).
    * - ``0x028``
      - ``UW_UNCONFIRMED``
      - ``fsc``

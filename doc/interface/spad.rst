@@ -212,8 +212,8 @@ output buffer. Each window offered takes the next sequence number and becomes on
 ring (`Capture ring`_). A record is either written whole or dropped whole, and the records that are
 written keep their order. Capture never holds the live path back.
 
-A record is written at ``CAP_PTR``. When its last write response returns OKAY, ``CAP_PTR`` advances by the
-record length ``R`` (or to 0 after a wrap), ``CAP_WRITTEN`` counts it, and you can read it. The ring
+A record is written at ``CAP_PTR``. When its last write response returns OKAY, ``CAP_PTR`` moves to the end
+of the record, ``(Q + R) mod S`` for a record placed at ``Q``, ``CAP_WRITTEN`` counts it, and you can read it. The ring
 between ``CAP_RD`` and ``CAP_PTR`` holds the records that you have not yet consumed, and it is empty when
 the two are equal. Advance ``CAP_RD`` past each record that you have read. A record starts at the write
 position ``P`` that follows the records already started, and needs ``S = CAP_SIZE``,
@@ -308,7 +308,8 @@ burst. Such a window leaves as a placeholder (every output symbol erased, data z
 The run ends once every symbol of its last window has left the output buffer, every record of the run
 has been written, dropped or failed, with no write response outstanding, and the whole stream has been
 read. ``SRC_BUSY`` then clears, ``SRC_RESULT`` reads 1, or 2 when a window was erased for a read error,
-and the ``SRC_DONE`` interrupt is raised. When ``SRC_BUSY`` reads 0, every window of the run has been
+and the ``SRC_DONE`` interrupt is raised. A write error leaves ``SRC_RESULT`` at 1, so read
+``CAP_STOPPED`` to find it. When ``SRC_BUSY`` reads 0, every window of the run has been
 counted, in ``CAP_WRITTEN`` when its record was published, in ``CAP_ERR`` once for each error response
 that its record got, and otherwise in ``CAP_DROP``, and ``CAP_SEQ`` has grown by ``SRC_COUNT``.
 
