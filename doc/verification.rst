@@ -34,6 +34,9 @@ or both) limits the builds, ``-j N`` sets the number of runs at a time (one per 
      - Limit in seconds of each step of a run
    * - ``known_issue``
      - Reason why the test is expected to fail
+   * - ``known_failure``
+     - One message of the expected failure, as ``STEP: REGEX`` or ``STEP BUILD: REGEX``, one line per
+       message (see `Known issues`_)
 
 Every simulation starts from random initial state (Verilator's ``+verilator+rand+reset+2``) drawn
 from the run's seed, which the generator and the post step also get. ``top_e2e_seeds`` runs the
@@ -84,6 +87,36 @@ share 9 of them). The CPU time of ``make test`` was spent as follows.
 
 The optimized player model of the large build is the longest build, and 16 other runs wait for it. The
 longest generator is that of ``fsc_fine`` in the small build.
+
+Known issues
+~~~~~~~~~~~~
+
+A test that fails for a known reason stays in the suite with a ``known_issue`` line, which gives the
+reason, and ``known_failure`` lines, which name the failure. Each ``known_failure`` line gives the step
+(``gen``, ``sim``, ``post`` or ``script``), optionally the build it applies to, and a Python regular
+expression that must match one line of that step's output, for example
+
+.. code-block:: text
+
+   known_failure = post small: ^TEST FAILED: range_30: 104 unflagged wrong decisions at 30 dB$
+
+A run of the test is KNOWN only when all of the following hold. Otherwise it is a FAIL.
+
+* The run fails in the named step, and the step ends with exit code 0 or 1.
+* Every pattern that applies to the build matches a line of the step's output.
+* Every failure line of that output matches one of the patterns. A failure line holds ``TEST FAILED``,
+  ``ERROR``, ``%Error``, ``%Fatal``, ``Assertion failed``, ``Traceback``, ``Segmentation fault`` or
+  ``core dumped``. The ``Verilog $stop`` line that follows a failed assertion is not counted.
+
+Another assertion, another check message, a crash, a time-out, another exit code or a failure in another
+step therefore fails the run. The patterns give the messages with their counts, so a change in the
+known failure also fails the run, and the entry and any line of the README that quotes it are then
+brought up to date. A hang is never a known failure, because the time-out fails the run, so a test of a
+hang needs a bench watchdog that ends the simulation with a message. A known-issue run that passes is a
+FAIL with the reason ``known issue now passes: remove its known_issue line``, and the runner lists these
+runs again after the run lines. The runner prints ``N known issues failed as listed`` before the tally,
+and a KNOWN run counts neither as passed nor as failed. The coverage report and the mutant runner take
+the same rule from ``dv/run_tests.py``.
 
 End of a vector file
 ~~~~~~~~~~~~~~~~~~~~
@@ -230,8 +263,9 @@ appears once in the data file and three times in the lcov file.
 
 The report fails when:
 
-* a run listed in ``runs.tsv`` left no data file, unless the run is a listed known issue, which can stop
-  before its simulation writes the data and is then named in the report and left out of the figures,
+* a run listed in ``runs.tsv`` left no data file, unless the run is KNOWN and its known failure lies in
+  the generator or the simulation, which stop before the data file is written. Such a run is named in the
+  report and left out of the figures,
 * a line of a data file, of the lcov file, of the exclusions or of the known misses cannot be read,
 * ``verilator_coverage`` exits with an error, or a point of an unknown type or comment is found in the RTL,
 * a unit is below 90% of its lines or branches and is not a known miss, or a known miss now reaches 90% or
@@ -779,7 +813,8 @@ moved, and a row whose old text is not found fails the run.
 A mutant is killed when its test fails for a reason other than its build, which includes a failed check, a
 failed assertion, a testbench watchdog and a failed post step. A build error, the runner's time-out and
 the script's limit of 900 s per mutant are no kill. Every test of the table also runs once on the
-unchanged tree, and a failure there fails the run. A survivor gets a new test that kills it, or a proof of
+unchanged tree, and a failure there fails the run. A test with a ``known_issue`` line does not pass on the
+unchanged tree, so it cannot judge a mutant, and a row that names one ends in error. A survivor gets a new test that kills it, or a proof of
 equivalence by eqy (check ``eqy`` in its row, with the eqy script ``dv/mutants/<id>.eqy``), or a waiver
 whose reason starts the row's note with ``waived:``. At most two rows may be waived, and a survivor is never
 drawn again.

@@ -19,8 +19,19 @@ BUILD_LANES = {"small": 1, "large": 4}
 # A separate build folder lets several test runs share one checkout
 BUILD_ROOT = os.environ.get("PKD_BUILD_DIR", os.path.join(ROOT, "build"))
 KNOWN_KEYS = {"top", "builds", "rtl", "filelist", "tb", "checkers", "seed",
-              "timeout", "known_issue", "post", "plusargs", "defines", "script",
+              "timeout", "known_issue", "known_failure", "post", "plusargs", "defines", "script",
               "cases", "case_seeds", "cxx_opt"}
+# Keys that may be given more than once, each line adding one value
+LIST_KEYS = {"known_failure"}
+# Steps of a run that a known failure can name, and the line of a step's output that reports a
+# failure. The $stop line that follows every failed assertion adds nothing to the message before it.
+FAILURE_STEPS = ("gen", "sim", "post", "script")
+FAILURE_LINE = re.compile(r"TEST FAILED|\bERROR\b|%Error|%Fatal|Assertion failed|Traceback|"
+                          r"Segmentation fault|core dumped")
+STOP_LINE = re.compile(r"%Error: \S+: Verilog \$stop$")
+# Exit codes of a step that ends on a failed check, the others being crashes or signals
+CHECK_EXIT_CODES = (0, 1)
+NOW_PASSES = "known issue now passes: remove its known_issue line"
 
 
 def read_cfg(name):
@@ -36,7 +47,10 @@ def read_cfg(name):
             key, value = (part.strip() for part in line.split("=", 1))
             if key not in KNOWN_KEYS:
                 raise ValueError(f"{path}:{number}: unknown key '{key}'")
-            cfg[key] = value
+            if key in LIST_KEYS:
+                cfg.setdefault(key, []).append(value)
+            else:
+                cfg[key] = value
     # A script test runs one Python check and builds no simulation
     needed = ("builds", "script") if "script" in cfg else ("top", "builds", "tb")
     for key in needed:
@@ -47,7 +61,85 @@ def read_cfg(name):
             raise ValueError(f"{path}: unknown build '{build}'")
     if "case_seeds" in cfg and len(cfg["case_seeds"].split()) != len(cfg.get("cases", "").split()):
         raise ValueError(f"{path}: case_seeds needs one seed per case")
+    if ("known_issue" in cfg) != ("known_failure" in cfg):
+        raise ValueError(f"{path}: known_issue and known_failure go together")
+    for build in cfg["builds"].split() if "known_issue" in cfg else ():
+        try:
+            known_failure(cfg, build)
+        except ValueError as error:
+            raise ValueError(f"{path}: {error}") from None
     return cfg
+
+
+def known_failure(cfg, build):
+    """Step and message patterns of the failure that a known issue names in a build, or None.
+
+    Every known_failure line reads 'STEP: REGEX' or 'STEP BUILD: REGEX' and names one message of the
+    failing step's output. A run fails in one step, so all lines of a build name the same step."""
+    if "known_failure" not in cfg:
+        return None
+    steps, patterns = set(), []
+    for value in cfg["known_failure"]:
+        match = re.fullmatch(r"(\w+)(?: (\w+))?: (.+)", value)
+        if not match or match.group(1) not in FAILURE_STEPS or \
+                match.group(2) not in (None,) + tuple(BUILD_LANES):
+            raise ValueError(f"known_failure '{value}' is not 'STEP: REGEX' or 'STEP BUILD: REGEX' "
+                             f"with a step of {', '.join(FAILURE_STEPS)}")
+        if match.group(2) not in (None, build):
+            continue
+        try:
+            patterns.append(re.compile(match.group(3)))
+        except re.error as error:
+            raise ValueError(f"known_failure '{value}': {error}") from None
+        steps.add(match.group(1))
+    if len(steps) != 1:
+        raise ValueError(f"known_failure names {len(steps)} steps for the {build} build, one needed")
+    return steps.pop(), patterns
+
+
+def failure_lines(output):
+    """Lines of a step's output that report a failure."""
+    return [line.rstrip() for line in output.splitlines()
+            if FAILURE_LINE.search(line) and not STOP_LINE.search(line.rstrip())]
+
+
+def judge(cfg, build, status, reason, failure):
+    """Status and reason of a finished run under the known-issue rule.
+
+    A run of a known issue is KNOWN only when it failed in the named step on a failed check (no
+    time-out, exit code 0 or 1), every pattern matches a line of that step's output, and every
+    failure line of it matches a pattern. Any other failure is a FAIL, and so is a pass."""
+    if "known_issue" not in cfg:
+        return status, reason
+    if status == "PASS":
+        return "FAIL", NOW_PASSES
+    step, patterns = known_failure(cfg, build)
+    if not failure or failure["step"] != step:
+        where = f"the {failure['step']} step" if failure else "the model build or the runner"
+        return "FAIL", f"{reason}, not the known failure: it failed in {where}, not in {step}"
+    if failure["code"] is None:
+        return "FAIL", f"{reason}, not the known failure: the {step} step did not end"
+    if failure["code"] not in CHECK_EXIT_CODES:
+        return "FAIL", f"{reason}, not the known failure: the {step} step exited {failure['code']}"
+    for line in failure_lines(failure["output"]):
+        if not any(pattern.search(line) for pattern in patterns):
+            return "FAIL", f"{reason}, not the known failure: '{line[:160]}'"
+    lines = [line.rstrip() for line in failure["output"].splitlines()]
+    for pattern in patterns:
+        if not any(pattern.search(line) for line in lines):
+            return "FAIL", f"{reason}, not the known failure: no line matches '{pattern.pattern}'"
+    return "KNOWN", f"{reason} as listed"
+
+
+def result_of(output, name, build):
+    """Status and reason of one run from the lines that the runner printed, or None."""
+    label = f"{name} [{build}]"
+    for line in output.splitlines():
+        for status in ("PASS", "KNOWN", "FAIL"):
+            if line.startswith(f"{status:5} {label}  "):
+                reason = line[len(f"{status:5} {label}  "):]
+                return status, reason.split("  see ")[0].split("  (known issue: ")[0]
+    return None
 
 
 def filelist_sources(path):
@@ -60,13 +152,24 @@ def filelist_sources(path):
     return sources
 
 
-def run_step(command, cwd, log, timeout, env=None, times=None, phase=None):
+def run_step(command, cwd, log, timeout, env=None, times=None, phase=None, record=None):
+    """Run one step of a run. A record, when given, keeps the step's name, exit code and output,
+    with no exit code when the step did not end."""
     log.write("$ " + " ".join(command) + "\n")
     log.flush()
     begin = time.time()
     usage = [0.0]
+    if record is not None:
+        record.update(step=phase, code=None, output="")
     try:
-        return run_command(command, cwd, log, timeout, env, usage)
+        code, output = run_command(command, cwd, log, timeout, env, usage)
+        if record is not None:
+            record.update(code=code, output=output)
+        return code, output
+    except subprocess.TimeoutExpired as expired:
+        if record is not None:
+            record["output"] = expired.output or ""
+        raise
     finally:
         if times is not None:
             times[phase] = times.get(phase, 0.0) + time.time() - begin
@@ -268,9 +371,11 @@ def run_name(name, case):
 
 def run_one(name, build, cfg, jobs, models=None, key=None, case=None):
     times = {}
-    status, reason, start = run_test(name, build, cfg, jobs, models, key, case, times)
+    failure = {}
+    status, reason, start = run_test(name, build, cfg, jobs, models, key, case, times, failure)
     if key is not None:
         models.done(key, status == "PASS")
+    status, reason = judge(cfg, build, status, reason, failure if status != "PASS" else None)
     return status, reason, start, times
 
 
@@ -311,7 +416,7 @@ def compile_model(name, build, cfg, jobs, models, key, out, log, timeout, times,
         model["code"] = str(error)
 
 
-def run_test(name, build, cfg, jobs, models, key, case, times):
+def run_test(name, build, cfg, jobs, models, key, case, times, failure):
     lanes = BUILD_LANES[build]
     seed = cfg.get("seed", "1")
     # A case can run on a seed of its own, which also draws the random initial state
@@ -342,7 +447,8 @@ def run_test(name, build, cfg, jobs, models, key, case, times):
                 if os.path.exists(gen):
                     code, _ = run_step([sys.executable, gen, "--out", out,
                                         "--lanes", str(lanes), "--seed", seed] + case_args,
-                                       test_dir, log, timeout, times=times, phase="gen")
+                                       test_dir, log, timeout, times=times, phase="gen",
+                                       record=failure)
                     if code:
                         return "FAIL", "generator exited %d" % code, start
             finally:
@@ -353,11 +459,13 @@ def run_test(name, build, cfg, jobs, models, key, case, times):
                                        os.path.join(test_dir, cfg["script"]),
                                        "--out", out, "--lanes", str(lanes),
                                        "--seed", seed] + case_args, test_dir, log, timeout,
-                                       times=times, phase="script")
+                                       times=times, phase="script", record=failure)
                 if code or "TEST FAILED" in text or "TEST PASSED" not in text:
                     return "FAIL", "script check failed", start
                 return "PASS", "", start
             code, sim = model["code"], model["sim"]
+            if code:
+                failure.clear()
             if code == "time-out":
                 return "FAIL", "time-out of the model build", start
             if code:
@@ -371,7 +479,8 @@ def run_test(name, build, cfg, jobs, models, key, case, times):
                                           os.path.join(out, "coverage_post.dat")]
                 command = command + ["+verilator+coverage+file+" +
                                      os.path.join(out, "coverage.dat")]
-            code, text = run_step(command, out, log, timeout, times=times, phase="sim")
+            code, text = run_step(command, out, log, timeout, times=times, phase="sim",
+                                  record=failure)
             if code:
                 return "FAIL", "simulation exited %d" % code, start
             if "TEST FAILED" in text or "TEST PASSED" not in text:
@@ -383,12 +492,13 @@ def run_test(name, build, cfg, jobs, models, key, case, times):
                                        os.path.join(test_dir, cfg["post"]),
                                        "--out", out, "--lanes", str(lanes),
                                        "--seed", seed] + case_args, test_dir, log, timeout,
-                                      env=env, times=times, phase="post")
+                                      env=env, times=times, phase="post", record=failure)
                 if code or "TEST PASSED" not in text:
                     return "FAIL", "post check failed", start
         except subprocess.TimeoutExpired:
             return "FAIL", "time-out", start
         except OSError as error:
+            failure.clear()
             return "FAIL", str(error), start
     # Drop the compiled model of a passing run, because a full run would otherwise hold tens of GB
     shutil.rmtree(os.path.join(out, "obj"), ignore_errors=True)
@@ -399,7 +509,8 @@ PHASES = ("gen", "wait", "compile", "sim", "post", "script")
 
 
 def collect(runs, keys, results, timing):
-    """Print every run as it ends, and note its step times."""
+    """Print every run as it ends, note its step times, and return the known issues that passed."""
+    passing_known = []
     for _ in range(len(runs)):
         i, (status, reason, start, times) = results.get()
         name, build, cfg, case = runs[i]
@@ -408,15 +519,17 @@ def collect(runs, keys, results, timing):
         parts = ", ".join(f"{phase} {times[phase]:.0f}" for phase in PHASES if phase in times)
         if status == "PASS":
             print(f"PASS  {label}  {seconds:.0f} s ({parts})", flush=True)
-        elif "known_issue" in cfg:
-            status = "KNOWN"
+        elif status == "KNOWN":
             print(f"KNOWN {label}  {reason}  (known issue: "
                   f"{cfg['known_issue']})", flush=True)
         else:
             log = os.path.join(BUILD_ROOT, "test", f"{run_name(name, case)}_{build}",
                                "run.log")
             print(f"FAIL  {label}  {reason}  see {os.path.relpath(log, ROOT)}", flush=True)
+            if reason == NOW_PASSES:
+                passing_known.append(label)
         timing.append((run_name(name, case), build, keys[i] or "own", status, seconds, times))
+    return passing_known
 
 
 def write_times(timing, wall):
@@ -561,8 +674,9 @@ def main():
         thread.start()
     # The steps run in process groups of their own, which a stop of the runner must end too
     signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
+    passing_known = []
     try:
-        collect(runs, keys, results, timing)
+        passing_known = collect(runs, keys, results, timing)
     finally:
         stop_running()
     passed = sum(1 for row in timing if row[3] == "PASS")
@@ -574,6 +688,9 @@ def main():
         write_coverage_list(runs, timing)
     if known:
         print(f"{known} known issues failed as listed")
+    if passing_known:
+        print(f"{len(passing_known)} known issues now pass and count as failed, remove their "
+              f"known_issue lines: {', '.join(passing_known)}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -17,6 +17,12 @@ BRANCH_POINTS = {("branch", "if"), ("branch", "else"), ("line", "if"), ("line", 
                  ("line", "elsif"), ("line", "case")}
 TERNARY_POINTS = {("branch", "cond_then"), ("branch", "cond_else")}
 KINDS = ("line", "if", "else", "elsif", "case", "cond_then", "cond_else")
+# Steps of a run that end before its simulation writes the coverage data
+NO_DATA_STEPS = ("gen", "sim")
+
+# The known-issue rule and the run names are the test runner's
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
 
 
 class Failures:
@@ -49,7 +55,7 @@ def run_tool(command, failures):
     return True
 
 
-def read_runs(folder, failures):
+def read_runs(folder, configs, failures):
     """Data files that the runs of the build must have left."""
     path = os.path.join(folder, "runs.tsv")
     files, runs = [], []
@@ -68,21 +74,21 @@ def read_runs(folder, failures):
             data = os.path.join(folder, data)
             if os.path.exists(data):
                 files.append(data)
-            elif status == "KNOWN":
-                # A listed failure can stop before the simulation writes its data, and it fails
-                # no check, so its run is named and left out of the figures
-                print(f"coverage: {run} [{build}] is a listed known issue and left no data, "
-                      f"so it is not counted", flush=True)
+            elif status == "KNOWN" and (run, build) in configs and \
+                    run_tests.known_failure(configs[(run, build)], build)[0] in NO_DATA_STEPS:
+                # A known failure of the generator or the simulation stops before the data file
+                # is written, so its run is named and left out of the figures
+                print(f"coverage: {run} [{build}] failed as its known issue lists and left no "
+                      f"data, so it is not counted", flush=True)
             else:
                 failures.add(f"coverage file of {run} [{build}] is missing ({status})")
     return files, runs
 
 
 def all_runs():
-    """Every simulation run of a full test command, to tell a subset from the whole suite."""
-    sys.path.insert(0, os.path.join(ROOT, "dv"))
-    import run_tests
-    expected = set()
+    """Configuration of every simulation run of a full test command, to tell a subset from the
+    whole suite."""
+    expected = {}
     for name in sorted(os.listdir(TB_DIR)):
         if not os.path.exists(os.path.join(TB_DIR, name, "test.cfg")):
             continue
@@ -91,7 +97,7 @@ def all_runs():
             continue
         for build in cfg["builds"].split():
             for case in cfg.get("cases", "").split() or [None]:
-                expected.add((run_tests.run_name(name, case), build))
+                expected[(run_tests.run_name(name, case), build)] = cfg
     return expected
 
 
@@ -197,10 +203,10 @@ def main():
     plan_path = os.path.join(ROOT, "doc", "verification.rst")
 
     # Check that every run left its data
-    files, runs = read_runs(folder, failures)
     expected = all_runs()
+    files, runs = read_runs(folder, expected, failures)
     taken = {(run, build) for run, build, _ in runs}
-    left_out = sorted(expected - taken)
+    left_out = sorted(set(expected) - taken)
     source = "the whole suite" if not left_out else "a subset"
     print(f"coverage: {len(runs)} runs of {source}, {len(files)} data files", flush=True)
     if not files:

@@ -18,6 +18,10 @@ WALL_LIMIT = 900
 NO_KILL = ("verilator exited", "time-out")
 TEST_LOG_LINES = 200
 
+# The result lines and the known-issue rule are the test runner's
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
 
 def read_table():
     rows = {}
@@ -87,19 +91,22 @@ def plant(row, dest):
 
 
 def test_outcome(row, output):
-    """Killed when the test fails for a reason other than its build or a wall-clock time-out."""
-    label = f"{row['check']} [{row['build']}]"
-    for line in output.splitlines():
-        if line.startswith("PASS  " + label):
-            return "survived", "test passed"
-        if line.startswith("KNOWN " + label):
-            return "error", "test is a known issue and cannot judge a mutant"
-        if line.startswith("FAIL  " + label):
-            reason = line[len("FAIL  " + label):].strip().split("  see ")[0]
-            if reason.startswith(NO_KILL):
-                return "survived", f"no kill ({reason})"
-            return "killed", reason
-    return "error", "no result line from the test runner"
+    """Killed when the test fails for a reason other than its build or a wall-clock time-out.
+
+    A known issue's test fails on the unchanged tree, so its runs judge no mutant, whether they
+    fail as listed, fail otherwise or pass."""
+    result = run_tests.result_of(output, row["check"], row["build"])
+    if result is None:
+        return "error", "no result line from the test runner"
+    status, reason = result
+    if status == "KNOWN" or reason == run_tests.NOW_PASSES or "known_issue" in \
+            run_tests.read_cfg(row["check"]):
+        return "error", "test is a known issue and cannot judge a mutant"
+    if status == "PASS":
+        return "survived", "test passed"
+    if reason.startswith(NO_KILL):
+        return "survived", f"no kill ({reason})"
+    return "killed", reason
 
 
 def keep_test_log(row, dest, log):
@@ -178,8 +185,8 @@ def run_base(test, build, out):
     with open(os.path.join(out, name + ".log"), "w") as log:
         code, output = run([sys.executable, "dv/run_tests.py", test, "--builds", build, "-j",
                             "1"], ROOT, log, env=env)
-    passed = code == 0 and any(line.startswith(f"PASS  {test} [{build}]")
-                               for line in output.splitlines())
+    result = run_tests.result_of(output, test, build)
+    passed = code == 0 and result is not None and result[0] == "PASS"
     with open(os.path.join(out, name + ".result"), "w") as handle:
         handle.write("pass\n" if passed else "fail\n")
     print(f"baseline {test} [{build}]: {'pass' if passed else 'FAIL'}", flush=True)
