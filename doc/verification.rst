@@ -214,6 +214,17 @@ symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data
 ``REF_GUARD`` 8. The runs near 2 samples per symbol send 40 frames, because the rate measurement after
 lock takes about 10,000 symbols there, and the others 20.
 
+Write data ahead of its address
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+AXI4 lets the manager complete a write burst's data before its address is taken. ``pkd_spad_cap_chk``
+and ``pkd_axi4_chk`` therefore queue the addresses that wait for their data and the data bursts that
+completed before their address, pair the two channels in order whichever comes first, and assert a bound
+on both queues.
+``spad_cap_data_first`` runs the capture writer against a memory model that takes data without waiting
+for an address (scratchpad section of the design document, Verification). In its runs 3 of 233 bursts
+(small build) and 12 of 500 (large build) completed before their addresses.
+
 Coverage
 --------
 

@@ -360,7 +360,8 @@ record is placed in the clock after the last beat of the current one is generate
 takes five clocks when the channels do not stall. When the record does not fit, or capture is stopped, it
 is dropped and its data beats are skipped. Up to four records wait for their responses. ``wvalid`` does
 not wait for ``awready``, as AXI4 requires. The memory models of the testbenches take a burst's data only
-after its address, and the protocol checker flags data that comes first.
+after its address, except in ``spad_cap_data_first``, whose model raises ``wready`` without waiting for
+an address, so that bursts complete before their addresses.
 
 Write responses are matched to the records in flight in order. The last response of a record publishes it
 (``CAP_PTR`` moves to the position after it) when every response of the record was OKAY and capture is not
@@ -439,7 +440,8 @@ that the loader writes a bank only while it owns it, that no read of an owned ba
 read names a valid bank, that ``RUN`` begins only after ``spad_load_req_bank`` was high and ``seq_bank_free``
 seen high, and one-clock event pulses. Its module ``pkd_spad_cap_chk``, bound to ``pkd_spad_cap``,
 checks that the address and data channels hold while they wait, that every burst is whole lines inside
-one 4 KB page with as many beats as its address asked for, the buffer bounds, that data is written only for
+one 4 KB page with as many beats as its address asked for (the bursts of the two channels are paired in
+order, whichever channel completes first), the buffer bounds, that data is written only for
 a kept window, that responses come only for records in flight, that ``CAP_PTR`` and the write position stay
 inside the ring, and the event ranges. ``pkd_spad_src_chk`` checks the source buffer and burst queue
 bounds, that beats arrive only during a run and that a word holds until the sequencer takes it, and
@@ -483,6 +485,12 @@ latency per burst and random gaps between beats, and fails on a burst that cross
        of them published or counted). Every written, dropped and failed record is counted against
        the windows offered, and the memory model fails a write into a record that is published and not yet
        read. ``pkd_axi4_chk`` runs on all five channels.
+   * - ``spad_cap_data_first``
+     - The bench of ``spad_cap`` with ``+data_first``. Its memory model keeps ``wready`` high while fewer
+       than 64 beats wait for their address, takes the address on 40% of clocks and answers 1 to 60
+       clocks late. Records of 64 bytes (``STEP`` 16, one 4-beat burst) and then of 128 bytes
+       (``STEP`` 32, one 8-beat burst) are written and checked as in ``spad_cap``, and the bench fails
+       when no burst completed before its address.
    * - ``spad_cap_input``
      - Input capture on the whole chain, because the records come from the sequencer's window store: 12
        frames of the four modulations at 4 samples per symbol, a ring of 48 records read by software, 10%

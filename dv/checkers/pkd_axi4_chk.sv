@@ -376,6 +376,13 @@ module pkd_axi4_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reads <= MAX_OUTSTANDING)
   else $error("axi4: %0d reads outstanding", outstanding_reads);
 
+  // Write bursts waiting for their other half, addresses or completed data
+  a_write_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_len_q.size() <= MAX_OUTSTANDING && w_early_q.size() <= MAX_OUTSTANDING)
+  else $error("axi4: %0d addresses and %0d data bursts wait for their other half",
+              aw_len_q.size(), w_early_q.size());
+
   // Coverage of the cases the memory model must reach
   c_reads_outstanding :
   cover property (@(posedge clk) disable iff (!rst_n) outstanding_reads >= 2);

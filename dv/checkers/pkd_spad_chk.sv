@@ -276,29 +276,43 @@ module pkd_spad_cap_chk (
   localparam int RECS = 16;
   localparam int OUT_MAX = 4;
 
-  // Count the beats of the burst on the data channel
+  // Pair the bursts of the two channels in order, whichever channel comes first, because a burst's
+  // data may complete before its address is taken
+  localparam int BURSTS_MAX = 2 * OUT_MAX;
   int w_beats;
   int aw_len_q[$];
+  int w_len_q[$];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_beats <= 0;
       aw_len_q.delete();
+      w_len_q.delete();
     end else begin
       if (m_axi_awvalid && m_axi_awready) aw_len_q.push_back(int'(m_axi_awlen));
       if (m_axi_wvalid && m_axi_wready) begin
         if (m_axi_wlast) begin
-          if (aw_len_q.size() > 0 && w_beats != aw_len_q[0])
-            $error(
-                "burst of %0d beats where the address asked for %0d", w_beats + 1, aw_len_q[0] + 1
-            );
-          if (aw_len_q.size() > 0) void'(aw_len_q.pop_front());
+          w_len_q.push_back(w_beats);
           w_beats <= 0;
         end else begin
           w_beats <= w_beats + 1;
         end
       end
+      if (aw_len_q.size() > 0 && w_len_q.size() > 0) begin
+        if (w_len_q[0] != aw_len_q[0])
+          $error("burst of %0d beats where the address asked for %0d", w_len_q[0] + 1,
+                 aw_len_q[0] + 1);
+        void'(aw_len_q.pop_front());
+        void'(w_len_q.pop_front());
+      end
     end
   end
+
+  // Bound the queues, two bursts for each record in flight
+  pair_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_len_q.size() <= BURSTS_MAX && w_len_q.size() <= BURSTS_MAX)
+  else $error("%0d addresses and %0d data bursts wait for their other half", aw_len_q.size(),
+              w_len_q.size());
 
   // Address and data hold while waiting
   aw_hold :

@@ -361,6 +361,14 @@ module tb_spad_cap;
   } resp_t;
   resp_t b_q[$];
 
+  // With +data_first the memory takes write data ahead of its address and holds up to W_AHEAD_MAX
+  // beats until the address comes
+  localparam int W_AHEAD_MAX = 64;
+  bit data_first = $test$plusargs("data_first");
+  logic [127:0] w_data_q[$];
+  bit w_last_q[$];
+  int early_bursts = 0;
+
   // A write into a published record that software has not read breaks the ring rule
   function automatic bit unread(int line);
     int ptr = cap_ptr_lines();
@@ -373,6 +381,8 @@ module tb_spad_cap;
     if (!rst_n) begin
       aw_q.delete();
       b_q.delete();
+      w_data_q.delete();
+      w_last_q.delete();
       m_axi_awready <= 1'b0;
       m_axi_wready  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
@@ -390,21 +400,25 @@ module tb_spad_cap;
       end
       m_axi_awready <= $urandom_range(99) < aw_ready_pct;
 
-      // Data channel, taken only once the burst's address is in
+      // Data channel, beats queued in order and written once their burst's address is in
       if (m_axi_wvalid && m_axi_wready) begin
+        if (m_axi_wstrb != 16'hFFFF) fail("write beat with strobes cleared");
+        if (m_axi_wlast && aw_q.size() == 0) early_bursts++;
+        w_data_q.push_back(m_axi_wdata);
+        w_last_q.push_back(m_axi_wlast);
+      end
+      while (aw_q.size() != 0 && w_data_q.size() != 0) begin
         int beat_addr;
         int line;
-        if (aw_q.size() == 0) fail("write data before its address");
-        if (m_axi_wstrb != 16'hFFFF) fail("write beat with strobes cleared");
         beat_addr = aw_q[0].addr + 16 * aw_q[0].beat;
         line = beat_addr / 64 - ring_base;
         if (line < 0 || line >= ring_size)
           fail($sformatf("write at 0x%08h outside the ring", beat_addr));
         if (unread(line)) fail($sformatf("write into unread line %0d of the ring", line));
-        mem[beat_addr/16] = m_axi_wdata;
+        mem[beat_addr/16] = w_data_q.pop_front();
         aw_q[0].beat++;
-        if (m_axi_wlast != (aw_q[0].beat == aw_q[0].len)) fail("wlast does not end the burst");
-        if (m_axi_wlast) begin
+        if (w_last_q[0] != (aw_q[0].beat == aw_q[0].len)) fail("wlast does not end the burst");
+        if (w_last_q.pop_front()) begin
           resp_t resp;
           resp.due  = cycle + longint'($urandom_range(1, b_lat_max));
           resp.resp = (bursts == err_burst) ? err_resp : 2'b00;
@@ -413,7 +427,8 @@ module tb_spad_cap;
           void'(aw_q.pop_front());
         end
       end
-      m_axi_wready <= (aw_q.size() != 0 || (m_axi_awvalid && m_axi_awready)) && ($urandom_range(
+      m_axi_wready <= (data_first ? w_data_q.size() < W_AHEAD_MAX :
+                       aw_q.size() != 0 || (m_axi_awvalid && m_axi_awready)) && ($urandom_range(
           99
       ) < w_ready_pct);
 
@@ -656,15 +671,25 @@ module tb_spad_cap;
   // Scenarios
   // ---------------------------------------------------------------------
 
-  initial begin
-    for (int desc = 0; desc < PKD_DESC_N; desc++) begin
-      fsc_desc_tab[PKD_DESC_W*desc+PKD_DESC_FRAME_LSB+:16] = 16'($urandom);
-    end
-    $display("capture writer test, LANES=%0d", LANES);
-    clocks(5);
-    rst_n <= 1'b1;
-    clocks(5);
+  // Records of 64 and then 128 bytes, one burst each, against a memory whose wready waits for no
+  // address and whose awready is high on 40% of clocks
+  task automatic data_first_phases();
+    $display("phase 1: write data ahead of the address, records of 64 bytes");
+    commit(2, 1024, 512, 16);
+    memory(40, 100, 60);
+    valid_pct = 100;
+    ready_pct = 100;
+    run_reader(300, 10);
+    settle("STEP 16", 1'b0);
+    $display("phase 2: write data ahead of the address, records of 128 bytes");
+    commit(2, 2048, 512, 32);
+    run_reader(200, 10);
+    settle("STEP 32", 1'b0);
+    $display("  %0d of %0d bursts complete before their address", early_bursts, bursts);
+    if (early_bursts == 0) fail("no burst completed before its address");
+  endtask
 
+  task automatic capture_phases();
     $display("phase 1: capture off, no writes and no sequence numbers");
     commit(0, 1024, 256, 16);
     send_windows(6);
@@ -795,6 +820,19 @@ module tb_spad_cap;
     memory(100, 100, 4);
     run_reader(30, 5);
     settle("after a busy commit", 1'b1);
+  endtask
+
+  initial begin
+    for (int desc = 0; desc < PKD_DESC_N; desc++) begin
+      fsc_desc_tab[PKD_DESC_W*desc+PKD_DESC_FRAME_LSB+:16] = 16'($urandom);
+    end
+    $display("capture writer test, LANES=%0d", LANES);
+    clocks(5);
+    rst_n <= 1'b1;
+    clocks(5);
+
+    if (data_first) data_first_phases();
+    else capture_phases();
 
     $display("%0d records checked, %0d bursts", records_checked, bursts);
     $display("TEST PASSED");
