@@ -214,6 +214,19 @@ symbol at the filter), with 512-symbol frames, pilot blocks of 16 every 128 data
 ``REF_GUARD`` 8. The runs near 2 samples per symbol send 40 frames, because the rate measurement after
 lock takes about 10,000 symbols there, and the others 20.
 
+Tile arming at the smallest window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_capture_src_k1_4`` makes a memory-sourced run of 12 windows at ``K1`` 4, ``LEAD`` 0, ``STEP`` 2
+and ``BATCH`` 1, with a one-layer network of 4 inputs and 2 outputs in each bank (ReLU in bank 0, linear
+in bank 1). Every pass is one tile, so the tile fetch can arm the next pass before the first one
+issues, and ``pkd_seq_arm_chk`` checks the armed passes against the tiles fetched ahead of the engine.
+The new samples of each window lie inside or outside the power range, so the windows take both banks.
+The post check compares every record bit for bit with the model's outputs of the bank that the model's
+bank choice gives, checks the record sequence and ring offsets, ``CAP_WRITTEN``, ``CAP_DROP``,
+``SRC_ERR``, ``FB_ENTRY``, ``FB_WINDOW``, ``SRC_RESULT`` and the ``SRC_DONE`` interrupt, and fails when
+every window took the same bank.
+
 Write data ahead of its address
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

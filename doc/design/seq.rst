@@ -188,7 +188,9 @@ The fetch of a tile into a buffer entry starts in the clock after the engine req
 the tile that the entry holds, because its first write lands after that tile's last read. The fetch of
 the next pass continues straight after the last tile of the previous one. A first-layer job is offered
 to the engine only once its tile 0 has been fully requested from the store, which leaves it ready at the
-engine's first read even when the engine is idle.
+engine's first read even when the engine is idle. The fetch runs at most two tiles ahead of the engine's
+reads. When a pass is one tile (``K1`` of 4), the next pass can therefore be armed before the first
+one issues, and both tiles then wait in the two buffer entries.
 
 Bank choice and fallback
 ------------------------
@@ -533,12 +535,16 @@ Verification
 The bound checkers of ``pkd_seq_chk.sv`` each read the signals of the module they are bound to
 (``pkd_seq_chk`` the sequencer ports, ``pkd_seq_in_chk``, ``pkd_seq_wr_chk``, ``pkd_seq_fb_chk``,
 ``pkd_seq_rlq_chk``, ``pkd_seq_room_chk``,
-``pkd_seq_batq_chk``, ``pkd_seq_issue_chk``, ``pkd_seq_tag_chk`` and ``pkd_seq_store_chk`` their modules).
+``pkd_seq_batq_chk``, ``pkd_seq_issue_chk``, ``pkd_seq_tag_chk`` and ``pkd_seq_store_chk`` their modules),
+except ``pkd_seq_arm_chk``, which is bound to the sequencer and reads the tile arming counts of
+``pkd_seq_issue`` and the fetch counts of ``pkd_seq_tile`` by hierarchical path.
 Together they assert that the symbol and record queues never overflow, every window leaves each
 run-length record queue once and in order (``pkd_seq_rlq_chk``), the job
 handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
-keeps the turn-around, tile arming stays in step with first-layer jobs, a segment is written only into a
-free slot, batches continue the window sequence, the tag queue is never popped beyond its count, and
+keeps the turn-around, every armed pass whose first-layer job has not issued holds its tile 0 in a
+buffer entry that the engine has not started and the fetch is at most two tiles ahead, a segment is
+written only into a free slot, batches continue the window sequence, the tag queue is never popped
+beyond its count, and
 every frame leaves with exactly ``FRAME_LEN`` tag entries. Its repair-count property
 (``fv_repair_count``) follows the frame position itself and expects the pushes of the slip table above,
 including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises. For the banks it asserts that a window is only

@@ -459,7 +459,7 @@ bind pkd_seq_batq pkd_seq_batq_chk #(
     .order_rd    (seq_order_rd_ptr)
 );
 
-// Job issue, hidden turn-around and tile arming
+// Job issue and hidden turn-around
 module pkd_seq_issue_chk #(
     parameter integer JOB_W = 51
 ) (
@@ -470,9 +470,7 @@ module pkd_seq_issue_chk #(
     input logic mxe_job_ready,
     input logic step_last,
     input logic step_slot,
-    input logic step_job_last,
-    input logic [2:0] armed_cnt,
-    input logic [2:0] first_cnt
+    input logic step_job_last
 );
 
   `include "pkd_job.vh"
@@ -501,11 +499,6 @@ module pkd_seq_issue_chk #(
                    (cyc - hid_last[job_slot] >= PKD_MXE_HID_TURN - 2))
   else $error("pkd_seq_issue_chk: hidden job taken before its input rows are written");
 
-  // First-layer jobs only behind an armed tile
-  a_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) (armed_cnt - first_cnt) <= 3'd1)
-  else $error("pkd_seq_issue_chk: tile arming out of step with first-layer jobs");
-
 endmodule
 
 bind pkd_seq_issue pkd_seq_issue_chk u_pkd_seq_issue_chk (
@@ -516,9 +509,44 @@ bind pkd_seq_issue pkd_seq_issue_chk u_pkd_seq_issue_chk (
     .mxe_job_ready(mxe_job_ready),
     .step_last    (seq_step_last),
     .step_slot    (seq_taken_slot[seq_taken_head]),
-    .step_job_last(seq_taken_last[seq_taken_head]),
-    .armed_cnt    (seq_armed_count),
-    .first_cnt    (seq_first_job_count)
+    .step_job_last(seq_taken_last[seq_taken_head])
+);
+
+// Tile arming against the tile fetch
+module pkd_seq_arm_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] armed_cnt,
+    input logic [2:0] first_cnt,
+    input logic [2:0] fetched_tiles,
+    input logic [2:0] started_tiles
+);
+
+  wire [2:0] waiting_passes = armed_cnt - first_cnt;
+  wire [2:0] tiles_ahead = fetched_tiles - started_tiles;
+
+  // Every armed pass whose first-layer job has not issued holds its tile 0 in a buffer entry that
+  // the engine has not started. The fetch runs at most two tiles ahead of the engine, which at K1 of
+  // 4 (one tile a pass) lets two passes wait armed.
+  a_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   waiting_passes <= tiles_ahead && tiles_ahead <= 3'd2)
+  else
+    $error(
+        "pkd_seq_arm_chk: %0d armed passes wait for their jobs, fetch %0d tiles ahead of the engine",
+        waiting_passes,
+        tiles_ahead
+    );
+
+endmodule
+
+bind pkd_seq pkd_seq_arm_chk u_pkd_seq_arm_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .armed_cnt    (u_sched.u_issue.seq_armed_count),
+    .first_cnt    (u_sched.u_issue.seq_first_job_count),
+    .fetched_tiles(u_store.u_tile.seq_ftile),
+    .started_tiles(u_store.u_tile.seq_cstart)
 );
 
 // Tag queue, record queue and the bank each window leaves with
