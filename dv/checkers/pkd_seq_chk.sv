@@ -882,6 +882,48 @@ bind pkd_seq_in pkd_seq_in_fv_chk #(
     .frame_len(cfg_frame_len)
 );
 
+// Pairing stage, every on-time item leaves in exactly one symbol, paired or alone
+module pkd_seq_pair_chk #(
+    parameter integer LANES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [((LANES > 1) ? $clog2(LANES + 1) : 1)-1:0] cnt,
+    input logic [LANES-1:0] mid,
+    input logic held,
+    input logic held_next,
+    input logic [((LANES > 1) ? LANES / 2 : 1)-1:0] formed
+);
+
+  int on_items;
+
+  always_comb begin
+    on_items = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < int'(cnt) && !mid[lane]) on_items++;
+    end
+  end
+
+  a_pair_every_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(formed) + int'(held_next) == on_items + int'(held))
+  else $error("pairing stage took %0d on-time items with %0d held and formed %0d symbols with %0d held",
+              on_items, held, $countones(formed), held_next);
+
+endmodule
+
+bind pkd_seq_pair pkd_seq_pair_chk #(
+    .LANES(LANES)
+) u_pkd_seq_pair_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cnt      (seq_cnt_s1),
+    .mid      (seq_mid_s1),
+    .held     (seq_pend_vld),
+    .held_next(pair_vld),
+    .formed   (pair_sym_vld)
+);
+
 // A frame reported as not taken is never taken, and a frame that starts an episode is not reported.
 // A frame dropped whole in an episode is reported, and its items push nothing.
 module pkd_seq_in_untaken_chk (

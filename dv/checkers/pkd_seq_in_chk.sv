@@ -28,6 +28,7 @@ module pkd_seq_in_ref_chk #(
   `include "pkd_defs.vh"
 
   localparam integer DELAY = 3;
+  localparam integer SYM_IN = (LANES > 1) ? LANES / 2 : 1;
 
   typedef enum logic [1:0] {
     REF_WAIT,
@@ -122,6 +123,14 @@ module pkd_seq_in_ref_chk #(
     logic start_formed;
     logic start_now;
     logic resumed;
+    items_t nx;
+    logic close_now;
+    logic [35:0] close_entry;
+    logic [35:0] f_entry[LANES+1];
+    logic [1:0] f_slip[LANES+1];
+    logic f_pos0[LANES+1];
+    logic [1:0] sl;
+    int formed;
     if (!rst_n) begin
       expect_q.delete();
       state <= REF_WAIT;
@@ -144,6 +153,7 @@ module pkd_seq_in_ref_chk #(
       automatic logic op = on_pos0;
       automatic logic orp = on_reported;
       it = items_d[DELAY-1];
+      nx = items_d[DELAY-2];
       start_formed = 1'b0;
 
       // Loss of lock completes the open frame with erased entries
@@ -155,80 +165,99 @@ module pkd_seq_in_ref_chk #(
         st = REF_DONE;
       end
 
-      for (int lane = 0; lane < LANES; lane++) begin
+      // Pair the items. An on-time item whose next item is on-time too closes alone, erased with a
+      // zero midpoint, at the end of the clock before that item when the clock has room.
+      formed = 0;
+      for (int lane = 0; lane <= LANES; lane++) begin
+        close_now = 1'b0;
         if (lane < int'(it.cnt)) begin
           smp = {quant(it.q[16*lane+:16], qshift_d[DELAY-2]), quant(it.i[16*lane+:16],
                                                                      qshift_d[DELAY-2])};
-          if (!it.mid[lane]) begin
-            ov  = 1'b1;
-            os  = smp;
-            ot  = it.tag[lane];
-            osl = it.slip[2*lane+:2];
-            op  = it.pos0[lane];
-            orp = 1'b0;
-          end else if (ov) begin
-            ov = 1'b0;
-            start_pos0 = op && !orp;
-            start_formed = start_formed || start_pos0;
-            real_entry = {2'b00, it.tag[lane], ot, smp, os};
-            hold = {in_mark, 1'b1, 2'b11, 32'd0};
-            start_now = 1'b0;
-            resumed = 1'b0;
-            if (st == REF_WAIT) begin
-              if (seq_start_ok && seq_room_ok && it.lock && start_pos0 &&
-                  osl != PKD_SLIP_INSERT && osl != PKD_SLIP_DROP) begin
-                st = REF_RUN;
-                start_now = 1'b1;
-                in_mark = 1'b0;
-                n = int'(frame_len_d);
-                p = (n == 1) ? 0 : 1;
-                expect_q.push_back(real_entry);
-              end
-            end else begin
-              // A frame that finds no room is dropped whole up to the next frame start
-              if (st == REF_SKIP && seq_room_ok && start_pos0 && osl != PKD_SLIP_INSERT &&
-                  osl != PKD_SLIP_DROP) begin
-                st = REF_RUN;
-                resumed = 1'b1;
-              end
-            end
-            if (st == REF_RUN && !start_now) begin
-              case (osl)
-                PKD_SLIP_INSERT: in_mark = 1'b1;
-                PKD_SLIP_SKIP, PKD_SLIP_DROP: begin
-                  if (osl == PKD_SLIP_SKIP && !(start_pos0 && p == 0) && p == 0 &&
-                      !seq_room_ok) begin
-                    st = REF_SKIP;
-                  end else if ((osl == PKD_SLIP_SKIP && !(start_pos0 && p == 0)) ||
-                               (osl == PKD_SLIP_DROP && p != 0)) begin
-                    expect_q.push_back(hold);
-                    in_mark = 1'b0;
-                    if (p == 0) n = int'(frame_len_d);
-                    p = (p == n - 1) ? 0 : p + 1;
-                  end
-                  if (osl == PKD_SLIP_SKIP && st == REF_RUN && p == 0 && !seq_room_ok &&
-                      !start_now) begin
-                    st = REF_SKIP;
-                  end else if (osl == PKD_SLIP_SKIP && st == REF_RUN) begin
-                    expect_q.push_back(real_entry | {in_mark, 35'd0});
-                    in_mark = 1'b0;
-                    if (p == 0) n = int'(frame_len_d);
-                    p = (p == n - 1) ? 0 : p + 1;
-                  end
-                end
-                default: begin
-                  if (p == 0 && !seq_room_ok && !resumed) begin
-                    st = REF_SKIP;
-                  end else begin
-                    expect_q.push_back(real_entry | {in_mark, 35'd0});
-                    in_mark = 1'b0;
-                    if (p == 0) n = int'(frame_len_d);
-                    p = (p == n - 1) ? 0 : p + 1;
-                  end
-                end
-              endcase
-            end
+          close_now = ov;
+          close_entry = it.mid[lane] ? {2'b00, it.tag[lane], ot, smp, os}
+                                     : {2'b00, 2'b11, 16'd0, os};
+        end else if (lane == LANES) begin
+          close_now   = ov && nx.cnt != 0 && !nx.mid[0] && formed < SYM_IN;
+          close_entry = {2'b00, 2'b11, 16'd0, os};
+        end
+        if (close_now) begin
+          f_entry[formed] = close_entry;
+          f_slip[formed]  = osl;
+          f_pos0[formed]  = op && !orp;
+          formed++;
+          ov = 1'b0;
+        end
+        if (lane < int'(it.cnt) && !it.mid[lane]) begin
+          ov  = 1'b1;
+          os  = smp;
+          ot  = it.tag[lane];
+          osl = it.slip[2*lane+:2];
+          op  = it.pos0[lane];
+          orp = 1'b0;
+        end
+      end
+
+      // Repair the symbols as the slip table gives
+      for (int k = 0; k < formed; k++) begin
+        start_pos0 = f_pos0[k];
+        sl = f_slip[k];
+        start_formed = start_formed || start_pos0;
+        real_entry = f_entry[k];
+        hold = {in_mark, 1'b1, 2'b11, 32'd0};
+        start_now = 1'b0;
+        resumed = 1'b0;
+        if (st == REF_WAIT) begin
+          if (seq_start_ok && seq_room_ok && it.lock && start_pos0 &&
+              sl != PKD_SLIP_INSERT && sl != PKD_SLIP_DROP) begin
+            st = REF_RUN;
+            start_now = 1'b1;
+            in_mark = 1'b0;
+            n = int'(frame_len_d);
+            p = (n == 1) ? 0 : 1;
+            expect_q.push_back(real_entry);
           end
+        end else begin
+          // A frame that finds no room is dropped whole up to the next frame start
+          if (st == REF_SKIP && seq_room_ok && start_pos0 && sl != PKD_SLIP_INSERT &&
+              sl != PKD_SLIP_DROP) begin
+            st = REF_RUN;
+            resumed = 1'b1;
+          end
+        end
+        if (st == REF_RUN && !start_now) begin
+          case (sl)
+            PKD_SLIP_INSERT: in_mark = 1'b1;
+            PKD_SLIP_SKIP, PKD_SLIP_DROP: begin
+              if (sl == PKD_SLIP_SKIP && !(start_pos0 && p == 0) && p == 0 && !seq_room_ok) begin
+                st = REF_SKIP;
+              end else if ((sl == PKD_SLIP_SKIP && !(start_pos0 && p == 0)) ||
+                           (sl == PKD_SLIP_DROP && p != 0)) begin
+                expect_q.push_back(hold);
+                in_mark = 1'b0;
+                if (p == 0) n = int'(frame_len_d);
+                p = (p == n - 1) ? 0 : p + 1;
+              end
+              if (sl == PKD_SLIP_SKIP && st == REF_RUN && p == 0 && !seq_room_ok &&
+                  !start_now) begin
+                st = REF_SKIP;
+              end else if (sl == PKD_SLIP_SKIP && st == REF_RUN) begin
+                expect_q.push_back(real_entry | {in_mark, 35'd0});
+                in_mark = 1'b0;
+                if (p == 0) n = int'(frame_len_d);
+                p = (p == n - 1) ? 0 : p + 1;
+              end
+            end
+            default: begin
+              if (p == 0 && !seq_room_ok && !resumed) begin
+                st = REF_SKIP;
+              end else begin
+                expect_q.push_back(real_entry | {in_mark, 35'd0});
+                in_mark = 1'b0;
+                if (p == 0) n = int'(frame_len_d);
+                p = (p == n - 1) ? 0 : p + 1;
+              end
+            end
+          endcase
         end
       end
 

@@ -157,6 +157,9 @@ module pkd_seq_pair (
   end
 
   // Pair on-time and midpoint items into symbols
+  // The frame unit counts every on-time item as a frame position, so each one forms a symbol. One
+  // whose next item is on-time too forms it alone, erased with a zero midpoint. It closes at the
+  // end of the clock before that item when it can, which at RESTART is the strobe's empty clock.
   reg seq_pend_vld;
   reg [15:0] seq_pend_smp;
   reg seq_pend_tag;
@@ -165,6 +168,8 @@ module pkd_seq_pair (
   reg seq_pend_pos0;
   reg [3:0] seq_pend_desc;
   reg seq_pend_reported;
+
+  wire pair_next_on = (seq_cnt_s0 != {CNT_W{1'b0}}) && !seq_mid_s0[0];
 
   reg pair_vld;
   reg [15:0] pair_smp;
@@ -202,6 +207,22 @@ module pkd_seq_pair (
     pair_sym_desc = {4 * SYM_IN{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < seq_cnt_s1) begin
+        // Close the held item, with this midpoint or alone
+        if (pair_vld && (pair_n < SYM_IN)) begin
+          pair_sym_vld[pair_n] = 1'b1;
+          pair_sym_smp[32*pair_n+:32] = {
+            seq_mid_s1[lane] ? seq_smp_s1[16*lane+:16] : 16'd0, pair_smp
+          };
+          pair_sym_tag[2*pair_n+:2] = seq_mid_s1[lane] ? {seq_tag_s1[lane], pair_tag} : 2'b11;
+          pair_sym_slip[2*pair_n+:2] = pair_slip;
+          pair_sym_type[2*pair_n+:2] = pair_type;
+          pair_sym_pos0[pair_n] = pair_pos0 && !pair_reported;
+          pair_sym_desc[4*pair_n+:4] = pair_desc;
+          pair_n = pair_n + 1;
+        end
+        pair_vld = 1'b0;
+
+        // Hold an on-time item for its midpoint
         if (!seq_mid_s1[lane]) begin
           pair_vld = 1'b1;
           pair_smp = seq_smp_s1[16*lane+:16];
@@ -211,18 +232,20 @@ module pkd_seq_pair (
           pair_pos0 = seq_pos0_s1[lane];
           pair_desc = seq_desc_s1[4*lane+:4];
           pair_reported = 1'b0;
-        end else if (pair_vld && (pair_n < SYM_IN)) begin
-          pair_sym_vld[pair_n] = 1'b1;
-          pair_sym_smp[32*pair_n+:32] = {seq_smp_s1[16*lane+:16], pair_smp};
-          pair_sym_tag[2*pair_n+:2] = {seq_tag_s1[lane], pair_tag};
-          pair_sym_slip[2*pair_n+:2] = pair_slip;
-          pair_sym_type[2*pair_n+:2] = pair_type;
-          pair_sym_pos0[pair_n] = pair_pos0 && !pair_reported;
-          pair_sym_desc[4*pair_n+:4] = pair_desc;
-          pair_n = pair_n + 1;
-          pair_vld = 1'b0;
         end
       end
+    end
+
+    // Close the held item alone when the next clock opens with an on-time item
+    if (pair_vld && pair_next_on && (pair_n < SYM_IN)) begin
+      pair_sym_vld[pair_n] = 1'b1;
+      pair_sym_smp[32*pair_n+:32] = {16'd0, pair_smp};
+      pair_sym_tag[2*pair_n+:2] = 2'b11;
+      pair_sym_slip[2*pair_n+:2] = pair_slip;
+      pair_sym_type[2*pair_n+:2] = pair_type;
+      pair_sym_pos0[pair_n] = pair_pos0 && !pair_reported;
+      pair_sym_desc[4*pair_n+:4] = pair_desc;
+      pair_vld = 1'b0;
     end
   end
 

@@ -107,16 +107,22 @@ module pkd_seq_in_fv (
     end
   end
 
-  // Items alternate between on-time and midpoint, samples stay inside INT8 at a shift of 0
-  reg expect_mid;
+  // Items follow the timing unit's order, samples stay inside INT8 at a shift of 0
+  // In the large build an on-time item follows another one only as the first item of a clock after
+  // a clock without items, as a new run does after RESTART. The small build takes any order.
+  reg last_on;
+  reg gap;
+  reg prev_on;
   integer lane;
 
   always @(*) begin
     assume (rst_n == !fv_init);
     assume (fsc_t2_cnt <= LANES);
+    prev_on = last_on;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < fsc_t2_cnt) begin
-        assume (fsc_t2_mid[lane] == (expect_mid ^ lane[0]));
+        if (LANES > 1 && prev_on && !fsc_t2_mid[lane]) assume (lane == 0 && gap);
+        prev_on = !fsc_t2_mid[lane];
         assume (fsc_t2_i[16*lane+7+:9] == {9{fsc_t2_i[16*lane+7]}});
         assume (fsc_t2_q[16*lane+7+:9] == {9{fsc_t2_q[16*lane+7]}});
         if (fsc_t2_mid[lane]) assume (fsc_t2_slip[2*lane+:2] == PKD_SLIP_NONE);
@@ -146,6 +152,9 @@ module pkd_seq_in_fv (
   reg [LANES-1:0] d3_pos0;
   reg [16*LANES-1:0] item_smp;
   reg [LANES-1:0] item_pos0;
+  reg [1:0] d1_ctx;
+  reg [1:0] d2_ctx;
+  reg [1:0] d3_ctx;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -159,10 +168,16 @@ module pkd_seq_in_fv (
       d1_cnt <= {CNT_W{1'b0}};
       d2_cnt <= {CNT_W{1'b0}};
       d3_cnt <= {CNT_W{1'b0}};
+      d1_ctx <= 2'b01;
+      d2_ctx <= 2'b01;
+      d3_ctx <= 2'b01;
     end else begin
       d1_cnt <= fsc_t2_cnt;
       d2_cnt <= d1_cnt;
       d3_cnt <= d2_cnt;
+      d1_ctx <= {last_on, gap};
+      d2_ctx <= d1_ctx;
+      d3_ctx <= d2_ctx;
     end
   end
 
@@ -225,6 +240,7 @@ module pkd_seq_in_fv (
   reg [ENTRY_W-1:0] hold_entry;
   integer sym_n;
   integer sym;
+  integer closes;
 
   always @(*) begin
     push_n = 3'd0;
@@ -246,22 +262,38 @@ module pkd_seq_in_fv (
     real_entry = {ENTRY_W{1'b0}};
     hold_entry = {ENTRY_W{1'b0}};
 
+    // Every on-time item forms one symbol. The next item closes it, a midpoint as its pair and an
+    // on-time item alone with a zero midpoint and both tags. An on-time item that opens the next
+    // clock closes it alone at the end of this clock when a symbol slot is free.
+    closes = 0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (lane < d3_cnt && !d3_mid[lane]) begin
-        next_wait = 1'b1;
-        next_smp  = d3_smp[16*lane+:16];
-        next_tag  = d3_tag[lane];
-        next_slip = d3_slip[2*lane+:2];
-        next_pos0 = d3_pos0[lane];
-      end else if (lane < d3_cnt && next_wait) begin
+      if (lane < d3_cnt) begin
+        if (next_wait) closes = closes + 1;
+        if (next_wait && sym_n < SYM_IN) begin
+          sym_vld[sym_n] = 1'b1;
+          sym_smp[32*sym_n+:32] = {d3_mid[lane] ? d3_smp[16*lane+:16] : 16'd0, next_smp};
+          sym_tag[2*sym_n+:2] = d3_mid[lane] ? {d3_tag[lane], next_tag} : 2'b11;
+          sym_slip[2*sym_n+:2] = next_slip;
+          sym_pos0[sym_n] = next_pos0;
+          sym_n = sym_n + 1;
+        end
         next_wait = 1'b0;
-        sym_vld[sym_n] = 1'b1;
-        sym_smp[32*sym_n+:32] = {d3_smp[16*lane+:16], next_smp};
-        sym_tag[2*sym_n+:2] = {d3_tag[lane], next_tag};
-        sym_slip[2*sym_n+:2] = next_slip;
-        sym_pos0[sym_n] = next_pos0;
-        sym_n = sym_n + 1;
+        if (!d3_mid[lane]) begin
+          next_wait = 1'b1;
+          next_smp  = d3_smp[16*lane+:16];
+          next_tag  = d3_tag[lane];
+          next_slip = d3_slip[2*lane+:2];
+          next_pos0 = d3_pos0[lane];
+        end
       end
+    end
+    if (next_wait && d2_cnt != {CNT_W{1'b0}} && !d2_mid[0] && sym_n < SYM_IN) begin
+      sym_vld[sym_n] = 1'b1;
+      sym_smp[32*sym_n+:32] = {16'd0, next_smp};
+      sym_tag[2*sym_n+:2] = 2'b11;
+      sym_slip[2*sym_n+:2] = next_slip;
+      sym_pos0[sym_n] = next_pos0;
+      next_wait = 1'b0;
     end
 
     for (sym = 0; sym < SYM_IN; sym = sym + 1) begin
@@ -329,7 +361,8 @@ module pkd_seq_in_fv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expect_mid <= 1'b0;
+      last_on <= 1'b0;
+      gap <= 1'b1;
       running <= 1'b0;
       ins_pend <= 1'b0;
       frame_pos <= 4'd0;
@@ -344,7 +377,8 @@ module pkd_seq_in_fv (
       rec <= {ENTRY_W{1'b0}};
       excess <= 5'd0;
     end else begin
-      if (fsc_t2_cnt != {CNT_W{1'b0}}) expect_mid <= expect_mid ^ fsc_t2_cnt[0];
+      last_on <= prev_on;
+      gap <= (fsc_t2_cnt == {CNT_W{1'b0}});
       running <= next_running;
       ins_pend <= next_ins;
       frame_pos <= next_pos;
@@ -398,35 +432,41 @@ module pkd_seq_in_fv (
     end
   end
 
-  // Alternation of the items held in the delay stages
-  reg alt_ok;
-  reg alt_mid;
+  // Order of the items held in the delay stages, each stage against the state before its clock
+  reg ctx_ok;
+  reg walk_on;
 
   always @(*) begin
-    alt_ok  = 1'b1;
-    alt_mid = on_wait;
+    ctx_ok  = 1'b1;
+    walk_on = d3_ctx[1];
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < d3_cnt) begin
-        alt_ok  = alt_ok && (d3_mid[lane] == alt_mid);
-        alt_mid = !alt_mid;
-        if (d3_mid[lane]) alt_ok = alt_ok && (d3_slip[2*lane+:2] == PKD_SLIP_NONE);
+        if (LANES > 1 && walk_on && !d3_mid[lane]) ctx_ok = ctx_ok && (lane == 0) && d3_ctx[0];
+        walk_on = !d3_mid[lane];
+        if (d3_mid[lane]) ctx_ok = ctx_ok && (d3_slip[2*lane+:2] == PKD_SLIP_NONE);
       end
     end
+    ctx_ok = ctx_ok && (d2_ctx == {walk_on, d3_cnt == {CNT_W{1'b0}}});
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < d2_cnt) begin
-        alt_ok  = alt_ok && (d2_mid[lane] == alt_mid);
-        alt_mid = !alt_mid;
-        if (d2_mid[lane]) alt_ok = alt_ok && (d2_slip[2*lane+:2] == PKD_SLIP_NONE);
+        if (LANES > 1 && walk_on && !d2_mid[lane]) ctx_ok = ctx_ok && (lane == 0) && d2_ctx[0];
+        walk_on = !d2_mid[lane];
+        if (d2_mid[lane]) ctx_ok = ctx_ok && (d2_slip[2*lane+:2] == PKD_SLIP_NONE);
       end
     end
+    ctx_ok = ctx_ok && (d1_ctx == {walk_on, d2_cnt == {CNT_W{1'b0}}});
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < d1_cnt) begin
-        alt_ok  = alt_ok && (d1_mid[lane] == alt_mid);
-        alt_mid = !alt_mid;
-        if (d1_mid[lane]) alt_ok = alt_ok && (d1_slip[2*lane+:2] == PKD_SLIP_NONE);
+        if (LANES > 1 && walk_on && !d1_mid[lane]) ctx_ok = ctx_ok && (lane == 0) && d1_ctx[0];
+        walk_on = !d1_mid[lane];
+        if (d1_mid[lane]) ctx_ok = ctx_ok && (d1_slip[2*lane+:2] == PKD_SLIP_NONE);
       end
     end
-    alt_ok = alt_ok && (expect_mid == alt_mid);
+    ctx_ok = ctx_ok && ({last_on, gap} == {walk_on, d1_cnt == {CNT_W{1'b0}}});
+
+    // A held item is the last item, and in the large build it never waits for an on-time item
+    ctx_ok = ctx_ok && (!on_wait || d3_ctx[1]);
+    if (LANES > 1) ctx_ok = ctx_ok && !(on_wait && (d3_cnt != {CNT_W{1'b0}}) && !d3_mid[0]);
   end
 
   // Properties
@@ -441,7 +481,7 @@ module pkd_seq_in_fv (
       // Relate the delay stages to the input registers of the unit
       assert (d1_cnt <= LANES && d2_cnt <= LANES && d3_cnt <= LANES);
       assert (u_in.u_pair.seq_cnt_s0 == d1_cnt && u_in.u_pair.seq_cnt_s1 == d2_cnt);
-      assert (stage_ok && alt_ok);
+      assert (stage_ok && ctx_ok);
       assert (age <= 3'd3);
       if (age >= 3'd1) assert (u_in.u_pair.seq_lock_s0);
       if (age >= 3'd2) assert (u_in.u_pair.seq_lock_s1);
@@ -464,6 +504,7 @@ module pkd_seq_in_fv (
         assert (u_in.u_pair.seq_pend_smp == next_smp && u_in.u_pair.seq_pend_tag == next_tag);
         assert (u_in.u_pair.seq_pend_slip == next_slip && u_in.u_pair.seq_pend_pos0 == next_pos0);
       end
+      assert (closes <= SYM_IN);
       assert (u_in.seq_sym_vld_s2 == sym_vld);
       for (sym = 0; sym < SYM_IN; sym = sym + 1) begin
         if (sym_vld[sym]) begin
@@ -501,6 +542,7 @@ module pkd_seq_in_fv (
       fv_cover_drop : cover (running && sym_vld[0] && sym_slip[1:0] == PKD_SLIP_DROP && push_n != 0);
       fv_cover_wrap : cover (running && next_running && next_pos < frame_pos);
       fv_cover_full : cover (push_n == PUSH_N && sym_vld[SYM_IN-1]);
+      fv_cover_alone : cover (running && sym_vld[0] && d3_cnt == 0);
     end
   end
 

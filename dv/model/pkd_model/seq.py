@@ -91,7 +91,10 @@ def symbol_type(pos, cfg):
 
 @dataclasses.dataclass
 class Item:
-    """One T/2 item of the symbol-tagged stream."""
+    """One T/2 item of the symbol-tagged stream.
+
+    lock_before is fsc_lock in the clock before the item's clock, given for the first item of a
+    clock, and None where the stream carries no clocks."""
     i: int
     q: int
     tag: bool
@@ -101,6 +104,7 @@ class Item:
     pos: int
     desc: int
     lock: bool
+    lock_before: bool = None
 
 
 @dataclasses.dataclass
@@ -125,13 +129,24 @@ class Episode:
 
 
 def _pairs(items):
-    """On-time and midpoint pairs, dropping a midpoint with no on-time item before it."""
+    """Symbols of the stream and the lock of every item, as (on-time, midpoint, lock).
+
+    Every on-time item forms one symbol, because the frame unit counts it as a frame position. The
+    midpoint that follows it completes the symbol, and when the next item is on-time too the symbol
+    forms alone, with no midpoint. That symbol takes the lock of the clock before the next item's
+    clock when the next item opens its clock, and the next item's lock otherwise. A midpoint with no
+    on-time item before it forms nothing. Items give (None, None, lock)."""
     pending = None
     for item in items:
+        if not item.mid and pending is not None:
+            lock = item.lock if item.lock_before is None else item.lock_before
+            yield pending, None, lock
+            pending = None
+        yield None, None, item.lock
         if not item.mid:
             pending = item
         elif pending is not None:
-            yield pending, item
+            yield pending, item, item.lock
             pending = None
 
 
@@ -140,29 +155,24 @@ def _erase_back(symbols, count):
         symbol.erased = True
 
 
+def _quantize_pair(item, cfg):
+    return complex(quantize(item.i, cfg.qshift), quantize(item.q, cfg.qshift))
+
+
 def repair(items, cfg):
     """Episodes of repaired symbols from the stream of one reset period."""
     episodes = []
     current = None
     position = 0
     erase_ahead = 0
-    pending = None
-    for item in items:
-        if current is not None and not item.lock:
+    for on, mid, lock in _pairs(items):
+        if current is not None and not lock:
             _close(current, position, cfg)
             episodes.append(current)
             current = None
-            pending = None
             continue
-        if not item.lock:
+        if on is None or not lock:
             continue
-        if not item.mid:
-            pending = item
-            continue
-        if pending is None:
-            continue
-        on, mid = pending, item
-        pending = None
         if current is None:
             if on.pos != 0:
                 continue
@@ -187,10 +197,13 @@ def repair(items, cfg):
                                   tag_on=True, tag_mid=True, erased=True, placeholder=True))
             position = (position + 1) % cfg.frame_len
             erase_ahead = cfg.slip_erase
-        symbol = Symbol(pos=position, type=symbol_type(position, cfg), desc=on.desc,
-                        on=complex(quantize(on.i, cfg.qshift), quantize(on.q, cfg.qshift)),
-                        mid=complex(quantize(mid.i, cfg.qshift), quantize(mid.q, cfg.qshift)),
-                        tag_on=on.tag, tag_mid=mid.tag)
+        if mid is None:
+            symbol = Symbol(pos=position, type=symbol_type(position, cfg), desc=on.desc,
+                            on=_quantize_pair(on, cfg), tag_on=True, tag_mid=True)
+        else:
+            symbol = Symbol(pos=position, type=symbol_type(position, cfg), desc=on.desc,
+                            on=_quantize_pair(on, cfg), mid=_quantize_pair(mid, cfg),
+                            tag_on=on.tag, tag_mid=mid.tag)
         if erase_ahead:
             symbol.erased = True
             erase_ahead -= 1
