@@ -514,8 +514,10 @@ process.
      - full (induction depth 4)
      - pass, 2 s
      - ``make formal-spad``
-   * - Across skips, inserts and dropped frames every kept symbol leaves the repair stage exactly once
-       and in order, with its samples and tags, each skip places one erased placeholder before its symbol
+   * - Across skips, inserts and dropped frames every on-time item forms one symbol, with its midpoint or
+       alone and erased when the next item is on-time too, every kept symbol leaves the repair stage
+       exactly once and in order, with its samples and tags, each skip places one erased placeholder
+       before its symbol
        (none when its missing symbol ended a dropped frame), each insert drops its symbol and marks the
        next entry, an item of a dropped frame places nothing or the one placeholder that completes a short
        frame before it, and the symbol queue never overflows
@@ -523,7 +525,7 @@ process.
      - ``LANES`` 1, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 3 s
+     - pass, 4 s
      - ``make formal-seq_in``
    * - The same in the large build, whose repair stage pairs up to four items and places up to two
        symbols and two placeholders in a clock, and the symbol queue never holds more than 11 entries
@@ -531,7 +533,7 @@ process.
      - ``LANES`` 4, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 15 s
+     - pass, 18 s
      - ``make formal-seq_in4``
    * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
        open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
@@ -618,8 +620,8 @@ Every proof is full, and each of its properties has a concurrent twin in simulat
    * - ``seq_in``, ``seq_in4``
      - 4
      - ``fv_ref_entries`` (``pkd_seq_in_ref_chk``), ``fv_queue_order`` and ``fv_repair_count``
-       (``pkd_seq_in_fv_chk``), both bound to ``pkd_seq_in``, and ``a_in_fifo`` (``pkd_seq_chk``,
-       ``pkd_seq``)
+       (``pkd_seq_in_fv_chk``), both bound to ``pkd_seq_in``, ``a_pair_every_on`` (``pkd_seq_pair_chk``,
+       ``pkd_seq_pair``) and ``a_in_fifo`` (``pkd_seq_chk``, ``pkd_seq``)
    * - ``seq_bank``
      - 6
      - ``a_win_bank``, ``a_win_nobank``, ``a_job_bank`` and ``a_job_owned`` (``pkd_seq_chk``,
@@ -670,39 +672,43 @@ sequencer.
 The sequencer proofs cover the repair stage and its symbol queue, the part that handles slips, with one
 harness for both builds (``LANES`` 1 in ``seq_in`` and 4 in ``seq_in4``). Reset is applied only at the
 start, lock, the start permission and the record queue room are held high, the quantizer shift is 0 with
-samples inside INT8,
-and items alternate between on-time and midpoint as the timing unit delivers them, up to ``LANES`` in a
-clock. Items may carry every slip code, code 3 of a dropped frame included. The frame layout is tied to a
-constant 16-symbol frame, so a 4-bit count follows the frame position. The harness delays the items by
-the three input registers of the unit and repairs them as the slip table of the sequencer design gives.
-Every expected entry is numbered, and one entry chosen at random is followed to the output, so a loss, a
-duplicate or a reordering shows as a mismatch at some number. Beside the properties, the harness asserts
-that each input register, the pairing register and the paired symbols hold the delayed items, that the
-repair state and frame position equal its own, and that the queue holds the followed entry at its place,
-which makes the proof inductive. As lock never falls, it also asserts that the pairing stage never marks
-its held item as an untaken frame start, so that report is not proved. As the room is held high, it
-asserts that no frame is dropped whole, so the drop of a frame that finds no room is not proved either.
+samples inside INT8, and up to ``LANES`` items arrive in a clock. In the large build an on-time item
+follows another on-time item only as the first item of a clock after at least one clock without items,
+as the timing unit delivers them at ``RESTART``, and midpoints may come anywhere. In the small build
+on-time and midpoint items come in any order. Items may carry every slip code, code 3 of a dropped frame
+included. The frame layout is tied to a constant 16-symbol frame, so a 4-bit count follows the frame
+position. The harness delays the items by the three input registers of the unit, pairs them as the
+sequencer design gives and repairs them as its slip table gives. Every expected entry is numbered, and
+one entry chosen at random is followed to the output, so a loss, a duplicate or a reordering shows as a
+mismatch at some number. Beside the properties, the harness asserts that each input register, the pairing
+register and the paired symbols hold the delayed items, that the items in its delay stages keep the order
+it assumes, that no clock closes more symbols than the pairing stage has slots, that the repair state and
+frame position equal its own, and that the queue holds the followed entry at its place, which makes the
+proof inductive. As lock never falls, it also asserts that the pairing stage never marks its held item as
+an untaken frame start, so that report is not proved. As the room is held high, it asserts that no frame
+is dropped whole, so the drop of a frame that finds no room is not proved either.
 Symbol types, descriptors and frame flags are not checked.
 
 In the large build a clock can carry two symbols with a skip each, which places four entries against the
 two that the queue gives back. The timing unit delivers no more than the symbol rate, so the harness
 assumes that the entries placed (symbols and placeholders) exceed two per clock by at most 8 over any run
 of clocks. The proof shows that the queue then holds at most 11 of its 16 entries. The small build places
-at most two entries every second clock and needs no such bound. A cover run of the same harness
-(``mode cover``, depth 40, not part of ``make formal``) reaches a skip placeholder and an insert mark at
-the output, a placeholder for a dropped frame, a frame wrap and a clock with the most entries placed, all
-by clock 22 in the small build and by clock 9 in the large one. The earlier bounded form of ``seq_in``
-(30 clocks of BMC) is replaced by these proofs.
+at most two entries a clock, which the queue gives back, and needs no such bound. A cover run of the same
+harness (``mode cover``, not part of ``make formal``) reaches a skip placeholder and an insert mark at
+the output, a placeholder for a dropped frame, a frame wrap, a clock with the most entries placed and a
+symbol that forms alone in a clock without items, all by clock 13 in the small build and by clock 9 in
+the large one (depth 30). The earlier bounded form of ``seq_in`` (30 clocks of BMC) is replaced by these
+proofs.
 
-In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same slip table from the ports of
-``pkd_seq_in``, with the configured frame length and quantizer shift. It also runs across loss of lock,
-where it expects the erased entries that complete the open frame and takes an item held at the fall of
-lock as no frame start, and across frames dropped whole for lack of record queue room (``seq_room_ok``
-low at the frame's first entry), whose items it expects to place nothing up to the next frame start, and
-it stops comparing after a restart that it cannot place (one given before the unit reports its end). ``fv_queue_order`` and
-``fv_repair_count`` of ``pkd_seq_in_fv_chk`` check that the queue gives its entries back in the order
-they were placed and that each symbol in lock places the number of entries that its slip code and the
-frame position give, outside frames dropped whole.
+In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same pairing and slip table from
+the ports of ``pkd_seq_in``, with the configured frame length and quantizer shift. It also runs across
+loss of lock, where it expects the erased entries that complete the open frame and takes an item held at
+the fall of lock as no frame start, and across frames dropped whole for lack of record queue room
+(``seq_room_ok`` low at the frame's first entry), whose items it expects to place nothing up to the next
+frame start, and it stops comparing after a restart that it cannot place (one given before the unit
+reports its end). ``fv_queue_order`` and ``fv_repair_count`` of ``pkd_seq_in_fv_chk`` check that the
+queue gives its entries back in the order they were placed and that each symbol in lock places the number
+of entries that its slip code and the frame position give, outside frames dropped whole.
 
 The bank proof drives the batch former alone. A window assignment can arrive in any clock with any bank,
 has-bank bit and primary bank, and it is held until the batch former takes it, as the bank choice holds

@@ -56,12 +56,25 @@ two register stages, and ``pkd_seq_src`` places memory-sourced words in front of
 Symbol repair and quantization
 ------------------------------
 
-The input stage pairs every on-time item with the midpoint item that follows it, so a symbol can span two
-clocks. A midpoint with no on-time item before it is dropped. Each sample part is quantized as
+The input stage forms one symbol from every on-time item, because the frame unit counts every on-time
+item as a frame position. The midpoint item that follows it completes the symbol, so a symbol can span two
+clocks. When the next item is on-time too, the first forms a symbol alone, with a zero midpoint sample and
+both samples tagged. That symbol is erased, takes the slip table below like any other, and keeps every
+later symbol at its position. Timing recovery leaves such an item when its old run ends at ``RESTART``. A
+midpoint with no on-time item before it forms no symbol, and the frame unit gives it no position of its
+own. Each sample part is quantized as
 
 .. code-block:: text
 
    q = clamp(round_half_even(x / 2^QSHIFT), -128, 127)
+
+The pairing stage closes at most ``LANES / 2`` symbols a clock (one in the small build). A symbol that
+forms alone closes at the end of the clock before the next on-time item when that item opens its clock,
+and in that item's clock otherwise, and it takes the lock state of the clock in which it closes. At
+``RESTART`` the control strobe leaves a clock without items after the old run's last item, so the symbol
+closes there and the first clock of the new run keeps both of its slots. The limit therefore holds for
+every stream in which one on-time item follows another only across a clock without items, as on the
+timing unit's stream, and for every stream in the small build.
 
 The sequencer keeps its own frame position. It waits, while it is idle, for the first on-time item of
 frame position 0 with ``fsc_lock`` high and starts there. From then on each symbol takes the next
@@ -370,7 +383,7 @@ padding complete the spans of the last windows. Once every window has left and t
 sequencer is idle (``seq_idle``), and it starts again at the next frame start in lock. A SEQ commit
 therefore applies between lock episodes.
 
-The pairing stage holds an on-time item until its midpoint arrives. When the fall of lock reaches it while
+The pairing stage holds an on-time item until the next item arrives. When the fall of lock reaches it while
 the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
 no symbol of that frame has formed and the frame ends unseen. The stage then reports the frame as not taken
 one clock later in the repair stage, which gives the same four clocks from the stream as every other
@@ -531,10 +544,12 @@ Verification
 ------------
 
 The bound checkers of ``pkd_seq_chk.sv`` each read the signals of the module they are bound to
-(``pkd_seq_chk`` the sequencer ports, ``pkd_seq_in_chk``, ``pkd_seq_wr_chk``, ``pkd_seq_fb_chk``,
+(``pkd_seq_chk`` the sequencer ports, ``pkd_seq_pair_chk``, ``pkd_seq_in_chk``, ``pkd_seq_wr_chk``,
+``pkd_seq_fb_chk``,
 ``pkd_seq_rlq_chk``, ``pkd_seq_room_chk``,
 ``pkd_seq_batq_chk``, ``pkd_seq_issue_chk``, ``pkd_seq_tag_chk`` and ``pkd_seq_store_chk`` their modules).
-Together they assert that the symbol and record queues never overflow, every window leaves each
+Together they assert that every on-time item leaves the pairing stage in exactly one symbol
+(``a_pair_every_on``), the symbol and record queues never overflow, every window leaves each
 run-length record queue once and in order (``pkd_seq_rlq_chk``), the job
 handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
 keeps the turn-around, tile arming stays in step with first-layer jobs, a segment is written only into a
@@ -632,6 +647,14 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
    * - ``seq_lock_idle``, untaken_lone
      - Two frames, then only the first on-time item of the next frame, lock falls with no further item
      - That frame reported as not taken with its descriptor four clocks after the fall, and nothing else
+   * - ``seq_pair_orphan``
+     - On-time items with no midpoint after them, each the last item of its clock and followed by one
+       to three clocks without items and a full clock, in every lane, three in a row, on the last and
+       the first symbol of a frame, with a skip or an insert on them or beside them, midpoints with no
+       on-time item, a 300-clock input stop, ``ERASE_REACH`` of 255 and 0, and lock falling or rising in
+       the clock before the next on-time item or with it
+     - Every symbol against the sequencer model (``dv/model``), whose erased symbol of such an item keeps
+       every later one at its position, and every clean symbol at its own frame position
    * - ``seq_cap_wrap``
      - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
        2,048 windows (four wraps)

@@ -829,8 +829,11 @@ burst, and timing is kept across a 2,000-sample burst at 3 samples per symbol (`
 the history but take no NCO step. The samples of the next clock are the first of the new run, stepped
 from ``eta = PHASE_INIT * 2^14``, and the first strobe is on-time. Parity, the drop flag, the pending
 slips and kick, the integrator, the monitor and the lock detector are cleared. Items already in the
-pipeline still leave, so the old run can end on an on-time item without its midpoint. Reset does the same
-with ``eta = 0`` and drops every item in flight.
+pipeline still leave, so the old run can end on an on-time item without its midpoint. That item is the
+last of its clock, and the clock of the strobe gives no item. The frame flywheel counts it as a frame
+position, and the sequencer forms an erased symbol from it (sequencer design, Symbol repair and
+quantization), so every frame keeps its length. Reset does the same with ``eta = 0`` and drops every item
+in flight.
 
 While the front end's ``fe_input_idle`` is high (registered once in ``pkd_str``), ``str_lock`` is forced
 low and the lock detector is left alone. No item reaches the detector during a stop, so its averages,
