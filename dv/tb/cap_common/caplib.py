@@ -285,7 +285,11 @@ def window_power(setup, model, skip_frames=2):
 
 # Trace
 
-def read_trace(path):
+def read_trace(path, stop_faults=None):
+    """Trace of the player bench with the frames completed by input stops set apart.
+
+    A fault of the input stop checks ends the run, unless stop_faults is a list that takes them.
+    """
     trace = {"beats": [], "records": [], "reads": [], "read_adc": {}, "counters": {}, "bursts": [],
              "accesses": [],
              "marks": [], "holds": [], "rings": [], "status": [], "polls": [], "play": None,
@@ -338,7 +342,9 @@ def read_trace(path):
             else:
                 raise ValueError("unparsed trace line: %s" % line.strip())
     faults = split_stop_tails(trace, stops_before)
-    if faults:
+    if faults and stop_faults is not None:
+        stop_faults.extend(faults)
+    elif faults:
         for fault in faults:
             print("check: ERROR " + fault, flush=True)
         print("TEST FAILED: %d input stop checks failed" % len(faults), flush=True)

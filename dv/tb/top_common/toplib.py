@@ -77,8 +77,8 @@ def mode_word(fmt):
     return caplib.mode_word(fmt.mode_table)
 
 
-def configure(script, setup):
-    """Commit the three groups and load the same image into both banks."""
+def configure(script, setup, banks=2):
+    """Commit the three groups and load the same image into both banks, or into bank 0 alone."""
     # Commit timing, front end and filter
     caplib.commit_front(script, setup)
     script.expect(BASE_MF + SEC_STAT, 0x1, 0x5, "filter_page")
@@ -100,6 +100,10 @@ def configure(script, setup):
     script.commit(GROUP_SEQ)
     script.expect(A_CST, 0, 0x000FFF00, "no_commit_refused")
     script.say("bank loads")
+    if banks == 1:
+        script.add("load", "%x" % IMAGE_BASE, 0, LOAD_OK)
+        script.expect(A_STATUS, 0x08, 0x38, "bank0_valid")
+        return
     script.add("load", "%x" % IMAGE_BASE, 1, LOAD_OK)
     script.write(BASE_SEQ + SEC_CTL, 0x3)
     script.add("load", "%x" % IMAGE_BASE, 0, LOAD_OK)
@@ -290,6 +294,10 @@ def check_flush_tails(trace, folder, overflow=0):
                 direct["index"], index - 1))
         if index < 0 or index >= sent.shape[0]:
             faults.append("flushed frame at clock %d matches no sent frame" % tail["clock"])
+            continue
+        if len(tail["labels"]) != sent.shape[1]:
+            faults.append("flushed frame at clock %d carries %d data symbols, sent frame %d has %d"
+                          % (tail["clock"], len(tail["labels"]), index, sent.shape[1]))
             continue
 
         # Unerased hard decisions against the sent labels
@@ -499,3 +507,185 @@ def check_overflow(polls, total, failures, notes):
     if sum(count for _, count, _ in rises) != total:
         failures.append("OVERFLOW_SEG %d, the polls saw %d" % (
             total, sum(count for _, count, _ in rises)))
+
+
+# Placement of every delivered symbol in the sent stream
+
+# Symbol offsets tried when a frame is placed, the own position first so that it wins a tie
+PLACE_OFFSETS = (0, -1, 1, -2, 2)
+# Unerased symbols per block of the shift search, and the matches that mark a block as shifted
+SHIFT_BLOCK = 16
+SHIFT_MATCHES = 12
+
+
+def sent_stream(sent):
+    """Data labels of the sent frames as one stream, padded so that every placement reads in it."""
+    pad = max(abs(offset) for offset in PLACE_OFFSETS)
+    count = sent.shape[1]
+    filler = np.full(pad + 2 * count, -1, dtype=np.int64)
+    return np.concatenate([filler[:pad], sent.reshape(-1).astype(np.int64), filler]), pad
+
+
+def symbol_matches(frame, stream, pad, count, index, offset, bits):
+    """Matches of the frame's unerased symbols with sent frame index read at a symbol offset."""
+    keep = np.flatnonzero(~frame["erased"])
+    at = np.minimum(pad + index * count + offset + keep, len(stream) - 1)
+    refs = stream[at]
+    return keep, (refs >= 0) & (((refs ^ frame["labels"][keep]) & ((1 << bits) - 1)) == 0)
+
+
+def place_frames(frames, sent, bits, min_fraction=0.8, min_symbols=16):
+    """Sent frame and symbol offset that best explain the unerased decisions of each frame.
+
+    The data symbols of the sent frames are read as one stream, so a frame shifted by one symbol
+    matches its own sent frame at offset -1 and starts with the last data symbol of the frame before
+    it. Each frame gets "place" as (sent frame, offset, matches, unerased symbols), None when fewer
+    than min_symbols are unerased, and "index". The index is that of the best placement when it
+    explains min_fraction of the unerased symbols, or when it matches more than twice as often as
+    the best placement in any other sent frame, which chance alone does not give to a frame with
+    part of its symbols wrong. Otherwise the index stays -1.
+    """
+    stream, pad = sent_stream(sent)
+    count = sent.shape[1]
+    offsets = np.array(PLACE_OFFSETS)
+    mask = (1 << bits) - 1
+    for frame in frames:
+        frame["index"] = -1
+        frame["place"] = None
+        keep = np.flatnonzero(~frame["erased"])
+        if len(keep) < min_symbols:
+            continue
+        at = (pad + np.arange(sent.shape[0])[:, None, None] * count + offsets[None, :, None]
+              + keep[None, None, :])
+        refs = stream[np.minimum(at, len(stream) - 1)]
+        match = (refs >= 0) & (((refs ^ frame["labels"][keep]) & mask) == 0)
+        counts = match.sum(axis=2)
+        index, which = np.unravel_index(int(np.argmax(counts)), counts.shape)
+        best = int(counts[index, which])
+        frame["place"] = (int(index), int(offsets[which]), best, len(keep))
+        others = np.delete(counts, index, axis=0)
+        runner = int(others.max()) if others.size else 0
+        if best >= min_fraction * len(keep) or best >= 2 * runner + min_symbols:
+            frame["index"] = int(index)
+
+
+def infer_indices(frames, polls, frame_clocks):
+    """Give a frame that no placement identified the index that its neighbours imply.
+
+    A neighbour in the same lock episode (no STATUS poll between them saw frame lock low) is
+    counted off in frames. A wholly erased frame otherwise follows the frame before it, because the
+    flush that completes a frame after a loss of lock comes before any gap. Failing both, the
+    nearest identified frame in time is taken, because frames leave the chain a nearly fixed latency
+    after their input, so the ADC clocks of two first beats differ by the frames between them.
+    frame_clocks is the length of a sent frame in ADC clocks, and a frame that lies too far from a
+    whole number of frames keeps index -1.
+    """
+    known = [n for n, f in enumerate(frames) if f["index"] >= 0]
+    for position, frame in enumerate(frames):
+        frame["inferred"] = False
+        if frame["index"] >= 0 or not known:
+            continue
+        for other in sorted(known, key=lambda n: abs(n - position)):
+            early, late = sorted((frames[other], frame), key=lambda f: f["clock"])
+            if not lock_lost_between(polls, early["end"], late["clock"]):
+                frame["index"] = frames[other]["index"] + position - other
+                frame["inferred"] = True
+                break
+        if frame["inferred"]:
+            continue
+        if position and frame["erased"].all() and frames[position - 1]["index"] >= 0:
+            frame["index"] = frames[position - 1]["index"] + 1
+            frame["inferred"] = True
+            continue
+        other = frames[min(known, key=lambda n: abs(frames[n]["adc"] - frame["adc"]))]
+        distance = (frame["adc"] - other["adc"]) / frame_clocks
+        if abs(distance - round(distance)) < 0.4:
+            frame["index"] = other["index"] + int(round(distance))
+            frame["inferred"] = True
+
+
+def judge_symbols(frames, sent, bits):
+    """Compare every unerased symbol with its own sent symbol and look for shifted blocks.
+
+    Each frame with an index gets "errors" and "checked" in bits, "wrong" (the data symbol numbers
+    that are unerased and differ from their own sent symbol), "shifts" (blocks of SHIFT_BLOCK
+    unerased symbols that match a neighbouring position at least SHIFT_MATCHES times and their own
+    fewer than half the time, as (first data symbol, offset, matches)), and "first_from", which
+    names the sent symbol that the first data symbol equals when that is not its own.
+    """
+    stream, pad = sent_stream(sent)
+    count = sent.shape[1]
+    mask = (1 << bits) - 1
+    for frame in frames:
+        frame.update(errors=0, checked=0, wrong=np.zeros(0, dtype=np.int64), shifts=[],
+                     first_from=None)
+        index = frame["index"]
+        if index < 0 or index >= sent.shape[0]:
+            continue
+        keep, own = symbol_matches(frame, stream, pad, count, index, 0, bits)
+        at = np.minimum(pad + index * count + keep, len(stream) - 1)
+        diff = np.where(stream[at] >= 0, (stream[at] ^ frame["labels"][keep]) & mask, mask)
+        frame["errors"] = int(sum(np.count_nonzero((diff >> b) & 1) for b in range(bits)))
+        frame["checked"] = bits * len(keep)
+        frame["wrong"] = keep[~own]
+        near = {o: symbol_matches(frame, stream, pad, count, index, o, bits)[1]
+                for o in PLACE_OFFSETS if o}
+        for first in range(0, len(keep) - SHIFT_BLOCK + 1, SHIFT_BLOCK):
+            block = slice(first, first + SHIFT_BLOCK)
+            if np.count_nonzero(own[block]) * 2 >= SHIFT_BLOCK:
+                continue
+            offset, hits = max(((o, int(np.count_nonzero(m[block]))) for o, m in near.items()),
+                               key=lambda item: item[1])
+            if hits >= SHIFT_MATCHES:
+                frame["shifts"].append((int(keep[first]), offset, hits))
+        if len(keep) and keep[0] == 0 and not own[0]:
+            for offset in (-1, 1):
+                if near[offset][0]:
+                    frame["first_from"] = ("the last data symbol of sent frame %d" % (index - 1)
+                                           if offset == -1 else "data symbol 1 of its own frame")
+                    break
+
+
+def describe_frame(number, frame, count, lanes):
+    """One line of a received frame for the run log."""
+    place = frame.get("place")
+    where = ("placed at sent frame %d offset %+d, %d of %d unerased symbols match" % place
+             if place else "too few unerased symbols to place")
+    return ("  frame %2d at clock %7d (ADC clock %7d): sent frame %3s%s, %d beats, %d data symbols "
+            "(expected %d), %d erased, %d unerased wrong, %s" % (
+                number, frame["clock"], frame["adc"], frame["index"],
+                " inferred" if frame.get("inferred") else "", frame["beats"],
+                len(frame["labels"]), count, int(np.count_nonzero(frame["erased"])),
+                len(frame.get("wrong", ())), where))
+
+
+def check_shape(frames, count, lanes, failures):
+    """Data symbol count and beat count of every frame."""
+    beats = -(-count // lanes)
+    for number, frame in enumerate(frames):
+        if len(frame["labels"]) != count:
+            failures.append("frame %d (sent frame %d) carried %d data symbols in %d beats, "
+                            "expected %d in %d" % (number, frame["index"], len(frame["labels"]),
+                                                   frame["beats"], count, beats))
+        elif frame["beats"] != beats:
+            failures.append("frame %d (sent frame %d) took %d beats, expected %d" % (
+                number, frame["index"], frame["beats"], beats))
+
+
+def check_placement(frames, failures):
+    """No frame is shifted as a whole or in a block, and none starts with a foreign symbol."""
+    for number, frame in enumerate(frames):
+        place = frame.get("place")
+        if frame["index"] >= 0 and place and place[0] == frame["index"] and place[1] != 0:
+            failures.append("frame %d carries sent frame %d shifted by %+d symbols (%d of %d "
+                            "unerased symbols match there)" % (number, frame["index"], place[1],
+                                                               place[2], place[3]))
+        elif frame.get("shifts"):
+            first, offset, hits = frame["shifts"][0]
+            failures.append("frame %d (sent frame %d): %d blocks of %d unerased symbols match the "
+                            "sent symbols a few positions away, the first from data symbol %d at "
+                            "%+d (%d of %d)" % (number, frame["index"], len(frame["shifts"]),
+                                                SHIFT_BLOCK, first, offset, hits, SHIFT_BLOCK))
+        if frame.get("first_from"):
+            failures.append("frame %d (sent frame %d): its first data symbol is %s" % (
+                number, frame["index"], frame["first_from"]))
