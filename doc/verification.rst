@@ -37,7 +37,8 @@ or both) limits the builds, ``-j N`` sets the number of runs at a time (one per 
 
 Every simulation starts from random initial state (Verilator's ``+verilator+rand+reset+2``) drawn
 from the run's seed, which the generator and the post step also get. ``top_e2e_seeds`` runs the
-end-to-end test on seeds 2, 3 and 11, and ``top_freq`` runs on seeds 1, 6 and 13, one case each.
+end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, and ``top_restart`` on
+seeds 1 to 4, one case each. The five cases of ``top_recovery_uw`` run on seeds 1 to 5.
 
 A run passes when its simulation prints ``TEST PASSED`` and no ``TEST FAILED``, and its post step (if
 any) prints ``TEST PASSED``. An optional ``gen.py`` writes the stimulus first. A step that runs past the
@@ -159,6 +160,110 @@ start in either run.
      - 4 skips, 2 inserts
      - 14 of each kind
      - 7 skips, 7 inserts
+
+Symbol placement
+~~~~~~~~~~~~~~~~
+
+``top_restart`` and ``top_recovery_uw`` place every frame of the LLR port in the sent stream. The
+data symbols of all sent frames are read as one stream, so a frame that is one symbol late starts
+with the last data symbol of the frame before it. Each frame is matched against every sent frame at
+offsets of -2 to +2 symbols and takes the sent frame of its best match. A frame with too few correct
+symbols for that takes its index from a frame of the same lock episode, from the frame before it when
+it is wholly erased, or else from the ADC clock of its first beat. The post check then fails when:
+
+* a frame carries other than D data symbols, or other than ceil(D / ``LANES``) beats, or a frame
+  start or ``tlast`` lies elsewhere than on the first and last beat of a frame,
+* a frame matches its own sent frame best at an offset other than 0, a block of 16 unerased symbols
+  matches a position one or two symbols away at least 12 times and its own position fewer than 8
+  times, or the first data symbol of a frame is the last one of the frame before it,
+* the frames arrive out of order, or a frame is missing while frame lock stayed high,
+* more than 1e-3 of the unerased decisions of the run are wrong, leaving out the first frame of each
+  lock episode as the other script tests do, or more than 1e-2 of those of any other frame,
+* ``FRAME_OUT`` or ``ERASED_SYM`` disagrees with the stream, or the frame that the idle flush
+  completes fails its checks (`End of a vector file`_).
+
+Restart in frame lock
+~~~~~~~~~~~~~~~~~~~~~
+
+``top_restart`` writes 1 to ``RESTART`` of timing recovery while frame sync is locked and the input
+runs on. It sends 26 frames of 512 symbols with a 32-symbol unique word, ``HDR_REP`` 3 and 8 pilots
+after every 100 data symbols (D = 436), alternately QPSK and 32APSK at 40 dB Es/N0 and roll-off 0.2,
+with one bank loaded and ``SEG_THRESH`` at the 0x0600 that the frame unit's section gives for 32APSK.
+The small build runs at 2.6 ADC samples per symbol. Each of the four cases (seeds 1 to 4) draws a
+symbol-clock offset of 200 to 450 ppm, a timing phase, the large build's rate in 2.5 to 3.2 samples
+per symbol, and the point between one and two frames after frame lock at which the bench writes
+``RESTART``, so the write lands at a different place in the frame in each case.
+
+Beyond the placement checks above, the run fails when timing lock does not fall and return, when
+fewer than three frames follow its return, or when a frame has erased symbols, or is missing, before
+the frame of the restart or after the first clean frame that starts after timing lock has returned.
+Timing recovery erases nothing while it is unlocked, so wrong decisions from the symbols at timing
+recovery when the write lands (the ADC clock of the write less 427 clocks in the large build and
+836 in the small one) to the STATUS poll that sees timing lock again are counted and printed but
+not judged. The placement checks apply to them as to every other symbol.
+
+Recovery at the reset frame-sync settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recovery_uw`` measures the recovery figure of the requirements at the reset frame-sync settings
+(``CONFIRM_N`` 2, ``MISS_N`` 3, ``ACCEPT_FRAC`` 0x4000, ``FINE_UW`` 0) with unique words of 32, 64
+and 128 symbols. Frames have 512 symbols, ``HDR_REP`` 3 and 8 pilots after every 100 data symbols,
+which leaves 436, 404 and 348 data symbols, and the 128-symbol word takes pattern bits 127 to 64 of
+0xA8BFF983B5B66456 in ``UW_PAT3`` and ``UW_PAT2``. The input is at 30 dB Es/N0, 20 ppm off ``STEP``,
+with one bank loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Samples per symbol, small and large build
+     - Unique word
+     - Modulations
+     - Event
+   * - ``drop32``
+     - 1
+     - 2.2, 6.4
+     - 32
+     - QPSK to 32APSK
+     - Zero input for 2,000 symbols, ending 35 ADC samples (16 symbols at 2.2 samples per symbol)
+       before the start of sent frame 14
+   * - ``drop64``
+     - 2
+     - 2.2, 3.2
+     - 64
+     - QPSK to 32APSK
+     - The same
+   * - ``drop128``
+     - 3
+     - 2.2, 2.2
+     - 128
+     - QPSK to 32APSK
+     - The same
+   * - ``idle222``
+     - 4
+     - 2.22, 2.22
+     - 32
+     - QPSK, 8PSK
+     - Four stops of ``adc_valid`` of 2,048 clocks, twice the reset ``IDLE_TIMEOUT``, in sent frames
+       9, 17, 25 and 33 at positions drawn from the seed
+   * - ``idle271``
+     - 5
+     - 2.71, 2.71
+     - 32
+     - QPSK, 8PSK
+     - The same
+
+The first clean ADC sample is the first sample after the dropout or after a stop. The first clean
+frame is the first frame delivered after it with no erased symbol, at its own position and with at
+most 1e-3 of its bits wrong, and its start is the centre of its first unique-word symbol at the ADC.
+The check prints the distance between the two in frame lengths for every event, and the run fails
+when it is above 4. It also fails when a delivered symbol whose matched-filter span (64 samples on
+each side) reaches into the dropout is not erased, when a delivered symbol of the frame open at a
+stop whose span reaches past the stop is not erased, when a frame has erased symbols or is missing
+away from the events and their recovery, or when ``FRAME_LOST`` differs from the number of events,
+``FRAME_LOCK`` from one more, or ``INPUT_IDLE`` from the number of stops. The placement checks
+apply to every frame.
 
 Loop hold measurement
 ~~~~~~~~~~~~~~~~~~~~~
