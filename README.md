@@ -52,7 +52,10 @@ self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core, 
 same tests with Verilator line and user coverage, prints the same tally and then checks line and branch
 coverage of every unit against 90% and every cover point of the test plan (`doc/verification.rst`). Runs of
 tests that share a bench, sources and build share one compiled model, a test with `cases` in its `test.cfg`
-runs each case as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized.
+runs each case as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized. A test with a
+`known_issue` line also gives its expected failure in `known_failure` lines (the step, optionally the build,
+and a pattern for each message). Its run counts as known only when it fails in that step with exactly those
+messages, and any other failure or a pass counts as failed (`doc/verification.rst`).
 `python3 dv/run_tests.py NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. `make formal`
 runs every SymbiYosys proof of `dv/formal/`, and `make mutants` plants the 30 one-line faults of
 `dv/mutants/mutants.tsv` in copies of the tree and runs each against its test. The tools are Verilator 5.052
@@ -71,7 +74,12 @@ boundaries and at 2.13 samples per symbol), `top_stall` (a 20,000-clock stall), 
 clipping burst), `top_idle` (input stops shorter and longer than the idle timeout), `top_step2` (window step
 2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_latency` (chain latencies, the flushed frame's last symbols), `top_rate_hold` (`tready` holds in the small build), `top_hold` (the front-end loop hold at every decimation), `top_car_step` (carrier steps mid-frame), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
 beats, written from the interface specification), `top_agc_step`, `top_freq`, `top_fallback`,
-`top_capture`, `top_capture_in`, `top_capture_page`, `top_capture_src` and `top_eq_gain`. Every vector file
+`top_capture`, `top_capture_in`, `top_capture_page`, `top_capture_src`, `top_capture_src_k1_4`
+(memory-sourced run at `K1` 4, `STEP` 2, `BATCH` 1), `top_capture_ring` (capture rings too small for two
+records), `top_capture_werr` (a capture write error in a memory-sourced run), `top_capture_early` (capture
+write data before the address), `top_restart` (`RESTART` of timing recovery in frame lock),
+`top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to 128 symbols) and
+`top_eq_gain`. Every vector file
 ends with the ADC stopped, so every top-level test also sees the input-idle flush of its last frame, which the
 benches check (`doc/verification.rst`).
 
@@ -103,7 +111,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | QPSK to 32APSK with new mode table, rings, phases, labels and LLR scale in two FRAME commits under backpressure, the second pending until the old page drains (DR-9) | every frame bit-exact on its own page | 0 LLR differences, 1,684 slots on the old page and 3,656 to 3,832 on the new ones, 0 of 26,040 to 26,920 bits wrong | `top_capture_page` |
 | Fallback under level and distortion steps and chatter with counts of one, 600 and 150 Mbaud | no overflow, banks as the model | no overflow, `MIXED_FB` 7 (small) and 8 (large) as the model predicts | `top_fallback` |
 | Bank choice, hysteresis counts 1 to 255, mixed batches of every split, swaps, loads, no usable bank | as the model | as the model | `seq_fallback` |
-| Memory-sourced runs, reference network and a four-layer 64 x 32 network | bit-exact | bit-exact, read-error windows erased | `top_capture_src` |
+| Memory-sourced runs, reference network, a four-layer 64 x 32 network, and one-layer 4 x 2 networks at `K1` 4, `STEP` 2, `BATCH` 1 | bit-exact | bit-exact, read-error windows erased | `top_capture_src`, `top_capture_src_k1_4` |
+| Memory-sourced runs on rings shorter than two records, with SLVERR or DECERR write and read responses, and with write data ahead of its address | every run ends, nothing reaches the LLR port, records bit-exact | every run ends, every record on a short ring dropped and counted, no LLR beat, counts as the model, records bit-exact | `spad_src`, `top_capture_ring`, `top_capture_werr`, `top_capture_early`, `spad_cap_data_first` |
 | Networks in onnxruntime against the model | bit-exact | 0 differences over 6 networks | `onnx_export` |
 | Filter SQNR against SciPy float64, roll-offs 0.05, 0.2, 0.35 at 2, 4, 8 samples per symbol | at least 45 dB | 56.7 to 60.8 dB | `mf_sqnr` |
 | Filter at 4 and 1 samples per clock, 20 blocks | no gap, no overflow | no gap, no overflow | `mf_stream` |
@@ -174,7 +183,8 @@ Data loss still open:
   (`str_slow_slip`). On one of five `str_events` draws at the reset `ERASE_THR` of 48 (draw 4, large
   build), one wrong decision beside each 32APSK step is unflagged.
 
-Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`:
+Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, each with the messages of
+its failure in `known_failure` lines:
 - `str_slow_slip` (both builds): the slow slips and excursions above.
 - `fsc_seg_turn` (both builds): the whole-turn frequency step of the known weaknesses.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
