@@ -6,22 +6,37 @@ set clk_period 3125
 set io_delay [expr {$clk_period * 0.5}]
 set flop_delay [expr {$clk_period * 0.1}]
 
+# Earliest change of a port after the clock
+# This is the smallest clock-to-output delay of the ASAP7 flip-flops at the fast corner (DFFHQNx1 at the
+# smallest slew and load of its FF table) with no wire. Every input may change that early, and every
+# output must hold until then, so a driver that meets its output hold check meets its receiver's input.
+set hold_delay 32
+
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Take the port delays from the clock at one flip-flop of the unit
-# The top-level tree reaches every unit with the same insertion delay, so after clock tree synthesis a
-# port path is charged only the skew inside the unit. With an ideal clock this changes nothing.
-set reference {}
+# The reference is the first edge-triggered flip-flop by name. Its clock arrival is the unit's insertion
+# delay, which the layout report gives, and the top-level tree must bring the reference of every unit to
+# the same arrival, that is reach the clock port of each unit earlier by that unit's own insertion delay.
+# With an ideal clock this changes nothing.
+set clock_pins {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
-    set reference [list -reference_pin $pin]
-    break
+    lappend clock_pins [get_full_name $pin]
   }
+}
+set reference {}
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
 }
 
 # Split the period between the driving and the receiving unit
-set_input_delay $io_delay -clock clk {*}$reference [all_inputs -no_clocks]
-set_output_delay $io_delay -clock clk {*}$reference [all_outputs]
+set_input_delay -max $io_delay -clock clk {*}$reference [all_inputs -no_clocks]
+set_output_delay -max $io_delay -clock clk {*}$reference [all_outputs]
+
+# Hold every port against the earliest change of a neighbouring flip-flop
+set_input_delay -min $hold_delay -clock clk {*}$reference [all_inputs -no_clocks]
+set_output_delay -min [expr {-$hold_delay}] -clock clk {*}$reference [all_outputs]
 
 # Give most of the period to the receiver of a port that its driver takes straight from a flip-flop
 # These are the reg_* buses of the register block, the sequencer's seq_primary_now (reg_seq_primary
@@ -35,8 +50,8 @@ set flop_outputs [get_ports -quiet -filter "direction == output" \
     {reg_* seq_primary_now seq_tag_cnt* mxe_drn_valid mxe_drn_row* mxe_drn_job* spad_src_hold
      spad_src_run}]
 if {[llength $flop_inputs] > 0} {
-  set_input_delay $flop_delay -clock clk {*}$reference $flop_inputs
+  set_input_delay -max $flop_delay -clock clk {*}$reference $flop_inputs
 }
 if {[llength $flop_outputs] > 0} {
-  set_output_delay [expr {$clk_period - $flop_delay}] -clock clk {*}$reference $flop_outputs
+  set_output_delay -max [expr {$clk_period - $flop_delay}] -clock clk {*}$reference $flop_outputs
 }
