@@ -9,6 +9,8 @@ import sys
 
 CORNERS = ("WC", "BC")
 CORNER_KEYS = tuple(f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")) + ("unrouted",)
+LATENCY_KEYS = tuple(f"latency_{kind}_{corner}" for corner in CORNERS for kind in ("min", "ref", "max"))
+REPORT_KEYS = CORNER_KEYS + LATENCY_KEYS + ("reference",)
 RUN_KEYS = ("unit", "top", "size")
 PHYSICAL = ("fill", "tap", "endcap", "antenna")
 STAT_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
@@ -56,11 +58,11 @@ def read_run(run):
     for path in (corners, route, final):
         if not os.path.exists(path):
             return f"no report {os.path.basename(path)}"
-    figures = read_pairs(corners, CORNER_KEYS)
+    figures = read_pairs(corners, REPORT_KEYS)
     if isinstance(figures, str):
         return figures
     try:
-        for key in CORNER_KEYS:
+        for key in CORNER_KEYS + LATENCY_KEYS:
             figures[key] = float(figures[key])
         route_metrics = json.load(open(route))
         final_metrics = json.load(open(final))
@@ -184,7 +186,7 @@ def main():
         print(f"pnr: reading {name}")
         figures = read_run(os.path.join(args.dir, name))
         if isinstance(figures, str):
-            rows.append([name] + ["-"] * 11 + [f"FAIL ({figures})"])
+            rows.append([name] + ["-"] * 13 + [f"FAIL ({figures})"])
             failed += 1
             continue
         covered.add(figures["unit"])
@@ -202,12 +204,15 @@ def main():
         rows.append([name, figures["unit"], f"{figures['top']} {figures['size']}", str(figures["cells"]),
                      f"{figures['area']:.0f}", f"{100 * figures['util']:.1f}"]
                     + [f"{figures[key]:.0f}" for key in CORNER_KEYS[:-1]]
+                    + ["/".join(f"{figures[f'latency_{kind}_{corner}']:.0f}" for kind in ("min", "ref", "max"))
+                       for corner in CORNERS]
                     + [str(figures["drc"]), f"{figures['unrouted']:.0f}",
                        "FAIL (" + ", ".join(status) + ")" if status else "pass"])
 
     # Print one table and keep a copy beside the runs
+    # Give the clock latency as minimum, reference flip-flop and maximum over the register clock pins
     head = ["run", "unit", "size", "cells", "area", "util%", "setup WC", "hold WC", "setup BC", "hold BC",
-            "DRC", "unrouted", "status"]
+            "clock WC", "clock BC", "DRC", "unrouted", "status"]
     widths = [max(len(row[column]) for row in rows + [head]) for column in range(len(head))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in [head] + rows]
     print("\n".join(lines))
