@@ -150,13 +150,34 @@ flip-flop has only an inverted output, so an inverter always follows it, and syn
 fan-out. ``make synth`` fails a unit whose count is not 0, and the 90 % output delay checks the delay of
 those inverters and buffers.
 
-Every port delay of ``syn/boundary.sdc`` is taken from the clock at one flip-flop of the unit, the first that
-OpenSTA lists (``-reference_pin``). With the ideal clock of the synthesis timing this changes nothing. In a layout
-the clock reaches that flip-flop through the unit's clock tree, and the budgets move with it. The top-level tree
-reaches every unit with the same insertion delay, so a port path is then charged only the skew between its own
-flip-flop and the reference. Without the reference pin a flip-flop driven output would have to fit the whole
-insertion delay into its 312.5 ps as well. The engine's layout at 4 x 2 has an insertion delay of about 235 ps
-at the slow corner, and its drain header outputs missed by 83 ps after the clock tree for that reason alone.
+Both SDC files also bound how early a port can change. Every input may change 32 ps after the clock
+(``set_input_delay -min``), and every output must hold until 32 ps after it (``set_output_delay -min`` of
+-32 ps). The 32 ps are the smallest clock-to-output delay of the ASAP7 flip-flops at the fast corner
+(``DFFHQNx1`` at the smallest input slew and load of its table) with no wire, which is the earliest that a
+register of the neighbouring unit can change the port. A driver that meets its output hold check therefore
+changes the port no earlier than its receiver assumes, so the hold checks of the two units add up in the same
+way as the setup budgets. Both corners use the fast-corner value, which is pessimistic at the slow corner. The
+synthesis timing reports setup only, and the hold checks of the ports are those of the layout (see Layout).
+
+Clock reference and integration rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port delay of ``syn/boundary.sdc`` is taken from the clock at one flip-flop of the unit
+(``-reference_pin``), the first edge-triggered flip-flop by instance name. With the ideal clock of the
+synthesis timing this changes nothing. In a layout the clock reaches that flip-flop through the unit's own
+clock tree, and its arrival there is the unit's insertion delay, which ``make pnr`` reports at both corners
+(see Layout results). The budgets hold at the top level under one rule:
+
+    The top-level clock tree must bring the reference flip-flop of every unit to the same clock arrival, at
+    both corners. It therefore reaches the clock port of each unit earlier by that unit's insertion delay.
+    Any difference that remains between the arrivals at two units' reference flip-flops is taken from the
+    setup and hold slack of the port paths between those units.
+
+A port path is then charged only the skew between its own flip-flop and the reference of its unit, which the
+unit's layout times. Budgets taken from the clock port instead would make every flip-flop driven output fit
+the whole insertion delay into its 312.5 ps as well. In the engine's layout at 4 x 2 the clock reaches the
+reference flip-flop 184 ps after the clock port at the slow corner, more than the 126 ps of setup slack of its
+drain header outputs, so those outputs would fail port-referenced budgets for that reason alone.
 
 The settings shared by every unit are these:
 
@@ -178,7 +199,8 @@ The settings shared by every unit are these:
      - ``clk`` at 3,125 ps (320 MHz)
    * - Port delays
      - 625 ps (20 % of the period) on every input except ``clk`` and on every output. In the boundary run
-       1,562.5 ps, or 312.5 ps in and 2,812.5 ps out for a port driven straight from a flip-flop
+       1,562.5 ps, or 312.5 ps in and 2,812.5 ps out for a port driven straight from a flip-flop. A minimum
+       of 32 ps on every input and a hold requirement of 32 ps on every output in both files
    * - Timing exceptions
      - ``rst_n`` is a false path in ``syn/timing.tcl`` only, for the reason given above. The SDC has none.
 
@@ -720,18 +742,23 @@ stay under 40,000 cells (``PKD_PNR_LIMIT``). A run uses the unit's own ``syn/<un
 The shared floorplan settings of ``syn/common.mk`` hold for every run (core utilization 40 %, placement density
 0.60).
 
-The SDC gives every port its boundary budget of the Timing section, so a unit that meets its layout meets its
-share of the period at the top level. The flow times the asynchronous reset after the clock tree by its recovery
-and removal checks, and the reset input ``rst_n`` has the half-period input delay of every other port. The SDC
-has no timing exception. Before the clock tree the flow times an ideal clock, and the figures of the final report
+The SDC gives every port its boundary budget and its hold budget of the Timing section, so a unit that meets its
+layout meets its share of the period at the top level, provided the top-level tree follows the integration rule
+there. The flow times the asynchronous reset after the clock tree by its recovery and removal checks, and the
+reset input ``rst_n`` has the delays of every other port (1,562.5 ps late, 32 ps early). The SDC has no timing
+exception. Before the clock tree the flow times an ideal clock, and the figures of the final report
 are those of the routed design with parasitics extracted by OpenRCX.
 
 ``syn/pnr_corners.tcl`` writes ``reports/asap7/<top>/base/6_pkd_corners.rpt`` with the worst setup and hold slack
-of each corner (``WC`` and ``BC``), recovery and removal included, and the number of signal nets with two or more
-pins and no routed wire. ``syn/pnr_report.py`` then reads that file, the router's DRC count in
+of each corner (``WC`` and ``BC``), recovery and removal included, the clock insertion delays of each corner, the
+name of the reference pin and the number of signal nets with two or more pins and no routed wire. The insertion
+delays are the earliest and the latest clock arrival over the register and macro clock pins
+(``report_clock_latency``) and the late arrival at the reference flip-flop, the one that a hold check there
+takes, which is the delay that the integration rule matches. ``syn/pnr_report.py`` then reads that file, the router's DRC count in
 ``logs/asap7/<top>/base/5_2_route.json`` and the cells, area and utilization in ``6_report.json``, and prints one
-table. The cell count leaves out fill, tap, end-cap and antenna cells. ``make pnr`` fails when a run is missing, a flow run
-fails, a report or figure is missing, a report has a line it cannot read, a run reaches the cell limit, a net is
+table, with the three arrivals of a corner as earliest, reference and latest. The cell count leaves out fill,
+tap, end-cap and antenna cells. ``make pnr`` fails when a run is missing, a flow run fails, a report or figure
+is missing, a report has a line it cannot read, a run reaches the cell limit, a net is
 unrouted, the router leaves a DRC violation, a slack is negative at either corner, or a unit of the design has no
 finished run. ``make pnr-report`` prints the table of the runs that are there, and ``make pnr-<run>`` lays out a
 single run in ``build/pnr/<run>/``, keeping the flow log and its exit code beside the flow's own folders.
@@ -958,14 +985,11 @@ already passed.
 Layout results
 ~~~~~~~~~~~~~~
 
-Four runs have finished. The W32 and W256 twiddles of the filter's two paths were laid out by
-``make pnr-mf_w32`` and ``make pnr-mf_tw256`` on RTL that is unchanged in this tree. ``make pnr-dec`` ran
-on the decimation RTL before it gained the three outputs that report the centre sample of its output to the
-frame unit's loop hold (``dec_map_from``, ``dec_map_base``, ``dec_map_stages``), so its row is not a figure
-of this tree's ``dec``. The engine at 4 x 2 was taken through the stock flow from
-``syn/mxe/config.mk`` with the same floorplan settings and the earlier ``syn/boundary.sdc``, which had no
-reference pin, and then timed again against the
-current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-report`` gives these figures for it.
+The runs below were laid out on this tree with the hold budgets and the reference-pin budgets of the Timing
+section, each by its own ``make pnr-<run>`` with 4 cores (``PKD_PNR_CORES=4``). ``make pnr-report`` gives
+their figures. The clock columns give the clock arrival after the clock port in ps, as the earliest over the
+register and macro clock pins, the arrival at the reference flip-flop and the latest. The arrival at the
+reference flip-flop is the insertion delay that the top-level tree must match.
 
 .. list-table::
    :header-rows: 1
@@ -978,52 +1002,33 @@ current SDC on its routed database by ``make pnr-retime-mxe_4x2``. ``make pnr-re
      - Hold WC
      - Setup BC
      - Hold BC
+     - Clock WC
+     - Clock BC
      - DRC
      - Unrouted nets
    * - ``mxe_4x2``
-     - 24,374
-     - 3,233
+     - 24,334
+     - 3,229
      - 40.9 %
-     - 166 ps
-     - 58 ps
-     - 250 ps
-     - 23 ps
-     - 0
-     - 0
-   * - ``mf_w32``
-     - 9,873
-     - 1,275
-     - 40.3 %
-     - 753 ps
-     - 69 ps
-     - 1,194 ps
-     - 32 ps
-     - 0
-     - 0
-   * - ``mf_tw256``
-     - 13,638
-     - 1,767
-     - 40.6 %
-     - 298 ps
-     - 72 ps
-     - 996 ps
-     - 34 ps
-     - 0
-     - 0
-   * - ``dec`` (earlier RTL)
-     - 28,002
-     - 4,327
-     - 42.1 %
-     - 730 ps
-     - 56 ps
-     - 1,174 ps
-     - 23 ps
+     - 126 ps
+     - 22 ps
+     - 230 ps
+     - 19 ps
+     - 163 / 184 / 191
+     - 95 / 110 / 115
      - 0
      - 0
 
-Against the earlier SDC its 57 drain header outputs missed the 90 % output delay by 19 ps after routing, which is
-the clock's insertion delay inside the 312.5 ps budget that the reference pin now takes out. The detailed router
-needed about 7.5 GB. Every other run of the table above has been synthesized under the cell limit but has no
+The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
+worst hold path is a drain header output against the 32 ps hold requirement at the fast corner. Its worst hold
+path from an input is the reset removal check from ``rst_n`` (43 ps at WC, 36 ps at BC). The reference flip-flop
+is ``g_pe_row[0].g_pe_col[0].u_pe.mxe_pe_acc_im[0]``. The run took 92 minutes on a loaded machine, 26 of them in
+the detailed router's pin access, and the router needed about 7 GB.
+
+``mf_w32``, ``mf_tw256`` and ``dec`` had been laid out with every slack met and no DRC before the ports had hold
+budgets, ``dec`` also on its RTL before it gained the outputs for the loop hold (``dec_map_from``,
+``dec_map_base``, ``dec_map_stages``). Those figures do not hold for these constraints, and these runs have not
+finished again. Every other run of the table above has been synthesized under the cell limit but has no
 finished layout, so ``make pnr`` fails.
 
 Gate-level simulation
