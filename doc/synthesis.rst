@@ -159,26 +159,6 @@ changes the port no earlier than its receiver assumes, so the hold checks of the
 way as the setup budgets. Both corners use the fast-corner value, which is pessimistic at the slow corner. The
 synthesis timing reports setup only, and the hold checks of the ports are those of the layout (see Layout).
 
-Clock reference and integration rule
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every port delay of ``syn/boundary.sdc`` is taken from the clock at one flip-flop of the unit
-(``-reference_pin``), the first edge-triggered flip-flop by instance name. With the ideal clock of the
-synthesis timing this changes nothing. In a layout the clock reaches that flip-flop through the unit's own
-clock tree, and its arrival there is the unit's insertion delay, which ``make pnr`` reports at both corners
-(see Layout results). The budgets hold at the top level under one rule:
-
-    The top-level clock tree must bring the reference flip-flop of every unit to the same clock arrival, at
-    both corners. It therefore reaches the clock port of each unit earlier by that unit's insertion delay.
-    Any difference that remains between the arrivals at two units' reference flip-flops is taken from the
-    setup and hold slack of the port paths between those units.
-
-A port path is then charged only the skew between its own flip-flop and the reference of its unit, which the
-unit's layout times. Budgets taken from the clock port instead would make every flip-flop driven output fit
-the whole insertion delay into its 312.5 ps as well. In the engine's layout at 4 x 2 the clock reaches the
-reference flip-flop 184 ps after the clock port at the slow corner, more than the 126 ps of setup slack of its
-drain header outputs, so those outputs would fail port-referenced budgets for that reason alone.
-
 The settings shared by every unit are these:
 
 .. list-table::
@@ -207,6 +187,26 @@ The settings shared by every unit are these:
 The engine is synthesized at a reduced array of 8 rows by 2 columns (``ROWS`` = 8, ``COLS`` = 2), because a
 PE is about 3,000 cells in the flow and the small build's 32 x 4 array is then near 400,000 cells. Every
 other unit is synthesized at its build size.
+
+Clock reference and integration rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port delay of ``syn/boundary.sdc`` is taken from the clock at one flip-flop of the unit
+(``-reference_pin``), the first edge-triggered flip-flop by instance name. With the ideal clock of the
+synthesis timing this changes nothing. In a layout the clock reaches that flip-flop through the unit's own
+clock tree, and its arrival there is the unit's insertion delay, which ``make pnr`` reports at both corners
+(see Layout results). The budgets hold at the top level under one rule:
+
+    The top-level clock tree must bring the reference flip-flop of every unit to the same clock arrival, at
+    both corners. It therefore reaches the clock port of each unit earlier by that unit's insertion delay.
+    Any difference that remains between the arrivals at two units' reference flip-flops is taken from the
+    setup and hold slack of the port paths between those units.
+
+A port path is then charged only the skew between its own flip-flop and the reference of its unit, which the
+unit's layout times. Budgets taken from the clock port instead would make every flip-flop driven output fit
+the whole insertion delay into its 312.5 ps as well. In the engine's layout at 4 x 2 the clock reaches the
+reference flip-flop 184 ps after the clock port at the slow corner, more than the 126 ps of setup slack of its
+drain header outputs, so those outputs would fail port-referenced budgets for that reason alone.
 
 Memory macros
 -------------
