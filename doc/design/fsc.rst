@@ -438,8 +438,14 @@ Each step is a registered multiply of the sum by the table value and a shift, th
 is added to ``w`` in the clock after. The pilot block that completes the second step also takes
 ``F = F + e * 2^16``, in the same way as a unique word during the stage, so that the phase does not drift
 at the first-step error until the next unique word, whose step lands only after the header and the first
-data symbols. Then ``FINE`` falls and the next block that updates the loop takes ``F = F + e * 2^16`` with
-``w`` unchanged, because the phase ran free when the stage ended without its second step.
+data symbols. When that block is the last one before a unique word, its result can arrive after the
+flywheel has passed ``FRAME_LEN - 4``, and its step then waits until the header has passed, while the
+unique word is derotated without it. The word's error then holds the same correction again, so the first
+unique word after a stage that ended with its second step gives no loop update (``fsc_car_skip_uw``), and
+its segment verdict fails only for a missing or unaccepted word. A pilot block that updates the loop
+first clears that mark, because the completing step has then been applied before the next word. When
+the stage ended without its second step, ``FINE`` falls and the next block that updates the loop takes
+``F = F + e * 2^16`` with ``w`` unchanged, because the phase ran free.
 
 Header vote
 -----------
@@ -611,10 +617,11 @@ pulse, or later when a test holds it back.
        every data run of the frame at offsets that advance by 53 symbols
      - Every closed entry (35 per case) equals the model's verdict on the derotated output items. With
        the demapper's segment rule applied, no locked data symbol whose carrier phase error passes 45
-       degrees is left unerased: 0 of 3,817 to 4,789 such symbols in the event frames, of which 75% to
-       84% are erased. In clean tracking 0 of 4,848 data symbols are erased at 10 and at 20 dB. At 10 dB
-       the first frame started in lock is derotated up to 125 degrees off after the fine stage (411 and
-       420 symbols wrong), and its two affected segments are erased
+       degrees is left unerased: 0 of 3,818 to 4,789 such symbols in the event frames, of which 75% to
+       84% are erased. In clean tracking 0 of 4,848 data symbols are erased at 10 and at 20 dB. The
+       first frame started in lock follows the block that completed the fine stage, so its unique word
+       gives no loop update and is judged by presence only, and none of its data symbols is wrong by the
+       carrier or erased
    * - ``fsc_seg_turn``
      - The ``fsc_seg_check`` stimulus at 20 dB with one event, a frequency step of exactly one turn per
        pilot period (1/416 turn per symbol) in the middle of the first pilot block of frame 8, held to

@@ -403,8 +403,12 @@ from zero at that load, so nothing measured under the previous lock or the previ
    the angle between the two block sums (lag ``PILOT_SPACING + PILOT_LEN``). The mean divided by the lag is
    added to the frequency. With ``PILOT_LEN`` 0 this step is skipped.
 3. Tracking starts. The pilot block that completes the second step sets the phase to its own, so that the
-   phase does not drift at the error of the first step until the next unique word. The first block that
-   updates the loop afterwards also sets the phase to its own and leaves the frequency alone.
+   phase does not drift at the error of the first step until the next unique word. When that block is
+   the last block before a unique word, the unique word leaves the loop alone and its phase error is not
+   judged by the carrier check of the data segments, because the block's phase step can still wait over
+   the unique word and header, which are derotated without it. When the stage ends without the second
+   step, the first block that updates the loop afterwards sets the phase to its own and leaves the
+   frequency alone.
 
 While the stage runs, pilot blocks do not update the loop, every accepted unique word sets the phase to
 its own without touching the frequency, no cycle slip is reported and the half-word pull-in is off. The
@@ -534,7 +538,8 @@ data between bound ``s`` and bound ``s + 1``: segment 0 runs from the header to 
 and the last segment from the last pilot block to the frame end. A bound fails when:
 
 * the magnitude of its phase error, the angle of its derotated sum in 1/65536 turn (the value that
-  ``PHASE_ERR`` reports), is above ``SEG_THRESH``,
+  ``PHASE_ERR`` reports), is above ``SEG_THRESH``, except at the unique word after a fine stage that
+  ended with its second step (step 3 of Fine frequency),
 * it has no usable item (every symbol erased), or
 * it is a unique word that the correlator did not accept at the expected position.
 

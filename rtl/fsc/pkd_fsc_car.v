@@ -372,10 +372,12 @@ module pkd_fsc_car (
 
   assign fsc_car_fine_active = fsc_car_fine_on;
 
-  // Re-anchor the phase at the first block after the fine stage, because the phase has run free
-  // while the stage measured
+  // Re-anchor the phase at the first block after a fine stage that ended without its second
+  // step, because the phase has then run free while the stage measured
   reg fsc_car_fine_was;
+  reg fsc_car_fine_set;
   reg fsc_car_anchor;
+  reg fsc_car_skip_uw;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,6 +399,11 @@ module pkd_fsc_car (
   wire fsc_car_is_pil = fsc_car_ang_v && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_PILOT)
       && (!fsc_car_fine_on || fsc_car_fine_anchor);
   wire fsc_car_is_phase = fsc_car_is_uw || fsc_car_is_pil;
+  // The step of the block that completes the stage can still wait over the next unique word and
+  // header, and that word was derotated without it, so the word's error would count it twice.
+  // The word therefore leaves the loop alone, and the segment check does not judge its phase.
+  wire fsc_car_uw_skip = fsc_car_skip_uw && fsc_car_is_uw;
+  wire fsc_car_uw_unjudged = fsc_car_skip_uw && fsc_car_ang_v && (fsc_car_ang_tag[2:0] == KIND_UW);
   // The slope of the half words pulls in frequency before lock when the fine stage is off
   wire fsc_car_is_half2 = fsc_car_ang_v && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_HALF2)
       && fsc_car_uw_good && !fsc_car_ang_tag[TAG_LOCK] && !fsc_car_fine_en;
@@ -430,14 +437,23 @@ module pkd_fsc_car (
     if (!rst_n) begin
       fsc_car_pll_v_u1 <= 1'b0;
       fsc_car_fll_v_u1 <= 1'b0;
+      fsc_car_fine_set <= 1'b0;
       fsc_car_anchor   <= 1'b0;
+      fsc_car_skip_uw  <= 1'b0;
     end else begin
-      fsc_car_pll_v_u1 <= fsc_car_is_phase && !fsc_car_hold;
+      fsc_car_pll_v_u1 <= fsc_car_is_phase && !fsc_car_hold && !fsc_car_uw_skip;
       fsc_car_fll_v_u1 <= fsc_car_is_half2 && !fsc_car_hold;
+      if (fsc_car_coarse_valid && !fsc_car_hold) begin
+        fsc_car_fine_set <= 1'b0;
+      end else if (fsc_car_is_pil && fsc_car_fine_on && fsc_car_fine_anchor && !fsc_car_hold) begin
+        fsc_car_fine_set <= 1'b1;
+      end
       if (fsc_car_fine_was && !fsc_car_fine_on) begin
-        fsc_car_anchor <= 1'b1;
+        fsc_car_anchor  <= !fsc_car_fine_set;
+        fsc_car_skip_uw <= fsc_car_fine_set;
       end else if (fsc_car_fine_on || (fsc_car_is_phase && !fsc_car_hold)) begin
-        fsc_car_anchor <= 1'b0;
+        fsc_car_anchor  <= 1'b0;
+        fsc_car_skip_uw <= 1'b0;
       end
     end
   end
@@ -497,7 +513,8 @@ module pkd_fsc_car (
       fsc_car_seg_valid <= fsc_car_ang_v && fsc_car_seg_kind;
       fsc_car_seg_uw <= (fsc_car_ang_tag[2:0] == KIND_UW);
       fsc_car_seg_desc <= fsc_car_ang_tag[TAG_DESC+:PKD_DESC_IDX_W];
-      fsc_car_seg_bad <= fsc_car_seg_miss || (fsc_car_ang_abs > fsc_car_seg_thresh);
+      fsc_car_seg_bad <= fsc_car_seg_miss
+          || ((fsc_car_ang_abs > fsc_car_seg_thresh) && !fsc_car_uw_unjudged);
     end
   end
 

@@ -29,8 +29,45 @@ def closed_entries(events):
     return final
 
 
-def model_verdicts(cfg, res, truth, count):
-    """Verdict of every frame from the derotated unique words and pilot blocks of the output."""
+def unjudged_words(events):
+    """Descriptor index and verdict clock of each unique word whose phase the segment check does
+    not judge: the first unique word after a fine stage that ended with its second step, when no
+    pilot block was judged between the end of the stage and that word. The stage ends with its
+    second step when its last loop update follows a pilot block's verdict."""
+    ends = []
+    fine_before = 0
+    for clock, name, values in events:
+        if name == "stat":
+            fine = (values[0] >> 2) & 1
+            if fine_before and not fine:
+                ends.append(clock)
+            fine_before = fine
+    verdicts = [(clock, values) for clock, name, values in events if name == "seg"]
+    loops = [clock for clock, name, _ in events if name == "loop"]
+    words = []
+    for end in ends:
+        last = [c for c in loops if end - 8 <= c <= end]
+        completed = bool(last) and any(c == last[-1] - 1 and not v[1] for c, v in verdicts)
+        after = [(c, v) for c, v in verdicts if c > end]
+        if completed and after and after[0][1][1]:
+            words.append((after[0][1][0], after[0][0]))
+    return words
+
+
+def word_frames(res, words):
+    """Frame number of each unjudged unique word, the latest frame of its index out before it."""
+    frames = set()
+    number = res["dtab"] & 0xFFFF
+    for desc, clock in words:
+        sel = (res["type"] == UW) & (res["cycle"] < clock) & ((number & 15) == desc)
+        if np.any(sel):
+            frames.add(int(number[np.nonzero(sel)[0][-1]]))
+    return frames
+
+
+def model_verdicts(cfg, res, truth, count, unjudged=frozenset()):
+    """Verdict of every frame from the derotated unique words and pilot blocks of the output. The
+    phase of a unique word of a frame in unjudged is not judged."""
     frame = res["dtab"] & 0xFFFF
     on = (truth["mid"][:count] == 0) & (res["lock"] == 1) & (res["tag"] == 0)
     uw = cfg.uw_symbols()
@@ -58,7 +95,14 @@ def model_verdicts(cfg, res, truth, count):
         closing = bounds[number + 1][0]
         every = angles + [closing]
         failed = [frame_model.bound_failed(cfg, a) for a in every]
-        unsure = any(abs(abs(a) - cfg.seg_thresh) <= AMBIGUOUS for a in every)
+        judged = list(every)
+        if number in unjudged:
+            failed[0] = False
+            judged[0] = None
+        if number + 1 in unjudged:
+            failed[-1] = False
+            judged[-1] = None
+        unsure = any(abs(abs(a) - cfg.seg_thresh) <= AMBIGUOUS for a in judged if a is not None)
         verdicts[number] = (frame_model.segment_verdict(failed[:-1], failed[-1]), unsure)
     return verdicts
 
@@ -80,7 +124,10 @@ def main():
     cfg = frame_model.Config(uw_pattern=UW_PATTERN, uw_len=UW_LEN, hdr_rep=HDR_REP,
                              frame_len=FRAME_LEN, pilot_len=PILOT_LEN,
                              pilot_spacing=PILOT_SPACING, seg_thresh=SEG_THRESH)
-    expected = model_verdicts(cfg, res, truth, count)
+    unjudged = word_frames(res, unjudged_words(events))
+    print("unique words after the fine stage whose phase is not judged: frames %s"
+          % sorted(unjudged), flush=True)
+    expected = model_verdicts(cfg, res, truth, count, unjudged)
     compared = differ = unsure = 0
     for number, (verdict, ambiguous) in sorted(expected.items()):
         got = final.get(number)
