@@ -61,6 +61,11 @@ Ports
      - out
      - 1
      - The items of this clock were tagged in lock.
+   * - ``fsc_tentative``
+     - out
+     - 1
+     - The items of this clock were tagged in a tentative frame before lock was declared in it. Never
+       high together with ``fsc_lock``.
    * - ``fsc_desc_tab``
      - out
      - ``PKD_DESC_N`` x ``PKD_DESC_W``
@@ -105,7 +110,7 @@ Ports
    * - ``fsc_frame_start``, ``fsc_frame_page``
      - out
      - 1, 1
-     - Pulse and page of each descriptor written for a frame that started in lock.
+     - Pulse and page of each descriptor written for a frame that started in lock or tentatively.
    * - ``dmap_frame_done``, ``dmap_frame_desc``
      - in
      - 1, 4
@@ -217,8 +222,20 @@ Lock rules
 The expected window is the first one in the frame at or past position ``UW_LEN - 1``, so a skip over that
 position still gives one check per frame. A unique word found in noise is therefore never enough: lock
 needs it again at the same place in ``CONFIRM_N`` more frames, and lock is declared in the
-``CONFIRM_N + 1``-th frame, about 16 clocks after its unique word ends. The first frame that starts in
-lock is the next one.
+``CONFIRM_N + 1``-th frame, about 16 clocks after its unique word ends.
+
+That frame started before lock was declared, so ``pkd_fsc_sync`` takes it as a tentative frame. In
+confirm, when the confirmations so far plus one reach ``CONFIRM_N``, a flywheel frame start whose new
+entry is free opens the tentative frame: ``fsc_try_start`` allocates the descriptor and segment entries as
+a frame start in lock does, and the ``fsc_try`` register holds the frame open. The tentative flag is
+registered beside ``fsc_lock_s1`` from the same state, so it travels with the items through the rotator
+delay and the output delay and leaves as ``fsc_tentative``. The register clears at the frame's unique-word
+check and whenever the state leaves confirm. A check that declares lock hands the frame over to the lock
+state without a break in the flags. Any other end raises ``fsc_try_fail``, which closes every waiting
+segment entry and the erased-header register as a loss of lock does, and the sequencer's report of the
+given-up frame frees its descriptor entry or cancels its pulse. The frame's unique-word verdict reaches the
+segment table only after the check, so a given-up frame never opens its segment entry or counts a failed
+bound.
 
 Descriptors
 -----------
@@ -236,9 +253,9 @@ The header vote writes mode, modulation (from word 0 of the page ``reg_frame_pag
 and page, and clears the pending bit, in the entry of the frame that took it. ``fsc_frame_start`` pulses in
 the clock in which that entry first shows. When lock is lost before the header of a frame that took an
 entry has been decided, the descriptor is written at the loss of lock with the mode of the previous
-header, so every frame counted by ``fsc_frame_start`` has exactly one pulse. Frames of the confirm state
-and the frame in which lock is declared write their entry at their header decision only when it is not
-busy, and no descriptor is written while the unit searches. The entry is in ``fsc_desc_tab`` at least one
+header, so every frame counted by ``fsc_frame_start`` has exactly one pulse. A tentative frame takes its
+entry at its start in the same way, and the other frames of the confirm state write their entry at their
+header decision only when it is not busy. No descriptor is written while the unit searches. The entry is in ``fsc_desc_tab`` at least one
 clock before the frame's first data symbol leaves the unit at 600 Mbaud, which is why the output passes a
 6-clock delay after the tap. At low rates the first window of a frame can reach the demapper before the
 header, and the pending bit makes the demapper wait.
@@ -546,7 +563,7 @@ pulse, or later when a test holds it back.
      - Modes alternating QPSK and 32APSK and others, 2 errors in each 5-symbol header bit, full rate,
        the frame page flipped at two frame starts with a different mode table in page 1
      - Every data item in lock (about 17,800) reads its own frame's mode, page and modulation, one
-       descriptor pulse with the right page per frame started in lock
+       descriptor pulse with the right page per frame started in lock or tentatively
    * - ``fsc_sync``
      - Two skips, two inserts and a skip inside a unique word, and a 1,500-symbol erasure over the unique
        word and header of frame 9, whose mode (6) differs from frame 8's (3)
@@ -677,9 +694,10 @@ The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count a
 a frame started in lock gets its descriptor pulse at loss of lock, single-count events, the spacing of
 the blocks fed to the angle CORDIC, that a frame takes only a free entry and is dropped only when its entry
 is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
-an entry written for an erased header keeps the previous mode, and that the fine stage holds no unique-word
-measurement in the clock after its start, and that the unit is in search and takes no acquisition in
-the clock after it saw ``fe_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
+a tentative frame is open only in confirm and its items never carry ``fsc_lock``, that an entry written
+for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
+the clock after its start, and that the unit is in search and takes no acquisition in the clock after it
+saw ``fe_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
 compares, in every clock, each running energy sum of the correlator that is marked whole with the sum of
 its window taken entry by entry from the history.
 
@@ -689,6 +707,18 @@ frame 7 (carried by the first item of frame 8). Run by hand with the repair-coun
 sequencer checker relaxed, the output equals the NumPy reference, with frames 5, 6, 8 and 10 and the three
 expected placeholders. Under ``make test`` that property still stops it, so it is listed as a known
 issue. ``fsc_desc`` checks the demapper side of the descriptor rules and is described with the demapper.
+
+``fsc_seq_lock`` runs the unit in front of the sequencer, the engine and post-processing (the sequencer
+bench with its frame sync option), from reset on 512-symbol frames with ``HDR_REP`` 3, pilot blocks of 8
+every 100 data symbols, a header mode that numbers the frames, QPSK data at 30 dB and the reset frame sync
+settings. The input stops 200 symbols into the last frame and the input-idle flag completes it. The
+harness stands in for the demapper's frame ends. In four scenarios, with 32-symbol and 128-symbol unique
+words at 0.9 T/2 items per clock (144 Mbaud), and with the unique word of the frame in which lock would be
+declared removed at 0.9 and 0.3 items per clock, it checks that the first frame out is the frame in which
+lock is declared (frame 2 of the acquisition, or frame 2 of the second acquisition after the removed word),
+that every frame out is whole, of its own sent frame and in order, with no erased data symbol, that a
+given-up tentative frame is reported as not taken once and never reaches the output, and that no
+descriptor entry is held at the end.
 
 The same ``fsc_fine`` stimulus was also run once by hand on the large build with ``FINE_EN`` 0, outside
 ``make test``. There 18 of the 24 runs at 10 dB exceeded the 30-degree bound, with loop frequency errors up

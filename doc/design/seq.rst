@@ -64,9 +64,9 @@ clocks. A midpoint with no on-time item before it is dropped. Each sample part i
    q = clamp(round_half_even(x / 2^QSHIFT), -128, 127)
 
 The sequencer keeps its own frame position. It waits, while it is idle, for the first on-time item of
-frame position 0 with ``fsc_lock`` high and starts there. From then on each symbol takes the next
-position, and the position after ``FRAME_LEN - 1`` is 0. ``FRAME_LEN`` is taken from the frame unit's
-active configuration at each frame start.
+frame position 0 with ``fsc_lock`` or ``fsc_tentative`` high and starts there. From then on each symbol
+takes the next position, and the position after ``FRAME_LEN - 1`` is 0. ``FRAME_LEN`` is taken from the
+frame unit's active configuration at each frame start.
 
 .. list-table::
    :header-rows: 1
@@ -367,8 +367,23 @@ first entry was queued before the fall reached the tag queue keeps its computed 
 engine computes every window of a formed batch, so no window leaves partly erased. The rest of the
 current frame is filled with erased placeholders of the right types, then 48 or more words of erased
 padding complete the spans of the last windows. Once every window has left and the queues are empty, the
-sequencer is idle (``seq_idle``), and it starts again at the next frame start in lock. A SEQ commit
-therefore applies between lock episodes.
+sequencer is idle (``seq_idle``), and it starts again at the next frame start in lock or tentatively. A
+SEQ commit therefore applies between lock episodes.
+
+An episode that starts on a tentative frame holds the window assignment until the frame is decided.
+``pkd_seq_in`` pairs the items on ``fsc_lock`` or ``fsc_tentative``, delays ``fsc_tentative`` beside the
+lock pipeline of the pairing stage, and keeps a register of the tentative episode with the frame's
+descriptor index. While it is set, ``seq_in_hold`` keeps ``pkd_seq_sched`` from offering any window to the
+bank choice, so the symbols reach the writer, the window store, the erasure tracker, the frame admission
+and the record queues, and stop there. Nothing that outlives a flush has changed by then: no window has a
+bank, the hysteresis and every counter stand, and no batch, job, tag entry or capture record exists. When
+lock reaches the repair stage the register clears and the waiting windows are assigned. When the
+tentative flag falls without lock, the repair stage returns to waiting, reports the frame as not taken in
+the next clock, empties its symbol queue and drops the word in flight, and ``seq_in_abort`` raises the
+sequencer clear in the clock after. The clear is the one of a restart between episodes, so it resets the
+writer, the erasure tracker, the admission and both record queues whatever they hold, and no episode can
+start before it has passed. The hold stays on through the clear, because the bank choice would otherwise
+assign a waiting window in the clock before it.
 
 The pairing stage holds an on-time item until its midpoint arrives. When the fall of lock reaches it while
 the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
@@ -430,6 +445,10 @@ Ports
      - in
      - 1
      - Frame lock
+   * - ``fsc_tentative``
+     - in
+     - 1
+     - The items of this clock belong to a tentative frame
    * - ``fsc_desc_tab``
      - in
      - ``PKD_DESC_N * PKD_DESC_W``
@@ -541,7 +560,11 @@ keeps the turn-around, tile arming stays in step with first-layer jobs, a segmen
 free slot, batches continue the window sequence, the tag queue is never popped beyond its count, and
 every frame leaves with exactly ``FRAME_LEN`` tag entries. Its repair-count property
 (``fv_repair_count``) follows the frame position itself and expects the pushes of the slip table above,
-including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises. For the banks it asserts that a window is only
+including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises. The input
+checkers also assert that an episode is abandoned only while it is tentative, with no push and no other
+frame start or report in that clock, that the abandoned frame is reported, and that the assignment is held
+through the tentative episode and its clear, and the reference of ``pkd_seq_in_ref_chk`` empties its
+expected queue at the abandonment. For the banks it asserts that a window is only
 assigned a bank that is valid and not under load, that every job is issued on a valid bank, that each
 window leaves with the bank of its assignment (or the fill-mark bank of its batch) and a window without a
 bank leaves without one, and that the metric and pass-order queues never overflow. For the store it asserts
@@ -632,6 +655,15 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
    * - ``seq_lock_idle``, untaken_lone
      - Two frames, then only the first on-time item of the next frame, lock falls with no further item
      - That frame reported as not taken with its descriptor four clocks after the fall, and nothing else
+   * - ``seq_lock_idle``, tentative_kept
+     - Two frames, the first marked tentative for its unique word and 20 more symbols, then in lock, with a
+       skip and an insert
+     - Both frames exact from the tentative frame start, no frame reported as not taken
+   * - ``seq_lock_idle``, tentative_lost
+     - A frame marked tentative for its unique word and 20 more symbols, then neither locked nor
+       tentative, 300 clocks, a second episode in lock
+     - Nothing of the abandoned frame out, that frame reported once, the sequencer idle from the third
+       clock after the report, the second episode exact
    * - ``seq_cap_wrap``
      - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
        2,048 windows (four wraps)

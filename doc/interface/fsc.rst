@@ -292,6 +292,40 @@ pilots and ``NOISE_POW`` after every ``2^SNR_AVG`` pairs of consecutive pilots, 
 sequencer quantizes them, so ``NOISE_POW`` is in the units of the demapper's noise variance when
 ``NVAR_SHIFT`` equals ``QSHIFT``.
 
+Frame lock and the first frame
+""""""""""""""""""""""""""""""
+
+Lock needs the unique word found in search again at the same place in ``CONFIRM_N`` more frames (the
+lock rules are in the design document). It is declared at the unique word of frame ``CONFIRM_N`` of the
+acquisition, counting the frame of the acquisition as frame 0, and that frame already reaches the
+demapper, because it is taken from its start as a tentative frame. While the unit confirms and one more
+accepted unique word will declare lock, the frame that the flywheel starts next is tentative, provided that
+its descriptor entry is free. It takes its descriptor entry and its entry of the segment check table at its
+start, as a frame in lock does, and its items leave the unit marked tentative, with ``fsc_lock`` low, until
+its unique word has been judged.
+
+* When the word is accepted and lock is declared, the items that follow carry ``fsc_lock``, and the frame
+  is in every respect a frame that started in lock. The sequencer keeps the lock episode that it began at
+  the frame start, and the frame gets its descriptor pulse at its header decision.
+* When the word is not accepted, when the unit returns to search before it is judged (``RELOCK``, the
+  input-idle flag or a FRAME commit that changes the layout), or when a FRAME commit has raised
+  ``CONFIRM_N`` so that the word no longer declares lock, the frame is given up. Its segment entry is
+  closed, the sequencer discards everything that it took of the frame and reports the frame as not taken,
+  and none of its symbols reaches the LLR port.
+
+A frame whose descriptor entry is still held when it starts is not tentative. It does not reach the
+demapper, and the first frame that starts in lock is the next one.
+
+From clean input, the first frame delivered is therefore the frame in which lock is declared. It starts
+``CONFIRM_N`` frame lengths after the first unique word that the correlator receives with none of its
+symbols erased, so within ``CONFIRM_N + 1`` frame lengths of the first clean symbol when that word is the
+first one to begin after it. A false candidate on data before that unique word costs one frame, because
+the candidate is rejected only at its own expected position a frame later and a unique word that passes
+meanwhile is not searched. With the reset ``ACCEPT_FRAC`` of 0x4000 such candidates are common only with
+the shortest unique words: about one frame of search in ten holds one with 32 symbols, and fewer than one
+in 500 with 48 symbols or more (an estimate from the correlator test on random QPSK and 32APSK data at
+20 dB).
+
 Loss of lock when the input stops
 """""""""""""""""""""""""""""""""
 
@@ -304,8 +338,9 @@ header was not decided is written as at any loss of lock.
 
 The unit sends nothing more for the flush. The sequencer completes the open frame from its own count of
 the frame's symbols, and items that arrive after the input resumes carry ``fsc_lock`` low until the unit
-locks again. A pause of the item stream with ``fe_input_idle`` low changes nothing in the unit, so the
-flywheel continues at the next item as if the pause had not been.
+locks again, those of the tentative frame of the new acquisition marked tentative (Frame lock and the
+first frame, above). A pause of the item stream with ``fe_input_idle`` low changes nothing in the unit,
+so the flywheel continues at the next item as if the pause had not been.
 
 Front-end loop hold
 """""""""""""""""""
@@ -465,10 +500,10 @@ the frame whose number is ``d`` modulo 16.
    * - 23
      - Pending, set while the frame's header is not decided
 
-A frame that starts in lock takes its entry at its start, with its frame number and the pending bit set. The
-header decision writes mode, modulation and page and clears the pending bit. A header in which every symbol
-of at least one mode bit carried an erasure tag (a dropout or clipping burst over the header, for example)
-is not decided. A header cut short by the acquisition itself does not count as erased.
+A frame that starts in lock takes its entry at its start, with its frame number and the pending bit set,
+and so does a tentative frame. The header decision writes mode, modulation and page and clears the pending
+bit. A header in which every symbol of at least one mode bit carried an erasure tag (a dropout or clipping
+burst over the header, for example) is not decided. A header cut short by the acquisition itself does not count as erased.
 
 The header of the frame in which the search acquires is not decided at all, because that frame's unique word passed before the flywheel
 was placed and gives no phase reference for the vote. It writes no entry and leaves ``MODE`` as it was,
@@ -477,8 +512,8 @@ acquisition ends. The entry of a header that is not decided takes the
 mode of the previous decided header, and every data symbol of the frame leaves the unit with its erasure tag
 set, so the demapper erases it. The FEC is then told the previous frame's mode for a frame with every symbol
 erased. ``MODE`` in the status keeps the previous decided mode. When lock is lost before that decision, the
-entry is written with the mode of the previous header at the loss of lock. A frame that did not start in
-lock writes its entry at its header decision only when no frame in flight holds it.
+entry is written with the mode of the previous header at the loss of lock. Any other frame of the confirm
+state writes its entry at its header decision only when no frame in flight holds it.
 
 A header is also not decided when the carrier estimate of its frame cannot be trusted, because its
 symbols and the frame's data were then derotated wrongly. The carrier is trusted when both of the following
@@ -514,9 +549,9 @@ own modes, and only dropped frames lose data. At 600 Mbaud with 1,024-symbol fra
 about 8,700 clocks of input, so a stall of the LLR stream far beyond the tolerated run (20,000 clocks, for
 example) drops frames rather than demapping them with another frame's mode.
 
-A frame that starts in lock either reaches the demapper or is reported by the sequencer as not taken
-(for example one that starts while the sequencer drains after a loss of lock). The report names the
-frame's entry. The entry is freed in the clock after the report when it is held and its frame number is
+A frame that starts in lock or tentatively either reaches the demapper or is reported by the sequencer as
+not taken (for example one that starts while the sequencer drains after a loss of lock, or a tentative
+frame that is given up). The report names the frame's entry. The entry is freed in the clock after the report when it is held and its frame number is
 less than 16 frames behind the current frame. Otherwise the report changes nothing, because the entry is
 free or is held by an older frame that shares the index (after a drop, for example). When the frame's
 header is not yet decided, its descriptor pulse is cancelled, so the frame is never in flight for its
@@ -549,8 +584,8 @@ lands only after the block's measurement and the first symbols after the block a
 the old phase. A failed unique word erases the last segment of the frame before it and segment 0 of its
 own frame.
 
-The check covers every frame that starts in lock, and every failed bound of such a frame is counted
-in ``SEG_ERASE``, a unique word that ends one frame and starts the next once. The table
+The check covers every frame that starts in lock or tentatively, and every failed bound of such a frame
+is counted in ``SEG_ERASE``, a unique word that ends one frame and starts the next once. The table
 ``fsc_seg_tab`` holds one entry per descriptor entry.
 
 .. list-table::
@@ -572,7 +607,9 @@ in ``SEG_ERASE``, a unique word that ends one frame and starts the next once. Th
 The entry is cleared with ``WAIT`` set when its frame takes its descriptor entry. The frame's unique word
 opens it (bound 0), each pilot block of the frame adds a bound, and the next frame's unique word judges
 the last bound and clears ``WAIT``. A loss of lock clears ``WAIT`` in every entry that still waits and
-marks the bounds not judged as failed, so the segments whose last bound was not judged are erased.
+marks the bounds not judged as failed, so the segments whose last bound was not judged are erased. The
+end of a tentative frame that is given up does the same, and the entry then belongs to no frame that
+reaches the demapper.
 
 The demapper counts the segments of each frame from the symbol types it receives. A data symbol of
 segment ``s`` is held while ``WAIT`` is set and ``CNT`` is at most ``s + 1``, and it leaves with the

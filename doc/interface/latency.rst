@@ -51,8 +51,10 @@ matched filter section), so the events move by up to one slot, 32 clocks in the 
 the small one, and the ranges are given as the earliest measured clock plus one slot. A frame start is
 the clock in which the flywheel passes the end of the frame, so it can come a few clocks before the first
 item of the new frame when items are sparse. A window is assigned only once the window before it has been
-assigned and the batch being formed has room for it. A mixed batch runs both networks, so after a swap or
-a change of fallback state the engine can fall behind for a few batches. With the reference network in
+assigned and the batch being formed has room for it, and a window of the frame in which lock is declared
+that is ready before the declaration waits for it (lock episodes in the sequencer section). A mixed batch
+runs both networks, so after a swap or a change of fallback state the engine can fall behind for a few
+batches. With the reference network in
 both banks, the assignments after a swap came up to 137 clocks later than the table gives in the large
 build at 600 Mbaud, and no later in the small build at 150 Mbaud. While the engine is behind for any
 reason, an assignment comes later than the table gives, by up to the time the backlog takes to drain. The

@@ -205,14 +205,27 @@ Lock episodes and frames
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The sequencer takes the stream in lock episodes. While it is idle, it waits for the first on-time item at
-frame position 0 that arrives with ``fsc_lock`` high and with a slip code other than 2 (insert) or 3
-(dropped frame), and the episode starts there. From then on it keeps every frame until lock falls, completes
-the frame in progress with erased symbols, and becomes idle again once every window has left. Items with
-slip code 3 are discarded in every state.
+frame position 0 that arrives with ``fsc_lock`` high, or with ``fsc_tentative`` high (the frame in which
+frame sync can declare lock, see Frame lock and the first frame in the frame sync section), and with a
+slip code other than 2 (insert) or 3 (dropped frame), and the episode starts there. From then on it keeps
+every frame until lock falls, completes the frame in progress with erased symbols, and becomes idle again
+once every window has left. Items with slip code 3 are discarded in every state.
 
-A frame that starts in lock while the sequencer is not waiting in this way is not taken, and none of its
-symbols reaches the LLR port. This happens to frames that start while an episode drains after a loss of
-lock, in the three clocks after a SEQ commit, while a memory-sourced run is active, and to a frame whose
+An episode that starts on a tentative frame is itself tentative until ``fsc_tentative`` falls. The
+sequencer repairs, quantizes and stores the frame's symbols as usual, but it assigns no window to a batch,
+so no window runs, no counter or fallback state changes and nothing reaches the LLR port.
+
+* When ``fsc_lock`` rises as ``fsc_tentative`` falls, lock has been declared in the frame, and the
+  episode goes on as one that started in lock. The windows that waited are assigned from the fourth clock after
+  ``fsc_lock`` rises on the T/2 stream, at most one per clock, so while lock is not yet declared the
+  chain latency of window assignment does not hold for them.
+* When both are low, the frame has been given up. The sequencer abandons the episode whole, with no
+  placeholder and no LLR beat, reports the frame as not taken four clocks after ``fsc_tentative`` falls
+  on the T/2 stream, and is idle again (``seq_idle``) from the third clock after the report.
+
+A frame that starts in lock or tentatively while the sequencer is not waiting in this way is not taken,
+and none of its symbols reaches the LLR port. This happens to frames that start while an episode drains
+after a loss of lock, in the three clocks after a SEQ commit, while a memory-sourced run is active, and to a frame whose
 first on-time item carries an insert mark. Inside an episode a frame is not taken, and is dropped whole,
 when the record queues have no room for it (`Window rate and overflow`_). The sequencer reports every frame that it does not take,
 except a dropped frame (slip code 3), four clocks after the frame's first on-time item (the first item at
@@ -220,9 +233,10 @@ frame position 0) arrives on the T/2 stream. The report (``seq_frame_untaken`` w
 ``seq_untaken_desc``) is made whatever the lock state of the item, and the frame unit frees the entry
 only when the named frame holds it, as the frame unit section states.
 
-A frame can also end before its first symbol forms. When ``fsc_lock`` falls while the frame's first
-on-time item still waits for its midpoint (the input stopped just after the frame start, for example),
-the frame ends with the lock. The sequencer reports it as not taken four clocks after ``fsc_lock`` falls,
+A frame can also end before its first symbol forms. When ``fsc_lock`` (or ``fsc_tentative`` of a
+tentative frame) falls while the frame's first on-time item still waits for its midpoint (the input
+stopped just after the frame start, for example), the frame ends with the lock. The sequencer reports it as
+not taken four clocks after the fall,
 and that item is no longer a frame start, so a midpoint that arrives later neither reports the frame again
 nor starts an episode with it.
 
@@ -231,7 +245,8 @@ Loss of lock
 
 The fall of ``fsc_lock`` ends the episode by itself, whether or not items still arrive, so it works in the
 same way when frame sync declares loss of lock after an input-idle timeout and no item follows. From the
-fall on, the sequencer takes no further item of the episode.
+fall on, the sequencer takes no further item of the episode. A tentative episode is not completed in this
+way but abandoned whole, as stated above.
 
 * Windows that are not yet in an issued first-layer job are discarded. Their symbols leave as erased
   placeholders, in order. This includes the windows of the batch that is still open at the fall, so
@@ -247,8 +262,8 @@ fall on, the sequencer takes no further item of the episode.
   stated above.
 
 The sequencer is idle (``IDLE``) once every window has left, and the next episode starts at the next
-frame start in lock. An input stop that frame sync does not declare as a loss of lock changes nothing. The
-sequencer holds its state, the open frame stays open, and it continues when items return.
+frame start in lock or tentatively. An input stop that frame sync does not declare as a loss of lock
+changes nothing. The sequencer holds its state, the open frame stays open, and it continues when items return.
 
 Bank choice and fallback
 ~~~~~~~~~~~~~~~~~~~~~~~~

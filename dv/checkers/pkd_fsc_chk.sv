@@ -14,6 +14,8 @@ module pkd_fsc_chk #(
     input logic [16*LANES-1:0] fsc_t2_pos,
     input logic [   LANES-1:0] fsc_t2_mid,
     input logic                fsc_lock,
+    input logic                fsc_tentative,
+    input logic                fsc_try,
     input logic                fsc_frame_safe,
     input logic                fsc_frame_start,
     input logic [         1:0] fsc_state,
@@ -82,6 +84,13 @@ module pkd_fsc_chk #(
 
   a_drop_in_lock :
   assert property (@(posedge clk) disable iff (!rst_n) drop_marks |-> fsc_lock);
+
+  // A tentative frame is open only while the unit confirms, and its items never carry lock
+  a_try_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_try |-> fsc_state == 2'd1);
+
+  a_tentative_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fsc_tentative && fsc_lock));
 
   // A frame takes only a free entry, and a busy entry is written only for its own frame
   a_alloc_free_entry :
@@ -177,6 +186,8 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_t2_pos         (fsc_t2_pos),
     .fsc_t2_mid         (fsc_t2_mid),
     .fsc_lock           (fsc_lock),
+    .fsc_tentative      (fsc_tentative),
+    .fsc_try            (fsc_try),
     .fsc_frame_safe     (fsc_frame_safe),
     .fsc_frame_start    (fsc_frame_start),
     .fsc_state          (fsc_state),

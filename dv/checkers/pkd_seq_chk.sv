@@ -774,7 +774,8 @@ module pkd_seq_in_fv_chk #(
     input logic [SYM_IN-1:0] sym_vld,
     input logic [2*SYM_IN-1:0] sym_slip,
     input logic [SYM_IN-1:0] sym_pos0,
-    input logic [15:0] frame_len
+    input logic [15:0] frame_len,
+    input logic flush
 );
 
   `include "pkd_defs.vh"
@@ -844,6 +845,8 @@ module pkd_seq_in_fv_chk #(
       for (int slot = 0; slot < PUSH_N; slot++) begin
         if (slot < int'(push_n)) fv_queue.push_back(push[ENTRY_W*slot+:36]);
       end
+      // An abandoned tentative episode empties the queue
+      if (flush) fv_queue.delete();
     end
   end
 
@@ -879,12 +882,17 @@ bind pkd_seq_in pkd_seq_in_fv_chk #(
     .sym_vld  (seq_sym_vld_s2),
     .sym_slip (seq_sym_slip_s2),
     .sym_pos0 (seq_sym_pos0_s2),
-    .frame_len(cfg_frame_len)
+    .frame_len(cfg_frame_len),
+    .flush    (rep_abort)
 );
 
 // A frame reported as not taken is never taken, and a frame that starts an episode is not reported.
-// A frame dropped whole in an episode is reported, and its items push nothing.
-module pkd_seq_in_untaken_chk (
+// A frame dropped whole in an episode is reported, and its items push nothing. An episode is
+// abandoned only while it is tentative, with nothing pushed and no other report in that clock, and
+// no window is assigned until the clear that follows it.
+module pkd_seq_in_untaken_chk #(
+    parameter integer SYM_IN = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic [1:0] state,
@@ -893,7 +901,14 @@ module pkd_seq_in_untaken_chk (
     input logic skip_next,
     input logic untaken,
     input logic drop,
-    input logic [3:0] push_n
+    input logic [3:0] push_n,
+    input logic trial,
+    input logic abort,
+    input logic abort_q,
+    input logic hold,
+    input logic lone,
+    input logic [SYM_IN-1:0] sym_vld,
+    input logic [SYM_IN-1:0] sym_pos0
 );
 
   localparam logic [1:0] ST_WAIT = 2'd0;
@@ -912,9 +927,25 @@ module pkd_seq_in_untaken_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (state == ST_WAIT && state_next == ST_RUN) |=> !untaken);
 
+  a_abort_trial :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> trial && state == ST_RUN);
+
+  a_abort_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort |-> push_n == 4'd0 && !lone && (sym_vld & sym_pos0) == '0)
+  else $error("pkd_seq_in_untaken_chk: abandoned episode meets a push or another frame start");
+
+  a_abort_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> untaken && abort_q);
+
+  a_hold_trial :
+  assert property (@(posedge clk) disable iff (!rst_n) (trial || abort_q) |-> hold);
+
 endmodule
 
-bind pkd_seq_in pkd_seq_in_untaken_chk u_pkd_seq_in_untaken_chk (
+bind pkd_seq_in pkd_seq_in_untaken_chk #(
+    .SYM_IN(SYM_IN)
+) u_pkd_seq_in_untaken_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .state     (seq_state),
@@ -923,7 +954,14 @@ bind pkd_seq_in pkd_seq_in_untaken_chk u_pkd_seq_in_untaken_chk (
     .skip_next (rep_skip),
     .untaken   (seq_in_untaken),
     .drop      (seq_in_drop),
-    .push_n    (4'(rep_n))
+    .push_n    (4'(rep_n)),
+    .trial     (seq_trial),
+    .abort     (rep_abort),
+    .abort_q   (seq_in_abort),
+    .hold      (seq_in_hold),
+    .lone      (seq_lone_untaken),
+    .sym_vld   (seq_sym_vld_s2),
+    .sym_pos0  (seq_sym_pos0_s2)
 );
 
 // Formal proof properties, bank load wait

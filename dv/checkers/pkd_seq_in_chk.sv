@@ -13,6 +13,7 @@ module pkd_seq_in_ref_chk #(
     input logic [2*LANES-1:0] fsc_t2_slip,
     input logic [16*LANES-1:0] fsc_t2_pos,
     input logic fsc_lock,
+    input logic fsc_tentative,
     input logic [3:0] cfg_qshift,
     input logic [15:0] cfg_frame_len,
     input logic seq_start_ok,
@@ -45,6 +46,7 @@ module pkd_seq_in_ref_chk #(
     logic [2*LANES-1:0] slip;
     logic [LANES-1:0] pos0;
     logic lock;
+    logic tent;
   } items_t;
 
   // Round half to even and saturate to INT8
@@ -77,6 +79,7 @@ module pkd_seq_in_ref_chk #(
     items_now.mid  = fsc_t2_mid;
     items_now.slip = fsc_t2_slip;
     items_now.lock = fsc_lock;
+    items_now.tent = fsc_tentative;
     for (int lane = 0; lane < LANES; lane++) begin
       items_now.pos0[lane] = (fsc_t2_pos[16*lane+:16] == 16'd0);
     end
@@ -112,6 +115,8 @@ module pkd_seq_in_ref_chk #(
   logic on_reported;
   logic lock_seen;
   logic lost_track;
+  logic trial;
+  logic aborted;
 
   always @(posedge clk or negedge rst_n) begin
     items_t it;
@@ -132,6 +137,8 @@ module pkd_seq_in_ref_chk #(
       on_reported <= 1'b0;
       lock_seen <= 1'b0;
       lost_track <= 1'b0;
+      trial <= 1'b0;
+      aborted <= 1'b0;
     end else begin
       automatic ref_state_t st = state;
       automatic int p = pos;
@@ -143,11 +150,26 @@ module pkd_seq_in_ref_chk #(
       automatic logic [1:0] osl = on_slip;
       automatic logic op = on_pos0;
       automatic logic orp = on_reported;
+      automatic logic tr = trial;
+      automatic logic abandon = 1'b0;
+      automatic logic sync;
       it = items_d[DELAY-1];
+      sync = it.lock || it.tent;
       start_formed = 1'b0;
 
+      // An episode begun on a tentative frame is kept once lock is declared, and abandoned with
+      // every entry still queued when the frame ends without lock
+      if ((st == REF_RUN || st == REF_SKIP) && tr && it.lock) tr = 1'b0;
+      if ((st == REF_RUN || st == REF_SKIP) && tr && !sync) begin
+        expect_q.delete();
+        p  = 0;
+        tr = 1'b0;
+        abandon = 1'b1;
+        st = REF_WAIT;
+      end
+
       // Loss of lock completes the open frame with erased entries
-      if ((st == REF_RUN || st == REF_SKIP) && !it.lock) begin
+      if ((st == REF_RUN || st == REF_SKIP) && !sync) begin
         if (p != 0) begin
           for (int k = p; k < n; k++) expect_q.push_back({2'b00, 2'b11, 32'd0});
         end
@@ -175,9 +197,10 @@ module pkd_seq_in_ref_chk #(
             start_now = 1'b0;
             resumed = 1'b0;
             if (st == REF_WAIT) begin
-              if (seq_start_ok && seq_room_ok && it.lock && start_pos0 &&
+              if (seq_start_ok && !aborted && seq_room_ok && sync && start_pos0 &&
                   osl != PKD_SLIP_INSERT && osl != PKD_SLIP_DROP) begin
                 st = REF_RUN;
+                tr = it.tent;
                 start_now = 1'b1;
                 in_mark = 1'b0;
                 n = int'(frame_len_d);
@@ -235,11 +258,12 @@ module pkd_seq_in_ref_chk #(
       // Mark a held frame start as untaken when lock falls
       // The mark is set in any state and holds until the next on-time item, so the item's symbol
       // starts no frame and counts as no frame start even when its midpoint arrives in lock.
-      if (lock_seen && !it.lock && ov && op && !orp && osl != PKD_SLIP_INSERT &&
+      if (lock_seen && !sync && ov && op && !orp && osl != PKD_SLIP_INSERT &&
           osl != PKD_SLIP_DROP && !start_formed) begin
         orp = 1'b1;
       end
-      lock_seen <= it.lock;
+      lock_seen <= sync;
+      aborted <= abandon;
 
       // A restart is placed only once the unit reports its end
       if (seq_restart) begin
@@ -248,6 +272,7 @@ module pkd_seq_in_ref_chk #(
       end
 
       state <= st;
+      trial <= tr;
       pos <= p;
       len <= n;
       ins <= in_mark;
@@ -295,6 +320,7 @@ bind pkd_seq_in pkd_seq_in_ref_chk #(
     .fsc_t2_slip    (fsc_t2_slip),
     .fsc_t2_pos     (fsc_t2_pos),
     .fsc_lock       (fsc_lock),
+    .fsc_tentative  (fsc_tentative),
     .cfg_qshift     (cfg_qshift),
     .cfg_frame_len  (cfg_frame_len),
     .seq_start_ok   (seq_start_ok),

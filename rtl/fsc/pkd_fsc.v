@@ -26,6 +26,7 @@ module pkd_fsc (
     fsc_t2_pos,
     fsc_t2_desc,
     fsc_lock,
+    fsc_tentative,
     fsc_desc_tab,
     fsc_seg_tab,
     reg_fsc_cfg,
@@ -102,6 +103,7 @@ module pkd_fsc (
   output wire [16*LANES-1:0] fsc_t2_pos;
   output wire [4*LANES-1:0] fsc_t2_desc;
   output wire fsc_lock;
+  output wire fsc_tentative;
   output wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
   output wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   input wire [32*CFG_WORDS-1:0] reg_fsc_cfg;
@@ -458,6 +460,10 @@ module pkd_fsc (
   // Frame sync decisions
   wire fsc_uw_good;
   wire fsc_unlock;
+  wire fsc_try;
+  wire fsc_try_start;
+  wire fsc_try_fail;
+  wire fsc_next_busy;
   wire fsc_car_coarse_valid;
 
   pkd_fsc_sync #(
@@ -478,12 +484,17 @@ module pkd_fsc (
       .fsc_idle_r          (fsc_idle_r),
       .fsc_relayout        (fsc_relayout),
       .fsc_str_lock_r      (fsc_str_lock_r),
+      .fsc_frame_start_s1  (fsc_frame_start_s1),
+      .fsc_next_busy       (fsc_next_busy),
       .fsc_state           (fsc_state),
       .fsc_epoch           (fsc_epoch),
       .fsc_acq_v           (fsc_acq_v),
       .fsc_acq_abs         (fsc_acq_abs),
       .fsc_uw_good         (fsc_uw_good),
       .fsc_unlock          (fsc_unlock),
+      .fsc_try             (fsc_try),
+      .fsc_try_start       (fsc_try_start),
+      .fsc_try_fail        (fsc_try_fail),
       .fsc_car_coarse_valid(fsc_car_coarse_valid),
       .fsc_evt_lock        (fsc_evt_lock),
       .fsc_evt_unlock      (fsc_evt_unlock),
@@ -507,11 +518,23 @@ module pkd_fsc (
     end
   endgenerate
 
+  // Mark the items of a tentative frame in step with the lock flag of the tagging stage
+  reg fsc_tent_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_tent_s1 <= 1'b0;
+    end else begin
+      fsc_tent_s1 <= fsc_try || fsc_try_start;
+    end
+  end
+
   // Delay the item tags beside the rotators
   localparam integer SIDE_W = LANES * (1 + 1 + 2 + 2 + POS_W + 4 + INFO_W) + 16;
   reg [ SIDE_W-1:0] fsc_side_pipe [0:ROT_LAT-1];
   reg [  CNT_W-1:0] fsc_cnt_pipe  [0:ROT_LAT-1];
   reg [ROT_LAT-1:0] fsc_lock_pipe;
+  reg [ROT_LAT-1:0] fsc_tent_pipe;
 
   always @(posedge clk) begin
     fsc_side_pipe[0] <= {
@@ -535,18 +558,21 @@ module pkd_fsc (
         fsc_cnt_pipe[k] <= {CNT_W{1'b0}};
       end
       fsc_lock_pipe <= {ROT_LAT{1'b0}};
+      fsc_tent_pipe <= {ROT_LAT{1'b0}};
     end else begin
       fsc_cnt_pipe[0] <= fsc_cnt_s1;
       for (k = 1; k < ROT_LAT; k = k + 1) begin
         fsc_cnt_pipe[k] <= fsc_cnt_pipe[k-1];
       end
       fsc_lock_pipe <= {fsc_lock_pipe[ROT_LAT-2:0], fsc_lock_s1};
+      fsc_tent_pipe <= {fsc_tent_pipe[ROT_LAT-2:0], fsc_tent_s1};
     end
   end
 
   // Unpack the items at the carrier tap
   wire [CNT_W-1:0] fsc_cnt_t = fsc_cnt_pipe[ROT_LAT-1];
   wire fsc_lock_t = fsc_lock_pipe[ROT_LAT-1];
+  wire fsc_tent_t = fsc_tent_pipe[ROT_LAT-1];
   wire [LANES-1:0] fsc_tag_t;
   wire [LANES-1:0] fsc_mid_t;
   wire [2*LANES-1:0] fsc_slip_t;
@@ -687,6 +713,8 @@ module pkd_fsc (
       .fsc_frame_start_s1(fsc_frame_start_s1),
       .fsc_frame_num(fsc_frame_num),
       .fsc_unlock(fsc_unlock),
+      .fsc_try_start(fsc_try_start),
+      .fsc_try_fail(fsc_try_fail),
       .fsc_car_hdr_valid(fsc_car_hdr_valid),
       .fsc_car_hdr_mode(fsc_car_hdr_mode),
       .fsc_car_hdr_erased(fsc_car_hdr_erased),
@@ -705,6 +733,7 @@ module pkd_fsc (
       .fsc_seg_tab(fsc_seg_tab),
       .fsc_evt_seg_erase(fsc_evt_seg_erase),
       .fsc_drop_next(fsc_drop_next),
+      .fsc_next_busy(fsc_next_busy),
       .fsc_erase_valid(fsc_erase_valid),
       .fsc_erase_desc(fsc_erase_desc),
       .fsc_frame_start(fsc_frame_start),
@@ -733,6 +762,7 @@ module pkd_fsc (
       .fsc_pos_t      (fsc_pos_t),
       .fsc_desc_t     (fsc_desc_t),
       .fsc_lock_t     (fsc_lock_t),
+      .fsc_tent_t     (fsc_tent_t),
       .fsc_erase_valid(fsc_erase_valid),
       .fsc_erase_desc (fsc_erase_desc),
       .fsc_t2_cnt     (fsc_t2_cnt),
@@ -744,7 +774,8 @@ module pkd_fsc (
       .fsc_t2_type    (fsc_t2_type),
       .fsc_t2_pos     (fsc_t2_pos),
       .fsc_t2_desc    (fsc_t2_desc),
-      .fsc_lock       (fsc_lock)
+      .fsc_lock       (fsc_lock),
+      .fsc_tentative  (fsc_tentative)
   );
 
   // Front-end loop hold

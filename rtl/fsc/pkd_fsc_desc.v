@@ -12,6 +12,8 @@ module pkd_fsc_desc (
     fsc_frame_start_s1,
     fsc_frame_num,
     fsc_unlock,
+    fsc_try_start,
+    fsc_try_fail,
     fsc_car_hdr_valid,
     fsc_car_hdr_mode,
     fsc_car_hdr_erased,
@@ -30,6 +32,7 @@ module pkd_fsc_desc (
     fsc_seg_tab,
     fsc_evt_seg_erase,
     fsc_drop_next,
+    fsc_next_busy,
     fsc_erase_valid,
     fsc_erase_desc,
     fsc_frame_start,
@@ -62,6 +65,8 @@ module pkd_fsc_desc (
   input wire fsc_frame_start_s1;
   input wire [15:0] fsc_frame_num;
   input wire fsc_unlock;
+  input wire fsc_try_start;
+  input wire fsc_try_fail;
   input wire fsc_car_hdr_valid;
   input wire [3:0] fsc_car_hdr_mode;
   input wire fsc_car_hdr_erased;
@@ -80,6 +85,7 @@ module pkd_fsc_desc (
   output reg [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   output reg [PKD_EVT_W-1:0] fsc_evt_seg_erase;
   output wire fsc_drop_next;
+  output wire fsc_next_busy;
   output reg fsc_erase_valid;
   output reg [3:0] fsc_erase_desc;
   output reg fsc_frame_start;
@@ -94,7 +100,8 @@ module pkd_fsc_desc (
   // Entries that frames in flight still hold
   reg [PKD_DESC_N-1:0] fsc_desc_busy;
   wire [3:0] fsc_next_desc = fsc_frame_num[3:0] + 4'd1;
-  assign fsc_drop_next = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_desc_busy[fsc_next_desc];
+  assign fsc_next_busy = fsc_desc_busy[fsc_next_desc];
+  assign fsc_drop_next = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_next_busy;
 
   // Note the frame of the header passing the tap
   reg [15:0] fsc_hdr_frame;
@@ -118,13 +125,14 @@ module pkd_fsc_desc (
     end
   end
 
-  // Allocate an entry at each frame start in lock, or drop the frame when its entry is busy
+  // Allocate an entry at each frame start in lock and at the start of a tentative frame, or drop
+  // a frame in lock when its entry is busy. A tentative frame starts only on a free entry.
   wire fsc_frame_lock_start = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_frame_start_s1;
-  wire fsc_alloc = fsc_frame_lock_start && !fsc_drop_next;
+  wire fsc_alloc = (fsc_frame_lock_start && !fsc_drop_next) || fsc_try_start;
   wire fsc_drop = fsc_frame_lock_start && fsc_drop_next;
 
-  // Write a descriptor at the header decision, or at loss of lock before it. A frame that did
-  // not start in lock writes only an entry that no frame in flight holds.
+  // Write a descriptor at the header decision, or at loss of lock before it. A frame that took no
+  // entry at its start writes only an entry that no frame in flight holds.
   reg fsc_desc_pend;
   reg [15:0] fsc_pend_frame;
   wire fsc_hdr_write = fsc_car_hdr_valid && (fsc_state != PKD_FSC_STATE_SEARCH);
@@ -233,7 +241,7 @@ module pkd_fsc_desc (
       if (fsc_desc_we) begin
         fsc_erase_valid <= fsc_wr_erased;
         fsc_erase_desc  <= fsc_wr_frame[3:0];
-      end else if (fsc_unlock) begin
+      end else if (fsc_unlock || fsc_try_fail) begin
         fsc_erase_valid <= 1'b0;
       end
       fsc_frame_start   <= fsc_hdr_pulse || fsc_force_write;
@@ -304,10 +312,12 @@ module pkd_fsc_desc (
       // Count each failed bound once, also a unique word that both closes and opens an entry
       fsc_evt_seg_erase <= {
         {(PKD_EVT_W - 1) {1'b0}},
-        fsc_car_seg_bad && !fsc_unlock && (fsc_seg_open || fsc_seg_close || fsc_seg_step)
+        fsc_car_seg_bad && !fsc_unlock && !fsc_try_fail
+            && (fsc_seg_open || fsc_seg_close || fsc_seg_step)
       };
-      if (fsc_unlock) begin
-        // Give up the bounds not yet judged at loss of lock, which erases their segments
+      if (fsc_unlock || fsc_try_fail) begin
+        // Give up the bounds not yet judged at loss of lock, which erases their segments. A
+        // tentative frame that is given up never reaches the demapper, and its entry closes too.
         for (e = 0; e < PKD_DESC_N; e = e + 1) begin
           if (fsc_seg_tab[PKD_SEG_W*e+PKD_SEG_WAIT_LSB]) begin
             fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W] <=

@@ -13,6 +13,7 @@ module pkd_fsc_out (
     fsc_pos_t,
     fsc_desc_t,
     fsc_lock_t,
+    fsc_tent_t,
     fsc_erase_valid,
     fsc_erase_desc,
     fsc_t2_cnt,
@@ -24,7 +25,8 @@ module pkd_fsc_out (
     fsc_t2_type,
     fsc_t2_pos,
     fsc_t2_desc,
-    fsc_lock
+    fsc_lock,
+    fsc_tentative
 );
 
   parameter integer LANES = 4;
@@ -50,6 +52,7 @@ module pkd_fsc_out (
   input wire [LANES*POS_W-1:0] fsc_pos_t;
   input wire [4*LANES-1:0] fsc_desc_t;
   input wire fsc_lock_t;
+  input wire fsc_tent_t;
   input wire fsc_erase_valid;
   input wire [3:0] fsc_erase_desc;
   output reg [CNT_W-1:0] fsc_t2_cnt;
@@ -62,6 +65,7 @@ module pkd_fsc_out (
   output reg [16*LANES-1:0] fsc_t2_pos;
   output reg [4*LANES-1:0] fsc_t2_desc;
   output reg fsc_lock;
+  output reg fsc_tentative;
 
   integer k;
   integer l;
@@ -71,6 +75,7 @@ module pkd_fsc_out (
   reg [  OUT_W-1:0] fsc_out_pipe [0:OUT_LAT-2];
   reg [  CNT_W-1:0] fsc_out_cnt  [0:OUT_LAT-2];
   reg [OUT_LAT-2:0] fsc_out_lock;
+  reg [OUT_LAT-2:0] fsc_out_tent;
 
   always @(posedge clk) begin
     fsc_out_pipe[0] <= {
@@ -87,12 +92,14 @@ module pkd_fsc_out (
         fsc_out_cnt[k] <= {CNT_W{1'b0}};
       end
       fsc_out_lock <= {(OUT_LAT - 1) {1'b0}};
+      fsc_out_tent <= {(OUT_LAT - 1) {1'b0}};
     end else begin
       fsc_out_cnt[0] <= fsc_cnt_t;
       for (k = 1; k < OUT_LAT - 1; k = k + 1) begin
         fsc_out_cnt[k] <= fsc_out_cnt[k-1];
       end
       fsc_out_lock <= {fsc_out_lock[OUT_LAT-3:0], fsc_lock_t};
+      fsc_out_tent <= {fsc_out_tent[OUT_LAT-3:0], fsc_tent_t};
     end
   end
 
@@ -147,9 +154,11 @@ module pkd_fsc_out (
       fsc_t2_pos <= {16 * LANES{1'b0}};
       fsc_t2_desc <= {4 * LANES{1'b0}};
       fsc_lock <= 1'b0;
+      fsc_tentative <= 1'b0;
     end else begin
       fsc_t2_cnt  <= fsc_cnt_o;
       fsc_lock    <= fsc_out_lock[OUT_LAT-2];
+      fsc_tentative <= fsc_out_tent[OUT_LAT-2];
       fsc_t2_i    <= fsc_i_o & fsc_mask16;
       fsc_t2_q    <= fsc_q_o & fsc_mask16;
       fsc_t2_tag  <= (fsc_tag_o | fsc_erase_o) & fsc_mask1;

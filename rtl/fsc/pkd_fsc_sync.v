@@ -15,12 +15,17 @@ module pkd_fsc_sync (
     fsc_idle_r,
     fsc_relayout,
     fsc_str_lock_r,
+    fsc_frame_start_s1,
+    fsc_next_busy,
     fsc_state,
     fsc_epoch,
     fsc_acq_v,
     fsc_acq_abs,
     fsc_uw_good,
     fsc_unlock,
+    fsc_try,
+    fsc_try_start,
+    fsc_try_fail,
     fsc_car_coarse_valid,
     fsc_evt_lock,
     fsc_evt_unlock,
@@ -52,12 +57,17 @@ module pkd_fsc_sync (
   input wire fsc_idle_r;
   input wire fsc_relayout;
   input wire fsc_str_lock_r;
+  input wire fsc_frame_start_s1;
+  input wire fsc_next_busy;
   output reg [1:0] fsc_state;
   output reg [1:0] fsc_epoch;
   output reg fsc_acq_v;
   output reg [POS_W-1:0] fsc_acq_abs;
   output reg fsc_uw_good;
   output wire fsc_unlock;
+  output reg fsc_try;
+  output wire fsc_try_start;
+  output wire fsc_try_fail;
   output wire fsc_car_coarse_valid;
   output reg [PKD_EVT_W-1:0] fsc_evt_lock;
   output reg [PKD_EVT_W-1:0] fsc_evt_unlock;
@@ -177,9 +187,22 @@ module pkd_fsc_sync (
       && !fsc_idle_r && !fsc_relayout && fsc_str_lock_r;
   assign fsc_unlock = (fsc_state == PKD_FSC_STATE_LOCK) && (fsc_state_c != PKD_FSC_STATE_LOCK);
 
+  // Open and end the tentative frame
+  // The frame whose unique word can declare lock is taken from its start and keeps its mark until
+  // that word is judged. A hit that declares lock carries it on as a frame started in lock, and
+  // any other end gives it up, so that the sequencer abandons it.
+  wire [4:0] fsc_conf_next = {1'b0, fsc_conf_cnt} + 5'd1;
+  wire fsc_try_frame = (fsc_state == PKD_FSC_STATE_CONFIRM)
+      && (fsc_conf_next >= {1'b0, fsc_confirm_n_r});
+  assign fsc_try_start = fsc_try_frame && fsc_frame_start_s1 && !fsc_next_busy;
+  wire fsc_try_on = fsc_try || fsc_try_start;
+  wire fsc_try_keep = fsc_try_on && (fsc_state_c == PKD_FSC_STATE_CONFIRM) && !fsc_check_c;
+  assign fsc_try_fail = fsc_try_on && !fsc_try_keep && (fsc_state_c != PKD_FSC_STATE_LOCK);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_state <= PKD_FSC_STATE_SEARCH;
+      fsc_try <= 1'b0;
       fsc_conf_cnt <= 4'd0;
       fsc_miss_cnt <= 4'd0;
       fsc_checked <= 1'b1;
@@ -194,6 +217,7 @@ module pkd_fsc_sync (
       fsc_evt_unconfirmed <= {PKD_EVT_W{1'b0}};
     end else begin
       fsc_state <= fsc_state_c;
+      fsc_try <= fsc_try_keep;
       fsc_conf_cnt <= fsc_conf_c;
       fsc_miss_cnt <= fsc_miss_c;
       fsc_checked <= fsc_rebase ? 1'b1 : fsc_checked_run;

@@ -13,6 +13,7 @@ module pkd_seq (
     fsc_t2_pos,
     fsc_t2_desc,
     fsc_lock,
+    fsc_tentative,
     fsc_desc_tab,
     reg_fsc_cfg,
     reg_seq_cfg,
@@ -125,6 +126,7 @@ module pkd_seq (
   input wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
   input wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   input wire fsc_lock;
+  input wire fsc_tentative;
   input wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
 
   // Registers
@@ -295,7 +297,10 @@ module pkd_seq (
 
 
   // Sequencer restart and clear
+  // An abandoned tentative episode is cleared as a restart is, without waiting for its end.
   wire seq_in_lost;
+  wire seq_in_hold;
+  wire seq_in_abort;
   wire seq_wr_busy;
   wire seq_era_busy;
   wire seq_sched_busy;
@@ -320,7 +325,7 @@ module pkd_seq (
       end else if (seq_settle != 2'd0) begin
         seq_settle <= seq_settle - 2'd1;
       end
-      seq_clr <= (seq_settle == 2'd1) || seq_restart || seq_src_clr;
+      seq_clr <= (seq_settle == 2'd1) || seq_restart || seq_src_clr || seq_in_abort;
     end
   end
 
@@ -377,6 +382,7 @@ module pkd_seq (
       .fsc_t2_pos        (fsc_t2_pos),
       .fsc_t2_desc       (fsc_t2_desc),
       .fsc_lock          (fsc_lock),
+      .fsc_tentative     (fsc_tentative),
       .cfg_qshift        (cfg_qshift),
       .cfg_slip_erase    (cfg_slip_erase),
       .cfg_reach_all     (cfg_reach[7]),
@@ -413,6 +419,8 @@ module pkd_seq (
       .seq_mx_end        (seq_mx_end),
       .seq_mx_busy       (seq_mx_busy),
       .seq_in_lost       (seq_in_lost),
+      .seq_in_hold       (seq_in_hold),
+      .seq_in_abort      (seq_in_abort),
       .seq_frame_untaken (seq_frame_untaken),
       .seq_untaken_desc  (seq_untaken_desc),
       .seq_wr_en         (seq_wr_en),
@@ -486,6 +494,7 @@ module pkd_seq (
       .seq_seg_real        (seq_seg_real),
       .seq_wr_done         (seq_wr_done),
       .seq_in_lost         (seq_in_lost),
+      .seq_in_hold         (seq_in_hold),
       .seq_rec_valid       (seq_rec_valid),
       .seq_rec_data        (seq_rec_data),
       .seq_rec_held        (seq_rec_held),

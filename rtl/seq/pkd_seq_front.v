@@ -16,6 +16,7 @@ module pkd_seq_front (
     fsc_t2_pos,
     fsc_t2_desc,
     fsc_lock,
+    fsc_tentative,
     cfg_qshift,
     cfg_slip_erase,
     cfg_reach_all,
@@ -52,6 +53,8 @@ module pkd_seq_front (
     seq_mx_end,
     seq_mx_busy,
     seq_in_lost,
+    seq_in_hold,
+    seq_in_abort,
     seq_frame_untaken,
     seq_untaken_desc,
     seq_wr_en,
@@ -107,6 +110,7 @@ module pkd_seq_front (
   input wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
   input wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   input wire fsc_lock;
+  input wire fsc_tentative;
 
   // Configuration and window geometry
   input wire [3:0] cfg_qshift;
@@ -149,6 +153,8 @@ module pkd_seq_front (
 
   // Episode state and frames not taken
   output wire seq_in_lost;
+  output wire seq_in_hold;
+  output wire seq_in_abort;
   output wire seq_frame_untaken;
   output wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
 
@@ -214,6 +220,7 @@ module pkd_seq_front (
       .fsc_t2_pos         (fsc_t2_pos),
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
+      .fsc_tentative      (fsc_tentative),
       .cfg_qshift         (cfg_qshift),
       .cfg_frame_len      (cfg_frame_len),
       .cfg_uw_len         (cfg_uw_len),
@@ -238,7 +245,9 @@ module pkd_seq_front (
       .seq_in_untaken_desc(seq_untaken_desc),
       .seq_room_ok        (seq_room_ok),
       .seq_in_admit       (seq_in_admit),
-      .seq_in_drop        (seq_evt_frame_drop)
+      .seq_in_drop        (seq_evt_frame_drop),
+      .seq_in_hold        (seq_in_hold),
+      .seq_in_abort       (seq_in_abort)
   );
 
   // Memory-sourced words in place of the live input

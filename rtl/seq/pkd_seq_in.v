@@ -13,6 +13,7 @@ module pkd_seq_in (
     fsc_t2_pos,
     fsc_t2_desc,
     fsc_lock,
+    fsc_tentative,
     cfg_qshift,
     cfg_frame_len,
     cfg_uw_len,
@@ -37,7 +38,9 @@ module pkd_seq_in (
     seq_in_untaken,
     seq_in_untaken_desc,
     seq_in_admit,
-    seq_in_drop
+    seq_in_drop,
+    seq_in_hold,
+    seq_in_abort
 );
 
   parameter integer LANES = 4;
@@ -82,6 +85,7 @@ module pkd_seq_in (
   input wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
   input wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   input wire fsc_lock;
+  input wire fsc_tentative;
 
   input wire [3:0] cfg_qshift;
   input wire [15:0] cfg_frame_len;
@@ -110,8 +114,13 @@ module pkd_seq_in (
   output reg [3:0] seq_in_untaken_desc;
   output reg seq_in_admit;
   output reg seq_in_drop;
+  output wire seq_in_hold;
+  output reg seq_in_abort;
 
   // Input registers, quantizer and pairing
+  // The pairing stage sees a tentative frame as locked, so that the frame can start an episode and
+  // a first item held at its end is reported like one held at a loss of lock.
+  wire seq_sync_in = fsc_lock || fsc_tentative;
   wire [SYM_IN-1:0] seq_sym_vld_s2;
   wire [32*SYM_IN-1:0] seq_sym_smp_s2;
   wire [2*SYM_IN-1:0] seq_sym_tag_s2;
@@ -137,7 +146,7 @@ module pkd_seq_in (
       .fsc_t2_type     (fsc_t2_type),
       .fsc_t2_pos      (fsc_t2_pos),
       .fsc_t2_desc     (fsc_t2_desc),
-      .fsc_lock        (fsc_lock),
+      .fsc_lock        (seq_sync_in),
       .cfg_qshift      (cfg_qshift),
       .seq_sym_vld_s2  (seq_sym_vld_s2),
       .seq_sym_smp_s2  (seq_sym_smp_s2),
@@ -151,6 +160,23 @@ module pkd_seq_in (
       .seq_lone_desc   (seq_lone_desc)
   );
 
+  // Delay the tentative flag beside the lock flag of the pairing stage
+  reg seq_tent_s0;
+  reg seq_tent_s1;
+  reg seq_tent_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tent_s0 <= 1'b0;
+      seq_tent_s1 <= 1'b0;
+      seq_tent_s2 <= 1'b0;
+    end else begin
+      seq_tent_s0 <= fsc_tentative;
+      seq_tent_s1 <= seq_tent_s0;
+      seq_tent_s2 <= seq_tent_s1;
+    end
+  end
+
   // Repair state and frame tracker
   reg [1:0] seq_state;
   reg [15:0] seq_next_pos;
@@ -161,6 +187,8 @@ module pkd_seq_in (
   reg seq_ins_pend;
   reg seq_prev_pos0;
   reg seq_skip;
+  reg seq_trial;
+  reg [3:0] seq_trial_desc;
 
   reg [FIFO_AW:0] seq_fifo_cnt;
   wire [FIFO_AW:0] seq_fifo_space = FIFO_N[FIFO_AW:0] - seq_fifo_cnt;
@@ -179,6 +207,9 @@ module pkd_seq_in (
   reg rep_skip;
   reg rep_admit;
   reg rep_drop;
+  reg rep_trial;
+  reg [3:0] rep_trial_desc;
+  reg rep_abort;
   reg [PUSH_W-1:0] rep_n;
   reg [E_W*PUSH_N-1:0] rep_push;
   reg [E_W-1:0] rep_entry;
@@ -251,10 +282,30 @@ module pkd_seq_in (
     rep_skip = seq_skip;
     rep_admit = 1'b0;
     rep_drop = 1'b0;
+    rep_trial = seq_trial;
+    rep_trial_desc = seq_trial_desc;
+    rep_abort = 1'b0;
     rep_n = {PUSH_W{1'b0}};
     rep_push = {E_W * PUSH_N{1'b0}};
     rep_entry = {E_W{1'b0}};
     rep_pred = PKD_TYPE_DATA;
+
+    // Keep an episode begun on a tentative frame once lock is declared in it
+    if ((rep_state == ST_RUN) && rep_trial && seq_lock_s2 && !seq_tent_s2) begin
+      rep_trial = 1'b0;
+    end
+
+    // Abandon an episode whose tentative frame ended without lock, and report that frame as not
+    // taken. Nothing of it has left the input path, because no window is assigned while the
+    // episode is tentative, so the clear that follows removes it whole.
+    if ((rep_state == ST_RUN) && rep_trial && !seq_lock_s2) begin
+      rep_state = ST_WAIT;
+      rep_trial = 1'b0;
+      rep_abort = 1'b1;
+      rep_skip = 1'b0;
+      rep_untaken = 1'b1;
+      rep_untaken_desc = seq_trial_desc;
+    end
 
     // Stop taking symbols once lock is lost
     if ((rep_state == ST_RUN) && !seq_lock_s2) begin
@@ -274,10 +325,13 @@ module pkd_seq_in (
           rep_admit = 1'b1;
         end
 
-        if ((rep_state == ST_WAIT) && seq_start_ok && seq_room_ok && seq_lock_s2 &&
-            seq_sym_pos0_s2[sym] && (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
+        if ((rep_state == ST_WAIT) && seq_start_ok && !seq_in_abort && seq_room_ok &&
+            seq_lock_s2 && seq_sym_pos0_s2[sym] &&
+            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
             (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
           rep_state = ST_RUN;
+          rep_trial = seq_tent_s2;
+          rep_trial_desc = seq_sym_desc_s2[4*sym+:4];
           rep_admit = 1'b1;
           rep_pos = 16'd0;
           rep_data_run = 16'd0;
@@ -392,7 +446,8 @@ module pkd_seq_in (
       end
     end
 
-    // A lone first item and a formed frame start never fall in one clock
+    // A lone first item and a formed frame start never fall in one clock, and neither does the end
+    // of a tentative episode, which began at a formed frame start at least one unique word before
     if (seq_lone_untaken && !rep_untaken) begin
       rep_untaken = 1'b1;
       rep_untaken_desc = seq_lone_desc;
@@ -436,6 +491,9 @@ module pkd_seq_in (
       seq_ins_pend <= 1'b0;
       seq_prev_pos0 <= 1'b0;
       seq_skip <= 1'b0;
+      seq_trial <= 1'b0;
+      seq_trial_desc <= 4'd0;
+      seq_in_abort <= 1'b0;
       seq_in_lost <= 1'b0;
       seq_in_untaken <= 1'b0;
       seq_in_untaken_desc <= 4'd0;
@@ -451,6 +509,9 @@ module pkd_seq_in (
       seq_ins_pend <= rep_ins;
       seq_prev_pos0 <= rep_prev_pos0;
       seq_skip <= rep_skip;
+      seq_trial <= rep_trial;
+      seq_trial_desc <= rep_trial_desc;
+      seq_in_abort <= rep_abort;
       seq_in_lost <= rep_lost;
       seq_in_untaken <= rep_untaken;
       seq_in_untaken_desc <= rep_untaken_desc;
@@ -485,6 +546,11 @@ module pkd_seq_in (
       seq_fifo_rd  <= {FIFO_AW{1'b0}};
       seq_fifo_cnt <= {(FIFO_AW + 1) {1'b0}};
       seq_in_ovf   <= 1'b0;
+    end else if (rep_abort) begin
+      // Empty the queue of an abandoned episode
+      seq_fifo_rd  <= seq_fifo_wr;
+      seq_fifo_cnt <= {(FIFO_AW + 1) {1'b0}};
+      seq_in_ovf   <= 1'b0;
     end else begin
       seq_fifo_wr  <= seq_fifo_wr + seq_push_n[FIFO_AW-1:0];
       seq_fifo_rd  <= seq_fifo_rd + {{(FIFO_AW - 2) {1'b0}}, seq_fifo_pop, 1'b0};
@@ -498,7 +564,7 @@ module pkd_seq_in (
     if (!rst_n) begin
       seq_in_wd_valid <= 1'b0;
     end else begin
-      seq_in_wd_valid <= seq_fifo_pop;
+      seq_in_wd_valid <= seq_fifo_pop && !rep_abort;
     end
   end
 
@@ -511,6 +577,9 @@ module pkd_seq_in (
     seq_in_wd_fl   <= seq_pop1[E_FL];
     seq_in_wd_mark <= {seq_pop1[E_INS], seq_pop1[E_SKIP], seq_pop0[E_INS], seq_pop0[E_SKIP]};
   end
+
+  // Assign no window while the episode is tentative or being cleared
+  assign seq_in_hold = seq_trial || seq_in_abort;
 
   assign seq_in_end = (seq_state == ST_END) && (seq_fifo_cnt == {(FIFO_AW + 1) {1'b0}}) &&
       !seq_in_wd_valid;

@@ -25,6 +25,7 @@ module pkd_seq_sched (
     seq_seg_real,
     seq_wr_done,
     seq_in_lost,
+    seq_in_hold,
     seq_rec_valid,
     seq_rec_data,
     seq_rec_held,
@@ -130,6 +131,7 @@ module pkd_seq_sched (
   input wire [IDX_W-1:0] seq_seg_real;
   input wire seq_wr_done;
   input wire seq_in_lost;
+  input wire seq_in_hold;
   input wire seq_rec_valid;
   input wire [REC_W-1:0] seq_rec_data;
   input wire seq_rec_held;
@@ -200,7 +202,10 @@ module pkd_seq_sched (
   output wire seq_sched_busy;
 
   // Bank choice and fallback
+  // No window is assigned while the episode is tentative, which keeps the hysteresis, the counters
+  // and everything after the assignment free of a frame that can still be abandoned.
   wire seq_win_avail;
+  wire seq_win_open = seq_win_avail && !seq_in_hold;
   wire seq_as_ready;
   wire seq_as_valid;
   wire seq_as_bank;
@@ -241,7 +246,7 @@ module pkd_seq_sched (
       .dmap_dist_bank      (dmap_dist_bank),
       .dmap_dist_sum       (dmap_dist_sum),
       .dmap_dist_cnt       (seq_src_geo ? 6'd0 : dmap_dist_cnt),
-      .seq_win_avail       (seq_win_avail),
+      .seq_win_avail       (seq_win_open),
       .seq_as_ready        (seq_as_ready),
       .seq_as_valid        (seq_as_valid),
       .seq_as_bank         (seq_as_bank),

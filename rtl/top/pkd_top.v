@@ -257,6 +257,7 @@ module pkd_top #(
   wire [PKD_POS_W*LANES-1:0] fsc_t2_pos;
   wire [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   wire fsc_lock;
+  wire fsc_tentative;
   wire [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
   wire [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   wire [32*FSC_STAT_N-1:0] fsc_stat;
@@ -719,6 +720,7 @@ module pkd_top #(
       .fsc_t2_pos         (fsc_t2_pos),
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
+      .fsc_tentative      (fsc_tentative),
       .fsc_desc_tab       (fsc_desc_tab),
       .fsc_seg_tab        (fsc_seg_tab),
       .reg_fsc_cfg        (reg_fsc_cfg),
@@ -780,6 +782,7 @@ module pkd_top #(
       .fsc_t2_pos        (fsc_t2_pos),
       .fsc_t2_desc       (fsc_t2_desc),
       .fsc_lock          (fsc_lock),
+      .fsc_tentative     (fsc_tentative),
       .fsc_desc_tab      (fsc_desc_tab),
       .reg_fsc_cfg       (reg_fsc_cfg),
       .reg_seq_cfg       (reg_seq_cfg),

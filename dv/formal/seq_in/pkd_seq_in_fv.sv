@@ -54,6 +54,8 @@ module pkd_seq_in_fv (
   wire seq_in_busy;
   wire seq_in_lost;
   wire seq_in_ovf;
+  wire seq_in_hold;
+  wire seq_in_abort;
 
   pkd_seq_in #(
       .LANES(LANES)
@@ -70,6 +72,7 @@ module pkd_seq_in_fv (
       .fsc_t2_pos       (fsc_t2_pos),
       .fsc_t2_desc      ({(4 * LANES) {1'b0}}),
       .fsc_lock         (1'b1),
+      .fsc_tentative    (1'b0),
       .cfg_qshift       (4'd0),
       .cfg_frame_len    (16'd16),
       .cfg_uw_len       (8'd4),
@@ -90,7 +93,9 @@ module pkd_seq_in_fv (
       .seq_in_end       (seq_in_end),
       .seq_in_busy      (seq_in_busy),
       .seq_in_lost      (seq_in_lost),
-      .seq_in_ovf       (seq_in_ovf)
+      .seq_in_ovf       (seq_in_ovf),
+      .seq_in_hold      (seq_in_hold),
+      .seq_in_abort     (seq_in_abort)
   );
 
   // Start in reset
@@ -460,6 +465,10 @@ module pkd_seq_in_fv (
 
       // The record queues always have room here, so no frame is dropped
       assert (!u_in.seq_skip);
+
+      // Lock stays high and no frame is tentative, so no episode is held or abandoned
+      assert (!u_in.seq_tent_s0 && !u_in.seq_tent_s1 && !u_in.seq_tent_s2);
+      assert (!u_in.seq_trial && !seq_in_abort && !seq_in_hold);
       if (next_wait) begin
         assert (u_in.u_pair.seq_pend_smp == next_smp && u_in.u_pair.seq_pend_tag == next_tag);
         assert (u_in.u_pair.seq_pend_slip == next_slip && u_in.u_pair.seq_pend_pos0 == next_pos0);

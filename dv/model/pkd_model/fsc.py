@@ -185,14 +185,17 @@ class DescriptorTable:
         self.frame_drops = 0
         self.last_mode = None
 
-    def start(self, frame, locked):
-        """Frame start. Returns the entry index, or None when the frame takes no entry."""
-        if not locked:
+    def start(self, frame, locked, tentative=False):
+        """Frame start in lock, or of a tentative frame (the frame whose unique word can declare
+        lock). Returns the entry index, or None when the frame takes no entry. A frame in lock whose
+        entry is held is dropped, and a tentative frame whose entry is held is simply not tentative."""
+        if not (locked or tentative):
             return None
         index = frame % DESC_N
         if self.holder[index] is not None:
-            self.dropped.add(frame)
-            self.frame_drops += 1
+            if locked:
+                self.dropped.add(frame)
+                self.frame_drops += 1
             return None
         self.holder[index] = frame
         keep = self.words[index] & ~(0xFFFF << DESC_FRAME_LSB) & ~(1 << DESC_PENDING_LSB)
@@ -216,6 +219,13 @@ class DescriptorTable:
             if frame is not None and (self.words[index] >> DESC_PENDING_LSB) & 1:
                 mode, modulation, page = self.last_mode or (0, 0, 0)
                 self.words[index] = descriptor(frame, mode, modulation, page)
+
+    def untaken(self, frame, current):
+        """Sequencer report of a frame it does not take, a given-up tentative frame among them: the
+        entry is freed when that frame holds it and is less than 16 frames old."""
+        index = frame % DESC_N
+        if self.holder[index] == frame and current - frame < DESC_N:
+            self.holder[index] = None
 
     def free(self, frame):
         """Last beat of a frame sent by the demapper: free its entry and those of older frames."""

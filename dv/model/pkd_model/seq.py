@@ -101,6 +101,7 @@ class Item:
     pos: int
     desc: int
     lock: bool
+    tentative: bool = False
 
 
 @dataclasses.dataclass
@@ -141,20 +142,32 @@ def _erase_back(symbols, count):
 
 
 def repair(items, cfg):
-    """Episodes of repaired symbols from the stream of one reset period."""
+    """Episodes of repaired symbols from the stream of one reset period.
+
+    An episode can begin on a tentative frame, the frame in which frame sync can declare lock. It is
+    kept once lock is declared and dropped whole when the frame ends without lock."""
     episodes = []
     current = None
+    trial = False
     position = 0
     erase_ahead = 0
     pending = None
     for item in items:
-        if current is not None and not item.lock:
+        sync = item.lock or item.tentative
+        if current is not None and trial and item.lock:
+            trial = False
+        if current is not None and trial and not sync:
+            current = None
+            trial = False
+            pending = None
+            continue
+        if current is not None and not sync:
             _close(current, position, cfg)
             episodes.append(current)
             current = None
             pending = None
             continue
-        if not item.lock:
+        if not sync:
             continue
         if not item.mid:
             pending = item
@@ -167,6 +180,7 @@ def repair(items, cfg):
             if on.pos != 0:
                 continue
             current = Episode(symbols=[])
+            trial = mid.tentative
             position = 0
             erase_ahead = 0
             if on.slip == SLIP_INSERT:
@@ -196,7 +210,7 @@ def repair(items, cfg):
             erase_ahead -= 1
         symbols.append(symbol)
         position = (position + 1) % cfg.frame_len
-    if current is not None:
+    if current is not None and not trial:
         current.real = len(current.symbols)
         episodes.append(current)
     return episodes

@@ -37,6 +37,7 @@ module tb_fsc_harness #(
   logic [16*LANES-1:0] fsc_t2_pos;
   logic [4*LANES-1:0] fsc_t2_desc;
   logic fsc_lock;
+  logic fsc_tentative;
   logic [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
   logic [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   logic [PKD_DESC_N-1:0] seg_wait_prev = '0;
@@ -100,6 +101,7 @@ module tb_fsc_harness #(
       .fsc_t2_pos         (fsc_t2_pos),
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
+      .fsc_tentative      (fsc_tentative),
       .fsc_desc_tab       (fsc_desc_tab),
       .fsc_seg_tab        (fsc_seg_tab),
       .reg_fsc_cfg        (reg_fsc_cfg + cfg_bump),
@@ -143,6 +145,7 @@ module tb_fsc_harness #(
   logic [1:0] last_state = '0;
   logic last_idle = 1'b0;
   logic last_lock = 1'b0;
+  logic last_tent = 1'b0;
   logic [63:0] last_stat = '0;
 
   task automatic fail(input string reason);
@@ -242,6 +245,10 @@ module tb_fsc_harness #(
       if (fsc_lock != last_lock) begin
         $fwrite(ev_fd, "%0d lock_out %0d\n", cycle, fsc_lock);
         last_lock = fsc_lock;
+      end
+      if (fsc_tentative != last_tent) begin
+        $fwrite(ev_fd, "%0d tentative_out %0d\n", cycle, fsc_tentative);
+        last_tent = fsc_tentative;
       end
       if (fsc_stat[1:0] != last_state) begin
         $fwrite(ev_fd, "%0d state %0d\n", cycle, fsc_stat[1:0]);
@@ -383,8 +390,8 @@ module tb_fsc_harness #(
   end
 
   // Stand in for the sequencer, which reports the frames it does not take at their first
-  // on-time item. Frames started in lock are counted at the output from 0, and a report can be
-  // held back so that it meets a decided descriptor.
+  // on-time item. Frames started in lock or tentatively are counted at the output from 0, and a
+  // report can be held back so that it meets a decided descriptor.
   int untaken_from = -1;
   int untaken_frames = 0;
   int untaken_delay = 0;
@@ -409,7 +416,7 @@ module tb_fsc_harness #(
       end
       for (int l = 0; l < LANES; l++) begin
         if (l < fsc_t2_cnt && !fsc_t2_mid[l]) begin
-          if (fsc_t2_pos[16*l+:16] == 0 && !out_prev_pos0 && fsc_lock
+          if (fsc_t2_pos[16*l+:16] == 0 && !out_prev_pos0 && (fsc_lock || fsc_tentative)
               && fsc_t2_slip[2*l+:2] != PKD_SLIP_DROP) begin
             if (untaken_from >= 0 && out_starts >= untaken_from
                 && out_starts < untaken_from + untaken_frames) begin

@@ -24,7 +24,8 @@ def main():
     failures = []
     first = fsclib.check_lock_start("drop", res, truth, CONFIRM_N, 64)
     frames = truth["frame"]
-    started = [f for f in range(CONFIRM_N + 1, FRAMES)
+    # The frame in which lock is declared starts as a tentative frame and takes its entry too
+    started = [f for f in range(CONFIRM_N, FRAMES)
                if np.any((frames == f) & (truth["pos"] == 0))]
     dropped = []
     kept = []
@@ -38,10 +39,10 @@ def main():
         else:
             failures.append("frame %d has %d of %d items marked dropped"
                             % (f, int(marked.sum()), len(items)))
-    before = np.nonzero(frames < CONFIRM_N + 1)[0]
+    before = np.nonzero(frames < CONFIRM_N)[0]
     if np.any(res["slip"][before] == SLIP_DROP):
-        failures.append("an item before the first frame in lock is marked dropped")
-    print("frames started in lock: %d kept, %d dropped (%d to %d)"
+        failures.append("an item before the tentative frame is marked dropped")
+    print("frames started in lock or tentatively: %d kept, %d dropped (%d to %d)"
           % (len(kept), len(dropped), dropped[0] if dropped else -1,
              dropped[-1] if dropped else -1), flush=True)
     if len(dropped) != len(drops):

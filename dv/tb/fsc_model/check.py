@@ -151,12 +151,14 @@ def check_segment(label, res, truth, cfg, table, page, pulses):
     expect(all(votes[f] == truth["mode"][np.argmax(frames == f - offset)] for f in sent),
            "%s header votes give the transmitted modes %s" % (label, [votes[f] for f in sent]))
 
-    # Descriptor pulses
+    # Descriptor pulses, the frame in which lock is declared among them, because it took its entry
+    # at its start as a tentative frame
     starts = [f for f in np.unique(model["frame"]) if np.any(
         (model["frame"] == f) & (model["pos"] == 0) & (truth["mid"][span] == 0))
         and np.any((model["frame"] == f) & (model["type"] == fsc.TYPE_DATA))]
+    starts = sorted(set(starts) | {int(model["frame"][0])})
     expect(len(pulses) == len(starts) and all(p == page for p in pulses),
-           "%s one descriptor pulse per frame started in lock" % label,
+           "%s one descriptor pulse per frame started in lock or tentatively" % label,
            "%d pulses %s for %d frames" % (len(pulses), pulses, len(starts)))
     return first
 

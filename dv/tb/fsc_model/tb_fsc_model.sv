@@ -80,6 +80,7 @@ module tb_fsc_model #(
       .fsc_t2_pos         (fsc_t2_pos),
       .fsc_t2_desc        (fsc_t2_desc),
       .fsc_lock           (fsc_lock),
+      .fsc_tentative      (),
       .fsc_desc_tab       (fsc_desc_tab),
       .reg_fsc_cfg        (reg_fsc_cfg),
       .reg_fsc_ctl        (reg_fsc_ctl),

@@ -45,17 +45,19 @@ def check_modes(res, truth, events):
         frames_seen.add(frame)
     print("modes: %d data items of frames %s read their own mode" % (len(locked), sorted(frames_seen)),
           flush=True)
+    # The frame in which lock is declared takes its entry at its start as a tentative frame
     starts = sum(1 for _, name, _ in events if name == "frame_start")
-    expect = len(MODES) - (CONFIRM_N + 1)
+    expect = len(MODES) - CONFIRM_N
     if starts != expect:
-        fsclib.fail("modes: %d descriptor pulses for %d frames started in lock" % (starts, expect))
+        fsclib.fail("modes: %d descriptor pulses for %d frames started in lock or tentatively"
+                    % (starts, expect))
     pages = [v[0] for _, name, v in events if name == "frame_start"]
     want_pages = [sum(1 for f in FLIP_FRAMES if frame >= f) % 2
-                  for frame in range(CONFIRM_N + 1, len(MODES))]
+                  for frame in range(CONFIRM_N, len(MODES))]
     if pages != want_pages:
         fsclib.fail("modes: descriptor pulse pages %s, expected %s" % (pages, want_pages))
-    print("modes: %d frames started in lock, one descriptor pulse each, pages %s" % (starts, pages),
-          flush=True)
+    print("modes: %d frames started in lock or tentatively, one descriptor pulse each, pages %s"
+          % (starts, pages), flush=True)
 
 
 def check_slips(res, truth):

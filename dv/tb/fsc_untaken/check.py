@@ -28,11 +28,12 @@ def main(late=False):
     failures = []
     fsclib.check_lock_start("untaken", res, truth, CONFIRM_N, 64)
     frames = truth["frame"]
-    started = [f for f in range(CONFIRM_N + 1, FRAMES)
+    # The frame in which lock is declared starts as a tentative frame and counts as started
+    started = [f for f in range(CONFIRM_N, FRAMES)
                if np.any((frames == f) & (truth["pos"] == 0))]
     untaken = started[UNTAKEN_FROM:UNTAKEN_FROM + UNTAKEN_FRAMES]
     kept = [f for f in started if f not in untaken]
-    print("frames started in lock: %d, untaken %d to %d, %d kept"
+    print("frames started in lock or tentatively: %d, untaken %d to %d, %d kept"
           % (len(started), untaken[0], untaken[-1], len(kept)), flush=True)
 
     # Nothing is dropped, because every untaken frame gives its entry back

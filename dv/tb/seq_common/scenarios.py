@@ -454,6 +454,43 @@ def untaken_lone(lanes, rng):
     return cfg, lines, layers, rows, dict(lone_desc=lone_desc, first_count=len(first.symbols))
 
 
+def _tentative_lines(lines, count):
+    """Mark the first count stimulus clocks tentative (lock field 2), as the frame unit marks a
+    frame whose unique word can still declare lock."""
+    return [(n, 2, chunk) for n, _, chunk in lines[:count]] + lines[count:]
+
+
+def tentative_kept(lanes, rng):
+    """An episode begun on a tentative frame in which lock is then declared."""
+    cfg = _lock_cfg(lanes)
+    ep = seqlib.make_episode(cfg, rng, 2, first_frame=6, skips=[90], inserts=[400])
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [ep], layers)
+    lines = seqlib.garbage_lines(cfg, rng, 30, 0)
+    body = seqlib.pack_items(cfg, rng, ep.items, 1, idle_prob=0.4)
+    # Lock is declared a little after the unique word, about where the frame unit declares it
+    lines += _tentative_lines(body, cfg.uw_len + 20)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(first_count=len(ep.symbols))
+
+
+def tentative_lost(lanes, rng):
+    """A tentative frame that ends without lock, then an episode that starts in lock."""
+    cfg = _lock_cfg(lanes)
+    lost = seqlib.make_episode(cfg, rng, 1, first_frame=4)
+    second = seqlib.make_episode(cfg, rng, 2, first_frame=8, inserts=[150])
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [second], layers)
+    lines = seqlib.garbage_lines(cfg, rng, 30, 0)
+    body = seqlib.pack_items(cfg, rng, lost.items, 0, idle_prob=0.4)
+    lines += _tentative_lines(body, cfg.uw_len + 20)
+    lines += seqlib.garbage_lines(cfg, rng, 300, 0)
+    lines += seqlib.garbage_lines(cfg, rng, 20, 1)
+    lines += seqlib.pack_items(cfg, rng, second.items, 1, idle_prob=0.4)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(lost_desc=4 % 16, first_count=len(second.symbols))
+
+
 def sched(lanes, rng):
     """Reference network, a stall builds a backlog that drains at the engine's rate."""
     frames = 14 if lanes > 1 else 4
@@ -686,6 +723,11 @@ def _events(out):
     return falls, reports
 
 
+def _idle_rises(out):
+    with open(os.path.join(out, "untaken.txt")) as f:
+        return [int(line.split()[1]) for line in f if line.startswith("idle ")]
+
+
 def check_idle_loss(out, lanes):
     errors = check_lock(out, lanes)
     exp, got, stats = seqlib.load(out)
@@ -712,6 +754,46 @@ def check_untaken_lone(out, lanes):
     if reports != want:
         errors.append("frames reported as not taken %s, expected %s (four clocks after the fall)"
                       % (reports, want))
+    if not stats["idle"]:
+        errors.append("the sequencer is not idle at the end")
+    return errors
+
+
+def check_tentative_kept(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    falls, reports = _events(out)
+    print("check: %d symbols, %d expected, reports %s" % (len(got), len(exp), reports))
+    allow, runs = seqlib.killed_suffix(exp, got, 4 * 4 * lanes + 30)
+    print("check: windows discarded at the end of the episode: %s" % runs)
+    errors = seqlib.compare(exp, got, allow=allow)
+    if reports:
+        errors.append("frames of the episode reported as not taken: %s" % reports)
+    if not stats["idle"]:
+        errors.append("the sequencer is not idle at the end")
+    return errors
+
+
+def check_tentative_lost(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    extra = _extra(out)
+    falls, reports = _events(out)
+    print("check: %d symbols, %d expected, reports %s" % (len(got), len(exp), reports))
+    allow, runs = seqlib.killed_suffix(exp, got, 4 * 4 * lanes + 30)
+    print("check: windows discarded at the end of the episode: %s" % runs)
+    errors = seqlib.compare(exp, got, allow=allow)
+    lost = [clock for clock, desc in reports if desc == extra["lost_desc"]]
+    if len(lost) != 1:
+        errors.append("the abandoned frame of descriptor %d was reported %d times"
+                      % (extra["lost_desc"], len(lost)))
+    else:
+        # The sequencer is idle again from the third clock after the report
+        idles = _idle_rises(out)
+        after = [clock - lost[0] for clock in idles if clock > lost[0]]
+        print("check: abandoned frame reported at clock %d, idle again %s clocks later"
+              % (lost[0], after[:1]))
+        if not after or after[0] != 3:
+            errors.append("idle %s clocks after the report of the abandoned frame, 3 expected"
+                          % after[:1])
     if not stats["idle"]:
         errors.append("the sequencer is not idle at the end")
     return errors

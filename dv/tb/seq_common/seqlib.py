@@ -341,8 +341,10 @@ def garbage_lines(cfg, rng, count, lock):
     return lines
 
 
-def write_run(out, cfg, lines, layers, expect_rows, extra=None, fb_layers=None):
-    """Write a scenario. Bank 1 holds fb_layers (one layer) when given, else a copy of bank 0."""
+def write_run(out, cfg, lines, layers, expect_rows, extra=None, fb_layers=None,
+              params_extra=None):
+    """Write a scenario. Bank 1 holds fb_layers (one layer) when given, else a copy of bank 0.
+    params_extra adds or replaces harness parameters."""
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "stim.txt"), "w") as f:
         for n, lock, chunk in lines:
@@ -375,6 +377,7 @@ def write_run(out, cfg, lines, layers, expect_rows, extra=None, fb_layers=None):
         params["act%d" % l] = layer["act"]
         params["sh%d" % l] = layer["shift"]
         params["first%d" % l] = layer["first"]
+    params.update(params_extra or {})
     with open(os.path.join(out, "params.txt"), "w") as f:
         for key, value in params.items():
             f.write("%s %d\n" % (key, value))

@@ -1,9 +1,12 @@
 // Sequencer harness with the engine, post-processing and a bank model
 
+// With FSC set, the frame sync unit sits in front of the sequencer, the stimulus holds its T/2
+// input items, and the harness stands in for the demapper's frame ends.
 module tb_seq_harness #(
     parameter integer LANES = 4,
     parameter integer IDX_W = 16,
-    parameter integer REC_DEPTH = (LANES > 1) ? 1024 : 256
+    parameter integer REC_DEPTH = (LANES > 1) ? 1024 : 256,
+    parameter integer FSC = 0
 );
 
   localparam integer ROWS = 32;
@@ -15,6 +18,7 @@ module tb_seq_harness #(
   `include "pkd_job.vh"
   `include "pkd_seq_regs.vh"
   `include "pkd_fsc_regs.vh"
+  `include "pkd_dmap_regs.vh"
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -35,6 +39,21 @@ module tb_seq_harness #(
   logic [PKD_POS_W*LANES-1:0] fsc_t2_pos;
   logic [PKD_DESC_IDX_W*LANES-1:0] fsc_t2_desc;
   logic fsc_lock;
+  logic fsc_tentative;
+
+  // Stream into the sequencer, from the stimulus or from the frame unit
+  logic [CNT_W-1:0] in_t2_cnt;
+  logic [PKD_SMP_W*LANES-1:0] in_t2_i;
+  logic [PKD_SMP_W*LANES-1:0] in_t2_q;
+  logic [LANES-1:0] in_t2_tag;
+  logic [LANES-1:0] in_t2_mid;
+  logic [PKD_SLIP_W*LANES-1:0] in_t2_slip;
+  logic [PKD_TYPE_W*LANES-1:0] in_t2_type;
+  logic [PKD_POS_W*LANES-1:0] in_t2_pos;
+  logic [PKD_DESC_IDX_W*LANES-1:0] in_t2_desc;
+  logic in_lock;
+  logic in_tentative;
+  logic [PKD_DESC_N*PKD_DESC_W-1:0] in_desc_tab;
 
   // Registers
   logic [32*PKD_FSC_CFG_WORDS-1:0] reg_fsc_cfg;
@@ -147,17 +166,18 @@ module tb_seq_harness #(
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .fsc_t2_cnt        (fsc_t2_cnt),
-      .fsc_t2_i          (fsc_t2_i),
-      .fsc_t2_q          (fsc_t2_q),
-      .fsc_t2_tag        (fsc_t2_tag),
-      .fsc_t2_mid        (fsc_t2_mid),
-      .fsc_t2_slip       (fsc_t2_slip),
-      .fsc_t2_type       (fsc_t2_type),
-      .fsc_t2_pos        (fsc_t2_pos),
-      .fsc_t2_desc       (fsc_t2_desc),
-      .fsc_lock          (fsc_lock),
-      .fsc_desc_tab      ('0),
+      .fsc_t2_cnt        (in_t2_cnt),
+      .fsc_t2_i          (in_t2_i),
+      .fsc_t2_q          (in_t2_q),
+      .fsc_t2_tag        (in_t2_tag),
+      .fsc_t2_mid        (in_t2_mid),
+      .fsc_t2_slip       (in_t2_slip),
+      .fsc_t2_type       (in_t2_type),
+      .fsc_t2_pos        (in_t2_pos),
+      .fsc_t2_desc       (in_t2_desc),
+      .fsc_lock          (in_lock),
+      .fsc_tentative     (in_tentative),
+      .fsc_desc_tab      (in_desc_tab),
       .reg_fsc_cfg       (reg_fsc_cfg),
       .reg_seq_cfg       (reg_seq_cfg),
       .reg_seq_ctl       (reg_seq_ctl),
@@ -319,6 +339,158 @@ module tb_seq_harness #(
       .pp_eq_wlast     (pp_eq_wlast)
   );
 
+  // Frame sync unit in front of the sequencer, driven with T/2 input items
+  logic [CNT_W-1:0] str_t2_cnt;
+  logic [16*LANES-1:0] str_t2_i;
+  logic [16*LANES-1:0] str_t2_q;
+  logic [LANES-1:0] str_t2_tag;
+  logic [LANES-1:0] str_t2_mid;
+  logic [2*LANES-1:0] str_t2_slip;
+  logic fe_input_idle;
+  logic dmap_frame_done;
+  logic [3:0] dmap_frame_desc;
+  // The test top logs the frame unit's own state into fsc_fd while busy_req is set
+  int fsc_fd;
+  bit busy_req;
+
+  generate
+    if (FSC != 0) begin : g_fsc
+      wire [32*PKD_FSC_STAT_WORDS-1:0] unit_stat;
+      wire [PKD_DESC_N*PKD_SEG_W-1:0] unit_seg_tab;
+      wire unit_frame_start;
+      wire unit_frame_page;
+      wire unit_frame_untaken;
+      wire unit_untaken_page;
+      wire [2:0] unit_evt_lock;
+      wire [2:0] unit_evt_unlock;
+      wire [2:0] unit_evt_unconfirmed;
+      wire [2:0] unit_evt_frame_drop;
+      logic unit_tent_q;
+
+      pkd_fsc #(
+          .LANES(LANES)
+      ) u_fsc (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .str_t2_cnt         (str_t2_cnt),
+          .str_t2_i           (str_t2_i),
+          .str_t2_q           (str_t2_q),
+          .str_t2_tag         (str_t2_tag),
+          .str_t2_mid         (str_t2_mid),
+          .str_t2_slip        (str_t2_slip),
+          .str_lock           (1'b1),
+          .str_t2_at          (24'd0),
+          .dec_map_from       (16'd0),
+          .dec_map_base       (16'd0),
+          .dec_map_stages     (3'd0),
+          .fe_ref_grp         (16'd0),
+          .fe_input_idle      (fe_input_idle),
+          .fsc_t2_cnt         (in_t2_cnt),
+          .fsc_t2_i           (in_t2_i),
+          .fsc_t2_q           (in_t2_q),
+          .fsc_t2_tag         (in_t2_tag),
+          .fsc_t2_mid         (in_t2_mid),
+          .fsc_t2_slip        (in_t2_slip),
+          .fsc_t2_type        (in_t2_type),
+          .fsc_t2_pos         (in_t2_pos),
+          .fsc_t2_desc        (in_t2_desc),
+          .fsc_lock           (in_lock),
+          .fsc_tentative      (in_tentative),
+          .fsc_desc_tab       (in_desc_tab),
+          .fsc_seg_tab        (unit_seg_tab),
+          .reg_fsc_cfg        (reg_fsc_cfg),
+          .reg_fsc_ctl        (32'd0),
+          .reg_fsc_ctl_wr     (1'b0),
+          .fsc_stat           (unit_stat),
+          .reg_dmap_cfg_p0    (PKD_DMAP_CFG_RESET),
+          .reg_dmap_cfg_p1    (PKD_DMAP_CFG_RESET),
+          .reg_frame_page     (1'b0),
+          .reg_cmt_frame      (1'b0),
+          .fsc_frame_safe     (),
+          .fsc_ref_hold       (),
+          .fsc_ref_grp        (),
+          .fsc_frame_start    (unit_frame_start),
+          .fsc_frame_page     (unit_frame_page),
+          .dmap_frame_done    (dmap_frame_done),
+          .dmap_frame_desc    (dmap_frame_desc),
+          .seq_frame_untaken  (seq_frame_untaken),
+          .seq_untaken_desc   (seq_untaken_desc),
+          .fsc_frame_untaken  (unit_frame_untaken),
+          .fsc_untaken_page   (unit_untaken_page),
+          .fsc_nvar           (),
+          .fsc_nvar_valid     (),
+          .fsc_evt_lock       (unit_evt_lock),
+          .fsc_evt_unlock     (unit_evt_unlock),
+          .fsc_evt_cycle_slip (),
+          .fsc_evt_unconfirmed(unit_evt_unconfirmed),
+          .fsc_evt_frame_drop (unit_evt_frame_drop),
+          .fsc_evt_seg_erase  ()
+      );
+
+      // Stand in for the demapper, which ends a frame with its last beat
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dmap_frame_done <= 1'b0;
+          dmap_frame_desc <= 4'd0;
+        end else begin
+          dmap_frame_done <= 1'b0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (pp_eq_valid && dmap_eq_ready && (lane < pp_eq_cnt) && pp_eq_flast[lane]) begin
+              dmap_frame_done <= 1'b1;
+              dmap_frame_desc <= pp_eq_desc[4*lane+:4];
+            end
+          end
+        end
+      end
+
+      // Log the lock events, the descriptors and the frames each output frame ends with
+      always @(posedge clk) begin
+        if (rst_n && (fsc_fd != 0)) begin
+          if (unit_evt_lock != 0) begin
+            $fdisplay(fsc_fd, "lock %0d %0d", cyc - scen_start,
+                      unit_stat[PKD_FSC_FRAME_NUM_LSB+:16]);
+          end
+          if (unit_evt_unlock != 0) $fdisplay(fsc_fd, "unlock %0d 0", cyc - scen_start);
+          if (unit_evt_unconfirmed != 0) $fdisplay(fsc_fd, "unconfirmed %0d 0", cyc - scen_start);
+          if (unit_evt_frame_drop != 0) $fdisplay(fsc_fd, "drop %0d 0", cyc - scen_start);
+          if (unit_frame_start) $fdisplay(fsc_fd, "start %0d %0d", cyc - scen_start,
+                                          unit_frame_page);
+          if (unit_frame_untaken) $fdisplay(fsc_fd, "untaken %0d %0d", cyc - scen_start,
+                                            unit_untaken_page);
+          if (in_tentative != unit_tent_q) begin
+            $fdisplay(fsc_fd, "tentative %0d %0d", cyc - scen_start, in_tentative);
+          end
+          if (seq_frame_untaken) begin
+            $fdisplay(fsc_fd, "report %0d %0d", cyc - scen_start, seq_untaken_desc);
+          end
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (pp_eq_valid && dmap_eq_ready && (lane < pp_eq_cnt) && pp_eq_flast[lane]) begin
+              $fdisplay(fsc_fd, "flast %0d %0d %0d", cyc - scen_start, pp_eq_desc[4*lane+:4],
+                        in_desc_tab[PKD_DESC_W*pp_eq_desc[4*lane+:4]+:PKD_DESC_W]);
+            end
+          end
+        end
+        unit_tent_q <= rst_n && in_tentative;
+      end
+
+    end else begin : g_stim
+      assign in_t2_cnt = fsc_t2_cnt;
+      assign in_t2_i = fsc_t2_i;
+      assign in_t2_q = fsc_t2_q;
+      assign in_t2_tag = fsc_t2_tag;
+      assign in_t2_mid = fsc_t2_mid;
+      assign in_t2_slip = fsc_t2_slip;
+      assign in_t2_type = fsc_t2_type;
+      assign in_t2_pos = fsc_t2_pos;
+      assign in_t2_desc = fsc_t2_desc;
+      assign in_lock = fsc_lock;
+      assign in_tentative = fsc_tentative;
+      assign in_desc_tab = '0;
+      assign dmap_frame_done = 1'b0;
+      assign dmap_frame_desc = 4'd0;
+    end
+  endgenerate
+
   // Test parameters
   int p_qshift = 8;
   int p_slip_erase = 2;
@@ -332,6 +504,7 @@ module tb_seq_harness #(
   int p_hdr_rep = 3;
   int p_pilot_len = 8;
   int p_pilot_spacing = 64;
+  int p_uw_pat[4] = '{32'hF3C2A64B, 32'h1EE69D58, 0, 0};
   int p_layers = 1;
   int p_layer_k[4];
   int p_layer_n[4];
@@ -395,6 +568,10 @@ module tb_seq_harness #(
         "hdr_rep": p_hdr_rep = value;
         "pilot_len": p_pilot_len = value;
         "pilot_spacing": p_pilot_spacing = value;
+        "uw_pat0": p_uw_pat[0] = value;
+        "uw_pat1": p_uw_pat[1] = value;
+        "uw_pat2": p_uw_pat[2] = value;
+        "uw_pat3": p_uw_pat[3] = value;
         "layers": p_layers = value;
         "k0": p_layer_k[0] = value;
         "k1l": p_layer_k[1] = value;
@@ -468,7 +645,13 @@ module tb_seq_harness #(
     reg_seq_cfg[PKD_SEQ_DIST_LAG_LSB+:PKD_SEQ_DIST_LAG_W] = p_dist_lag[7:0];
     reg_seq_cfg[PKD_SEQ_DIST_HI0_LSB+:PKD_SEQ_DIST_HI0_W] = p_dist_hi0[15:0];
     reg_seq_ctl = PKD_SEQ_CTL_RESET;
-    reg_fsc_cfg = '0;
+    // The frame unit takes the reset settings beside the layout
+    reg_fsc_cfg = (FSC != 0) ? PKD_FSC_CFG_RESET : '0;
+    if (FSC != 0) begin
+      for (int word = 0; word < 4; word++) begin
+        reg_fsc_cfg[PKD_FSC_UW_PAT0_LSB+32*word+:32] = p_uw_pat[word];
+      end
+    end
     reg_fsc_cfg[PKD_FSC_FRAME_LEN_LSB+:PKD_FSC_FRAME_LEN_W] = p_frame_len[PKD_FSC_FRAME_LEN_W-1:0];
     reg_fsc_cfg[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W] = p_uw_len[PKD_FSC_UW_LEN_W-1:0];
     reg_fsc_cfg[PKD_FSC_HDR_REP_LSB+:PKD_FSC_HDR_REP_W] = p_hdr_rep[PKD_FSC_HDR_REP_W-1:0];
@@ -625,6 +808,36 @@ module tb_seq_harness #(
   int stim_fd;
   int stim_done = 0;
 
+  // Drive the frame unit's input items, with bit 6 of the operation word for the input-idle flag
+  task automatic drive_fsc_line();
+    int code;
+    logic [15:0] op;
+    logic [15:0] cnt;
+    logic [15:0] vi;
+    logic [15:0] vq;
+    logic [15:0] fl;
+    code = $fscanf(stim_fd, "%h %h", op, cnt);
+    if (code != 2) begin
+      stim_done = 1;
+      str_t2_cnt <= '0;
+      return;
+    end
+    str_t2_cnt <= cnt[CNT_W-1:0];
+    fe_input_idle <= op[6];
+    for (int lane = 0; lane < LANES; lane++) begin
+      code = $fscanf(stim_fd, "%h %h %h", vi, vq, fl);
+      if (code != 3) begin
+        $display("TEST FAILED: unparsed stimulus line");
+        $fatal(1);
+      end
+      str_t2_i[16*lane+:16] <= vi;
+      str_t2_q[16*lane+:16] <= vq;
+      str_t2_tag[lane] <= fl[0];
+      str_t2_mid[lane] <= fl[1];
+      str_t2_slip[2*lane+:2] <= fl[3:2];
+    end
+  endtask
+
   task automatic drive_line();
     int code;
     int cnt;
@@ -638,6 +851,7 @@ module tb_seq_harness #(
     end
     fsc_t2_cnt <= cnt[CNT_W-1:0];
     fsc_lock   <= lock[0];
+    fsc_tentative <= lock[1];
     for (int lane = 0; lane < LANES; lane++) begin
       code = $fscanf(stim_fd, "%d %d %d %d %d %d %d %d", vi, vq, tag, mid, slip, typ, pos, desc);
       if (code != 8) begin
@@ -686,11 +900,14 @@ module tb_seq_harness #(
   // Falls of frame lock and frames reported as not taken, with their clocks
   int untaken_fd;
   logic lock_q;
+  logic idle_q;
 
   always @(posedge clk) begin
-    lock_q <= fsc_lock;
+    lock_q <= in_lock;
+    idle_q <= seq_idle;
     if (rst_n && (untaken_fd != 0)) begin
-      if (lock_q && !fsc_lock) $fdisplay(untaken_fd, "fall %0d 0", cyc - scen_start);
+      if (lock_q && !in_lock) $fdisplay(untaken_fd, "fall %0d 0", cyc - scen_start);
+      if (seq_idle && !idle_q) $fdisplay(untaken_fd, "idle %0d 1", cyc - scen_start);
       if (seq_frame_untaken) $fdisplay(untaken_fd, "report %0d %0d", cyc - scen_start, seq_untaken_desc);
       if (seq_evt_frame_drop) $fdisplay(untaken_fd, "drop %0d %0d", cyc - scen_start, seq_untaken_desc);
     end
@@ -709,6 +926,7 @@ module tb_seq_harness #(
     out_fd  = $fopen({dir, "/out.txt"}, "w");
     l0_fd   = $fopen({dir, "/l0.txt"}, "w");
     untaken_fd = $fopen({dir, "/untaken.txt"}, "w");
+    fsc_fd = (FSC != 0) ? $fopen({dir, "/fsc.txt"}, "w") : 0;
     if (stim_fd == 0) begin
       $display("TEST FAILED: %s/stim.txt missing", dir);
       $fatal(1);
@@ -727,6 +945,9 @@ module tb_seq_harness #(
     swap_win = -1;
     fsc_t2_cnt <= '0;
     fsc_lock <= 1'b0;
+    fsc_tentative <= 1'b0;
+    str_t2_cnt <= '0;
+    fe_input_idle <= 1'b0;
     rst_n <= 1'b0;
     $display("seq harness: scenario %s, LANES=%0d K1=%0d LEAD=%0d STEP=%0d layers=%0d expect=%0d",
              dir, LANES, p_k1, p_lead, p_step, p_layers, p_expect);
@@ -737,7 +958,8 @@ module tb_seq_harness #(
     $display("seq harness: reset released, driving the stream");
     while (!stim_done) begin
       @(posedge clk);
-      drive_line();
+      if (FSC != 0) drive_fsc_line();
+      else drive_line();
     end
     $display("seq harness: stream done at clock %0d, %0d symbols out", cyc - scen_start, out_count);
     if (p_drop_ok != 0) begin
@@ -757,6 +979,14 @@ module tb_seq_harness #(
     $fclose(l0_fd);
     $fclose(untaken_fd);
     untaken_fd = 0;
+    if (FSC != 0) begin
+      busy_req = 1'b1;
+      @(posedge clk);
+      busy_req = 1'b0;
+      @(posedge clk);
+      $fclose(fsc_fd);
+      fsc_fd = 0;
+    end
     $fclose(stim_fd);
     fd = $fopen({dir, "/stats.txt"}, "w");
     $fdisplay(fd, "overflow %0d", overflow_count);
@@ -792,6 +1022,16 @@ module tb_seq_harness #(
     string name;
     fsc_t2_cnt = '0;
     fsc_lock = 1'b0;
+    fsc_tentative = 1'b0;
+    str_t2_cnt = '0;
+    str_t2_i = '0;
+    str_t2_q = '0;
+    str_t2_tag = '0;
+    str_t2_mid = '0;
+    str_t2_slip = '0;
+    fe_input_idle = 1'b0;
+    fsc_fd = 0;
+    busy_req = 1'b0;
     fsc_t2_i = '0;
     fsc_t2_q = '0;
     fsc_t2_tag = '0;

@@ -160,6 +160,7 @@ module tb_seq_fallback;
       .fsc_t2_pos          (fsc_t2_pos),
       .fsc_t2_desc         (fsc_t2_desc),
       .fsc_lock            (fsc_lock),
+      .fsc_tentative       (1'b0),
       .fsc_desc_tab        ('0),
       .reg_fsc_cfg         (reg_fsc_cfg),
       .reg_seq_cfg         (reg_seq_cfg),

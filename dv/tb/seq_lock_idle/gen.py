@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Loss of lock with the input stopped, and a frame that ends before its first symbol forms."""
+"""Loss of lock with the input stopped, a frame that ends before its first symbol forms, and
+episodes begun on a tentative frame that is kept and one that is abandoned."""
 
 import argparse
 import os
@@ -16,7 +17,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     scenarios.generate(args.out, args.lanes, args.seed,
-                       ["idle_loss", "untaken_lone"])
+                       ["idle_loss", "untaken_lone", "tentative_kept", "tentative_lost"])
 
 
 if __name__ == "__main__":

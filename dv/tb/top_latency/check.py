@@ -25,6 +25,9 @@ MARK = {(4, 1): (209, 17), (4, 2): (203, 24), (1, 1): (616, 19), (1, 2): (587, 5
 MARK_SLACK = 2
 # A swap applies to windows assigned after the control strobe at the unit
 SWAP_FIRST = 1
+# Windows of the tentative frame that wait for the declaration of lock are assigned from this many
+# clocks after fsc_lock rises, at most one per clock
+HELD_FIRST = 4
 
 
 def within(name, value, bounds, failures):
@@ -67,12 +70,31 @@ def main():
 
     # Assignment, swap and injected steps, on the run without backpressure
     if args.case.startswith("flow"):
-        within("window assignment before the swap, least", min(result["assign_before_swap"]),
-               ASSIGN[key], failures)
-        within("window assignment before the swap, most", max(result["assign_before_swap"]),
-               ASSIGN[key], failures)
+        # A window that would be assigned before the hold of the tentative frame ends waits for it,
+        # and the windows that waited are assigned at most one per clock from then on
         low, high = ASSIGN[key]
-        within("window assignment after the swap, most", max(result["assign_after_swap"]),
+        held = []
+        regular = []
+        for clock, latency, after_rise in result["assign_all"]:
+            if after_rise - latency + low < HELD_FIRST:
+                held.append((after_rise, latency))
+            else:
+                regular.append((clock, latency))
+        print("check: episode begun on a tentative frame: %s, %d windows held for the lock, "
+              "assigned %s clocks after its rise" % (result["first_tentative"], len(held),
+                                                     [h for h, _ in held]), flush=True)
+        if not result["first_tentative"]:
+            failures.append("the first frame start of the episode is not tentative")
+        for k, (after_rise, latency) in enumerate(held):
+            if after_rise < HELD_FIRST + k or (after_rise > HELD_FIRST + k and latency > high):
+                failures.append("held window %d assigned %d clocks after the lock rise" % (
+                    k, after_rise))
+        strobe = result["swap_strobe"]
+        before = [latency for clock, latency in regular if clock <= strobe]
+        after = [latency for clock, latency in regular if clock > strobe]
+        within("window assignment before the swap, least", min(before), ASSIGN[key], failures)
+        within("window assignment before the swap, most", max(before), ASSIGN[key], failures)
+        within("window assignment after the swap, most", max(after),
                (low, high + ASSIGN_AFTER_SWAP), failures)
         swap = result["swap"]
         print("check: swap strobe at clock %d, last window on bank %d at %+d, first on bank %d "

@@ -48,7 +48,7 @@ def measure(out):
     def symbol_sample(k):
         return k * sps
 
-    # Frame starts on the frame unit output, with lock, and their frames of the file
+    # Frame starts on the frame unit output, in lock or tentative, and their frames of the file
     starts = []
     for clock, items, lock, groups in ev.get("P", []):
         frame = int(np.floor((groups * lanes / sps - lead) / frame_len))
@@ -79,16 +79,20 @@ def measure(out):
     result["frame_start_adc"] = [min(w for w in wraps if w >= c - 30) - arrival(
         symbol_sample(lead + f * frame_len)) for c, f in locked if wraps[-1] >= c - 30]
 
-    # Window assignment against the arrival of the sample that makes the window ready
+    # Window assignment against the arrival of the sample that makes the window ready. The episode
+    # begins on the tentative frame, whose early windows wait for the rise of fsc_lock, so every
+    # assignment is also given after that rise.
     fall = min([c for c, _, v in ev.get("L", []) if v == 0] + [10 ** 12])
+    rise = min([c for c, _, v in ev.get("L", []) if v == 1] + [10 ** 12])
     episode = lead + locked[0][1] * frame_len
     assign = []
     for clock, groups, window, primary in ev.get("W", []):
         if clock >= fall:
             break
         ready = episode + STEP * (window + READY_AHEAD + 1) - 1
-        assign.append((clock, clock - arrival(symbol_sample(ready + 0.5))))
-    result["assign"] = [latency for _, latency in assign]
+        assign.append((clock, clock - arrival(symbol_sample(ready + 0.5)), clock - rise))
+    result["assign_all"] = assign
+    result["first_tentative"] = [lock for _, _, lock in starts if lock][:1] == [2]
 
     # Swap: first window on the new primary against the write strobe
     swap = [c for c, _ in ev.get("D", [])]
@@ -97,8 +101,7 @@ def measure(out):
         strobe = swap[-1]
         before = [w for w in windows if w[0] <= strobe]
         after = [w for w in windows if w[0] > strobe]
-        result["assign_before_swap"] = [latency for clock, latency in assign if clock <= strobe]
-        result["assign_after_swap"] = [latency for clock, latency in assign if clock > strobe]
+        result["swap_strobe"] = strobe
         result["swap"] = dict(strobe=strobe, last_old=before[-1][0] - strobe if before else None,
                               old_primary=before[-1][3] if before else None,
                               first_new=after[0][0] - strobe if after else None,

@@ -17,6 +17,7 @@ module pkd_tb_latency_probe #(
     input wire [   2*LANES-1:0] fsc_t2_slip,
     input wire [  16*LANES-1:0] fsc_t2_pos,
     input wire                  fsc_lock,
+    input wire                  fsc_tentative,
     input wire                  fsc_frame_start,
     input wire                  fsc_flywheel_start,
     input wire                  str_ctl_wr,
@@ -61,8 +62,10 @@ module pkd_tb_latency_probe #(
           str_items++;
         end
         if (l < int'(fsc_t2_cnt)) begin
+          // A frame start carries 1 in lock and 2 in a tentative frame
           if (!fsc_t2_mid[l] && fsc_t2_pos[16*l+:16] == 16'd0)
-            $fdisplay(file, "P %0d %0d %0d %0d", clock, fsc_items, fsc_lock, adc_groups);
+            $fdisplay(file, "P %0d %0d %0d %0d", clock, fsc_items, {fsc_tentative, fsc_lock},
+                      adc_groups);
           if (fsc_t2_slip[2*l+:2] != 2'd0)
             $fdisplay(file, "Q %0d %0d %0d %0d %0d", clock, fsc_items, fsc_t2_slip[2*l+:2],
                       fsc_t2_mid[l], fsc_t2_pos[16*l+:16]);
@@ -116,6 +119,7 @@ bind pkd_top pkd_tb_latency_probe #(
     .fsc_t2_slip    (fsc_t2_slip),
     .fsc_t2_pos     (fsc_t2_pos),
     .fsc_lock       (fsc_lock),
+    .fsc_tentative  (fsc_tentative),
     .fsc_frame_start(fsc_frame_start),
     .fsc_flywheel_start(u_fsc.fsc_frame_start_s1),
     .str_ctl_wr     (reg_str_ctl_wr[0]),
