@@ -94,7 +94,8 @@ class Item:
     """One T/2 item of the symbol-tagged stream.
 
     lock_before is fsc_lock in the clock before the item's clock, given for the first item of a
-    clock, and None where the stream carries no clocks."""
+    clock, and None where the stream carries no clocks. tentative is fsc_tentative, set on the items of
+    a frame that frame sync takes before it declares lock."""
     i: int
     q: int
     tag: bool
@@ -105,6 +106,7 @@ class Item:
     desc: int
     lock: bool
     lock_before: bool = None
+    tentative: bool = False
 
 
 @dataclasses.dataclass
@@ -129,24 +131,28 @@ class Episode:
 
 
 def _pairs(items):
-    """Symbols of the stream and the lock of every item, as (on-time, midpoint, lock).
+    """Symbols of the stream and the lock of every item, as (on-time, midpoint, sync, lock).
 
-    Every on-time item forms one symbol, because the frame unit counts it as a frame position. The
-    midpoint that follows it completes the symbol, and when the next item is on-time too the symbol
-    forms alone, with no midpoint. That symbol takes the lock of the clock before the next item's
-    clock when the next item opens its clock, and the next item's lock otherwise. A midpoint with no
-    on-time item before it forms nothing. Items give (None, None, lock)."""
+    sync is lock or tentative, as the pairing stage takes it, and lock is fsc_lock alone. Every on-time
+    item forms one symbol, because the frame unit counts it as a frame position. The midpoint that
+    follows it completes the symbol, and when the next item is on-time too the symbol forms alone,
+    with no midpoint. That symbol takes the lock of the clock before the next item's clock when the
+    next item opens its clock, and the next item's lock otherwise. A midpoint with no on-time item
+    before it forms nothing. Items give (None, None, sync, lock)."""
     pending = None
     for item in items:
+        sync = item.lock or item.tentative
         if not item.mid and pending is not None:
-            lock = item.lock if item.lock_before is None else item.lock_before
-            yield pending, None, lock
+            if item.lock_before is None:
+                yield pending, None, sync, item.lock
+            else:
+                yield pending, None, item.lock_before or item.tentative, item.lock_before
             pending = None
-        yield None, None, item.lock
+        yield None, None, sync, item.lock
         if not item.mid:
             pending = item
         elif pending is not None:
-            yield pending, item, item.lock
+            yield pending, item, sync, item.lock
             pending = None
 
 
@@ -160,23 +166,34 @@ def _quantize_pair(item, cfg):
 
 
 def repair(items, cfg):
-    """Episodes of repaired symbols from the stream of one reset period."""
+    """Episodes of repaired symbols from the stream of one reset period.
+
+    An episode can begin on a tentative frame, the frame in which frame sync can declare lock. It is
+    kept once lock is declared and dropped whole when the frame ends without lock."""
     episodes = []
     current = None
+    trial = False
     position = 0
     erase_ahead = 0
-    for on, mid, lock in _pairs(items):
-        if current is not None and not lock:
+    for on, mid, sync, lock in _pairs(items):
+        if current is not None and trial and lock:
+            trial = False
+        if current is not None and trial and not sync:
+            current = None
+            trial = False
+            continue
+        if current is not None and not sync:
             _close(current, position, cfg)
             episodes.append(current)
             current = None
             continue
-        if on is None or not lock:
+        if on is None or not sync:
             continue
         if current is None:
             if on.pos != 0:
                 continue
             current = Episode(symbols=[])
+            trial = not lock
             position = 0
             erase_ahead = 0
             if on.slip == SLIP_INSERT:
@@ -209,7 +226,7 @@ def repair(items, cfg):
             erase_ahead -= 1
         symbols.append(symbol)
         position = (position + 1) % cfg.frame_len
-    if current is not None:
+    if current is not None and not trial:
         current.real = len(current.symbols)
         episodes.append(current)
     return episodes
