@@ -212,6 +212,9 @@ Lock rules
      - ``RELOCK`` written
      - Search, with ``fsc_evt_unlock`` when the unit was locked.
    * - any
+     - a fall of the registered ``str_lock``
+     - Search, with ``fsc_evt_unlock`` when the unit was locked.
+   * - any
      - registered ``fe_input_idle`` high
      - Search in the next clock, with ``fsc_evt_unlock`` when the unit was locked, and no acquisition while
        it stays high.

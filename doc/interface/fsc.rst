@@ -308,10 +308,10 @@ its unique word has been judged.
   is in every respect a frame that started in lock. The sequencer keeps the lock episode that it began at
   the frame start, and the frame gets its descriptor pulse at its header decision.
 * When the word is not accepted, when the unit returns to search before it is judged (``RELOCK``, the
-  input-idle flag or a FRAME commit that changes the layout), or when a FRAME commit has raised
-  ``CONFIRM_N`` so that the word no longer declares lock, the frame is given up. Its segment entry is
-  closed, the sequencer discards everything that it took of the frame and reports the frame as not taken,
-  and none of its symbols reaches the LLR port.
+  input-idle flag, a fall of ``str_lock`` or a FRAME commit that changes the layout), or when a FRAME
+  commit has raised ``CONFIRM_N`` so that the word no longer declares lock, the frame is given up. Its
+  segment entry is closed, the sequencer discards everything that it took of the frame and reports the
+  frame as not taken, and none of its symbols reaches the LLR port.
 
 A frame whose descriptor entry is still held when it starts is not tentative. It does not reach the
 demapper, and the first frame that starts in lock is the next one.
@@ -332,7 +332,7 @@ Loss of lock when the input stops
 The unit takes ``fe_input_idle`` from the front end (input-idle timeout in the front-end section). When it
 rises, the unit returns to search in the second clock after the rise, whatever its state, and from lock
 this is a loss of lock, reported on ``fsc_evt_unlock`` in that clock. ``fsc_lock`` on the item stream falls
-a fixed pipeline delay later (20 clocks in both builds), in every clock, whether or not items arrive. While
+20 clocks after the rise (18 after ``STATE``) in both builds, whether or not items arrive. While
 the flag stays high the unit stays in search and takes no acquisition. The descriptor of a frame whose
 header was not decided is written as at any loss of lock.
 
@@ -341,6 +341,18 @@ the frame's symbols, and items that arrive after the input resumes carry ``fsc_l
 locks again, those of the tentative frame of the new acquisition marked tentative (Frame lock and the
 first frame, above). A pause of the item stream with ``fe_input_idle`` low changes nothing in the unit,
 so the flywheel continues at the next item as if the pause had not been.
+
+Loss of lock when timing lock falls
+"""""""""""""""""""""""""""""""""""
+
+Timing recovery marks no slip while ``str_lock`` is low, and a ``RESTART`` starts its new run at any
+symbol offset from the old one, so the flywheel cannot count symbols across a fall of ``str_lock``. The
+unit therefore returns to search in the second clock after every fall of ``str_lock`` (as registered at
+its input), whatever its state, and from lock this is a loss of lock, reported on ``fsc_evt_unlock`` and
+counted as for ``RELOCK``. ``fsc_lock`` falls 18 clocks after ``STATE``, so every item that timing
+recovery sends from the clock of the fall on leaves with ``fsc_lock`` low, and the sequencer completes the
+open frame with erased symbols as at any loss of lock. The search resumes once ``str_lock`` is high again.
+A ``RESTART`` always clears the lock detector, so it ends frame lock in this way (timing recovery section).
 
 Front-end loop hold
 """""""""""""""""""

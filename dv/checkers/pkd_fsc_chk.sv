@@ -19,6 +19,7 @@ module pkd_fsc_chk #(
     input logic                fsc_frame_safe,
     input logic                fsc_frame_start,
     input logic [         1:0] fsc_state,
+    input logic                fsc_str_lock_r,
     input logic [        15:0] fsc_pos_reg,
     input logic [        15:0] fsc_frame_len_r,
     input logic                fsc_acq_v,
@@ -163,6 +164,9 @@ module pkd_fsc_chk #(
   // No lock and no acquisition in the clock after an idle input was seen
   a_idle_search :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_idle_r |=> fsc_state == 2'd0);
+  // Confirm and lock only while timing lock held in the clock before
+  a_str_lock_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (fsc_state != 2'd0) |-> $past(fsc_str_lock_r));
   a_idle_no_acq :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_idle_r |=> !fsc_acq_v);
 
@@ -191,6 +195,7 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_frame_safe     (fsc_frame_safe),
     .fsc_frame_start    (fsc_frame_start),
     .fsc_state          (fsc_state),
+    .fsc_str_lock_r     (fsc_str_lock_r),
     .fsc_pos_reg        (fsc_pos_reg),
     .fsc_frame_len_r    (fsc_frame_len_r),
     .fsc_acq_v          (fsc_acq_v),

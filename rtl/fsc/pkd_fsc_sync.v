@@ -118,6 +118,20 @@ module pkd_fsc_sync (
     end
   end
 
+  // Detect a fall of timing lock
+  // Timing recovery marks no slip while it is unlocked, and a RESTART starts its new run at any
+  // symbol offset, so the flywheel cannot follow the symbols across such a fall and lock is left.
+  reg fsc_str_lock_d;
+  wire fsc_str_fall = fsc_str_lock_d && !fsc_str_lock_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_str_lock_d <= 1'b0;
+    end else begin
+      fsc_str_lock_d <= fsc_str_lock_r;
+    end
+  end
+
   // Advance the lock state
   reg [1:0] fsc_state_c;
   reg fsc_evt_lock_c;
@@ -133,7 +147,7 @@ module pkd_fsc_sync (
     fsc_evt_unconf_c = 1'b0;
     fsc_conf_c = fsc_conf_cnt;
     fsc_miss_c = fsc_miss_cnt;
-    if (fsc_relock_r || fsc_idle_r) begin
+    if (fsc_relock_r || fsc_idle_r || fsc_str_fall) begin
       fsc_state_c = PKD_FSC_STATE_SEARCH;
       fsc_evt_unlock_c = (fsc_state == PKD_FSC_STATE_LOCK);
     end else if (fsc_relayout && (fsc_state != PKD_FSC_STATE_LOCK)) begin
