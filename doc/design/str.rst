@@ -832,7 +832,9 @@ slips and kick, the integrator, the monitor and the lock detector are cleared. I
 pipeline still leave, so the old run can end on an on-time item without its midpoint. That item is the
 last of its clock, and the clock of the strobe gives no item. The frame flywheel counts it as a frame
 position, and the sequencer forms an erased symbol from it (sequencer design, Symbol repair and
-quantization), so every frame keeps its length. Reset does the same with ``eta = 0`` and drops every item
+quantization), so every frame keeps its length. Clearing the lock detector drops ``str_lock``, and frame
+sync leaves lock at that fall, because the new run can start at any symbol offset from the old one and
+nothing marks it (frame sync design, lock rules). Reset does the same with ``eta = 0`` and drops every item
 in flight.
 
 While the front end's ``fe_input_idle`` is high (registered once in ``pkd_str``), ``str_lock`` is forced

@@ -256,14 +256,12 @@ Reading ``RESTART``, ``STEP_SKIP`` or ``STEP_INSERT`` returns the last value wri
 strobe takes effect in the clock after it reaches the unit, and the samples presented in the clock of the
 strobe take no NCO step.
 
-A ``RESTART`` written while frame sync is locked does not itself change frame lock, and no frame changes
-its length. The old run ends with the samples presented before the clock of the strobe. When its last
-strobe is on-time, the symbol of that strobe has no midpoint sample. It is erased, together with every
-symbol that ``ERASE_REACH`` erases for its two samples, and every later symbol keeps its frame position.
-Each frame therefore carries exactly the data symbols of its layout, with ``tlast`` on its last beat.
-Timing recovery marks and erases nothing of the new run until ``str_lock`` returns, so the symbols that
-the new run samples before its loop has pulled in reach the LLR port unflagged, and their LLRs can be
-wrong.
+A ``RESTART`` clears the lock detector, so ``str_lock`` falls, and frame sync leaves lock at that fall
+(frame sync section, loss of lock when timing lock falls). The frame open at the restart is completed
+with erased symbols from the first item of the fall on, every frame keeps the data symbols of its layout
+with ``tlast`` on its last beat, and frame sync searches again once ``str_lock`` has returned. The old run
+ends with the samples presented before the clock of the strobe. When its last strobe is on-time, the
+symbol of that strobe has no midpoint sample, and it forms an erased symbol at its own frame position.
 
 For a ``STEP_SKIP`` or ``STEP_INSERT`` write that issues in clock ``t``, the strobe reaches the unit in
 clock ``t + 3`` and the ramp of the injected step starts on the samples at the unit's input in clock
