@@ -230,10 +230,10 @@ per symbol, and the point between one and two frames after frame lock at which t
 Beyond the placement checks above, the run fails when timing lock does not fall and return, when
 fewer than three frames follow its return, or when a frame has erased symbols, or is missing, before
 the frame of the restart or after the first clean frame that starts after timing lock has returned.
-Timing recovery erases nothing while it is unlocked, so wrong decisions from the symbols at timing
-recovery when the write lands (the ADC clock of the write less 427 clocks in the large build and
-836 in the small one) to the STATUS poll that sees timing lock again are counted and printed but
-not judged. The placement checks apply to them as to every other symbol.
+Frame sync leaves lock at the fall of timing lock, so the run also fails on any wrong unerased
+decision from the symbols at timing recovery when the write lands (the ADC clock of the write less 427
+clocks in the large build and 836 in the small one) to the STATUS poll that sees timing lock again, in
+the first frame of a lock episode as in every other frame.
 
 Recovery at the reset frame-sync settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

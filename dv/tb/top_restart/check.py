@@ -98,9 +98,10 @@ def main():
     toplib.check_order(frames, polls, failures)
     data = np.flatnonzero(np.array(setup["layout"]) == toplib.waveform.TYPE_DATA)
 
-    # Wrong decisions beyond the noise are allowed only while timing recovery reacquires, so the
-    # error rates count the unerased symbols outside it. The first frame of a lock episode still
-    # carries the carrier loop's acquisition and is left out of the rates, as in the other tests.
+    # Judge the reacquisition apart, because frame sync leaves lock at the fall of timing lock and
+    # every decision made while timing recovery reacquires must leave erased. The first frame of a
+    # lock episode still carries the carrier loop's acquisition and is left out of the rates, as in
+    # the other tests, but its decisions inside the reacquisition are judged too.
     tolerated = wrong_total = counted = 0
     for number, frame in enumerate(frames):
         if frame["index"] < 0:
@@ -108,13 +109,16 @@ def main():
                 failures.append("frame %d at clock %d matches no sent frame" % (number,
                                                                                  frame["clock"]))
             continue
-        if number == 0 or toplib.lock_lost_between(polls, frames[number - 1]["end"],
-                                                   frame["clock"]):
-            print("  frame %d (sent frame %d) starts a lock episode, %d wrong decisions not "
-                  "counted" % (number, frame["index"], len(frame["wrong"])), flush=True)
-            continue
         symbols = frame["index"] * frame_len + data[np.minimum(frame["wrong"], len(data) - 1)]
         inside = (symbols >= first_affected) & (symbols <= last_affected)
+        if number == 0 or toplib.lock_lost_between(polls, frames[number - 1]["end"],
+                                                   frame["clock"]):
+            tolerated += int(np.count_nonzero(inside))
+            print("  frame %d (sent frame %d) starts a lock episode, %d wrong decisions not "
+                  "counted in the rates, %d of them inside the reacquisition" % (
+                      number, frame["index"], len(frame["wrong"]),
+                      int(np.count_nonzero(inside))), flush=True)
+            continue
         positions = frame["index"] * frame_len + data[np.minimum(
             np.flatnonzero(~frame["erased"]), len(data) - 1)]
         outside = int(np.count_nonzero((positions < first_affected) | (positions > last_affected)))
@@ -132,7 +136,10 @@ def main():
                             "symbol %d" % (number, frame["index"], wrong, outside,
                                            int(frame["wrong"][~inside][0])))
     print("wrong unerased decisions while timing recovery reacquired (sent symbols %.0f to %.0f): "
-          "%d, not counted as failures" % (first_affected, last_affected, tolerated), flush=True)
+          "%d, none allowed" % (first_affected, last_affected, tolerated), flush=True)
+    if tolerated:
+        failures.append("%d wrong decisions left unerased while timing recovery reacquired" %
+                        tolerated)
     rate = wrong_total / max(counted, 1)
     print("unerased symbols outside the reacquisition: %d of %d wrong (%.1e, limit %.0e)" % (
         wrong_total, counted, rate, SER_LIMIT), flush=True)
