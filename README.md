@@ -19,11 +19,11 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 | Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
 | Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
 | Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs, erasure of symbols whose timing phase lies near the half-symbol point |
-| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, flywheel and loss of lock, coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, carrier check of the data segments at every unique word and pilot block (off past the pilot-period limit, `SEG_OFF`), loss of lock when the input stops |
-| Inference sequencer | `pkd_seq` | Slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, input capture and memory-sourced windows |
+| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, the frame in which lock is declared taken tentatively from its start and delivered, flywheel and loss of lock (also at every fall of timing lock), coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, carrier check of the data segments at every unique word and pilot block (off past the pilot-period limit, `SEG_OFF`), loss of lock when the input stops |
+| Inference sequencer | `pkd_seq` | Pairing that forms one symbol from every on-time item, slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, episodes begun on a tentative frame held until lock and abandoned whole otherwise, input capture and memory-sourced windows |
 | Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
 | Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers, the two-batch output buffer with per-bank column writes for mixed batches |
-| Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership; capture of input windows or output symbols to a memory ring, memory-sourced runs |
+| Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership; capture of input windows or output symbols to a memory ring (a ring shorter than two records drops every record), memory-sourced runs that end once their last window has left the output buffer |
 | Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, per-window decision-distance reports, erasures, a segment delay buffer (1,024 beats small, 512 large) that holds data until its segment's carrier is judged, packing into AXI4-Stream beats |
 | Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 29 saturating counters, 18 sticky interrupts with enables, generated C header |
 
@@ -105,7 +105,11 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | QPSK to 32APSK by header mode with register radii and labels, mode table and constellation committed between frames under backpressure (DR-9) | old frames keep the old page | 0 of 22,892 bits wrong | `top_rate` |
 | Symbol rates: large 10, 30, 60, 150, 600 Mbaud, small 10, 20, 150 Mbaud | lock and clean frames | every rate locks and delivers clean frames | `top_range` |
 | 20,000-clock `tready` stall at 600 Mbaud, 1,024-symbol frames (large) | stored frames keep their modes, order kept | 0 of 71,940 bits wrong, 32 frames dropped whole and counted in `FRAME_DROP`, 14 frames erased | `top_stall` |
-| Recovery after a 2,000-symbol dropout and after a 2,000-symbol full-scale clipping burst, 32APSK at 600 and 150 Mbaud | frame lock and valid LLRs within 4 frames, every affected symbol flagged | first clean frame 4 frames after each event, every affected symbol erased | `top_recovery` |
+| Recovery after a 2,000-symbol dropout and after a 2,000-symbol full-scale clipping burst, 32APSK at 600 and 150 Mbaud | frame lock and valid LLRs within 4 frames of clean input (the first frame without erasure starts within 4 frame lengths of the first clean ADC sample), every affected symbol flagged | first clean frame, the frame in which lock is declared, 3 frames after the frame in which each event ends, every affected symbol erased | `top_recovery` |
+| Recovery at the reset frame-sync settings, unique words of 32, 64 and 128 symbols, 2,000-symbol dropout ending 35 ADC samples before a frame start, and four input stops past `IDLE_TIMEOUT` at 2.22 and 2.71 samples per symbol | first frame without erasure within 4 frame lengths of the first clean ADC sample | 3.01 to 3.03 frame lengths after the dropout, 1.98 to 3.45 after the stops | `top_recovery_uw` |
+| Frame in which lock is declared, frame unit in front of the sequencer, 32 and 128-symbol unique words at 0.9 and 0.3 T/2 items per clock, and with the deciding unique word removed | the lock frame reaches the output, a given-up frame leaves nothing | lock frame first out in every scenario of both builds, whole and in order, the given-up frame reported once as not taken, no descriptor entry left held | `fsc_seq_lock`, `seq_lock_idle` |
+| `RESTART` of timing recovery in frame lock, 2.6 (small) and 2.5 to 3.2 (large) samples per symbol, 200 to 450 ppm, QPSK and 32APSK at 40 dB, four seeds | every frame of D data symbols with `tlast` on its last beat, no symbol misplaced, no unerased wrong decision | frame lock left at the fall of timing lock, every frame of 436 symbols in place, 0 unerased wrong decisions, first clean frame 7 to 8 frames after the frame of the restart | `top_restart` |
+| On-time items with no midpoint in every lane, in a row, at frame edges, with slips, across an input stop and at lock changes | every symbol as the model, none misplaced | as the model, 0 clean symbols misplaced | `seq_pair_orphan` |
 | Neural EVM against the linear fallback, 32APSK through the Saleh transponder model, both banks on the same frames, output symbols bit-exact to the model on the input windows of a second run | at least 2 dB better | 2.84 dB (small), 2.79 dB (large), −17.3 against −14.5 dB | `top_eq_gain` |
 | Same, model on 4,000 windows, two seeds | at least 2 dB better | 2.98 and 3.07 dB | `eq_gain` |
 | QPSK to 32APSK with new mode table, rings, phases, labels and LLR scale in two FRAME commits under backpressure, the second pending until the old page drains (DR-9) | every frame bit-exact on its own page | 0 LLR differences, 1,684 slots on the old page and 3,656 to 3,832 on the new ones, 0 of 26,040 to 26,920 bits wrong | `top_capture_page` |
@@ -129,7 +133,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Clock offset +-100 ppm at roll-off 0.05, +-500 ppm at 0.2 and 0.35, 10 dB | lock held, no slip | every case in both builds, no slip, no loss of lock, lock within 2,082 symbols, lowest margins on 8PSK at +100 ppm 8.70 (small) and 6.67 (large) in hold, 3.05 and 2.32 in acquisition | `str_lock_offset` |
 | Gardner detector on broken on-time and midpoint orders, tags and skips | as the timing specification | every error sum as specified | `str_gardner` |
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
-| Carrier events between pilot blocks (phase steps of 20 to 80 degrees, quarter-turn slips, frequency steps), 30 per case at 10 and 20 dB | no unerased wrong data | 0 unerased of 3,817 to 4,789 symbols wrong by the carrier, every closed segment entry as the model | `fsc_seg_check` |
+| Carrier events between pilot blocks (phase steps of 20 to 80 degrees, quarter-turn slips, frequency steps), 30 per case at 10 and 20 dB | no unerased wrong data | 0 unerased of 3,818 to 4,789 symbols wrong by the carrier, every closed segment entry as the model | `fsc_seg_check` |
 | Data erased by the carrier check in clean tracking | none stated | 0 of 4,848 data symbols at 10 and 20 dB | `fsc_seg_check` |
 | Carrier steps mid-frame through the whole chain, 20 dB QPSK | no unerased wrong hard decision | 0, 9,272 of 13,332 symbols erased after the steps, 0 of 3,636 before | `top_car_step` |
 | Carrier check off past the segment buffer (2,016-symbol pilot period, or `PILOT_LEN` 1) | check off, no hold | `SEG_OFF` set at every frame start, no entry waits | `fsc_seg_off` |
@@ -142,7 +146,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Front-end loop wander, 16APSK and 32APSK at 16 to 128 ADC samples per symbol, reset fields, 1 to 4 halfband stages | DC at most 0.04 of RMS, IQ 0.006, AGC 0.015 | DC 0.021 to 0.026, IQ 0.0010 to 0.0026, AGC 0.0016 to 0.0095 (unscaled at 128 samples per symbol DC 0.057, IQ 0.017) | `fe_rates` |
 | Engine, post-processing and demapper against the model | bit-exact | bit-exact | `mxe_model`, `pp_model`, `dmap_model` |
 | Window numbering wrap in one lock episode, window numbers of 12 bits (10 small), 20,480 windows (5,120 small), slips, a 600-clock stall | windows assigned without end, order and count kept | 5 wraps, every symbol exact, 20,463 of 20,480 (5,104 of 5,120) windows clean, the rest discarded at the final loss of lock | `seq_wrap` |
-| Input stop longer than `IDLE_TIMEOUT` mid-frame, 600 Mbaud (large) and 150 Mbaud (small) 32APSK with 10% backpressure | open frame completed to its LLR count with every missing symbol erased, loss of lock, counter and interrupt, relock within 4 frames | as specified: frame completed to 900 symbols with every missing symbol erased and `tlast`, loss of lock, `INPUT_IDLE` counted and interrupting once per stop, none for the short stop or before the first sample, first clean frame 4 frames after the resume in both builds | `top_idle` |
+| Input stop longer than `IDLE_TIMEOUT` mid-frame, 600 Mbaud (large) and 150 Mbaud (small) 32APSK with 10% backpressure | open frame completed to its LLR count with every missing symbol erased, loss of lock, counter and interrupt, relock within 4 frames (the first frame without erasure starts within 4 frame lengths of the first sample after the resume) | as specified: frame completed to 900 symbols with every missing symbol erased and `tlast`, loss of lock, `INPUT_IDLE` counted and interrupting once per stop, none for the short stop or before the first sample, first clean frame 3 frames after the frame of the resume in both builds | `top_idle` |
 | Frame lock after an input stop, frame unit alone | lost at once | 2 clocks after the idle flag | `fsc_idle` |
 | Carrier offset step of 0.01 to 0.16 turn per symbol under frame lock | no unerased wrong data | every locked data symbol after the step erased or right | `fsc_freq_step` |
 | Output stall longer than the window records, reference geometry, 12,000 clocks at the full rate | no symbol lost, order and count kept | 2,241 (large) and 565 (small) segments dropped and erased, no record queue overflow | `seq_stall_long` |
@@ -162,7 +166,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | SymbiYosys proofs of the engine schedule and drain (`mxe`), accumulator width (`mxe_pe`), loader ownership (`spad`), slip repair in both builds (`seq_in`, `seq_in4`), batch banks (`seq_bank`), bank choice (`seq_fb`) and load wait in batches (`seq_load`) | full | all eight full by k-induction, depths 6, 4, 4, 4, 4, 6, 3 and 4, about a minute with three at a time | `make formal` |
 | One-line RTL faults, 30 drawn with shuf, 15 control and 15 data | each killed or proved equivalent, at most 2 waived | 28 killed, 0 survived, 0 proved equivalent, 2 waived (`dmap_3`, `seq_5`) | `make mutants` |
 | Chain latency at 600 and 150 Mbaud (`DEC_STAGES` 0) and 150 and 37.5 Mbaud (`DEC_STAGES` 1) | as the chain latency table of the interface | frame start 226 to 227 (large) and 634 to 635 (small) clocks after the ADC, window assignment 266 to 267 and 682 to 683, step marks within 2 clocks | `top_latency` |
-| Computed symbols of the frame completed by the input-idle flush | first erased symbol where the interface's rule places it | exact in all 8 runs, both builds, `DEC_STAGES` 0 and 1 | `top_latency` |
+| Computed symbols of the frame completed by the input-idle flush | first erased symbol where the interface's rule places it | exact in all 8 runs, both builds, `DEC_STAGES` 0 and 1, where the check's count of ready windows and the interface's rule give the same symbol | `top_latency` |
 | Small build, 150 Mbaud, 128, 256 and 512-clock `tready` holds every 4 frames on 10% backpressure | no overflow | no overflow, peak fill 256, 384 and 896 of 1,024 | `top_rate_hold` |
 | Front-end loop hold through the chain, `DEC_STAGES` 0 to 4, `REF_GUARD` 8 | every sample within the guard of a unique-word, header or pilot symbol held, never early | large: held from 0.12 to 2.00 symbols before the guard to 0.00 to 1.88 after it; small: from the first sample inside the guard to 0.00 to 0.47 after it; 23 to 47 ranges per case | `top_hold` |
 | Gate-level top-level test, one-layer 48 x 8 network at `STEP` 8, clean QPSK, 10% `tready` low, small build at 8 x 2, RTL | passes | 3 frames, 2,328 bits, 0 wrong, 0 erased | `make gls-test-rtl` |
