@@ -239,6 +239,20 @@ Sign-off steps not done yet:
   the case arms of `pkd_seq_geo`.
 
 Known weaknesses:
+- A false correlator candidate on data before the first clean unique word costs one frame, because it is
+  rejected only at its own expected position a frame later. When that unique word begins more than a frame
+  length after the first clean sample, the first clean frame then starts about 4.03 frame lengths after it.
+  At the reset `ACCEPT_FRAC` about one frame of search in ten holds such a candidate with a 32-symbol
+  unique word and fewer than one in 500 with 48 symbols or more (an estimate from the correlator test, not
+  measured in `make test`).
+- The frame in which lock is declared is not delivered when its descriptor entry is still held at its
+  start (16 frames in flight at re-acquisition), and the next frame is then the first. This is not tested.
+- `RESTART` ends frame lock, so after a restart in lock the first clean frame comes 7 to 8 frames after the
+  frame of the restart at 512-symbol frames (`top_restart`): timing lock needs about 2,000 symbols and
+  frame sync then acquires again.
+- `spad_src` drives the scratchpad with a stand-in for the sequencer and output buffer. A memory-sourced
+  run ends only once `SRC_COUNT` windows have left the output buffer, so if fewer came out the run would
+  hang, not fail an assertion (`eq_run_end` checks the count when the run ends).
 - The small build's `tready` tolerance is measured, not a bound: 512-clock holds every 4 frames on 10%
   random backpressure gave no overflow at 150 Mbaud (`top_rate_hold`). `top_fallback`, whose mixed batches
   slow the engine, still uses 128-clock runs in the small build.
@@ -305,5 +319,7 @@ Known weaknesses:
   write that follows a write, because Verilator 5.052 applies the previous call's final `rready` or `bready`
   clear after the next call's set in the same time step. The block answers every idle read 4 clocks after
   `arvalid` and every write 3 clocks after `awvalid` (measured on `top_capture_src`).
-- The flushed-frame check of the top-level tests allows four unassigned windows and a held filter block at
-  the end of the file, because the specification states neither.
+- The flushed-frame check of the top-level script tests allows a held filter block and four unassigned
+  windows at the end of the file, a wider range than the interface's flush rule. `top_latency`'s exact
+  check counts a window as ready once segment `w + b` is complete, 4 symbols early at the reset geometry,
+  and gives the same symbol as the rule in all its runs, so the suite does not test the later ready point.
