@@ -195,7 +195,7 @@ its failure in `known_failure` lines:
   leave erased at the output rate, so input after the stall is dropped until they drain. In the small
   build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
   no bound, and the 4 frames are the requirements' recovery figure for a dropout). In the large build the
-  frame completed after the input stop has 768 erased symbols before its erased end, which the bench's
+  frame completed after the input stop has 516 erased symbols before its erased end, which the bench's
   check of the stop does not allow even in a run with overflow; whether they are dropped segments is not
   traced.
 
