@@ -626,6 +626,11 @@ pulse, or later when a test holds it back.
      - Lock held over the short pause with every position exact, one loss of lock 2 clocks after the idle
        rise, ``fsc_lock`` low 20 clocks after it, no locked item until the new lock, which comes in frame 2
        of the resumed input
+   * - ``fsc_str_fall``
+     - The frames of ``fsc_idle`` without its pauses, and ``str_lock`` low for 200 clocks from a clock in
+       lock that carries an item in every lane
+     - The 64 items before that clock locked, every item from that clock on for 100 clocks unlocked, and
+       one loss of lock
    * - ``fsc_reset_state``
      - 3,000 noise symbols, then frames of mode 5, from Verilator random initial state on seeds 1, 2 and 3
      - ``STATE``, ``FINE``, ``MODE`` and ``FREQ`` read 0 until acquisition, and ``MODE`` reads 0 or 5

@@ -349,9 +349,9 @@ Timing recovery marks no slip while ``str_lock`` is low, and a ``RESTART`` start
 symbol offset from the old one, so the flywheel cannot count symbols across a fall of ``str_lock``. The
 unit therefore returns to search in the second clock after every fall of ``str_lock`` (as registered at
 its input), whatever its state, and from lock this is a loss of lock, reported on ``fsc_evt_unlock`` and
-counted as for ``RELOCK``. ``fsc_lock`` falls 18 clocks after ``STATE``, so every item that timing
-recovery sends from the clock of the fall on leaves with ``fsc_lock`` low, and the sequencer completes the
-open frame with erased symbols as at any loss of lock. The search resumes once ``str_lock`` is high again.
+counted as for ``RELOCK``. The items that timing recovery sends in the clock of the fall and every later
+item leave with ``fsc_lock`` and ``fsc_tentative`` low, and the sequencer completes the open frame with
+erased symbols as at any loss of lock. The search resumes once ``str_lock`` is high again.
 A ``RESTART`` always clears the lock detector, so it ends frame lock in this way (timing recovery section).
 
 Front-end loop hold

@@ -520,14 +520,22 @@ module pkd_fsc (
 
   // Mark the items of a tentative frame in step with the lock flag of the tagging stage
   reg fsc_tent_s1;
+  reg fsc_str_lock_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_tent_s1 <= 1'b0;
+      fsc_str_lock_s1 <= 1'b0;
     end else begin
       fsc_tent_s1 <= fsc_try || fsc_try_start;
+      fsc_str_lock_s1 <= fsc_str_lock_r;
     end
   end
+
+  // Clear both flags from the items that came with a fall of timing lock
+  // The state leaves lock one clock after those items have reached the tagging stage.
+  wire fsc_lock_kept_s1 = fsc_lock_s1 && fsc_str_lock_s1;
+  wire fsc_tent_kept_s1 = fsc_tent_s1 && fsc_str_lock_s1;
 
   // Delay the item tags beside the rotators
   localparam integer SIDE_W = LANES * (1 + 1 + 2 + 2 + POS_W + 4 + INFO_W) + 16;
@@ -564,8 +572,8 @@ module pkd_fsc (
       for (k = 1; k < ROT_LAT; k = k + 1) begin
         fsc_cnt_pipe[k] <= fsc_cnt_pipe[k-1];
       end
-      fsc_lock_pipe <= {fsc_lock_pipe[ROT_LAT-2:0], fsc_lock_s1};
-      fsc_tent_pipe <= {fsc_tent_pipe[ROT_LAT-2:0], fsc_tent_s1};
+      fsc_lock_pipe <= {fsc_lock_pipe[ROT_LAT-2:0], fsc_lock_kept_s1};
+      fsc_tent_pipe <= {fsc_tent_pipe[ROT_LAT-2:0], fsc_tent_kept_s1};
     end
   end
 
