@@ -400,3 +400,82 @@ known-issues list of the README.
        frequency step of a whole turn per pilot period.
      - ``fsc_seg_check``, ``top_car_step``, ``fsc_seg_off``, ``top_freq``, ``top_rate``; ``fsc_seg_turn``
        (a listed failure)
+   * - CT-19
+     - A ``RESTART`` in frame lock let the old run end on an on-time item without its midpoint. The frame
+       unit counted it as a position and the pairing stage dropped it, so every later frame came one
+       symbol late with no erasure. The symbols of the new run before its loop pulled in also left
+       unflagged while frame lock held.
+     - high
+     - The pairing stage forms an erased symbol from every on-time item, and frame sync leaves lock at
+       every fall of ``str_lock``, with the lock flag cleared from the items of the clock of the fall.
+     - ``seq_pair_orphan``, ``top_restart``, ``fsc_str_fall``, ``a_pair_every_on``, ``a_str_lock_kept``
+   * - CT-20
+     - A capture ring shorter than two records (``CAP_SIZE`` 64 at ``R`` 64, 192 at ``R`` 128) hung a
+       memory-sourced run until reset, because a record that can never be placed was never dropped.
+     - high
+     - Such a ring takes no record. Every record offered to it is dropped and counted, in live capture
+       and in memory-sourced runs.
+     - ``spad_src`` (``ring_r``, ``ring_wrap``, ``read_err``), ``top_capture_ring``
+   * - CT-21
+     - After a capture write error in a memory-sourced run, the run ended while the rest of its last window
+       was still in the output buffer, and those beats reached the LLR port with no frame start.
+     - high
+     - The run ends only once its last window has left the output buffer, on every path.
+     - ``spad_src`` (``write_err``), ``top_capture_werr``, ``eq_run_end``
+   * - CT-22
+     - The frame in which lock is declared never reached the demapper, because its first item leaves the
+       frame unit before lock is declared, so recovery after a dropout ending just before a frame took
+       4.03 frame lengths.
+     - high
+     - That frame is taken tentatively from its start. The sequencer holds its windows until lock is
+       declared and abandons the frame whole, with no LLR beat, when it is not.
+     - ``fsc_seq_lock``, ``seq_lock_idle``, ``top_recovery_uw``, ``top_recovery``, ``top_idle``
+   * - CT-23
+     - When the pilot block that completes the fine stage was the last of a frame, its phase step waited
+       over the next unique word, which re-anchored the phase with the same error, so the data of the
+       next frame started rotated (133 of 388 32APSK symbols wrong and unerased in a lock frame).
+     - high
+     - After a stage that ended with its second step, the next unique word gives no loop update and is
+       judged by the segment check only on presence and acceptance.
+     - ``top_recovery``, ``fsc_seg_check``
+   * - CT-24
+     - Two bound checkers fired on legal behaviour: tile arming at ``K1`` 4 (two passes armed ahead of
+       the first job), and a capture write burst whose data came before its address.
+     - medium
+     - The arming checker states the fetch's invariant (armed passes waiting for a job at most the tiles
+       fetched ahead, at most two). The burst checker pairs the two channels in order, whichever comes
+       first.
+     - ``top_capture_src_k1_4``, ``spad_cap_data_first``, ``top_capture_early``
+
+Review of the tentative lock frame
+----------------------------------
+
+The tentative lock frame and the loss of lock at a fall of timing lock change the interface between the
+frame unit and the sequencer, so they were reviewed in the same way, against the specification, the RTL
+and the cases below. Cases that held include the hand-over at a hit, abandonment in its second clock, a
+tentative frame given up at its word and followed by one that is kept, ``RELOCK`` in the clock of the
+tentative start, the clear of every sequencer store after an abandonment, and memory-sourced runs, which
+cannot start during a tentative episode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - RV-1
+     - ``str_lock`` falling on a clock with items in frame lock: the items of that clock left with
+       ``fsc_lock`` high, because the state changes one clock after they reach the tagging stage.
+     - low
+     - The lock and tentative flags of the tagging stage are gated with the registered timing lock.
+     - ``fsc_str_fall``
+   * - RV-2
+     - ``CONFIRM_N`` lowered by a FRAME commit after a frame has started in confirm: lock is declared at
+       that frame's unique word, but the frame was not taken as tentative, so the next frame is the first
+       delivered.
+     - low
+     - None. The frame sync section states the exception.
+     - None (not tested, listed in the README)

@@ -313,8 +313,9 @@ its unique word has been judged.
   segment entry is closed, the sequencer discards everything that it took of the frame and reports the
   frame as not taken, and none of its symbols reaches the LLR port.
 
-A frame whose descriptor entry is still held when it starts is not tentative. It does not reach the
-demapper, and the first frame that starts in lock is the next one.
+A frame whose descriptor entry is still held when it starts is not tentative, and neither is a frame
+that starts in confirm before a FRAME commit lowers ``CONFIRM_N`` so that its unique word declares lock.
+Such a frame does not reach the demapper, and the first frame that starts in lock is the next one.
 
 From clean input, the first frame delivered is therefore the frame in which lock is declared. It starts
 ``CONFIRM_N`` frame lengths after the first unique word that the correlator receives with none of its

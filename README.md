@@ -246,7 +246,8 @@ Known weaknesses:
   unique word and fewer than one in 500 with 48 symbols or more (an estimate from the correlator test, not
   measured in `make test`).
 - The frame in which lock is declared is not delivered when its descriptor entry is still held at its
-  start (16 frames in flight at re-acquisition), and the next frame is then the first. This is not tested.
+  start (16 frames in flight at re-acquisition), or when a FRAME commit lowers `CONFIRM_N` after that frame
+  has started, and the next frame is then the first. Neither case is tested.
 - `RESTART` ends frame lock, so after a restart in lock the first clean frame comes 7 to 8 frames after the
   frame of the restart at 512-symbol frames (`top_restart`): timing lock needs about 2,000 symbols and
   frame sync then acquires again.
