@@ -218,7 +218,8 @@ Sign-off steps not done yet:
   way. The whole netlist does not fit the machine (an estimated 20 GB for Verilator), and the flat
   synthesis of the whole top has not been run.
 - `make synth` rows of `str`, `fsc`, `seq`, `spad` and `regs` (both builds) and every large-build row other
-  than `fe`, `str` and `seq` predate this tree's latest RTL changes. The small build's `fe`, `dec`, `mf`
+  than `fe`, `str` and `seq` predate this tree's latest RTL changes, and the `fsc`, `seq` and `spad` rows
+  also predate the tentative lock frame, the pairing of every on-time item and the capture run end. The small build's `fe`, `dec`, `mf`
   and `dmap` rows were synthesized again on an earlier tree of this release, before the front-end hold and
   timing changes. The large build's `pp` and `mf` have no figure on their current RTL.
 - Most units are over the 40,000-cell unit limit, in the small build `fsc` 119,203, `mf` 99,458, `dmap`
