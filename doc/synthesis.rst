@@ -1018,6 +1018,18 @@ reference flip-flop is the insertion delay that the top-level tree must match.
      - 95 / 110 / 115
      - 0
      - 0
+   * - ``mf_w32``
+     - 9,873
+     - 1,275
+     - 40.3 %
+     - 753 ps
+     - 16 ps
+     - 1,194 ps
+     - 19 ps
+     - 114 / 133 / 136
+     - 62 / 76 / 79
+     - 0
+     - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
 worst hold path is a drain header output against the 32 ps hold requirement at the fast corner. Its worst hold
@@ -1025,10 +1037,13 @@ path from an input is the reset removal check from ``rst_n`` (43 ps at WC, 36 ps
 is ``g_pe_row[0].g_pe_col[0].u_pe.mxe_pe_acc_im[0]``. The run took 92 minutes on a loaded machine, 26 of them in
 the detailed router's pin access, and the router needed about 7 GB.
 
-``mf_w32``, ``mf_tw256`` and ``dec`` had been laid out with every slack met and no DRC before the ports had hold
-budgets, ``dec`` also on its RTL before it gained the outputs for the loop hold (``dec_map_from``,
-``dec_map_base``, ``dec_map_stages``). Those figures do not hold for these constraints, and these runs have not
-finished again. Every other run of the table above has been synthesized under the cell limit but has no
+The W32 twiddle's worst hold path at both corners is the reset removal check from ``rst_n`` (16 ps at WC), its
+worst output hold is 22 ps at BC and its worst hold from a data input is 42 ps at BC. It took 23 minutes and
+4 GB.
+
+``mf_tw256`` and ``dec`` had been laid out with every slack met and no DRC before the ports had hold budgets,
+``dec`` also on its RTL before it gained the outputs for the loop hold (``dec_map_from``, ``dec_map_base``,
+``dec_map_stages``). Those figures do not hold for these constraints, and these runs have not finished again. Every other run of the table above has been synthesized under the cell limit but has no
 finished layout, so ``make pnr`` fails.
 
 Gate-level simulation
