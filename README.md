@@ -200,12 +200,16 @@ its failure in `known_failure` lines:
   traced.
 
 Sign-off steps not done yet:
-- `make pnr` fails. Three runs have finished with every slack met at both corners and no DRC: the engine
-  at 4 x 2 (24,374 cells, laid out with the earlier boundary SDC and timed again on the current one), the
-  filter's W32 twiddle on two paths (9,873 cells) and its W256 twiddle (13,638 cells). `dec` was laid out
-  with every slack met and no DRC (28,002 cells) on its RTL before it gained the outputs for the loop
-  hold, and its current RTL is not laid out. The other runs of `doc/synthesis.rst` are synthesized under
-  40,000 cells by `make pnr-synth` but not laid out: `regs` and `str` whole, `pp` at 8 x 2, and submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`. No run covers
+- `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
+  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, two runs have
+  finished with every slack met at both corners, no DRC and every net routed: the engine at 4 x 2 (24,334
+  cells, setup 126 ps and hold 22 ps at the slow corner, clock at its reference flip-flop 184 ps after the
+  port) and the filter's W32 twiddle on two paths (9,873 cells). The filter's W256 twiddle and `dec` were
+  being laid out again at the time of writing, because their earlier layouts had no hold budget on the
+  ports (`dec` also on earlier RTL). The other runs of `doc/synthesis.rst` are synthesized under
+  40,000 cells by `make pnr-synth` but not laid out: `regs` and `str` whole, `pp` at 8 x 2, and
+  submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`, of which the `spad`, `seq` and `fsc` runs predate
+  this tree's capture, pairing and lock-frame changes. No run covers
   the demapper lane (about 72,000 cells in one module), the correlator history and carrier loop logic of
   `fsc` (about 35,000 and 30,000 cells), the logic of the `fe` top (about 13,000 cells) and the smaller
   modules listed in `doc/synthesis.rst`, because these need an RTL split before they fit. The large build
@@ -240,6 +244,10 @@ Sign-off steps not done yet:
   the case arms of `pkd_seq_geo`.
 
 Known weaknesses:
+- Each unit's port budgets are taken from the clock at one reference flip-flop, so they hold at the top
+  level only if the top-level clock tree brings the reference flip-flop of every unit to the same arrival
+  (184 ps after the clock port at the slow corner for the engine at 4 x 2). The top level is not laid out,
+  so the rule is not checked. `make synth` times setup only, and port hold is checked only in the layouts.
 - A false correlator candidate on data before the first clean unique word costs one frame, because it is
   rejected only at its own expected position a frame later. When that unique word begins more than a frame
   length after the first clean sample, the first clean frame then starts about 4.03 frame lengths after it.
