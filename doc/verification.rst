@@ -564,9 +564,9 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
-over the whole suite, 271 runs on 166 compiled models in both builds, with the exclusions of
+over the whole suite, 324 runs on 174 compiled models in both builds, with the exclusions of
 ``dv/coverage/exclusions``. Every run passed but the six listed known issues, and every run, those six
-included, wrote its data, so all 271 are counted.
+included, wrote its data, so all 327 data files are counted.
 
 .. list-table::
    :header-rows: 1
@@ -592,8 +592,8 @@ included, wrote its data, so all 271 are counted.
      - 98.3% (118 of 120)
      - 96.7% (29 of 30)
    * - ``fsc``
-     - 99.7% (2,029 of 2,035)
-     - 98.8% (509 of 515)
+     - 99.8% (2,060 of 2,064)
+     - 99.0% (517 of 522)
      - 98.1% (104 of 106)
    * - ``mf``
      - 98.3% (572 of 582)
@@ -612,13 +612,13 @@ included, wrote its data, so all 271 are counted.
      - 100.0% (140 of 140)
      - 100.0% (44 of 44)
    * - ``seq``
-     - 99.4% (1,856 of 1,867)
-     - 99.0% (517 of 522)
-     - 93.5% (159 of 170)
+     - 99.4% (1,899 of 1,910)
+     - 99.1% (527 of 532)
+     - 94.2% (162 of 172)
    * - ``spad``
-     - 100.0% (556 of 556)
+     - 100.0% (555 of 555)
      - 100.0% (187 of 187)
-     - 100.0% (122 of 122)
+     - 100.0% (120 of 120)
    * - ``str``
      - 100.0% (936 of 936)
      - 100.0% (213 of 213)
@@ -628,9 +628,9 @@ included, wrote its data, so all 271 are counted.
      - 100.0% (2 of 2)
      - none
    * - Total
-     - 99.6% (8,052 of 8,085)
-     - 99.2% (2,316 of 2,335)
-     - 97.8% (671 of 686)
+     - 99.6% (8,125 of 8,156)
+     - 99.2% (2,334 of 2,352)
+     - 98.0% (672 of 686)
 
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
 only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
@@ -661,10 +661,10 @@ those tests alone, not in a run of the whole suite with coverage.
 Run time
 ~~~~~~~~
 
-In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 841 s of wall time
-on 8 cores, with one layout on 3 cores beside them, and the report took about one minute more. Their CPU
-time was 2,987 s for the model builds, 2,168 s for the simulations, 519 s for the generators, 187 s for the
-post steps and 29 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
+In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 1,636 s of wall time
+on 8 cores, with two layouts on 7 cores beside them, and the report took about one minute more. Their CPU
+time was 5,572 s for the model builds, 4,041 s for the simulations, 1,130 s for the generators, 373 s for
+the post steps and 59 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
 the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and 8.3 s
 and 10.7 s to simulate. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI
 runs it in place of ``make test`` and not beside it.
