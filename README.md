@@ -204,9 +204,10 @@ Sign-off steps not done yet:
   every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, two runs have
   finished with every slack met at both corners, no DRC and every net routed: the engine at 4 x 2 (24,334
   cells, setup 126 ps and hold 22 ps at the slow corner, clock at its reference flip-flop 184 ps after the
-  port) and the filter's W32 twiddle on two paths (9,873 cells). The filter's W256 twiddle and `dec` were
-  being laid out again at the time of writing, because their earlier layouts had no hold budget on the
-  ports (`dec` also on earlier RTL). The other runs of `doc/synthesis.rst` are synthesized under
+  port) and the filter's W32 twiddle on two paths (9,873 cells). The filter's W256 twiddle and `dec` have
+  no finished layout on these constraints: the W256 run was stopped in detailed routing and the `dec` run
+  had not finished routing. Their earlier layouts met every slack with no hold budget on the ports (`dec`
+  also on earlier RTL). The other runs of `doc/synthesis.rst` are synthesized under
   40,000 cells by `make pnr-synth` but not laid out: `regs` and `str` whole, `pp` at 8 x 2, and
   submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`, of which the `spad`, `seq` and `fsc` runs predate
   this tree's capture, pairing and lock-frame changes. No run covers
