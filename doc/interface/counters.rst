@@ -51,9 +51,8 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
    * - ``0x024``
      - ``CAP_DROP``
      - ``spad``
-     - Captured windows dropped whole, for want of room in the capture buffer or the ring, on a ring
-       shorter than two records, while capture is stopped, or written but not published after a write
-       error (capture section).
+     - Captured windows dropped whole, in the cases that the capture section lists, and the records
+       written but not published behind a write error.
    * - ``0x028``
      - ``UW_UNCONFIRMED``
      - ``fsc``

@@ -236,11 +236,10 @@ So ``CAP_PTR`` never catches up with ``CAP_RD`` from behind. Every record betwee
 same length, so you find the next record the same way: when ``CAP_RD + R`` would pass ``S``, the record
 is at offset 0.
 
-A ring holds records only when ``S`` is at least ``2 * R``. In a smaller ring a record after the first
-could only be placed by a wrap from ``P = R``, which needs ``S < D`` and never fits. Such a ring (for
-example ``CAP_SIZE`` 64 or 128 at ``R`` 64, or 192 at ``R`` 128) therefore takes no record at all. Every
-record offered to it is dropped and counted in ``CAP_DROP``, the first one included, in live capture and
-in a memory-sourced run alike, and ``CAP_PTR`` stays at 0.
+A ring holds records only when ``S`` is at least ``2 * R``. A smaller ring (``CAP_SIZE`` 64 or 128 at
+``R`` 64, or 192 at ``R`` 128, for example) takes no record, and ``CAP_PTR`` stays at 0. The placement
+rule alone would put one record in such a ring and never a second, because a second record could only be
+placed by a wrap from ``P = R``, and that case is written only when ``S < D``, which never holds.
 
 A record is dropped, counted in ``CAP_DROP`` and the ``CAP_DROP`` interrupt raised, in each of these cases.
 Its sequence number is still used, so the gap shows in the records that follow.
@@ -252,8 +251,8 @@ Its sequence number is still used, so the gap shows in the records that follow.
 * In input mode, the sequencer restarts after a lock episode while the window's samples are being read.
 * When the record's write is due to start, the ring has no room for it under the rule above. The check
   uses the value of ``CAP_RD`` in that clock. A memory-sourced run waits for room instead.
-* When the record's write is due to start, the ring is shorter than ``2 * R`` bytes, also in a
-  memory-sourced run.
+* When the record's write is due to start, the ring is shorter than ``2 * R`` bytes, in live capture and
+  in a memory-sourced run alike.
 * Capture is stopped (``CAP_STOPPED``).
 
 The capture buffer of output mode holds 32 data beats and 16 records, which is 16 records at ``STEP``
