@@ -295,8 +295,8 @@ sequencer quantizes them, so ``NOISE_POW`` is in the units of the demapper's noi
 Frame lock and the first frame
 """"""""""""""""""""""""""""""
 
-Lock needs the unique word found in search again at the same place in ``CONFIRM_N`` more frames (the
-lock rules are in the design document). It is declared at the unique word of frame ``CONFIRM_N`` of the
+Lock needs the unique word found in search again at the same place in ``CONFIRM_N`` more frames (Lock
+rules in the frame sync design). It is declared at the unique word of frame ``CONFIRM_N`` of the
 acquisition, counting the frame of the acquisition as frame 0, and that frame already reaches the
 demapper, because it is taken from its start as a tentative frame. While the unit confirms and one more
 accepted unique word will declare lock, the frame that the flywheel starts next is tentative, provided that
@@ -309,7 +309,7 @@ its unique word has been judged.
   the frame start, and the frame gets its descriptor pulse at its header decision.
 * When the word is not accepted, when the unit returns to search before it is judged (``RELOCK``, the
   input-idle flag, a fall of ``str_lock`` or a FRAME commit that changes the layout), or when a FRAME
-  commit has raised ``CONFIRM_N`` so that the word no longer declares lock, the frame is given up. Its
+  commit has raised ``CONFIRM_N`` so that the word does not declare lock, the frame is given up. Its
   segment entry is closed, the sequencer discards everything that it took of the frame and reports the
   frame as not taken, and none of its symbols reaches the LLR port.
 
@@ -324,8 +324,8 @@ first one to begin after it. A false candidate on data before that unique word c
 the candidate is rejected only at its own expected position a frame later and a unique word that passes
 meanwhile is not searched. With the reset ``ACCEPT_FRAC`` of 0x4000 such candidates are common only with
 the shortest unique words: about one frame of search in ten holds one with 32 symbols, and fewer than one
-in 500 with 48 symbols or more (an estimate from the correlator test on random QPSK and 32APSK data at
-20 dB).
+in 500 with 48 symbols or more (an estimate on random QPSK and 32APSK data at 20 dB, which no test of
+``make test`` measures).
 
 Loss of lock when the input stops
 """""""""""""""""""""""""""""""""
@@ -333,7 +333,7 @@ Loss of lock when the input stops
 The unit takes ``fe_input_idle`` from the front end (input-idle timeout in the front-end section). When it
 rises, the unit returns to search in the second clock after the rise, whatever its state, and from lock
 this is a loss of lock, reported on ``fsc_evt_unlock`` in that clock. ``fsc_lock`` on the item stream falls
-20 clocks after the rise (18 after ``STATE``) in both builds, whether or not items arrive. While
+20 clocks after the rise in both builds, whether or not items arrive. While
 the flag stays high the unit stays in search and takes no acquisition. The descriptor of a frame whose
 header was not decided is written as at any loss of lock.
 
@@ -350,10 +350,9 @@ Timing recovery marks no slip while ``str_lock`` is low, and a ``RESTART`` start
 symbol offset from the old one, so the flywheel cannot count symbols across a fall of ``str_lock``. The
 unit therefore returns to search in the second clock after every fall of ``str_lock`` (as registered at
 its input), whatever its state, and from lock this is a loss of lock, reported on ``fsc_evt_unlock`` and
-counted as for ``RELOCK``. The items that timing recovery sends in the clock of the fall and every later
-item leave with ``fsc_lock`` and ``fsc_tentative`` low, and the sequencer completes the open frame with
-erased symbols as at any loss of lock. The search resumes once ``str_lock`` is high again.
-A ``RESTART`` always clears the lock detector, so it ends frame lock in this way (timing recovery section).
+counted in ``FRAME_LOST`` as any loss of lock is. The items that timing recovery sends in the clock of the
+fall and every later item leave with ``fsc_lock`` and ``fsc_tentative`` low, and the sequencer completes
+the open frame with erased symbols as at any loss of lock. The search resumes once ``str_lock`` is high again.
 
 Front-end loop hold
 """""""""""""""""""

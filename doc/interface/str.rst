@@ -256,12 +256,10 @@ Reading ``RESTART``, ``STEP_SKIP`` or ``STEP_INSERT`` returns the last value wri
 strobe takes effect in the clock after it reaches the unit, and the samples presented in the clock of the
 strobe take no NCO step.
 
-A ``RESTART`` clears the lock detector, so ``str_lock`` falls, and frame sync leaves lock at that fall
-(frame sync section, loss of lock when timing lock falls). The frame open at the restart is completed
-with erased symbols from the first item of the fall on, every frame keeps the data symbols of its layout
-with ``tlast`` on its last beat, and frame sync searches again once ``str_lock`` has returned. The old run
-ends with the samples presented before the clock of the strobe. When its last strobe is on-time, the
-symbol of that strobe has no midpoint sample, and it forms an erased symbol at its own frame position.
+A ``RESTART`` clears the lock detector, so ``str_lock`` falls and frame sync leaves lock (frame sync
+section, loss of lock when timing lock falls). The old run ends with the samples presented before the
+clock of the strobe. When its last strobe is on-time, the symbol of that strobe has no midpoint sample,
+and it forms an erased symbol at its own frame position.
 
 For a ``STEP_SKIP`` or ``STEP_INSERT`` write that issues in clock ``t``, the strobe reaches the unit in
 clock ``t + 3`` and the ramp of the injected step starts on the samples at the unit's input in clock
@@ -305,9 +303,10 @@ The T/2 stream leaves 15 clocks after the newest input sample it uses. Lock, on-
 and slip codes follow the rules of the design section. An item's erasure tag is set when any of its
 four taps is tagged or the timing erasure (``ERASE_THR``) marks its clock. Only the tags of the taps keep
 an item from the timing loop and the lock detector. ``str_lock`` is a level that changes only at a lock
-decision, which is taken at the end of a span, and while ``fe_input_idle`` is high, which forces it low in
-the next clock and for as long as it stays high. The detector keeps its averages and its decision over an
-idle input, so a lock held at the stop returns in the clock after ``fe_input_idle`` falls.
+decision, which is taken at the end of a span, at a ``RESTART``, which clears it, and while
+``fe_input_idle`` is high, which forces it low in the next clock and for as long as it stays high. The
+detector keeps its averages and its decision over an idle input, so a lock held at the stop returns in the
+clock after ``fe_input_idle`` falls.
 
 At the reset loop settings and Es/N0 of 10 dB and above, the unit supports a symbol-clock offset
 between the input and ``STEP`` of up to 100 ppm of either sign at every roll-off from 0.05, and up to
