@@ -354,16 +354,16 @@ The write engine takes the head record one clock after its header is read. A pla
 record by the ring rule of the interface specification against the write position ``P`` of the records
 already started and ``CAP_RD``, and registers the fit, the next position, the line address and the 4 KB
 split, so the ring arithmetic has a clock of its own and the record is decided in the next clock. The fit
-is false in a ring shorter than two records (``CAP_SIZE`` below twice the record's line count), which
-would otherwise take its first record and then never place a second. When the record fits, the engine issues one address (two when the record
+is false in a ring shorter than two records (fewer lines than twice the record's), which would otherwise
+take its first record and then never place a second. When the record fits, the engine issues one address (two when the record
 crosses a 4 KB page) and then generates the record's beats, the header beat, the data beats from the RAM
 and zero padding, into a three-entry queue in front of the data channel, one beat per clock. The next
 record is placed in the clock after the last beat of the current one is generated, so a one-line record
 takes five clocks when the channels do not stall. When the record does not fit, or capture is stopped, it
 is dropped and its data beats are skipped. Up to four records wait for their responses. ``wvalid`` does
 not wait for ``awready``, as AXI4 requires. The memory models of the testbenches take a burst's data only
-after its address, except in ``spad_cap_data_first``, whose model raises ``wready`` without waiting for
-an address, so that bursts complete before their addresses.
+after its address, except in ``spad_cap_data_first`` and ``top_capture_early``, whose models raise
+``wready`` without waiting for an address, so that bursts complete before their addresses.
 
 Write responses are matched to the records in flight in order. The last response of a record publishes it
 (``CAP_PTR`` moves to the position after it) when every response of the record was OKAY and capture is not
