@@ -442,9 +442,8 @@ known-issues list of the README.
      - Two bound checkers fired on legal behaviour: tile arming at ``K1`` 4 (two passes armed ahead of
        the first job), and a capture write burst whose data came before its address.
      - medium
-     - The arming checker states the fetch's invariant (armed passes waiting for a job at most the tiles
-       fetched ahead, at most two). The burst checker pairs the two channels in order, whichever comes
-       first.
+     - The arming checker asserts the invariant that the tile fetch keeps (sequencer design, Tile reads).
+       The burst checker pairs the two channels in order, whichever comes first.
      - ``top_capture_src_k1_4``, ``spad_cap_data_first``, ``top_capture_early``
 
 Review of the tentative lock frame

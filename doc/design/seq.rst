@@ -202,9 +202,10 @@ The fetch of a tile into a buffer entry starts in the clock after the engine req
 the tile that the entry holds, because its first write lands after that tile's last read. The fetch of
 the next pass continues straight after the last tile of the previous one. A first-layer job is offered
 to the engine only once its tile 0 has been fully requested from the store, which leaves it ready at the
-engine's first read even when the engine is idle. The fetch runs at most two tiles ahead of the engine's
-reads. When a pass is one tile (``K1`` of 4), the next pass can therefore be armed before the first
-one issues, and both tiles then wait in the two buffer entries.
+engine's first read even when the engine is idle. The fetch runs at most two tiles ahead of the tiles
+that the engine has started, and every armed pass whose first-layer job has not issued holds its tile 0
+in a buffer entry that the engine has not started. When a pass is one tile (``K1`` of 4), two passes can
+therefore wait armed, with their tiles in the two buffer entries.
 
 Bank choice and fallback
 ------------------------
@@ -576,8 +577,7 @@ Together they assert that every on-time item leaves the pairing stage in exactly
 (``a_pair_every_on``), the symbol and record queues never overflow, every window leaves each
 run-length record queue once and in order (``pkd_seq_rlq_chk``), the job
 handshake holds its descriptor, a last-layer job never targets a busy output slot, a hidden-reading job
-keeps the turn-around, every armed pass whose first-layer job has not issued holds its tile 0 in a
-buffer entry that the engine has not started and the fetch is at most two tiles ahead, a segment is
+keeps the turn-around, tile arming keeps the invariant of the tile fetch (Tile reads), a segment is
 written only into a free slot, batches continue the window sequence, the tag queue is never popped
 beyond its count, and
 every frame leaves with exactly ``FRAME_LEN`` tag entries. Its repair-count property
