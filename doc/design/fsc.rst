@@ -645,8 +645,8 @@ pulse, or later when a test holds it back.
        degrees is left unerased: 0 of 3,818 to 4,789 such symbols in the event frames, of which 75% to
        84% are erased. In clean tracking 0 of 4,848 data symbols are erased at 10 and at 20 dB. The
        first frame started in lock follows the block that completed the fine stage, so its unique word
-       gives no loop update and is judged by presence only, and none of its data symbols is wrong by the
-       carrier or erased
+       gives no loop update and is judged only on presence and acceptance, and none of its data symbols is
+       wrong by the carrier or erased
    * - ``fsc_seg_turn``
      - The ``fsc_seg_check`` stimulus at 20 dB with one event, a frequency step of exactly one turn per
        pilot period (1/416 turn per symbol) in the middle of the first pilot block of frame 8, held to
@@ -702,8 +702,9 @@ The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count a
 a frame started in lock gets its descriptor pulse at loss of lock, single-count events, the spacing of
 the blocks fed to the angle CORDIC, that a frame takes only a free entry and is dropped only when its entry
 is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
-a tentative frame is open only in confirm and its items never carry ``fsc_lock``, that an entry written
-for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
+a tentative frame is open only in confirm and its items never carry ``fsc_lock``, that the unit is in
+confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that an entry
+written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
 the clock after its start, and that the unit is in search and takes no acquisition in the clock after it
 saw ``fe_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
 compares, in every clock, each running energy sum of the correlator that is marked whole with the sum of
