@@ -150,14 +150,15 @@ flip-flop has only an inverted output, so an inverter always follows it, and syn
 fan-out. ``make synth`` fails a unit whose count is not 0, and the 90 % output delay checks the delay of
 those inverters and buffers.
 
-Both SDC files also bound how early a port can change. Every input may change 32 ps after the clock
-(``set_input_delay -min``), and every output must hold until 32 ps after it (``set_output_delay -min`` of
--32 ps). The 32 ps are the smallest clock-to-output delay of the ASAP7 flip-flops at the fast corner
-(``DFFHQNx1`` at the smallest input slew and load of its table) with no wire, which is the earliest that a
-register of the neighbouring unit can change the port. A driver that meets its output hold check therefore
-changes the port no earlier than its receiver assumes, so the hold checks of the two units add up in the same
-way as the setup budgets. Both corners use the fast-corner value, which is pessimistic at the slow corner. The
-synthesis timing reports setup only, and the hold checks of the ports are those of the layout (see Layout).
+Both SDC files also bound how early a port can change. Every input may change as early as the hold
+budget of the table below after the clock (``set_input_delay -min``), and every output must hold until
+then (``set_output_delay -min`` of the negative budget). The budget is the smallest clock-to-output delay
+of the ASAP7 flip-flops at the fast corner (``DFFHQNx1`` at the smallest input slew and load of its table)
+with no wire, which is the earliest that a register of the neighbouring unit can change the port. A driver
+that meets its output hold check therefore changes the port no earlier than its receiver assumes, so the hold
+checks of the two units add up in the same way as the setup budgets. Both corners use the fast-corner value,
+which is pessimistic at the slow corner. The synthesis timing reports setup only, and the hold checks of the
+ports are those of the layout (see Layout).
 
 The settings shared by every unit are these:
 
@@ -179,8 +180,10 @@ The settings shared by every unit are these:
      - ``clk`` at 3,125 ps (320 MHz)
    * - Port delays
      - 625 ps (20 % of the period) on every input except ``clk`` and on every output. In the boundary run
-       1,562.5 ps, or 312.5 ps in and 2,812.5 ps out for a port driven straight from a flip-flop. A minimum
-       of 32 ps on every input and a hold requirement of 32 ps on every output in both files
+       1,562.5 ps, or 312.5 ps in and 2,812.5 ps out for a port driven straight from a flip-flop
+   * - Hold budget
+     - 32 ps in both files, as the minimum delay of every input except ``clk`` and the hold requirement of
+       every output
    * - Timing exceptions
      - ``rst_n`` is a false path in ``syn/timing.tcl`` only, for the reason given above. The SDC has none.
 
@@ -204,9 +207,9 @@ clock tree, and its arrival there is the unit's insertion delay, which ``make pn
 
 A port path is then charged only the skew between its own flip-flop and the reference of its unit, which the
 unit's layout times. Budgets taken from the clock port instead would make every flip-flop driven output fit
-the whole insertion delay into its 312.5 ps as well. In the engine's layout at 4 x 2 the clock reaches the
-reference flip-flop 184 ps after the clock port at the slow corner, more than the 126 ps of setup slack of its
-drain header outputs, so those outputs would fail port-referenced budgets for that reason alone.
+the whole insertion delay into its 312.5 ps as well. In the engine's layout at 4 x 2 (Layout results) the
+clock arrival at the reference flip-flop is larger than the setup slack of its drain header outputs, so those
+outputs would fail port-referenced budgets for that reason alone.
 
 Memory macros
 -------------
@@ -415,8 +418,10 @@ The rows do not all come from one run. The Run column gives the source of each r
   boundary figure under the current budgets.
 
 The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
-``make synth-<unit>-small`` and timed against both SDC files on the RTL of this revision, and so was the large
-build's ``fe``, ``str`` and ``seq``. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
+``make synth-<unit>-small`` and timed against both SDC files, and so was the large build's ``fe``, ``str`` and
+``seq``. The small build's ``fsc`` ran on RTL before this tree's tentative lock frame and loss of lock at a
+fall of timing lock, and the large build's ``seq`` on RTL before the pairing of every on-time item and the
+tentative lock frame. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
 ``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
 rows of the large build were not run again.
 
@@ -745,7 +750,7 @@ The shared floorplan settings of ``syn/common.mk`` hold for every run (core util
 The SDC gives every port its boundary budget and its hold budget of the Timing section, so a unit that meets its
 layout meets its share of the period at the top level, provided the top-level tree follows the integration rule
 there. The flow times the asynchronous reset after the clock tree by its recovery and removal checks, and the
-reset input ``rst_n`` has the delays of every other port (1,562.5 ps late, 32 ps early). The SDC has no timing
+reset input ``rst_n`` has the boundary and hold budgets of every other port. The SDC has no timing
 exception. Before the clock tree the flow times an ideal clock, and the figures of the final report
 are those of the routed design with parasitics extracted by OpenRCX.
 
@@ -775,10 +780,12 @@ submodules like the filter, front end, frame unit, sequencer and demapper, which
 the small build. The filter's transforms are 42,276 cells each in ``pkd_mf_fft`` alone, so its two largest
 arithmetic stages run on their own on the small build's two paths.
 
-The cells after synthesis are those of the run's own synthesis step (``make pnr-synth-<run>``) on this tree,
-which the layout then starts from, except where the table names another source. ``dec``, ``str`` and ``regs``
-give the cells of ``make synth``, which runs the same flow step with the same parameters against the unit SDC,
-and the three runs that have been laid out give the synthesis step of their layout run, on the RTL of that run.
+The cells after synthesis are those of the run's own synthesis step (``make pnr-synth-<run>``), which the
+layout then starts from, except where the table names another source. ``dec``, ``str`` and ``regs`` give the
+cells of ``make synth``, which runs the same flow step with the same parameters against the unit SDC, and the
+three runs marked "its layout run" give the synthesis step of that run. The synthesis steps of
+``spad_cap``, ``seq_front`` and ``seq_sched`` ran on RTL before this tree's capture run end, short-ring drop,
+pairing of every on-time item and tentative lock frame, so their cells are not those of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -987,9 +994,8 @@ Layout results
 
 The runs below were laid out on this tree with the hold budgets and the reference-pin budgets of the Timing
 section, each by its own ``make pnr-<run>`` with 4 cores (``PKD_PNR_CORES=4``). ``make pnr-report`` gives
-their figures. The clock columns give the clock arrival after the clock port in ps, as the earliest over the
-register and macro clock pins, the arrival at the reference flip-flop and the latest. The arrival at the
-reference flip-flop is the insertion delay that the top-level tree must match.
+their figures. The clock columns give the three clock arrivals of each corner in ps after the clock port, as
+earliest, reference flip-flop and latest.
 
 .. list-table::
    :header-rows: 1
@@ -1032,7 +1038,7 @@ reference flip-flop is the insertion delay that the top-level tree must match.
      - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
-worst hold path is a drain header output against the 32 ps hold requirement at the fast corner. Its worst hold
+worst hold path is a drain header output against its hold requirement at the fast corner. Its worst hold
 path from an input is the reset removal check from ``rst_n`` (43 ps at WC, 36 ps at BC). The reference flip-flop
 is ``g_pe_row[0].g_pe_col[0].u_pe.mxe_pe_acc_im[0]``. The run took 92 minutes on a loaded machine, 26 of them in
 the detailed router's pin access, and the router needed about 7 GB.
@@ -1041,10 +1047,8 @@ The W32 twiddle's worst hold path at both corners is the reset removal check fro
 worst output hold is 22 ps at BC and its worst hold from a data input is 42 ps at BC. It took 23 minutes and
 4 GB.
 
-``mf_tw256`` and ``dec`` had been laid out with every slack met and no DRC before the ports had hold budgets,
-``dec`` also on its RTL before it gained the outputs for the loop hold (``dec_map_from``, ``dec_map_base``,
-``dec_map_stages``). Those figures do not hold for these constraints, and these runs have not finished again. Every other run of the table above has been synthesized under the cell limit but has no
-finished layout, so ``make pnr`` fails.
+``mf_tw256``, ``dec`` and every other run of the table above have been synthesized under the cell limit but
+have no finished layout on these constraints, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------
