@@ -337,7 +337,8 @@ of 128 bytes) with ``CAP_SIZE`` 192 (case ``step32_ring192``). The run must end 
 many times the 500 to 700 clocks that the same windows take on a ring of eight records, with
 ``SRC_RESULT`` 1 and the ``SRC_DONE`` interrupt, and ``CAP_WRITTEN`` and ``CAP_DROP`` must together count
 all six windows. A ring of ``R`` bytes or less must write no record, and the test does not fix how many
-records the 192-byte ring takes. A SEQ commit to a ring of eight
+records the 192-byte ring takes. ``spad_src`` checks the counts of both rings against the model, which
+writes no record to a ring shorter than two records. A SEQ commit to a ring of eight
 records must then apply and clear ``CAP_PTR``, ``CAP_SEQ`` and ``CAP_STOPPED``, and a second run of the
 same windows must write all six. A refusal of the small ring at the commit or at ``SRC_START`` passes
 in place of the run when it is reported (``ERR_SEQ`` with the ``CMT_ERR`` interrupt, or ``SRC_RESULT`` 3
@@ -565,8 +566,10 @@ Results
 
 The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
 over the whole suite, 324 runs on 174 compiled models in both builds, with the exclusions of
-``dv/coverage/exclusions``. Every run passed but the six listed known issues, and every run, those six
-included, wrote its data, so all 327 data files are counted.
+``dv/coverage/exclusions``. Every run passed but the six listed known issues. Every simulation of the
+runs, those six included, wrote its data, and all 327 data files are counted. There are three more files
+than runs, because the post steps of ``fsc_reset_state``, ``top_corner`` and ``top_eq_gain`` simulate again
+in both builds and the three script tests simulate nothing.
 
 .. list-table::
    :header-rows: 1
@@ -908,8 +911,7 @@ at most two entries a clock, which the queue gives back, and needs no such bound
 harness (``mode cover``, not part of ``make formal``) reaches a skip placeholder and an insert mark at
 the output, a placeholder for a dropped frame, a frame wrap, a clock with the most entries placed and a
 symbol that forms alone in a clock without items, all by clock 13 in the small build and by clock 9 in
-the large one (depth 30). The earlier bounded form of ``seq_in`` (30 clocks of BMC) is replaced by these
-proofs.
+the large one (depth 30).
 
 In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same pairing and slip table from
 the ports of ``pkd_seq_in``, with the configured frame length and quantizer shift. It also runs across
