@@ -466,15 +466,14 @@ cannot start during a tentative episode.
      - Fix
      - Covering test
    * - RV-1
-     - ``str_lock`` falling on a clock with items in frame lock: the items of that clock left with
+     - When ``str_lock`` fell in a clock with items in frame lock, the items of that clock left with
        ``fsc_lock`` high, because the state changes one clock after they reach the tagging stage.
      - low
      - The lock and tentative flags of the tagging stage are gated with the registered timing lock.
      - ``fsc_str_fall``
    * - RV-2
-     - ``CONFIRM_N`` lowered by a FRAME commit after a frame has started in confirm: lock is declared at
-       that frame's unique word, but the frame was not taken as tentative, so the next frame is the first
-       delivered.
+     - When a FRAME commit lowers ``CONFIRM_N`` after a frame has started in confirm, lock is declared at
+       that frame's unique word, but the frame is not tentative, so the next frame is the first delivered.
      - low
      - None. The frame sync section states the exception.
      - None (not tested, listed in the README)

@@ -392,8 +392,9 @@ An episode that starts on a tentative frame holds the window assignment until th
 lock pipeline of the pairing stage, and keeps a register of the tentative episode with the frame's
 descriptor index. While it is set, ``seq_in_hold`` keeps ``pkd_seq_sched`` from offering any window to the
 bank choice, so the symbols reach the writer, the window store, the erasure tracker, the frame admission
-and the record queues, and stop there. Nothing that outlives a flush has changed by then: no window has a
-bank, the hysteresis and every counter stand, and no batch, job, tag entry or capture record exists. When
+and the record queues, and stop there. By then nothing has changed that outlives a flush, because no
+window has a bank, the hysteresis and every counter stand, and no batch, job, tag entry or capture record
+exists. When
 lock reaches the repair stage the register clears and the waiting windows are assigned. When the
 tentative flag falls without lock, the repair stage returns to waiting, reports the frame as not taken in
 the next clock, empties its symbol queue and drops the word in flight, and ``seq_in_abort`` raises the

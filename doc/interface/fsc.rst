@@ -323,7 +323,7 @@ symbols erased, so within ``CONFIRM_N + 1`` frame lengths of the first clean sym
 first one to begin after it. A false candidate on data before that unique word costs one frame, because
 the candidate is rejected only at its own expected position a frame later and a unique word that passes
 meanwhile is not searched. With the reset ``ACCEPT_FRAC`` of 0x4000 such candidates are common only with
-the shortest unique words: about one frame of search in ten holds one with 32 symbols, and fewer than one
+the shortest unique words. About one frame of search in ten holds one with 32 symbols, and fewer than one
 in 500 with 48 symbols or more (an estimate on random QPSK and 32APSK data at 20 dB, which no test of
 ``make test`` measures).
 
