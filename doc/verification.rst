@@ -105,19 +105,20 @@ A run of the test is KNOWN only when all of the following hold. Otherwise it is 
 
 * The run fails in the named step, and the step ends with exit code 0 or 1.
 * Every pattern that applies to the build matches a line of the step's output.
-* Every failure line of that output matches one of the patterns. A failure line holds ``TEST FAILED``,
-  ``ERROR``, ``%Error``, ``%Fatal``, ``Assertion failed``, ``Traceback``, ``Segmentation fault`` or
-  ``core dumped``. The ``Verilog $stop`` line that follows a failed assertion is not counted.
+* The output holds at least one failure line, and every failure line matches one of the patterns. A
+  failure line holds ``TEST FAILED``, ``ERROR``, ``%Error``, ``%Fatal``, ``Assertion failed``,
+  ``Traceback``, ``Segmentation fault`` or ``core dumped``. The ``Verilog $stop`` line that follows a
+  failed assertion is not counted.
 
-Another assertion, another check message, a crash, a time-out, another exit code or a failure in another
-step therefore fails the run. The patterns give the messages with their counts, so a change in the
-known failure also fails the run, and the entry and any line of the README that quotes it are then
-brought up to date. A hang is never a known failure, because the time-out fails the run, so a test of a
-hang needs a bench watchdog that ends the simulation with a message. A known-issue run that passes is a
-FAIL with the reason ``known issue now passes: remove its known_issue line``, and the runner lists these
-runs again after the run lines. The runner prints ``N known issues failed as listed`` before the tally,
-and a KNOWN run counts neither as passed nor as failed. The coverage report and the mutant runner take
-the same rule from ``dv/run_tests.py``.
+Another assertion, another check message, a crash, a time-out, another exit code, a step that ends with no
+failure line or a failure in another step therefore fails the run. The patterns give the messages with their
+counts, so a change in the known failure also fails the run, and the entry and any line of the README that
+quotes it are then brought up to date. A hang is never a known failure, because the time-out fails the run,
+so a test of a hang needs a bench watchdog that ends the simulation with a message. A known-issue run that
+passes is a FAIL with the reason ``known issue now passes: remove its known_issue line``, and the runner
+lists these runs again after the run lines. The runner prints ``N known issues failed as listed`` before the
+tally, and a KNOWN run counts neither as passed nor as failed. The coverage report and the mutant runner
+take the same rule from ``dv/run_tests.py``.
 
 End of a vector file
 ~~~~~~~~~~~~~~~~~~~~

@@ -107,8 +107,9 @@ def judge(cfg, build, status, reason, failure):
     """Status and reason of a finished run under the known-issue rule.
 
     A run of a known issue is KNOWN only when it failed in the named step on a failed check (no
-    time-out, exit code 0 or 1), every pattern matches a line of that step's output, and every
-    failure line of it matches a pattern. Any other failure is a FAIL, and so is a pass."""
+    time-out, exit code 0 or 1), that step reported the failure in at least one failure line, every
+    pattern matches a line of that step's output, and every failure line of it matches a pattern.
+    Any other failure is a FAIL, and so is a pass."""
     if "known_issue" not in cfg:
         return status, reason
     if status == "PASS":
@@ -121,7 +122,11 @@ def judge(cfg, build, status, reason, failure):
         return "FAIL", f"{reason}, not the known failure: the {step} step did not end"
     if failure["code"] not in CHECK_EXIT_CODES:
         return "FAIL", f"{reason}, not the known failure: the {step} step exited {failure['code']}"
-    for line in failure_lines(failure["output"]):
+    # A step that ends without reporting a failure did not finish its checks
+    reported = failure_lines(failure["output"])
+    if not reported:
+        return "FAIL", f"{reason}, not the known failure: the {step} step reported no failure line"
+    for line in reported:
         if not any(pattern.search(line) for pattern in patterns):
             return "FAIL", f"{reason}, not the known failure: '{line[:160]}'"
     lines = [line.rstrip() for line in failure["output"].splitlines()]
