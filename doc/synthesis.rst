@@ -753,15 +753,24 @@ are those of the routed design with parasitics extracted by OpenRCX.
 of each corner (``WC`` and ``BC``), recovery and removal included, the clock insertion delays of each corner, the
 name of the reference pin and the number of signal nets with two or more pins and no routed wire. The insertion
 delays are the earliest and the latest clock arrival over the register and macro clock pins
-(``report_clock_latency``) and the late arrival at the reference flip-flop, the one that a hold check there
-takes, which is the delay that the integration rule matches. ``syn/pnr_report.py`` then reads that file, the router's DRC count in
-``logs/asap7/<top>/base/5_2_route.json`` and the cells, area and utilization in ``6_report.json``, and prints one
-table, with the three arrivals of a corner as earliest, reference and latest. The cell count leaves out fill,
-tap, end-cap and antenna cells. ``make pnr`` fails when a run is missing, a flow run fails, a report or figure
-is missing, a report has a line it cannot read, a run reaches the cell limit, a net is
-unrouted, the router leaves a DRC violation, a slack is negative at either corner, or a unit of the design has no
-finished run. ``make pnr-report`` prints the table of the runs that are there, and ``make pnr-<run>`` lays out a
-single run in ``build/pnr/<run>/``, keeping the flow log and its exit code beside the flow's own folders.
+(``report_clock_latency``) and the late arrival at the reference flip-flop, the one that a hold check there takes,
+which is the delay that the integration rule matches.
+
+Before it writes the report, the script reads back the port delays that the timer holds, which it writes to
+``6_pkd_ports.sdc`` beside the report, and stops with an error when a port other than ``clk`` lacks a minimum or a
+maximum delay. Such a port has no hold or no setup check, and the worst slack does not show that. The script also
+stops when a corner has no setup or no hold path, because the worst slack would then be infinite. The report of an
+earlier run is removed first, and a new one is written only when every check has run, so a stopped script leaves no
+report.
+
+``syn/pnr_report.py`` then reads that file, the router's DRC count in ``logs/asap7/<top>/base/5_2_route.json`` and
+the cells, area and utilization in ``6_report.json``, and prints one table, with the three arrivals of a corner as
+earliest, reference and latest. The cell count leaves out fill, tap, end-cap and antenna cells. ``make pnr`` fails
+when a run is missing, a flow run fails, a report or figure is missing, a report has a line it cannot read or a
+figure that is not a finite number, a run reaches the cell limit, a net is unrouted, the router leaves a DRC
+violation, a slack is negative at either corner, or a unit of the design has no finished run. ``make pnr-report``
+prints the table of the runs that are there, and ``make pnr-<run>`` lays out a single run in ``build/pnr/<run>/``,
+keeping the flow log and its exit code beside the flow's own folders.
 
 What is laid out
 ~~~~~~~~~~~~~~~~
@@ -1040,6 +1049,10 @@ the detailed router's pin access, and the router needed about 7 GB.
 The W32 twiddle's worst hold path at both corners is the reset removal check from ``rst_n`` (16 ps at WC), its
 worst output hold is 22 ps at BC and its worst hold from a data input is 42 ps at BC. It took 23 minutes and
 4 GB.
+
+Both layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the check was run again on
+a copy of each final database, its constraints and its parasitics, loaded outside the flow as the final report
+step loads them. Every port but ``clk`` had both delays, and the reports were the same as those of the flow.
 
 ``mf_tw256`` and ``dec`` had been laid out with every slack met and no DRC before the ports had hold budgets,
 ``dec`` also on its RTL before it gained the outputs for the loop hold (``dec_map_from``, ``dec_map_base``,

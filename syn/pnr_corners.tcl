@@ -9,6 +9,10 @@ if {[[ord::get_db] getChip] == "NULL"} {
   set_propagated_clock [all_clocks]
 }
 
+# Drop the report of an earlier run, so that a failed check leaves none
+set report_path $::env(REPORTS_DIR)/6_pkd_corners.rpt
+file delete -force $report_path
+
 # Find the reference flip-flop of the port budgets
 # A freshly read boundary SDC leaves it in a variable, and the SDC that the flow writes names it.
 if {[info exists reference] && [llength $reference] == 2} {
@@ -25,8 +29,64 @@ if {[info exists reference] && [llength $reference] == 2} {
 }
 set reference_cell [get_cells -of_objects [get_pins $reference_name]]
 
+# Check that every port but the clock has a minimum and a maximum delay
+# A port without a minimum delay has no hold check, and the worst slack does not show that, so the
+# delays are read back from the constraints that the timer holds.
+set ports_path $::env(REPORTS_DIR)/6_pkd_ports.sdc
+write_sdc -no_timestamp $ports_path
+set handle [open $ports_path]
+set delays [dict create]
+foreach line [split [read $handle] "\n"] {
+  if {![regexp {^set_(input|output)_delay (.*)\[get_ports \{([^\}]+)\}\]$} $line -> direction options names]} {
+    continue
+  }
+  regsub -all {\[get_\w+ \{[^\}]*\}\]} $options {} options
+  set kinds {}
+  foreach kind {min max} {
+    if {[regexp "(^| )-${kind}( |\$)" $options]} {
+      lappend kinds $kind
+    }
+  }
+  if {$kinds == {}} {
+    set kinds {min max}
+  }
+  foreach name $names {
+    foreach kind $kinds {
+      dict set delays "$direction $name $kind" 1
+    }
+  }
+}
+close $handle
+set missing 0
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    foreach kind {min max} {
+      if {![dict exists $delays "$direction [get_full_name $port] $kind"]} {
+        puts "pnr: no $kind delay on the $direction [get_full_name $port]"
+        incr missing
+      }
+    }
+  }
+}
+if {$missing > 0} {
+  puts "pnr: $missing port delays missing, see $ports_path"
+  exit 1
+}
+
+# Check that every corner times setup and hold paths
+# With no path the worst slack is infinite, which would read as met.
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    if {[llength [find_timing_paths -path_delay $delay -corner $corner]] == 0} {
+      puts "pnr: no $check path at corner $corner"
+      exit 1
+    }
+  }
+}
+
 # Write setup and hold slack of every corner, reset recovery and removal included
-set report [open $::env(REPORTS_DIR)/6_pkd_corners.rpt w]
+# The report takes its name only when complete.
+set report [open $report_path.part w]
 foreach corner $::env(CORNERS) {
   puts $report [format "setup_%s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "hold_%s %.1f" $corner [worst_slack -min -corner $corner]]
@@ -72,4 +132,5 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted $unrouted"
 close $report
-puts "pnr: wrote $::env(REPORTS_DIR)/6_pkd_corners.rpt"
+file rename -force $report_path.part $report_path
+puts "pnr: wrote $report_path"

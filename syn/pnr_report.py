@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import os
 import re
 import sys
@@ -64,6 +65,9 @@ def read_run(run):
     try:
         for key in CORNER_KEYS + LATENCY_KEYS:
             figures[key] = float(figures[key])
+            # A slack of nan or inf compares as met, so only a finite number is read
+            if not math.isfinite(figures[key]):
+                raise ValueError(key)
         route_metrics = json.load(open(route))
         final_metrics = json.load(open(final))
         figures["drc"] = read_metric(route_metrics, "detailedroute__route__drc_errors", route)
@@ -74,6 +78,8 @@ def read_run(run):
             kind = key.rpartition("class:")[2]
             if key.startswith("finish__design__instance__count__class:") and not kind.startswith(PHYSICAL):
                 cells += int(value)
+        if not any(key.startswith("finish__design__instance__count__class:") for key in final_metrics):
+            raise LookupError(f"{os.path.basename(final)} lacks the cell counts by class")
         figures["cells"] = cells
         figures["area"] = read_metric(final_metrics, "finish__design__instance__area", final)
         figures["util"] = read_metric(final_metrics, "finish__design__instance__utilization", final)
