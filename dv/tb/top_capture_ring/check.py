@@ -10,16 +10,13 @@ import caplib  # noqa: E402
 import srclib  # noqa: E402
 from caplib import capture  # noqa: E402
 
-CMT_ERR = caplib.IRQ["CMT_ERR"]
-
-
 def refused_commit(trace):
     cst = srclib.value(trace, "ring_commit_cst")
     return cst is not None and (cst >> srclib.ERR_SEQ_LSB) & 0xF
 
 
 def check_small_source(chk, exp, trace):
-    """The run on the small ring ends with every record written or dropped, or is refused."""
+    """The run on the small ring is taken and ends with every record dropped and counted."""
     run = exp["runs"][0]
     size, length = run.ring[1], run.length
     status, wait, deltas = srclib.report_run(trace, run)
@@ -29,20 +26,12 @@ def check_small_source(chk, exp, trace):
     started = srclib.value(trace, "small_started")
     irq = srclib.value(trace, "small_irq")
 
-    # A ring that the rules refuse, at the commit or at the start, starts no run
+    # The commit and the start take the ring, which holds no record
     code = refused_commit(trace)
-    if code or (started >> srclib.SRC_RESULT_LSB) & 3 == capture.SRC_REFUSED:
-        where = "SEQ commit (ERR_SEQ %d)" % code if code else "SRC_START"
-        print("check: ring of %d bytes refused at the %s" % (size, where), flush=True)
-        if code:
-            commit_irq = srclib.value(trace, "ring_commit_irq")
-            chk.expect((commit_irq >> CMT_ERR) & 1, 1, "CMT_ERR interrupt of the refused ring")
-        chk.expect((status >> srclib.SRC_RESULT_LSB) & 3, capture.SRC_REFUSED,
-                   "SRC_RESULT after the refused ring")
-        chk.expect((irq >> caplib.IRQ["SRC_ERR"]) & 1, 1, "SRC_ERR interrupt of the refused start")
-        for name in ("CAP_WRITTEN", "CAP_DROP", "CAP_ERR"):
-            chk.expect(deltas[name], 0, "%s after the refused ring" % name)
-        return
+    if code:
+        chk.error("ring of %d bytes refused at the SEQ commit (ERR_SEQ %d)" % (size, code))
+    if (started >> srclib.SRC_RESULT_LSB) & 3 == capture.SRC_REFUSED:
+        chk.error("run on a ring of %d bytes refused at SRC_START" % size)
 
     # The run ends and accounts for every window
     if not wait[0]:
@@ -58,9 +47,10 @@ def check_small_source(chk, exp, trace):
                   % (written, dropped, written + dropped, run.count))
     chk.expect(deltas["CAP_ERR"], 0, "CAP_ERR of the run")
     chk.expect(srclib.value(trace, "small_seq"), run.count, "CAP_SEQ after the run")
-    if size <= length:
+    if size < 2 * length:
         chk.expect(written, 0, "records written to a ring of %d bytes for records of %d"
                    % (size, length))
+        chk.expect(dropped, run.count, "records dropped on a ring of %d bytes" % size)
     chk.expect((irq >> caplib.IRQ["CAP_DROP"]) & 1, int(dropped > 0), "CAP_DROP interrupt")
 
     # Every record read is one of the run's, bit-exact and in order
@@ -119,34 +109,30 @@ def check_live_case(chk, exp, trace):
              len(records), srclib.status_text(status)), flush=True)
     code = refused_commit(trace)
     if code:
-        print("check: ring of %d bytes refused at the SEQ commit (ERR_SEQ %d)" % (size, code))
-        commit_irq = srclib.value(trace, "ring_commit_irq")
-        chk.expect((commit_irq >> CMT_ERR) & 1, 1, "CMT_ERR interrupt of the refused ring")
-        chk.expect(offered, 0, "CAP_SEQ with the refused ring")
-        chk.expect(len(records), 0, "records read with the refused ring")
-    else:
-        chk.expect(offered, per_frame * (len(frames) + tails), "CAP_SEQ against the frames")
-        chk.expect(deltas["CAP_WRITTEN"] + deltas["CAP_DROP"], offered,
-                   "CAP_WRITTEN + CAP_DROP against CAP_SEQ")
-        chk.expect(deltas["CAP_ERR"], 0, "CAP_ERR of the live run")
-        chk.expect(len(records), deltas["CAP_WRITTEN"], "records read against CAP_WRITTEN")
-        if size <= length:
-            chk.expect(deltas["CAP_WRITTEN"], 0, "records written to a ring of %d bytes" % size)
-        caplib.check_sequence(chk, records, "live ring")
-        for record in records:
-            if record.mode != capture.MODE_OUTPUT or record.bank != 0:
-                chk.error("live ring: record %d of mode %d and bank %d"
-                          % (record.sequence, record.mode, record.bank))
-            if record.offset + length > size:
-                chk.error("live ring: record %d at offset %d passes the end of the ring"
-                          % (record.sequence, record.offset))
-        for a, b in zip(records, records[1:]):
-            windows = (b.frame * per_frame + b.window) - (a.frame * per_frame + a.window)
-            if windows != b.sequence - a.sequence:
-                chk.error("live ring: records %d and %d are %d windows apart by frame and index"
-                          % (a.sequence, b.sequence, windows))
-        print("check: live run, sequence numbers of the records read %s"
-              % [r.sequence for r in records], flush=True)
+        chk.error("ring of %d bytes refused at the SEQ commit (ERR_SEQ %d)" % (size, code))
+    chk.expect(offered, per_frame * (len(frames) + tails), "CAP_SEQ against the frames")
+    chk.expect(deltas["CAP_WRITTEN"] + deltas["CAP_DROP"], offered,
+               "CAP_WRITTEN + CAP_DROP against CAP_SEQ")
+    chk.expect(deltas["CAP_ERR"], 0, "CAP_ERR of the live run")
+    chk.expect(len(records), deltas["CAP_WRITTEN"], "records read against CAP_WRITTEN")
+    if size < 2 * length:
+        chk.expect(deltas["CAP_WRITTEN"], 0, "records written to a ring of %d bytes" % size)
+        chk.expect(deltas["CAP_DROP"], offered, "records dropped on a ring of %d bytes" % size)
+    caplib.check_sequence(chk, records, "live ring")
+    for record in records:
+        if record.mode != capture.MODE_OUTPUT or record.bank != 0:
+            chk.error("live ring: record %d of mode %d and bank %d"
+                      % (record.sequence, record.mode, record.bank))
+        if record.offset + length > size:
+            chk.error("live ring: record %d at offset %d passes the end of the ring"
+                      % (record.sequence, record.offset))
+    for a, b in zip(records, records[1:]):
+        windows = (b.frame * per_frame + b.window) - (a.frame * per_frame + a.window)
+        if windows != b.sequence - a.sequence:
+            chk.error("live ring: records %d and %d are %d windows apart by frame and index"
+                      % (a.sequence, b.sequence, windows))
+    print("check: live run, sequence numbers of the records read %s"
+          % [r.sequence for r in records], flush=True)
     srclib.check_after_commit(chk, trace)
 
 
