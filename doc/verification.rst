@@ -41,7 +41,8 @@ or both) limits the builds, ``-j N`` sets the number of runs at a time (one per 
 Every simulation starts from random initial state (Verilator's ``+verilator+rand+reset+2``) drawn
 from the run's seed, which the generator and the post step also get. ``top_e2e_seeds`` runs the
 end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, and ``top_restart`` on
-seeds 1 to 4, one case each. The five cases of ``top_recovery_uw`` run on seeds 1 to 5.
+seeds 1 to 4, one case each. The five cases of ``top_recovery_uw`` run on seeds 1 to 5, and the six
+cases of ``top_recovery_lock`` on seeds 1 to 6.
 
 A run passes when its simulation prints ``TEST PASSED`` and no ``TEST FAILED``, and its post step (if
 any) prints ``TEST PASSED``. An optional ``gen.py`` writes the stimulus first. A step that runs past the
@@ -298,6 +299,74 @@ stop whose span reaches past the stop is not erased, when a frame has erased sym
 away from the events and their recovery, or when ``FRAME_LOST`` differs from the number of events,
 ``FRAME_LOCK`` from one more, or ``INPUT_IDLE`` from the number of stops. The placement checks
 apply to every frame.
+
+Lock frame after dropouts, clipping bursts and input stops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recovery_lock`` checks that the frame in which lock is declared reaches the LLR port, away from
+the reset settings and the event timing of ``top_recovery_uw``. Each case sends three events, a
+2,000-symbol dropout, a 2,000-symbol clipping burst at 16 times full scale and a stop of ``adc_valid``
+longer than ``IDLE_TIMEOUT``, each ending a given number of symbols before or after the start of a sent
+frame. Frames have 512 symbols, ``HDR_REP`` 3 and 8 pilots after every 100 data symbols, and cycle
+through QPSK, 8PSK, 16APSK and 32APSK at 35 dB Es/N0, 20 ppm off ``STEP``, with one bank loaded and
+random ``tready`` backpressure of 10%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Samples per symbol, small and large build
+     - Unique word
+     - Settings
+     - Events, first clean sample from the frame start in symbols
+   * - ``u32_hold``
+     - 2.14, 2.5
+     - 32
+     - reset, ``tready`` held low for 300 (small) or 400 (large) clocks 1, 200 and 500 clocks after the
+       STATUS poll that sees each lock
+     - dropout -16, clipping burst +10, stop -12
+   * - ``u96_t8``
+     - 3.4, 3.0
+     - 96
+     - ``IDLE_TIMEOUT`` 8
+     - clipping burst -40, dropout +3, stop +240
+   * - ``u128_t64``
+     - 2.6, 3.2
+     - 128
+     - ``IDLE_TIMEOUT`` 64, holds of 400 or 500 clocks 100, 1 and 300 clocks after each lock
+     - clipping burst -30, dropout +5, stop +100
+   * - ``confirm1``
+     - 2.5, 2.7
+     - 48
+     - ``CONFIRM_N`` 1
+     - dropout -16, clipping burst +4, stop -10
+   * - ``confirm3``
+     - 2.2, 2.6
+     - 64
+     - ``CONFIRM_N`` 3
+     - dropout -16, clipping burst +4, stop +150
+   * - ``dec1``
+     - 10, 12
+     - 32
+     - ``DEC_STAGES`` 1
+     - clipping burst -20, dropout +2, stop -5
+
+The bench polls the frame unit's ``STATE`` and ``FRAME_NUM`` every 64 clocks. The post check measures
+the clocks from a frame start at the ADC to the change of ``FRAME_NUM``, and from it places every entry
+into confirm and every declaration of lock in a sent frame. For the first lock of the run and for the lock
+after every event, the run fails when lock is not declared ``CONFIRM_N`` frames after the acquisition,
+when the lock frame is not delivered whole (D data symbols in ceil(D / ``LANES``) beats, at its own
+position, with its own mode, no erased symbol and no wrong decision), or when a frame of the acquisition
+before it is delivered. At ``CONFIRM_N`` 1 the fine frequency stage still runs in the lock frame, so that
+frame may leave wholly erased, and the next one must then be clean. The run also fails when the
+acquisition comes after the first unique word whose symbols the event's tags and the filter no longer
+reach and no candidate was rejected on the way, and at ``CONFIRM_N`` 2 or less when the first clean frame
+starts more than 4 frame lengths after the first clean ADC sample without a rejected candidate. A
+recovery that a rejected candidate makes longer is printed as the known weakness, and at ``CONFIRM_N`` 3
+the figure is printed only, because the frame sync section's own bound of ``CONFIRM_N + 1`` frame
+lengths from the first clean symbol can pass 4. A bit counts as wrong only when its LLR is not zero and
+has the wrong sign, and every unerased symbol of every frame is checked. The checks of erasures, gaps,
+counters and the flushed frame are those of ``top_recovery_uw``.
 
 Loop hold measurement
 ~~~~~~~~~~~~~~~~~~~~~
