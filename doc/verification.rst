@@ -368,6 +368,17 @@ lengths from the first clean symbol can pass 4. A bit counts as wrong only when 
 has the wrong sign, and every unerased symbol of every frame is checked. The checks of erasures, gaps,
 counters and the flushed frame are those of ``top_recovery_uw``.
 
+Input stop at the shortest idle timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_idle_flush_short`` sends 14 clean frames (unique word 64, layout as above) at 2.14 (small) and
+2.5 (large) samples per symbol with ``IDLE_TIMEOUT`` 1, and checks the frame that the input-idle flush
+completes at the end of the file (`End of a vector file`_). Frame lock falls 84 clocks after the
+last sample, before the items that the filter and timing recovery still hold have reached the
+sequencer, so the frame leaves erased from frame position 184 in the small build and from its first
+data symbol in the large build, where the flush rule of the chain latency section places the first
+erased symbol at 320 to 448 and at 256. The test is a known issue.
+
 Loop hold measurement
 ~~~~~~~~~~~~~~~~~~~~~
 
