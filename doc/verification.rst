@@ -322,7 +322,7 @@ lock takes about 10,000 symbols there, and the others 20.
 Capture rings, write errors and early write data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three top-level tests capture windows into the ring through the AXI4 memory model, most of them in
+Four top-level tests capture windows into the ring through the AXI4 memory model, most of them in
 memory-sourced runs. The ring reader of ``tb_cap_player`` advances ``CAP_RD`` past every record that
 ``CAP_PTR`` publishes, finds each record where the ring rule of the scratchpad section places it, and
 reports a ``CAP_PTR`` that the rule never reaches. Every record of a memory-sourced run must equal,
@@ -365,6 +365,15 @@ must write every record of 64 and then 128 bytes. The memory model pairs data wi
 and stops the run on a ``wlast`` that does not close its burst. The four cases run the same stimulus on
 simulator seeds 1 to 4, which draw the bus timing, and each case fails unless the data of some burst was
 complete before its address was taken.
+
+``top_capture_after_live`` plays 14 live frames (20 in the large build) with output capture on, holds
+``tready`` low over the last 3 frames (8 in the large build) and the input stop, and then keeps it low on
+95% of clocks, so the demapper's segment buffer is full while the last live beats wait in the output
+queue and the scratchpad's slice. The script polls ``IDLE`` back to back (``wait_bit_fast`` of the
+player) and writes ``SRC_START`` as soon as it reads 1, for a run of 24 windows. Every beat on the LLR
+port must belong to a closed frame with the data symbols of the layout, at most 1e-3 of the hard-decision
+bits may be wrong, the start must be accepted, and the 24 records numbered from the ``CAP_SEQ`` read
+before the start must be the run's own, byte for byte as the model builds them.
 
 Tile arming at the smallest window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

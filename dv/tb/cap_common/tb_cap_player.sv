@@ -195,9 +195,9 @@ module tb_cap_player #(
            "load of bank %0d gave LOAD_RESULT %0d, expected %0d", bank, status[11:8], expected));
   endtask
 
-  // Wait until a status bit reads a value, polling meanwhile
+  // Wait until a status bit reads a value, polling meanwhile, with a gap between the reads
   task automatic wait_bit(input logic [15:0] addr, input int bit_index, input logic level,
-                          input longint budget, input string what);
+                          input longint budget, input string what, input int gap = 64);
     logic [31:0] value;
     longint start;
     start = clock;
@@ -206,7 +206,7 @@ module tb_cap_player #(
       if (value[bit_index] === level) break;
       if (clock - start > budget)
         fail($sformatf("%s: bit %0d of 0x%04h not %0d", what, bit_index, addr, level));
-      wait_polled(64);
+      wait_polled(gap);
     end
     $display("[player] %s after %0d clocks", what, clock - start);
   endtask
@@ -415,6 +415,13 @@ module tb_cap_player #(
           phase = name;
           u_watchdog.arm(name, count + watchdog_margin);
           wait_bit(a[15:0], int'(b), c[0], count, name);
+        end
+        "wait_bit_fast": begin
+          // Read back to back, so the next line runs within a few clocks of the change
+          void'($sscanf(line, "%s %h %d %d %d %s", command, a, b, c, count, name));
+          phase = name;
+          u_watchdog.arm(name, count + watchdog_margin);
+          wait_bit(a[15:0], int'(b), c[0], count, name, 0);
         end
         "wait_bit_soft": begin
           void'($sscanf(line, "%s %h %d %d %d %s", command, a, b, c, count, name));
