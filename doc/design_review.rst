@@ -446,6 +446,15 @@ known-issues list of the README.
        fetched ahead, at most two). The burst checker pairs the two channels in order, whichever comes
        first.
      - ``top_capture_src_k1_4``, ``spad_cap_data_first``, ``top_capture_early``
+   * - CT-25
+     - ``SRC_START`` written as soon as ``IDLE`` reads 1 after a live episode while the LLR port is held
+       back: ``seq_idle`` rose once the output buffer had been fetched, with the last live beats still in
+       the output queue and the scratchpad's slice. The run took them for capture, the live frame lost its
+       end, and the run ended before its own last windows had left.
+     - high
+     - ``seq_idle`` also waits for the output queue, the slice and a fetch in the clock before, so a
+       window is in flight until its last beat has left for the demapper.
+     - ``top_capture_after_live``
 
 Review of the tentative lock frame
 ----------------------------------

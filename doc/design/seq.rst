@@ -382,9 +382,11 @@ issued jobs finish. The tag queue decides the discard of a window at its first e
 first entry was queued before the fall reached the tag queue keeps its computed symbols, because the
 engine computes every window of a formed batch, so no window leaves partly erased. The rest of the
 current frame is filled with erased placeholders of the right types, then 48 or more words of erased
-padding complete the spans of the last windows. Once every window has left and the queues are empty, the
-sequencer is idle (``seq_idle``), and it starts again at the next frame start in lock or tentatively. A
-SEQ commit therefore applies between lock episodes.
+padding complete the spans of the last windows. Once every window has left, the queues are empty and no
+beat waits between the output buffer and the demapper (``pp_eq_valid`` and ``spad_eq_valid`` low, and no
+beat fetched in the clock before), the sequencer is idle (``seq_idle``), and it starts again at the next
+frame start in lock or tentatively. A SEQ commit therefore applies between lock episodes, and a
+memory-sourced run, which takes that stream for capture, never starts while a live window is still leaving.
 
 An episode that starts on a tentative frame holds the window assignment until the frame is decided.
 ``pkd_seq_in`` pairs the items on ``fsc_lock`` or ``fsc_tentative``, delays ``fsc_tentative`` beside the
@@ -517,6 +519,10 @@ Ports
      - out, out, in
      - 1, ``PKD_JOB_W``, 1
      - Close of a batch that runs no job (``LAST``, ``CLOSE``, ``N`` = ``STEP``, ``WMASK`` 0)
+   * - ``pp_eq_valid``, ``spad_eq_valid``
+     - in
+     - 1, 1
+     - Beats in the output queue and in the scratchpad's slice to the demapper, for ``seq_idle``
    * - ``dmap_dist_valid``, ``dmap_dist_bank``, ``dmap_dist_sum``, ``dmap_dist_cnt``
      - in
      - 1, 1, 24, 6

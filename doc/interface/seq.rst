@@ -160,7 +160,8 @@ Bits that are not listed read as zero.
      - 1
      - RO
      - 
-     - The sequencer is idle (not locked, no window in flight). It reads 1 after reset.
+     - The sequencer is idle (not locked, no window in flight). A window is in flight until its last
+       beat has left the output buffer for the demapper. It reads 1 after reset.
    * - ``0x180``
      - 1
      - ``FALLBACK``
@@ -261,7 +262,8 @@ way but abandoned whole, as stated above.
 * A frame whose first on-time item has arrived but has formed no symbol is reported as not taken, as
   stated above.
 
-The sequencer is idle (``IDLE``) once every window has left, and the next episode starts at the next
+The sequencer is idle (``IDLE``) once every window has left the output buffer for the demapper, which
+can take long while the LLR port is held back, and the next episode starts at the next
 frame start in lock or tentatively. An input stop that frame sync does not declare as a loss of lock
 changes nothing. The sequencer holds its state, the open frame stays open, and it continues when items return.
 

@@ -45,6 +45,8 @@ module pkd_seq (
     seq_byp_valid,
     seq_byp_job,
     pp_byp_ready,
+    pp_eq_valid,
+    spad_eq_valid,
     dmap_dist_valid,
     dmap_dist_bank,
     dmap_dist_sum,
@@ -164,6 +166,10 @@ module pkd_seq (
   output wire seq_byp_valid;
   output wire [PKD_JOB_W-1:0] seq_byp_job;
   input wire pp_byp_ready;
+
+  // Output stream to the demapper
+  input wire pp_eq_valid;
+  input wire spad_eq_valid;
 
   // Decision distance per finished window
   input wire dmap_dist_valid;
@@ -609,6 +615,20 @@ module pkd_seq (
       .seq_cap_fstart(seq_cap_fstart)
   );
 
+  // Beats still on their way from the output buffer to the demapper
+  // A beat fetched in the clock in which its tags leave the tag queue reaches pp_eq_valid only two
+  // clocks later, so the fetch is remembered for one clock to cover the output-buffer read.
+  reg  seq_out_fetch;
+  wire seq_out_busy = seq_out_fetch || pp_eq_valid || spad_eq_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_out_fetch <= 1'b0;
+    end else begin
+      seq_out_fetch <= (pp_tag_pop != {CNT_W{1'b0}});
+    end
+  end
+
   // Status, idle and events
   reg [IDX_W+6:0] seq_fill_smp;
 
@@ -622,7 +642,7 @@ module pkd_seq (
       seq_fill_above <= 1'b0;
     end else begin
       seq_fill_above <= (seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] > cfg_fill_mark);
-      seq_idle <= !seq_mx_busy && !seq_core_busy;
+      seq_idle <= !seq_mx_busy && !seq_core_busy && !seq_out_busy;
       seq_bank_free <= ~seq_bank_used;
       seq_evt_overflow <= {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_drop};
       seq_fill_smp <= {{5'd0, seq_ring_fill} * {{IDX_W{1'b0}}, geo_segw_g1}, 2'b00};

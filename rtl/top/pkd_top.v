@@ -814,6 +814,8 @@ module pkd_top #(
       .seq_byp_valid     (seq_byp_valid),
       .seq_byp_job       (seq_byp_job),
       .pp_byp_ready      (pp_byp_ready),
+      .pp_eq_valid       (pp_eq_valid),
+      .spad_eq_valid     (spad_eq_valid),
       .dmap_dist_valid   (dmap_dist_valid),
       .dmap_dist_bank    (dmap_dist_bank),
       .dmap_dist_sum     (dmap_dist_sum),

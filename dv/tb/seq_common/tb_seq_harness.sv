@@ -208,6 +208,8 @@ module tb_seq_harness #(
       .seq_byp_valid     (seq_byp_valid),
       .seq_byp_job       (seq_byp_job),
       .pp_byp_ready      (pp_byp_ready),
+      .pp_eq_valid       (pp_eq_valid),
+      .spad_eq_valid     (1'b0),
       .dmap_dist_valid   (dist_valid),
       .dmap_dist_bank    (dist_bank),
       .dmap_dist_sum     (dist_sum),
