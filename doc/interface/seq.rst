@@ -222,7 +222,8 @@ so no window runs, no counter or fallback state changes and nothing reaches the 
   chain latency of window assignment does not hold for them.
 * When both are low, the frame has been given up. The sequencer abandons the episode whole, with no
   placeholder and no LLR beat, reports the frame as not taken four clocks after ``fsc_tentative`` falls
-  on the T/2 stream, and is idle again (``seq_idle``) from the third clock after the report.
+  on the T/2 stream, and is idle again (``seq_idle``) from the third clock after the report, or later
+  when the last beats of the episode before are still leaving the output buffer.
 
 A frame that starts in lock or tentatively while the sequencer is not waiting in this way is not taken,
 and none of its symbols reaches the LLR port. This happens to frames that start while an episode drains
