@@ -400,8 +400,9 @@ tentative flag falls without lock, the repair stage returns to waiting, reports 
 the next clock, empties its symbol queue and drops the word in flight, and ``seq_in_abort`` raises the
 sequencer clear in the clock after. The clear is the one of a restart between episodes, so it resets the
 writer, the erasure tracker, the admission and both record queues whatever they hold, and no episode can
-start before it has passed. The hold stays on through the clear, because the bank choice would otherwise
-assign a waiting window in the clock before it.
+start before it has passed. The hold stays on until the clear, because the bank choice would otherwise
+assign a waiting window in the clock before it, and in the clock of the clear the bank choice discards
+what it takes.
 
 The pairing stage holds an on-time item until the next item arrives. When the fall of lock reaches it while
 the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),

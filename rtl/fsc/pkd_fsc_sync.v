@@ -121,7 +121,7 @@ module pkd_fsc_sync (
   // Detect a fall of timing lock
   // Timing recovery marks no slip while it is unlocked, and a RESTART starts its new run at any
   // symbol offset, so the flywheel cannot follow the symbols across such a fall and lock is left.
-  reg fsc_str_lock_d;
+  reg  fsc_str_lock_d;
   wire fsc_str_fall = fsc_str_lock_d && !fsc_str_lock_r;
 
   always @(posedge clk or negedge rst_n) begin

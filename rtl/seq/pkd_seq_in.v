@@ -290,14 +290,14 @@ module pkd_seq_in (
     rep_entry = {E_W{1'b0}};
     rep_pred = PKD_TYPE_DATA;
 
-    // Keep an episode begun on a tentative frame once lock is declared in it
+    // Keep a tentative episode at lock
     if ((rep_state == ST_RUN) && rep_trial && seq_lock_s2 && !seq_tent_s2) begin
       rep_trial = 1'b0;
     end
 
-    // Abandon an episode whose tentative frame ended without lock, and report that frame as not
-    // taken. Nothing of it has left the input path, because no window is assigned while the
-    // episode is tentative, so the clear that follows removes it whole.
+    // Abandon a tentative episode that ends without lock
+    // No window is assigned while the episode is tentative, so the clear that follows removes
+    // everything it took, and the frame is reported as not taken.
     if ((rep_state == ST_RUN) && rep_trial && !seq_lock_s2) begin
       rep_state = ST_WAIT;
       rep_trial = 1'b0;
@@ -578,7 +578,7 @@ module pkd_seq_in (
     seq_in_wd_mark <= {seq_pop1[E_INS], seq_pop1[E_SKIP], seq_pop0[E_INS], seq_pop0[E_SKIP]};
   end
 
-  // Assign no window while the episode is tentative or being cleared
+  // Assign no window while the episode is tentative or its clear is pending
   assign seq_in_hold = seq_trial || seq_in_abort;
 
   assign seq_in_end = (seq_state == ST_END) && (seq_fifo_cnt == {(FIFO_AW + 1) {1'b0}}) &&

@@ -157,9 +157,8 @@ module pkd_seq_pair (
   end
 
   // Pair on-time and midpoint items into symbols
-  // The frame unit counts every on-time item as a frame position, so each one forms a symbol. One
-  // whose next item is on-time too forms it alone, erased with a zero midpoint. It closes at the
-  // end of the clock before that item when it can, which at RESTART is the strobe's empty clock.
+  // Every on-time item forms one symbol, because the frame unit counts each one as a frame position.
+  // One followed by another on-time item forms it alone, erased with a zero midpoint.
   reg seq_pend_vld;
   reg [15:0] seq_pend_smp;
   reg seq_pend_tag;

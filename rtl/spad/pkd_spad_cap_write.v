@@ -146,10 +146,11 @@ module pkd_spad_cap_write (
   wire spad_cap_nowrap = spad_cap_end <= {1'b0, spad_cap_size};
 
   // Drop every record of a ring shorter than two records. The second one could only be placed by a
-  // wrap from P = R, which needs more room than the ring has, so such a ring would keep one at most.
+  // wrap from P = R, which needs more room than the ring has.
   wire spad_cap_short_p = {1'b0, spad_cap_size} < {spad_cap_len, 1'b0};
-  wire spad_cap_fits_p = !spad_cap_short_p && (spad_cap_nowrap ? ({1'b0, spad_cap_len} < spad_cap_gap)
-                                                               : (spad_cap_wrap_use < spad_cap_gap));
+  wire spad_cap_room_p = spad_cap_nowrap ? ({1'b0, spad_cap_len} < spad_cap_gap)
+                                         : (spad_cap_wrap_use < spad_cap_gap);
+  wire spad_cap_fits_p = !spad_cap_short_p && spad_cap_room_p;
   wire [LINE_W-1:0] spad_cap_next_p = (spad_cap_nowrap && (spad_cap_end != {1'b0, spad_cap_size}))
                                     ? spad_cap_end[LINE_W-1:0] : spad_cap_nowrap ? {LINE_W{1'b0}}
                                     : spad_cap_len;
@@ -184,9 +185,9 @@ module pkd_spad_cap_write (
   wire spad_cap_go = spad_cap_decide && !spad_cap_stale && !spad_cap_stopped && !spad_cap_head_void
                    && spad_cap_can_go && spad_cap_fits;
   // A memory-sourced run waits for room instead of dropping, except in a ring that never has room
+  wire spad_cap_full_drop = spad_cap_can_go && !spad_cap_fits && (!spad_cap_src || spad_cap_short);
   assign spad_cap_head_drop = spad_cap_decide && !spad_cap_stale
-                          && (spad_cap_stopped || spad_cap_head_void
-                              || (spad_cap_can_go && !spad_cap_fits && (!spad_cap_src || spad_cap_short)));
+                          && (spad_cap_stopped || spad_cap_head_void || spad_cap_full_drop);
   assign spad_cap_skip = spad_cap_decide && (spad_cap_stale || spad_cap_head_drop);
   assign spad_cap_skip_n = spad_cap_head_dbeats;
   assign spad_cap_rec_pop = spad_cap_go || spad_cap_skip;

@@ -58,8 +58,9 @@ module pkd_spad_run (
                                            || (spad_src_mode != PKD_SPAD_CAP_OUTPUT)))
                        || (spad_src_hold && !spad_src_ok);
 
-  // Count the windows whose last beat has left the output buffer. A window dropped at its first beat
-  // leaves no capture state, and only its last beat shows that none of it can reach the demapper.
+  // Count the windows whose last beat has left the output buffer. A window dropped at its first
+  // beat leaves no capture state, and only its last beat shows that none of it can reach the
+  // demapper.
   wire spad_src_last_win = spad_src_left == spad_src_count;
   wire spad_src_end = spad_src_run && spad_src_last_win && !spad_cap_busy && !spad_src_active;
   assign spad_src_go = spad_src_ok && (spad_src_count != {PKD_SPAD_SRC_COUNT_W{1'b0}});
