@@ -457,8 +457,9 @@ queue holds at most eight batches and that every window sent to the capture writ
 word, also across a restart.
 ``pkd_spad_eq_chk`` checks that the equalized-stream slice holds at most two beats with ``spad_eq_ready``
 low exactly when it holds two, that its head holds until its sink takes it, that ``spad_eq_valid`` is
-low during a run, and that a run ends only when all ``SRC_COUNT`` of its windows have passed the output
-buffer into the slice and the slice is empty. ``pkd_spad_ring_chk``, bound to ``pkd_spad_cap_write``,
+low during a run, that a run starts only with the slice and the output queue empty, and that a run ends
+only when all ``SRC_COUNT`` of its windows have passed the output buffer into the slice and the slice is
+empty. ``pkd_spad_ring_chk``, bound to ``pkd_spad_cap_write``,
 checks that no record is placed in a ring shorter than two records and that such a record is dropped as
 soon as it could start, also during a run. The memory-sourced runs are exercised at the top level by
 ``top_capture_src`` and at the unit level by ``spad_src``.

@@ -632,6 +632,11 @@ module pkd_spad_eq_chk #(
     end
   end
 
+  // A run starts only when no live beat waits in the output queue or the slice
+  eq_run_start :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_src_go |-> level == 0 && !pp_eq_valid)
+  else $error("run started with %0d beats in the slice and pp_eq_valid %0d", level, pp_eq_valid);
+
   // A run ends only once every window of it has left the output buffer and the slice
   eq_run_end :
   assert property (@(posedge clk) disable iff (!rst_n)
