@@ -12,6 +12,7 @@ rtl/regs/pkd_regs_bank.v
 rtl/regs/pkd_regs_cnt.v
 rtl/regs/pkd_regs_commit.v
 rtl/regs/pkd_regs_decode.v
+rtl/regs/pkd_regs_evt.v
 rtl/regs/pkd_regs_fifo.v
 rtl/regs/pkd_regs_global.v
 rtl/regs/pkd_regs_irq.v

@@ -202,6 +202,24 @@ module pkd_regs_cnt_chk #(
 
 endmodule
 
+module pkd_regs_evt_chk #(
+    parameter integer EVT_W = 3
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [EVT_W-1:0] fsc_evt_frame_drop
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The frame unit drops at most one frame per clock, which the FRAME_DROP sum relies on
+  a_frame_drop_one :
+  assert property (fsc_evt_frame_drop <= EVT_W'(1));
+
+endmodule
+
 module pkd_regs_fifo_chk #(
     parameter integer DEPTH = 4,
     parameter integer CNT_W = 3
@@ -289,6 +307,14 @@ bind pkd_regs_cnt pkd_regs_cnt_chk #(
     .cnt_clr_en  (cnt_clr_en),
     .cnt_clr_word(cnt_clr_word),
     .cnt_value   (cnt_value)
+);
+
+bind pkd_regs_evt pkd_regs_evt_chk #(
+    .EVT_W(PKD_EVT_W)
+) u_pkd_regs_evt_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fsc_evt_frame_drop(fsc_evt_frame_drop)
 );
 
 bind pkd_regs_fifo pkd_regs_fifo_chk #(

@@ -74,8 +74,43 @@ module pkd_regs #(
     dmap_frame_page,
     fsc_frame_untaken,
     fsc_untaken_page,
-    cnt_evt,
-    irq_src,
+    fe_evt_clip,
+    fe_evt_impulse,
+    fe_evt_dropout,
+    fe_evt_relearn,
+    fe_input_idle,
+    str_evt_skip,
+    str_evt_insert,
+    fsc_evt_lock,
+    fsc_evt_unlock,
+    fsc_evt_cycle_slip,
+    fsc_evt_unconfirmed,
+    fsc_evt_frame_drop,
+    fsc_evt_seg_erase,
+    seq_evt_fb_window,
+    seq_evt_fb_entry,
+    seq_evt_mixed_fb,
+    seq_evt_fb_redirect,
+    seq_evt_no_bank,
+    seq_evt_swap_refused,
+    seq_evt_overflow,
+    seq_evt_src_err,
+    seq_evt_frame_drop,
+    spad_evt_load_done,
+    spad_evt_load_err,
+    spad_evt_load_refused,
+    spad_evt_cap_written,
+    spad_evt_cap_drop,
+    spad_evt_cap_err,
+    spad_irq_load_done,
+    spad_irq_load_err,
+    spad_irq_load_refused,
+    spad_irq_cap_drop,
+    spad_irq_cap_err,
+    spad_irq_src_done,
+    spad_irq_src_err,
+    dmap_evt_erased,
+    dmap_evt_frames,
     str_lock,
     fsc_lock,
     spad_bank_valid,
@@ -204,9 +239,56 @@ module pkd_regs #(
   input wire fsc_frame_untaken;
   input wire fsc_untaken_page;
 
-  // Events and levels
-  input wire [PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt;
-  input wire [PKD_IRQ_N-1:0] irq_src;
+  // Front-end events and input idle
+  input wire [PKD_EVT_W-1:0] fe_evt_clip;
+  input wire [PKD_EVT_W-1:0] fe_evt_impulse;
+  input wire [PKD_EVT_W-1:0] fe_evt_dropout;
+  input wire [PKD_EVT_W-1:0] fe_evt_relearn;
+  input wire fe_input_idle;
+
+  // Timing recovery events
+  input wire [PKD_EVT_W-1:0] str_evt_skip;
+  input wire [PKD_EVT_W-1:0] str_evt_insert;
+
+  // Frame sync events
+  input wire [PKD_EVT_W-1:0] fsc_evt_lock;
+  input wire [PKD_EVT_W-1:0] fsc_evt_unlock;
+  input wire [PKD_EVT_W-1:0] fsc_evt_cycle_slip;
+  input wire [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
+  input wire [PKD_EVT_W-1:0] fsc_evt_frame_drop;
+  input wire [PKD_EVT_W-1:0] fsc_evt_seg_erase;
+
+  // Sequencer events
+  input wire [PKD_EVT_W-1:0] seq_evt_fb_window;
+  input wire seq_evt_fb_entry;
+  input wire seq_evt_mixed_fb;
+  input wire seq_evt_fb_redirect;
+  input wire seq_evt_no_bank;
+  input wire seq_evt_swap_refused;
+  input wire [PKD_EVT_W-1:0] seq_evt_overflow;
+  input wire [PKD_EVT_W-1:0] seq_evt_src_err;
+  input wire seq_evt_frame_drop;
+
+  // Scratchpad events and interrupts
+  input wire [PKD_EVT_W-1:0] spad_evt_load_done;
+  input wire [PKD_EVT_W-1:0] spad_evt_load_err;
+  input wire [PKD_EVT_W-1:0] spad_evt_load_refused;
+  input wire [PKD_EVT_W-1:0] spad_evt_cap_written;
+  input wire [PKD_EVT_W-1:0] spad_evt_cap_drop;
+  input wire [PKD_EVT_W-1:0] spad_evt_cap_err;
+  input wire spad_irq_load_done;
+  input wire spad_irq_load_err;
+  input wire spad_irq_load_refused;
+  input wire spad_irq_cap_drop;
+  input wire spad_irq_cap_err;
+  input wire spad_irq_src_done;
+  input wire spad_irq_src_err;
+
+  // Demapper events
+  input wire [PKD_EVT_W-1:0] dmap_evt_erased;
+  input wire [PKD_EVT_W-1:0] dmap_evt_frames;
+
+  // Levels
   input wire str_lock;
   input wire fsc_lock;
   input wire [1:0] spad_bank_valid;
@@ -438,6 +520,55 @@ module pkd_regs #(
   );
 
   assign reg_frame_page = reg_page;
+
+  // Event routing
+  wire [PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt;
+  wire [PKD_IRQ_N-1:0] irq_src;
+
+  pkd_regs_evt u_evt (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .fe_evt_clip          (fe_evt_clip),
+      .fe_evt_impulse       (fe_evt_impulse),
+      .fe_evt_dropout       (fe_evt_dropout),
+      .fe_evt_relearn       (fe_evt_relearn),
+      .fe_input_idle        (fe_input_idle),
+      .str_evt_skip         (str_evt_skip),
+      .str_evt_insert       (str_evt_insert),
+      .str_lock             (str_lock),
+      .fsc_evt_lock         (fsc_evt_lock),
+      .fsc_evt_unlock       (fsc_evt_unlock),
+      .fsc_evt_cycle_slip   (fsc_evt_cycle_slip),
+      .fsc_evt_unconfirmed  (fsc_evt_unconfirmed),
+      .fsc_evt_frame_drop   (fsc_evt_frame_drop),
+      .fsc_evt_seg_erase    (fsc_evt_seg_erase),
+      .seq_evt_fb_window    (seq_evt_fb_window),
+      .seq_evt_fb_entry     (seq_evt_fb_entry),
+      .seq_evt_mixed_fb     (seq_evt_mixed_fb),
+      .seq_evt_fb_redirect  (seq_evt_fb_redirect),
+      .seq_evt_no_bank      (seq_evt_no_bank),
+      .seq_evt_swap_refused (seq_evt_swap_refused),
+      .seq_evt_overflow     (seq_evt_overflow),
+      .seq_evt_src_err      (seq_evt_src_err),
+      .seq_evt_frame_drop   (seq_evt_frame_drop),
+      .spad_evt_load_done   (spad_evt_load_done),
+      .spad_evt_load_err    (spad_evt_load_err),
+      .spad_evt_load_refused(spad_evt_load_refused),
+      .spad_evt_cap_written (spad_evt_cap_written),
+      .spad_evt_cap_drop    (spad_evt_cap_drop),
+      .spad_evt_cap_err     (spad_evt_cap_err),
+      .spad_irq_load_done   (spad_irq_load_done),
+      .spad_irq_load_err    (spad_irq_load_err),
+      .spad_irq_load_refused(spad_irq_load_refused),
+      .spad_irq_cap_drop    (spad_irq_cap_drop),
+      .spad_irq_cap_err     (spad_irq_cap_err),
+      .spad_irq_src_done    (spad_irq_src_done),
+      .spad_irq_src_err     (spad_irq_src_err),
+      .dmap_evt_erased      (dmap_evt_erased),
+      .dmap_evt_frames      (dmap_evt_frames),
+      .cnt_evt              (cnt_evt),
+      .irq_src              (irq_src)
+  );
 
   // Global block and interrupts
   pkd_regs_global #(

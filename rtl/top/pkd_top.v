@@ -208,10 +208,6 @@ module pkd_top #(
   wire reg_cmt_front;
   wire reg_cmt_frame;
 
-  // Statistics and interrupt sources
-  wire [PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt;
-  wire [PKD_IRQ_N-1:0] irq_src;
-
   // Sample streams
   wire [CNT_W-1:0] fe_smp_cnt;
   wire [PKD_SMP_W*LANES-1:0] fe_smp_i;
@@ -222,7 +218,6 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] fe_evt_dropout;
   wire [PKD_EVT_W-1:0] fe_evt_relearn;
   wire fe_input_idle;
-  reg fe_input_idle_s1;
   wire [CNT_W-1:0] dec_smp_cnt;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_i;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_q;
@@ -235,7 +230,6 @@ module pkd_top #(
 
   // Timing recovery
   wire str_lock;
-  reg str_lock_s1;
   wire [PKD_EVT_W-1:0] str_evt_skip;
   wire [PKD_EVT_W-1:0] str_evt_insert;
   wire [CNT_W-1:0] str_t2_cnt;
@@ -441,69 +435,6 @@ module pkd_top #(
 
   assign dec_stat = {32 * DEC_STAT_N{1'b0}};
 
-  // Route event counts to the statistics counters
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_LOCK+:PKD_EVT_W] = fsc_evt_lock;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_LOST+:PKD_EVT_W] = fsc_evt_unlock;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_TIMING_SKIP+:PKD_EVT_W] = str_evt_skip;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_TIMING_INSERT+:PKD_EVT_W] = str_evt_insert;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CYCLE_SLIP+:PKD_EVT_W] = fsc_evt_cycle_slip;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_ERASED_SYM+:PKD_EVT_W] = dmap_evt_erased;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_WINDOW+:PKD_EVT_W] = seq_evt_fb_window;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_ENTRY+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_fb_entry};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_OVERFLOW_SEG+:PKD_EVT_W] = seq_evt_overflow;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_DROP+:PKD_EVT_W] = spad_evt_cap_drop;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_UW_UNCONFIRMED+:PKD_EVT_W] = fsc_evt_unconfirmed;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CLIP+:PKD_EVT_W] = fe_evt_clip;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_IMPULSE+:PKD_EVT_W] = fe_evt_impulse;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_DROPOUT+:PKD_EVT_W] = fe_evt_dropout;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_OUT+:PKD_EVT_W] = dmap_evt_frames;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_MIXED_FB+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_mixed_fb};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FB_REDIRECT+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_fb_redirect};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_DONE+:PKD_EVT_W] = spad_evt_load_done;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_ERR+:PKD_EVT_W] = spad_evt_load_err;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_LOAD_REFUSED+:PKD_EVT_W] = spad_evt_load_refused;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_NO_BANK+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_no_bank};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_WRITTEN+:PKD_EVT_W] = spad_evt_cap_written;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_CAP_ERR+:PKD_EVT_W] = spad_evt_cap_err;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_SRC_ERR+:PKD_EVT_W] = seq_evt_src_err;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_SWAP_REFUSED+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_swap_refused};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_FRAME_DROP+:PKD_EVT_W] = fsc_evt_frame_drop +
-      {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_frame_drop};
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_SEG_ERASE+:PKD_EVT_W] = fsc_evt_seg_erase;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_AGC_RELEARN+:PKD_EVT_W] = fe_evt_relearn;
-  assign cnt_evt[PKD_EVT_W*PKD_CNT_INPUT_IDLE+:PKD_EVT_W] = {{(PKD_EVT_W - 1) {1'b0}}, fe_input_idle & ~fe_input_idle_s1};
-
-  // Route interrupt sources
-  assign irq_src[PKD_IRQ_CMT_ERR] = 1'b0;
-  assign irq_src[PKD_IRQ_FRAME_LOCK] = |fsc_evt_lock;
-  assign irq_src[PKD_IRQ_FRAME_LOST] = |fsc_evt_unlock;
-  assign irq_src[PKD_IRQ_TIMING_LOST] = str_lock_s1 & ~str_lock;
-  assign irq_src[PKD_IRQ_CYCLE_SLIP] = |fsc_evt_cycle_slip;
-  assign irq_src[PKD_IRQ_OVERFLOW] = |seq_evt_overflow || |fsc_evt_frame_drop || seq_evt_frame_drop;
-  assign irq_src[PKD_IRQ_LOAD_DONE] = spad_irq_load_done;
-  assign irq_src[PKD_IRQ_LOAD_ERR] = spad_irq_load_err;
-  assign irq_src[PKD_IRQ_LOAD_REFUSED] = spad_irq_load_refused;
-  assign irq_src[PKD_IRQ_CAP_DROP] = spad_irq_cap_drop;
-  assign irq_src[PKD_IRQ_BUSY_CLEAR] = 1'b0;
-  assign irq_src[PKD_IRQ_FALLBACK] = seq_evt_fb_entry;
-  assign irq_src[PKD_IRQ_CAP_ERR] = spad_irq_cap_err;
-  assign irq_src[PKD_IRQ_SRC_DONE] = spad_irq_src_done;
-  assign irq_src[PKD_IRQ_SRC_ERR] = spad_irq_src_err || (|seq_evt_src_err);
-  assign irq_src[PKD_IRQ_SWAP_REFUSED] = seq_evt_swap_refused;
-  assign irq_src[PKD_IRQ_AGC_RELEARN] = |fe_evt_relearn;
-  assign irq_src[PKD_IRQ_INPUT_IDLE] = fe_input_idle & ~fe_input_idle_s1;
-
-  // Detect the fall of timing lock and the rise of input idle for their events
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      str_lock_s1 <= 1'b0;
-      fe_input_idle_s1 <= 1'b0;
-    end else begin
-      str_lock_s1 <= str_lock;
-      fe_input_idle_s1 <= fe_input_idle;
-    end
-  end
-
   // Reset synchronizer
   pkd_rst_sync u_rst_sync (
       .clk       (clk),
@@ -517,80 +448,115 @@ module pkd_top #(
       .ROWS (ROWS),
       .COLS (COLS)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .irq            (irq),
-      .reg_fe_cfg     (reg_fe_cfg),
-      .reg_fe_ctl     (reg_fe_ctl),
-      .reg_fe_ctl_wr  (reg_fe_ctl_wr),
-      .fe_stat        (fe_stat),
-      .reg_dec_cfg    (reg_dec_cfg),
-      .reg_dec_ctl    (reg_dec_ctl),
-      .reg_dec_ctl_wr (reg_dec_ctl_wr),
-      .dec_stat       (dec_stat),
-      .reg_mf_cfg     (reg_mf_cfg),
-      .reg_mf_ctl     (reg_mf_ctl),
-      .reg_mf_ctl_wr  (reg_mf_ctl_wr),
-      .mf_stat        (mf_stat),
-      .reg_str_cfg    (reg_str_cfg),
-      .reg_str_ctl    (reg_str_ctl),
-      .reg_str_ctl_wr (reg_str_ctl_wr),
-      .str_stat       (str_stat),
-      .reg_fsc_cfg    (reg_fsc_cfg),
-      .reg_fsc_ctl    (reg_fsc_ctl),
-      .reg_fsc_ctl_wr (reg_fsc_ctl_wr),
-      .fsc_stat       (fsc_stat),
-      .reg_seq_cfg    (reg_seq_cfg),
-      .reg_seq_ctl    (reg_seq_ctl),
-      .reg_seq_ctl_wr (reg_seq_ctl_wr),
-      .seq_stat       (seq_stat),
-      .reg_spad_cfg   (reg_spad_cfg),
-      .reg_spad_ctl   (reg_spad_ctl),
-      .reg_spad_ctl_wr(reg_spad_ctl_wr),
-      .spad_stat      (spad_stat),
-      .reg_dmap_cfg_p0(reg_dmap_cfg_p0),
-      .reg_dmap_cfg_p1(reg_dmap_cfg_p1),
-      .reg_frame_page (reg_frame_page),
-      .reg_dmap_ctl   (reg_dmap_ctl),
-      .reg_dmap_ctl_wr(reg_dmap_ctl_wr),
-      .dmap_stat      (dmap_stat),
-      .reg_cmt_front  (reg_cmt_front),
-      .reg_cmt_frame  (reg_cmt_frame),
-      .reg_cmt_seq    (reg_cmt_seq),
-      .mf_blk         (mf_blk),
-      .fsc_frame_safe (fsc_frame_safe),
-      .seq_idle       (seq_idle),
-      .fsc_frame_start(fsc_frame_start),
-      .fsc_frame_page (fsc_frame_page),
-      .dmap_frame_done(dmap_frame_done),
-      .dmap_frame_page(dmap_frame_page),
-      .fsc_frame_untaken(fsc_frame_untaken),
-      .fsc_untaken_page(fsc_untaken_page),
-      .cnt_evt        (cnt_evt),
-      .irq_src        (irq_src),
-      .str_lock       (str_lock),
-      .fsc_lock       (fsc_lock),
-      .spad_bank_valid(spad_bank_valid),
-      .spad_load_busy (spad_load_busy)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (s_axil_awprot),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (s_axil_arprot),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .irq                  (irq),
+      .reg_fe_cfg           (reg_fe_cfg),
+      .reg_fe_ctl           (reg_fe_ctl),
+      .reg_fe_ctl_wr        (reg_fe_ctl_wr),
+      .fe_stat              (fe_stat),
+      .reg_dec_cfg          (reg_dec_cfg),
+      .reg_dec_ctl          (reg_dec_ctl),
+      .reg_dec_ctl_wr       (reg_dec_ctl_wr),
+      .dec_stat             (dec_stat),
+      .reg_mf_cfg           (reg_mf_cfg),
+      .reg_mf_ctl           (reg_mf_ctl),
+      .reg_mf_ctl_wr        (reg_mf_ctl_wr),
+      .mf_stat              (mf_stat),
+      .reg_str_cfg          (reg_str_cfg),
+      .reg_str_ctl          (reg_str_ctl),
+      .reg_str_ctl_wr       (reg_str_ctl_wr),
+      .str_stat             (str_stat),
+      .reg_fsc_cfg          (reg_fsc_cfg),
+      .reg_fsc_ctl          (reg_fsc_ctl),
+      .reg_fsc_ctl_wr       (reg_fsc_ctl_wr),
+      .fsc_stat             (fsc_stat),
+      .reg_seq_cfg          (reg_seq_cfg),
+      .reg_seq_ctl          (reg_seq_ctl),
+      .reg_seq_ctl_wr       (reg_seq_ctl_wr),
+      .seq_stat             (seq_stat),
+      .reg_spad_cfg         (reg_spad_cfg),
+      .reg_spad_ctl         (reg_spad_ctl),
+      .reg_spad_ctl_wr      (reg_spad_ctl_wr),
+      .spad_stat            (spad_stat),
+      .reg_dmap_cfg_p0      (reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1      (reg_dmap_cfg_p1),
+      .reg_frame_page       (reg_frame_page),
+      .reg_dmap_ctl         (reg_dmap_ctl),
+      .reg_dmap_ctl_wr      (reg_dmap_ctl_wr),
+      .dmap_stat            (dmap_stat),
+      .reg_cmt_front        (reg_cmt_front),
+      .reg_cmt_frame        (reg_cmt_frame),
+      .reg_cmt_seq          (reg_cmt_seq),
+      .mf_blk               (mf_blk),
+      .fsc_frame_safe       (fsc_frame_safe),
+      .seq_idle             (seq_idle),
+      .fsc_frame_start      (fsc_frame_start),
+      .fsc_frame_page       (fsc_frame_page),
+      .dmap_frame_done      (dmap_frame_done),
+      .dmap_frame_page      (dmap_frame_page),
+      .fsc_frame_untaken    (fsc_frame_untaken),
+      .fsc_untaken_page     (fsc_untaken_page),
+      .fe_evt_clip          (fe_evt_clip),
+      .fe_evt_impulse       (fe_evt_impulse),
+      .fe_evt_dropout       (fe_evt_dropout),
+      .fe_evt_relearn       (fe_evt_relearn),
+      .fe_input_idle        (fe_input_idle),
+      .str_evt_skip         (str_evt_skip),
+      .str_evt_insert       (str_evt_insert),
+      .fsc_evt_lock         (fsc_evt_lock),
+      .fsc_evt_unlock       (fsc_evt_unlock),
+      .fsc_evt_cycle_slip   (fsc_evt_cycle_slip),
+      .fsc_evt_unconfirmed  (fsc_evt_unconfirmed),
+      .fsc_evt_frame_drop   (fsc_evt_frame_drop),
+      .fsc_evt_seg_erase    (fsc_evt_seg_erase),
+      .seq_evt_fb_window    (seq_evt_fb_window),
+      .seq_evt_fb_entry     (seq_evt_fb_entry),
+      .seq_evt_mixed_fb     (seq_evt_mixed_fb),
+      .seq_evt_fb_redirect  (seq_evt_fb_redirect),
+      .seq_evt_no_bank      (seq_evt_no_bank),
+      .seq_evt_swap_refused (seq_evt_swap_refused),
+      .seq_evt_overflow     (seq_evt_overflow),
+      .seq_evt_src_err      (seq_evt_src_err),
+      .seq_evt_frame_drop   (seq_evt_frame_drop),
+      .spad_evt_load_done   (spad_evt_load_done),
+      .spad_evt_load_err    (spad_evt_load_err),
+      .spad_evt_load_refused(spad_evt_load_refused),
+      .spad_evt_cap_written (spad_evt_cap_written),
+      .spad_evt_cap_drop    (spad_evt_cap_drop),
+      .spad_evt_cap_err     (spad_evt_cap_err),
+      .spad_irq_load_done   (spad_irq_load_done),
+      .spad_irq_load_err    (spad_irq_load_err),
+      .spad_irq_load_refused(spad_irq_load_refused),
+      .spad_irq_cap_drop    (spad_irq_cap_drop),
+      .spad_irq_cap_err     (spad_irq_cap_err),
+      .spad_irq_src_done    (spad_irq_src_done),
+      .spad_irq_src_err     (spad_irq_src_err),
+      .dmap_evt_erased      (dmap_evt_erased),
+      .dmap_evt_frames      (dmap_evt_frames),
+      .str_lock             (str_lock),
+      .fsc_lock             (fsc_lock),
+      .spad_bank_valid      (spad_bank_valid),
+      .spad_load_busy       (spad_load_busy)
   );
 
   // Front end
@@ -625,17 +591,17 @@ module pkd_top #(
   pkd_dec #(
       .LANES(LANES)
   ) u_dec (
-      .clk        (clk),
-      .rst_n      (rst_sync_n),
-      .fe_smp_cnt (fe_smp_cnt),
-      .fe_smp_i   (fe_smp_i),
-      .fe_smp_q   (fe_smp_q),
-      .fe_smp_tag (fe_smp_tag),
-      .reg_dec_cfg(reg_dec_cfg),
-      .dec_smp_cnt(dec_smp_cnt),
-      .dec_smp_i  (dec_smp_i),
-      .dec_smp_q  (dec_smp_q),
-      .dec_smp_tag(dec_smp_tag),
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .fe_smp_cnt    (fe_smp_cnt),
+      .fe_smp_i      (fe_smp_i),
+      .fe_smp_q      (fe_smp_q),
+      .fe_smp_tag    (fe_smp_tag),
+      .reg_dec_cfg   (reg_dec_cfg),
+      .dec_smp_cnt   (dec_smp_cnt),
+      .dec_smp_i     (dec_smp_i),
+      .dec_smp_q     (dec_smp_q),
+      .dec_smp_tag   (dec_smp_tag),
       .dec_map_from  (dec_map_from),
       .dec_map_base  (dec_map_base),
       .dec_map_stages(dec_map_stages)
@@ -770,91 +736,91 @@ module pkd_top #(
       .ROWS (ROWS),
       .COLS (COLS)
   ) u_seq (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .fsc_t2_cnt        (fsc_t2_cnt),
-      .fsc_t2_i          (fsc_t2_i),
-      .fsc_t2_q          (fsc_t2_q),
-      .fsc_t2_tag        (fsc_t2_tag),
-      .fsc_t2_mid        (fsc_t2_mid),
-      .fsc_t2_slip       (fsc_t2_slip),
-      .fsc_t2_type       (fsc_t2_type),
-      .fsc_t2_pos        (fsc_t2_pos),
-      .fsc_t2_desc       (fsc_t2_desc),
-      .fsc_lock          (fsc_lock),
-      .fsc_tentative     (fsc_tentative),
-      .fsc_desc_tab      (fsc_desc_tab),
-      .reg_fsc_cfg       (reg_fsc_cfg),
-      .reg_seq_cfg       (reg_seq_cfg),
-      .reg_seq_ctl       (reg_seq_ctl),
-      .reg_seq_ctl_wr    (reg_seq_ctl_wr),
-      .reg_cmt_seq       (reg_cmt_seq),
-      .seq_stat          (seq_stat),
-      .seq_idle          (seq_idle),
-      .seq_job_valid     (seq_job_valid),
-      .seq_job           (seq_job),
-      .mxe_job_ready     (mxe_job_ready),
-      .mxe_act_rd_en     (mxe_act_rd_en),
-      .mxe_act_rd_hid    (mxe_act_rd_hid),
-      .mxe_act_rd_slot   (mxe_act_rd_slot),
-      .mxe_act_rd_buf    (mxe_act_rd_buf),
-      .mxe_act_rd_row    (mxe_act_rd_row),
-      .seq_act_rd_data   (seq_act_rd_data),
-      .pp_done_valid     (pp_done_valid),
-      .pp_done_job       (pp_done_job),
-      .pp_obuf_busy      (pp_obuf_busy),
-      .seq_tag_cnt       (seq_tag_cnt),
-      .seq_tag_erase     (seq_tag_erase),
-      .seq_tag_type      (seq_tag_type),
-      .seq_tag_desc      (seq_tag_desc),
-      .seq_tag_bank      (seq_tag_bank),
-      .seq_tag_fstart    (seq_tag_fstart),
-      .seq_tag_flast     (seq_tag_flast),
-      .pp_tag_pop        (pp_tag_pop),
-      .seq_byp_valid     (seq_byp_valid),
-      .seq_byp_job       (seq_byp_job),
-      .pp_byp_ready      (pp_byp_ready),
-      .dmap_dist_valid   (dmap_dist_valid),
-      .dmap_dist_bank    (dmap_dist_bank),
-      .dmap_dist_sum     (dmap_dist_sum),
-      .dmap_dist_cnt     (dmap_dist_cnt),
-      .spad_bank_valid   (spad_bank_valid),
-      .spad_load_req_bank(spad_load_req_bank),
-      .spad_net_layers   (spad_net_layers),
-      .spad_net_desc     (spad_net_desc),
-      .seq_bank_free     (seq_bank_free),
-      .seq_primary_now   (seq_primary_now),
-      .seq_evt_overflow  (seq_evt_overflow),
-      .seq_evt_erased    (seq_evt_erased),
-      .seq_evt_fb_window (seq_evt_fb_window),
-      .seq_evt_fb_entry  (seq_evt_fb_entry),
-      .seq_evt_mixed_fb  (seq_evt_mixed_fb),
-      .seq_evt_fb_redirect(seq_evt_fb_redirect),
-      .seq_evt_no_bank   (seq_evt_no_bank),
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .fsc_t2_cnt          (fsc_t2_cnt),
+      .fsc_t2_i            (fsc_t2_i),
+      .fsc_t2_q            (fsc_t2_q),
+      .fsc_t2_tag          (fsc_t2_tag),
+      .fsc_t2_mid          (fsc_t2_mid),
+      .fsc_t2_slip         (fsc_t2_slip),
+      .fsc_t2_type         (fsc_t2_type),
+      .fsc_t2_pos          (fsc_t2_pos),
+      .fsc_t2_desc         (fsc_t2_desc),
+      .fsc_lock            (fsc_lock),
+      .fsc_tentative       (fsc_tentative),
+      .fsc_desc_tab        (fsc_desc_tab),
+      .reg_fsc_cfg         (reg_fsc_cfg),
+      .reg_seq_cfg         (reg_seq_cfg),
+      .reg_seq_ctl         (reg_seq_ctl),
+      .reg_seq_ctl_wr      (reg_seq_ctl_wr),
+      .reg_cmt_seq         (reg_cmt_seq),
+      .seq_stat            (seq_stat),
+      .seq_idle            (seq_idle),
+      .seq_job_valid       (seq_job_valid),
+      .seq_job             (seq_job),
+      .mxe_job_ready       (mxe_job_ready),
+      .mxe_act_rd_en       (mxe_act_rd_en),
+      .mxe_act_rd_hid      (mxe_act_rd_hid),
+      .mxe_act_rd_slot     (mxe_act_rd_slot),
+      .mxe_act_rd_buf      (mxe_act_rd_buf),
+      .mxe_act_rd_row      (mxe_act_rd_row),
+      .seq_act_rd_data     (seq_act_rd_data),
+      .pp_done_valid       (pp_done_valid),
+      .pp_done_job         (pp_done_job),
+      .pp_obuf_busy        (pp_obuf_busy),
+      .seq_tag_cnt         (seq_tag_cnt),
+      .seq_tag_erase       (seq_tag_erase),
+      .seq_tag_type        (seq_tag_type),
+      .seq_tag_desc        (seq_tag_desc),
+      .seq_tag_bank        (seq_tag_bank),
+      .seq_tag_fstart      (seq_tag_fstart),
+      .seq_tag_flast       (seq_tag_flast),
+      .pp_tag_pop          (pp_tag_pop),
+      .seq_byp_valid       (seq_byp_valid),
+      .seq_byp_job         (seq_byp_job),
+      .pp_byp_ready        (pp_byp_ready),
+      .dmap_dist_valid     (dmap_dist_valid),
+      .dmap_dist_bank      (dmap_dist_bank),
+      .dmap_dist_sum       (dmap_dist_sum),
+      .dmap_dist_cnt       (dmap_dist_cnt),
+      .spad_bank_valid     (spad_bank_valid),
+      .spad_load_req_bank  (spad_load_req_bank),
+      .spad_net_layers     (spad_net_layers),
+      .spad_net_desc       (spad_net_desc),
+      .seq_bank_free       (seq_bank_free),
+      .seq_primary_now     (seq_primary_now),
+      .seq_evt_overflow    (seq_evt_overflow),
+      .seq_evt_erased      (seq_evt_erased),
+      .seq_evt_fb_window   (seq_evt_fb_window),
+      .seq_evt_fb_entry    (seq_evt_fb_entry),
+      .seq_evt_mixed_fb    (seq_evt_mixed_fb),
+      .seq_evt_fb_redirect (seq_evt_fb_redirect),
+      .seq_evt_no_bank     (seq_evt_no_bank),
       .seq_evt_swap_refused(seq_evt_swap_refused),
-      .spad_cap_in_on    (spad_cap_in_on),
-      .seq_cap_valid     (seq_cap_valid),
-      .seq_cap_data      (seq_cap_data),
-      .seq_cap_last      (seq_cap_last),
-      .seq_cap_void      (seq_cap_void),
-      .seq_cap_zero      (seq_cap_zero),
-      .seq_cap_erased    (seq_cap_erased),
-      .seq_cap_bank      (seq_cap_bank),
-      .seq_cap_desc      (seq_cap_desc),
-      .seq_cap_fstart    (seq_cap_fstart),
-      .spad_src_hold     (spad_src_hold),
-      .spad_src_run      (spad_src_run),
-      .spad_src_valid    (spad_src_valid),
-      .spad_src_data     (spad_src_data),
-      .spad_src_tag      (spad_src_tag),
-      .spad_src_tail     (spad_src_tail),
-      .spad_src_last     (spad_src_last),
-      .seq_src_ready     (seq_src_ready),
-      .seq_src_free      (seq_src_free),
-      .seq_evt_src_err   (seq_evt_src_err),
-      .seq_frame_untaken (seq_frame_untaken),
-      .seq_untaken_desc  (seq_untaken_desc),
-      .seq_evt_frame_drop(seq_evt_frame_drop)
+      .spad_cap_in_on      (spad_cap_in_on),
+      .seq_cap_valid       (seq_cap_valid),
+      .seq_cap_data        (seq_cap_data),
+      .seq_cap_last        (seq_cap_last),
+      .seq_cap_void        (seq_cap_void),
+      .seq_cap_zero        (seq_cap_zero),
+      .seq_cap_erased      (seq_cap_erased),
+      .seq_cap_bank        (seq_cap_bank),
+      .seq_cap_desc        (seq_cap_desc),
+      .seq_cap_fstart      (seq_cap_fstart),
+      .spad_src_hold       (spad_src_hold),
+      .spad_src_run        (spad_src_run),
+      .spad_src_valid      (spad_src_valid),
+      .spad_src_data       (spad_src_data),
+      .spad_src_tag        (spad_src_tag),
+      .spad_src_tail       (spad_src_tail),
+      .spad_src_last       (spad_src_last),
+      .seq_src_ready       (seq_src_ready),
+      .seq_src_free        (seq_src_free),
+      .seq_evt_src_err     (seq_evt_src_err),
+      .seq_frame_untaken   (seq_frame_untaken),
+      .seq_untaken_desc    (seq_untaken_desc),
+      .seq_evt_frame_drop  (seq_evt_frame_drop)
   );
 
   // Scratchpad and loader

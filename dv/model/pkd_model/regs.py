@@ -4,7 +4,8 @@ The map, reset values and masks come from the register include files and the int
 Registers is transaction level: a write or read takes effect when it is called, safe points are applied
 by the caller, and event counts are added by the caller. Timed runs a short program of transfers and
 unit inputs clock by clock with the latencies of the register map section, and gives every response and
-the expected port values of each clock.
+the expected port values of each clock. Sources turns the unit event ports of one clock into counter
+events and interrupt status bits, after the counter and interrupt tables.
 """
 
 import os
@@ -35,8 +36,45 @@ GLB_STATUS = 0x01C
 IRQ_N = 18
 IRQ_CMT_ERR = 0
 IRQ_BUSY_CLEAR = 10
-CNT_N = 28
+CNT_N = 29
 CNT_MAX = 0xFFFFFFFF
+
+# Unit event ports of the block with their widths, in the order of the testbench source vector
+SOURCES = (
+    ("fe_evt_clip", 3), ("fe_evt_impulse", 3), ("fe_evt_dropout", 3), ("fe_evt_relearn", 3),
+    ("fe_input_idle", 1), ("str_evt_skip", 3), ("str_evt_insert", 3), ("fsc_evt_lock", 3),
+    ("fsc_evt_unlock", 3), ("fsc_evt_cycle_slip", 3), ("fsc_evt_unconfirmed", 3),
+    ("fsc_evt_frame_drop", 3), ("fsc_evt_seg_erase", 3), ("seq_evt_fb_window", 3),
+    ("seq_evt_fb_entry", 1), ("seq_evt_mixed_fb", 1), ("seq_evt_fb_redirect", 1),
+    ("seq_evt_no_bank", 1), ("seq_evt_swap_refused", 1), ("seq_evt_overflow", 3),
+    ("seq_evt_src_err", 3), ("seq_evt_frame_drop", 1), ("spad_evt_load_done", 3),
+    ("spad_evt_load_err", 3), ("spad_evt_load_refused", 3), ("spad_evt_cap_written", 3),
+    ("spad_evt_cap_drop", 3), ("spad_evt_cap_err", 3), ("spad_irq_load_done", 1),
+    ("spad_irq_load_err", 1), ("spad_irq_load_refused", 1), ("spad_irq_cap_drop", 1),
+    ("spad_irq_cap_err", 1), ("spad_irq_src_done", 1), ("spad_irq_src_err", 1),
+    ("dmap_evt_erased", 3), ("dmap_evt_frames", 3))
+SOURCE_INDEX = {name: index for index, (name, _) in enumerate(SOURCES)}
+
+# Ports added into each counter, by counter index. input_idle is the rise of fe_input_idle.
+COUNTER_SOURCES = (
+    ("fsc_evt_lock",), ("fsc_evt_unlock",), ("str_evt_skip",), ("str_evt_insert",),
+    ("fsc_evt_cycle_slip",), ("dmap_evt_erased",), ("seq_evt_fb_window",), ("seq_evt_fb_entry",),
+    ("seq_evt_overflow",), ("spad_evt_cap_drop",), ("fsc_evt_unconfirmed",), ("fe_evt_clip",),
+    ("fe_evt_impulse",), ("fe_evt_dropout",), ("dmap_evt_frames",), ("seq_evt_mixed_fb",),
+    ("seq_evt_fb_redirect",), ("spad_evt_load_done",), ("spad_evt_load_err",),
+    ("spad_evt_load_refused",), ("seq_evt_no_bank",), ("spad_evt_cap_written",),
+    ("spad_evt_cap_err",), ("seq_evt_src_err",), ("seq_evt_swap_refused",),
+    ("fsc_evt_frame_drop", "seq_evt_frame_drop"), ("fe_evt_relearn",), ("input_idle",),
+    ("fsc_evt_seg_erase",))
+
+# Ports that set each interrupt status bit when not zero. timing_lost is the fall of str_lock.
+IRQ_SOURCES = {
+    1: ("fsc_evt_lock",), 2: ("fsc_evt_unlock",), 3: ("timing_lost",), 4: ("fsc_evt_cycle_slip",),
+    5: ("seq_evt_overflow", "fsc_evt_frame_drop", "seq_evt_frame_drop"), 6: ("spad_irq_load_done",),
+    7: ("spad_irq_load_err",), 8: ("spad_irq_load_refused",), 9: ("spad_irq_cap_drop",),
+    11: ("seq_evt_fb_entry",), 12: ("spad_irq_cap_err",), 13: ("spad_irq_src_done",),
+    14: ("spad_irq_src_err", "seq_evt_src_err"), 15: ("seq_evt_swap_refused",),
+    16: ("fe_evt_relearn",), 17: ("input_idle",)}
 
 BLOCKS = ("global", "fe", "dec", "mf", "str", "fsc", "seq", "spad", "dmap", "cnt")
 UNIT_GROUP = {"fe": GROUP_FRONT, "dec": GROUP_FRONT, "mf": GROUP_FRONT, "str": GROUP_FRONT,
@@ -339,6 +377,32 @@ class Registers:
 
     def irq_level(self):
         return int(bool(self.irq_status & self.irq_enable))
+
+
+class Sources:
+    """Counter events and interrupt bits of the unit event ports, clock by clock.
+
+    The input-idle and timing-lock levels of the clock before are kept, as after reset (both low).
+    """
+
+    def __init__(self):
+        self.idle = 0
+        self.lock = 0
+
+    def step(self, values, lock):
+        """values {port: value} of one clock, lock the str_lock level. Returns counts and a mask."""
+        ports = {name: values.get(name, 0) for name, _ in SOURCES}
+        ports["input_idle"] = int(bool(ports["fe_input_idle"]) and not self.idle)
+        ports["timing_lost"] = int(bool(self.lock) and not lock)
+        self.idle = ports["fe_input_idle"]
+        self.lock = lock
+        counts = {index: sum(ports[name] for name in names)
+                  for index, names in enumerate(COUNTER_SOURCES)}
+        mask = 0
+        for bit, names in IRQ_SOURCES.items():
+            if any(ports[name] for name in names):
+                mask |= 1 << bit
+        return {index: count for index, count in counts.items() if count}, mask
 
 
 # Program inputs and checks shared with the testbench program runner

@@ -14,7 +14,7 @@ OP_LABEL, OP_WRITE, OP_READ, OP_WRITE_READ, OP_LEVEL, OP_PULSE, OP_IRQ = 0, 1, 2
 OP_EVENTS, OP_WAIT, OP_ACTIVE, OP_CTL, OP_IRQ_LEVEL, OP_READY = 7, 8, 9, 10, 11, 12
 OP_STAT, OP_PULSES, OP_RESET = 14, 15, 16
 OP_PWRITE, OP_PREAD, OP_PIN, OP_PCHECK, OP_PRUN, OP_DEPTH = 20, 21, 22, 23, 24, 25
-IN_IRQ, IN_EVT, IN_STAT, IN_SAFE, IN_START, IN_DONE, IN_UNTAKEN = 0, 1, 2, 3, 4, 5, 6
+IN_SRC, IN_LOCK, IN_STAT, IN_SAFE, IN_START, IN_DONE, IN_UNTAKEN = 0, 1, 2, 3, 4, 5, 6
 CHK_IRQ, CHK_CMT, CHK_PAGE, CHK_CTL_WR, CHK_FE_CTL, CHK_ACTIVE = 0, 1, 2, 3, 4, 5
 ACTIVE_UNITS = {"fe": 0, "dec": 1, "seq": 2, "fsc": 3, "mf": 4, "str": 5, "spad": 6, "dmap_p0": 7,
                 "dmap_p1": 8}
@@ -22,6 +22,19 @@ SAFE_BITS = {0: regs.SAFE_FRONT, 1: regs.SAFE_FRAME, 2: regs.SAFE_SEQ}
 CHECK_CLOCKS = 12
 PULSE_FRONT, PULSE_FRAME = 0, 1
 LEVEL_SEQ_IDLE, LEVEL_STATUS = 2, 3
+LOCK_FALL = len(regs.SOURCES)
+TIMING_LOST = 3
+
+
+def source_limit(name):
+    """Most events a unit port reports in a clock, one per unit for the frame drops."""
+    width = dict(regs.SOURCES)[name]
+    return 1 if width == 1 or name == "fsc_evt_frame_drop" else (1 << width) - 1
+
+
+def port_of(name):
+    """Unit port of a source name of the routing tables."""
+    return "fe_input_idle" if name == "input_idle" else name
 
 
 class Script:
@@ -33,6 +46,51 @@ class Script:
         self.pulses = [0, 0, 0]
         self.ctl_pulses = [0] * 7
         self.safe_level = 0
+        self.lock = 0
+
+    def router(self):
+        """Source routing from the held levels, every port at zero in the clock before."""
+        sources = regs.Sources()
+        sources.lock = self.lock
+        return sources
+
+    def apply(self, counts, mask):
+        for index, count in counts.items():
+            self.model.count(index, count)
+        self.model.irq_event(mask)
+
+    def fire(self, bit):
+        """One-clock event of a source of an interrupt bit, then irq two clocks later."""
+        router = self.router()
+        if bit == TIMING_LOST:
+            assert not self.lock, "a fall of str_lock needs the held level low"
+            self.apply(*router.step({}, 1))
+            self.apply(*router.step({}, 0))
+            self.emit(OP_IRQ, LOCK_FALL, 0, self.model.irq_level())
+            return
+        names = regs.IRQ_SOURCES[bit]
+        name = port_of(names[int(self.rng.integers(0, len(names)))])
+        value = int(self.rng.integers(1, source_limit(name) + 1))
+        self.apply(*router.step({name: value}, self.lock))
+        self.emit(OP_IRQ, regs.SOURCE_INDEX[name], value, self.model.irq_level())
+
+    def events(self, index, count, clocks):
+        """Events of one counter's source for some clocks, within what the source reports."""
+        names = regs.COUNTER_SOURCES[index]
+        name = port_of(names[int(self.rng.integers(0, len(names)))])
+        value = min(count, source_limit(name))
+        router = self.router()
+        for _ in range(clocks):
+            self.apply(*router.step({name: value}, self.lock))
+        self.apply(*router.step({}, self.lock))
+        self.emit(OP_EVENTS, regs.SOURCE_INDEX[name], value, clocks)
+
+    def status_level(self, value):
+        """Timing and frame lock, bank valid and load busy levels of STATUS."""
+        lock = value & 1
+        self.apply(*self.router().step({}, lock))
+        self.lock = lock
+        self.emit(OP_LEVEL, LEVEL_STATUS, value)
 
     def emit(self, op, *fields):
         fields = list(fields) + [0] * (6 - len(fields))
@@ -112,12 +170,28 @@ class Program:
         assert clock not in self.reads
         self.reads[clock] = addr
 
-    def irq(self, clock, mask):
-        slot = self.inputs.setdefault(clock, {})
-        slot["irq"] = slot.get("irq", 0) | mask
+    def source(self, clock, name, value):
+        ports = self.inputs.setdefault(clock, {}).setdefault("src", {})
+        ports[name] = min(source_limit(name), ports.get(name, 0) + value)
+
+    def lock(self, clock):
+        """str_lock high in one clock, a fall in the next while the held level is low."""
+        assert not self.script.lock, "a fall of str_lock needs the held level low"
+        self.inputs.setdefault(clock, {})["lock"] = 1
+
+    def fire(self, clock, bit):
+        """Event of one source of an interrupt bit in a clock."""
+        if bit == TIMING_LOST:
+            self.lock(clock - 1)
+            return
+        names = regs.IRQ_SOURCES[bit]
+        name = port_of(names[int(self.script.rng.integers(0, len(names)))])
+        self.source(clock, name, int(self.script.rng.integers(1, source_limit(name) + 1)))
 
     def events(self, clock, index, count):
-        self.inputs.setdefault(clock, {}).setdefault("evt", {})[index] = count
+        """Events of one counter's source in a clock, within what the source reports."""
+        names = regs.COUNTER_SOURCES[index]
+        self.source(clock, port_of(names[int(self.script.rng.integers(0, len(names)))]), count)
 
     def stat(self, clock, value):
         self.inputs.setdefault(clock, {})["stat"] = value
@@ -148,6 +222,16 @@ class Program:
             if "untaken" in slot:
                 assert "done" not in slot, "a finish and an untaken frame in one clock"
                 model_inputs[clock]["done"] = slot["untaken"]
+
+        # Route the unit ports of every clock to counter events and interrupt sources
+        router = script.router()
+        for clock in range(length):
+            slot = self.inputs.get(clock, {})
+            counts, mask = router.step(slot.get("src", {}), slot.get("lock", script.lock))
+            if counts or mask:
+                entry = model_inputs.setdefault(clock, {})
+                entry["evt"] = counts
+                entry["irq"] = mask
         responses, results, expect = timed.run(length, self.writes, self.reads, model_inputs,
                                                script.safe_level)
         for clock, (addr, data, strb) in sorted(self.writes.items()):
@@ -156,10 +240,10 @@ class Program:
             data, mask, resp = results[clock]
             script.emit(OP_PREAD, clock, addr, data, mask, resp)
         for clock, slot in sorted(self.inputs.items()):
-            if "irq" in slot:
-                script.emit(OP_PIN, clock, IN_IRQ, slot["irq"])
-            for index, count in slot.get("evt", {}).items():
-                script.emit(OP_PIN, clock, IN_EVT, index, count)
+            for name, value in slot.get("src", {}).items():
+                script.emit(OP_PIN, clock, IN_SRC, regs.SOURCE_INDEX[name], value)
+            if "lock" in slot:
+                script.emit(OP_PIN, clock, IN_LOCK)
             if "stat" in slot:
                 script.emit(OP_PIN, clock, IN_STAT, slot["stat"])
             if "safe" in slot:
@@ -300,9 +384,8 @@ def build_commit(script, reset_values):
     script.write(regs.GLB_IRQ_ENABLE, 0xFFFFFFFF)
     script.read(regs.GLB_IRQ_ENABLE)
     script.write(regs.GLB_IRQ_ENABLE, 0x0)
-    for bit in range(regs.IRQ_N):
-        model.irq_event(1 << bit)
-        script.emit(OP_IRQ, 1 << bit, model.irq_level())
+    for bit in regs.IRQ_SOURCES:
+        script.fire(bit)
     script.read(regs.GLB_IRQ_STATUS)
     script.emit(OP_IRQ_LEVEL, 0)
     script.write(regs.GLB_IRQ_ENABLE, 1 << 4)
@@ -314,8 +397,7 @@ def build_commit(script, reset_values):
     script.read(regs.GLB_IRQ_STATUS)
     script.write(regs.GLB_IRQ_STATUS, 0x7FF)
     script.write(regs.GLB_IRQ_ENABLE, 1 << 6)
-    model.irq_event(1 << 6)
-    script.emit(OP_IRQ, 1 << 6, 1)
+    script.fire(6)
     script.write(regs.GLB_IRQ_ENABLE, 0)
     script.emit(OP_WAIT, 2)
     script.emit(OP_IRQ_LEVEL, 0)
@@ -331,8 +413,7 @@ def build_commit(script, reset_values):
     for index in range(regs.CNT_N):
         events = int(rng.integers(1, 8))
         clocks = int(rng.integers(1, 20))
-        model.count(index, events * clocks)
-        script.emit(OP_EVENTS, index, events, clocks)
+        script.events(index, events, clocks)
     for index in range(regs.CNT_N):
         script.read(regs.block_base("cnt") + 4 * index)
     for index in (0, 7, 19):
@@ -491,17 +572,19 @@ def timed_commits(script):
     prog = script.program("interrupt clear meets its source")
     for offset, bit in enumerate(range(1, 6)):
         start = 8 * offset
-        prog.irq(start, 1 << bit)
+        prog.fire(start, bit)
         prog.write(start + 2, regs.GLB_IRQ_STATUS, 1 << bit)
-        prog.irq(start + 2 + offset, 1 << bit)
+        prog.fire(start + 2 + offset, bit)
     for clock in range(44):
         prog.read(clock, regs.GLB_IRQ_STATUS)
     prog.write(44, regs.GLB_IRQ_STATUS, 0x3FF)
     prog.write(48, regs.GLB_IRQ_ENABLE, 1 << 7)
-    prog.irq(50, 1 << 6 | 1 << 7)
+    prog.fire(50, 6)
+    prog.fire(50, 7)
     prog.write(52, regs.GLB_IRQ_ENABLE, 1 << 6)
-    prog.irq(54, 1 << 8)
-    prog.irq(55, 1 << 8 | 1 << 9)
+    prog.fire(54, 8)
+    prog.fire(55, 8)
+    prog.fire(55, 9)
     for clock in range(44, 60):
         prog.read(clock, regs.GLB_IRQ_STATUS)
     prog.run()
@@ -806,11 +889,11 @@ def build(lanes, seed, part="basic"):
         script.write(unit_address("fe", 3, word), 0x12345678)
         script.read(unit_address("fe", 3, word))
     model.status = 0x1B
-    script.emit(OP_LEVEL, LEVEL_STATUS, 0x0F | 0x10)
+    script.status_level(0x0F | 0x10)
     # STATUS bits: timing lock, frame lock, bank valid 2'b11 at bits 4:3, load busy at bit 5
     model.status = 1 | 2 | 3 << 3 | 1 << 5
     script.read(regs.GLB_STATUS, 0x3B)
-    script.emit(OP_LEVEL, LEVEL_STATUS, 0)
+    script.status_level(0)
     model.status = 0
     script.read(regs.GLB_STATUS, 0x3B)
 

@@ -16,6 +16,7 @@ module tb_regs_basic #(
   `include "pkd_seq_regs.vh"
   `include "pkd_spad_regs.vh"
   `include "pkd_dmap_regs.vh"
+  `include "../common/pkd_regs_src.svh"
 
   localparam integer MAX_CLOCKS = 200000;
 
@@ -93,8 +94,6 @@ module tb_regs_basic #(
   logic                              dmap_frame_page;
   logic                              fsc_frame_untaken;
   logic                              fsc_untaken_page;
-  logic [   PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt;
-  logic [             PKD_IRQ_N-1:0] irq_src;
   logic                              str_lock;
   logic                              fsc_lock;
   logic [                       1:0] spad_bank_valid;
@@ -103,80 +102,115 @@ module tb_regs_basic #(
   pkd_regs #(
       .LANES(LANES)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .irq            (irq),
-      .reg_fe_cfg     (reg_fe_cfg),
-      .reg_fe_ctl     (reg_fe_ctl),
-      .reg_fe_ctl_wr  (reg_fe_ctl_wr),
-      .fe_stat        (fe_stat),
-      .reg_dec_cfg    (reg_dec_cfg),
-      .reg_dec_ctl    (reg_dec_ctl),
-      .reg_dec_ctl_wr (reg_dec_ctl_wr),
-      .dec_stat       (dec_stat),
-      .reg_mf_cfg     (reg_mf_cfg),
-      .reg_mf_ctl     (reg_mf_ctl),
-      .reg_mf_ctl_wr  (reg_mf_ctl_wr),
-      .mf_stat        (mf_stat),
-      .reg_str_cfg    (reg_str_cfg),
-      .reg_str_ctl    (reg_str_ctl),
-      .reg_str_ctl_wr (reg_str_ctl_wr),
-      .str_stat       (str_stat),
-      .reg_fsc_cfg    (reg_fsc_cfg),
-      .reg_fsc_ctl    (reg_fsc_ctl),
-      .reg_fsc_ctl_wr (reg_fsc_ctl_wr),
-      .fsc_stat       (fsc_stat),
-      .reg_seq_cfg    (reg_seq_cfg),
-      .reg_seq_ctl    (reg_seq_ctl),
-      .reg_seq_ctl_wr (reg_seq_ctl_wr),
-      .seq_stat       (seq_stat),
-      .reg_spad_cfg   (reg_spad_cfg),
-      .reg_spad_ctl   (reg_spad_ctl),
-      .reg_spad_ctl_wr(reg_spad_ctl_wr),
-      .spad_stat      (spad_stat),
-      .reg_dmap_cfg_p0(reg_dmap_cfg_p0),
-      .reg_dmap_cfg_p1(reg_dmap_cfg_p1),
-      .reg_frame_page (reg_frame_page),
-      .reg_dmap_ctl   (reg_dmap_ctl),
-      .reg_dmap_ctl_wr(reg_dmap_ctl_wr),
-      .dmap_stat      (dmap_stat),
-      .reg_cmt_front  (reg_cmt_front),
-      .reg_cmt_frame  (reg_cmt_frame),
-      .reg_cmt_seq    (reg_cmt_seq),
-      .mf_blk         (mf_blk),
-      .fsc_frame_safe (fsc_frame_safe),
-      .seq_idle       (seq_idle),
-      .fsc_frame_start(fsc_frame_start),
-      .fsc_frame_page (fsc_frame_page),
-      .dmap_frame_done(dmap_frame_done),
-      .dmap_frame_page(dmap_frame_page),
-      .fsc_frame_untaken(fsc_frame_untaken),
-      .fsc_untaken_page(fsc_untaken_page),
-      .cnt_evt        (cnt_evt),
-      .irq_src        (irq_src),
-      .str_lock       (str_lock),
-      .fsc_lock       (fsc_lock),
-      .spad_bank_valid(spad_bank_valid),
-      .spad_load_busy (spad_load_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (s_axil_awprot),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (s_axil_arprot),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .irq                  (irq),
+      .reg_fe_cfg           (reg_fe_cfg),
+      .reg_fe_ctl           (reg_fe_ctl),
+      .reg_fe_ctl_wr        (reg_fe_ctl_wr),
+      .fe_stat              (fe_stat),
+      .reg_dec_cfg          (reg_dec_cfg),
+      .reg_dec_ctl          (reg_dec_ctl),
+      .reg_dec_ctl_wr       (reg_dec_ctl_wr),
+      .dec_stat             (dec_stat),
+      .reg_mf_cfg           (reg_mf_cfg),
+      .reg_mf_ctl           (reg_mf_ctl),
+      .reg_mf_ctl_wr        (reg_mf_ctl_wr),
+      .mf_stat              (mf_stat),
+      .reg_str_cfg          (reg_str_cfg),
+      .reg_str_ctl          (reg_str_ctl),
+      .reg_str_ctl_wr       (reg_str_ctl_wr),
+      .str_stat             (str_stat),
+      .reg_fsc_cfg          (reg_fsc_cfg),
+      .reg_fsc_ctl          (reg_fsc_ctl),
+      .reg_fsc_ctl_wr       (reg_fsc_ctl_wr),
+      .fsc_stat             (fsc_stat),
+      .reg_seq_cfg          (reg_seq_cfg),
+      .reg_seq_ctl          (reg_seq_ctl),
+      .reg_seq_ctl_wr       (reg_seq_ctl_wr),
+      .seq_stat             (seq_stat),
+      .reg_spad_cfg         (reg_spad_cfg),
+      .reg_spad_ctl         (reg_spad_ctl),
+      .reg_spad_ctl_wr      (reg_spad_ctl_wr),
+      .spad_stat            (spad_stat),
+      .reg_dmap_cfg_p0      (reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1      (reg_dmap_cfg_p1),
+      .reg_frame_page       (reg_frame_page),
+      .reg_dmap_ctl         (reg_dmap_ctl),
+      .reg_dmap_ctl_wr      (reg_dmap_ctl_wr),
+      .dmap_stat            (dmap_stat),
+      .reg_cmt_front        (reg_cmt_front),
+      .reg_cmt_frame        (reg_cmt_frame),
+      .reg_cmt_seq          (reg_cmt_seq),
+      .mf_blk               (mf_blk),
+      .fsc_frame_safe       (fsc_frame_safe),
+      .seq_idle             (seq_idle),
+      .fsc_frame_start      (fsc_frame_start),
+      .fsc_frame_page       (fsc_frame_page),
+      .dmap_frame_done      (dmap_frame_done),
+      .dmap_frame_page      (dmap_frame_page),
+      .fsc_frame_untaken    (fsc_frame_untaken),
+      .fsc_untaken_page     (fsc_untaken_page),
+      .fe_evt_clip          (src_evt[PKD_EVT_W*SRC_FE_CLIP+:PKD_EVT_W]),
+      .fe_evt_impulse       (src_evt[PKD_EVT_W*SRC_FE_IMPULSE+:PKD_EVT_W]),
+      .fe_evt_dropout       (src_evt[PKD_EVT_W*SRC_FE_DROPOUT+:PKD_EVT_W]),
+      .fe_evt_relearn       (src_evt[PKD_EVT_W*SRC_FE_RELEARN+:PKD_EVT_W]),
+      .fe_input_idle        (src_evt[PKD_EVT_W*SRC_FE_IDLE]),
+      .str_evt_skip         (src_evt[PKD_EVT_W*SRC_STR_SKIP+:PKD_EVT_W]),
+      .str_evt_insert       (src_evt[PKD_EVT_W*SRC_STR_INSERT+:PKD_EVT_W]),
+      .fsc_evt_lock         (src_evt[PKD_EVT_W*SRC_FSC_LOCK+:PKD_EVT_W]),
+      .fsc_evt_unlock       (src_evt[PKD_EVT_W*SRC_FSC_UNLOCK+:PKD_EVT_W]),
+      .fsc_evt_cycle_slip   (src_evt[PKD_EVT_W*SRC_FSC_CYCLE_SLIP+:PKD_EVT_W]),
+      .fsc_evt_unconfirmed  (src_evt[PKD_EVT_W*SRC_FSC_UNCONFIRMED+:PKD_EVT_W]),
+      .fsc_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_FSC_FRAME_DROP+:PKD_EVT_W]),
+      .fsc_evt_seg_erase    (src_evt[PKD_EVT_W*SRC_FSC_SEG_ERASE+:PKD_EVT_W]),
+      .seq_evt_fb_window    (src_evt[PKD_EVT_W*SRC_SEQ_FB_WINDOW+:PKD_EVT_W]),
+      .seq_evt_fb_entry     (src_evt[PKD_EVT_W*SRC_SEQ_FB_ENTRY]),
+      .seq_evt_mixed_fb     (src_evt[PKD_EVT_W*SRC_SEQ_MIXED_FB]),
+      .seq_evt_fb_redirect  (src_evt[PKD_EVT_W*SRC_SEQ_FB_REDIRECT]),
+      .seq_evt_no_bank      (src_evt[PKD_EVT_W*SRC_SEQ_NO_BANK]),
+      .seq_evt_swap_refused (src_evt[PKD_EVT_W*SRC_SEQ_SWAP_REFUSED]),
+      .seq_evt_overflow     (src_evt[PKD_EVT_W*SRC_SEQ_OVERFLOW+:PKD_EVT_W]),
+      .seq_evt_src_err      (src_evt[PKD_EVT_W*SRC_SEQ_SRC_ERR+:PKD_EVT_W]),
+      .seq_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_SEQ_FRAME_DROP]),
+      .spad_evt_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_DONE+:PKD_EVT_W]),
+      .spad_evt_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_ERR+:PKD_EVT_W]),
+      .spad_evt_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_LOAD_REFUSED+:PKD_EVT_W]),
+      .spad_evt_cap_written (src_evt[PKD_EVT_W*SRC_SPAD_CAP_WRITTEN+:PKD_EVT_W]),
+      .spad_evt_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_CAP_DROP+:PKD_EVT_W]),
+      .spad_evt_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_CAP_ERR+:PKD_EVT_W]),
+      .spad_irq_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_DONE]),
+      .spad_irq_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_ERR]),
+      .spad_irq_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_REFUSED]),
+      .spad_irq_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_DROP]),
+      .spad_irq_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_ERR]),
+      .spad_irq_src_done    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_DONE]),
+      .spad_irq_src_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_ERR]),
+      .dmap_evt_erased      (src_evt[PKD_EVT_W*SRC_DMAP_ERASED+:PKD_EVT_W]),
+      .dmap_evt_frames      (src_evt[PKD_EVT_W*SRC_DMAP_FRAMES+:PKD_EVT_W]),
+      .str_lock             (str_lock),
+      .fsc_lock             (fsc_lock),
+      .spad_bank_valid      (spad_bank_valid),
+      .spad_load_busy       (spad_load_busy)
   );
 
   `include "../common/pkd_axil_tasks.svh"
@@ -294,8 +328,8 @@ module tb_regs_basic #(
   logic [31:0] pr_data[int];
   logic [31:0] pr_mask[int];
   logic [1:0] pr_resp[int];
-  logic [PKD_IRQ_N-1:0] pi_irq[int];
-  logic [PKD_EVT_W*PKD_CNT_N-1:0] pi_evt[int];
+  logic [PKD_EVT_W*SRC_N-1:0] pi_src[int];
+  logic pi_lock[int];
   logic [31:0] pi_stat[int];
   logic [2:0] pi_safe[int];
   logic pi_start[int];
@@ -323,8 +357,10 @@ module tb_regs_basic #(
     int issue;
     logic [2:0] held_safe;
     logic [31:0] held_stat;
+    logic held_lock;
     logic [31:0] word;
     held_safe = {seq_idle, fsc_frame_safe, mf_blk};
+    held_lock = str_lock;
     held_stat = fe_stat[31:0];
     s_axil_bready <= 1'b1;
     s_axil_rready <= 1'b1;
@@ -343,8 +379,8 @@ module tb_regs_basic #(
         s_axil_araddr  <= pr_addr[k];
         s_axil_arvalid <= 1'b1;
       end else s_axil_arvalid <= 1'b0;
-      irq_src <= pi_irq.exists(k) ? pi_irq[k] : '0;
-      cnt_evt <= pi_evt.exists(k) ? pi_evt[k] : '0;
+      src_evt <= pi_src.exists(k) ? pi_src[k] : '0;
+      str_lock <= pi_lock.exists(k) || held_lock;
       fe_stat[31:0] <= pi_stat.exists(k) ? pi_stat[k] : held_stat;
       {seq_idle, fsc_frame_safe, mf_blk} <= held_safe | (pi_safe.exists(k) ? pi_safe[k] : 3'b000);
       fsc_frame_start <= pi_start.exists(k);
@@ -471,8 +507,8 @@ module tb_regs_basic #(
     s_axil_arvalid <= 1'b0;
     s_axil_bready <= 1'b0;
     s_axil_rready <= 1'b0;
-    irq_src <= '0;
-    cnt_evt <= '0;
+    src_evt <= '0;
+    str_lock <= held_lock;
     fe_stat[31:0] <= held_stat;
     {seq_idle, fsc_frame_safe, mf_blk} <= held_safe;
     fsc_frame_start <= 1'b0;
@@ -497,8 +533,8 @@ module tb_regs_basic #(
     pr_data.delete();
     pr_mask.delete();
     pr_resp.delete();
-    pi_irq.delete();
-    pi_evt.delete();
+    pi_src.delete();
+    pi_lock.delete();
     pi_stat.delete();
     pi_safe.delete();
     pi_start.delete();
@@ -601,8 +637,7 @@ module tb_regs_basic #(
     dmap_frame_page = 1'b0;
     fsc_frame_untaken = 1'b0;
     fsc_untaken_page = 1'b0;
-    cnt_evt = '0;
-    irq_src = '0;
+    src_evt = '0;
     str_lock = 1'b0;
     fsc_lock = 1'b0;
     spad_bank_valid = 2'b00;
@@ -691,26 +726,32 @@ module tb_regs_basic #(
           @(posedge clk);
         end
         6: begin
-          // Fire sources for one clock and follow irq
-          irq_src <= f1[PKD_IRQ_N-1:0];
+          // Fire one source for one clock and follow irq, source SRC_N is a fall of str_lock
+          if (f1 == SRC_N) begin
+            str_lock <= 1'b1;
+            @(posedge clk);
+            str_lock <= 1'b0;
+          end else begin
+            src_evt[PKD_EVT_W*f1+:PKD_EVT_W] <= f2[PKD_EVT_W-1:0];
+          end
           @(posedge clk);
-          irq_src <= '0;
+          src_evt <= '0;
           @(posedge clk);
           @(posedge clk);
-          if (irq !== f2[0])
+          if (irq !== f3[0])
             fail($sformatf(
                  "line %0d (%s): irq %b two clocks after the event, expected %b",
                  line,
                  label,
                  irq,
-                 f2[0]
+                 f3[0]
                  ));
         end
         7: begin
-          cnt_evt <= '0;
-          cnt_evt[PKD_EVT_W*f1+:PKD_EVT_W] <= f2[PKD_EVT_W-1:0];
+          src_evt <= '0;
+          src_evt[PKD_EVT_W*f1+:PKD_EVT_W] <= f2[PKD_EVT_W-1:0];
           repeat (f3) @(posedge clk);
-          cnt_evt <= '0;
+          src_evt <= '0;
           @(posedge clk);
         end
         8: repeat (f1) @(posedge clk);
@@ -790,11 +831,11 @@ module tb_regs_basic #(
         end
         22: begin
           case (f2)
-            0: pi_irq[int'(f1)] = f3[PKD_IRQ_N-1:0];
-            1: begin
-              if (!pi_evt.exists(int'(f1))) pi_evt[int'(f1)] = '0;
-              pi_evt[int'(f1)][PKD_EVT_W*f3+:PKD_EVT_W] = f4[PKD_EVT_W-1:0];
+            0: begin
+              if (!pi_src.exists(int'(f1))) pi_src[int'(f1)] = '0;
+              pi_src[int'(f1)][PKD_EVT_W*f3+:PKD_EVT_W] = f4[PKD_EVT_W-1:0];
             end
+            1: pi_lock[int'(f1)] = 1'b1;
             2: pi_stat[int'(f1)] = f3;
             3: pi_safe[int'(f1)] = f3[2:0];
             4: pi_start[int'(f1)] = f3[0];

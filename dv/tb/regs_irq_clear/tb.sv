@@ -16,9 +16,12 @@ module tb_regs_irq_clear #(
   `include "pkd_seq_regs.vh"
   `include "pkd_spad_regs.vh"
   `include "pkd_dmap_regs.vh"
+  `include "../common/pkd_regs_src.svh"
 
   localparam logic [15:0] A_IRQ_STATUS = 16'(4 * PKD_GLB_IRQ_STATUS);
   localparam logic [15:0] A_IRQ_ENABLE = 16'(4 * PKD_GLB_IRQ_ENABLE);
+  localparam logic [15:0] A_COMMIT = 16'(4 * PKD_GLB_COMMIT);
+  localparam logic [15:0] A_DEC_CFG = 16'(PKD_BLK_DEC) << 9;
   localparam logic [31:0] IRQ_ALL = (32'd1 << PKD_IRQ_N) - 32'd1;
   localparam integer MAX_CLOCKS = 200000;
 
@@ -100,85 +103,128 @@ module tb_regs_irq_clear #(
   wire reg_cmt_front;
   wire reg_cmt_frame;
   wire reg_cmt_seq;
-  logic [PKD_IRQ_N-1:0] irq_src = '0;
+
+  // Unit levels and frame pulses
+  // Timing lock is held high, so a one-clock low is a TIMING_LOST event. The FRAME safe point is
+  // always present, so a FRAME commit waits only while frames of the other page are in flight.
+  logic str_lock = 1'b1;
+  logic fsc_frame_start = 1'b0;
+  logic fsc_frame_page = 1'b0;
+  logic dmap_frame_done = 1'b0;
+  logic dmap_frame_page = 1'b0;
 
   pkd_regs #(
       .LANES(LANES)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awprot    (s_axil_awprot),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arprot    (s_axil_arprot),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .irq              (irq),
-      .reg_fe_cfg       (reg_fe_cfg),
-      .reg_fe_ctl       (reg_fe_ctl),
-      .reg_fe_ctl_wr    (reg_fe_ctl_wr),
-      .fe_stat          ({(32 * FE_STAT_N) {1'b0}}),
-      .reg_dec_cfg      (reg_dec_cfg),
-      .reg_dec_ctl      (reg_dec_ctl),
-      .reg_dec_ctl_wr   (reg_dec_ctl_wr),
-      .dec_stat         ({(32 * DEC_STAT_N) {1'b0}}),
-      .reg_mf_cfg       (reg_mf_cfg),
-      .reg_mf_ctl       (reg_mf_ctl),
-      .reg_mf_ctl_wr    (reg_mf_ctl_wr),
-      .mf_stat          ({(32 * MF_STAT_N) {1'b0}}),
-      .reg_str_cfg      (reg_str_cfg),
-      .reg_str_ctl      (reg_str_ctl),
-      .reg_str_ctl_wr   (reg_str_ctl_wr),
-      .str_stat         ({(32 * STR_STAT_N) {1'b0}}),
-      .reg_fsc_cfg      (reg_fsc_cfg),
-      .reg_fsc_ctl      (reg_fsc_ctl),
-      .reg_fsc_ctl_wr   (reg_fsc_ctl_wr),
-      .fsc_stat         ({(32 * FSC_STAT_N) {1'b0}}),
-      .reg_seq_cfg      (reg_seq_cfg),
-      .reg_seq_ctl      (reg_seq_ctl),
-      .reg_seq_ctl_wr   (reg_seq_ctl_wr),
-      .seq_stat         ({(32 * SEQ_STAT_N) {1'b0}}),
-      .reg_spad_cfg     (reg_spad_cfg),
-      .reg_spad_ctl     (reg_spad_ctl),
-      .reg_spad_ctl_wr  (reg_spad_ctl_wr),
-      .spad_stat        ({(32 * SPAD_STAT_N) {1'b0}}),
-      .reg_dmap_cfg_p0  (reg_dmap_cfg_p0),
-      .reg_dmap_cfg_p1  (reg_dmap_cfg_p1),
-      .reg_frame_page   (reg_frame_page),
-      .reg_dmap_ctl     (reg_dmap_ctl),
-      .reg_dmap_ctl_wr  (reg_dmap_ctl_wr),
-      .dmap_stat        ({(32 * DMAP_STAT_N) {1'b0}}),
-      .reg_cmt_front    (reg_cmt_front),
-      .reg_cmt_frame    (reg_cmt_frame),
-      .reg_cmt_seq      (reg_cmt_seq),
-      .mf_blk           (1'b0),
-      .fsc_frame_safe   (1'b0),
-      .seq_idle         (1'b1),
-      .fsc_frame_start  (1'b0),
-      .fsc_frame_page   (1'b0),
-      .dmap_frame_done  (1'b0),
-      .dmap_frame_page  (1'b0),
-      .fsc_frame_untaken(1'b0),
-      .fsc_untaken_page (1'b0),
-      .cnt_evt          ({(PKD_EVT_W * PKD_CNT_N) {1'b0}}),
-      .irq_src          (irq_src),
-      .str_lock         (1'b0),
-      .fsc_lock         (1'b0),
-      .spad_bank_valid  (2'b00),
-      .spad_load_busy   (1'b0)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (s_axil_awprot),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (s_axil_arprot),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .irq                  (irq),
+      .reg_fe_cfg           (reg_fe_cfg),
+      .reg_fe_ctl           (reg_fe_ctl),
+      .reg_fe_ctl_wr        (reg_fe_ctl_wr),
+      .fe_stat              ({(32 * FE_STAT_N) {1'b0}}),
+      .reg_dec_cfg          (reg_dec_cfg),
+      .reg_dec_ctl          (reg_dec_ctl),
+      .reg_dec_ctl_wr       (reg_dec_ctl_wr),
+      .dec_stat             ({(32 * DEC_STAT_N) {1'b0}}),
+      .reg_mf_cfg           (reg_mf_cfg),
+      .reg_mf_ctl           (reg_mf_ctl),
+      .reg_mf_ctl_wr        (reg_mf_ctl_wr),
+      .mf_stat              ({(32 * MF_STAT_N) {1'b0}}),
+      .reg_str_cfg          (reg_str_cfg),
+      .reg_str_ctl          (reg_str_ctl),
+      .reg_str_ctl_wr       (reg_str_ctl_wr),
+      .str_stat             ({(32 * STR_STAT_N) {1'b0}}),
+      .reg_fsc_cfg          (reg_fsc_cfg),
+      .reg_fsc_ctl          (reg_fsc_ctl),
+      .reg_fsc_ctl_wr       (reg_fsc_ctl_wr),
+      .fsc_stat             ({(32 * FSC_STAT_N) {1'b0}}),
+      .reg_seq_cfg          (reg_seq_cfg),
+      .reg_seq_ctl          (reg_seq_ctl),
+      .reg_seq_ctl_wr       (reg_seq_ctl_wr),
+      .seq_stat             ({(32 * SEQ_STAT_N) {1'b0}}),
+      .reg_spad_cfg         (reg_spad_cfg),
+      .reg_spad_ctl         (reg_spad_ctl),
+      .reg_spad_ctl_wr      (reg_spad_ctl_wr),
+      .spad_stat            ({(32 * SPAD_STAT_N) {1'b0}}),
+      .reg_dmap_cfg_p0      (reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1      (reg_dmap_cfg_p1),
+      .reg_frame_page       (reg_frame_page),
+      .reg_dmap_ctl         (reg_dmap_ctl),
+      .reg_dmap_ctl_wr      (reg_dmap_ctl_wr),
+      .dmap_stat            ({(32 * DMAP_STAT_N) {1'b0}}),
+      .reg_cmt_front        (reg_cmt_front),
+      .reg_cmt_frame        (reg_cmt_frame),
+      .reg_cmt_seq          (reg_cmt_seq),
+      .mf_blk               (1'b0),
+      .fsc_frame_safe       (1'b1),
+      .seq_idle             (1'b1),
+      .fsc_frame_start      (fsc_frame_start),
+      .fsc_frame_page       (fsc_frame_page),
+      .dmap_frame_done      (dmap_frame_done),
+      .dmap_frame_page      (dmap_frame_page),
+      .fsc_frame_untaken    (1'b0),
+      .fsc_untaken_page     (1'b0),
+      .fe_evt_clip          (src_evt[PKD_EVT_W*SRC_FE_CLIP+:PKD_EVT_W]),
+      .fe_evt_impulse       (src_evt[PKD_EVT_W*SRC_FE_IMPULSE+:PKD_EVT_W]),
+      .fe_evt_dropout       (src_evt[PKD_EVT_W*SRC_FE_DROPOUT+:PKD_EVT_W]),
+      .fe_evt_relearn       (src_evt[PKD_EVT_W*SRC_FE_RELEARN+:PKD_EVT_W]),
+      .fe_input_idle        (src_evt[PKD_EVT_W*SRC_FE_IDLE]),
+      .str_evt_skip         (src_evt[PKD_EVT_W*SRC_STR_SKIP+:PKD_EVT_W]),
+      .str_evt_insert       (src_evt[PKD_EVT_W*SRC_STR_INSERT+:PKD_EVT_W]),
+      .fsc_evt_lock         (src_evt[PKD_EVT_W*SRC_FSC_LOCK+:PKD_EVT_W]),
+      .fsc_evt_unlock       (src_evt[PKD_EVT_W*SRC_FSC_UNLOCK+:PKD_EVT_W]),
+      .fsc_evt_cycle_slip   (src_evt[PKD_EVT_W*SRC_FSC_CYCLE_SLIP+:PKD_EVT_W]),
+      .fsc_evt_unconfirmed  (src_evt[PKD_EVT_W*SRC_FSC_UNCONFIRMED+:PKD_EVT_W]),
+      .fsc_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_FSC_FRAME_DROP+:PKD_EVT_W]),
+      .fsc_evt_seg_erase    (src_evt[PKD_EVT_W*SRC_FSC_SEG_ERASE+:PKD_EVT_W]),
+      .seq_evt_fb_window    (src_evt[PKD_EVT_W*SRC_SEQ_FB_WINDOW+:PKD_EVT_W]),
+      .seq_evt_fb_entry     (src_evt[PKD_EVT_W*SRC_SEQ_FB_ENTRY]),
+      .seq_evt_mixed_fb     (src_evt[PKD_EVT_W*SRC_SEQ_MIXED_FB]),
+      .seq_evt_fb_redirect  (src_evt[PKD_EVT_W*SRC_SEQ_FB_REDIRECT]),
+      .seq_evt_no_bank      (src_evt[PKD_EVT_W*SRC_SEQ_NO_BANK]),
+      .seq_evt_swap_refused (src_evt[PKD_EVT_W*SRC_SEQ_SWAP_REFUSED]),
+      .seq_evt_overflow     (src_evt[PKD_EVT_W*SRC_SEQ_OVERFLOW+:PKD_EVT_W]),
+      .seq_evt_src_err      (src_evt[PKD_EVT_W*SRC_SEQ_SRC_ERR+:PKD_EVT_W]),
+      .seq_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_SEQ_FRAME_DROP]),
+      .spad_evt_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_DONE+:PKD_EVT_W]),
+      .spad_evt_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_ERR+:PKD_EVT_W]),
+      .spad_evt_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_LOAD_REFUSED+:PKD_EVT_W]),
+      .spad_evt_cap_written (src_evt[PKD_EVT_W*SRC_SPAD_CAP_WRITTEN+:PKD_EVT_W]),
+      .spad_evt_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_CAP_DROP+:PKD_EVT_W]),
+      .spad_evt_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_CAP_ERR+:PKD_EVT_W]),
+      .spad_irq_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_DONE]),
+      .spad_irq_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_ERR]),
+      .spad_irq_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_REFUSED]),
+      .spad_irq_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_DROP]),
+      .spad_irq_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_ERR]),
+      .spad_irq_src_done    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_DONE]),
+      .spad_irq_src_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_ERR]),
+      .dmap_evt_erased      (src_evt[PKD_EVT_W*SRC_DMAP_ERASED+:PKD_EVT_W]),
+      .dmap_evt_frames      (src_evt[PKD_EVT_W*SRC_DMAP_FRAMES+:PKD_EVT_W]),
+      .str_lock             (str_lock),
+      .fsc_lock             (1'b0),
+      .spad_bank_valid      (2'b00),
+      .spad_load_busy       (1'b0)
   );
 
 
@@ -221,6 +267,7 @@ module tb_regs_irq_clear #(
   int clock_count = 0;
   int issue_clock = -1;
   int event_clock = -1;
+  int event_count = 0;
   int rise_clock = -1;
   int fall_clock = -1;
   logic irq_q = 1'b0;
@@ -230,7 +277,6 @@ module tb_regs_irq_clear #(
       if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready &&
           s_axil_awaddr == A_IRQ_STATUS)
         issue_clock = clock_count;
-      if (irq_src != '0) event_clock = clock_count;
       if (irq && !irq_q) rise_clock = clock_count;
       if (!irq && irq_q) fall_clock = clock_count;
       irq_q = irq;
@@ -238,11 +284,136 @@ module tb_regs_irq_clear #(
     clock_count++;
   end
 
-  // Fire sources for one clock
-  task automatic pulse(input logic [PKD_IRQ_N-1:0] mask);
-    irq_src <= mask;
+  // Find the events of the clock ahead from the unit sources and the commit machinery
+  // The commit events have no port, so they are read inside the block. The sample is taken at the
+  // falling edge, when the values that the next rising edge takes are settled.
+  logic idle_q = 1'b0;
+  logic lock_q = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      idle_q = 1'b0;
+      lock_q = 1'b0;
+    end else begin
+      if (src_irq_set(src_evt, idle_q, lock_q, str_lock) != '0 || u_regs.u_commit.cmt_refused ||
+          u_regs.u_commit.cmt_busy_clear) begin
+        event_clock = clock_count;
+        event_count++;
+      end
+      idle_q = src_bit(src_evt, SRC_FE_IDLE);
+      lock_q = str_lock;
+    end
+  end
+
+  // Set one source to a drawn event count
+  task automatic set_source(inout logic [PKD_EVT_W*SRC_N-1:0] values, input int source);
+    values[PKD_EVT_W*source+:PKD_EVT_W] = PKD_EVT_W'($urandom_range(1, src_limit(source)));
+  endtask
+
+  // Fire the unit sources of the bits in mask for one clock
+  // A bit with several sources takes the one that variant selects, so a sweep reaches all of them.
+  task automatic pulse(input logic [PKD_IRQ_N-1:0] mask, input int variant);
+    logic [PKD_EVT_W*SRC_N-1:0] values;
+    logic lock;
+    values = '0;
+    lock   = 1'b1;
+    for (int index = 0; index < PKD_IRQ_N; index++) begin
+      if (!mask[index]) continue;
+      case (index)
+        PKD_IRQ_FRAME_LOCK: set_source(values, SRC_FSC_LOCK);
+        PKD_IRQ_FRAME_LOST: set_source(values, SRC_FSC_UNLOCK);
+        PKD_IRQ_TIMING_LOST: lock = 1'b0;
+        PKD_IRQ_CYCLE_SLIP: set_source(values, SRC_FSC_CYCLE_SLIP);
+        PKD_IRQ_OVERFLOW:
+        case (variant % 3)
+          0: set_source(values, SRC_SEQ_OVERFLOW);
+          1: set_source(values, SRC_FSC_FRAME_DROP);
+          default: set_source(values, SRC_SEQ_FRAME_DROP);
+        endcase
+        PKD_IRQ_LOAD_DONE: set_source(values, SRC_SPAD_IRQ_LOAD_DONE);
+        PKD_IRQ_LOAD_ERR: set_source(values, SRC_SPAD_IRQ_LOAD_ERR);
+        PKD_IRQ_LOAD_REFUSED: set_source(values, SRC_SPAD_IRQ_LOAD_REFUSED);
+        PKD_IRQ_CAP_DROP: set_source(values, SRC_SPAD_IRQ_CAP_DROP);
+        PKD_IRQ_FALLBACK: set_source(values, SRC_SEQ_FB_ENTRY);
+        PKD_IRQ_CAP_ERR: set_source(values, SRC_SPAD_IRQ_CAP_ERR);
+        PKD_IRQ_SRC_DONE: set_source(values, SRC_SPAD_IRQ_SRC_DONE);
+        PKD_IRQ_SRC_ERR:
+        if (variant % 2 == 0) set_source(values, SRC_SPAD_IRQ_SRC_ERR);
+        else set_source(values, SRC_SEQ_SRC_ERR);
+        PKD_IRQ_SWAP_REFUSED: set_source(values, SRC_SEQ_SWAP_REFUSED);
+        PKD_IRQ_AGC_RELEARN: set_source(values, SRC_FE_RELEARN);
+        PKD_IRQ_INPUT_IDLE: set_source(values, SRC_FE_IDLE);
+        default: fail($sformatf("%s has no unit source", irq_names[index]));
+      endcase
+    end
+    src_evt  <= values;
+    str_lock <= lock;
     @(posedge clk);
-    irq_src <= '0;
+    src_evt  <= '0;
+    str_lock <= 1'b1;
+  endtask
+
+  // Wait for the next event and return after the edge that takes it
+  task automatic wait_event(input int seen, input string what);
+    for (int clock = 0; event_count == seen; clock++) begin
+      if (clock > 40) fail($sformatf("no event after %s", what));
+      @(posedge clk);
+    end
+  endtask
+
+  // Refuse a FRONT commit, whose shadow holds five decimation stages
+  task automatic commit_refused();
+    int seen = event_count;
+    axil_write_ok(A_COMMIT, 32'd1 << PKD_GRP_FRONT);
+    wait_event(seen, "a refused commit");
+  endtask
+
+  // Hold a FRAME commit busy on one frame of the page it would overwrite
+  task automatic hold_busy();
+    logic [31:0] value;
+    fsc_frame_page  <= !reg_frame_page;
+    fsc_frame_start <= 1'b1;
+    @(posedge clk);
+    fsc_frame_start <= 1'b0;
+    axil_write_ok(A_COMMIT, 32'd1 << PKD_GRP_FRAME);
+    repeat (6) @(posedge clk);
+    axil_read_ok(16'(4 * PKD_GLB_COMMIT_STATUS), value);
+    if (!value[PKD_GLB_CST_BUSY_LSB] || value[PKD_GLB_CST_ERR_FRAME_LSB+:PKD_GLB_CST_ERR_W] != 0)
+      fail($sformatf("FRAME commit not held busy, COMMIT_STATUS 0x%08h", value));
+  endtask
+
+  // Finish the frame that holds the commit, which clears BUSY
+  task automatic finish_frame();
+    dmap_frame_page <= !reg_frame_page;
+    dmap_frame_done <= 1'b1;
+    @(posedge clk);
+    dmap_frame_done <= 1'b0;
+  endtask
+
+  // Raise one bit from its source
+  task automatic raise(input int index, input int variant);
+    int seen = event_count;
+    case (index)
+      PKD_IRQ_CMT_ERR: commit_refused();
+      PKD_IRQ_BUSY_CLEAR: begin
+        hold_busy();
+        seen = event_count;
+        finish_frame();
+        wait_event(seen, "a finished frame");
+      end
+      default: pulse(PKD_IRQ_N'(1) << index, variant);
+    endcase
+  endtask
+
+  // Raise two bits in one clock, or one after the other when one has no unit source
+  task automatic raise_pair(input int index, input int other);
+    if (index == PKD_IRQ_CMT_ERR || index == PKD_IRQ_BUSY_CLEAR ||
+        other == PKD_IRQ_CMT_ERR || other == PKD_IRQ_BUSY_CLEAR) begin
+      raise(other, 0);
+      raise(index, 0);
+    end else begin
+      pulse((PKD_IRQ_N'(1) << index) | (PKD_IRQ_N'(1) << other), 0);
+    end
   endtask
 
   // Read the status word and compare it whole
@@ -258,21 +429,46 @@ module tb_regs_irq_clear #(
   int most_gap = -1000;
   bit met_before = 1'b0;
   bit met_landing = 1'b0;
+  int bit_fewest;
+  int bit_most;
 
   task automatic clear_near_event(input int index, input int offset);
     logic [1:0] resp;
     int gap;
     bit kept;
-    fork
-      begin
-        if (offset < 0) repeat (-offset) @(posedge clk);
+    case (index)
+      // The refusal is decided seven clocks after the COMMIT write issues
+      PKD_IRQ_CMT_ERR: begin
+        axil_write_ok(A_COMMIT, 32'd1 << PKD_GRP_FRONT);
+        repeat (offset + 3) @(posedge clk);
         axil_write(A_IRQ_STATUS, 32'd1 << index, 4'hF, resp);
       end
-      begin
-        if (offset > 0) repeat (offset) @(posedge clk);
-        pulse(PKD_IRQ_N'(1) << index);
+      PKD_IRQ_BUSY_CLEAR: begin
+        hold_busy();
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk);
+            axil_write(A_IRQ_STATUS, 32'd1 << index, 4'hF, resp);
+          end
+          begin
+            if (offset > 0) repeat (offset) @(posedge clk);
+            finish_frame();
+          end
+        join
       end
-    join
+      default: begin
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk);
+            axil_write(A_IRQ_STATUS, 32'd1 << index, 4'hF, resp);
+          end
+          begin
+            if (offset > 0) repeat (offset) @(posedge clk);
+            pulse(PKD_IRQ_N'(1) << index, offset + 3);
+          end
+        join
+      end
+    endcase
     repeat (4) @(posedge clk);
     if (resp !== PKD_RESP_OKAY) fail("IRQ_STATUS write refused");
 
@@ -281,6 +477,8 @@ module tb_regs_irq_clear #(
     gap = event_clock - issue_clock;
     if (gap < fewest_gap) fewest_gap = gap;
     if (gap > most_gap) most_gap = gap;
+    if (gap < bit_fewest) bit_fewest = gap;
+    if (gap > bit_most) bit_most = gap;
     if (gap == 1) met_before = 1'b1;
     if (gap == 2) met_landing = 1'b1;
     kept = (gap >= 2);
@@ -302,13 +500,16 @@ module tb_regs_irq_clear #(
     repeat (4) @(posedge clk);
     expect_status(32'd0, "after reset");
 
+    // Give the FRONT shadow five decimation stages, so every FRONT commit is refused
+    axil_write_ok(A_DEC_CFG, 32'(5) << PKD_DEC_STAGES_LSB);
+
     for (int index = 0; index < PKD_IRQ_N; index++) begin
       $display("phase: bit %0d (%s)", index, irq_names[index]);
       neighbour = (index + 1) % PKD_IRQ_N;
 
       // Raise the bit and a neighbour with only the bit enabled
       axil_write_ok(A_IRQ_ENABLE, 32'd1 << index);
-      pulse((PKD_IRQ_N'(1) << index) | (PKD_IRQ_N'(1) << neighbour));
+      raise_pair(index, neighbour);
       repeat (4) @(posedge clk);
       if (rise_clock != event_clock + 2)
         fail($sformatf("%s: irq rose %0d clocks after the event", irq_names[index],
@@ -335,16 +536,22 @@ module tb_regs_irq_clear #(
       $display("  cleared by a write of 1, other bits kept, irq falls four clocks after the issue");
 
       // Clear the set bit while its source fires again
+      met_before  = 1'b0;
+      met_landing = 1'b0;
+      bit_fewest  = 1000;
+      bit_most    = -1000;
       for (int offset = -3; offset <= 5; offset++) begin
-        pulse(PKD_IRQ_N'(1) << index);
+        raise(index, offset + 3);
         repeat (2) @(posedge clk);
         clear_near_event(index, offset);
       end
-      $display("  a new event wins over a clear that lands in its clock");
+      if (!met_before || !met_landing)
+        fail($sformatf("%s: no clear met an event in the clock before or of its landing",
+                       irq_names[index]));
+      $display("  a new event wins over a clear that lands in its clock (events %0d to %0d later)",
+               bit_fewest, bit_most);
     end
 
-    if (!met_before || !met_landing)
-      fail("no clear met an event in the clock before or of its landing");
     $display("  events from %0d to %0d clocks after the clear issued", fewest_gap, most_gap);
     $display("  %0d writes and %0d reads", axil_writes, axil_reads);
     $display("TEST PASSED");

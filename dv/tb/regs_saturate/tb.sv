@@ -16,6 +16,7 @@ module tb_regs_saturate #(
   `include "pkd_seq_regs.vh"
   `include "pkd_spad_regs.vh"
   `include "pkd_dmap_regs.vh"
+  `include "../common/pkd_regs_src.svh"
 
   // The product counters are 32 bits wide and would need 2^32 events to saturate, so the block is
   // built with narrow counters. Every other part of the register block is the product's.
@@ -102,86 +103,120 @@ module tb_regs_saturate #(
   wire reg_cmt_front;
   wire reg_cmt_frame;
   wire reg_cmt_seq;
-  logic [PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt = '0;
 
   pkd_regs #(
       .LANES(LANES),
       .CNT_W(COUNTER_W)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awprot    (s_axil_awprot),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arprot    (s_axil_arprot),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .irq              (irq),
-      .reg_fe_cfg       (reg_fe_cfg),
-      .reg_fe_ctl       (reg_fe_ctl),
-      .reg_fe_ctl_wr    (reg_fe_ctl_wr),
-      .fe_stat          ({(32 * FE_STAT_N) {1'b0}}),
-      .reg_dec_cfg      (reg_dec_cfg),
-      .reg_dec_ctl      (reg_dec_ctl),
-      .reg_dec_ctl_wr   (reg_dec_ctl_wr),
-      .dec_stat         ({(32 * DEC_STAT_N) {1'b0}}),
-      .reg_mf_cfg       (reg_mf_cfg),
-      .reg_mf_ctl       (reg_mf_ctl),
-      .reg_mf_ctl_wr    (reg_mf_ctl_wr),
-      .mf_stat          ({(32 * MF_STAT_N) {1'b0}}),
-      .reg_str_cfg      (reg_str_cfg),
-      .reg_str_ctl      (reg_str_ctl),
-      .reg_str_ctl_wr   (reg_str_ctl_wr),
-      .str_stat         ({(32 * STR_STAT_N) {1'b0}}),
-      .reg_fsc_cfg      (reg_fsc_cfg),
-      .reg_fsc_ctl      (reg_fsc_ctl),
-      .reg_fsc_ctl_wr   (reg_fsc_ctl_wr),
-      .fsc_stat         ({(32 * FSC_STAT_N) {1'b0}}),
-      .reg_seq_cfg      (reg_seq_cfg),
-      .reg_seq_ctl      (reg_seq_ctl),
-      .reg_seq_ctl_wr   (reg_seq_ctl_wr),
-      .seq_stat         ({(32 * SEQ_STAT_N) {1'b0}}),
-      .reg_spad_cfg     (reg_spad_cfg),
-      .reg_spad_ctl     (reg_spad_ctl),
-      .reg_spad_ctl_wr  (reg_spad_ctl_wr),
-      .spad_stat        ({(32 * SPAD_STAT_N) {1'b0}}),
-      .reg_dmap_cfg_p0  (reg_dmap_cfg_p0),
-      .reg_dmap_cfg_p1  (reg_dmap_cfg_p1),
-      .reg_frame_page   (reg_frame_page),
-      .reg_dmap_ctl     (reg_dmap_ctl),
-      .reg_dmap_ctl_wr  (reg_dmap_ctl_wr),
-      .dmap_stat        ({(32 * DMAP_STAT_N) {1'b0}}),
-      .reg_cmt_front    (reg_cmt_front),
-      .reg_cmt_frame    (reg_cmt_frame),
-      .reg_cmt_seq      (reg_cmt_seq),
-      .mf_blk           (1'b0),
-      .fsc_frame_safe   (1'b0),
-      .seq_idle         (1'b1),
-      .fsc_frame_start  (1'b0),
-      .fsc_frame_page   (1'b0),
-      .dmap_frame_done  (1'b0),
-      .dmap_frame_page  (1'b0),
-      .fsc_frame_untaken(1'b0),
-      .fsc_untaken_page (1'b0),
-      .cnt_evt          (cnt_evt),
-      .irq_src          ({PKD_IRQ_N{1'b0}}),
-      .str_lock         (1'b0),
-      .fsc_lock         (1'b0),
-      .spad_bank_valid  (2'b00),
-      .spad_load_busy   (1'b0)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (s_axil_awprot),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (s_axil_arprot),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .irq                  (irq),
+      .reg_fe_cfg           (reg_fe_cfg),
+      .reg_fe_ctl           (reg_fe_ctl),
+      .reg_fe_ctl_wr        (reg_fe_ctl_wr),
+      .fe_stat              ({(32 * FE_STAT_N) {1'b0}}),
+      .reg_dec_cfg          (reg_dec_cfg),
+      .reg_dec_ctl          (reg_dec_ctl),
+      .reg_dec_ctl_wr       (reg_dec_ctl_wr),
+      .dec_stat             ({(32 * DEC_STAT_N) {1'b0}}),
+      .reg_mf_cfg           (reg_mf_cfg),
+      .reg_mf_ctl           (reg_mf_ctl),
+      .reg_mf_ctl_wr        (reg_mf_ctl_wr),
+      .mf_stat              ({(32 * MF_STAT_N) {1'b0}}),
+      .reg_str_cfg          (reg_str_cfg),
+      .reg_str_ctl          (reg_str_ctl),
+      .reg_str_ctl_wr       (reg_str_ctl_wr),
+      .str_stat             ({(32 * STR_STAT_N) {1'b0}}),
+      .reg_fsc_cfg          (reg_fsc_cfg),
+      .reg_fsc_ctl          (reg_fsc_ctl),
+      .reg_fsc_ctl_wr       (reg_fsc_ctl_wr),
+      .fsc_stat             ({(32 * FSC_STAT_N) {1'b0}}),
+      .reg_seq_cfg          (reg_seq_cfg),
+      .reg_seq_ctl          (reg_seq_ctl),
+      .reg_seq_ctl_wr       (reg_seq_ctl_wr),
+      .seq_stat             ({(32 * SEQ_STAT_N) {1'b0}}),
+      .reg_spad_cfg         (reg_spad_cfg),
+      .reg_spad_ctl         (reg_spad_ctl),
+      .reg_spad_ctl_wr      (reg_spad_ctl_wr),
+      .spad_stat            ({(32 * SPAD_STAT_N) {1'b0}}),
+      .reg_dmap_cfg_p0      (reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1      (reg_dmap_cfg_p1),
+      .reg_frame_page       (reg_frame_page),
+      .reg_dmap_ctl         (reg_dmap_ctl),
+      .reg_dmap_ctl_wr      (reg_dmap_ctl_wr),
+      .dmap_stat            ({(32 * DMAP_STAT_N) {1'b0}}),
+      .reg_cmt_front        (reg_cmt_front),
+      .reg_cmt_frame        (reg_cmt_frame),
+      .reg_cmt_seq          (reg_cmt_seq),
+      .mf_blk               (1'b0),
+      .fsc_frame_safe       (1'b0),
+      .seq_idle             (1'b1),
+      .fsc_frame_start      (1'b0),
+      .fsc_frame_page       (1'b0),
+      .dmap_frame_done      (1'b0),
+      .dmap_frame_page      (1'b0),
+      .fsc_frame_untaken    (1'b0),
+      .fsc_untaken_page     (1'b0),
+      .fe_evt_clip          (src_evt[PKD_EVT_W*SRC_FE_CLIP+:PKD_EVT_W]),
+      .fe_evt_impulse       (src_evt[PKD_EVT_W*SRC_FE_IMPULSE+:PKD_EVT_W]),
+      .fe_evt_dropout       (src_evt[PKD_EVT_W*SRC_FE_DROPOUT+:PKD_EVT_W]),
+      .fe_evt_relearn       (src_evt[PKD_EVT_W*SRC_FE_RELEARN+:PKD_EVT_W]),
+      .fe_input_idle        (src_evt[PKD_EVT_W*SRC_FE_IDLE]),
+      .str_evt_skip         (src_evt[PKD_EVT_W*SRC_STR_SKIP+:PKD_EVT_W]),
+      .str_evt_insert       (src_evt[PKD_EVT_W*SRC_STR_INSERT+:PKD_EVT_W]),
+      .fsc_evt_lock         (src_evt[PKD_EVT_W*SRC_FSC_LOCK+:PKD_EVT_W]),
+      .fsc_evt_unlock       (src_evt[PKD_EVT_W*SRC_FSC_UNLOCK+:PKD_EVT_W]),
+      .fsc_evt_cycle_slip   (src_evt[PKD_EVT_W*SRC_FSC_CYCLE_SLIP+:PKD_EVT_W]),
+      .fsc_evt_unconfirmed  (src_evt[PKD_EVT_W*SRC_FSC_UNCONFIRMED+:PKD_EVT_W]),
+      .fsc_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_FSC_FRAME_DROP+:PKD_EVT_W]),
+      .fsc_evt_seg_erase    (src_evt[PKD_EVT_W*SRC_FSC_SEG_ERASE+:PKD_EVT_W]),
+      .seq_evt_fb_window    (src_evt[PKD_EVT_W*SRC_SEQ_FB_WINDOW+:PKD_EVT_W]),
+      .seq_evt_fb_entry     (src_evt[PKD_EVT_W*SRC_SEQ_FB_ENTRY]),
+      .seq_evt_mixed_fb     (src_evt[PKD_EVT_W*SRC_SEQ_MIXED_FB]),
+      .seq_evt_fb_redirect  (src_evt[PKD_EVT_W*SRC_SEQ_FB_REDIRECT]),
+      .seq_evt_no_bank      (src_evt[PKD_EVT_W*SRC_SEQ_NO_BANK]),
+      .seq_evt_swap_refused (src_evt[PKD_EVT_W*SRC_SEQ_SWAP_REFUSED]),
+      .seq_evt_overflow     (src_evt[PKD_EVT_W*SRC_SEQ_OVERFLOW+:PKD_EVT_W]),
+      .seq_evt_src_err      (src_evt[PKD_EVT_W*SRC_SEQ_SRC_ERR+:PKD_EVT_W]),
+      .seq_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_SEQ_FRAME_DROP]),
+      .spad_evt_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_DONE+:PKD_EVT_W]),
+      .spad_evt_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_ERR+:PKD_EVT_W]),
+      .spad_evt_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_LOAD_REFUSED+:PKD_EVT_W]),
+      .spad_evt_cap_written (src_evt[PKD_EVT_W*SRC_SPAD_CAP_WRITTEN+:PKD_EVT_W]),
+      .spad_evt_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_CAP_DROP+:PKD_EVT_W]),
+      .spad_evt_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_CAP_ERR+:PKD_EVT_W]),
+      .spad_irq_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_DONE]),
+      .spad_irq_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_ERR]),
+      .spad_irq_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_REFUSED]),
+      .spad_irq_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_DROP]),
+      .spad_irq_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_ERR]),
+      .spad_irq_src_done    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_DONE]),
+      .spad_irq_src_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_ERR]),
+      .dmap_evt_erased      (src_evt[PKD_EVT_W*SRC_DMAP_ERASED+:PKD_EVT_W]),
+      .dmap_evt_frames      (src_evt[PKD_EVT_W*SRC_DMAP_FRAMES+:PKD_EVT_W]),
+      .str_lock             (1'b0),
+      .fsc_lock             (1'b0),
+      .spad_bank_valid      (2'b00),
+      .spad_load_busy       (1'b0)
   );
 
   `include "../common/pkd_axil_tasks.svh"
@@ -198,15 +233,18 @@ module tb_regs_saturate #(
     $fatal(1, "regs_saturate");
   endtask
 
-  // Events of one counter in one clock, by rate class
-  // Class 0 adds 7 every clock, so it passes the top with a carry out, and class 2 adds at most 1,
-  // so it lands on the top value exactly before it holds there.
-  function automatic logic [PKD_EVT_W-1:0] draw_events(input integer counter);
-    case (counter % 4)
-      0: return 3'd7;
-      1: return 3'($urandom_range(0, 7));
-      2: return 3'($urandom_range(0, 1));
-      default: return 3'($urandom_range(0, 3));
+  // Events of one source in one clock, by rate class, within what the source can report
+  // Class 0 adds the most every clock, so a 3-bit source passes the top with a carry out, and class
+  // 2 adds at most 1, so it lands on the top value exactly before it holds there. The input-idle
+  // level toggles at random, because only its rises count.
+  function automatic logic [PKD_EVT_W-1:0] draw_events(input integer source);
+    int limit = src_limit(source);
+    if (source == SRC_FE_IDLE) return PKD_EVT_W'($urandom_range(0, 1));
+    case (source % 4)
+      0: return PKD_EVT_W'(limit);
+      1: return PKD_EVT_W'($urandom_range(0, limit));
+      2: return PKD_EVT_W'($urandom_range(0, 1));
+      default: return PKD_EVT_W'($urandom_range(0, (limit + 1) / 2));
     endcase
   endfunction
 
@@ -222,13 +260,14 @@ module tb_regs_saturate #(
   longint total_events[PKD_CNT_N];
   bit events_on = 1'b0;
   int clock_count = 0;
+  logic idle_before = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int counter = 0; counter < PKD_CNT_N; counter++) begin
-        logic [PKD_EVT_W-1:0] added;
+        int added;
         logic [31:0] base;
-        added = cnt_evt[PKD_EVT_W*counter+:PKD_EVT_W];
+        added = src_counter_events(src_evt, idle_before, counter);
         total_events[counter] += added;
         base = (clear_at[counter] == clock_count) ? 32'd0 : expected[counter];
         expected[counter] = (base + 32'(added) > COUNTER_FULL) ? COUNTER_FULL : base + 32'(added);
@@ -238,8 +277,9 @@ module tb_regs_saturate #(
           s_axil_wstrb != 4'b0000)
         clear_at[(s_axil_awaddr-COUNTER_BASE)/4] = clock_count + 2;
     end
-    for (int counter = 0; counter < PKD_CNT_N; counter++) begin
-      cnt_evt[PKD_EVT_W*counter+:PKD_EVT_W] <= events_on ? draw_events(counter) : '0;
+    idle_before = rst_n && src_bit(src_evt, SRC_FE_IDLE);
+    for (int source = 0; source < SRC_N; source++) begin
+      src_evt[PKD_EVT_W*source+:PKD_EVT_W] <= events_on ? draw_events(source) : '0;
     end
     clock_count++;
   end

@@ -14,6 +14,7 @@ module tb_regs_smoke #(
   `include "pkd_seq_regs.vh"
   `include "pkd_spad_regs.vh"
   `include "pkd_dmap_regs.vh"
+  `include "../common/pkd_regs_src.svh"
 
   localparam integer ROWS = 32;
   localparam integer COLS = 4 * LANES;
@@ -145,8 +146,6 @@ module tb_regs_smoke #(
   logic dmap_frame_page = 1'b0;
   logic fsc_frame_untaken = 1'b0;
   logic fsc_untaken_page = 1'b0;
-  logic [PKD_EVT_W*PKD_CNT_N-1:0] cnt_evt = '0;
-  logic [PKD_IRQ_N-1:0] irq_src = '0;
   logic str_lock = 1'b0;
   logic fsc_lock = 1'b0;
   logic [1:0] spad_bank_valid = 2'b00;
@@ -157,80 +156,115 @@ module tb_regs_smoke #(
       .ROWS (ROWS),
       .COLS (COLS)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (3'b000),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (3'b000),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .irq            (irq),
-      .reg_fe_cfg     (reg_fe_cfg),
-      .reg_fe_ctl     (reg_fe_ctl),
-      .reg_fe_ctl_wr  (reg_fe_ctl_wr),
-      .fe_stat        (fe_stat),
-      .reg_dec_cfg    (reg_dec_cfg),
-      .reg_dec_ctl    (reg_dec_ctl),
-      .reg_dec_ctl_wr (reg_dec_ctl_wr),
-      .dec_stat       (dec_stat),
-      .reg_mf_cfg     (reg_mf_cfg),
-      .reg_mf_ctl     (reg_mf_ctl),
-      .reg_mf_ctl_wr  (reg_mf_ctl_wr),
-      .mf_stat        (mf_stat),
-      .reg_str_cfg    (reg_str_cfg),
-      .reg_str_ctl    (reg_str_ctl),
-      .reg_str_ctl_wr (reg_str_ctl_wr),
-      .str_stat       (str_stat),
-      .reg_fsc_cfg    (reg_fsc_cfg),
-      .reg_fsc_ctl    (reg_fsc_ctl),
-      .reg_fsc_ctl_wr (reg_fsc_ctl_wr),
-      .fsc_stat       (fsc_stat),
-      .reg_seq_cfg    (reg_seq_cfg),
-      .reg_seq_ctl    (reg_seq_ctl),
-      .reg_seq_ctl_wr (reg_seq_ctl_wr),
-      .seq_stat       (seq_stat),
-      .reg_spad_cfg   (reg_spad_cfg),
-      .reg_spad_ctl   (reg_spad_ctl),
-      .reg_spad_ctl_wr(reg_spad_ctl_wr),
-      .spad_stat      (spad_stat),
-      .reg_dmap_cfg_p0(reg_dmap_cfg_p0),
-      .reg_dmap_cfg_p1(reg_dmap_cfg_p1),
-      .reg_frame_page (reg_frame_page),
-      .reg_dmap_ctl   (reg_dmap_ctl),
-      .reg_dmap_ctl_wr(reg_dmap_ctl_wr),
-      .dmap_stat      (dmap_stat),
-      .reg_cmt_front  (reg_cmt_front),
-      .reg_cmt_frame  (reg_cmt_frame),
-      .reg_cmt_seq    (reg_cmt_seq),
-      .mf_blk         (mf_blk),
-      .fsc_frame_safe (fsc_frame_safe),
-      .seq_idle       (seq_idle),
-      .fsc_frame_start(fsc_frame_start),
-      .fsc_frame_page (fsc_frame_page),
-      .dmap_frame_done(dmap_frame_done),
-      .dmap_frame_page(dmap_frame_page),
-      .fsc_frame_untaken(fsc_frame_untaken),
-      .fsc_untaken_page(fsc_untaken_page),
-      .cnt_evt        (cnt_evt),
-      .irq_src        (irq_src),
-      .str_lock       (str_lock),
-      .fsc_lock       (fsc_lock),
-      .spad_bank_valid(spad_bank_valid),
-      .spad_load_busy (spad_load_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (3'b000),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (3'b000),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .irq                  (irq),
+      .reg_fe_cfg           (reg_fe_cfg),
+      .reg_fe_ctl           (reg_fe_ctl),
+      .reg_fe_ctl_wr        (reg_fe_ctl_wr),
+      .fe_stat              (fe_stat),
+      .reg_dec_cfg          (reg_dec_cfg),
+      .reg_dec_ctl          (reg_dec_ctl),
+      .reg_dec_ctl_wr       (reg_dec_ctl_wr),
+      .dec_stat             (dec_stat),
+      .reg_mf_cfg           (reg_mf_cfg),
+      .reg_mf_ctl           (reg_mf_ctl),
+      .reg_mf_ctl_wr        (reg_mf_ctl_wr),
+      .mf_stat              (mf_stat),
+      .reg_str_cfg          (reg_str_cfg),
+      .reg_str_ctl          (reg_str_ctl),
+      .reg_str_ctl_wr       (reg_str_ctl_wr),
+      .str_stat             (str_stat),
+      .reg_fsc_cfg          (reg_fsc_cfg),
+      .reg_fsc_ctl          (reg_fsc_ctl),
+      .reg_fsc_ctl_wr       (reg_fsc_ctl_wr),
+      .fsc_stat             (fsc_stat),
+      .reg_seq_cfg          (reg_seq_cfg),
+      .reg_seq_ctl          (reg_seq_ctl),
+      .reg_seq_ctl_wr       (reg_seq_ctl_wr),
+      .seq_stat             (seq_stat),
+      .reg_spad_cfg         (reg_spad_cfg),
+      .reg_spad_ctl         (reg_spad_ctl),
+      .reg_spad_ctl_wr      (reg_spad_ctl_wr),
+      .spad_stat            (spad_stat),
+      .reg_dmap_cfg_p0      (reg_dmap_cfg_p0),
+      .reg_dmap_cfg_p1      (reg_dmap_cfg_p1),
+      .reg_frame_page       (reg_frame_page),
+      .reg_dmap_ctl         (reg_dmap_ctl),
+      .reg_dmap_ctl_wr      (reg_dmap_ctl_wr),
+      .dmap_stat            (dmap_stat),
+      .reg_cmt_front        (reg_cmt_front),
+      .reg_cmt_frame        (reg_cmt_frame),
+      .reg_cmt_seq          (reg_cmt_seq),
+      .mf_blk               (mf_blk),
+      .fsc_frame_safe       (fsc_frame_safe),
+      .seq_idle             (seq_idle),
+      .fsc_frame_start      (fsc_frame_start),
+      .fsc_frame_page       (fsc_frame_page),
+      .dmap_frame_done      (dmap_frame_done),
+      .dmap_frame_page      (dmap_frame_page),
+      .fsc_frame_untaken    (fsc_frame_untaken),
+      .fsc_untaken_page     (fsc_untaken_page),
+      .fe_evt_clip          (src_evt[PKD_EVT_W*SRC_FE_CLIP+:PKD_EVT_W]),
+      .fe_evt_impulse       (src_evt[PKD_EVT_W*SRC_FE_IMPULSE+:PKD_EVT_W]),
+      .fe_evt_dropout       (src_evt[PKD_EVT_W*SRC_FE_DROPOUT+:PKD_EVT_W]),
+      .fe_evt_relearn       (src_evt[PKD_EVT_W*SRC_FE_RELEARN+:PKD_EVT_W]),
+      .fe_input_idle        (src_evt[PKD_EVT_W*SRC_FE_IDLE]),
+      .str_evt_skip         (src_evt[PKD_EVT_W*SRC_STR_SKIP+:PKD_EVT_W]),
+      .str_evt_insert       (src_evt[PKD_EVT_W*SRC_STR_INSERT+:PKD_EVT_W]),
+      .fsc_evt_lock         (src_evt[PKD_EVT_W*SRC_FSC_LOCK+:PKD_EVT_W]),
+      .fsc_evt_unlock       (src_evt[PKD_EVT_W*SRC_FSC_UNLOCK+:PKD_EVT_W]),
+      .fsc_evt_cycle_slip   (src_evt[PKD_EVT_W*SRC_FSC_CYCLE_SLIP+:PKD_EVT_W]),
+      .fsc_evt_unconfirmed  (src_evt[PKD_EVT_W*SRC_FSC_UNCONFIRMED+:PKD_EVT_W]),
+      .fsc_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_FSC_FRAME_DROP+:PKD_EVT_W]),
+      .fsc_evt_seg_erase    (src_evt[PKD_EVT_W*SRC_FSC_SEG_ERASE+:PKD_EVT_W]),
+      .seq_evt_fb_window    (src_evt[PKD_EVT_W*SRC_SEQ_FB_WINDOW+:PKD_EVT_W]),
+      .seq_evt_fb_entry     (src_evt[PKD_EVT_W*SRC_SEQ_FB_ENTRY]),
+      .seq_evt_mixed_fb     (src_evt[PKD_EVT_W*SRC_SEQ_MIXED_FB]),
+      .seq_evt_fb_redirect  (src_evt[PKD_EVT_W*SRC_SEQ_FB_REDIRECT]),
+      .seq_evt_no_bank      (src_evt[PKD_EVT_W*SRC_SEQ_NO_BANK]),
+      .seq_evt_swap_refused (src_evt[PKD_EVT_W*SRC_SEQ_SWAP_REFUSED]),
+      .seq_evt_overflow     (src_evt[PKD_EVT_W*SRC_SEQ_OVERFLOW+:PKD_EVT_W]),
+      .seq_evt_src_err      (src_evt[PKD_EVT_W*SRC_SEQ_SRC_ERR+:PKD_EVT_W]),
+      .seq_evt_frame_drop   (src_evt[PKD_EVT_W*SRC_SEQ_FRAME_DROP]),
+      .spad_evt_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_DONE+:PKD_EVT_W]),
+      .spad_evt_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_LOAD_ERR+:PKD_EVT_W]),
+      .spad_evt_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_LOAD_REFUSED+:PKD_EVT_W]),
+      .spad_evt_cap_written (src_evt[PKD_EVT_W*SRC_SPAD_CAP_WRITTEN+:PKD_EVT_W]),
+      .spad_evt_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_CAP_DROP+:PKD_EVT_W]),
+      .spad_evt_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_CAP_ERR+:PKD_EVT_W]),
+      .spad_irq_load_done   (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_DONE]),
+      .spad_irq_load_err    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_ERR]),
+      .spad_irq_load_refused(src_evt[PKD_EVT_W*SRC_SPAD_IRQ_LOAD_REFUSED]),
+      .spad_irq_cap_drop    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_DROP]),
+      .spad_irq_cap_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_CAP_ERR]),
+      .spad_irq_src_done    (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_DONE]),
+      .spad_irq_src_err     (src_evt[PKD_EVT_W*SRC_SPAD_IRQ_SRC_ERR]),
+      .dmap_evt_erased      (src_evt[PKD_EVT_W*SRC_DMAP_ERASED+:PKD_EVT_W]),
+      .dmap_evt_frames      (src_evt[PKD_EVT_W*SRC_DMAP_FRAMES+:PKD_EVT_W]),
+      .str_lock             (str_lock),
+      .fsc_lock             (fsc_lock),
+      .spad_bank_valid      (spad_bank_valid),
+      .spad_load_busy       (spad_load_busy)
   );
 
   // Watchdog
@@ -640,15 +674,15 @@ module tb_regs_smoke #(
 
     $display("phase: counters");
     @(negedge clk);
-    cnt_evt[3*PKD_CNT_ERASED_SYM+:3] = 3'd3;
+    src_evt[PKD_EVT_W*SRC_DMAP_ERASED+:PKD_EVT_W] = 3'd3;
     repeat (4) @(negedge clk);
-    cnt_evt[3*PKD_CNT_ERASED_SYM+:3] = 3'd0;
+    src_evt[PKD_EVT_W*SRC_DMAP_ERASED+:PKD_EVT_W] = 3'd0;
     rd_check(BASE_CNT + 16'(4 * PKD_CNT_ERASED_SYM), 32'd12);
     wr(BASE_CNT + 16'(4 * PKD_CNT_ERASED_SYM), 32'h0);
     rd_check(BASE_CNT + 16'(4 * PKD_CNT_ERASED_SYM), 32'd0);
     // Clear in a clock that counts, the count keeps that clock's event
     @(negedge clk);
-    cnt_evt[3*PKD_CNT_FRAME_OUT+:3] = 3'd1;
+    src_evt[PKD_EVT_W*SRC_DMAP_FRAMES+:PKD_EVT_W] = 3'd1;
     repeat (3) @(negedge clk);
     wr(BASE_CNT + 16'(4 * PKD_CNT_FRAME_OUT), 32'h0);
     issue_cyc = last_issue;
@@ -656,7 +690,7 @@ module tb_regs_smoke #(
     if (value !== 32'(last_issue - issue_cyc))
       fail($sformatf("counter after clear %0d, expected %0d", value, last_issue - issue_cyc));
     @(negedge clk);
-    cnt_evt = '0;
+    src_evt = '0;
 
     $display("phase: refused FRAME commit and interrupt");
     wr(A_IRQ_ENABLE, 32'h0000_07FF);
@@ -813,9 +847,9 @@ module tb_regs_smoke #(
     $display("phase: interrupt source against clear");
     wr(A_IRQ_STATUS, 32'h7FF);
     @(negedge clk);
-    irq_src[PKD_IRQ_OVERFLOW] = 1'b1;
+    src_evt[PKD_EVT_W*SRC_SEQ_OVERFLOW+:PKD_EVT_W] = 3'd1;
     @(negedge clk);
-    irq_src = '0;
+    src_evt = '0;
     rd(A_IRQ_STATUS, value);
     if (value !== (32'h1 << PKD_IRQ_OVERFLOW)) fail("interrupt status after source");
     wr(A_IRQ_ENABLE, 32'h0);
