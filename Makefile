@@ -25,6 +25,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "== elab $* build: yosys"
 	yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl -- rtl/pkd_$*.f
 	@echo "== elab $* build: no latch, loop, undriven or multiply driven net"
+	@echo "== elab $* build: the top holds only the unit instances and the reset synchronizer"
 
 test:
 	$(PYTHON) dv/run_tests.py
