@@ -112,6 +112,11 @@ register of one unit through its output logic into the first register stage of t
 whenever both units meet their boundary figure. A unit with a negative boundary slack must register the port of
 its worst boundary path, or the whole top can miss the clock even though every unit meets it alone.
 
+The two halves add up only because nothing lies between the units. The top level holds the unit instances, the
+reset synchronizer and wires, and ``make elab`` fails when it holds any other cell. Logic that joins outputs of
+several units, such as the routing of the unit events to the statistics counters and interrupts, sits in the
+unit that receives them, inside its input budget.
+
 Most ports get half the period (1,562.5 ps) on each side. A port that its driver takes straight from a
 flip-flop gets 10 % (312.5 ps) as input delay in the receiver and 90 % (2,812.5 ps) as output delay in the
 driver, because such a port has no driver logic for the half-period budget to cover. These ports are:
@@ -422,7 +427,9 @@ The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`
 ``seq``. The small build's ``fsc`` ran on RTL before this tree's tentative lock frame and loss of lock at a
 fall of timing lock, and the large build's ``seq`` on RTL before the pairing of every on-time item and the
 tentative lock frame. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
-``str`` and ``fsc`` have new figures. The small build's ``seq``, ``pp``, ``spad`` and ``regs`` rows and the other
+``str`` and ``fsc`` have new figures. The small build's ``regs`` was synthesized again with
+``make synth-regs-small`` after the routing of the unit events moved into the block, while the large build's
+``regs`` row is from the RTL before that move. The small build's ``seq``, ``pp`` and ``spad`` rows and the other
 rows of the large build were not run again.
 
 The small build's ``fe``, ``dec``, ``mf`` and ``dmap`` were synthesized and timed once more on the RTL of commit
@@ -491,13 +498,13 @@ Small build (``LANES`` = 1):
      - ``fsc_desc_tab[263]``, ``u_pack.dmap_eq_ready$_DFF_PN0_/D``, 24 cells
      - new
    * - regs
-     - 28,834
-     - 4,219
-     - 1,343
+     - 30,285
+     - 4,421
+     - 1,272
      - 0
-     - ``cnt_evt[27]``, ``u_cnt.cnt_value[573]$_DFF_PN0_/D``, 22 cells
-     - 43
-     - ``u_commit.reg_frame_page$_DFFE_PN0P_/QN``, ``reg_frame_page``, 4 cells
+     - ``fsc_evt_frame_drop[0]``, ``u_cnt.cnt_value[101]$_DFF_PN0_/D``, 22 cells
+     - 33
+     - ``u_units.u_bank_seq.bank_active[49]$_DFFE_PN0P_/QN``, ``reg_seq_cfg[49]``, 4 cells
      - new
    * - spad
      - 54,963
@@ -709,9 +716,9 @@ units timed again:
      - 1,054
 
 The ready path that crossed ``pp``, ``spad`` and ``dmap`` in one clock is now broken by the register slices in
-``spad`` and ``dmap``, so each unit's ready is a flip-flop. ``regs`` meets the 90 % output delay on all 2,615 of
-its flip-flop driven outputs with at least 42 ps, the slowest being ``reg_frame_page``, which also fans out
-inside the block and so has a buffer tree. ``mxe`` meets it on its 57 drain header outputs with 175 ps, and
+``spad`` and ``dmap``, so each unit's ready is a flip-flop. ``regs`` meets the 90 % output delay on all 2,679 of
+its flip-flop driven outputs with at least 33 ps, the slowest being ``reg_seq_cfg[49]`` (a bit of ``STEP``),
+which also fans out to the commit checks inside the block and so has a buffer tree. ``mxe`` meets it on its 57 drain header outputs with 175 ps, and
 ``seq`` on ``seq_primary_now`` and ``seq_tag_cnt`` with 170 ps. The large build's ``pp`` and ``mf`` were not
 timed again, so their boundary figures are open.
 
@@ -809,7 +816,7 @@ pairing of every on-time item and tentative lock frame, so their cells are not t
      - ``regs``
      - ``pkd_regs``
      - ``LANES`` 1
-     - 28,834 (``make synth``)
+     - 30,285 (``make synth``)
      - the whole unit
    * - ``spad_cap``
      - ``spad``
@@ -987,7 +994,7 @@ they do not carry the ``reg_`` name.
 
 ``PKD_PNR_RUNS`` lists the runs with the riskiest first, so that a failing layout shows early. Risk is read from
 the unit's synthesis timing in the Results tables, then from the cell count and the macros to place. The order
-of the table is that of the list. ``regs`` comes first, with 43 ps of boundary slack on its 2,615 flip-flop
+of the table is that of the list. ``regs`` comes first, with 33 ps of boundary slack on its 2,679 flip-flop
 driven outputs. The scratchpad, post-processing and sequencer runs follow, with 157 to 170 ps of boundary slack,
 macros and up to 37,924 cells. Then come the frame unit, whose position counter holds its deepest path, the
 demapper and the front end, the filter's W256 twiddle, ``dec`` and ``str``, and last the two runs that have
@@ -1071,8 +1078,8 @@ because the full small array alone is 343,579 cells. The netlist is put together
 than synthesized flat. ``make gls-netlist`` synthesizes every unit with the flow exactly as ``make synth`` does,
 with ``ROWS`` 8 and ``COLS`` 2 given to ``seq``, ``mxe``, ``pp`` and ``regs`` and ``ROWS`` 8 to ``spad``, in
 ``build/gls/synth/``. It then synthesizes ``pkd_top`` with the units as black boxes (``syn/top/config.mk`` with
-``PKD_TOP_SHELL`` set), which leaves the reset synchronizer and the interrupt and counter wiring of the top as
-cells, and appends the unit netlists to it in ``build/gls/pkd_top_gl.v``. Synthesis writes the parameters of
+``PKD_TOP_SHELL`` set), which leaves the cells of the reset synchronizer, and appends the unit netlists to it in
+``build/gls/pkd_top_gl.v``. Synthesis writes the parameters of
 each black-box instance, which the flat unit netlists no longer have, so the target removes those lists. A unit
 whose netlist already exists is not synthesized again.
 

@@ -393,6 +393,17 @@ for an address (scratchpad section of the design document, Verification). In its
 (small build) and 12 of 500 (large build) completed before their addresses. ``top_capture_early`` runs
 the same case at the top level.
 
+Lint and elaboration
+--------------------
+
+``make lint`` runs Verilator ``-Wall`` and slang on the file list of each build with ``pkd_top`` as the top.
+``make elab`` reads the same lists into Yosys with ``read_slang`` (``syn/elab.tcl``). It flattens the design and
+fails on any latch, on a combinational loop and on a net that is undriven or has more than one driver. It then
+elaborates ``pkd_top`` again with every unit and the reset synchronizer as a black box, and fails unless the
+top holds exactly one instance of each and no other cell, so any gate or flip-flop between two units fails
+the check. The reason is given in the Timing section of the synthesis guide. Each build prints one line for
+each of the two checks when it passes.
+
 Coverage
 --------
 

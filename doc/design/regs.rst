@@ -30,6 +30,9 @@ interrupt status. Units see plain vectors and never the bus.
      - Check, pending and apply state per group, frame counts per page, error codes
    * - ``pkd_regs_rem``
      - Pipelined remainder test of the frame length by the window step
+   * - ``pkd_regs_evt``
+     - Routing of the unit events to the counters and interrupt sources, edge detects of timing lock and
+       input idle
    * - ``pkd_regs_cnt``
      - Saturating statistics counters and their read mux
    * - ``pkd_regs_irq``
@@ -130,7 +133,77 @@ zero as the addend base, so the events of the clearing clock are kept. The count
 may build the block with narrower counters to reach saturation in a short run. Interrupt status bits set on their
 source and clear on a W1C write, with the set winning. ``irq`` is a flop fed by the OR of the enabled bits.
 The commit-error and busy-cleared events come from ``pkd_regs_commit`` and are ORed into their ``irq_src``
-bits, which the top level ties to zero.
+bits, which ``pkd_regs_evt`` leaves at zero.
+
+``pkd_regs_evt`` takes the event outputs of the units and builds the 3-bit event count of every counter
+and the source of every other interrupt bit, as the table below lists. A bit whose source is an event
+count is set when the count is not zero. ``FRAME_DROP`` adds the drops of the frame unit and the
+sequencer, which fits three bits because each unit drops at most one frame per clock. Two flip-flops keep
+``str_lock`` and ``fe_input_idle`` of the clock before, so ``TIMING_LOST`` fires in the clock of every fall
+of timing lock and ``INPUT_IDLE`` in the clock of every rise of the input-idle level. The routing has no
+other register, so every event reaches its counter and status bit in the clock that the interface
+specification gives. This logic belongs to the block rather than to the top level, so that its delay lies
+inside the block's boundary budget (see the Timing section of the synthesis guide).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Counters
+     - Interrupt bits
+   * - ``fe_evt_clip``, ``fe_evt_impulse``, ``fe_evt_dropout``
+     - ``CLIP``, ``IMPULSE``, ``DROPOUT``
+     -
+   * - ``fe_evt_relearn``
+     - ``AGC_RELEARN``
+     - ``AGC_RELEARN``
+   * - rise of ``fe_input_idle``
+     - ``INPUT_IDLE``
+     - ``INPUT_IDLE``
+   * - ``str_evt_skip``, ``str_evt_insert``
+     - ``TIMING_SKIP``, ``TIMING_INSERT``
+     -
+   * - fall of ``str_lock``
+     -
+     - ``TIMING_LOST``
+   * - ``fsc_evt_lock``, ``fsc_evt_unlock``, ``fsc_evt_cycle_slip``
+     - ``FRAME_LOCK``, ``FRAME_LOST``, ``CYCLE_SLIP``
+     - ``FRAME_LOCK``, ``FRAME_LOST``, ``CYCLE_SLIP``
+   * - ``fsc_evt_unconfirmed``, ``fsc_evt_seg_erase``
+     - ``UW_UNCONFIRMED``, ``SEG_ERASE``
+     -
+   * - ``fsc_evt_frame_drop`` and ``seq_evt_frame_drop``
+     - ``FRAME_DROP``, their sum
+     - ``OVERFLOW``
+   * - ``seq_evt_overflow``
+     - ``OVERFLOW_SEG``
+     - ``OVERFLOW``
+   * - ``seq_evt_fb_window``, ``seq_evt_mixed_fb``, ``seq_evt_fb_redirect``, ``seq_evt_no_bank``
+     - ``FB_WINDOW``, ``MIXED_FB``, ``FB_REDIRECT``, ``NO_BANK``
+     -
+   * - ``seq_evt_fb_entry``
+     - ``FB_ENTRY``
+     - ``FALLBACK``
+   * - ``seq_evt_swap_refused``
+     - ``SWAP_REFUSED``
+     - ``SWAP_REFUSED``
+   * - ``seq_evt_src_err``
+     - ``SRC_ERR``
+     - ``SRC_ERR``
+   * - ``spad_evt_load_done``, ``spad_evt_load_err``, ``spad_evt_load_refused``, ``spad_evt_cap_written``,
+       ``spad_evt_cap_drop``, ``spad_evt_cap_err``
+     - ``LOAD_DONE``, ``LOAD_ERR``, ``LOAD_REFUSED``, ``CAP_WRITTEN``, ``CAP_DROP``, ``CAP_ERR``
+     -
+   * - ``spad_irq_load_done``, ``spad_irq_load_err``, ``spad_irq_load_refused``, ``spad_irq_cap_drop``,
+       ``spad_irq_cap_err``, ``spad_irq_src_done``
+     -
+     - ``LOAD_DONE``, ``LOAD_ERR``, ``LOAD_REFUSED``, ``CAP_DROP``, ``CAP_ERR``, ``SRC_DONE``
+   * - ``spad_irq_src_err``
+     -
+     - ``SRC_ERR``
+   * - ``dmap_evt_erased``, ``dmap_evt_frames``
+     - ``ERASED_SYM``, ``FRAME_OUT``
+     -
 
 Ports
 -----
@@ -196,18 +269,24 @@ Widths use the word counts of the unit includes, raised to one where a unit has 
      - in
      - 1, 1
      - A frame's last LLR left and the page it used
-   * - ``cnt_evt``
+   * - ``fe_evt_*``, ``str_evt_*``, ``fsc_evt_*``, ``spad_evt_*``, ``dmap_evt_*``, ``seq_evt_fb_window``,
+       ``seq_evt_overflow``, ``seq_evt_src_err``
      - in
-     - 3 x ``PKD_CNT_N``
-     - Event counts per clock, counter ``i`` at ``[3*i +: 3]``
-   * - ``irq_src``
+     - 3 each
+     - Event counts per clock of the routing table, ``fsc_evt_frame_drop`` 0 or 1
+   * - ``seq_evt_fb_entry``, ``seq_evt_mixed_fb``, ``seq_evt_fb_redirect``, ``seq_evt_no_bank``,
+       ``seq_evt_swap_refused``, ``seq_evt_frame_drop``, ``spad_irq_*``
      - in
-     - ``PKD_IRQ_N``
-     - One-clock interrupt events, bits ``CMT_ERR`` and ``BUSY_CLEAR`` tied to zero
+     - 1 each
+     - One-clock events of the routing table
+   * - ``fe_input_idle``
+     - in
+     - 1
+     - Input-idle level, counted and raised at each rise
    * - ``str_lock``, ``fsc_lock``
      - in
      - 1
-     - Timing and frame lock levels
+     - Timing and frame lock levels, ``str_lock`` also raised at each fall
    * - ``spad_bank_valid``, ``spad_load_busy``
      - in
      - 2, 1
@@ -220,8 +299,8 @@ The bound checker ``pkd_regs_chk`` asserts that responses hold until taken, that
 the issued transfers, that ``irq`` is the registered OR of the enabled status bits, that a commit applies
 only while held and its pulse follows one clock later, that shadows of a held group and active copies outside
 a commit never change, that frame counts per page never wrap and a FRAME commit never overwrites a page
-with frames in flight, that counters only grow, stick at full scale and fall only when cleared, and that no
-response FIFO overflows.
+with frames in flight, that counters only grow, stick at full scale and fall only when cleared, that the
+frame unit reports at most one frame drop per clock, and that no response FIFO overflows.
 
 The checker also asserts that a read issued with no read response outstanding is answered exactly four
 clocks later, so every test that binds it checks the read latency against write traffic.
@@ -242,10 +321,20 @@ and skew between address and data under random ``bready``, then 200 reads under 
 compares every read with a model of the shadow words. The full register tests and the
 AXI4-Lite protocol checker are written separately from the interface specification.
 
-``regs_saturate`` builds the block with 10-bit counters, drives every counter past its top at rates from
-one event every other clock to seven per clock, and compares every counter with a saturating model after
-reset, at partial counts, at the top, under further events and reads, after writes without strobes, after
-a clear with one byte strobe and after clears that meet events. ``regs_irq_clear`` raises every interrupt
-status bit from its source, checks the ``irq`` edges, clears the bit with a write of 1 while a neighbour
-bit is kept, and issues the clear from three clocks before to five clocks after a new event of the
-source, expecting the bit to stay set when the event comes two clocks or more after the clear issues.
+The register benches drive the unit event ports through one source vector
+(``dv/tb/common/pkd_regs_src.svh``), whose routing functions follow the counter and interrupt tables of the
+interface specification, and ``regs_basic`` and ``regs_commit`` take their expected counts and status bits
+from the same routing in the register model. ``regs_saturate`` builds the block with 10-bit counters,
+drives every event port at random, at rates from one event every other clock to as many as the port can
+report (seven, or one for a one-bit port and for ``fsc_evt_frame_drop``, and random levels of
+``fe_input_idle``), until every counter has passed its top, and compares every counter with a saturating
+model after reset, at partial counts, at the top, under further events and reads, after writes without
+strobes, after a clear with one byte strobe and after clears that meet events. ``regs_irq_clear`` raises
+every interrupt status bit from its source, checks the ``irq`` edges, clears the bit with a write of 1
+while a neighbour bit is kept, and issues the clear from before to after a new event of the source,
+expecting the bit to stay set when the event comes two clocks or more after the clear issues. Every bit
+meets a clear issued one and two clocks before its event. A one-clock low of ``str_lock`` raises
+``TIMING_LOST``, and the sweeps of ``OVERFLOW`` and ``SRC_ERR`` take each of their ports in turn.
+``CMT_ERR`` comes from a refused FRONT commit and ``BUSY_CLEAR`` from a FRAME commit that one frame of the
+page it would overwrite holds busy until the frame finishes. These two events have no port, so the bench
+reads them inside the block to time its clears.
