@@ -563,6 +563,10 @@ Ports
      - out
      - 1
      - A frame dropped whole because the record queues had no room for it, in the clock of its report
+   * - ``seq_evt_src_err``
+     - out
+     - 3
+     - A window of a memory-sourced run that takes a sample of a burst with an error response
    * - ``seq_evt_fb_entry``, ``seq_evt_mixed_fb``, ``seq_evt_fb_redirect``, ``seq_evt_no_bank``,
        ``seq_evt_swap_refused``
      - out

@@ -107,7 +107,7 @@ counted, the counter takes the count of that clock, so no event is lost. Counter
      - Capture write responses with SLVERR or DECERR.
    * - ``0x05C``
      - ``SRC_ERR``
-     - ``spad``
+     - ``seq``
      - Memory-sourced windows erased because a read of them got an error response.
    * - ``0x060``
      - ``SWAP_REFUSED``
