@@ -643,8 +643,8 @@ the report prints. A covergroup name stands for all of its bins.
        which builds the block with 10-bit counters.
    * - ``cg_regs_irq.cleared``
      - ``pkd_regs``
-     - Interrupt status bit 0 to 16 is cleared by a write of 1 to ``IRQ_STATUS`` after its source raised it
-       (bins ``irq[0]`` to ``irq[16]``)
+     - Interrupt status bit 0 to 17 is cleared by a write of 1 to ``IRQ_STATUS`` after its source raised it
+       (bins ``irq[0]`` to ``irq[17]``)
    * - ``cg_dec_stages.stages``
      - ``pkd_dec``
      - Samples pass with 0 to 4 halfband stages enabled (bins ``stages[0]`` to ``stages[4]``)

@@ -1,7 +1,8 @@
 // Register block cover points
 
 module pkd_regs_cov #(
-    parameter integer CNT_W = 32
+    parameter integer CNT_W = 32,
+    parameter integer IRQ_N = 18
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +19,7 @@ module pkd_regs_cov #(
     input logic [31:0] s_axil_rdata,
     input logic s_axil_rvalid,
     input logic s_axil_rready,
-    input logic [16:0] irq_src
+    input logic [IRQ_N-1:0] irq_src
 );
 
   `include "pkd_defs.vh"
@@ -60,7 +61,7 @@ module pkd_regs_cov #(
   // Pair write addresses with their data in arrival order
   logic [15:0] write_addr[$];
   logic [31:0] write_data[$];
-  logic [16:0] raised;
+  logic [IRQ_N-1:0] raised;
   always_ff @(posedge clk or negedge rst_n) begin
     logic [15:0] issue_addr;
     logic [31:0] issue_data;
@@ -80,7 +81,7 @@ module pkd_regs_cov #(
           for (int index = 0; index < PKD_IRQ_N; index++) begin
             if (issue_data[index] && raised[index]) irq_cg.sample(index);
           end
-          raised <= (raised | irq_src) & ~issue_data[16:0];
+          raised <= (raised | irq_src) & ~issue_data[IRQ_N-1:0];
         end
       end
     end
@@ -89,7 +90,8 @@ module pkd_regs_cov #(
 endmodule
 
 bind pkd_regs pkd_regs_cov #(
-    .CNT_W(CNT_W)
+    .CNT_W(CNT_W),
+    .IRQ_N(PKD_IRQ_N)
 ) u_pkd_regs_cov (
     .clk           (clk),
     .rst_n         (rst_n),
