@@ -379,6 +379,19 @@ bank choice gives, checks the record sequence and ring offsets, ``CAP_WRITTEN``,
 ``SRC_ERR``, ``FB_ENTRY``, ``FB_WINDOW``, ``SRC_RESULT`` and the ``SRC_DONE`` interrupt, and fails when
 every window took the same bank.
 
+Bank load wait with a narrow hidden layer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_load_wait_narrow`` requests a load of bank 1, valid and not primary, 300 clocks into a
+memory-sourced run of 120 windows at ``K1`` 4, ``STEP`` 2 and ``BATCH`` 1. Both banks hold a network of
+4 inputs, a hidden layer of one output and 2 outputs, and the windows take both banks. The wait bound of
+the interface specification is 9 x 10 + 2 + 14 = 106 clocks, and ``a_load_wait_clocks`` fires on a wait
+of 148 clocks in the small build and 147 in the large build, with no clock of the wait spent waiting
+for windows or an output-buffer slot. The test is a known issue. In a run that goes on past the
+assertion (``+verilator+error+limit+50``), the wait holds 38 and 37 engine steps, within the step bound
+of 90, and the post check passes: every record is bit-exact to the network of the bank it names, and
+the load ends with ``LOAD_RESULT`` 1.
+
 Write data ahead of its address
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
