@@ -379,6 +379,22 @@ bank choice gives, checks the record sequence and ring offsets, ``CAP_WRITTEN``,
 ``SRC_ERR``, ``FB_ENTRY``, ``FB_WINDOW``, ``SRC_RESULT`` and the ``SRC_DONE`` interrupt, and fails when
 every window took the same bank.
 
+Geometry corners of memory-sourced runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_capture_src_sweep`` makes ten memory-sourced runs of 12 to 79 windows, one at each corner of the
+SEQ geometry: ``K1`` 4, 8, 60 and 64, ``STEP`` 2, 16, 30 and 32, ``BATCH`` from 0 to ``COLS`` and
+``LEAD`` from 0 to 60, which a run does not use. Before each run the frame length is committed to a
+multiple of the new ``STEP``, the SEQ group is committed and both banks are loaded again, the bank that
+is not primary first. Each bank holds a random network of one layer or of two to four layers with hidden
+widths of 1 to 32. The windows take their banks from the power metric, with fallback on or off, and some
+runs are repeated after a switch of the primary bank with no commit between them. The rings hold 2 to 16
+records, the memory takes write addresses and data on 10% to 100% of clocks and answers 1 to 120 clocks
+late, and the LLR port is held low at random. Every record must equal the model's output of the bank
+that the model's bank choice gives, and ``CAP_WRITTEN``, ``CAP_DROP``, ``CAP_ERR``, ``SRC_ERR``,
+``CAP_SEQ``, ``FB_ENTRY``, ``FB_WINDOW``, ``NO_BANK``, ``FB_REDIRECT``, ``MIXED_FB``, ``OVERFLOW_SEG``,
+``SRC_RESULT`` and the ``SRC_DONE`` interrupt of every run must be as the model gives them.
+
 Bank load wait with a narrow hidden layer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
