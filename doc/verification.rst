@@ -44,8 +44,9 @@ end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, an
 seeds 1 to 4, one case each. The five cases of ``top_recovery_uw`` run on seeds 1 to 5, and the six
 cases of ``top_recovery_lock`` on seeds 1 to 6.
 
-A run passes when its simulation prints ``TEST PASSED`` and no ``TEST FAILED``, and its post step (if
-any) prints ``TEST PASSED``. An optional ``gen.py`` writes the stimulus first. A step that runs past the
+A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
+error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
+go on), and its post step (if any) exits 0 and prints ``TEST PASSED`` and no ``TEST FAILED``. An optional ``gen.py`` writes the stimulus first. A step that runs past the
 time-out is stopped with all its child processes and fails the run. The runner prints one line per run
 with its step times, then ``N passed, N failed``, and writes the wall and CPU seconds of every step to
 ``test/times.tsv`` in the build folder.

@@ -29,6 +29,8 @@ FAILURE_STEPS = ("gen", "sim", "post", "script")
 FAILURE_LINE = re.compile(r"TEST FAILED|\bERROR\b|%Error|%Fatal|Assertion failed|Traceback|"
                           r"Segmentation fault|core dumped")
 STOP_LINE = re.compile(r"%Error: \S+: Verilog \$stop$")
+# A simulator error line fails a simulation even when the run goes on past it (an error limit)
+SIM_ERROR_LINE = re.compile(r"%Error|%Fatal|Assertion failed")
 # Exit codes of a step that ends on a failed check, the others being crashes or signals
 CHECK_EXIT_CODES = (0, 1)
 NOW_PASSES = "known issue now passes: remove its known_issue line"
@@ -490,6 +492,8 @@ def run_test(name, build, cfg, jobs, models, key, case, times, failure):
                 return "FAIL", "simulation exited %d" % code, start
             if "TEST FAILED" in text or "TEST PASSED" not in text:
                 return "FAIL", "no TEST PASSED line", start
+            if any(SIM_ERROR_LINE.search(line) for line in text.splitlines()):
+                return "FAIL", "simulator error line", start
             if "post" in cfg:
                 # Give the post step the simulation command, so it can run the same model again
                 env = dict(os.environ, PKD_SIM_COMMAND=" ".join(post_command))
@@ -498,7 +502,7 @@ def run_test(name, build, cfg, jobs, models, key, case, times, failure):
                                        "--out", out, "--lanes", str(lanes),
                                        "--seed", seed] + case_args, test_dir, log, timeout,
                                       env=env, times=times, phase="post", record=failure)
-                if code or "TEST PASSED" not in text:
+                if code or "TEST FAILED" in text or "TEST PASSED" not in text:
                     return "FAIL", "post check failed", start
         except subprocess.TimeoutExpired:
             return "FAIL", "time-out", start
