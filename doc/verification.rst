@@ -41,7 +41,8 @@ or both) limits the builds, ``-j N`` sets the number of runs at a time (one per 
 Every simulation starts from random initial state (Verilator's ``+verilator+rand+reset+2``) drawn
 from the run's seed, which the generator and the post step also get. ``top_e2e_seeds`` runs the
 end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, and ``top_restart`` on
-seeds 1 to 4, one case each. The five cases of ``top_recovery_uw`` run on seeds 1 to 5.
+seeds 1 to 4, one case each. The five cases of ``top_recovery_uw`` run on seeds 1 to 5, and the seven
+cases of ``top_restart_states`` on seeds 1 to 7.
 
 A run passes when its simulation prints ``TEST PASSED`` and no ``TEST FAILED``, and its post step (if
 any) prints ``TEST PASSED``. An optional ``gen.py`` writes the stimulus first. A step that runs past the
@@ -234,6 +235,75 @@ Frame sync leaves lock at the fall of timing lock, so the run also fails on any 
 decision from the symbols at timing recovery when the write lands (the ADC clock of the write less 427
 clocks in the large build and 836 in the small one) to the STATUS poll that sees timing lock again, in
 the first frame of a lock episode as in every other frame.
+
+Restart in other states
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_restart_states`` writes ``RESTART`` where ``top_restart`` does not: before timing lock, in the
+tentative frame of an acquisition, twice, while the LLR port is held and during an input stop. Each case
+uses 40 dB Es/N0, roll-off 0.2, one bank and ``SEG_THRESH`` 0x0600, and draws its timing phase and a
+symbol-clock offset of 70% to 100% of the figure below from its seed. Unless the table says otherwise,
+frames are those of ``top_restart`` and alternate between QPSK and 32APSK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Samples per symbol, small and large
+     - Offset, ppm
+     - Restart
+   * - ``timing``
+     - 2.6, 3.0
+     - +300
+     - 1,000 symbols into the file, before timing lock
+   * - ``tentative``
+     - 2.6, 3.2
+     - -150
+     - In the tentative frame before its unique word is judged, with ``CONFIRM_N`` 1 and a 128-symbol
+       unique word
+   * - ``twice``
+     - 2.6, 2.8
+     - +400
+     - Two writes about 10 clocks apart, 1.1 to 1.5 frames after frame lock
+   * - ``reacquire``
+     - 2.13, 3.0
+     - -400
+     - 1.4 to 1.8 frames after frame lock and again 1,000 symbols later, with all four modulations
+   * - ``hold``
+     - 2.13, 2.5
+     - +350
+     - 1,500 (small) or 1,000 (large) clocks into a ``tready`` hold of 3,000 or 2,000 clocks that
+       starts 1.2 to 1.6 frames after frame lock
+   * - ``idle``
+     - 2.4, 2.6
+     - -330
+     - 1,500 clocks into an input stop of 2,048 clocks, past ``IDLE_TIMEOUT``, that starts 1.3 to 1.7
+       frames after frame lock
+   * - ``layout``
+     - 4.0, 3.2
+     - -380
+     - 1.3 to 1.7 frames after frame lock, in frames of 1,024 symbols with a 64-symbol unique word,
+       ``HDR_REP`` 1 and 16 pilots every 200 data symbols, with all four modulations
+
+Frames that no placement identifies are numbered by the lock episodes. Up to the frame that is open at
+the restart they follow the frame before them, and after it they count back from the next identified
+frame. Beyond the placement checks of ``top_restart``, a run fails when:
+
+* a beat fills its slots other than from slot 0, or a frame with unerased symbols carries another
+  mode than the one sent,
+* the restart does not meet the state of its case, or timing lock does not return within the 4,096
+  symbols of the timing recovery section, allowing one poll period and one lock span,
+* the frame open at the restart is missing, a frame that started before a restart out of frame lock is
+  delivered, or frames are missing anywhere but across the restart,
+* the erasures of the episode that the restart ends are not one run to its end, or that run begins on
+  neither a window boundary (a multiple of ``STEP``) nor the start of a data segment,
+* an unerased decision is wrong from 64 symbols before the restart at timing recovery to the poll that
+  sees timing lock again,
+* the first frame without erasure starts more than ``CONFIRM_N + 1`` frames (one of them for a false
+  candidate) after the first unique word that follows the return of timing lock or the 4,096-symbol
+  bound, whichever is earlier, or a later frame has an erased symbol,
+* ``FRAME_LOCK`` and ``FRAME_LOST`` differ from the entries into and losses of frame lock that the case
+  gives, ``FRAME_DROP`` is not 0, or ``OVERFLOW_SEG`` is not 0 in a case without a hold.
 
 Recovery at the reset frame-sync settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
