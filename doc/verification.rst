@@ -322,7 +322,7 @@ lock takes about 10,000 symbols there, and the others 20.
 Capture rings, write errors and early write data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three top-level tests capture windows into the ring through the AXI4 memory model, most of them in
+Four top-level tests capture windows into the ring through the AXI4 memory model, most of them in
 memory-sourced runs. The ring reader of ``tb_cap_player`` advances ``CAP_RD`` past every record that
 ``CAP_PTR`` publishes, finds each record where the ring rule of the scratchpad section places it, and
 reports a ``CAP_PTR`` that the rule never reaches. Every record of a memory-sourced run must equal,
@@ -365,6 +365,51 @@ must write every record of 64 and then 128 bytes. The memory model pairs data wi
 and stops the run on a ``wlast`` that does not close its burst. The four cases run the same stimulus on
 simulator seeds 1 to 4, which draw the bus timing, and each case fails unless the data of some burst was
 complete before its address was taken.
+
+``top_capture_rerun`` starts runs on rings that are full, stopped or barely large enough. Each
+memory-sourced run must end with ``SRC_RESULT`` 1 and the sequencer idle, ``CAP_WRITTEN``,
+``CAP_DROP`` and ``CAP_ERR`` must account for every window, the write bursts must be those of the
+records placed one after the other from the ``CAP_PTR`` at the start, and every record read must equal
+the model's. Every poll also reads ``SPAD_STAT`` and the three counters, and from the first poll that
+reads ``SRC_BUSY`` low the counters must hold their final values with ``CAP_BUSY`` low. ``tready`` is
+low on 20% of clocks in runs of up to 64, and no beat may reach the LLR port. The write channels take
+one of seven profiles per run, from back-to-back bursts with responses 0 to 1 clocks late to
+``awready`` on 1% of clocks with the data taken first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Runs
+   * - ``ring_sizes``
+     - Every ``CAP_SIZE`` from 64 bytes to two records and 128 bytes more, at ``STEP`` 24 (records of
+       64 bytes) and ``STEP`` 26 (128 bytes, every other ring 64 bytes below a 4 KB boundary), with
+       the reader polling every 16, 64 or 700 clocks or held for the first 6,000 clocks
+   * - ``full_start``
+     - Runs started without a commit on a ring that the run before left full or one record short of
+       full, at ``STEP`` 16 in a ring of 256 bytes and at ``STEP`` 32 in a ring of 832 bytes across
+       4 KB. While the reader holds ``CAP_RD``, ``CAP_PTR`` and ``CAP_WRITTEN`` must show exactly the
+       records that fit by the ring rule.
+   * - ``split_errors``
+     - 12 windows at ``STEP`` 32 with SLVERR or DECERR on the first, the second or both bursts of a
+       record that crosses 4 KB (record 0, 5 or 11), also in a ring of two records with a slow reader.
+       A record with two error responses counts twice in ``CAP_ERR``. After every other error run a
+       run without a commit must drop all its records, and after each a run that follows a SEQ commit
+       must write all of them.
+   * - ``live_stop``
+     - Four plays of 10 live frames at ``K1`` 64, ``LEAD`` 0 and ``STEP`` 32, each after a SEQ commit:
+       input capture (records of 192 bytes) into 320 bytes and into 384 bytes across 4 KB, output
+       capture with DECERR on one ring offset from frame 5 on, then a memory-sourced run without a
+       commit, which must drop its six records, and output capture with the reader held into 640
+       bytes, then a memory-sourced run that must wait for the reader, continue ``CAP_SEQ`` and write
+       its six records as the model gives them.
+
+In ``live_stop`` every LLR beat must belong to a frame that starts with the frame-start flag and holds
+D data symbols, at most 5e-3 of the hard-decision bits may be wrong, and every window offered must be
+written, dropped or failed. In output mode ``CAP_SEQ`` must count 16 windows for every frame on the
+port, and in input mode the last frame may lack the windows that still waited for the store at the
+restart. The sign of every nonzero LLR of a data symbol of a record read must agree with the record's
+symbol, or in input mode with the model's output of the record's samples, demapped by the model.
 
 Tile arming at the smallest window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
