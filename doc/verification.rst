@@ -474,7 +474,7 @@ lock takes about 10,000 symbols there, and the others 20.
 Capture rings, write errors and early write data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four top-level tests capture windows into the ring through the AXI4 memory model, most of them in
+Six top-level tests capture windows into the ring through the AXI4 memory model, most of them in
 memory-sourced runs. The ring reader of ``tb_cap_player`` advances ``CAP_RD`` past every record that
 ``CAP_PTR`` publishes, finds each record where the ring rule of the scratchpad section places it, and
 reports a ``CAP_PTR`` that the rule never reaches. Every record of a memory-sourced run must equal,
@@ -488,17 +488,14 @@ script reads the state it was left in, so the post check reports ``SRC_BUSY``, t
 of 128 bytes) with ``CAP_SIZE`` 192 (case ``step32_ring192``). The run must end within 50,000 clocks,
 many times the 500 to 700 clocks that the same windows take on a ring of eight records, with
 ``SRC_RESULT`` 1 and the ``SRC_DONE`` interrupt, and ``CAP_WRITTEN`` and ``CAP_DROP`` must together count
-all six windows. A ring of ``R`` bytes or less must write no record, and the test does not fix how many
-records the 192-byte ring takes. ``spad_src`` checks the counts of both rings against the model, which
-writes no record to a ring shorter than two records. A SEQ commit to a ring of eight
+all six windows. Both rings are shorter than two records, so the commit and ``SRC_START`` must take
+them, and the run must write no record and drop all six. A SEQ commit to a ring of eight
 records must then apply and clear ``CAP_PTR``, ``CAP_SEQ`` and ``CAP_STOPPED``, and a second run of the
-same windows must write all six. A refusal of the small ring at the commit or at ``SRC_START`` passes
-in place of the run when it is reported (``ERR_SEQ`` with the ``CMT_ERR`` interrupt, or ``SRC_RESULT`` 3
-with the ``SRC_ERR`` interrupt) and no capture counter moves. The case ``live_ring192`` captures the
+same windows must write all six. The case ``live_ring192`` captures the
 output of 12 live frames at ``STEP`` 32 (``K1`` 64, ``LEAD`` 0, a one-layer network fitted by least
 squares) into the 192-byte ring. Its LLR stream must decode with at most 1e-3 of its bits wrong,
 ``CAP_SEQ`` must count 16 windows for every frame that reached the port or the idle flush, every window
-must be written or dropped and counted, and the SEQ commit after the run must apply.
+must be dropped and counted with no record written, and the SEQ commit after the run must apply.
 
 ``top_capture_werr`` runs 24 windows at ``STEP`` 16 into a ring of 32 records, so every record has an
 address of its own, and the memory model answers the write burst of one record with an error: SLVERR on
@@ -527,6 +524,51 @@ player) and writes ``SRC_START`` as soon as it reads 1, for a run of 24 windows.
 port must belong to a closed frame with the data symbols of the layout, at most 1e-3 of the hard-decision
 bits may be wrong, the start must be accepted, and the 24 records numbered from the ``CAP_SEQ`` read
 before the start must be the run's own, byte for byte as the model builds them.
+
+``top_capture_rerun`` starts runs on rings that are full, stopped or barely large enough. Each
+memory-sourced run must end with ``SRC_RESULT`` 1 and the sequencer idle, ``CAP_WRITTEN``,
+``CAP_DROP`` and ``CAP_ERR`` must account for every window, the write bursts must be those of the
+records placed one after the other from the ``CAP_PTR`` at the start, and every record read must equal
+the model's. Every poll also reads ``SPAD_STAT`` and the three counters, and from the first poll that
+reads ``SRC_BUSY`` low the counters must hold their final values with ``CAP_BUSY`` low. ``tready`` is
+low on 20% of clocks in runs of up to 64, and no beat may reach the LLR port. The write channels take
+one of seven profiles per run, from back-to-back bursts with responses 0 to 1 clocks late to
+``awready`` on 1% of clocks with the data taken first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Runs
+   * - ``ring_sizes``
+     - Every ``CAP_SIZE`` from 64 bytes to two records and 128 bytes more, at ``STEP`` 24 (records of
+       64 bytes) and ``STEP`` 26 (128 bytes, every other ring 64 bytes below a 4 KB boundary), with
+       the reader polling every 16, 64 or 700 clocks or held for the first 6,000 clocks
+   * - ``full_start``
+     - Runs started without a commit on a ring that the run before left full or one record short of
+       full, at ``STEP`` 16 in a ring of 256 bytes and at ``STEP`` 32 in a ring of 832 bytes across
+       4 KB. While the reader holds ``CAP_RD``, ``CAP_PTR`` and ``CAP_WRITTEN`` must show exactly the
+       records that fit by the ring rule.
+   * - ``split_errors``
+     - 12 windows at ``STEP`` 32 with SLVERR or DECERR on the first, the second or both bursts of a
+       record that crosses 4 KB (record 0, 5 or 11), also in a ring of two records with a slow reader.
+       A record with two error responses counts twice in ``CAP_ERR``. After every other error run a
+       run without a commit must drop all its records, and after each a run that follows a SEQ commit
+       must write all of them.
+   * - ``live_stop``
+     - Four plays of 10 live frames at ``K1`` 64, ``LEAD`` 0 and ``STEP`` 32, each after a SEQ commit:
+       input capture (records of 192 bytes) into 320 bytes and into 384 bytes across 4 KB, output
+       capture with DECERR on one ring offset from frame 5 on, then a memory-sourced run without a
+       commit, which must drop its six records, and output capture with the reader held into 640
+       bytes, then a memory-sourced run that must wait for the reader, continue ``CAP_SEQ`` and write
+       its six records as the model gives them.
+
+In ``live_stop`` every LLR beat must belong to a frame that starts with the frame-start flag and holds
+D data symbols, at most 5e-3 of the hard-decision bits may be wrong, and every window offered must be
+written, dropped or failed. In output mode ``CAP_SEQ`` must count 16 windows for every frame on the
+port, and in input mode the last frame may lack the windows that still waited for the store at the
+restart. The sign of every nonzero LLR of a data symbol of a record read must agree with the record's
+symbol, or in input mode with the model's output of the record's samples, demapped by the model.
 
 Tile arming at the smallest window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
