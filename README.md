@@ -20,12 +20,12 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 | Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
 | Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs, erasure of symbols whose timing phase lies near the half-symbol point |
 | Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, the frame in which lock is declared taken tentatively from its start and delivered, flywheel and loss of lock (also at every fall of timing lock), coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, carrier check of the data segments at every unique word and pilot block (off past the pilot-period limit, `SEG_OFF`), loss of lock when the input stops |
-| Inference sequencer | `pkd_seq` | Pairing that forms one symbol from every on-time item, slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, episodes begun on a tentative frame held until lock and abandoned whole otherwise, input capture and memory-sourced windows |
+| Inference sequencer | `pkd_seq` | Pairing that forms one symbol from every on-time item, slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, episodes begun on a tentative frame held until lock and abandoned whole otherwise, idle only once the last beat has left for the demapper, input capture and memory-sourced windows |
 | Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
 | Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers, the two-batch output buffer with per-bank column writes for mixed batches |
 | Scratchpad and loader | `pkd_spad` | Two weight banks with bank parameters, loader with INCR bursts that never cross 4 KB and four reads outstanding, read-error abort, image checks, exclusive bank ownership; capture of input windows or output symbols to a memory ring (a ring shorter than two records drops every record), memory-sourced runs that end once their last window has left the output buffer |
 | Soft demapper | `pkd_dmap` | Max-log LLRs for QPSK, 8PSK, 16APSK and 32APSK from register radii, phases and labels in two pages chosen by the frame descriptor, per-bank noise variance from pilots with a table reciprocal, per-window decision-distance reports, erasures, a segment delay buffer (1,024 beats small, 512 large) that holds data until its segment's carrier is judged, packing into AXI4-Stream beats |
-| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 29 saturating counters, 18 sticky interrupts with enables, generated C header |
+| Registers and statistics | `pkd_regs` | AXI4-Lite with one write and one read per clock, shadowed configuration in three commit groups with rule checks and refusal, 29 saturating counters and 18 sticky interrupts with enables fed straight from the units' event ports, generated C header |
 
 ## Repository
 
@@ -47,7 +47,8 @@ make lint elab coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, and `make elab` has Yosys elaborate both builds
-and refuse any latch, combinational loop, undriven or multiply driven net. `make test` builds and runs every
+and refuse any latch, combinational loop, undriven or multiply driven net, and any cell in `pkd_top` other
+than the unit instances and the reset synchronizer. `make test` builds and runs every
 self-checking test in `dv/tb/` in both builds on fixed seeds, one run per core, and `make coverage` runs the
 same tests with Verilator line and user coverage, prints the same tally and then checks line and branch
 coverage of every unit against 90% and every cover point of the test plan (`doc/verification.rst`). Runs of
@@ -55,7 +56,8 @@ tests that share a bench, sources and build share one compiled model, a test wit
 runs each case as a run of its own, and `cxx_opt` builds a long simulation's C++ optimized. A test with a
 `known_issue` line also gives its expected failure in `known_failure` lines (the step, optionally the build,
 and a pattern for each message). Its run counts as known only when it fails in that step with exactly those
-messages, and any other failure or a pass counts as failed (`doc/verification.rst`).
+messages, and any other failure or a pass counts as failed (`doc/verification.rst`). A simulation that
+prints a simulator error line fails even when it goes on to print `TEST PASSED`.
 `python3 dv/run_tests.py NAME` runs one test, and `PKD_BUILD_DIR` moves its build folder. `make formal`
 runs every SymbiYosys proof of `dv/formal/`, and `make mutants` plants the 30 one-line faults of
 `dv/mutants/mutants.tsv` in copies of the tree and runs each against its test. The tools are Verilator 5.052
@@ -78,8 +80,16 @@ beats, written from the interface specification), `top_agc_step`, `top_freq`, `t
 (memory-sourced run at `K1` 4, `STEP` 2, `BATCH` 1), `top_capture_ring` (capture rings too small for two
 records), `top_capture_werr` (a capture write error in a memory-sourced run), `top_capture_early` (capture
 write data before the address), `top_restart` (`RESTART` of timing recovery in frame lock),
-`top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to 128 symbols) and
-`top_eq_gain`. Every vector file
+`top_restart_states` (`RESTART` before timing lock, in a tentative frame, twice, under an LLR hold and
+during an input stop), `top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to
+128 symbols), `top_recovery_lock` (the lock frame after dropouts, clipping bursts and input stops at other
+rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_idle_flush_short` (an input stop at
+`IDLE_TIMEOUT` 1), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
+idle after a live episode whose last beats are held back), `top_capture_rerun` (capture runs on full,
+stopped and barely large rings, write errors on records split at 4 KB, live input rings),
+`top_capture_src_sweep` (memory-sourced runs at the corners of the SEQ geometry, multi-layer networks with
+hidden widths 1 to 32, bank switches between runs), `top_load_wait_narrow` (a bank load during a run of
+networks with a one-output hidden layer) and `top_eq_gain`. Every vector file
 ends with the ADC stopped, so every top-level test also sees the input-idle flush of its last frame, which the
 benches check (`doc/verification.rst`).
 
@@ -109,6 +119,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Recovery at the reset frame-sync settings, unique words of 32, 64 and 128 symbols, 2,000-symbol dropout ending 35 ADC samples before a frame start, and four input stops past `IDLE_TIMEOUT` at 2.22 and 2.71 samples per symbol | first frame without erasure within 4 frame lengths of the first clean ADC sample | 3.01 to 3.03 frame lengths after the dropout, 1.98 to 3.45 after the stops | `top_recovery_uw` |
 | Frame in which lock is declared, frame unit in front of the sequencer, 32 and 128-symbol unique words at 0.9 and 0.3 T/2 items per clock, and with the deciding unique word removed | the lock frame reaches the output, a given-up frame leaves nothing | lock frame first out in every scenario of both builds, whole and in order, the given-up frame reported once as not taken, no descriptor entry left held | `fsc_seq_lock`, `seq_lock_idle` |
 | `RESTART` of timing recovery in frame lock, 2.6 (small) and 2.5 to 3.2 (large) samples per symbol, 200 to 450 ppm, QPSK and 32APSK at 40 dB, four seeds | every frame of D data symbols with `tlast` on its last beat, no symbol misplaced, no unerased wrong decision | frame lock left at the fall of timing lock, every frame of 436 symbols in place, 0 unerased wrong decisions, first clean frame 7 to 8 frames after the frame of the restart | `top_restart` |
+| `RESTART` before timing lock, in the tentative frame, twice, 1,000 symbols into the reacquisition, under a `tready` hold, during an input stop, and in 1,024-symbol frames with four modulations, 2.13 to 4.0 samples per symbol, up to 400 ppm | every frame of D symbols in order, the open frame delivered, no unerased wrong decision around the restart, a clean frame within `CONFIRM_N` + 1 frames of the first unique word after timing lock | as required in all 7 cases of both builds, timing lock back 2,067 to 2,716 symbols after the restart | `top_restart_states` |
+| Lock frame after dropouts, clipping bursts and input stops ending 40 symbols before to 240 after a frame start, unique words of 32 to 128 symbols, `CONFIRM_N` 1 to 3, `IDLE_TIMEOUT` 8 and 64, `DEC_STAGES` 1, `tready` holds after each lock | lock frame delivered first and whole, first clean frame within 4 frame lengths at `CONFIRM_N` 2 or less | lock frame first and whole in every recovery of both builds (wholly erased at `CONFIRM_N` 1, the next frame clean), 2.04 to 3.03 frame lengths at `CONFIRM_N` 1 and 2, 3.98 after a rejected candidate, 3.71 to 4.03 at `CONFIRM_N` 3 | `top_recovery_lock` |
 | On-time items with no midpoint in every lane, in a row, at frame edges, with slips, across an input stop and at lock changes | every symbol as the model, none misplaced | as the model, 0 clean symbols misplaced | `seq_pair_orphan` |
 | Neural EVM against the linear fallback, 32APSK through the Saleh transponder model, both banks on the same frames, output symbols bit-exact to the model on the input windows of a second run | at least 2 dB better | 2.84 dB (small), 2.79 dB (large), −17.3 against −14.5 dB | `top_eq_gain` |
 | Same, model on 4,000 windows, two seeds | at least 2 dB better | 2.98 and 3.07 dB | `eq_gain` |
@@ -116,7 +128,9 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Fallback under level and distortion steps and chatter with counts of one, 600 and 150 Mbaud | no overflow, banks as the model | no overflow, `MIXED_FB` 7 (small) and 8 (large) as the model predicts | `top_fallback` |
 | Bank choice, hysteresis counts 1 to 255, mixed batches of every split, swaps, loads, no usable bank | as the model | as the model | `seq_fallback` |
 | Memory-sourced runs, reference network, a four-layer 64 x 32 network, and one-layer 4 x 2 networks at `K1` 4, `STEP` 2, `BATCH` 1 | bit-exact | bit-exact, read-error windows erased | `top_capture_src`, `top_capture_src_k1_4` |
-| Memory-sourced runs on rings shorter than two records, with SLVERR or DECERR write and read responses, and with write data ahead of its address | every run ends, nothing reaches the LLR port, records bit-exact | every run ends, every record on a short ring dropped and counted, no LLR beat, counts as the model, records bit-exact | `spad_src`, `top_capture_ring`, `top_capture_werr`, `top_capture_early`, `spad_cap_data_first` |
+| Memory-sourced runs on rings shorter than two records, with SLVERR or DECERR write and read responses, and with write data ahead of its address | every run ends, nothing reaches the LLR port, records bit-exact | every run ends, every record on a short ring dropped and counted, no LLR beat, counts as the model, records bit-exact | `spad_src`, `top_capture_ring`, `top_capture_werr`, `top_capture_early`, `spad_cap_data_first`, `top_capture_rerun` |
+| Memory-sourced run started in the clock after the sequencer reads idle, the last live beats held back by `tready` | the live frame keeps its last beats, the run only its own windows | every live frame whole, the run's 24 records its own and bit-exact | `top_capture_after_live` |
+| Memory-sourced runs at `K1` 4, 8, 60 and 64, `STEP` 2 to 32, `BATCH` 0 to `COLS`, one to four layers with hidden widths 1 to 32 | bit-exact, no checker fires | bit-exact, no checker fired | `top_capture_src_sweep` |
 | Networks in onnxruntime against the model | bit-exact | 0 differences over 6 networks | `onnx_export` |
 | Filter SQNR against SciPy float64, roll-offs 0.05, 0.2, 0.35 at 2, 4, 8 samples per symbol | at least 45 dB | 56.7 to 60.8 dB | `mf_sqnr` |
 | Filter at 4 and 1 samples per clock, 20 blocks | no gap, no overflow | no gap, no overflow | `mf_stream` |
@@ -191,6 +205,14 @@ Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, e
 its failure in `known_failure` lines:
 - `str_slow_slip` (both builds): the slow slips and excursions above.
 - `fsc_seg_turn` (both builds): the whole-turn frequency step of the known weaknesses.
+- `top_idle_flush_short` (both builds): at `IDLE_TIMEOUT` 1 frame lock falls 84 clocks after the stop,
+  before the items still in the filter and timing recovery reach the sequencer, so the open frame leaves
+  erased from position 184 (small, where the flush rule gives 320 to 448) and from its first data symbol
+  (large, 256). The small build misses the rule up to `IDLE_TIMEOUT` 4. No symbol is left unerased.
+- `top_load_wait_narrow` (both builds): a load of the valid non-primary bank during a memory-sourced run at
+  `K1` 4, `STEP` 2, `BATCH` 1 with 4 x 1 x 2 networks in both banks waits 148 (small) and 147 (large)
+  clocks against the 106 of 9 S + N_L + 14, so `a_load_wait_clocks` fires. The step bound holds and the
+  records are bit-exact.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
   leave erased at the output rate, so input after the stall is dropped until they drain. In the small
   build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
@@ -246,21 +268,38 @@ Sign-off steps not done yet:
 
 Known weaknesses:
 - Each unit's port budgets are taken from the clock at one reference flip-flop, so they hold at the top
-  level only if the top-level clock tree brings the reference flip-flop of every unit to the same arrival
-  (184 ps after the clock port at the slow corner for the engine at 4 x 2). The top level is not laid out,
+  level only if the top-level clock tree brings the reference flip-flop of every unit to the same arrival.
+  The top level is not laid out,
   so the rule is not checked. `make synth` times setup only, and port hold is checked only in the layouts.
 - A false correlator candidate on data before the first clean unique word costs one frame, because it is
-  rejected only at its own expected position a frame later. When that unique word begins more than a frame
-  length after the first clean sample, the first clean frame then starts about 4.03 frame lengths after it.
-  At the reset `ACCEPT_FRAC` about one frame of search in ten holds such a candidate with a 32-symbol
-  unique word and fewer than one in 500 with 48 symbols or more (an estimate from the correlator test, not
-  measured in `make test`).
+  rejected only at its own expected position a frame later. With `CONFIRM_N` 2 the first clean frame then
+  starts up to 4.03 frame lengths after the first clean sample (`top_recovery_lock`). At the reset
+  `ACCEPT_FRAC` about one frame of search in ten holds such a candidate with a 32-symbol unique word and
+  fewer than one in 500 with 48 symbols or more (an estimate, not measured by `make test`). Probe runs at
+  35 dB outside `make test` saw 7 rejected candidates in about 177 frame lengths of search with 32-symbol
+  words, none in about 171 with 48 symbols or more, and 3 of 112 recoveries at 4.03 frame lengths.
+- Recovery within 4 frames holds at `CONFIRM_N` 2 or less. At 3 the first clean frame came 4.03 frame
+  lengths after the first clean sample (`top_recovery_lock`), as the frame sync bound of `CONFIRM_N` + 1
+  frames allows.
 - The frame in which lock is declared is not delivered when its descriptor entry is still held at its
   start (16 frames in flight at re-acquisition), or when a FRAME commit lowers `CONFIRM_N` after that frame
   has started, and the next frame is then the first. Neither case is tested.
-- `RESTART` ends frame lock, so after a restart in lock the first clean frame comes 7 to 8 frames after the
-  frame of the restart at 512-symbol frames (`top_restart`): timing lock needs about 2,000 symbols and
-  frame sync then acquires again.
+- `RESTART` ends frame lock, so after a restart in lock the chain reacquires from search. Timing lock needs
+  about 2,000 symbols and frame sync then acquires again (first clean frame in the `top_restart` row).
+  Windows not yet issued at the fall of lock leave erased, so under a held LLR port whole frames received
+  well before the restart can leave erased (frames 8 to 10 under a hold in a probe run).
+- Frames that start in lock while the sequencer still drains the previous episode behind a held LLR port
+  are not taken, as the sequencer section states, and no counter counts them. In one large-build probe
+  run 6 frames went so and the first clean frame came 6 frames late.
+- A 128-symbol unique word with `UW_PAT2` and `UW_PAT3` left at their reset value of 0 was seen in one
+  probe run to declare frame lock and then deliver every frame wholly erased with mode 14. It is not
+  reduced further.
+- The large build's pairing stage holds one on-time item per clock and relies on the timing unit's item
+  order (one on-time item follows another only across an empty clock). `a_pair_every_on` asserts it in
+  every simulation, and the slip-repair proofs assume it.
+- Live capture records are checked at the top level only by the sign of their LLRs against the port, and
+  bit-exactly only in memory-sourced runs. Write data ran at most one record ahead of its address in
+  every top-level run, so the burst checker's pairing is tested at the ports to that depth.
 - `spad_src` drives the scratchpad with a stand-in for the sequencer and output buffer. A memory-sourced
   run ends only once `SRC_COUNT` windows have left the output buffer, so if fewer came out the run would
   hang, not fail an assertion (`eq_run_end` checks the count when the run ends).
