@@ -410,7 +410,9 @@ The pairing stage holds an on-time item until the next item arrives. When the fa
 the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
 no symbol of that frame has formed and the frame ends unseen. The stage then reports the frame as not taken
 one clock later in the repair stage, which gives the same four clocks from the stream as every other
-report, and marks the held item so that it is no longer a frame start when its symbol forms. A formed frame
+report, and marks the held item so that it is no longer a frame start when its symbol forms. The mark
+passes on to the on-time items at frame position 0 that directly follow it (inserts of the same frame
+start), so none of them reports the frame again. A formed frame
 start and such a report never fall in one clock, because the held item is reported only when no symbol of
 frame position 0 forms in the clock of the fall.
 
@@ -706,6 +708,10 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        tentative, 300 clocks, a second episode in lock
      - Nothing of the abandoned frame out, that frame reported once, the sequencer idle from the third
        clock after the report, the second episode exact
+   * - ``seq_lock_idle``, untaken_insert
+     - As untaken_lone, then out of lock the held item's midpoint and an inserted item at frame position 0
+       of the same frame
+     - That frame reported as not taken once, four clocks after the fall
    * - ``seq_cap_wrap``
      - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
        2,048 windows (four wraps)

@@ -239,8 +239,8 @@ A frame can also end before its first symbol forms. When ``fsc_lock`` (or ``fsc_
 tentative frame) falls while the frame's first on-time item still waits for its midpoint (the input
 stopped just after the frame start, for example), the frame ends with the lock. The sequencer reports it as
 not taken four clocks after the fall,
-and that item is no longer a frame start, so a midpoint that arrives later neither reports the frame again
-nor starts an episode with it.
+and that item is no longer a frame start. Neither a midpoint that arrives later nor an inserted item at
+frame position 0 that follows it reports the frame again or starts an episode with it.
 
 Loss of lock
 ~~~~~~~~~~~~

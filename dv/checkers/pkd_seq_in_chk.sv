@@ -209,13 +209,14 @@ module pkd_seq_in_ref_chk #(
           formed++;
           ov = 1'b0;
         end
+        // An item at frame position 0 after a reported frame start stays reported
         if (lane < int'(it.cnt) && !it.mid[lane]) begin
+          orp = orp && op && it.pos0[lane];
           ov  = 1'b1;
           os  = smp;
           ot  = it.tag[lane];
           osl = it.slip[2*lane+:2];
           op  = it.pos0[lane];
-          orp = 1'b0;
         end
       end
 

@@ -222,7 +222,10 @@ module pkd_seq_pair (
         pair_vld = 1'b0;
 
         // Hold an on-time item for its midpoint
+        // An item at frame position 0 after a reported frame start belongs to that frame start, so
+        // it stays reported and starts no frame either.
         if (!seq_mid_s1[lane]) begin
+          pair_reported = pair_reported && pair_pos0 && seq_pos0_s1[lane];
           pair_vld = 1'b1;
           pair_smp = seq_smp_s1[16*lane+:16];
           pair_tag = seq_tag_s1[lane];
@@ -230,7 +233,6 @@ module pkd_seq_pair (
           pair_type = seq_type_s1[2*lane+:2];
           pair_pos0 = seq_pos0_s1[lane];
           pair_desc = seq_desc_s1[4*lane+:4];
-          pair_reported = 1'b0;
         end
       end
     end

@@ -454,6 +454,32 @@ def untaken_lone(lanes, rng):
     return cfg, lines, layers, rows, dict(lone_desc=lone_desc, first_count=len(first.symbols))
 
 
+def untaken_insert(lanes, rng):
+    """As untaken_lone, and once the input resumes out of lock the lone item's midpoint is followed
+    by an inserted item at frame position 0, which belongs to the same frame start."""
+    cfg = _lock_cfg(lanes)
+    first = seqlib.make_episode(cfg, rng, 2, first_frame=9, skips=[300])
+    second = seqlib.make_episode(cfg, rng, 2, first_frame=3, inserts=[90])
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [first, second], layers)
+    lone_desc = (9 + 2) % 16
+    kind = int(seqlib.frame_types(cfg)[0])
+    lines = seqlib.garbage_lines(cfg, rng, 30, 1)
+    lines += seqlib.pack_items(cfg, rng, first.items, 1, idle_prob=0.4)
+    lines += [(1, 1, [(1234, -1234, 0, 0, 0, kind, 0, lone_desc)])]
+    lines += seqlib.idle_lines(cfg, 20, 1)
+    lines += seqlib.idle_lines(cfg, 100, 0)
+    lines += [(1, 0, [(-500, 500, 0, 1, 0, kind, 0, lone_desc)])]
+    lines += [(1, 0, [(700, 700, 0, 0, seqlib.INSERT, kind, 0, lone_desc)])]
+    lines += [(1, 0, [(-700, -700, 0, 1, 0, kind, 0, lone_desc)])]
+    lines += [(1, 0, [(300, 300, 0, 0, 0, int(seqlib.frame_types(cfg)[1]), 1, lone_desc)])]
+    lines += seqlib.idle_lines(cfg, 3000, 0)
+    lines += seqlib.garbage_lines(cfg, rng, 20, 1)
+    lines += seqlib.pack_items(cfg, rng, second.items, 1, idle_prob=0.4)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(lone_desc=lone_desc, first_count=len(first.symbols))
+
+
 def _tentative_lines(lines, count):
     """Mark the first count stimulus clocks tentative (lock field 2), as the frame unit marks a
     frame whose unique word can still declare lock."""
@@ -757,6 +783,10 @@ def check_untaken_lone(out, lanes):
     if not stats["idle"]:
         errors.append("the sequencer is not idle at the end")
     return errors
+
+
+def check_untaken_insert(out, lanes):
+    return check_untaken_lone(out, lanes)
 
 
 def check_tentative_kept(out, lanes):

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Loss of lock with the input stopped, a frame that ends before its first symbol forms, and
-episodes begun on a tentative frame that is kept and one that is abandoned."""
+"""Loss of lock with the input stopped, a frame that ends before its first symbol forms, episodes
+begun on a tentative frame that is kept and one that is abandoned, and a frame that ends before
+its first symbol forms followed by an inserted item at its position."""
 
 import argparse
 import os
@@ -17,7 +18,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     scenarios.generate(args.out, args.lanes, args.seed,
-                       ["idle_loss", "untaken_lone", "tentative_kept", "tentative_lost"])
+                       ["idle_loss", "untaken_lone", "tentative_kept", "tentative_lost",
+                        "untaken_insert"])
 
 
 if __name__ == "__main__":
