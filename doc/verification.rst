@@ -789,9 +789,8 @@ You run every proof with ``make formal``, or one of them with ``make formal-<nam
 proof with its mode, depth and run time. A proof passes only when ``sby`` exits with 0, its status file
 reads ``PASS`` and its log ends in ``DONE (PASS, rc=0)``. A proof that fails, stays undecided or runs past
 its time-out of 5 minutes fails the target, and so does a missing ``.sby`` file, log or status. The run
-times below come from the ``make -j 3 formal`` step of the clean-clone run of ``bash .ci/run``, which
-took about a minute in all. Each proof uses one solver
-process.
+times below come from one ``make formal`` run with one job, which took 74 s in all. Each proof runs its
+base case and its induction step as two solver processes side by side.
 
 .. list-table::
    :header-rows: 1
@@ -810,7 +809,7 @@ process.
      - ``ROWS`` 32, ``COLS`` 2, ``K`` 1 to 64
      - smtbmc bitwuzla, k-induction
      - full (induction depth 6)
-     - pass, 6 s
+     - pass, 7 s
      - ``make formal-mxe``
    * - Each of the three products is at most 32,512 in magnitude, every partial sum of a job of up to 64
        steps equals the exact sum of its terms and stays below 2^22, and the shadow takes that sum
@@ -827,15 +826,20 @@ process.
      - ``ROWS`` 2
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 2 s
+     - pass, 3 s
      - ``make formal-spad``
-   * - Across skips, inserts and dropped frames every on-time item forms one symbol, with its midpoint or
-       alone and erased when the next item is on-time too, every kept symbol leaves the repair stage
-       exactly once and in order, with its samples and tags, each skip places one erased placeholder
-       before its symbol
+   * - Across skips, inserts, dropped frames, falls of lock and tentative frames every on-time item
+       forms one symbol, with its midpoint or alone and erased when the next item is on-time too, every
+       kept symbol leaves the repair stage exactly once and in order, with its samples, tags and frame
+       flags, each skip places one erased placeholder before its symbol
        (none when its missing symbol ended a dropped frame), each insert drops its symbol and marks the
        next entry, an item of a dropped frame places nothing or the one placeholder that completes a short
-       frame before it, and the symbol queue never overflows
+       frame before it, and the symbol queue never overflows. Every frame holds 16 entries from its first
+       to its last, the one that lock leaves open completed with erased entries. Every frame not taken is
+       reported in the clock and with the descriptor that the sequencer design gives, and only at its
+       first on-time item at position 0. A tentative episode holds the window assignment until lock and
+       loses no symbol when lock is declared, and without lock it is abandoned whole and its frame is
+       reported exactly once.
      - ``pkd_seq_in``, ``pkd_seq_pair``
      - ``LANES`` 1, 16-symbol frame
      - smtbmc bitwuzla, k-induction
@@ -848,7 +852,7 @@ process.
      - ``LANES`` 4, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 18 s
+     - pass, 27 s
      - ``make formal-seq_in4``
    * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
        open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
@@ -860,7 +864,7 @@ process.
      - ``COLS`` 2, 16 segments, ``IDX_W`` 8, networks of 1 or 2 layers
      - smtbmc bitwuzla, k-induction
      - full (induction depth 6)
-     - pass, 21 s
+     - pass, 23 s
      - ``make formal-seq_bank``
    * - A window is assigned only a bank that is valid and not under load request in its assignment
        clock, a window waiting at the head holds only such banks, and the primary bank changes only to
@@ -878,7 +882,7 @@ process.
      - ``COLS`` 2, 16 segments, networks of 1 or 2 layers
      - smtbmc yices, k-induction
      - full (induction depth 4)
-     - pass, 1 s
+     - pass, 2 s
      - ``make formal-seq_load``
 
 Proof plan
@@ -895,10 +899,11 @@ states what is left unproved.
      - Not proved
    * - The sequencer never loses, duplicates or reorders a symbol across slips at small window sizes
      - ``seq_in`` (small build) and ``seq_in4`` (large build), both full
-     - The window store, the windows and batches, the tag queue, the erased entries that complete a
-       frame at loss of lock, and the untaken report of a frame start held at the fall of lock (lock is
-       held high in the harness). The ``seq_stream``, ``seq_model`` and ``seq_wrap`` tests cover them in
-       simulation.
+     - The window store, the windows and batches, the tag queue, a frame dropped whole for lack of record
+       queue room (the room is held high in the harness), and the use of the window hold and of the
+       sequencer clear after an abandoned episode by the units behind ``pkd_seq_in``. The
+       ``seq_stream``, ``seq_model``, ``seq_wrap``, ``seq_dense`` and ``seq_lock_idle`` tests cover them
+       in simulation.
    * - Every issued job completes within a stated bound
      - ``mxe`` (last row by ``A + K + N + 4 + max(2, Kp + Np)``), and ``seq_load`` for the wait of a
        bank load, counted in batch closes
@@ -934,8 +939,10 @@ Every proof is full, and each of its properties has a concurrent twin in simulat
        (``pkd_spad_load_fv_chk``), both bound to ``pkd_spad``
    * - ``seq_in``, ``seq_in4``
      - 4
-     - ``fv_ref_entries`` (``pkd_seq_in_ref_chk``), ``fv_queue_order`` and ``fv_repair_count``
-       (``pkd_seq_in_fv_chk``), both bound to ``pkd_seq_in``, ``a_pair_every_on`` (``pkd_seq_pair_chk``,
+     - ``fv_ref_entries`` and ``fv_tent_hold`` (``pkd_seq_in_ref_chk``), ``fv_queue_order``,
+       ``fv_repair_count`` and ``fv_frame_flags`` (``pkd_seq_in_fv_chk``), ``a_abort_alone``,
+       ``fv_abort_report``, ``fv_trial_quiet`` and ``a_hold_trial`` (``pkd_seq_in_untaken_chk``), all
+       bound to ``pkd_seq_in``, ``a_pair_every_on`` and ``fv_report_first`` (``pkd_seq_pair_chk``,
        ``pkd_seq_pair``) and ``a_in_fifo`` (``pkd_seq_chk``, ``pkd_seq``)
    * - ``seq_bank``
      - 6
@@ -950,8 +957,13 @@ Every proof is full, and each of its properties has a concurrent twin in simulat
      - ``fv_free_by_closes``, ``fv_free_holds`` and ``fv_swap_usable`` (``pkd_seq_load_fv_chk``,
        ``pkd_seq``)
 
-Two twins are weaker than their proofs. The engine harness asserts exactly when ``mxe_idle`` is high,
-while ``idle_quiet`` only checks that an idle engine issues and drains nothing. ``fv_ref_entries`` is
+Three twins are weaker than their proofs. The engine harness asserts exactly when ``mxe_idle`` is high,
+while ``idle_quiet`` only checks that an idle engine issues and drains nothing. The sequencer harness
+compares every report of a frame not taken with its reference in clock and descriptor, while in
+simulation ``fv_abort_report``, ``fv_trial_quiet`` and ``fv_report_first`` check the report of an
+abandoned episode, that no frame is reported while an episode is undecided and that a formed frame start
+is a frame's first item, and the
+scenarios of ``seq_lock_idle`` check the clocks of the reports they expect. ``fv_ref_entries`` is
 placed in ``dv/checkers/pkd_seq_in_chk.sv``, which every test that binds ``pkd_seq_chk.sv`` also binds.
 
 Assumptions and scope
@@ -984,25 +996,74 @@ simulation as ``own_no_read``, ``own_req``, ``own_invalid``, ``read_valid``, ``s
 proved by the bank choice and load wait proofs below. The other two rules are not proved on the
 sequencer.
 
-The sequencer proofs cover the repair stage and its symbol queue, the part that handles slips, with one
-harness for both builds (``LANES`` 1 in ``seq_in`` and 4 in ``seq_in4``). Reset is applied only at the
-start, lock, the start permission and the record queue room are held high, the quantizer shift is 0 with
-samples inside INT8, and up to ``LANES`` items arrive in a clock. In the large build an on-time item
-follows another on-time item only as the first item of a clock after at least one clock without items,
-as the timing unit delivers them at ``RESTART``, and midpoints may come anywhere. In the small build
-on-time and midpoint items come in any order. Items may carry every slip code, code 3 of a dropped frame
-included. The frame layout is tied to a constant 16-symbol frame, so a 4-bit count follows the frame
-position. The harness delays the items by the three input registers of the unit, pairs them as the
-sequencer design gives and repairs them as its slip table gives. Every expected entry is numbered, and
-one entry chosen at random is followed to the output, so a loss, a duplicate or a reordering shows as a
-mismatch at some number. Beside the properties, the harness asserts that each input register, the pairing
-register and the paired symbols hold the delayed items, that the items in its delay stages keep the order
-it assumes, that no clock closes more symbols than the pairing stage has slots, that the repair state and
-frame position equal its own, and that the queue holds the followed entry at its place, which makes the
-proof inductive. As lock never falls, it also asserts that the pairing stage never marks its held item as
-an untaken frame start, so that report is not proved. As the room is held high, it asserts that no frame
-is dropped whole, so the drop of a frame that finds no room is not proved either.
-Symbol types, descriptors and frame flags are not checked.
+The sequencer proofs cover the repair stage and its symbol queue, the part that handles slips, lock and
+tentative frames, with one harness for both builds (``LANES`` 1 in ``seq_in`` and 4 in ``seq_in4``).
+Reset is applied only at the start, the record queue room is held high, the quantizer shift is 0 with
+samples inside INT8, and up to ``LANES`` items arrive in a clock. ``fsc_lock``, ``fsc_tentative``, the
+start permission (``seq_start_ok``), the restart and the descriptor indices are free in every clock,
+within the frame unit's rules below, and any item may be at frame position 0. In the large build an
+on-time item follows another on-time item only as the first item of a clock after at least one clock
+without items, as the timing unit delivers them at ``RESTART``, and midpoints may come anywhere. In the
+small build on-time and midpoint items come in any order. Items may carry every slip code, code 3 of a
+dropped frame included. The frame layout is tied to a constant 16-symbol frame, so a 4-bit count follows
+the frame position.
+
+The frame unit's rules are those of its port table and of Frame lock and the first frame in the frame
+sync section of the interface specification. A frame start here is an on-time item at frame position 0
+whose on-time item before it is at another position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason in the frame unit
+   * - ``fsc_lock`` and ``fsc_tentative`` are never high in one clock.
+     - A tentative frame is open only in confirm, and its items never carry ``fsc_lock``.
+   * - ``fsc_tentative`` rises only after a clock in which both flags are low.
+     - The unit reaches confirm only from search, and both flags are registered from its state.
+   * - The last on-time item before the rise of ``fsc_tentative`` is not at frame position 0.
+     - The flag rises with the items of the clock in which the flywheel passes the end of the frame
+       before, so the tentative frame's first item comes with the flag or after it.
+   * - From the rise of ``fsc_tentative`` up to the clock of its fall the items hold at most one frame
+       start.
+     - The tentative frame ends at its unique-word check or earlier, long before the next frame
+       starts in frames of at least 256 symbols.
+   * - An on-time item at frame position 0 that follows another one at position 0 carries an insert or
+       the drop code.
+     - The flywheel gives an inserted item the position of the item before it and moves the position
+       on for every other item.
+
+Nothing else ties the flags together. ``fsc_tentative`` may fall with ``fsc_lock`` rising in the same
+clock (lock declared in the frame) or with both flags low (the frame given up), and ``fsc_lock`` may rise
+or fall in any clock, in the middle of a frame included.
+
+The harness delays the items and the flags by the three input registers of the unit, pairs the items as
+the sequencer design gives, repairs them as its slip table gives, completes the open frame with erased
+entries at a fall of lock, keeps or abandons a tentative episode, and derives each frame not taken with
+the clock and descriptor of its report. Every expected entry is numbered, and one entry chosen at random
+is followed to the output, so a loss, a duplicate or a reordering shows as a mismatch at some number. An
+abandoned episode drops the numbers of every entry that has not left. Beyond the slip table, the harness
+proves that a word never starts a frame in its second entry or ends one in its first,
+that every frame the unit pushes has its first and last entries 16 entries apart and that the frame open
+at a fall of lock is complete when the unit reports its end, which keeps the frame counts in step across
+the fall. It proves that every report of a frame not taken comes in the clock and with the descriptor of
+its reference and names the first on-time item at position 0 of a frame, so no frame is reported twice,
+and that an abandoned episode is reported in the clock after it, with the descriptor of its first symbol,
+while no frame is reported as long as the episode is undecided. For the window assignment it proves that
+``seq_in_hold`` is high exactly from the clock after a tentative episode starts until lock reaches the
+repair stage or until the clock after the abandonment, that an entry of an undecided tentative frame
+leaves only while the hold is high, and that no entry of a frame that ended without lock leaves after the
+clock in which the fall reaches the repair stage. Beside the properties, the harness asserts that each
+input register, the pairing register and the paired symbols hold the delayed items and flags, that the
+items in its delay stages keep the order it assumes, that no clock closes more symbols than the pairing
+stage has slots, that the repair state, tentative episode and frame position equal its own, that the
+held item and the repair state agree with the frame unit's rules, and that the queue holds the followed
+entry at its place, which makes the proof inductive. As the room is held high, it asserts that no frame
+is dropped whole, so the drop of a frame that finds no room is not proved. Symbol types and the
+descriptors of the entries are not checked. The harness ends at the ports of ``pkd_seq_in``, so that no
+window of an abandoned episode is assigned rests also on the bank choice, which offers no window while
+``seq_in_hold`` is high, and on the sequencer clear in the clock after ``seq_in_abort``, which are not
+part of the proof.
 
 In the large build a clock can carry two symbols with a skip each, which places four entries against the
 two that the queue gives back. The timing unit delivers no more than the symbol rate, so the harness
@@ -1010,19 +1071,26 @@ assumes that the entries placed (symbols and placeholders) exceed two per clock 
 of clocks. The proof shows that the queue then holds at most 11 of its 16 entries. The small build places
 at most two entries a clock, which the queue gives back, and needs no such bound. A cover run of the same
 harness (``mode cover``, not part of ``make formal``) reaches a skip placeholder and an insert mark at
-the output, a placeholder for a dropped frame, a frame wrap, a clock with the most entries placed and a
-symbol that forms alone in a clock without items, all by clock 13 in the small build and by clock 9 in
-the large one (depth 30).
+the output, a placeholder for a dropped frame, a frame wrap, a clock with the most entries placed, a
+symbol that forms alone in a clock without items, a tentative episode kept at lock while a word leaves,
+an abandoned episode with entries in flight, an erased entry that ends a frame after loss of lock at the
+output, and the report of a frame start held at a fall of lock, all by clock 15 in the small build
+(depth 30) and by clock 14 in the large one (depth 16).
 
 In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same pairing and slip table from
-the ports of ``pkd_seq_in``, with the configured frame length and quantizer shift. It also runs across
+the ports of ``pkd_seq_in``, with the configured frame length and quantizer shift, and checks the frame
+flags of every word. It also runs across
 loss of lock, where it expects the erased entries that complete the open frame and takes an item held at
-the fall of lock as no frame start, and across frames dropped whole for lack of record queue room
+the fall of lock, and an inserted item at position 0 after it, as no frame start, across tentative
+episodes, which it keeps at lock or empties its expected queue for, and across frames dropped whole for
+lack of record queue room
 (``seq_room_ok`` low at the frame's first entry), whose items it expects to place nothing up to the next
 frame start, and it stops comparing after a restart that it cannot place (one given before the unit
 reports its end). ``fv_queue_order`` and ``fv_repair_count`` of ``pkd_seq_in_fv_chk`` check that the
 queue gives its entries back in the order they were placed and that each symbol in lock places the number
-of entries that its slip code and the frame position give, outside frames dropped whole.
+of entries that its slip code and the frame position give, outside frames dropped whole, and
+``fv_frame_flags`` checks the first and last marks of every frame placed and that the repair ends only on
+a complete frame.
 
 The bank proof drives the batch former alone. A window assignment can arrive in any clock with any bank,
 has-bank bit and primary bank, and it is held until the batch former takes it, as the bank choice holds

@@ -596,11 +596,17 @@ written only into a free slot, batches continue the window sequence, the tag que
 beyond its count, and
 every frame leaves with exactly ``FRAME_LEN`` tag entries. Its repair-count property
 (``fv_repair_count``) follows the frame position itself and expects the pushes of the slip table above,
-including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises. The input
+including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises, and every
+frame pushed holds its length in entries with its first and last entries marked, the frame open at loss
+of lock included (``fv_frame_flags``). The input
 checkers also assert that an episode is abandoned only while it is tentative, with no push and no other
-frame start or report in that clock, that the abandoned frame is reported, and that the assignment is held
-through the tentative episode and its clear, and the reference of ``pkd_seq_in_ref_chk`` empties its
-expected queue at the abandonment. For the banks it asserts that a window is only
+frame start or report in that clock, that the abandoned frame is reported in the next clock with the
+descriptor of the episode's first symbol and no frame is reported while the episode is undecided, that
+a symbol that starts a frame comes from the frame's first on-time item at position 0
+(``fv_report_first``), and that the assignment is held through the tentative episode and its clear. The
+reference of ``pkd_seq_in_ref_chk`` empties its expected queue at the abandonment, checks the frame flags
+of every word and asserts that no word of an undecided tentative episode leaves without the hold
+(``fv_tent_hold``). For the banks it asserts that a window is only
 assigned a bank that is valid and not under load, that every job is issued on a valid bank, that each
 window leaves with the bank of its assignment (or the fill-mark bank of its batch) and a window without a
 bank leaves without one, and that the metric and pass-order queues never overflow. For the store it asserts

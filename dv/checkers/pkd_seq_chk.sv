@@ -803,12 +803,17 @@ module pkd_seq_in_fv_chk #(
     input logic [2*SYM_IN-1:0] sym_slip,
     input logic [SYM_IN-1:0] sym_pos0,
     input logic [15:0] frame_len,
+    input logic [15:0] frame_last,
     input logic flush
 );
 
   `include "pkd_defs.vh"
 
+  localparam logic [1:0] ST_WAIT = 2'd0;
   localparam logic [1:0] ST_RUN = 2'd1;
+  localparam logic [1:0] ST_END = 2'd3;
+  localparam integer E_FS = 42;
+  localparam integer E_FL = 43;
 
   logic [35:0] fv_queue[$];
   logic [35:0] fv_out_0;
@@ -887,6 +892,47 @@ module pkd_seq_in_fv_chk #(
     state == ST_RUN && lock_s2 && !skip && !skip_next |-> int'(push_n) == fv_expect_n)
   else $error("repair pushed %0d entries where the slips give %0d", push_n, fv_expect_n);
 
+  // Every frame pushed holds its length in entries, the first and the last marked, and the frame
+  // open at loss of lock is complete when the repair ends. An abandoned episode starts over.
+  int fv_frame_at;
+  int fv_frame_at_next;
+  int fv_frame_end;
+  int fv_frame_end_next;
+  logic fv_flags_ok;
+  logic [ENTRY_W-1:0] fv_entry;
+
+  always_comb begin
+    fv_frame_at_next = fv_frame_at;
+    fv_frame_end_next = fv_frame_end;
+    fv_flags_ok = 1'b1;
+    for (int slot = 0; slot < PUSH_N; slot++) begin
+      if (slot < int'(push_n)) begin
+        fv_entry = push[ENTRY_W*slot+:ENTRY_W];
+        if (fv_frame_at_next == 0) fv_frame_end_next = int'(frame_last);
+        fv_flags_ok = fv_flags_ok && (fv_entry[E_FS] == (fv_frame_at_next == 0)) &&
+            (fv_entry[E_FL] == (fv_frame_at_next == fv_frame_end_next));
+        fv_frame_at_next = (fv_frame_at_next == fv_frame_end_next) ? 0 : fv_frame_at_next + 1;
+      end
+    end
+    if (flush) fv_frame_at_next = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_frame_at  <= 0;
+      fv_frame_end <= 0;
+    end else begin
+      fv_frame_at  <= fv_frame_at_next;
+      fv_frame_end <= fv_frame_end_next;
+    end
+  end
+
+  fv_frame_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fv_flags_ok && ((state != ST_WAIT && state != ST_END) || fv_frame_at == 0))
+  else $error("frame flags out of step, %0d entries of a frame of %0d pushed", fv_frame_at,
+              fv_frame_end + 1);
+
 endmodule
 
 bind pkd_seq_in pkd_seq_in_fv_chk #(
@@ -911,6 +957,7 @@ bind pkd_seq_in pkd_seq_in_fv_chk #(
     .sym_slip (seq_sym_slip_s2),
     .sym_pos0 (seq_sym_pos0_s2),
     .frame_len(cfg_frame_len),
+    .frame_last(seq_lay_frame_last),
     .flush    (rep_abort)
 );
 
@@ -924,8 +971,12 @@ module pkd_seq_pair_chk #(
     input logic [LANES-1:0] mid,
     input logic held,
     input logic held_next,
-    input logic [((LANES > 1) ? LANES / 2 : 1)-1:0] formed
+    input logic [((LANES > 1) ? LANES / 2 : 1)-1:0] formed,
+    input logic [LANES-1:0] pos0,
+    input logic [((LANES > 1) ? LANES / 2 : 1)-1:0] formed_pos0
 );
+
+  localparam integer SYM_IN = (LANES > 1) ? LANES / 2 : 1;
 
   int on_items;
 
@@ -942,6 +993,48 @@ module pkd_seq_pair_chk #(
   else $error("pairing stage took %0d on-time items with %0d held and formed %0d symbols with %0d held",
               on_items, held, $countones(formed), held_next);
 
+  // A symbol that starts a frame, at position 0 after one that is not, comes from the first on-time
+  // item at position 0 of its frame. Symbols form from the on-time items in stream order.
+  logic first_q[$];
+  logic last_pos0;
+  logic last_sym_pos0;
+  logic first_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    logic at_pos0;
+    logic sym_pos0;
+    logic first;
+    if (!rst_n) begin
+      first_q.delete();
+      last_pos0 <= 1'b0;
+      last_sym_pos0 <= 1'b0;
+      first_ok <= 1'b1;
+    end else begin
+      at_pos0 = last_pos0;
+      sym_pos0 = last_sym_pos0;
+      first_ok <= 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane < int'(cnt) && !mid[lane]) begin
+          first_q.push_back(pos0[lane] && !at_pos0);
+          at_pos0 = pos0[lane];
+        end
+      end
+      for (int sym = 0; sym < SYM_IN; sym++) begin
+        if (formed[sym] && first_q.size() != 0) begin
+          first = first_q.pop_front();
+          if (formed_pos0[sym] && !sym_pos0 && !first) first_ok <= 1'b0;
+          sym_pos0 = formed_pos0[sym];
+        end
+      end
+      last_pos0 <= at_pos0;
+      last_sym_pos0 <= sym_pos0;
+    end
+  end
+
+  fv_report_first :
+  assert property (@(posedge clk) disable iff (!rst_n) first_ok)
+  else $error("pairing stage formed a frame start from an item that is not its frame's first");
+
 endmodule
 
 bind pkd_seq_pair pkd_seq_pair_chk #(
@@ -951,9 +1044,11 @@ bind pkd_seq_pair pkd_seq_pair_chk #(
     .rst_n    (rst_n),
     .cnt      (seq_cnt_s1),
     .mid      (seq_mid_s1),
-    .held     (seq_pend_vld),
-    .held_next(pair_vld),
-    .formed   (pair_sym_vld)
+    .held       (seq_pend_vld),
+    .held_next  (pair_vld),
+    .formed     (pair_sym_vld),
+    .pos0       (seq_pos0_s1),
+    .formed_pos0(pair_sym_pos0)
 );
 
 // A frame reported as not taken is never taken, and a frame that starts an episode is not reported.
@@ -970,13 +1065,17 @@ module pkd_seq_in_untaken_chk #(
     input logic skip,
     input logic skip_next,
     input logic untaken,
+    input logic [3:0] untaken_desc,
+    input logic untaken_next,
     input logic drop,
     input logic [3:0] push_n,
     input logic trial,
+    input logic [3:0] trial_desc,
     input logic abort,
     input logic abort_q,
     input logic hold,
     input logic lone,
+    input logic prev_pos0,
     input logic [SYM_IN-1:0] sym_vld,
     input logic [SYM_IN-1:0] sym_pos0
 );
@@ -1000,13 +1099,32 @@ module pkd_seq_in_untaken_chk #(
   a_abort_trial :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> trial && state == ST_RUN);
 
+  // A symbol at position 0 after one that is not starts a frame
+  logic [SYM_IN-1:0] sym_start;
+
+  always_comb begin
+    for (int sym = 0; sym < SYM_IN; sym++) begin
+      sym_start[sym] = sym_vld[sym] && sym_pos0[sym] &&
+          !((sym == 0) ? prev_pos0 : (sym_vld[sym-1] ? sym_pos0[sym-1] : prev_pos0));
+    end
+  end
+
   a_abort_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort |-> push_n == 4'd0 && !lone && (sym_vld & sym_pos0) == '0)
+      abort |-> push_n == 4'd0 && !lone && sym_start == '0)
   else $error("pkd_seq_in_untaken_chk: abandoned episode meets a push or another frame start");
 
-  a_abort_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> untaken && abort_q);
+  // The abandoned frame is reported in the clock after, with the descriptor of the episode's first
+  // symbol, and no frame is reported while the episode is undecided
+  fv_abort_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort |=> untaken && abort_q && untaken_desc == $past(trial_desc))
+  else $error("pkd_seq_in_untaken_chk: abandoned episode reported with descriptor %0d, not %0d",
+              untaken_desc, $past(trial_desc));
+
+  fv_trial_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) trial && !abort |-> !untaken_next)
+  else $error("pkd_seq_in_untaken_chk: frame reported while a tentative episode is undecided");
 
   a_hold_trial :
   assert property (@(posedge clk) disable iff (!rst_n) (trial || abort_q) |-> hold);
@@ -1023,13 +1141,17 @@ bind pkd_seq_in pkd_seq_in_untaken_chk #(
     .skip      (seq_skip),
     .skip_next (rep_skip),
     .untaken   (seq_in_untaken),
+    .untaken_desc(seq_in_untaken_desc),
+    .untaken_next(rep_untaken),
     .drop      (seq_in_drop),
     .push_n    (4'(rep_n)),
     .trial     (seq_trial),
+    .trial_desc(seq_trial_desc),
     .abort     (rep_abort),
     .abort_q   (seq_in_abort),
     .hold      (seq_in_hold),
     .lone      (seq_lone_untaken),
+    .prev_pos0 (seq_prev_pos0),
     .sym_vld   (seq_sym_vld_s2),
     .sym_pos0  (seq_sym_pos0_s2)
 );

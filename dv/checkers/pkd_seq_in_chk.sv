@@ -23,6 +23,9 @@ module pkd_seq_in_ref_chk #(
     input logic [63:0] seq_in_wd_data,
     input logic [3:0] seq_in_wd_tag,
     input logic [3:0] seq_in_wd_mark,
+    input logic seq_in_wd_fs,
+    input logic seq_in_wd_fl,
+    input logic seq_in_hold,
     input logic seq_in_end
 );
 
@@ -101,9 +104,14 @@ module pkd_seq_in_ref_chk #(
     frame_len_d <= cfg_frame_len;
   end
 
+  // Mark an entry as the first or last of its frame
+  function automatic logic [37:0] stamp(input logic [35:0] entry, input int at, input int length);
+    return {at == length - 1, at == 0, entry};
+  endfunction
+
   // Reference pairing, repair and symbol queue
-  // An entry is {insert mark, skip mark, tags, midpoint sample, on-time sample}.
-  logic [35:0] expect_q[$];
+  // An entry is {last, first, insert mark, skip mark, tags, midpoint sample, on-time sample}.
+  logic [37:0] expect_q[$];
   ref_state_t state;
   int pos;
   int len;
@@ -181,7 +189,7 @@ module pkd_seq_in_ref_chk #(
       // Loss of lock completes the open frame with erased entries
       if ((st == REF_RUN || st == REF_SKIP) && !sync) begin
         if (p != 0) begin
-          for (int k = p; k < n; k++) expect_q.push_back({2'b00, 2'b11, 32'd0});
+          for (int k = p; k < n; k++) expect_q.push_back(stamp({2'b00, 2'b11, 32'd0}, k, n));
         end
         p  = 0;
         st = REF_DONE;
@@ -237,8 +245,8 @@ module pkd_seq_in_ref_chk #(
             start_now = 1'b1;
             in_mark = 1'b0;
             n = int'(frame_len_d);
+            expect_q.push_back(stamp(real_entry, 0, n));
             p = (n == 1) ? 0 : 1;
-            expect_q.push_back(real_entry);
           end
         end else begin
           // A frame that finds no room is dropped whole up to the next frame start
@@ -256,18 +264,18 @@ module pkd_seq_in_ref_chk #(
                 st = REF_SKIP;
               end else if ((sl == PKD_SLIP_SKIP && !(start_pos0 && p == 0)) ||
                            (sl == PKD_SLIP_DROP && p != 0)) begin
-                expect_q.push_back(hold);
-                in_mark = 1'b0;
                 if (p == 0) n = int'(frame_len_d);
+                expect_q.push_back(stamp(hold, p, n));
+                in_mark = 1'b0;
                 p = (p == n - 1) ? 0 : p + 1;
               end
               if (sl == PKD_SLIP_SKIP && st == REF_RUN && p == 0 && !seq_room_ok &&
                   !start_now) begin
                 st = REF_SKIP;
               end else if (sl == PKD_SLIP_SKIP && st == REF_RUN) begin
-                expect_q.push_back(real_entry | {in_mark, 35'd0});
-                in_mark = 1'b0;
                 if (p == 0) n = int'(frame_len_d);
+                expect_q.push_back(stamp(real_entry | {in_mark, 35'd0}, p, n));
+                in_mark = 1'b0;
                 p = (p == n - 1) ? 0 : p + 1;
               end
             end
@@ -275,9 +283,9 @@ module pkd_seq_in_ref_chk #(
               if (p == 0 && !seq_room_ok && !resumed) begin
                 st = REF_SKIP;
               end else begin
-                expect_q.push_back(real_entry | {in_mark, 35'd0});
-                in_mark = 1'b0;
                 if (p == 0) n = int'(frame_len_d);
+                expect_q.push_back(stamp(real_entry | {in_mark, 35'd0}, p, n));
+                in_mark = 1'b0;
                 p = (p == n - 1) ? 0 : p + 1;
               end
             end
@@ -320,20 +328,30 @@ module pkd_seq_in_ref_chk #(
     end
   end
 
-  logic [35:0] out_0;
-  logic [35:0] out_1;
+  // A word shows the frame start of its first entry and the frame end of its second, so a frame
+  // never starts in the second entry or ends in the first
+  logic [37:0] out_0;
+  logic [37:0] out_1;
   logic ref_match;
 
   always_comb begin
-    out_0 = {seq_in_wd_mark[1], seq_in_wd_mark[0], seq_in_wd_tag[1:0], seq_in_wd_data[31:0]};
-    out_1 = {seq_in_wd_mark[3], seq_in_wd_mark[2], seq_in_wd_tag[3:2], seq_in_wd_data[63:32]};
+    out_0 = {1'b0, seq_in_wd_fs, seq_in_wd_mark[1], seq_in_wd_mark[0], seq_in_wd_tag[1:0],
+             seq_in_wd_data[31:0]};
+    out_1 = {seq_in_wd_fl, 1'b0, seq_in_wd_mark[3], seq_in_wd_mark[2], seq_in_wd_tag[3:2],
+             seq_in_wd_data[63:32]};
     ref_match = expect_q.size() >= 2 && expect_q[0] == out_0 && expect_q[1] == out_1;
   end
 
   fv_ref_entries :
   assert property (@(posedge clk) disable iff (!rst_n || lost_track) seq_in_wd_valid |-> ref_match)
-  else $error("symbol word %h marks %b tags %b differs from the repaired input stream", seq_in_wd_data,
-              seq_in_wd_mark, seq_in_wd_tag);
+  else $error("symbol word %h marks %b tags %b first %b last %b differs from the repaired input stream",
+              seq_in_wd_data, seq_in_wd_mark, seq_in_wd_tag, seq_in_wd_fs, seq_in_wd_fl);
+
+  // Words of an undecided tentative episode leave only while the window assignment is held
+  fv_tent_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || lost_track)
+      seq_in_wd_valid && trial |-> seq_in_hold)
+  else $error("a word of an undecided tentative episode left without the window hold");
 
 endmodule
 
@@ -360,5 +378,8 @@ bind pkd_seq_in pkd_seq_in_ref_chk #(
     .seq_in_wd_data (seq_in_wd_data),
     .seq_in_wd_tag  (seq_in_wd_tag),
     .seq_in_wd_mark (seq_in_wd_mark),
+    .seq_in_wd_fs   (seq_in_wd_fs),
+    .seq_in_wd_fl   (seq_in_wd_fl),
+    .seq_in_hold    (seq_in_hold),
     .seq_in_end     (seq_in_end)
 );
