@@ -718,6 +718,10 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
      - As untaken_lone, then out of lock the held item's midpoint and an inserted item at frame position 0
        of the same frame
      - That frame reported as not taken once, four clocks after the fall
+   * - ``seq_tent_idle`` (small build)
+     - As tentative_lost, with the input stopped for 40 tentative clocks before the frame is given up,
+       so that no word is on its way to the store at the abandonment
+     - As tentative_lost. A known issue, because ``seq_idle`` rises in the clock after the report.
    * - ``seq_cap_wrap``
      - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
        2,048 windows (four wraps)

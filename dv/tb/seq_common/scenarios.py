@@ -517,6 +517,25 @@ def tentative_lost(lanes, rng):
     return cfg, lines, layers, rows, dict(lost_desc=4 % 16, first_count=len(second.symbols))
 
 
+def tentative_pause(lanes, rng):
+    """As tentative_lost, with the input paused while the frame is still tentative, so that no word
+    is on its way to the store when the frame is given up."""
+    cfg = _lock_cfg(lanes)
+    lost = seqlib.make_episode(cfg, rng, 1, first_frame=4)
+    second = seqlib.make_episode(cfg, rng, 2, first_frame=8, inserts=[150])
+    layers = seqlib.network(cfg, rng)
+    rows = seqlib.expected(cfg, [second], layers)
+    lines = seqlib.garbage_lines(cfg, rng, 30, 0)
+    body = seqlib.pack_items(cfg, rng, lost.items, 0, idle_prob=0.4)
+    lines += _tentative_lines(body[:cfg.uw_len + 20], cfg.uw_len + 20)
+    lines += seqlib.idle_lines(cfg, 40, 2)
+    lines += seqlib.idle_lines(cfg, 300, 0)
+    lines += seqlib.garbage_lines(cfg, rng, 20, 1)
+    lines += seqlib.pack_items(cfg, rng, second.items, 1, idle_prob=0.4)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, dict(lost_desc=4 % 16, first_count=len(second.symbols))
+
+
 def sched(lanes, rng):
     """Reference network, a stall builds a backlog that drains at the engine's rate."""
     frames = 14 if lanes > 1 else 4
@@ -827,6 +846,10 @@ def check_tentative_lost(out, lanes):
     if not stats["idle"]:
         errors.append("the sequencer is not idle at the end")
     return errors
+
+
+def check_tentative_pause(out, lanes):
+    return check_tentative_lost(out, lanes)
 
 
 # Reference network, 48 + 48 + 32 + 32 + 32 + 32 cycles for two batches
