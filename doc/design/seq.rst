@@ -410,7 +410,9 @@ The pairing stage holds an on-time item until the next item arrives. When the fa
 the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
 no symbol of that frame has formed and the frame ends unseen. The stage then reports the frame as not taken
 one clock later in the repair stage, which gives the same four clocks from the stream as every other
-report, and marks the held item so that it is no longer a frame start when its symbol forms. A formed frame
+report, and marks the held item so that it is no longer a frame start when its symbol forms. The mark
+passes on to the on-time items at frame position 0 that directly follow it (inserts of the same frame
+start), so none of them reports the frame again. A formed frame
 start and such a report never fall in one clock, because the held item is reported only when no symbol of
 frame position 0 forms in the clock of the fall.
 
@@ -594,11 +596,17 @@ written only into a free slot, batches continue the window sequence, the tag que
 beyond its count, and
 every frame leaves with exactly ``FRAME_LEN`` tag entries. Its repair-count property
 (``fv_repair_count``) follows the frame position itself and expects the pushes of the slip table above,
-including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises. The input
+including dropped items and the skip after a dropped frame, which ``fsc_seqdrop`` exercises, and every
+frame pushed holds its length in entries with its first and last entries marked, the frame open at loss
+of lock included (``fv_frame_flags``). The input
 checkers also assert that an episode is abandoned only while it is tentative, with no push and no other
-frame start or report in that clock, that the abandoned frame is reported, and that the assignment is held
-through the tentative episode and its clear, and the reference of ``pkd_seq_in_ref_chk`` empties its
-expected queue at the abandonment. For the banks it asserts that a window is only
+frame start or report in that clock, that the abandoned frame is reported in the next clock with the
+descriptor of the episode's first symbol and no frame is reported while the episode is undecided, that
+a symbol that starts a frame comes from the frame's first on-time item at position 0
+(``fv_report_first``), and that the assignment is held through the tentative episode and its clear. The
+reference of ``pkd_seq_in_ref_chk`` empties its expected queue at the abandonment, checks the frame flags
+of every word and asserts that no word of an undecided tentative episode leaves without the hold
+(``fv_tent_hold``). For the banks it asserts that a window is only
 assigned a bank that is valid and not under load, that every job is issued on a valid bank, that each
 window leaves with the bank of its assignment (or the fill-mark bank of its batch) and a window without a
 bank leaves without one, and that the metric and pass-order queues never overflow. For the store it asserts
@@ -706,6 +714,14 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        tentative, 300 clocks, a second episode in lock
      - Nothing of the abandoned frame out, that frame reported once, the sequencer idle from the third
        clock after the report, the second episode exact
+   * - ``seq_lock_idle``, untaken_insert
+     - As untaken_lone, then out of lock the held item's midpoint and an inserted item at frame position 0
+       of the same frame
+     - That frame reported as not taken once, four clocks after the fall
+   * - ``seq_tent_idle`` (small build)
+     - As tentative_lost, with the input stopped for 40 tentative clocks before the frame is given up,
+       so that no word is on its way to the store at the abandonment
+     - As tentative_lost. A known issue, because ``seq_idle`` rises in the clock after the report.
    * - ``seq_cap_wrap``
      - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
        2,048 windows (four wraps)
