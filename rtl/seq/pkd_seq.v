@@ -642,7 +642,7 @@ module pkd_seq (
       seq_fill_above <= 1'b0;
     end else begin
       seq_fill_above <= (seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] > cfg_fill_mark);
-      seq_idle <= !seq_mx_busy && !seq_core_busy && !seq_out_busy;
+      seq_idle <= !seq_mx_busy && !seq_core_busy && !seq_out_busy && !seq_in_abort && !seq_clr;
       seq_bank_free <= ~seq_bank_used;
       seq_evt_overflow <= {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_drop};
       seq_fill_smp <= {{5'd0, seq_ring_fill} * {{IDX_W{1'b0}}, geo_segw_g1}, 2'b00};
