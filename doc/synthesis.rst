@@ -1052,6 +1052,30 @@ earliest, reference flip-flop and latest.
      - 62 / 76 / 79
      - 0
      - 0
+   * - ``mf_tw256``
+     - 13,638
+     - 1,767
+     - 40.6 %
+     - 298 ps
+     - 15 ps
+     - 996 ps
+     - 18 ps
+     - 118 / 130 / 136
+     - 67 / 74 / 80
+     - 0
+     - 0
+   * - ``dec``
+     - 27,749
+     - 4,338
+     - 42.2 %
+     - 662 ps
+     - 34 ps
+     - 1,134 ps
+     - 23 ps
+     - 195 / 214 / 225
+     - 114 / 128 / 136
+     - 0
+     - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
 worst hold path is a drain header output against its hold requirement at the fast corner. Its worst hold
@@ -1063,12 +1087,20 @@ The W32 twiddle's worst hold path at both corners is the reset removal check fro
 worst output hold is 22 ps at BC and its worst hold from a data input is 42 ps at BC. It took 23 minutes and
 4 GB.
 
-Both layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the check was run again on
-a copy of each final database, its constraints and its parasitics, loaded outside the flow as the final report
-step loads them. Every port but ``clk`` had both delays, and the reports were the same as those of the flow.
+The W256 twiddle's run took 73 minutes and about 5 GB, and ``dec`` 75 minutes and about 9 GB, both beside
+other work on the machine. The reference flip-flop of ``dec`` is ``dec_map_base[0]`` and that of the W256
+twiddle ``g_path[0].mf_cd_s1[0]``.
 
-``mf_tw256``, ``dec`` and every other run of the table above have been synthesized under the cell limit but
-have no finished layout on these constraints, so ``make pnr`` fails.
+The engine and W32 twiddle layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the
+check was run again on a copy of each final database, its constraints and its parasitics, loaded outside the
+flow as the final report step loads them. Every port but ``clk`` had both delays, and the reports were the
+same as those of the flow. The W256 twiddle and ``dec`` were laid out with the corner script before the check
+and timed again with it by ``make pnr-retime-<run>``, which found both delays on every port but ``clk`` and
+gave the same report for the W256 twiddle and the worst setup and hold slacks of the flow's final metrics
+for ``dec``.
+
+Every other run of the table above has been synthesized under the cell limit but has no finished layout, so
+``make pnr`` fails.
 
 Gate-level simulation
 ---------------------

@@ -223,16 +223,17 @@ its failure in `known_failure` lines:
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
-  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, two runs have
-  finished with every slack met at both corners, no DRC and every net routed: the engine at 4 x 2 (24,334
-  cells, setup 126 ps and hold 22 ps at the slow corner, clock at its reference flip-flop 184 ps after the
-  port) and the filter's W32 twiddle on two paths (9,873 cells). The filter's W256 twiddle and `dec` have
-  no finished layout on these constraints: the W256 run was stopped in detailed routing and the `dec` run
-  had not finished routing. Their earlier layouts met every slack with no hold budget on the ports (`dec`
-  also on earlier RTL). The other runs of `doc/synthesis.rst` are synthesized under
+  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, four runs have
+  finished with every slack met at both corners, no DRC and every net routed (`make pnr-<run>`, figures by
+  `make pnr-report`, worst setup and hold slack over both corners): the engine at 4 x 2 (24,334 cells,
+  setup 126 ps, hold 19 ps, clock at its reference flip-flop 184 ps after the port at the slow corner), the
+  filter's W32 twiddle on two paths (9,873 cells, 753 ps, 16 ps), its W256 twiddle (13,638 cells, 298 ps,
+  15 ps) and `dec` (27,749 cells, 662 ps, 23 ps, clock at its reference flip-flop 214 ps). The
+  layout report fails when a port other than `clk` lacks a minimum or maximum delay, when a corner has no
+  timed path, or when a figure is not a finite number. The other runs of `doc/synthesis.rst` are synthesized under
   40,000 cells by `make pnr-synth` but not laid out: `regs` and `str` whole, `pp` at 8 x 2, and
-  submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`, of which the `spad`, `seq` and `fsc` runs predate
-  this tree's capture, pairing and lock-frame changes. No run covers
+  submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`, of which `spad_cap`, `seq_front` and `seq_sched`
+  were synthesized on RTL before this tree's capture, pairing, idle and lock-frame changes. No run covers
   the demapper lane (about 72,000 cells in one module), the correlator history and carrier loop logic of
   `fsc` (about 35,000 and 30,000 cells), the logic of the `fe` top (about 13,000 cells) and the smaller
   modules listed in `doc/synthesis.rst`, because these need an RTL split before they fit. The large build
@@ -256,9 +257,9 @@ Sign-off steps not done yet:
   carry chain, past the letter of the one-multiply-per-stage budget. It meets the clock with 1,288 ps, and
   the filter design states it as an exception.
 - Not proved: a frame dropped whole for lack of record-queue room (the slip-repair harness holds room
-  high), the window store, windows and batches, the tag queue, the erased entries that complete a frame
-  at loss of lock, and the untaken report of a frame start held at the fall of lock (the slip-repair harness
-  holds lock high). The bank-load wait bound of 9 S + N_L + 14 clocks is asserted in engine steps and in clocks outside output-stall and window-wait clocks in every
+  high), the window store, windows and batches, the tag queue, and the use of the window hold and of the
+  sequencer clear after an abandoned tentative episode by the units behind `pkd_seq_in`. The slip-repair
+  proofs take the lock and tentative flags free under the frame unit's rules (`doc/verification.rst`). The bank-load wait bound of 9 S + N_L + 14 clocks is asserted in engine steps and in clocks outside output-stall and window-wait clocks in every
   simulation, not proved in clocks, and there is no bound while the output buffer is held full. The
   `seq_load` proof's inductive lemma reads the batch queue and slot state by hierarchical path.
 - Two mutants are waived, `dmap_3` and `seq_5`, each because the reset value it changes is overwritten before
