@@ -34,15 +34,25 @@ BACKPRESSURE_RUN = {1: 128, 4: 512}
 LOCK_BUDGET = 200000
 
 
-def main():
-    args = toplib.parse_args(__doc__)
-    started = time.time()
-    draw = np.random.default_rng(1000 + args.seed)
-    sps = SPS_SMALL if args.lanes == 1 else float(draw.uniform(*SPS_LARGE))
+def draw_run(seed, lanes):
+    """Rate, symbol-clock offset, timing phase and restart point that a seed gives."""
+    draw = np.random.default_rng(1000 + seed)
+    sps = SPS_SMALL if lanes == 1 else float(draw.uniform(*SPS_LARGE))
     ppm = float(draw.uniform(*SYMBOL_PPM))
     timing_offset = float(draw.uniform(0.0, 1.0))
     # Restart from one to two frames after lock, so that the seeds place it anywhere in a frame
     restart_frames = 1.0 + float(draw.uniform(0.0, 1.0))
+    return dict(sps=sps, ppm=ppm, timing_offset=timing_offset, restart_frames=restart_frames,
+                seed=seed)
+
+
+def main(runs=None):
+    """Write the run's files from the seed's own draw, or from a fixed run per lane count."""
+    args = toplib.parse_args(__doc__)
+    started = time.time()
+    run = runs[args.lanes] if runs else draw_run(args.seed, args.lanes)
+    sps, ppm = run["sps"], run["ppm"]
+    timing_offset, restart_frames = run["timing_offset"], run["restart_frames"]
     fmt = waveform.FrameFormat(**FORMAT)
     setup = toplib.Setup(lanes=args.lanes, sps=sps, beta=BETA, fmt=fmt,
                          fsc_fields=dict(SEG_THRESH=SEG_THRESH))
@@ -55,7 +65,7 @@ def main():
     # Scale the pass-through network so that the pilot lands on the demapper's PILOT_AMP
     print("measuring the on-time pilot amplitude on a clean run of the chain model", flush=True)
     channel = waveform.Channel(esn0_db=ESN0_DB, freq=1.0e-4, phase=0.4)
-    probe = waveform.generate(fmt, [MODES[n % 2] for n in range(8)], sps, BETA, args.seed + 50,
+    probe = waveform.generate(fmt, [MODES[n % 2] for n in range(8)], sps, BETA, run["seed"] + 50,
                               channel=channel, symbol_ppm=ppm, timing_offset=timing_offset)
     probe["period"] = period
     probe["timing_offset"] = timing_offset
@@ -66,7 +76,7 @@ def main():
     # Build the waveform
     lead = 64
     modes = [MODES[n % len(MODES)] for n in range(FRAMES)]
-    wave = waveform.generate(fmt, modes, sps, BETA, args.seed, channel=channel, lead_symbols=lead,
+    wave = waveform.generate(fmt, modes, sps, BETA, run["seed"], channel=channel, lead_symbols=lead,
                              symbol_ppm=ppm, timing_offset=timing_offset)
     clocks = waveform.write_adc(os.path.join(args.out, "adc.hex"), wave["adc_i"], wave["adc_q"],
                                 args.lanes)
