@@ -40,10 +40,10 @@ or both) limits the builds, ``-j N`` sets the number of runs at a time (one per 
 
 Every simulation starts from random initial state (Verilator's ``+verilator+rand+reset+2``) drawn
 from the run's seed, which the generator and the post step also get. ``top_e2e_seeds`` runs the
-end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, and ``top_restart`` on
-seeds 1 to 4, one case each. The five cases of ``top_recovery_uw`` run on seeds 1 to 5, the six
-cases of ``top_recovery_lock`` on seeds 1 to 6 and the seven cases of ``top_restart_states`` on seeds 1
-to 7.
+end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, ``top_restart`` on
+seeds 1 to 4, one case each, and ``top_restart_offset`` on seed 106. The five cases of
+``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6 and the
+seven cases of ``top_restart_states`` on seeds 1 to 7.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
 error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
@@ -238,6 +238,23 @@ Frame sync leaves lock at the fall of timing lock, so the run also fails on any 
 decision from the symbols at timing recovery when the write lands (the ADC clock of the write less 427
 clocks in the large build and 836 in the small one) to the STATUS poll that sees timing lock again, in
 the first frame of a lock episode as in every other frame.
+
+Restart at a large clock offset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_restart_offset`` runs the stimulus and script of ``top_restart`` at one fixed run per build,
+2.13 samples per symbol at +416.7 ppm in the small build and 3.05 at +421.2 ppm in the large build, each
+with its own timing phase, restart point and waveform seed, and with the ``KI_SHIFT`` of 21 that the
+top-level tests program. It lists every unerased data symbol whose hard decision differs from the sent
+symbol, with its frame in the lock episode (0 for the frame in which lock is declared), its data symbol
+and its LLRs, and it fails on every such decision whose wrong bits do not all carry an LLR of 0.
+
+The test is a known issue. The small build decides 4 symbols wrong with nonzero LLRs, all in frame 1 of
+the episode after the restart, besides 2 exact ties, and the large build decides 2 wrong, also in frame 1.
+Compared with the chain model at exact strobe times, the T/2 samples of these frames carry a timing error
+of 0.04 to 0.075 symbol, which decays over about 7 frames. The loop integrator holds only part of the clock
+offset at the lock decision, and the proportional path holds the rest (Clock offset range in the timing
+recovery design). The phase monitor follows such a slow error, so the timing erasure never flags it.
 
 Restart in other states
 ~~~~~~~~~~~~~~~~~~~~~~~
