@@ -80,6 +80,7 @@ beats, written from the interface specification), `top_agc_step`, `top_freq`, `t
 (memory-sourced run at `K1` 4, `STEP` 2, `BATCH` 1), `top_capture_ring` (capture rings too small for two
 records), `top_capture_werr` (a capture write error in a memory-sourced run), `top_capture_early` (capture
 write data before the address), `top_restart` (`RESTART` of timing recovery in frame lock),
+`top_restart_offset` (`RESTART` at about 420 ppm, every unerased wrong decision counted),
 `top_restart_states` (`RESTART` before timing lock, in a tentative frame, twice, under an LLR hold and
 during an input stop), `top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to
 128 symbols), `top_recovery_lock` (the lock frame after dropouts, clipping bursts and input stops at other
@@ -199,12 +200,20 @@ Data loss still open:
   0.35, 32APSK at 30 dB and 2.13 samples per symbol leaves 104 (small) and 27 (large) wrong decisions
   unflagged, and a 400 ppm step at roll-off 0.05 makes QPSK slip by whole symbols with no mark
   (`str_slow_slip`). On one of five `str_events` draws at the reset `ERASE_THR` of 48 (draw 4, large
-  build), one wrong decision beside each 32APSK step is unflagged.
+  build), one wrong decision beside each 32APSK step is unflagged. After timing lock at offsets of about
+  400 ppm a timing error of up to 0.075 symbol is left unflagged for several frames (`top_restart_offset`).
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, each with the messages of
 its failure in `known_failure` lines:
 - `str_slow_slip` (both builds): the slow slips and excursions above.
 - `fsc_seg_turn` (both builds): the whole-turn frequency step of the known weaknesses.
+- `top_restart_offset` (both builds): after each timing lock at a symbol-clock offset of about 420 ppm the
+  loop's integrator still lacks part of the offset, and the timing error of 0.04 to 0.075 symbol that
+  remains lasts about 7 frames, is not flagged and decides 32APSK symbols wrong at 40 dB (4 with a nonzero
+  LLR in the small build at 2.13 samples per symbol, 2 in the large build at 3.05). This is a data loss of
+  the same kind as `str_slow_slip`. The top-level benches program `KI_SHIFT` 21 at every rate where the
+  timing design's table gives 20 below 2.5 samples per symbol, which doubles the error in the small-build
+  case, and their error-rate allowances (1e-3 per run, 1e-2 per frame) let such errors through.
 - `top_idle_flush_short` (both builds): at `IDLE_TIMEOUT` 1 frame lock falls 84 clocks after the stop,
   before the items still in the filter and timing recovery reach the sequencer, so the open frame leaves
   erased from position 184 (small, where the flush rule gives 320 to 448) and from its first data symbol
