@@ -712,10 +712,8 @@ its window taken entry by entry from the history.
 
 ``fsc_seqdrop`` runs the sequencer alone on frames 5 to 10 with frames 7 and 9 marked dropped, a skip on
 the last symbol of frame 6 (carried by the first item of dropped frame 7) and one on the last symbol of
-frame 7 (carried by the first item of frame 8). Run by hand with the repair-count property of the
-sequencer checker relaxed, the output equals the NumPy reference, with frames 5, 6, 8 and 10 and the three
-expected placeholders. Under ``make test`` that property still stops it, so it is listed as a known
-issue. ``fsc_desc`` checks the demapper side of the descriptor rules and is described with the demapper.
+frame 7 (carried by the first item of frame 8). The output must equal the NumPy reference, with frames
+5, 6, 8 and 10 and the three expected placeholders. ``fsc_desc`` checks the demapper side of the descriptor rules and is described with the demapper.
 
 ``fsc_seq_lock`` runs the unit in front of the sequencer, the engine and post-processing (the sequencer
 bench with its frame sync option), from reset on 512-symbol frames with ``HDR_REP`` 3, pilot blocks of 8
