@@ -493,9 +493,9 @@ Bank load wait with a narrow hidden layer
 memory-sourced run of 120 windows at ``K1`` 4, ``STEP`` 2 and ``BATCH`` 1. Both banks hold a network of
 4 inputs, a hidden layer of one output and 2 outputs, and the windows take both banks. The wait bound of
 the interface specification is 9 x 10 + 2 + 14 = 106 clocks, and ``a_load_wait_clocks`` fires on a wait
-of 148 clocks in the small build and 147 in the large build, with no clock of the wait spent waiting
+of 132 clocks in the small build and 127 in the large build, with no clock of the wait spent waiting
 for windows or an output-buffer slot. The test is a known issue. In a run that goes on past the
-assertion (``+verilator+error+limit+50``), the wait holds 38 and 37 engine steps, within the step bound
+assertion (``+verilator+error+limit+50``), the wait holds 33 and 32 engine steps, within the step bound
 of 90, and the post check passes: every record is bit-exact to the network of the bank it names, and
 the load ends with ``LOAD_RESULT`` 1.
 
@@ -1439,12 +1439,12 @@ test in the row's build.
      - Test
      - Outcome
    * - ``seq_1`` (control)
-     - ``pkd_seq_issue.v`` line 335
+     - ``pkd_seq_issue.v`` line 338
      - ``seq_slot_first_layers[seq_assign_to] <= seq_head_alt_layers;``
      - ``seq_mut_slots``, small
      - killed
    * - ``seq_2`` (control)
-     - ``pkd_seq_issue.v`` line 387
+     - ``pkd_seq_issue.v`` line 390
      - ``if (seq_close[0]) begin``
      - ``seq_mut_slots``, small
      - killed

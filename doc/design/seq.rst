@@ -288,7 +288,9 @@ when the following holds, and then it never stalls in the engine.
      - It is the head of the pass order queue and its tile 0 has been requested from the store.
    * - Later layer
      - The slot's previous layer requested its last step at least 12 clocks earlier, so the first read
-       of the hidden buffer comes at least 14 clocks after it (``PKD_MXE_HID_TURN``).
+       of the hidden buffer comes at least 14 clocks after it (``PKD_MXE_HID_TURN``). A countdown
+       loaded in the clock after that last step lets the job be picked in the eleventh clock and
+       offered in the twelfth.
    * - Last layer of a network
      - ``pp_obuf_busy`` of its slot is low. The job carries ``WMASK`` of its bank's windows, and ``CLOSE``
        when it is the slot's final job.
@@ -297,6 +299,20 @@ A job's shadows are free at its end by the engine's own start rule, which delays
 buffer is written only after every earlier job has read its rows, because the engine runs jobs in issue
 order. With the reference network (48, 32, 32, 16) and a backlog, the first-layer jobs of consecutive
 batches of one slot start 224 clocks apart in both builds, measured by ``make test`` (``seq_sched``).
+
+A slot can step again 14 clocks after the last step of a job that writes a hidden buffer, and ``N + 17``
+clocks after the last step of the job that closes its batch. Post-processing writes the last row
+``N + 12`` clocks after the last step, the slot takes the queue head in the next clock, and the head's
+first job is picked one clock later, offered and taken in the clock after and steps two clocks after
+the take. With a backlog the other slot runs its own jobs in these clocks. When a network's layers are
+shorter than the waits, the engine idles and a batch holds its slot for
+
+.. code-block:: text
+
+   S + 13 * (hidden layers) + N_L + 16 clocks
+
+from its first step to the first step of the slot's next batch. A network of 8 inputs, one hidden output
+and 4 outputs takes 42 clocks per two batches in both builds (``seq_sched``).
 
 Symbol tags and erasure
 -----------------------
@@ -646,7 +662,7 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
    * - ``seq_banks``, load_backlog
      - As load_wait, with the request in the clock that a 1,500-clock output stall ends (900 small)
      - As load_wait, and the wait within ``9 * S + N_L + 14`` = 1,470 clocks of the reference pair
-       (96 clocks large and 403 small measured)
+       (92 clocks large and 401 small measured)
    * - ``seq_step2``, step2_fill
      - ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 at the full input rate for 40 frames (16 small), which the
        schedule cannot serve in either build
@@ -715,9 +731,15 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        one episode, which wraps the window numbers five times, with 40 slips, output readiness of 90% and
        a 600-clock stall
      - As in order, and at least four wraps' worth of windows with clean symbols
-   * - ``seq_sched``
+   * - ``seq_sched``, sched
      - Reference network with random weights, a 700-clock stall to build a backlog
      - Every symbol bit-exact, and 224 clocks per two batches in at least eight consecutive pairs
+   * - ``seq_sched``, sched_narrow
+     - Network of 8 inputs, one hidden output and 4 outputs, ``LEAD`` 0, ``STEP`` 4, batches of 4
+       windows at the full input rate (small build) and of 8 windows at about 0.9 symbols per clock
+       (large build), a 700-clock stall to build a backlog
+     - Every symbol bit-exact, no pair of batches faster than the slot time of 42 clocks (Batches and
+       jobs), and 42 clocks per two batches in at least eight consecutive pairs
    * - ``seq_mixed``, mixed
      - Reference network in bank 0 and a one-layer 48 x 16 network in bank 1, window power alternating
        at ``PWR_LO`` with hysteresis counts of 1, a stall to build a backlog, ``FILL_MARK`` 0xFFFF

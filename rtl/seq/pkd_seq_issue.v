@@ -46,7 +46,10 @@ module pkd_seq_issue (
 
   localparam integer TAKEN_N = 4;
   localparam integer WV_W = PKD_MXE_COLS_MAX;
-  localparam integer HID_WAIT = PKD_MXE_HID_TURN - 2;
+  // The count is loaded in the clock after the last step and ends in the clock of the pick. The job
+  // is taken one clock later and steps two clocks after the take, so with an idle engine its first
+  // hidden read comes PKD_MXE_HID_TURN clocks after the last step that fills the buffer.
+  localparam integer HID_WAIT = PKD_MXE_HID_TURN - 4;
   localparam integer DESC_W = 40;
 
   input wire clk;

@@ -506,6 +506,27 @@ def sched(lanes, rng):
     return cfg, lines, layers, rows, None
 
 
+def sched_narrow(lanes, rng):
+    """Network with a one-output hidden layer, whose batches wait out their slot's latencies.
+
+    The large build takes batches of 8 windows at about 0.9 symbols per clock. With batches of 16
+    the next batch was not yet formed when a slot came free, and the backlog ran at 24 clocks a
+    batch instead of the slot time."""
+    frames = 5 if lanes > 1 else 4
+    cfg = seqlib.Config(lanes, k1=8, lead=0, step=4, frame_len=1024, pilot_spacing=240,
+                        net="narrow", batch=8 if lanes > 1 else 0, stall_at=1500,
+                        stall_len=700)
+    ep = seqlib.make_episode(cfg, rng, frames, first_frame=0)
+    layers = seqlib.network(cfg, rng)
+    print("gen: narrow network, layers %s, batches of %d windows"
+          % ([(l["k"], l["n"]) for l in layers], cfg.batch or cfg.cols))
+    rows = seqlib.expected(cfg, [ep], layers)
+    lines = seqlib.idle_lines(cfg, 10, 0)
+    lines += seqlib.pack_items(cfg, rng, ep.items, 1, full_rate=lanes == 1)
+    lines += seqlib.idle_lines(cfg, 50, 0)
+    return cfg, lines, layers, rows, None
+
+
 def _fallback_net(cfg, rng):
     """One-layer K1 x STEP network in bank 1, weights after the reference network's."""
     w = np.zeros((cfg.k1, 32), dtype=np.int64)
@@ -824,6 +845,38 @@ def check_sched(out, lanes):
     if best < 8:
         errors.append("backlog never ran at %d cycles per two batches (longest run %d)"
                       % (SCHED_TARGET, best))
+    return errors
+
+
+# Narrow network, a batch holds its slot for its 8 + 1 steps, the 13 clocks of the hidden
+# turn-around and the 4 + 16 clocks from its last step to the first step of the slot's next batch
+SCHED_NARROW_TARGET = 8 + 1 + 13 + 4 + 16
+
+
+def check_sched_narrow(out, lanes):
+    exp, got, stats = seqlib.load(out)
+    print("check: %d symbols, %d expected" % (len(got), len(exp)))
+    allow, runs = seqlib.killed_suffix(exp, got, 8 * 4 * lanes)
+    print("check: windows discarded at the end: %s" % runs)
+    errors = seqlib.compare(exp, got, allow=allow)
+    if stats["overflow"]:
+        errors.append("unexpected overflow of %d segments" % stats["overflow"])
+    starts = np.loadtxt(os.path.join(out, "l0.txt"), dtype=np.int64, ndmin=2)[:, 0]
+    pairs = starts[2:] - starts[:-2]
+    best = 0
+    run = 0
+    for d in pairs:
+        run = run + 1 if d == SCHED_NARROW_TARGET else 0
+        best = max(best, run)
+    print("check: %d first-layer jobs, cycles per two batches min %d median %d, "
+          "longest run at %d cycles %d" % (len(starts), pairs.min(), int(np.median(pairs)),
+                                           SCHED_NARROW_TARGET, best))
+    if pairs.min() < SCHED_NARROW_TARGET:
+        errors.append("two batches in %d cycles, below the slot time of %d"
+                      % (pairs.min(), SCHED_NARROW_TARGET))
+    if best < 8:
+        errors.append("backlog never ran at %d cycles per two batches (longest run %d)"
+                      % (SCHED_NARROW_TARGET, best))
     return errors
 
 

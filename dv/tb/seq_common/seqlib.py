@@ -162,16 +162,18 @@ def network(cfg, rng):
                        bias_i=np.zeros(32, np.int64), bias_q=np.zeros(32, np.int64),
                        scale=np.ones(32, np.int64))]
         return layers
-    sizes = [cfg.k1, 32, 32, cfg.step]
+    # The narrow network has one hidden layer of a single output
+    sizes = [cfg.k1, 1, cfg.step] if cfg.net == "narrow" else [cfg.k1, 32, 32, cfg.step]
     layers = []
     first = 0
-    for l in range(3):
+    for l in range(len(sizes) - 1):
         k, n = sizes[l], sizes[l + 1]
         w = np.zeros((k, 32), dtype=np.int64)
         wq = np.zeros((k, 32), dtype=np.int64)
         w[:, :n] = rng.integers(-127, 128, size=(k, n))
         wq[:, :n] = rng.integers(-127, 128, size=(k, n))
-        layers.append(dict(k=k, n=n, act=1 if l < 2 else 0, shift=int(rng.integers(9, 13)),
+        layers.append(dict(k=k, n=n, act=1 if l < len(sizes) - 2 else 0,
+                           shift=int(rng.integers(9, 13)),
                            first=first, w=w, wq=wq,
                            bias_i=rng.integers(-4000, 4000, size=32),
                            bias_q=rng.integers(-4000, 4000, size=32),

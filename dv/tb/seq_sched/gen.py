@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Reference network schedule and bit-exact outputs."""
+"""Reference and narrow network schedules and bit-exact outputs."""
 
 import argparse
 import os
@@ -15,7 +15,7 @@ def main():
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    scenarios.generate(args.out, args.lanes, args.seed, ["sched"])
+    scenarios.generate(args.out, args.lanes, args.seed, ["sched", "sched_narrow"])
 
 
 if __name__ == "__main__":
