@@ -75,7 +75,7 @@ finding is also in the known-issues list of the README.
      - high
      - Stop assigning the bank from the request on, bound the wait, and refuse a load of the current primary
        bank.
-     - ``spad_load`` (a load requested while the engine reads the bank waits and starts one clock after the bank is free, and a load of the primary bank is refused), ``make formal-seq_load`` (full proof that no window is assigned to the bank after the request and that the bank is free once each batch slot has closed four batches, computed as 9 S + N_L + 14 clocks, 1,038 with the reference network, and asserted in engine steps by ``a_load_wait`` in every simulation), ``seq_banks`` (waits of 92 and 401 clocks after a stall) and ``make formal-seq_fb`` (the bank choice never picks a bank under load)
+     - ``spad_load`` (a load requested while the engine reads the bank waits and starts one clock after the bank is free, and a load of the primary bank is refused), ``make formal-seq_load`` (full proof that no window is assigned to the bank after the request and that the bank is free once each batch slot has closed four batches, computed as the wait bound W of the interface specification, 1,038 clocks with the reference network, and asserted in engine steps by ``a_load_wait`` and in clocks by ``a_load_wait_clocks`` in every simulation), ``seq_banks`` (waits of 92 and 401 clocks after a stall) and ``make formal-seq_fb`` (the bank choice never picks a bank under load)
    * - DR-9
      - A commit of new ring radii and mode table at a modulation change reaches the demapper while earlier
        frames are still upstream, so they are demapped with the new radii and no flag.

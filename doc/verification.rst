@@ -491,13 +491,12 @@ Bank load wait with a narrow hidden layer
 
 ``top_load_wait_narrow`` requests a load of bank 1, valid and not primary, 300 clocks into a
 memory-sourced run of 120 windows at ``K1`` 4, ``STEP`` 2 and ``BATCH`` 1. Both banks hold a network of
-4 inputs, a hidden layer of one output and 2 outputs, and the windows take both banks. The wait bound of
-the interface specification is 9 x 10 + 2 + 14 = 106 clocks, and ``a_load_wait_clocks`` fires on a wait
-of 132 clocks in the small build and 127 in the large build, with no clock of the wait spent waiting
-for windows or an output-buffer slot. The test is a known issue. In a run that goes on past the
-assertion (``+verilator+error+limit+50``), the wait holds 33 and 32 engine steps, within the step bound
-of 90, and the post check passes: every record is bit-exact to the network of the bank it names, and
-the load ends with ``LOAD_RESULT`` 1.
+4 inputs, a hidden layer of one output and 2 outputs, and the windows take both banks. Both layers are
+shorter than the wait of their batch slot after them, so the engine idles between them and the wait bound
+of the interface specification is 9 x 38 + 2 + 14 = 358 clocks. ``a_load_wait_clocks`` checks it, and the
+wait lasts 132 clocks in the small build and 127 in the large build, with 33 and 32 engine steps against
+the step bound of 90. Every record is bit-exact to the network of the bank it names, and the load ends
+with ``LOAD_RESULT`` 1.
 
 Write data ahead of its address
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1101,9 +1100,10 @@ reachability run of the same harness (abc bmc3, not part of ``make formal``) rea
 closes in each slot at clock 32.
 
 In clocks, at most nine batches run jobs during a wait (four per slot and the fifth of the slot that
-closes its fourth first), so the engine takes at most nine batches' steps. With no output stall and a
-backlog of windows the engine steps in every clock, which gives the bound of the interface specification,
-1,038 clocks for the reference network. The bound is not proved in clocks. ``a_load_wait`` of
+closes its fourth first), so the engine takes at most nine batches' steps. A layer shorter than the wait
+of its batch slot after it adds half the difference to each batch, which gives the bound ``W`` of the
+interface specification, 1,038 clocks for the reference network. The bound is not proved in clocks.
+``a_load_wait_clocks`` asserts it in every wait, and ``a_load_wait`` of
 ``pkd_seq_chk`` checks its step form in every simulation that binds the checker, top-level tests included:
 the step requests (``mxe_act_rd_en``) of every wait stay within nine times the steps of one batch of the
 networks valid at the request. A clock in which the engine takes no step lengthens a wait by one clock, so

@@ -449,16 +449,24 @@ the assignment register starts when the open batch closes in the same clock. Bat
 the slots, so four of them go to each slot. The flag is high from the second clock after the later of
 the two slots has closed its fourth batch since the request, and the loader starts one clock after that.
 The ``seq_load`` proof (``make formal``) shows the bound in batches. In clocks, the engine takes at most
-nine batches' steps during the wait, which gives the bound of the interface specification (1,038 clocks
-for the reference network with no output stall). ``a_load_wait`` of ``pkd_seq_chk`` counts the engine's
-step requests (``mxe_act_rd_en``) in every wait of every simulation that binds it, top-level tests
-included, and asserts that they stay within nine times the steps of a batch of the networks valid at the
-request. ``a_load_wait_clocks`` asserts the bound of the interface specification in clocks in the same
-waits. It leaves out each clock in which the engine takes no step, no job is offered and the sequencer
-waits for windows (no batch is queued) or for a free output-buffer slot (a slot's last-layer job or
-bypass close is held by ``pp_obuf_busy``), because such a clock lengthens the wait by one clock, and it
-counts every other clock against ``9 * S + N_L + 14``. Without an output stall and with a backlog of
-windows no clock is left out.
+nine batches' steps during the wait, and a layer shorter than the wait of its slot after the layer's last
+step leaves the engine idle for part of that wait. With a backlog the slots alternate, so two batches
+spend ``K + max(K, R)`` clocks on a layer, where ``R`` is the slot's wait (13 clocks, or ``N`` when the
+engine's drain spacing is longer, for a hidden layer, and ``N + 16`` for a last layer, as in Batches and
+jobs). That gives the clock steps ``E`` of each layer and the bound ``W = 9 * S_E + N_L + 14`` of the
+interface specification (1,038 clocks for the reference network with no output stall, whose layers all
+have ``K >= R``). The sum ``S_E`` takes the layers of both networks when both banks are valid, which also
+leaves room for a batch that runs while the other slot is empty, because a shorter batch of the other
+network closed first and the queue head waits for this slot. The bound is not proved in clocks.
+
+``a_load_wait`` of ``pkd_seq_chk`` counts the engine's step requests (``mxe_act_rd_en``) in every wait of
+every simulation that binds it, top-level tests included, and asserts that they stay within nine times
+the steps of a batch of the networks valid at the request. ``a_load_wait_clocks`` asserts ``W`` in the
+same waits. It leaves out each clock in which the engine takes no step, no job is offered and the
+sequencer waits for windows (no batch is queued) or for a free output-buffer slot (a slot's last-layer
+job or bypass close is held by ``pp_obuf_busy``), because such a clock lengthens the wait by one clock,
+and it counts every other clock against ``W``. Without an output stall and with a backlog of windows no
+clock is left out.
 
 Ports
 -----
@@ -661,7 +669,7 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
        bit-exact to its bank, ``FB_REDIRECT`` for each such window, and ``a_load_wait``
    * - ``seq_banks``, load_backlog
      - As load_wait, with the request in the clock that a 1,500-clock output stall ends (900 small)
-     - As load_wait, and the wait within ``9 * S + N_L + 14`` = 1,470 clocks of the reference pair
+     - As load_wait, and the wait within ``W`` = 1,470 clocks of the reference pair
        (92 clocks large and 401 small measured)
    * - ``seq_step2``, step2_fill
      - ``K1`` 8, ``LEAD`` 0, ``STEP`` 2 at the full input rate for 40 frames (16 small), which the

@@ -389,19 +389,36 @@ From the clock of the request no window takes the requested bank, and the bank i
 once each batch slot has closed four batches, so at most nine batches run jobs during the wait: four in
 each slot and a fifth in the slot that closes its fourth first. With ``S`` the steps of one batch, the sum
 of ``K`` over the layers of the network (of both networks when both banks are valid at the request, since
-a batch can then be mixed), the engine takes at most ``9 * S`` steps during a wait. With no output stall
-and windows arriving as fast as the batches are taken, the engine steps in every clock and the wait ends
-within
+a batch can then be mixed), the engine takes at most ``9 * S`` steps during a wait.
+
+In clocks, a layer also costs the time that its batch slot waits after the layer's last step before the
+slot can step again. That wait ``R`` is 13 clocks for a hidden layer, because the next layer reads the
+hidden buffer 14 clocks after the last step, or ``N`` clocks when ``N`` is larger, because the engine
+spaces the last steps of two jobs by the rows of the first. For the last layer of a network it is
+``N + 16`` clocks, the write of the last row and the start of the slot's next batch. With a backlog the
+two slots alternate job by job, so during one slot's wait the other slot runs its own job of the same
+layer, and two batches spend ``K + max(K, R)`` clocks on the layer. Each layer therefore counts as
 
 .. code-block:: text
 
-   W = 9 * S + N_L + 14 clocks
+   E = K + ceil(max(0, R - K) / 2)
 
-where ``N_L`` is the largest row count of the last layers and 14 clocks cover the drain, the write of the
-last row and the registered free flag. For the reference network alone (``S`` 112, ``N_L`` 16) ``W`` is
-1,038 clocks, and for the reference pair with the one-layer fallback (``S`` 160) 1,470 clocks. Each clock
-of a wait in which the engine takes no step, because it waits for windows or for a free output-buffer
-slot, lengthens the wait by one clock.
+clock steps, and with ``S_E`` the sum of ``E`` over the same layers as ``S``, the wait ends within
+
+.. code-block:: text
+
+   W = 9 * S_E + N_L + 14 clocks
+
+when there is no output stall and windows arrive as fast as the batches are taken. ``N_L`` is the largest
+row count of the last layers, and 14 clocks cover the drain, the write of the last row and the registered
+free flag. In the reference network every layer has ``K >= R`` (``R`` is 32, 32 and 32 against ``K`` of
+48, 32 and 32, and 32 against 48 for the one-layer fallback), so ``S_E`` equals ``S``. ``W`` is then 1,038
+clocks for the reference network alone (``S`` 112, ``N_L`` 16), and 1,470 clocks for the reference pair
+with the one-layer fallback (``S`` 160). A network of 4 inputs, one hidden output and 2 outputs has
+``E`` of 9 and 10 for its two layers, so with it in both banks ``S_E`` is 38 (``S`` is 10) and ``W`` is
+358 clocks. Each
+clock of a wait in which the engine takes no step, because it waits for windows or for a free
+output-buffer slot, lengthens the wait by one clock.
 
 Primary swap
 ~~~~~~~~~~~~

@@ -123,13 +123,44 @@ module pkd_seq_chk #(
     return int'(net_desc[160*bank+40*(layers-1)+8+:6]);
   endfunction
 
+  // Clock steps of one batch on a bank's network. A layer counts K plus half of the clocks, rounded
+  // up, by which the wait R of its slot after its last step exceeds K, because with a backlog two
+  // batches spend K + max(K, R) clocks on it. A hidden reader steps PKD_MXE_HID_TURN clocks after the
+  // last step, the engine spaces the last steps of two jobs by the rows of the first, and after a
+  // closing job the last row is written N + 12 clocks after the last step and the slot's next batch
+  // steps five clocks later.
+  localparam int HID_WAIT_CLOCKS = PKD_MXE_HID_TURN - 1;
+  localparam int CLOSE_WAIT_CLOCKS = 16;
+
+  function automatic int net_clock_steps(input int bank);
+    int layers;
+    int steps;
+    int k;
+    int n;
+    int r;
+    layers = int'(net_layers[3*bank+:3]);
+    if (layers == 0) layers = 1;
+    steps = 0;
+    for (int layer = 0; layer < 4; layer++) begin
+      if (layer < layers) begin
+        k = int'(net_desc[160*bank+40*layer+:7]);
+        n = int'(net_desc[160*bank+40*layer+8+:6]);
+        if (layer == layers - 1) r = n + CLOSE_WAIT_CLOCKS;
+        else r = (n > HID_WAIT_CLOCKS) ? n : HID_WAIT_CLOCKS;
+        steps += (r > k) ? k + (r - k + 1) / 2 : k;
+      end
+    end
+    return steps;
+  endfunction
+
   // A clock in which the engine takes no step, no job is offered and the sequencer waits for windows
   // or for a free output-buffer slot lengthens the wait by one clock. Every other clock counts
   // against the bound in clocks.
   wire load_excused = !act_rd_en && !seq_job_valid && (!queue_valid || (|out_wait));
 
   // A bank-load wait has at most nine batches' steps, four closes per slot and the fifth batch of the
-  // slot that closes its fourth first. A batch runs both networks when both banks were valid.
+  // slot that closes its fourth first. A batch runs both networks when both banks were valid, and
+  // the bound in clocks takes the clock steps of each layer in place of its K.
   logic [1:0] load_req_q;
   logic [1:0] load_wait;
   int load_clocks[2];
@@ -163,8 +194,8 @@ module pkd_seq_chk #(
           load_limit[bank]  <= 9 * ((bank_valid[0] ? net_steps(0) : 0) +
                                     (bank_valid[1] ? net_steps(1) : 0));
           load_counted[bank] <= 1;
-          load_clock_limit[bank] <= 9 * ((bank_valid[0] ? net_steps(0) : 0) +
-                                         (bank_valid[1] ? net_steps(1) : 0)) + 14 +
+          load_clock_limit[bank] <= 9 * ((bank_valid[0] ? net_clock_steps(0) : 0) +
+                                         (bank_valid[1] ? net_clock_steps(1) : 0)) + 14 +
               ((bank_valid[0] && (net_last_rows(0) > net_last_rows(1) || !bank_valid[1])) ?
                net_last_rows(0) : (bank_valid[1] ? net_last_rows(1) : 0));
         end else if (load_wait[bank]) begin

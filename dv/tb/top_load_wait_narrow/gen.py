@@ -25,6 +25,17 @@ LOAD_AT = 300
 LEVELS = (30, 3)
 
 
+def wait_bound(networks):
+    """Load wait bound W of the interface specification for both banks valid."""
+    steps = 0
+    for sizes in networks:
+        for layer in range(len(sizes) - 1):
+            k, n = sizes[layer], sizes[layer + 1]
+            wait = n + 16 if layer == len(sizes) - 2 else max(13, n)
+            steps += k + (max(0, wait - k) + 1) // 2
+    return 9 * steps + max(sizes[-1] for sizes in networks) + 14
+
+
 def source_samples(rng):
     """Sample stream whose windows lie inside or below the power range, so both banks run."""
     length = 2 * STEP * (COUNT - 1) + K1
@@ -42,9 +53,8 @@ def main():
     caplib.write_memory(args.out, [(IMAGE[0], nets[0]), (IMAGE[1], nets[1])],
                         [(SRC_BASE, capture.stream_beats(samples))])
     fb = bank.FallbackConfig(pwr_lo=64, pwr_hi=4096, hyst_enter=1, hyst_exit=1, fill_mark=0xFFFF)
-    steps = sum(sum(sizes[:-1]) for sizes in SIZES)
     print("gen: %d windows of K1 %d at STEP %d, BATCH %d, layers %s and %s, wait bound %d clocks"
-          % (COUNT, K1, STEP, BATCH, SIZES[0], SIZES[1], 9 * steps + STEP + 14), flush=True)
+          % (COUNT, K1, STEP, BATCH, SIZES[0], SIZES[1], wait_bound(SIZES)), flush=True)
 
     # Set the geometry, fallback on the power metric and output capture
     s = caplib.Script()
