@@ -602,6 +602,12 @@ def main():
                              "of every run in the coverage folder of the build folder")
     args = parser.parse_args()
     COVERAGE["on"] = args.coverage
+    builds = " ".join(args.builds).split()
+    unknown = [word for word in builds if word not in BUILD_LANES]
+    if unknown:
+        # A test name placed after --builds would otherwise be taken as a build and run the whole suite
+        print(f"unknown build {', '.join(unknown)}: the builds are {', '.join(BUILD_LANES)}")
+        return 1
     for tool in ("verilator", "ccache"):
         if shutil.which(tool) is None:
             print(f"missing tool: {tool}")
@@ -614,7 +620,7 @@ def main():
     for name in names:
         cfg = read_cfg(name)
         for build in cfg["builds"].split():
-            if build in " ".join(args.builds).split():
+            if build in builds:
                 for case in cfg.get("cases", "").split() or [None]:
                     runs.append((name, build, cfg, case))
     if not runs:
