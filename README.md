@@ -304,6 +304,11 @@ Known weaknesses:
 - The large build's pairing stage holds one on-time item per clock and relies on the timing unit's item
   order (one on-time item follows another only across an empty clock). `a_pair_every_on` asserts it in
   every simulation, and the slip-repair proofs assume it.
+- The window capacity of the sequencer section (Window rate and overflow) leaves out the slot waits of
+  layers with fewer steps than their turn-around, so it overstates the rate of narrow networks (0.22
+  windows per clock against 0.19 measured in the small build's narrow `seq_sched` scenario). In the large
+  build the same network at batches of 16 ran at 48 clocks per two batches instead of 42, because the next
+  batch was not formed when a slot came free, and the cause is not found.
 - Live capture records are checked at the top level only by the sign of their LLRs against the port, and
   bit-exactly only in memory-sourced runs. Write data ran at most one record ahead of its address in
   every top-level run, so the burst checker's pairing is tested at the ports to that depth.
