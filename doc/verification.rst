@@ -444,11 +444,15 @@ Input stop at the shortest idle timeout
 
 ``top_idle_flush_short`` sends 14 clean frames (unique word 64, layout as above) at 2.14 (small) and
 2.5 (large) samples per symbol with ``IDLE_TIMEOUT`` 1, and checks the frame that the input-idle flush
-completes at the end of the file (`End of a vector file`_). Frame lock falls 84 clocks after the
-last sample, before the items that the filter and timing recovery still hold have reached the
-sequencer, so the frame leaves erased from frame position 184 in the small build and from its first
-data symbol in the large build, where the flush rule of the chain latency section places the first
-erased symbol at 320 to 448 and at 256. The test is a known issue.
+completes at the end of the file (`End of a vector file`_). Besides the bench's flushed-frame check,
+the post step computes the first erased data symbol exactly by the flush rule of the chain latency
+section: ``U`` from the ADC samples played, the symbols of the lock episode whose midpoint strobe instant
+(from the waveform's symbol period and timing offset) lies before it, the windows ready, the batches of
+4 (small) or 16 (large) windows, and the segment start of the carrier check. It accepts either result
+when a midpoint lies within half a sample of ``U``. Frame lock falls 84 clocks after the last sample,
+before the items that the filter and timing recovery still hold have reached the sequencer, so the frame
+leaves erased from frame position 184 in the small build and from its first data symbol in the large
+build, where the rule gives 384 and 256. The test is a known issue.
 
 Loop hold measurement
 ~~~~~~~~~~~~~~~~~~~~~

@@ -75,7 +75,8 @@ def main():
     with open(os.path.join(args.out, "setup.json"), "w") as handle:
         json.dump(dict(lanes=args.lanes, sps=sps, frames=FRAMES, frame_len=fmt.frame_len,
                        modes=modes, bits=5, lead=LEAD, period=period, timing_offset=timing_offset,
-                       layout=[int(t) for t in fmt.layout()], clocks=clocks), handle)
+                       layout=[int(t) for t in fmt.layout()], clocks=clocks,
+                       idle_timeout=IDLE_TIMEOUT), handle)
     print("generated in %.1f s" % (time.time() - started), flush=True)
     return 0
 
