@@ -443,16 +443,16 @@ Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``top_idle_flush_short`` sends 14 clean frames (unique word 64, layout as above) at 2.14 (small) and
-2.5 (large) samples per symbol with ``IDLE_TIMEOUT`` 1, and checks the frame that the input-idle flush
-completes at the end of the file (`End of a vector file`_). Besides the bench's flushed-frame check,
-the post step computes the first erased data symbol exactly by the flush rule of the chain latency
-section: ``U`` from the ADC samples played, the symbols of the lock episode whose midpoint strobe instant
-(from the waveform's symbol period and timing offset) lies before it, the windows ready, the batches of
-4 (small) or 16 (large) windows, and the segment start of the carrier check. It accepts either result
-when a midpoint lies within half a sample of ``U``. Frame lock falls 84 clocks after the last sample,
-before the items that the filter and timing recovery still hold have reached the sequencer, so the frame
-leaves erased from frame position 184 in the small build and from its first data symbol in the large
-build, where the rule gives 384 and 256. The test is a known issue.
+2.5 (large) samples per symbol, in two cases with ``IDLE_TIMEOUT`` 1 (``t1``) and 4 (``t4``), and checks
+the frame that the input-idle flush completes at the end of the file (`End of a vector file`_). At
+``IDLE_TIMEOUT`` 1 in both builds and at 4 in the small build, the flag rises (64 and 256 clocks into the
+stop) while the filter and timing recovery still hold items of the samples before the stop. Besides the bench's flushed-frame check, the post step computes the
+first erased data symbol exactly by the flush rule of the chain latency section: ``U`` from the ADC
+samples played, the symbols of the lock episode whose midpoint strobe instant (from the waveform's
+symbol period and timing offset) lies before it, the windows ready, the batches of 4 (small) or 16
+(large) windows, and the segment start of the carrier check. It accepts either result when a midpoint
+lies within half a sample of ``U``. Every run gives one position, 384 in the small build and 256 in the
+large build, and the frame leaves erased from there.
 
 Loop hold measurement
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1399,7 +1399,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``mf_gaps``, large
      - killed
    * - ``mf_2`` (control)
-     - ``pkd_mf.v`` line 118
+     - ``pkd_mf.v`` line 122
      - ``wire mf_out_late = (mf_time_pos > OUT_EDGE);``
      - ``mf_model``, small
      - killed
@@ -1449,7 +1449,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - ``str_lock_exact``, small
      - killed
    * - ``str_2`` (control)
-     - ``pkd_str.v`` line 108
+     - ``pkd_str.v`` line 113
      - ``str_lock_on_r <= reg_str_cfg[PKD_STR_LOCK_OFF_LSB+:PKD_STR_LOCK_OFF_W];``
      - ``str_lock_rule``, small
      - killed
@@ -1525,7 +1525,8 @@ lock low, so no row uses them.
   signal passes both thresholds. The new ``str_lock_rule`` test plays clean signals at 4 and 2.13 samples
   per symbol with ``LOCK_ON`` 255 and ``LOCK_OFF`` 8, which must never lock, and one at the reset
   thresholds, which must lock, and it checks every span decision against the thresholds of its run. Its
-  bench holds ``fe_input_idle`` low with a ``force`` to work around the open port of the harness.
+  bench holds the unit's input-idle port (``mf_input_idle``) low with a ``force``, and the harness also
+  ties it low.
 * ``fsc_1`` lets the unique word move the carrier phase only in lock, so the loop takes no unique-word
   update in the confirm state. The loop settles after lock either way, and ``fsc_carrier``, ``fsc_fine``,
   ``fsc_sync``, ``fsc_reset_state`` and ``fsc_commit`` pass with it.

@@ -45,10 +45,11 @@ Ports
      - in
      - 1
      - Timing lock. A unique word starts a search candidate only while it is high.
-   * - ``fe_input_idle``
+   * - ``str_input_idle``
      - in
      - 1
-     - The ADC input has stopped past ``IDLE_TIMEOUT``. Registered, then it forces search.
+     - The ADC input has stopped past ``IDLE_TIMEOUT``, passed on behind the items of the samples before
+       the stop. Registered, then it forces search.
    * - ``fsc_t2_cnt``, ``_i``, ``_q``, ``_tag``, ``_mid``, ``_slip``
      - out
      - T/2 stream
@@ -215,7 +216,7 @@ Lock rules
      - a fall of the registered ``str_lock``
      - Search, with ``fsc_evt_unlock`` when the unit was locked.
    * - any
-     - registered ``fe_input_idle`` high
+     - registered ``str_input_idle`` high
      - Search in the next clock, with ``fsc_evt_unlock`` when the unit was locked, and no acquisition while
        it stays high.
    * - search or confirm
@@ -621,7 +622,7 @@ pulse, or later when a test holds it back.
        and no decision held 2 clocks after a clock without timing lock
    * - ``fsc_idle``
      - Lock at 20 dB, a 700-clock pause of the item stream in frame 2, then in frame 4 a pause of 1,024
-       clocks followed by 3,000 clocks of ``fe_input_idle``, then frames from a new timing phase and a new
+       clocks followed by 3,000 clocks of ``str_input_idle``, then frames from a new timing phase and a new
        position
      - Lock held over the short pause with every position exact, one loss of lock 2 clocks after the idle
        rise, ``fsc_lock`` low 20 clocks after it, no locked item until the new lock, which comes in frame 2
@@ -706,7 +707,7 @@ a tentative frame is open only in confirm and its items never carry ``fsc_lock``
 confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that an entry
 written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
 the clock after its start, and that the unit is in search and takes no acquisition in the clock after it
-saw ``fe_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
+saw ``str_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
 compares, in every clock, each running energy sum of the correlator that is marked whole with the sum of
 its window taken entry by entry from the history.
 

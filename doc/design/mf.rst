@@ -154,6 +154,28 @@ lower or irregular rates the latency in clocks varies with the wait for the next
 The forward pipeline depth is 256 / P + 26 clocks (one clock per butterfly and quarter turn, four per constant and W256
 twiddle, plus the feedback delays).
 
+Input-idle flag
+---------------
+
+The flag of an input stop must reach timing recovery behind the output of every block that was complete at the stop,
+and ahead of the output of the block completed after the resume. The unit counts the blocks in flight (``mf_flight``,
+up by one at each block close and down by one at the last kept write of a block). No sample arrives while
+``fe_input_idle`` is high, so at its rise the count is the number of blocks of the samples before the stop, and it is
+copied to ``mf_stop_left``, which counts down at each block written. When it reaches zero, the flag enters the output
+buffer at its write pointer. It leaves once the read pointer has reached that place and either 128 clocks have passed
+without a read or a later word is being read, and it then takes the two stages of the read data, so that
+``mf_input_idle`` is high in the clock of the beat that follows the flag. The wait without a read gives the sequencer
+time to assign the windows of the last symbols before lock falls. A later word can only be a sample of the resumed
+input, so the flag goes at once and stays ahead of it.
+
+A rise while a flag is still on its way joins that flag, because the samples between the two stops already come after
+the first one. The bound checker asserts that no sample reaches the unit while the flag is high, that the count never
+wraps and is zero when the unit holds no block, and that the flag enters a buffer that is not full, so the pointer
+comparison is unambiguous. ``mf_idle_flag`` (``make test``) drives runs at full and reduced rates, stops whose flag rises
+before, at and after the drain, stops resumed before the drain, a flag cleared and raised again within one stop and
+stops too short for the flag, in both builds, and compares ``mf_input_idle`` in every clock with the rule of the
+interface section.
+
 Erasure tags
 ------------
 

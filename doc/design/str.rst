@@ -837,10 +837,13 @@ sync leaves lock at that fall, because the new run can start at any symbol offse
 nothing marks it (frame sync design, lock rules). Reset does the same with ``eta = 0`` and drops every item
 in flight.
 
-While the front end's ``fe_input_idle`` is high (registered once in ``pkd_str``), ``str_lock`` is forced
-low and the lock detector is left alone. No item reaches the detector during a stop, so its averages,
-span count and lock decision are kept, and a lock held at the stop returns in the clock after the flag
-falls. Frame sync can then search on the first symbols after the resume, which is what brings relock after
+The input-idle flag comes from the matched filter (``mf_input_idle``), which passes it on behind its last
+output sample before the stop. ``pkd_str`` carries it through 14 registers beside the item pipeline, gives
+that copy to frame sync as ``str_input_idle`` and registers it once more (``str_idle_r``), so the flag
+takes effect on the items in stream order, after the last item of the samples before the stop. While
+``str_idle_r`` is high, ``str_lock`` is forced low and the lock detector is left alone. No item reaches
+the detector during a stop, so its averages, span count and lock decision are kept, and a lock held at the
+stop returns in the clock after the flag falls. Frame sync can then search on the first symbols after the resume, which is what brings relock after
 an input stop within the 4-frame target. The timing loop sees the forced-low lock and takes its
 acquisition gains and a cleared phase monitor for the stop, as it does outside lock. The input after a stop
 is not assumed to continue the old one. A changed signal is rejected by frame sync's confirmation, and the

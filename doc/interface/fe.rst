@@ -306,8 +306,8 @@ Input-idle timeout
 ~~~~~~~~~~~~~~~~~~
 
 The ADC cannot be stalled, so a clock without ``adc_valid`` means that the input has stopped. The front
-end counts the clocks in a row in which ``adc_valid`` is low and drives ``fe_input_idle`` to the frame
-sync unit, to timing recovery and to the statistics block.
+end counts the clocks in a row in which ``adc_valid`` is low and drives ``fe_input_idle`` to the matched
+filter and to the statistics block.
 
 .. list-table::
    :header-rows: 1
@@ -329,17 +329,23 @@ commit that lowers ``IDLE_TIMEOUT`` during a stop can raise the flag at once, an
 the stop so far, or sets it to 0, clears the flag in the next clock. With the reset value the flag rises
 1,024 clocks into a stop (3.2 us).
 
-While ``fe_input_idle`` is high the block treats the input as lost:
+Each rise counts once in ``INPUT_IDLE`` and sets the ``INPUT_IDLE`` interrupt. The rest of the chain
+treats the input as lost only once the items of the samples that arrived before the stop have passed,
+so that those samples are still delivered. The matched filter passes the flag on behind its last output
+sample of the blocks completed before the stop (``mf_input_idle``, input-idle flag in the matched filter
+section), and timing recovery carries it beside its items (``str_input_idle``). From that point:
 
 * timing recovery forces ``str_lock`` low, which raises the ``TIMING_LOST`` interrupt when it was high,
-  and leaves its lock detector, loop and NCO as they were, so a timing lock held at the stop returns in
-  the clock after ``fe_input_idle`` falls;
-* frame sync declares loss of lock in the second clock after the rise (frame sync section), which counts
-  in ``FRAME_LOST`` and raises the ``FRAME_LOST`` interrupt as any loss of lock does;
+  and leaves its lock detector, loop and NCO as they were, so a timing lock held at the stop returns
+  16 clocks after ``fe_input_idle`` falls;
+* frame sync declares loss of lock (frame sync section), which counts in ``FRAME_LOST`` and raises the
+  ``FRAME_LOST`` interrupt as any loss of lock does;
 * the sequencer flushes as on any loss of lock, so the open frame is completed with erased slots to the
   LLR count of its mode and ends with ``tlast``, and its descriptor entry and page are released, although
-  no item arrives after the input stopped;
-* each rise counts once in ``INPUT_IDLE`` and sets the ``INPUT_IDLE`` interrupt.
+  no item arrives after the input stopped.
+
+``fe_input_idle`` rises at least 64 clocks after the last ADC sample, which is longer than the front end
+and the halfband stages take to pass a sample on, so no sample reaches the filter while the flag is high.
 
 A stop shorter than the timeout declares nothing. The chain holds its state and goes on when samples
 return, and frame sync keeps its flywheel position, because the stream only pauses. After a longer stop the

@@ -330,17 +330,19 @@ in 500 with 48 symbols or more (an estimate on random QPSK and 32APSK data at 20
 Loss of lock when the input stops
 """""""""""""""""""""""""""""""""
 
-The unit takes ``fe_input_idle`` from the front end (input-idle timeout in the front-end section). When it
-rises, the unit returns to search in the second clock after the rise, whatever its state, and from lock
+The unit takes the input-idle flag from timing recovery (``str_input_idle``), which passes it on behind
+the items of the samples that arrived before the stop (input-idle timeout in the front-end section). When
+it rises, the unit returns to search in the second clock after the rise, whatever its state, and from lock
 this is a loss of lock, reported on ``fsc_evt_unlock`` in that clock. ``fsc_lock`` on the item stream falls
-20 clocks after the rise in both builds, whether or not items arrive. While
-the flag stays high the unit stays in search and takes no acquisition. The descriptor of a frame whose
-header was not decided is written as at any loss of lock.
+20 clocks after the rise in both builds, whether or not items arrive, so every item that timing recovery
+sent before the flag leaves with the lock it had. While the flag stays high the unit stays in search and
+takes no acquisition. The descriptor of a frame whose header was not decided is written as at any loss of
+lock.
 
 The unit sends nothing more for the flush. The sequencer completes the open frame from its own count of
 the frame's symbols, and items that arrive after the input resumes carry ``fsc_lock`` low until the unit
 locks again, those of the tentative frame of the new acquisition marked tentative (Frame lock and the
-first frame, above). A pause of the item stream with ``fe_input_idle`` low changes nothing in the unit,
+first frame, above). A pause of the item stream with ``str_input_idle`` low changes nothing in the unit,
 so the flywheel continues at the next item as if the pause had not been.
 
 Loss of lock when timing lock falls

@@ -115,9 +115,17 @@ unique word that was not wholly formed, so the data segment before it is erased 
 of the pilot block before it, or the end of the header). The first erased data symbol is then the
 earlier of that segment start and the point above.
 
-The rule holds when no segment was dropped in the windows concerned and when every closed batch has had
-its first-layer job issued before ``fsc_lock`` falls, which is the case when the engine keeps up, since
-the fall comes ``IDLE_TIMEOUT * 64 + 20`` clocks after the first clock without a sample.
+The rule holds at every ``IDLE_TIMEOUT``, because the loss of lock of an input stop follows the items of
+the samples that arrived before the stop (input-idle timeout in the front-end section). For a rise of
+``fe_input_idle`` in clock ``R``, ``fsc_lock`` falls on the item stream in clock ``R + 38`` or 163 clocks
+after the filter's last output sample of its completed blocks, whichever is later, and so at least
+129 clocks after the last item of those samples has left the frame unit. The rule needs no segment to
+have been dropped in the windows concerned, every closed batch to have had its first-layer job issued
+before ``fsc_lock`` falls, which is the case when the engine keeps up, and the input to stay stopped
+until then. When the input resumes before the filter has passed the flag on, lock falls with the first
+item of the block completed after the resume, so windows of the last symbols before the stop can still
+be waiting for assignment, and the frame can leave erased from an earlier batch boundary than the rule
+gives.
 
 ``top_latency`` compares the first erased data symbol of the frame flushed at the end of every case
 without an output stall (``make test``) with a count that takes a window as ready once segment ``w + b``

@@ -165,3 +165,39 @@ At continuous full rate (``LANES`` samples in every clock) output ``y[n]`` leave
 after ``x[n]`` entered in the large build, and 510 clocks (510 samples) in the small build. At lower rates
 a closed block waits up to one slot (32 clocks in the large build, 128 in the small) before it is read, so
 the latency in clocks varies by up to one slot.
+
+Input-idle flag
+"""""""""""""""
+
+The filter passes the front end's input-idle flag on to timing recovery behind its own output, so that
+every output sample of the blocks completed before the input stopped leaves ahead of the flag. The block
+that is open at the stop completes only when samples return, so its output comes after the flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``fe_input_idle``
+     - input
+     - Input-idle flag of the front end (input-idle timeout in the front-end section).
+   * - ``mf_input_idle``
+     - output, register
+     - The flag as passed on to timing recovery.
+
+Take a rise of ``fe_input_idle`` in clock ``R``, after ``A`` samples have entered the filter since reset,
+so that ``B = floor(A / 128)`` blocks are complete. ``L`` is the clock in which output sample
+``128 * B - 1`` (the last of those blocks) leaves, and ``P`` the clock in which output sample ``128 * B``
+leaves, which can happen only after the input resumes. ``mf_input_idle`` rises in clock
+``F = max(R + 4, L + 129)`` (``R + 4`` when ``B`` is 0), or in clock ``P`` when that is earlier. After
+``F`` it stays high for as long as ``fe_input_idle`` was high in the clock before, so it falls in the
+clock after the first clock with ``fe_input_idle`` low, and it is high in clock ``F`` alone when
+``fe_input_idle`` is already low in clock ``F - 1``. A further rise of ``fe_input_idle`` before ``F``
+adds no flag of its own.
+
+The 128 clocks without output before ``F`` give the sequencer time to assign the windows of the last
+symbols before the loss of lock reaches it (Last symbols of the input-idle flush in the chain latency
+section). A stop that is resumed before ``L + 129`` gets its flag no later than the first output sample
+of the block completed after the resume, so no item of the resumed input carries the lock of the old
+one.

@@ -303,10 +303,17 @@ The T/2 stream leaves 15 clocks after the newest input sample it uses. Lock, on-
 and slip codes follow the rules of the design section. An item's erasure tag is set when any of its
 four taps is tagged or the timing erasure (``ERASE_THR``) marks its clock. Only the tags of the taps keep
 an item from the timing loop and the lock detector. ``str_lock`` is a level that changes only at a lock
-decision, which is taken at the end of a span, at a ``RESTART``, which clears it, and while
-``fe_input_idle`` is high, which forces it low in the next clock and for as long as it stays high. The
-detector keeps its averages and its decision over an idle input, so a lock held at the stop returns in the
-clock after ``fe_input_idle`` falls.
+decision, which is taken at the end of a span, at a ``RESTART``, which clears it, and while the
+input-idle flag is high, which forces it low. The detector keeps its averages and its decision over an
+idle input, so a lock held at the stop returns as soon as the flag falls.
+
+The unit takes the input-idle flag from the matched filter (``mf_input_idle``), which passes it on behind
+its last output sample before the stop, and delays it as far as its items, so that the flag follows the
+last item of those samples. ``str_input_idle`` is ``mf_input_idle`` 14 clocks later and goes to frame
+sync, and ``str_lock`` is forced low in every clock that follows a clock with ``str_input_idle`` high,
+15 clocks after ``mf_input_idle``. An item leaves 15 clocks after the newest filter output sample it
+uses, so the items sent while the lock is forced low are those whose newest sample left the filter while
+``mf_input_idle`` was high.
 
 At the reset loop settings and Es/N0 of 10 dB and above, the unit supports a symbol-clock offset
 between the input and ``STEP`` of up to 100 ppm of either sign at every roll-off from 0.05, and up to

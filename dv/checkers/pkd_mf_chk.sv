@@ -11,7 +11,13 @@ module pkd_mf_chk #(
     input logic       mf_pend,
     input logic       mf_start,
     input logic [7:0] mf_time_pos,
-    input logic [7:0] mf_fft_pos
+    input logic [7:0] mf_fft_pos,
+    input logic [2:0] dec_smp_cnt,
+    input logic       fe_input_idle,
+    input logic       mf_done,
+    input logic [2:0] mf_flight,
+    input logic       mf_empty,
+    input logic       mf_stop_enter
 );
 
   `include "pkd_mf_regs.vh"
@@ -54,18 +60,48 @@ module pkd_mf_chk #(
         mf_fft_pos
     );
 
+  // No sample reaches the filter while the input is reported idle, so the blocks in flight at the
+  // rise of the flag are those of the samples before the stop
+  a_idle_no_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_input_idle |-> (dec_smp_cnt == 3'd0))
+  else $error("pkd_mf_chk: a sample reached the filter while the input was reported idle");
+
+  // The count of blocks in flight neither wraps nor outlives its blocks
+  a_flight_low :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_done |-> (mf_flight != 3'd0 || mf_close))
+  else $error("pkd_mf_chk: a block was written out with none counted in flight");
+
+  a_flight_high :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_flight != 3'd7)
+  else $error("pkd_mf_chk: count of blocks in flight at its limit");
+
+  a_flight_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_empty |-> (mf_flight == 3'd0))
+  else $error("pkd_mf_chk: empty filter with %0d blocks counted in flight", mf_flight);
+
+  // The idle flag enters a buffer that is not full, so its read position is not ambiguous
+  a_stop_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_stop_enter |-> (mf_words < WORDS))
+  else $error("pkd_mf_chk: input-idle flag entered a full output buffer");
+
 endmodule
 
 bind pkd_mf pkd_mf_chk #(
     .LANES(LANES)
 ) u_pkd_mf_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .mf_words   (u_out.mf_words),
-    .mf_out_wr  (mf_out_wr),
-    .mf_close   (u_in.mf_close),
-    .mf_pend    (u_in.mf_pend),
-    .mf_start   (u_in.mf_start),
-    .mf_time_pos(8'(mf_time_pos)),
-    .mf_fft_pos (8'(mf_fft_pos))
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mf_words     (u_out.mf_words),
+    .mf_out_wr    (mf_out_wr),
+    .mf_close     (u_in.mf_close),
+    .mf_pend      (u_in.mf_pend),
+    .mf_start     (u_in.mf_start),
+    .mf_time_pos  (8'(mf_time_pos)),
+    .mf_fft_pos   (8'(mf_fft_pos)),
+    .dec_smp_cnt  (3'(dec_smp_cnt)),
+    .fe_input_idle(fe_input_idle),
+    .mf_done      (mf_done),
+    .mf_flight    (mf_flight),
+    .mf_empty     (mf_idle && !u_in.mf_pend && !mf_read_busy),
+    .mf_stop_enter(mf_stop_enter)
 );

@@ -15,7 +15,7 @@ module pkd_fsc (
     dec_map_base,
     dec_map_stages,
     fe_ref_grp,
-    fe_input_idle,
+    str_input_idle,
     fsc_t2_cnt,
     fsc_t2_i,
     fsc_t2_q,
@@ -92,7 +92,7 @@ module pkd_fsc (
   input wire [PKD_REF_IDX_W-1:0] dec_map_base;
   input wire [2:0] dec_map_stages;
   input wire [PKD_REF_IDX_W-1:0] fe_ref_grp;
-  input wire fe_input_idle;
+  input wire str_input_idle;
   output wire [CNT_W-1:0] fsc_t2_cnt;
   output wire [LANES*16-1:0] fsc_t2_i;
   output wire [LANES*16-1:0] fsc_t2_q;
@@ -310,7 +310,7 @@ module pkd_fsc (
       fsc_idle_r     <= 1'b0;
     end else begin
       fsc_str_lock_r <= str_lock;
-      fsc_idle_r     <= fe_input_idle;
+      fsc_idle_r     <= str_input_idle;
       fsc_relock_r   <= reg_fsc_ctl_wr[0] && reg_fsc_ctl[PKD_FSC_RELOCK_LSB];
       fsc_car_hold_r <= reg_fsc_ctl[PKD_FSC_CAR_HOLD_LSB];
     end

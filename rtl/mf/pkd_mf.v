@@ -19,7 +19,9 @@ module pkd_mf #(
     output wire [               95:0] mf_stat,
     output wire [                2:0] mf_evt_ovf,
     output wire                       mf_blk,
-    input  wire                       reg_cmt_front
+    input  wire                       reg_cmt_front,
+    input  wire                       fe_input_idle,
+    output wire                       mf_input_idle
 );
 
   `include "pkd_defs.vh"
@@ -56,6 +58,7 @@ module pkd_mf #(
   localparam integer LINE2_DEPTH = LINE2_DELAY;
   localparam integer LINE2_W = $clog2(LINE2_DEPTH);
   localparam [LINE2_W-1:0] LINE2_LEAD = 1;
+  localparam integer FLIGHT_W = 3;
 
   // Configuration, the upper bits of the word are reserved
   // verilator lint_off UNUSEDSIGNAL
@@ -79,6 +82,7 @@ module pkd_mf #(
   wire mf_pend_page;
   wire mf_read_busy;
   wire mf_idle;
+  wire mf_close;
   wire [POS_W-1:0] mf_fft_pos;
   wire [PATHS*16-1:0] mf_fft_re;
   wire [PATHS*16-1:0] mf_fft_im;
@@ -125,6 +129,14 @@ module pkd_mf #(
   wire mf_out_wr = mf_out_valid & mf_out_kept;
   wire [PATHS-1:0] mf_out_tag = mf_out_tags[PATHS*mf_out_row+:PATHS];
 
+  // Blocks in flight and the input-idle flag
+  reg [FLIGHT_W-1:0] mf_flight;
+  reg [FLIGHT_W-1:0] mf_stop_left;
+  reg mf_idle_d;
+  reg mf_stop_pend;
+  wire mf_stop_enter;
+  wire mf_stop_busy;
+
   // Output buffer and status
   wire [8:0] mf_peak;
   wire mf_ovf;
@@ -163,6 +175,7 @@ module pkd_mf #(
       .mf_page_next(mf_page_next),
       .mf_idle     (mf_idle),
       .mf_blk      (mf_blk),
+      .mf_close    (mf_close),
       .mf_pend     (mf_pend),
       .mf_pend_page(mf_pend_page),
       .mf_read_busy(mf_read_busy),
@@ -359,28 +372,71 @@ module pkd_mf #(
       .CNT_W(CNT_W),
       .PATHS(PATHS)
   ) u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .mf_wr_en  (mf_out_wr),
-      .mf_wr_re  (mf_time_re),
-      .mf_wr_im  (mf_time_im),
-      .mf_wr_tag (mf_out_tag),
-      .mf_clear  (reg_mf_ctl_wr[PKD_MF_CLEAR_WORD] & reg_mf_ctl[PKD_MF_CLEAR_LSB]),
-      .mf_smp_cnt(mf_smp_cnt),
-      .mf_smp_i  (mf_smp_i),
-      .mf_smp_q  (mf_smp_q),
-      .mf_smp_tag(mf_smp_tag),
-      .mf_peak   (mf_peak),
-      .mf_ovf    (mf_ovf),
-      .mf_ovf_evt(mf_ovf_evt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mf_wr_en     (mf_out_wr),
+      .mf_wr_re     (mf_time_re),
+      .mf_wr_im     (mf_time_im),
+      .mf_wr_tag    (mf_out_tag),
+      .mf_clear     (reg_mf_ctl_wr[PKD_MF_CLEAR_WORD] & reg_mf_ctl[PKD_MF_CLEAR_LSB]),
+      .mf_smp_cnt   (mf_smp_cnt),
+      .mf_smp_i     (mf_smp_i),
+      .mf_smp_q     (mf_smp_q),
+      .mf_smp_tag   (mf_smp_tag),
+      .mf_peak      (mf_peak),
+      .mf_ovf       (mf_ovf),
+      .mf_ovf_evt   (mf_ovf_evt),
+      .mf_stop_enter(mf_stop_enter),
+      .mf_stop_busy (mf_stop_busy),
+      .fe_input_idle(fe_input_idle),
+      .mf_input_idle(mf_input_idle)
   );
 
   // Count finished blocks
+  wire mf_done = mf_out_wr && (mf_time_pos == {POS_W{1'b1}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_blocks <= 32'd0;
-    end else if (mf_out_wr && (mf_time_pos == {POS_W{1'b1}})) begin
+    end else if (mf_done) begin
       mf_blocks <= mf_blocks + 32'd1;
+    end
+  end
+
+  // Count the blocks closed and not yet written to the output buffer
+  wire [FLIGHT_W-1:0] mf_flight_next = mf_flight + {{(FLIGHT_W - 1) {1'b0}}, mf_close} -
+      {{(FLIGHT_W - 1) {1'b0}}, mf_done};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_flight <= {FLIGHT_W{1'b0}};
+    end else begin
+      mf_flight <= mf_flight_next;
+    end
+  end
+
+  // Hold the input-idle flag until the blocks closed before the stop are written
+  // No sample reaches the filter while the front end reports an idle input, so the blocks in flight
+  // at the rise are exactly those of the samples before the stop. A rise while an earlier flag is
+  // still on its way joins that flag.
+  wire mf_stop_take = fe_input_idle && !mf_idle_d && !mf_stop_pend && !mf_stop_busy;
+  assign mf_stop_enter = mf_stop_pend && (mf_stop_left == {FLIGHT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_idle_d    <= 1'b0;
+      mf_stop_pend <= 1'b0;
+      mf_stop_left <= {FLIGHT_W{1'b0}};
+    end else begin
+      mf_idle_d <= fe_input_idle;
+      if (mf_stop_take) begin
+        mf_stop_pend <= 1'b1;
+        mf_stop_left <= mf_flight_next;
+      end else if (mf_stop_enter) begin
+        mf_stop_pend <= 1'b0;
+      end else if (mf_stop_pend && mf_done) begin
+        mf_stop_left <= mf_stop_left - 1'b1;
+      end
     end
   end
 

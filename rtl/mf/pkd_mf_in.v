@@ -17,6 +17,7 @@ module pkd_mf_in #(
     input  wire                mf_page_next,
     input  wire                mf_idle,
     output wire                mf_blk,
+    output wire                mf_close,
     output reg                 mf_pend,
     output reg                 mf_pend_page,
     output wire                mf_read_busy,
@@ -55,7 +56,6 @@ module pkd_mf_in #(
   reg     [             1:0] mf_pend_base;
   reg                        mf_pend_first;
   wire    [      RING_W-1:0] mf_wr_next;
-  wire                       mf_close;
 
   // Read side state
   reg     [       POS_W-1:0] mf_rd_cnt;

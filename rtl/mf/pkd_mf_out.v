@@ -18,7 +18,11 @@ module pkd_mf_out #(
     output reg  [   LANES-1:0] mf_smp_tag,
     output reg  [         8:0] mf_peak,
     output reg                 mf_ovf,
-    output wire                mf_ovf_evt
+    output wire                mf_ovf_evt,
+    input  wire                mf_stop_enter,
+    output wire                mf_stop_busy,
+    input  wire                fe_input_idle,
+    output reg                 mf_input_idle
 );
 
   localparam integer WORDS = 128 / LANES;
@@ -29,6 +33,8 @@ module pkd_mf_out #(
   localparam [8:0] WORDS_MAX = WORDS[8:0];
   localparam [WORD_W-1:0] TWO_WORDS = 2;
   localparam integer LANE_SHIFT = $clog2(LANES);
+  localparam integer QUIET_W = 8;
+  localparam [QUIET_W-1:0] QUIET = 8'd128;
 
   reg  [ WORD_W-1:0] mf_wr_word;
   reg  [ WORD_W-1:0] mf_rd_word;
@@ -106,6 +112,43 @@ module pkd_mf_out #(
   );
 
   assign mf_pick = mf_rd_odd_s1 ? mf_odd_rd : mf_even_rd;
+
+  // Pass the input-idle flag behind the last word written before it
+  // The flag waits until every earlier word has been read and then for QUIET clocks without a read, so
+  // that the sequencer can assign the windows of the last symbols before lock falls. A word written
+  // after the flag ends the wait at once.
+  reg                mf_stop_buf;
+  reg  [ WORD_W-1:0] mf_stop_word;
+  reg  [QUIET_W-1:0] mf_quiet;
+  reg                mf_stop_s1;
+  wire               mf_stop_head = mf_stop_buf && (mf_rd_word == mf_stop_word);
+  wire               mf_stop_go = mf_stop_head && (mf_rd_en || (mf_quiet == QUIET));
+
+  assign mf_stop_busy = mf_stop_buf || mf_stop_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_stop_buf   <= 1'b0;
+      mf_stop_word  <= {WORD_W{1'b0}};
+      mf_quiet      <= QUIET;
+      mf_stop_s1    <= 1'b0;
+      mf_input_idle <= 1'b0;
+    end else begin
+      if (mf_stop_enter) begin
+        mf_stop_buf  <= 1'b1;
+        mf_stop_word <= mf_wr_word;
+      end else if (mf_stop_go) begin
+        mf_stop_buf <= 1'b0;
+      end
+      if (mf_rd_en) begin
+        mf_quiet <= {QUIET_W{1'b0}};
+      end else if (mf_quiet != QUIET) begin
+        mf_quiet <= mf_quiet + 1'b1;
+      end
+      mf_stop_s1    <= mf_stop_go;
+      mf_input_idle <= mf_stop_s1 || (mf_input_idle && fe_input_idle);
+    end
+  end
 
   // Register the outgoing beat
   always @(posedge clk or negedge rst_n) begin

@@ -7,7 +7,8 @@ module pkd_str (
     mf_smp_i,
     mf_smp_q,
     mf_smp_tag,
-    fe_input_idle,
+    mf_input_idle,
+    str_input_idle,
     str_t2_cnt,
     str_t2_i,
     str_t2_q,
@@ -43,7 +44,8 @@ module pkd_str (
   input wire [LANES*16-1:0] mf_smp_i;
   input wire [LANES*16-1:0] mf_smp_q;
   input wire [LANES-1:0] mf_smp_tag;
-  input wire fe_input_idle;
+  input wire mf_input_idle;
+  output wire str_input_idle;
   output reg [CNT_W-1:0] str_t2_cnt;
   output reg [LANES*16-1:0] str_t2_i;
   output reg [LANES*16-1:0] str_t2_q;
@@ -70,6 +72,7 @@ module pkd_str (
   localparam [31:0] INJ_STEP_7_8 = 32'h3800_0000;
   localparam integer PEND_W = 3;
   localparam [PEND_W-1:0] PEND_MAX = 3'd7;
+  localparam integer IDLE_DEPTH = FARROW_DEPTH + 6;
 
   integer j;
   genvar lane;
@@ -455,6 +458,22 @@ module pkd_str (
       .str_error        (str_error)
   );
 
+  // Carry the input-idle flag through the pipeline beside the items
+  // The filter passes the flag behind its last sample before the stop, and the six NCO stages and the
+  // interpolator keep it behind the items of that sample. Frame sync takes it one clock ahead of the
+  // forced lock below.
+  reg [IDLE_DEPTH-1:0] str_idle_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      str_idle_pipe <= {IDLE_DEPTH{1'b0}};
+    end else begin
+      str_idle_pipe <= {str_idle_pipe[IDLE_DEPTH-2:0], mf_input_idle};
+    end
+  end
+
+  assign str_input_idle = str_idle_pipe[IDLE_DEPTH-1];
+
   // Force the lock low while the input is idle. The detector keeps its averages over the stop,
   // because no item reaches it then, so lock returns with the first samples after the resume
   // and frame sync can search at once.
@@ -466,7 +485,7 @@ module pkd_str (
     if (!rst_n) begin
       str_idle_r <= 1'b0;
     end else begin
-      str_idle_r <= fe_input_idle;
+      str_idle_r <= str_input_idle;
     end
   end
 

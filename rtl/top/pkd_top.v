@@ -218,6 +218,8 @@ module pkd_top #(
   wire [PKD_EVT_W-1:0] fe_evt_dropout;
   wire [PKD_EVT_W-1:0] fe_evt_relearn;
   wire fe_input_idle;
+  wire mf_input_idle;
+  wire str_input_idle;
   wire [CNT_W-1:0] dec_smp_cnt;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_i;
   wire [PKD_SMP_W*LANES-1:0] dec_smp_q;
@@ -627,7 +629,9 @@ module pkd_top #(
       .mf_stat      (mf_stat),
       .mf_evt_ovf   (mf_evt_ovf),
       .mf_blk       (mf_blk),
-      .reg_cmt_front(reg_cmt_front)
+      .reg_cmt_front(reg_cmt_front),
+      .fe_input_idle(fe_input_idle),
+      .mf_input_idle(mf_input_idle)
   );
 
   // Timing recovery
@@ -640,7 +644,8 @@ module pkd_top #(
       .mf_smp_i      (mf_smp_i),
       .mf_smp_q      (mf_smp_q),
       .mf_smp_tag    (mf_smp_tag),
-      .fe_input_idle (fe_input_idle),
+      .mf_input_idle (mf_input_idle),
+      .str_input_idle(str_input_idle),
       .str_t2_cnt    (str_t2_cnt),
       .str_t2_i      (str_t2_i),
       .str_t2_q      (str_t2_q),
@@ -675,7 +680,7 @@ module pkd_top #(
       .dec_map_base       (dec_map_base),
       .dec_map_stages     (dec_map_stages),
       .fe_ref_grp         (fe_ref_grp),
-      .fe_input_idle      (fe_input_idle),
+      .str_input_idle     (str_input_idle),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
       .fsc_t2_q           (fsc_t2_q),

@@ -23,7 +23,7 @@ module tb_fsc_harness #(
   logic [LANES-1:0] str_t2_mid = '0;
   logic [2*LANES-1:0] str_t2_slip = '0;
   logic str_lock = 1'b1;
-  logic fe_input_idle = 1'b0;
+  logic str_input_idle = 1'b0;
   // Front-end sample positions of the loop hold, from at.txt with +at, otherwise zero
   logic [23:0] str_t2_at = '0;
   logic [15:0] fe_ref_grp = '0;
@@ -90,7 +90,7 @@ module tb_fsc_harness #(
       .dec_map_base       (16'd0),
       .dec_map_stages     (3'd0),
       .fe_ref_grp         (fe_ref_grp),
-      .fe_input_idle      (fe_input_idle),
+      .str_input_idle     (str_input_idle),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
       .fsc_t2_q           (fsc_t2_q),
@@ -233,10 +233,10 @@ module tb_fsc_harness #(
         $fwrite(ev_fd, "%0d nvar %0d %0d %0d\n", cycle, fsc_nvar,
                 fsc_stat[PKD_FSC_SIG_POW_LSB+:16], fsc_stat[PKD_FSC_NOISE_POW_LSB+:16]);
       end
-      if (fe_input_idle != last_idle) begin
-        $fwrite(ev_fd, "%0d idle %0d\n", cycle, fe_input_idle);
-        $display("clock %0d: input idle %0d", cycle, fe_input_idle);
-        last_idle = fe_input_idle;
+      if (str_input_idle != last_idle) begin
+        $fwrite(ev_fd, "%0d idle %0d\n", cycle, str_input_idle);
+        $display("clock %0d: input idle %0d", cycle, str_input_idle);
+        last_idle = str_input_idle;
       end
       if (fsc_stat[63:0] != last_stat) begin
         $fwrite(ev_fd, "%0d stat %0d %0d\n", cycle, fsc_stat[31:0], fsc_stat[63:32]);
@@ -507,7 +507,7 @@ module tb_fsc_harness #(
       end
       rst_n = !op[0];
       str_lock = !op[2];
-      fe_input_idle = op[6];
+      str_input_idle = op[6];
       if (op[0]) begin
         resets++;
         $fwrite(ev_fd, "%0d reset 0\n", cycle);

@@ -69,7 +69,7 @@ module tb_fsc_model #(
       .str_t2_mid         (str_t2_mid),
       .str_t2_slip        (str_t2_slip),
       .str_lock           (str_lock),
-      .fe_input_idle      (1'b0),
+      .str_input_idle     (1'b0),
       .fsc_t2_cnt         (fsc_t2_cnt),
       .fsc_t2_i           (fsc_t2_i),
       .fsc_t2_q           (fsc_t2_q),

@@ -56,7 +56,9 @@ module tb_mf_player;
       .mf_stat      (mf_stat),
       .mf_evt_ovf   (mf_evt_ovf),
       .mf_blk       (mf_blk),
-      .reg_cmt_front(reg_cmt_front)
+      .reg_cmt_front(reg_cmt_front),
+      .fe_input_idle(1'b0),
+      .mf_input_idle()
   );
 
   always #1 clk = ~clk;

@@ -348,7 +348,7 @@ module tb_seq_harness #(
   logic [LANES-1:0] str_t2_tag;
   logic [LANES-1:0] str_t2_mid;
   logic [2*LANES-1:0] str_t2_slip;
-  logic fe_input_idle;
+  logic str_input_idle;
   logic dmap_frame_done;
   logic [3:0] dmap_frame_desc;
   // The test top logs the frame unit's own state into fsc_fd while busy_req is set
@@ -386,7 +386,7 @@ module tb_seq_harness #(
           .dec_map_base       (16'd0),
           .dec_map_stages     (3'd0),
           .fe_ref_grp         (16'd0),
-          .fe_input_idle      (fe_input_idle),
+          .str_input_idle     (str_input_idle),
           .fsc_t2_cnt         (in_t2_cnt),
           .fsc_t2_i           (in_t2_i),
           .fsc_t2_q           (in_t2_q),
@@ -825,7 +825,7 @@ module tb_seq_harness #(
       return;
     end
     str_t2_cnt <= cnt[CNT_W-1:0];
-    fe_input_idle <= op[6];
+    str_input_idle <= op[6];
     for (int lane = 0; lane < LANES; lane++) begin
       code = $fscanf(stim_fd, "%h %h %h", vi, vq, fl);
       if (code != 3) begin
@@ -949,7 +949,7 @@ module tb_seq_harness #(
     fsc_lock <= 1'b0;
     fsc_tentative <= 1'b0;
     str_t2_cnt <= '0;
-    fe_input_idle <= 1'b0;
+    str_input_idle <= 1'b0;
     rst_n <= 1'b0;
     $display("seq harness: scenario %s, LANES=%0d K1=%0d LEAD=%0d STEP=%0d layers=%0d expect=%0d",
              dir, LANES, p_k1, p_lead, p_step, p_layers, p_expect);
@@ -1031,7 +1031,7 @@ module tb_seq_harness #(
     str_t2_tag = '0;
     str_t2_mid = '0;
     str_t2_slip = '0;
-    fe_input_idle = 1'b0;
+    str_input_idle = 1'b0;
     fsc_fd = 0;
     busy_req = 1'b0;
     fsc_t2_i = '0;

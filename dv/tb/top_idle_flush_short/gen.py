@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Vectors and script of the short idle timeout test: clean frames, then the input stops with
-IDLE_TIMEOUT 1 and the open frame is flushed."""
+"""Vectors and script of the short idle timeout test: clean frames, then the input stops with a
+short IDLE_TIMEOUT and the open frame is flushed."""
 
 import json
 import os
@@ -23,7 +23,8 @@ SYMBOL_PPM = 20.0
 FORMAT = dict(frame_len=512, uw_len=64, hdr_rep=3, pilot_len=8, pilot_spacing=100)
 MODES = (0, 1, 2, 3)
 FRAMES = 14
-IDLE_TIMEOUT = 1
+# IDLE_TIMEOUT of each case, the shortest and one inside the chain's drain time in the small build
+CASES = {"t1": 1, "t4": 4}
 LEAD = 64
 POLL_CLOCKS = 64
 
@@ -31,15 +32,18 @@ POLL_CLOCKS = 64
 def main():
     args = toplib.parse_args(__doc__)
     started = time.time()
+    if args.case not in CASES:
+        return toplib.fail("unknown case %s, expected one of %s" % (args.case, sorted(CASES)))
+    idle_timeout = CASES[args.case]
     sps = SPS[args.lanes]
     fmt = waveform.FrameFormat(**FORMAT)
     setup = toplib.Setup(lanes=args.lanes, sps=sps, beta=BETA, fmt=fmt,
-                         fe_fields=dict(IDLE_TIMEOUT=IDLE_TIMEOUT))
+                         fe_fields=dict(IDLE_TIMEOUT=idle_timeout))
     period = sps / (1.0 + SYMBOL_PPM * 1e-6)
     timing_offset = float(np.random.default_rng(4000 + args.seed).uniform(0.0, 1.0))
     print("%.1f Mbaud, %.4f samples per symbol, %d frames of %d symbols (%d data), IDLE_TIMEOUT "
           "%d" % (toplib.symbol_rate(sps, args.lanes), sps, FRAMES, fmt.frame_len,
-                  fmt.data_count(), IDLE_TIMEOUT), flush=True)
+                  fmt.data_count(), idle_timeout), flush=True)
 
     # Scale the pass-through network so that the pilot lands on the demapper's PILOT_AMP
     print("measuring the on-time pilot amplitude on a clean run of the chain model", flush=True)
@@ -76,7 +80,7 @@ def main():
         json.dump(dict(lanes=args.lanes, sps=sps, frames=FRAMES, frame_len=fmt.frame_len,
                        modes=modes, bits=5, lead=LEAD, period=period, timing_offset=timing_offset,
                        layout=[int(t) for t in fmt.layout()], clocks=clocks,
-                       idle_timeout=IDLE_TIMEOUT), handle)
+                       idle_timeout=idle_timeout), handle)
     print("generated in %.1f s" % (time.time() - started), flush=True)
     return 0
 
