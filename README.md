@@ -17,7 +17,7 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 |---|---|---|
 | Front end | `pkd_fe` | DC removal, IQ gain and phase correction and AGC by loops that can be frozen, read and overwritten; clip, impulse and dropout detection with guarded blanking and erasure tags; loops hold on tagged samples, DC and IQ loops also over the frame's reference symbols while locked, and the AGC relearns its estimate when tagging lasts past a programmed time; input-idle timeout |
 | Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
-| Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening |
+| Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening, input-idle flag passed on behind the output of the blocks completed before a stop |
 | Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs, erasure of symbols whose timing phase lies near the half-symbol point |
 | Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, the frame in which lock is declared taken tentatively from its start and delivered, flywheel and loss of lock (also at every fall of timing lock), coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, carrier check of the data segments at every unique word and pilot block (off past the pilot-period limit, `SEG_OFF`), loss of lock when the input stops |
 | Inference sequencer | `pkd_seq` | Pairing that forms one symbol from every on-time item, slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, episodes begun on a tentative frame held until lock and abandoned whole otherwise, idle only once the last beat has left for the demapper, input capture and memory-sourced windows |
@@ -84,8 +84,8 @@ write data before the address), `top_restart` (`RESTART` of timing recovery in f
 `top_restart_states` (`RESTART` before timing lock, in a tentative frame, twice, under an LLR hold and
 during an input stop), `top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to
 128 symbols), `top_recovery_lock` (the lock frame after dropouts, clipping bursts and input stops at other
-rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_idle_flush_short` (an input stop at
-`IDLE_TIMEOUT` 1), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
+rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_idle_flush_short` (input stops at
+`IDLE_TIMEOUT` 1 and 4, the flushed frame against the exact flush rule), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
 idle after a live episode whose last beats are held back), `top_capture_rerun` (capture runs on full,
 stopped and barely large rings, write errors on records split at 4 KB, live input rings),
 `top_capture_src_sweep` (memory-sourced runs at the corners of the SEQ geometry, multi-layer networks with
@@ -164,6 +164,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Window numbering wrap in one lock episode, window numbers of 12 bits (10 small), 20,480 windows (5,120 small), slips, a 600-clock stall | windows assigned without end, order and count kept | 5 wraps, every symbol exact, 20,463 of 20,480 (5,104 of 5,120) windows clean, the rest discarded at the final loss of lock | `seq_wrap` |
 | Input stop longer than `IDLE_TIMEOUT` mid-frame, 600 Mbaud (large) and 150 Mbaud (small) 32APSK with 10% backpressure | open frame completed to its LLR count with every missing symbol erased, loss of lock, counter and interrupt, relock within 4 frames (the first frame without erasure starts within 4 frame lengths of the first sample after the resume) | as specified: frame completed to 900 symbols with every missing symbol erased and `tlast`, loss of lock, `INPUT_IDLE` counted and interrupting once per stop, none for the short stop or before the first sample, first clean frame 3 frames after the frame of the resume in both builds | `top_idle` |
 | Frame lock after an input stop, frame unit alone | lost at once | 2 clocks after the idle flag | `fsc_idle` |
+| Frame completed by the input-idle flush at `IDLE_TIMEOUT` 1 and 4 | first erased symbol where the flush rule of the chain latency section places it | exact in all 4 runs, 384 (small) and 256 (large) | `top_idle_flush_short` |
+| Filter input-idle flag | as the matched filter section states | as the rule in every clock of 248,731, each case of the rule exercised | `mf_idle_flag` |
 | Carrier offset step of 0.01 to 0.16 turn per symbol under frame lock | no unerased wrong data | every locked data symbol after the step erased or right | `fsc_freq_step` |
 | Output stall longer than the window records, reference geometry, 12,000 clocks at the full rate | no symbol lost, order and count kept | 2,241 (large) and 565 (small) segments dropped and erased, no record queue overflow | `seq_stall_long` |
 | Densest allowed pilot layout, tags and slips, 17,000-clock and 8,000-clock stalls | no symbol lost or misordered, frames dropped whole counted and released | 19 (small) and 119 (large) frames dropped whole, each reported untaken, every kept frame exact in count and order, 7 frames after the stall exact | `seq_dense` |
@@ -215,10 +217,6 @@ its failure in `known_failure` lines:
   the same kind as `str_slow_slip`. The top-level benches program `KI_SHIFT` 21 at every rate where the
   timing design's table gives 20 below 2.5 samples per symbol, which doubles the error in the small-build
   case, and their error-rate allowances (1e-3 per run, 1e-2 per frame) let such errors through.
-- `top_idle_flush_short` (both builds): at `IDLE_TIMEOUT` 1 frame lock falls 84 clocks after the stop,
-  before the items still in the filter and timing recovery reach the sequencer, so the open frame leaves
-  erased from position 184 (small, where the flush rule gives 320 to 448) and from its first data symbol
-  (large, 256). The small build misses the rule up to `IDLE_TIMEOUT` 4. No symbol is left unerased.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
   leave erased at the output rate, so input after the stall is dropped until they drain. In the small
   build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
@@ -309,6 +307,14 @@ Known weaknesses:
   windows per clock against 0.19 measured in the small build's narrow `seq_sched` scenario). In the large
   build the same network at batches of 16 ran at 48 clocks per two batches instead of 42, because the next
   batch was not formed when a slot came free, and the cause is not found.
+- When the input resumes before the filter has passed the idle flag on (a stop just past a short
+  `IDLE_TIMEOUT`), the flushed frame can leave erased from an earlier batch boundary than the flush rule
+  gives, as the chain latency section states. Only the unit test `mf_idle_flag` exercises that case. The
+  filter holds the flag 128 clocks past its last output so that the sequencer can assign the last windows,
+  a figure sized by reasoning and measured only at 150 and 512 Mbaud (8 to 30 clocks needed).
+- At loss of lock the sequencer discards from the first window not yet started in the engine, while the
+  sequencer section says a batch is issued at its close, so a batch that has closed but waits for the
+  engine may leave erased against the text. This is not tested.
 - Live capture records are checked at the top level only by the sign of their LLRs against the port, and
   bit-exactly only in memory-sourced runs. Write data ran at most one record ahead of its address in
   every top-level run, so the burst checker's pairing is tested at the ports to that depth.
