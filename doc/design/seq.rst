@@ -404,6 +404,10 @@ beat waits between the output buffer and the demapper (``pp_eq_valid`` and ``spa
 beat fetched in the clock before), the sequencer is idle (``seq_idle``), and it starts again at the next
 frame start in lock or tentatively. A SEQ commit therefore applies between lock episodes, and a
 memory-sourced run, which takes that stream for capture, never starts while a live window is still leaving.
+The flag stays low through the clear that follows the end of an episode, an abandoned tentative episode
+or a memory-sourced run. It stays high through the clear that settles the geometry after reset or a SEQ
+commit, because that clear finds nothing in flight. ``a_idle_kept`` of ``pkd_seq_chk`` asserts that the
+flag falls only when an episode or a run takes the input.
 
 An episode that starts on a tentative frame holds the window assignment until the frame is decided.
 ``pkd_seq_in`` pairs the items on ``fsc_lock`` or ``fsc_tentative``, delays ``fsc_tentative`` beside the
@@ -745,7 +749,7 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
    * - ``seq_tent_idle`` (small build)
      - As tentative_lost, with the input stopped for 40 tentative clocks before the frame is given up,
        so that no word is on its way to the store at the abandonment
-     - As tentative_lost. A known issue, because ``seq_idle`` rises in the clock after the report.
+     - As tentative_lost, with ``seq_idle`` rising in the third clock after the report
    * - ``seq_cap_wrap``
      - ``pkd_seq_cap`` alone with 9-bit window numbers, ``STEP`` 2 at one window per clock with pauses,
        2,048 windows (four wraps)

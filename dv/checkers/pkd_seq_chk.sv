@@ -23,10 +23,17 @@ module pkd_seq_chk #(
     input logic [2*4*40-1:0] net_desc,
     input logic act_rd_en,
     input logic queue_valid,
-    input logic [1:0] out_wait
+    input logic [1:0] out_wait,
+    input logic seq_idle,
+    input logic mx_busy
 );
 
   `include "pkd_job.vh"
+
+  // The idle flag falls only when a lock episode or a memory-sourced run takes the input
+  a_idle_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_idle && !mx_busy |=> seq_idle)
+  else $error("pkd_seq_chk: idle flag fell with no episode or run started");
 
   // Job handshake holds its descriptor
   a_job_hold :
@@ -287,7 +294,9 @@ bind pkd_seq pkd_seq_chk #(
     .net_desc     (spad_net_desc),
     .act_rd_en    (mxe_act_rd_en),
     .queue_valid  (u_sched.u_issue.seq_queue_valid),
-    .out_wait     (u_sched.u_issue.seq_out_wait)
+    .out_wait     (u_sched.u_issue.seq_out_wait),
+    .seq_idle     (seq_idle),
+    .mx_busy      (seq_mx_busy)
 );
 
 // Symbol queue of the input stage

@@ -317,6 +317,7 @@ module pkd_seq (
   wire seq_src_clr;
   reg [1:0] seq_settle;
   reg seq_clr;
+  reg seq_clr_own;
   wire seq_core_busy = seq_wr_busy || seq_era_busy || seq_sched_busy || seq_tile_busy;
   wire seq_restart = seq_mx_end && seq_wr_done && !seq_core_busy && !seq_clr;
   wire seq_start_ok = !seq_core_busy && (seq_settle == 2'd0) && !seq_clr;
@@ -325,6 +326,7 @@ module pkd_seq (
     if (!rst_n) begin
       seq_settle <= 2'd3;
       seq_clr <= 1'b0;
+      seq_clr_own <= 1'b0;
     end else begin
       if (reg_cmt_seq) begin
         seq_settle <= 2'd3;
@@ -332,6 +334,7 @@ module pkd_seq (
         seq_settle <= seq_settle - 2'd1;
       end
       seq_clr <= (seq_settle == 2'd1) || seq_restart || seq_src_clr || seq_in_abort;
+      seq_clr_own <= seq_restart || seq_src_clr || seq_in_abort;
     end
   end
 
@@ -630,6 +633,8 @@ module pkd_seq (
   end
 
   // Status, idle and events
+  // Idle waits for the clear that ends an episode or a run, but not for the settle clear of reset or
+  // a SEQ commit, which empties nothing, so that the flag stays high through it.
   reg [IDX_W+6:0] seq_fill_smp;
 
   always @(posedge clk or negedge rst_n) begin
@@ -642,7 +647,8 @@ module pkd_seq (
       seq_fill_above <= 1'b0;
     end else begin
       seq_fill_above <= (seq_stat[PKD_SEQ_FILL_LSB+:PKD_SEQ_FILL_W] > cfg_fill_mark);
-      seq_idle <= !seq_mx_busy && !seq_core_busy && !seq_out_busy && !seq_in_abort && !seq_clr;
+      seq_idle <= !seq_mx_busy && !seq_core_busy && !seq_out_busy && !seq_in_abort &&
+          !seq_src_clr && !seq_clr_own;
       seq_bank_free <= ~seq_bank_used;
       seq_evt_overflow <= {{(PKD_EVT_W - 1) {1'b0}}, seq_evt_drop};
       seq_fill_smp <= {{5'd0, seq_ring_fill} * {{IDX_W{1'b0}}, geo_segw_g1}, 2'b00};
