@@ -257,7 +257,8 @@ Verification
 
 The bound checkers ``pkd_pp_chk`` and ``pkd_pp_obuf_chk`` check the drain order, the parameter requests,
 the completion time of every job and bypass close, output buffer occupancy (no write or close into a busy
-slot, reads in slot turn), hidden write and read collisions, the tag pop limit and the stream
+slot, reads in slot turn), hidden write and read collisions, that every hidden read takes a row that the
+latest writer of its buffer has already written (``hidden_written``), the tag pop limit and the stream
 handshake. The test ``pp_post`` runs both builds under ``make test``. Its expected values come from a NumPy
 model of the arithmetic above (``gen.py``). It drives hidden and last-layer jobs over every bank and layer
 with ties that round to even and to odd, saturation at both ends, shifts of 0 to 31, ReLU, a ramp table and

@@ -106,6 +106,24 @@ module pkd_pp_chk #(
       mxe_act_rd_buf == pp_hb_wr_buf && mxe_act_rd_row[4:0] == pp_hb_wr_row))
   else $error("hidden row read in the clock it is written");
 
+  // A hidden read takes a row that the latest writer of its buffer has already written, so it never
+  // sees a row of an earlier batch or a row that the next layer has begun to overwrite
+  logic [5:0] hidden_rows[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < 4; b++) hidden_rows[b] <= 6'd0;
+    end else if (pp_hb_wr_en) begin
+      hidden_rows[{pp_hb_wr_slot, pp_hb_wr_buf}] <= 6'(pp_hb_wr_row) + 6'd1;
+    end
+  end
+
+  hidden_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mxe_act_rd_en && mxe_act_rd_hid |->
+        mxe_act_rd_row < hidden_rows[{mxe_act_rd_slot, mxe_act_rd_buf}])
+  else $error("hidden row %0d read before its write", mxe_act_rd_row);
+
   hidden_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     mxe_act_rd_en && mxe_act_rd_hid |-> mxe_act_rd_row < ROWS)
