@@ -19,7 +19,7 @@ module pkd_regs_cov #(
     input logic [31:0] s_axil_rdata,
     input logic s_axil_rvalid,
     input logic s_axil_rready,
-    input logic [IRQ_N-1:0] irq_src
+    input logic [IRQ_N-1:0] irq_set
 );
 
   `include "pkd_defs.vh"
@@ -73,7 +73,7 @@ module pkd_regs_cov #(
       if (s_axil_awvalid && s_axil_awready) write_addr.push_back(s_axil_awaddr);
       if (s_axil_wvalid && s_axil_wready) write_data.push_back(s_axil_wdata & {{8{s_axil_wstrb[3]}},
           {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}});
-      raised <= raised | irq_src;
+      raised <= raised | irq_set;
       if (write_addr.size() != 0 && write_data.size() != 0) begin
         issue_addr = write_addr.pop_front();
         issue_data = write_data.pop_front();
@@ -81,7 +81,7 @@ module pkd_regs_cov #(
           for (int index = 0; index < PKD_IRQ_N; index++) begin
             if (issue_data[index] && raised[index]) irq_cg.sample(index);
           end
-          raised <= (raised | irq_src) & ~issue_data[IRQ_N-1:0];
+          raised <= (raised | irq_set) & ~issue_data[IRQ_N-1:0];
         end
       end
     end
@@ -108,5 +108,5 @@ bind pkd_regs pkd_regs_cov #(
     .s_axil_rdata  (s_axil_rdata),
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
-    .irq_src       (irq_src)
+    .irq_set       (u_global.global_irq_set)
 );
