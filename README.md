@@ -315,6 +315,8 @@ Known weaknesses:
 - At loss of lock the sequencer discards from the first window not yet started in the engine, while the
   sequencer section says a batch is issued at its close, so a batch that has closed but waits for the
   engine may leave erased against the text. This is not tested.
+- A `SRC_START` written after `SRC_BUSY` has fallen but while the run's closing clear is still under way
+  is refused, found by reading the sequencer and not tested.
 - Live capture records are checked at the top level only by the sign of their LLRs against the port, and
   bit-exactly only in memory-sourced runs. Write data ran at most one record ahead of its address in
   every top-level run, so the burst checker's pairing is tested at the ports to that depth.
