@@ -172,10 +172,12 @@ def main():
             acc_lines.append(row_acc)
         results.append(out)
 
-    # Collect the final hidden buffers
+    # Collect the rows of the final hidden buffers that their latest writer wrote
     hid = {}
     for (gap, n, f), out in zip(jobs, results):
         if not f["last"]:
+            for r in range(ROWS):
+                hid.pop((f["slot"], f["dst_buf"], r), None)
             for r in range(n):
                 hid[(f["slot"], f["dst_buf"], r)] = out[r]
 

@@ -248,14 +248,14 @@ module tb_pp_post;
     end
   end
 
-  // Read the hidden buffers through the engine port
+  // Read the hidden rows of the latest writer of each buffer through the engine port
   task automatic check_hidden();
     int checked;
     checked = 0;
     for (int index = 0; index < 4 * ROWS + 2; index++) begin
       @(posedge clk);
       #1;
-      mxe_act_rd_en = (index < 4 * ROWS);
+      mxe_act_rd_en = (index < 4 * ROWS) && hid_mem[index][16*COLS];
       mxe_act_rd_hid = 1'b1;
       {mxe_act_rd_slot, mxe_act_rd_buf} = 2'((index >> 5) & 3);
       mxe_act_rd_row = 6'(index & 31);
