@@ -263,5 +263,5 @@ handshake. The test ``pp_post`` runs both builds under ``make test``. Its expect
 model of the arithmetic above (``gen.py``). It drives hidden and last-layer jobs over every bank and layer
 with ties that round to even and to odd, saturation at both ends, shifts of 0 to 31, ReLU, a ramp table and
 a random table, full, partial and mixed batches, random ``dmap_eq_ready`` backpressure and a tag FIFO that
-offers fewer entries at random. It checks every output symbol and its tags, every hidden row read back
-through the engine port, and the order of the completions.
+offers fewer entries at random. It checks every output symbol and its tags, every row that the latest
+writer of each hidden buffer wrote, read back through the engine port, and the order of the completions.
