@@ -828,11 +828,12 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
-over the whole suite, 324 runs on 174 compiled models in both builds, with the exclusions of
-``dv/coverage/exclusions``. Every run passed but the six listed known issues. Every simulation of the
-runs, those six included, wrote its data, and all 327 data files are counted. There are three more files
+over the whole suite, 373 runs on 177 compiled models in both builds, with the exclusions of
+``dv/coverage/exclusions``. Every run passed but the eight listed known issues. Every simulation of the
+runs, those eight included, wrote its data, and all 376 data files are counted. There are three more files
 than runs, because the post steps of ``fsc_reset_state``, ``top_corner`` and ``top_eq_gain`` simulate again
-in both builds and the three script tests simulate nothing.
+in both builds and the three script tests simulate nothing. The top holds only wiring, so it has no
+point of its own.
 
 .. list-table::
    :header-rows: 1
@@ -862,8 +863,8 @@ in both builds and the three script tests simulate nothing.
      - 99.0% (517 of 522)
      - 98.1% (104 of 106)
    * - ``mf``
-     - 98.3% (572 of 582)
-     - 97.1% (198 of 204)
+     - 98.4% (610 of 620)
+     - 97.3% (214 of 220)
      - 100.0% (56 of 56)
    * - ``mxe``
      - 100.0% (127 of 127)
@@ -874,29 +875,25 @@ in both builds and the three script tests simulate nothing.
      - 100.0% (48 of 48)
      - 100.0% (6 of 6)
    * - ``regs``
-     - 99.1% (349 of 352)
-     - 100.0% (140 of 140)
+     - 99.2% (356 of 359)
+     - 100.0% (142 of 142)
      - 100.0% (44 of 44)
    * - ``seq``
-     - 99.4% (1,899 of 1,910)
-     - 99.1% (527 of 532)
+     - 99.5% (1,908 of 1,918)
+     - 99.3% (530 of 534)
      - 94.2% (162 of 172)
    * - ``spad``
-     - 100.0% (555 of 555)
+     - 100.0% (557 of 557)
      - 100.0% (187 of 187)
-     - 100.0% (120 of 120)
+     - 100.0% (122 of 122)
    * - ``str``
-     - 100.0% (936 of 936)
-     - 100.0% (213 of 213)
+     - 100.0% (941 of 941)
+     - 100.0% (215 of 215)
      - 97.7% (43 of 44)
-   * - ``top``
-     - 100.0% (7 of 7)
-     - 100.0% (2 of 2)
-     - none
    * - Total
-     - 99.6% (8,125 of 8,156)
-     - 99.2% (2,334 of 2,352)
-     - 98.0% (672 of 686)
+     - 99.6% (8,179 of 8,209)
+     - 99.3% (2,355 of 2,372)
+     - 98.0% (674 of 688)
 
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
 only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
@@ -927,10 +924,10 @@ those tests alone, not in a run of the whole suite with coverage.
 Run time
 ~~~~~~~~
 
-In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 1,636 s of wall time
-on 8 cores, with two layouts on 7 cores beside them, and the report took about one minute more. Their CPU
-time was 5,572 s for the model builds, 4,041 s for the simulations, 1,130 s for the generators, 373 s for
-the post steps and 59 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
+In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 1,555 s of wall time
+on 8 cores, with a layout on 4 cores beside them, and the report took about one minute more. Their CPU
+time was 5,188 s for the model builds, 4,293 s for the simulations, 1,025 s for the generators, 349 s for
+the post steps and 51 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
 the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and 8.3 s
 and 10.7 s to simulate. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI
 runs it in place of ``make test`` and not beside it.
