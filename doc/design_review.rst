@@ -454,6 +454,52 @@ known-issues list of the README.
      - ``seq_idle`` also waits for the output queue, the slice and a fetch in the clock before, so a
        window is in flight until its last beat has left for the demapper.
      - ``top_capture_after_live``
+   * - CT-26
+     - The top held logic between units (the ``FRAME_DROP`` sum, the interrupt joins and the edge
+       flip-flops of ``TIMING_LOST`` and ``INPUT_IDLE``) that no synthesis or layout run timed, although
+       the unit budgets split the whole period between driver and receiver.
+     - medium
+     - The logic is in the register block (``pkd_regs_evt``), and ``make elab`` fails when the top holds
+       any cell but the unit instances and the reset synchronizer.
+     - ``make elab``, ``regs_commit``, ``regs_irq_clear``, ``regs_saturate``
+   * - CT-27
+     - ``seq_idle`` rose in the clock of the clear after an abandoned tentative episode, two clocks before
+       the third clock after the report that the sequencer section gives, so a SEQ commit or a
+       memory-sourced start could apply during the clear.
+     - medium
+     - Idle also waits for the abort and for the clear that ends an episode or a run, but not for the
+       settle clear of reset or a commit.
+     - ``seq_tent_idle``, ``a_idle_kept``
+   * - CT-28
+     - When lock fell while a frame's first item waited for its midpoint, an inserted item at position 0
+       that followed reported the frame as not taken a second time.
+     - low
+     - The reported mark passes on to the position-0 items that directly follow the frame's first item.
+     - ``seq_lock_idle`` (scenario ``untaken_insert``), ``make formal`` (``seq_in``, ``seq_in4``)
+   * - CT-29
+     - At an ``IDLE_TIMEOUT`` of 1 to 4, frame lock fell on the clock count of the idle flag while the
+       filter and timing recovery still held items of samples before the stop, so the frame open at the
+       stop left erased from an earlier symbol than the flush rule gives.
+     - medium
+     - The filter passes the idle flag on only behind the output of the blocks completed before the stop,
+       and timing recovery carries it beside its items to frame sync.
+     - ``top_idle_flush_short``, ``mf_idle_flag``
+   * - CT-30
+     - A bank load during a run of networks with a one-output hidden layer outlasted the load-wait bound
+       in clocks. The issue stage offered a hidden-reading job two clocks after its turn-around rule
+       allows, and the bound assumed the engine steps every clock, which layers shorter than their
+       turn-around do not give.
+     - low
+     - The issue stage offers the job at the clock of its rule, and the bound counts each layer's steps or
+       half its turn-around, whichever is more (sequencer section, Banks).
+     - ``top_load_wait_narrow``, ``seq_sched`` (scenario ``sched_narrow``), ``hidden_written``
+   * - CT-31
+     - After timing lock at a symbol-clock offset of about 420 ppm the loop's integrator still lacks part
+       of the offset, and the timing error of 0.04 to 0.075 symbol that remains for about 7 frames is not
+       flagged and decides 32APSK symbols wrong.
+     - high
+     - None yet. The lock rule or the loop gains must change.
+     - ``top_restart_offset`` (a listed failure)
 
 Review of the tentative lock frame
 ----------------------------------
