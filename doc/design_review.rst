@@ -490,8 +490,8 @@ known-issues list of the README.
        allows, and the bound assumed the engine steps every clock, which layers shorter than their
        turn-around do not give.
      - low
-     - The issue stage offers the job at the clock of its rule, and the bound counts each layer's steps or
-       half its turn-around, whichever is more (sequencer section, Banks).
+     - The issue stage offers the job at the clock of its rule, and the bound counts for each layer its
+       steps and half the part of its turn-around that they do not cover (sequencer section, Banks).
      - ``top_load_wait_narrow``, ``seq_sched`` (scenario ``sched_narrow``), ``hidden_written``
    * - CT-31
      - After timing lock at a symbol-clock offset of about 420 ppm the loop's integrator still lacks part
