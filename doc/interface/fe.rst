@@ -532,6 +532,9 @@ With the reset settings (``AGC_SHIFT`` 7, ``AGC_TARGET`` 1024, ``PWR_SHIFT`` 10,
 guards 32 and 8), the AGC time constant is 4,096 samples, and after a lasting step of 20 dB in either
 direction that stays below ``CLIP_LEVEL`` and above ``DROP_LEVEL``, the mean output power over 4,096
 untagged samples must be within 10% of ``AGC_TARGET`` no later than these bounds after the step.
+Timing and frame lock do not wait for the AGC. Frames delivered while it settles, after reset or a
+lasting level step, are demodulated at the level reached, with a lower signal-to-noise ratio than at
+``AGC_TARGET``.
 
 .. list-table::
    :header-rows: 1
