@@ -90,12 +90,26 @@ def plant(row, dest):
     return None
 
 
+def run_names(test):
+    """Names of a test's runs, one for each of its cases."""
+    cases = run_tests.read_cfg(test).get("cases", "").split() or [None]
+    return [run_tests.run_name(test, case) for case in cases]
+
+
+def test_result(output, test, build):
+    """Status and reason of a test over all its cases, the first run that did not pass deciding."""
+    results = [run_tests.result_of(output, name, build) for name in run_names(test)]
+    if any(result is None for result in results):
+        return None
+    return next((result for result in results if result[0] != "PASS"), results[0])
+
+
 def test_outcome(row, output):
     """Killed when the test fails for a reason other than its build or a wall-clock time-out.
 
     A known issue's test fails on the unchanged tree, so its runs judge no mutant, whether they
     fail as listed, fail otherwise or pass."""
-    result = run_tests.result_of(output, row["check"], row["build"])
+    result = test_result(output, row["check"], row["build"])
     if result is None:
         return "error", "no result line from the test runner"
     status, reason = result
@@ -110,16 +124,18 @@ def test_outcome(row, output):
 
 
 def keep_test_log(row, dest, log):
-    """Copy the test's own log into the mutant log, because the copy is removed after the run."""
-    path = os.path.join(dest, "build", "test", f"{row['check']}_{row['build']}", "run.log")
-    if not os.path.exists(path):
-        log.write(f"no test log at {os.path.relpath(path, dest)}\n")
-        return
-    with open(path, errors="replace") as handle:
-        lines = handle.readlines()
-    log.write(f"--- last {min(len(lines), TEST_LOG_LINES)} lines of {os.path.relpath(path, dest)}\n")
-    log.writelines(lines[-TEST_LOG_LINES:])
-    log.write("---\n")
+    """Copy the test's own logs into the mutant log, because the copy is removed after the run."""
+    for name in run_names(row["check"]):
+        path = os.path.join(dest, "build", "test", f"{name}_{row['build']}", "run.log")
+        if not os.path.exists(path):
+            log.write(f"no test log at {os.path.relpath(path, dest)}\n")
+            continue
+        with open(path, errors="replace") as handle:
+            lines = handle.readlines()
+        log.write(f"--- last {min(len(lines), TEST_LOG_LINES)} lines of "
+                  f"{os.path.relpath(path, dest)}\n")
+        log.writelines(lines[-TEST_LOG_LINES:])
+        log.write("---\n")
 
 
 def eqy_outcome(row, dest, log):
@@ -185,7 +201,7 @@ def run_base(test, build, out):
     with open(os.path.join(out, name + ".log"), "w") as log:
         code, output = run([sys.executable, "dv/run_tests.py", test, "--builds", build, "-j",
                             "1"], ROOT, log, env=env)
-    result = run_tests.result_of(output, test, build)
+    result = test_result(output, test, build)
     passed = code == 0 and result is not None and result[0] == "PASS"
     with open(os.path.join(out, name + ".result"), "w") as handle:
         handle.write("pass\n" if passed else "fail\n")
