@@ -683,9 +683,13 @@ against 3,843 in a run without the swap at the lower ``LOCK_ON`` of 21.
 ``SPANS`` counts the decisions. Earlier spans only fill the averages, because a single span on noise
 alone can come close to ``LOCK_ON``. ``SPREAD_ON`` and ``SPREAD_MID`` take their new values four clocks
 after the clock in which the span closes, and ``SPANS`` and ``str_lock`` change together seven clocks
-after that. Each sum and each average is below ``2^32``. The products are formed from the two 16-bit
-halves of ``A_mid`` in four registered 16 x 8 multiplies. The error products are 16 x 16 bits because the
-difference ``d`` is halved.
+after that. Every span after a decision updates the averages as they stand after its swap. At
+``LOCK_SPAN`` of 4 or less with two on-time terms in every clock, the next span can close eight clocks
+after the decided one, and its new values then fall in the clock of the swap. The swap is applied
+first, so the new ``A_on`` is formed from the old ``A_mid`` and the span's ``S_on`` (``make test``,
+``str_lock_exact``). Each sum and each average is below ``2^32``. The products are formed from the two
+16-bit halves of ``A_mid`` in four registered 16 x 8 multiplies. The error products are 16 x 16 bits
+because the difference ``d`` is halved.
 
 The reset values are ``LOCK_SPAN`` 8 (256 symbols), ``LOCK_AVG`` 4, ``LOCK_ON`` 23 (0.090) and
 ``LOCK_OFF`` 8 (0.031), so the first decision comes 2,048 used symbols after the run starts and the

@@ -114,7 +114,8 @@ Offsets are from the block base ``0x0800``.
      - Lock is gained when ``256 * (SPREAD_MID - SPREAD_ON) >= LOCK_ON * SPREAD_MID`` at a decision.
        When ``256 * (SPREAD_MID - SPREAD_ON) + LOCK_ON * SPREAD_MID <= 0`` and ``OPEN_LOOP`` is
        clear, the on-time and midpoint labels swap (one on-time strobe is dropped) and ``SPREAD_ON``
-       and ``SPREAD_MID`` swap values.
+       and ``SPREAD_MID`` swap values. A span update that falls in the clock of the swap is applied
+       to the swapped values.
    * - ``0x00C``
      - 15:8
      - ``LOCK_OFF``

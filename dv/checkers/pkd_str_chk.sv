@@ -185,3 +185,64 @@ bind pkd_str pkd_str_chk #(
     .str_spread_mid   (u_lock.str_spread_mid),
     .str_swap         (str_swap)
 );
+
+// Lock detector averages across label swaps
+module pkd_str_lock_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        str_restart,
+    input logic [ 2:0] str_lock_avg,
+    input logic [31:0] str_span_on,
+    input logic [31:0] str_span_mid,
+    input logic        str_update,
+    input logic        str_swap,
+    input logic [31:0] str_spread_on,
+    input logic [31:0] str_spread_mid
+);
+
+  logic [31:0] base_on;
+  logic [31:0] base_mid;
+  logic [31:0] expect_on;
+  logic [31:0] expect_mid;
+  logic [ 2:0] avg_last;
+  logic [ 2:0] avg_before;
+
+  // Apply the swap first, then the span of the same clock
+  always_comb begin
+    base_on    = str_swap ? str_spread_mid : str_spread_on;
+    base_mid   = str_swap ? str_spread_on : str_spread_mid;
+    expect_on  = base_on - (base_on >> str_lock_avg) + (str_span_on >> str_lock_avg);
+    expect_mid = base_mid - (base_mid >> str_lock_avg) + (str_span_mid >> str_lock_avg);
+  end
+
+  // Keep the shift of the two clocks before, because the unit scales the averages there
+  always_ff @(posedge clk) begin
+    avg_last   <= str_lock_avg;
+    avg_before <= avg_last;
+  end
+
+  // A swap is never lost, whether or not a span lands with it
+  a_swap_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_swap && !str_update && !str_restart |=>
+      str_spread_on == $past(str_spread_mid) && str_spread_mid == $past(str_spread_on));
+
+  a_update_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_update && !str_restart && str_lock_avg == avg_last && str_lock_avg == avg_before |=>
+      str_spread_on == $past(expect_on) && str_spread_mid == $past(expect_mid));
+
+endmodule
+
+bind pkd_str_lock pkd_str_lock_chk u_pkd_str_lock_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .str_restart   (str_restart),
+    .str_lock_avg  (str_lock_avg),
+    .str_span_on   (str_span_on_l5),
+    .str_span_mid  (str_span_mid_l5),
+    .str_update    (str_close_l7),
+    .str_swap      (str_swap),
+    .str_spread_on (str_spread_on),
+    .str_spread_mid(str_spread_mid)
+);

@@ -339,6 +339,17 @@ module pkd_str_lock #(
     end
   end
 
+  // Find the label swap of the next clock
+  localparam integer EVAL_DEPTH = 6;
+  reg [EVAL_DEPTH-1:0] str_eval_pipe;
+  reg str_swap_l14;
+  wire str_swap_next = str_eval_pipe[EVAL_DEPTH-1] && str_swap_l14 && !str_open_loop;
+
+  // Take the averages as they stand after a swap of this clock. A swap applies before a span
+  // update that lands in the same clock, so the update starts from the swapped averages.
+  wire [ACC_W-1:0] str_base_on = str_swap ? str_spread_mid : str_spread_on;
+  wire [ACC_W-1:0] str_base_mid = str_swap ? str_spread_on : str_spread_mid;
+
   // Scale the span sums and the averages by the averaging shift
   reg str_close_l6;
   reg [ACC_W-1:0] str_in_on_l6;
@@ -359,14 +370,19 @@ module pkd_str_lock #(
   always @(posedge clk) begin
     str_in_on_l6   <= str_span_on_l5 >> str_lock_avg;
     str_in_mid_l6  <= str_span_mid_l5 >> str_lock_avg;
-    str_out_on_l6  <= str_spread_on >> str_lock_avg;
-    str_out_mid_l6 <= str_spread_mid >> str_lock_avg;
+    str_out_on_l6  <= str_base_on >> str_lock_avg;
+    str_out_mid_l6 <= str_base_mid >> str_lock_avg;
   end
 
   // Form the change of each average
   reg str_close_l7;
   reg signed [ACC_W:0] str_step_on_l7;
   reg signed [ACC_W:0] str_step_mid_l7;
+
+  // Exchange the scaled averages when a swap lands after they were taken
+  wire str_swap_late = str_swap ^ str_swap_next;
+  wire [ACC_W-1:0] str_old_on_l6 = str_swap_late ? str_out_mid_l6 : str_out_on_l6;
+  wire [ACC_W-1:0] str_old_mid_l6 = str_swap_late ? str_out_on_l6 : str_out_mid_l6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,16 +395,16 @@ module pkd_str_lock #(
   end
 
   always @(posedge clk) begin
-    str_step_on_l7  <= $signed({1'b0, str_in_on_l6}) - $signed({1'b0, str_out_on_l6});
-    str_step_mid_l7 <= $signed({1'b0, str_in_mid_l6}) - $signed({1'b0, str_out_mid_l6});
+    str_step_on_l7  <= $signed({1'b0, str_in_on_l6}) - $signed({1'b0, str_old_on_l6});
+    str_step_mid_l7 <= $signed({1'b0, str_in_mid_l6}) - $signed({1'b0, str_old_mid_l6});
   end
 
   // Update the averages, and count the spans since the run started
   reg [WARM_W-1:0] str_warm;
   reg str_eval_l8;
   // verilator lint_off UNUSEDSIGNAL
-  wire [ACC_W:0] str_avg_on_next = $signed({1'b0, str_spread_on}) + str_step_on_l7;
-  wire [ACC_W:0] str_avg_mid_next = $signed({1'b0, str_spread_mid}) + str_step_mid_l7;
+  wire [ACC_W:0] str_avg_on_next = $signed({1'b0, str_base_on}) + str_step_on_l7;
+  wire [ACC_W:0] str_avg_mid_next = $signed({1'b0, str_base_mid}) + str_step_mid_l7;
   // verilator lint_on UNUSEDSIGNAL
   // Decisions start once 2^WARM_LOG on-time terms have been used, whatever the averaging shift
   wire [WARM_W-1:0] str_warm_need = (str_span_eff >= WARM_LOG) ? {{(WARM_W - 1) {1'b0}}, 1'b1} :
@@ -421,7 +437,6 @@ module pkd_str_lock #(
   end
 
   // Threshold products, one 16 x 8 multiply per stage
-  reg [5:0] str_eval_pipe;
   reg signed [CMP_W-1:0] str_diff_l9;
   reg signed [CMP_W-1:0] str_diff_l10;
   reg signed [CMP_W-1:0] str_diff_l11;
@@ -444,17 +459,16 @@ module pkd_str_lock #(
   reg str_gain_l14;
   reg str_swap_l12;
   reg str_swap_l13;
-  reg str_swap_l14;
   reg [CMP_W-1:0] str_off_l13;
   reg str_loss_l14;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      str_eval_pipe <= 6'd0;
+      str_eval_pipe <= {EVAL_DEPTH{1'b0}};
     end else if (str_restart) begin
-      str_eval_pipe <= 6'd0;
+      str_eval_pipe <= {EVAL_DEPTH{1'b0}};
     end else begin
-      str_eval_pipe <= {str_eval_pipe[4:0], str_eval_l8};
+      str_eval_pipe <= {str_eval_pipe[EVAL_DEPTH-2:0], str_eval_l8};
     end
   end
 
@@ -503,9 +517,9 @@ module pkd_str_lock #(
       str_lock  <= 1'b0;
       str_spans <= 8'd0;
       str_swap  <= 1'b0;
-    end else if (str_eval_pipe[5]) begin
+    end else if (str_eval_pipe[EVAL_DEPTH-1]) begin
       str_spans <= str_spans + 1'b1;
-      str_swap  <= str_swap_l14 && !str_open_loop;
+      str_swap  <= str_swap_next;
       if (!str_lock && str_gain_l14) begin
         str_lock <= 1'b1;
       end else if (str_lock && str_loss_l14) begin

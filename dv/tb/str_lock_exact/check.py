@@ -12,6 +12,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", default="mixed")
     args = parser.parse_args()
     with open(os.path.join(args.out, "expected.json")) as handle:
         expected = json.load(handle)
@@ -39,8 +40,8 @@ def main():
     # Compare each segment record by record
     failures = 0
     for number, (seen, want) in enumerate(zip(got, expected)):
-        print("check: segment %d, %d average changes and %d decisions, model %d and %d" % (
-            number, len(seen["spreads"]), len(seen["decisions"]), len(want["spreads"]),
+        print("check: case %s, segment %d, %d average changes and %d decisions, model %d and %d" % (
+            args.case, number, len(seen["spreads"]), len(seen["decisions"]), len(want["spreads"]),
             len(want["decisions"])), flush=True)
         if not want["decisions"] or not any(d[1] for d in want["decisions"]):
             print("TEST FAILED: segment %d never locks in the model" % number)
