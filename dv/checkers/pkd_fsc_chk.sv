@@ -55,7 +55,13 @@ module pkd_fsc_chk #(
     input logic [         3:0] fsc_seg_desc,
     input logic                fsc_seg_desc_wait,
     input logic                fsc_seg_cur_v,
-    input logic [         3:0] fsc_seg_cur
+    input logic [         3:0] fsc_seg_cur,
+    input logic [   CNT_W-1:0] fsc_cnt_t,
+    input logic [   LANES-1:0] fsc_mid_t,
+    input logic [ 2*LANES-1:0] fsc_type_t,
+    input logic [   LANES-1:0] fsc_sync_t,
+    input logic [         2:0] fsc_acc_close,
+    input logic                fsc_acc_unsync
 );
 
   // Lanes at and above the count carry zeros
@@ -175,6 +181,70 @@ module pkd_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (fsc_seg_valid && !fsc_seg_uw && fsc_seg_desc_wait) |-> (fsc_seg_cur_v && fsc_seg_cur == fsc_seg_desc));
 
+  // A unique-word verdict never judges the frame whose entry the previous verdict opened
+  a_seg_uw_next_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_seg_valid && fsc_seg_uw && fsc_seg_cur_v) |-> fsc_seg_desc != fsc_seg_cur);
+
+  // Find the blocks that the on-time items in sync enter at the carrier tap. An item enters a
+  // block when the item before it in sync was of another kind, so an item that repeats a
+  // position never does.
+  logic [2:0] blk_entry;
+  logic [2:0] blk_open;
+  logic [1:0] blk_prev;
+  logic blk_prev_v;
+  logic [1:0] blk_prev_run;
+  logic blk_prev_v_run;
+  logic blk_unsync;
+
+  always_comb begin
+    blk_entry = 3'b000;
+    blk_unsync = 1'b0;
+    blk_prev_run = blk_prev;
+    blk_prev_v_run = blk_prev_v;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < fsc_cnt_t && !fsc_mid_t[lane]) begin
+        if (!fsc_sync_t[lane]) begin
+          blk_unsync = 1'b1;
+          blk_prev_v_run = 1'b0;
+        end else begin
+          if (fsc_type_t[2*lane+:2] != 2'd3 && (!blk_prev_v_run || blk_prev_run != fsc_type_t[2*lane+:2]))
+            blk_entry[fsc_type_t[2*lane+:2]] = 1'b1;
+          blk_prev_run   = fsc_type_t[2*lane+:2];
+          blk_prev_v_run = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A close counts when the clock holds no item tagged out of sync, as its snapshot does
+  wire [2:0] blk_close = fsc_acc_unsync ? 3'b000 : fsc_acc_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_open   <= 3'b000;
+      blk_prev   <= 2'd0;
+      blk_prev_v <= 1'b0;
+    end else begin
+      blk_open   <= blk_unsync ? 3'b000 : (blk_open | blk_entry) & ~blk_close;
+      blk_prev   <= blk_prev_run;
+      blk_prev_v <= blk_prev_v_run;
+    end
+  end
+
+  // Every block closes once, after it was entered and before the next block of its kind
+  a_uw_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_close[0] |-> blk_open[0] || blk_entry[0]);
+
+  a_header_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_close[1] |-> blk_open[1] || blk_entry[1]);
+
+  a_pilot_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_close[2] |-> blk_open[2] || blk_entry[2]);
+
+  a_block_closed_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (blk_entry & blk_open) == 3'b000);
+
 endmodule
 
 bind pkd_fsc pkd_fsc_chk #(
@@ -231,5 +301,11 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_seg_desc       (fsc_car_seg_desc),
     .fsc_seg_desc_wait  (fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+PKD_SEG_WAIT_LSB]),
     .fsc_seg_cur_v      (u_desc.fsc_seg_cur_v),
-    .fsc_seg_cur        (u_desc.fsc_seg_cur)
+    .fsc_seg_cur        (u_desc.fsc_seg_cur),
+    .fsc_cnt_t          (fsc_cnt_t),
+    .fsc_mid_t          (fsc_mid_t),
+    .fsc_type_t         (fsc_type_t),
+    .fsc_sync_t         (fsc_sync_t),
+    .fsc_acc_close      (u_car.u_acc.fsc_acc_close),
+    .fsc_acc_unsync     (u_car.u_acc.fsc_acc_unsync)
 );

@@ -73,7 +73,8 @@ module pkd_fsc (
   localparam integer CFG_WORDS = PKD_FSC_CFG_WORDS;
   localparam integer CTL_WORDS = PKD_FSC_CTL_WORDS;
   localparam integer STAT_WORDS = PKD_FSC_STAT_WORDS;
-  localparam integer INFO_W = 8;
+  localparam integer INFO_W = 9;
+  localparam integer INFO_REP = 8;
   localparam integer TAG_W = 36;
   localparam integer ROT_LAT = 11;
   localparam integer POS_W = PKD_POS_W;
@@ -662,12 +663,14 @@ module pkd_fsc (
 
   // Pilot signal and noise power
   wire [LANES-1:0] fsc_sync_t;
+  wire [LANES-1:0] fsc_rep_t;
   wire [15:0] fsc_sig_pow;
   wire [15:0] fsc_noise_pow;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sync_t
       assign fsc_sync_t[lane] = fsc_info_t[INFO_W*lane];
+      assign fsc_rep_t[lane]  = fsc_info_t[INFO_W*lane+INFO_REP];
     end
   endgenerate
 
@@ -683,6 +686,7 @@ module pkd_fsc (
       .fsc_snr_mid       (fsc_mid_t),
       .fsc_snr_type      (fsc_type_t),
       .fsc_snr_sync      (fsc_sync_t),
+      .fsc_snr_rep       (fsc_rep_t),
       .fsc_snr_avg       (fsc_snr_avg_r),
       .fsc_snr_nvar_shift(fsc_nvar_shift_r),
       .fsc_snr_sig_pow   (fsc_sig_pow),

@@ -47,7 +47,7 @@ module pkd_fsc_acc (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer CNT_W = $clog2(LANES + 1);
-  localparam integer INFO_W = 8;
+  localparam integer INFO_W = 9;
   localparam integer ACC_W = 24;
   localparam integer INFO_SYNC = 0;
   localparam integer INFO_LAST = 1;
@@ -56,6 +56,7 @@ module pkd_fsc_acc (
   localparam integer INFO_SIGN = 4;
   localparam integer INFO_HBIT = 5;
   localparam integer INFO_STEP = 7;
+  localparam integer INFO_REP = 8;
   localparam [3:0] QUIET_MIN = 4'd14;
 
   input wire clk;
@@ -99,13 +100,16 @@ module pkd_fsc_acc (
   integer b;
 
   // Classify the on-time items of the clock
+  // An inserted item takes part in no block, so that it can neither reopen a closed block nor
+  // add to the sums of the block whose position it repeats.
   reg [LANES-1:0] fsc_acc_on;
   reg fsc_acc_unsync;
 
   always @(*) begin
     fsc_acc_unsync = 1'b0;
     for (l = 0; l < LANES; l = l + 1) begin
-      fsc_acc_on[l] = (l < fsc_acc_cnt) && !fsc_acc_mid[l] && fsc_acc_info[INFO_W*l+INFO_SYNC];
+      fsc_acc_on[l] = (l < fsc_acc_cnt) && !fsc_acc_mid[l] && fsc_acc_info[INFO_W*l+INFO_SYNC]
+          && !fsc_acc_info[INFO_W*l+INFO_REP];
       if ((l < fsc_acc_cnt) && !fsc_acc_mid[l] && !fsc_acc_info[INFO_W*l+INFO_SYNC]) begin
         fsc_acc_unsync = 1'b1;
       end
@@ -477,7 +481,7 @@ module pkd_fsc_acc (
       end
       fsc_acc_hdr_snap_v <= fsc_acc_close_b[1] && !fsc_acc_unsync_b;
       fsc_acc_pil_snap_v <= fsc_acc_close_b[2] && !fsc_acc_unsync_b;
-      if (fsc_acc_unsync_b) begin
+      if (fsc_acc_unsync) begin
         fsc_acc_open <= 3'b000;
       end else begin
         fsc_acc_open <= fsc_acc_open_run & ~fsc_acc_close;

@@ -60,7 +60,7 @@ module pkd_fsc_car (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer CNT_W = $clog2(LANES + 1);
-  localparam integer INFO_W = 8;
+  localparam integer INFO_W = 9;
   localparam integer ACC_W = 24;
   localparam [2:0] KIND_UW = 3'd0;
   localparam [2:0] KIND_HALF1 = 3'd1;

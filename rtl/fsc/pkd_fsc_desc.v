@@ -52,7 +52,7 @@ module pkd_fsc_desc (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer CNT_W = $clog2(LANES + 1);
-  localparam integer INFO_W = 8;
+  localparam integer INFO_W = 9;
 
   input wire clk;
   input wire rst_n;

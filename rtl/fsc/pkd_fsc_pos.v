@@ -66,7 +66,7 @@ module pkd_fsc_pos (
   localparam integer CNT_W = $clog2(LANES + 1);
   localparam integer SYM = (LANES + 1) / 2;
   localparam integer SYM_CNT_W = $clog2(SYM + 1);
-  localparam integer INFO_W = 8;
+  localparam integer INFO_W = 9;
   localparam integer TAG_W = 36;
   localparam integer CUM_W = 4;
   localparam integer POS_W = PKD_POS_W;
@@ -234,6 +234,7 @@ module pkd_fsc_pos (
   reg [1:0] fsc_ty;
   reg [1:0] fsc_df;
   reg fsc_last;
+  reg fsc_rep;
   reg [1:0] fsc_hbit;
   wire fsc_sync = (fsc_state != PKD_FSC_STATE_SEARCH);
   wire fsc_pilot_en = (fsc_pilot_len_r != 8'd0);
@@ -249,6 +250,7 @@ module pkd_fsc_pos (
     fsc_df = 2'b00;
     fsc_ty = PKD_TYPE_DATA;
     fsc_last = 1'b0;
+    fsc_rep = 1'b0;
     fsc_hbit = 2'd0;
     for (l = 0; l < LANES; l = l + 1) begin
       if (fsc_on[l]) begin
@@ -267,6 +269,14 @@ module pkd_fsc_pos (
           fsc_ty   = PKD_TYPE_DATA;
           fsc_last = 1'b0;
         end
+
+        // Mark an inserted item, which repeats the position before it. It belongs to no block,
+        // so it can neither close a block again nor add to its sums. It keeps the type of the
+        // item it repeats, because the pilot bounds move on once the flywheel passes a block end.
+        fsc_rep = (fsc_slip_s0[2*l+:2] == PKD_SLIP_INSERT);
+        if (fsc_rep && (fsc_p == fsc_run_pos)) begin
+          fsc_ty = fsc_run_type;
+        end
         fsc_hbit = {1'b0, fsc_p >= fsc_hb1_r} + {1'b0, fsc_p >= fsc_hb2_r} + {1'b0, fsc_p >= fsc_hb3_r};
         fsc_run_pos = fsc_p;
         fsc_run_desc = fsc_frame_num[3:0] + {{2{fsc_df[1]}}, fsc_df};
@@ -279,12 +289,13 @@ module pkd_fsc_pos (
         end
         fsc_run_type = fsc_ty;
         fsc_run_info = {
+          fsc_rep,
           fsc_step_par,
           fsc_hbit,
           fsc_uw_pat_r[fsc_p[6:0]],
           (fsc_p >= fsc_half_r) && (fsc_p < {fsc_half_r[14:0], 1'b0}),
           (fsc_p < fsc_half_r),
-          fsc_last,
+          fsc_last && !fsc_rep,
           fsc_sync
         };
         fsc_run_half = {fsc_cum[CUM_W*l+:CUM_W-1], 1'b0};

@@ -10,6 +10,7 @@ module pkd_fsc_snr (
     fsc_snr_mid,
     fsc_snr_type,
     fsc_snr_sync,
+    fsc_snr_rep,
     fsc_snr_avg,
     fsc_snr_nvar_shift,
     fsc_snr_sig_pow,
@@ -37,6 +38,7 @@ module pkd_fsc_snr (
   input wire [LANES-1:0] fsc_snr_mid;
   input wire [2*LANES-1:0] fsc_snr_type;
   input wire [LANES-1:0] fsc_snr_sync;
+  input wire [LANES-1:0] fsc_snr_rep;
   input wire [3:0] fsc_snr_avg;
   input wire [3:0] fsc_snr_nvar_shift;
   output reg [15:0] fsc_snr_sig_pow;
@@ -46,6 +48,7 @@ module pkd_fsc_snr (
   integer l;
 
   // Find usable pilots and the items that break a pilot run
+  // An inserted item is neither, so that the pilots on either side of it still make a pair.
   reg [LANES-1:0] fsc_snr_on;
   reg [LANES-1:0] fsc_snr_pil_c;
   reg [LANES-1:0] fsc_snr_brk_c;
@@ -53,8 +56,9 @@ module pkd_fsc_snr (
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
       fsc_snr_on[l] = (l < fsc_snr_cnt) && !fsc_snr_mid[l] && fsc_snr_sync[l];
-      fsc_snr_pil_c[l] = fsc_snr_on[l] && !fsc_snr_tag[l] && (fsc_snr_type[2*l+:2] == PKD_TYPE_PILOT);
-      fsc_snr_brk_c[l] = (l < fsc_snr_cnt) && !fsc_snr_mid[l] && !fsc_snr_pil_c[l];
+      fsc_snr_pil_c[l] = fsc_snr_on[l] && !fsc_snr_tag[l] && !fsc_snr_rep[l]
+          && (fsc_snr_type[2*l+:2] == PKD_TYPE_PILOT);
+      fsc_snr_brk_c[l] = (l < fsc_snr_cnt) && !fsc_snr_mid[l] && !fsc_snr_rep[l] && !fsc_snr_pil_c[l];
     end
   end
 

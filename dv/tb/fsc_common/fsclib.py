@@ -128,7 +128,8 @@ def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
 
     freq is in turns per symbol, phase_noise the Wiener step in radians per
     symbol, jumps a list of (symbol index in segment, radians), slips a list
-    of (symbol index, "skip" or "insert") and erase a list of (symbol index,
+    of (symbol index, "skip" or "insert"), an insert listed n times repeating
+    its symbol n times, and erase a list of (symbol index,
     length) whose items are tagged and zeroed. extra_phase, when given, holds
     radians added to the carrier phase of each symbol.
     """
@@ -176,14 +177,17 @@ def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
     on[erased] = 0
     md[erased] = 0
     skip_at = {s for s, kind in slips if kind == "skip"}
-    insert_at = {s for s, kind in slips if kind == "insert"}
+    inserts = {}
+    for start, kind in slips:
+        if kind == "insert":
+            inserts[start] = inserts.get(start, 0) + 1
     stream.segment_start.append(len(stream.i))
     pending_skip = False
     for k in range(count):
         if k in skip_at:
             pending_skip = True
             continue
-        repeats = 2 if k in insert_at else 1
+        repeats = 1 + inserts.get(k, 0)
         for rep in range(repeats):
             for is_mid, value, th in ((0, on[k], theta[k]), (1, md[k], mid_theta[k])):
                 slip = 0
@@ -191,7 +195,7 @@ def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
                     if pending_skip:
                         slip = SLIP_SKIP
                         pending_skip = False
-                    elif rep == 1:
+                    elif rep >= 1:
                         slip = SLIP_INSERT
                 stream.i.append(int(np.clip(np.round(value.real * amp), -32768, 32767)))
                 stream.q.append(int(np.clip(np.round(value.imag * amp), -32768, 32767)))
