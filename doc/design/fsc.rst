@@ -131,10 +131,12 @@ Item tagging
 The tagging stage keeps the flywheel position ``P`` (the position the next normal on-time symbol will
 take), the frame number and the bounds of the next pilot block. Each on-time item advances the flywheel by
 a step of 1, or 2 when it carries a skip, or 0 when it carries an insert, so the position of an item with a
-skip is one more than it would have been and an inserted symbol repeats the previous position. A midpoint
-item takes the position, type and descriptor of the on-time item before it, also across clocks. The
-position of on-time item ``j`` of a clock is ``P + c_j - 1`` modulo ``FRAME_LEN``, with ``c_j`` the sum of
-the steps up to and including item ``j``. An insert at position 0 therefore belongs to the previous frame.
+skip is one more than it would have been and an inserted symbol repeats the previous position. An
+inserted item also keeps the type of the item it repeats, because the bounds of a pilot block move on to
+the next block as soon as the flywheel has passed the block's end. A midpoint item takes the position,
+type and descriptor of the on-time item before it, also across clocks. The position of on-time item
+``j`` of a clock is ``P + c_j - 1`` modulo ``FRAME_LEN``, with ``c_j`` the sum of the steps up to and
+including item ``j``. An insert at position 0 therefore belongs to the previous frame.
 
 The type follows from the position: unique word below ``UW_LEN``, header below ``UW_LEN + 4*HDR_REP``,
 pilot inside a pilot block and data otherwise. The first pilot block starts ``PILOT_SPACING`` symbols
@@ -369,7 +371,16 @@ Carrier loop
 
 The loop is measured at the tap, on derotated on-time items that are tagged in sync (confirm or lock) and
 not erased. A block closes on its last position, or when an item of another kind arrives while it is open
-(which covers a skip over the last position).
+(which covers a skip over the last position). An item tagged out of sync gives up the open blocks, and
+the first item in sync after it can open one again.
+
+An inserted item is left out of every block. It is the extra symbol that the sequencer drops, and the
+position it repeats can be the last one of a block that has already closed, in the same clock or in an
+earlier one. The tagging stage marks it and gives it no last mark, and the block sums, counts, step
+parities and header flags leave it out, so it can neither reopen a block nor add to one. Every unique
+word, header and pilot block is therefore measured exactly once and with its own symbols, whatever slips
+land on or next to its last position, and the header vote, the segment check and the fine stage each see
+one result per block.
 
 * A pilot block gives ``Y = sum of y``.
 * The unique word gives ``Y = sum of u_k y_k``, and the half-word sums ``A1`` over positions ``[0, H)``
@@ -506,6 +517,7 @@ Each derotated on-time pilot ``y`` is quantized as the sequencer does it,
   ``NOISE_POW = round(sum of |y8_k - y8_(k-1)|^2 / (2N))`` over ``N`` pairs, which needs no reference
   and is blind to a constant phase error.
 
+An inserted pilot is neither counted nor breaks the run, so the pilots on either side of it make a pair.
 Both counts run across blocks. ``fsc_nvar`` is ``NOISE_POW`` and ``fsc_nvar_valid`` pulses when it is
 updated. The assumed scale is the sequencer's: INT8 steps squared per complex symbol when ``NVAR_SHIFT``
 equals ``QSHIFT``. The rounding noise of the quantizer (1/6 step squared) is part of the estimate.
@@ -697,12 +709,27 @@ pulse, or later when a test holds it back.
      - 25 frames dropped in the small build and 26 in the large, each with every item marked, one
        ``fsc_evt_frame_drop`` pulse and no descriptor pulse, none after the stall. Every pilot and data
        item of the kept frames (about 60,000) reads its own frame's decided mode
+   * - ``fsc_slip_block``
+     - 472-symbol frames with a 32-symbol unique word, ``HDR_REP`` 3 and pilot blocks of 8 every 100
+       data symbols, the last one cut to 4 symbols by the frame end, at 40 dB. In lock, slips at the
+       last position of the unique word, the header, the first pilot block and the cut block, one kind
+       of slip per frame: an insert after the last symbol, a skip over it, two inserts after it, a skip
+       onto it followed by an insert, an insert followed by a skip over the next symbol, and an insert
+       before it. The six frames run twice at full rate and twice at random item counts
+     - Every block of frames 4 to 17 closes once, with the sums of its own symbols and no inserted item,
+       every item has its position and type, and the SNR estimate takes no inserted pilot. No data symbol
+       is erased by the unit and each reads its frame's mode. Every segment entry closes on its 6 bounds
+       with the failures the verdicts give, which are the two unique words of each run of six frames
+       with a slip before the last symbol, missed by the correlator as its model gives
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
 a frame started in lock gets its descriptor pulse at loss of lock, single-count events, the spacing of
-the blocks fed to the angle CORDIC, that a frame takes only a free entry and is dropped only when its entry
-is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
+the blocks fed to the angle CORDIC, that every unique word, header and pilot block closes once, after the
+items in sync have entered it and before they enter the next block of its kind (``a_uw_close_once``,
+``a_header_close_once``, ``a_pilot_close_once``, ``a_block_closed_before_next``), that a unique-word
+verdict never judges the entry that the verdict before it opened (``a_seg_uw_next_entry``), that a frame
+takes only a free entry and is dropped only when its entry is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
 a tentative frame is open only in confirm and its items never carry ``fsc_lock``, that the unit is in
 confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that an entry
 written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in

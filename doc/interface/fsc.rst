@@ -670,6 +670,32 @@ threshold. That half angle is 45 degrees for QPSK, 22.5 for 8PSK, 15 for the out
 (16.9 degrees) suits QPSK and 8PSK. The pilot block phase error must stay well below the threshold in
 clean tracking, or the check erases segments at random.
 
+Timing slips
+""""""""""""
+
+Timing recovery marks a skipped symbol on the item after it and an inserted symbol on the extra item. The
+flywheel counts a skip as two symbols and an insert as none, so an item with a skip takes the position
+after the missing one, and an inserted item repeats the position, type and descriptor of the on-time item
+before it. An insert on the first item of a frame therefore belongs to the frame before.
+
+An inserted item is an extra symbol, which the sequencer drops, and the unit leaves it out of every
+carrier measurement as well. It adds nothing to the unique-word, header or pilot block sums, to the header
+vote, to the carrier check of the data segments or to ``SIG_POW`` and ``NOISE_POW``, and the pilots on
+either side of it make a pair. Every unique word, header and pilot block is measured and judged exactly
+once, whatever slips land on or next to its last symbol. An insert after the last symbol does not open the
+block again, and a skip over the last symbol closes the block at the next symbol. A slip on the last
+symbol of a block, or next to the end of a header or pilot block, therefore costs the frame's data nothing
+beyond the sequencer's erasure around the slip (``SLIP_ERASE``).
+
+The correlator takes every on-time symbol, inserted ones too, and the window that decides a unique word
+ends at the first symbol at or past position ``UW_LEN - 1``. A skip or an insert inside the unique word
+shifts the symbols before it against the pattern in that window. The word is still accepted when the
+slip lies early in the word or on its last symbol, and with the reset ``ACCEPT_FRAC`` it is missed when
+the slip lies in its later part, for example an insert after position ``UW_LEN - 2`` or a skip over it.
+A missed word fails
+its bound of the carrier check of the data segments, which erases the last segment of the frame before it
+and segment 0 of its own frame, and gives no loop update.
+
 A timing skip over a one-symbol pilot block leaves the unit without that block while the sequencer
 inserts a placeholder for it, so the two counts then differ by one until the frame ends. Use
 ``PILOT_LEN`` of at least 2.

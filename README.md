@@ -151,6 +151,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Carrier frequency after acquisition at 10 dB, 32-symbol unique word, pilots every 400 symbols | within 1/16 turn per pilot period | within 0.0141 (24 acquisitions and 4 relocks), 0.003 through the whole chain | `fsc_fine`, `top_freq` |
 | Carrier events between pilot blocks (phase steps of 20 to 80 degrees, quarter-turn slips, frequency steps), 30 per case at 10 and 20 dB | no unerased wrong data | 0 unerased of 3,818 to 4,789 symbols wrong by the carrier, every closed segment entry as the model | `fsc_seg_check` |
 | Data erased by the carrier check in clean tracking | none stated | 0 of 4,848 data symbols at 10 and 20 dB | `fsc_seg_check` |
+| Timing skips and inserts on and next to the last symbol of the unique word, the header, a pilot block and a pilot block cut by the frame end, frame unit alone, full rate and random item counts | every block measured once, inserted items in no block, no data erased beyond the slip rule | every block of 14 frames per run closed once with the sums of its own symbols, no data symbol erased by the unit, every segment entry as its verdicts | `fsc_slip_block` |
 | Carrier steps mid-frame through the whole chain, 20 dB QPSK | no unerased wrong hard decision | 0, 9,272 of 13,332 symbols erased after the steps, 0 of 3,636 before | `top_car_step` |
 | Carrier check off past the segment buffer (2,016-symbol pilot period, or `PILOT_LEN` 1) | check off, no hold | `SEG_OFF` set at every frame start, no entry waits | `fsc_seg_off` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
@@ -334,6 +335,12 @@ Known weaknesses:
   the pilot period (`PILOT_SPACING` + `PILOT_LEN`) exceeds the demapper's segment buffer, 768 symbols in the
   small build and 1,792 in the large. Such layouts carry the carrier change weakness of a check that sees
   only the unique words.
+- A skip or an insert in the later part of a unique word shifts the symbols before it against the
+  pattern in the correlator window that decides the word, so with the reset `ACCEPT_FRAC` the word is
+  missed (in `fsc_slip_block` a skip over position `UW_LEN - 2` and an insert after it). The missed word
+  fails its segment bound, which erases the last data segment of the frame before and segment 0 of its
+  own frame on top of the sequencer's slip erasure, and its frame gets no unique-word loop update. The
+  correlator takes inserted symbols and has no placeholder for a skipped one.
 - A data symbol that still waits for its segment's verdict at the head of a full segment buffer leaves
   erased. This release has no counter or cover point of its own for it.
 - At low Es/N0 the reset `ERASE_THR` of 48 tags up to 6.5% of items in the large build at 2.13 samples per
