@@ -198,6 +198,45 @@ start in either run.
      - 14 of each kind
      - 7 skips, 7 inserts
 
+Slips at block ends
+~~~~~~~~~~~~~~~~~~~
+
+``top_slip_block_end`` injects ``STEP_SKIP`` and ``STEP_INSERT`` in frame lock so that the mark falls on
+the on-time item that follows the last position of the unique word, of the header or of a pilot block.
+An insert there repeats that position, and a skip takes the position after the next one. The run is at
+2.72 ADC samples per symbol, roll-off 0.25 and 40 dB, with 512-symbol frames, a 32-symbol unique word,
+``HDR_REP`` 3 and 8 pilots every 100 data symbols, QPSK, 8PSK and 16APSK, and bank 0 alone loaded. A
+probe bound to the frame unit logs every item that the unit sends. The first run writes three steps a
+frame inside data blocks, on write clocks that step through the sample phases, and the post check
+takes the frame position of every mark from the probe. The mark can move by a clock from one write to
+the next, so the second run aims every write at the clock whose sample phase marked the target most
+often in the first run. When it misses a block end that it aimed at, a third run is aimed from the
+landings of both, with those at the same block end counting more, because the symbols around a block
+end move the mark as well. Pilot block ends are aimed in every frame, the end of the unique word in the
+second frame of every three and the end of the header in the third.
+
+The timing erasure of a slip at these places tags symbols of the unique word or the header, and the
+expected erasures follow from the rules that this sets off. A unique word with a tagged symbol is not
+accepted by the correlator, so it fails its bound in the carrier check of the data segments and the
+segments on both sides of it are erased. Two such words in a row would erase the whole frame between
+them, and three would lose lock, so they are kept three frames apart. A header whose mode bit has
+every symbol tagged is not decided, so every data symbol of its frame is erased and the frame carries
+the mode of the previous decided header. The bench's sink stops at a mode that it does not expect, so
+the modes change only every third frame and neither block end is aimed in a frame that changes it.
+Every run fails when:
+
+* an item is tagged further than 8 symbols from every mark, except the data of a frame whose header is
+  undecided as above,
+* the erased data symbols of a frame differ from those of the model's slip repair and window erasure
+  on the logged items together with the segments next to every failed bound (a unique word with a
+  tagged or missing symbol, a pilot block with every symbol tagged),
+* an unerased symbol is decided wrong, a frame from the lock frame to the end of the file is missing,
+  or the slip counters differ from the writes.
+
+The aimed runs are given an error limit, so they report every failed assertion of the bound checkers by
+name and count. The test also fails when either kind never lands after the end of the unique word,
+never after the end of the header or never after the end of a pilot block in the aimed runs.
+
 Symbol placement
 ~~~~~~~~~~~~~~~~
 

@@ -157,10 +157,11 @@ def decimation_for(sps):
 # Configuration
 
 def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, slip_erase=2,
-              image=IMAGE_BASE, stages=None):
+              image=IMAGE_BASE, stages=None, banks=2):
     """Reset, then every group and both banks, for a rate of sps ADC samples per symbol.
 
-    stages overrides the halfband stage count that decimation_for chooses.
+    stages overrides the halfband stage count that decimation_for chooses. With banks of 1 only
+    bank 0 is loaded, and it stays primary with fallback allowed, as after reset.
     """
     if stages is None:
         stages = decimation_for(sps)
@@ -192,6 +193,14 @@ def configure(script, lanes, sps, beta, fmt, page, erase_reach=255, batch=0, sli
     script.wr(A_SEQ_WORD0, QSHIFT | (slip_erase << 4) | (batch << 8) | (erase_reach << 16) | (48 << 24))
     script.commit(SEQ)
     script.expect(A_CST, 0, 0x000FFF00)
+
+    # Load bank 0 alone when asked
+    if banks == 1:
+        script.say("reference network into bank 0 alone")
+        script.add("load", "%x" % image, 0, 1)
+        script.expect(A_STATUS, 0x08, 0x38)
+        script.add("fillsize", STORE_SIZE[lanes])
+        return
 
     # Load bank 1, make it primary, then load bank 0
     script.say("reference network into both banks, bank 1 primary, fallback off")

@@ -72,7 +72,8 @@ The top-level tests run the whole chain from ADC vectors to the LLR port with th
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
 `top_e2e_seeds` (the same on three further seeds from random initial state), `top_rate` (sustained rate,
 modulations, page change), `top_range` (symbol rates), `top_corner` (2 samples per symbol, slips at window
-boundaries and at 2.13 samples per symbol), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and
+boundaries and at 2.13 samples per symbol), `top_slip_block_end` (slips after the last position of the
+unique word, the header and the pilot blocks), `top_stall` (a 20,000-clock stall), `top_recovery` (dropout and
 clipping burst), `top_idle` (input stops shorter and longer than the idle timeout), `top_step2` (window step
 2 at the top rate), `top_stall_long` (an output stall longer than the window record queue), `top_latency` (chain latencies, the flushed frame's last symbols), `top_rate_hold` (`tready` holds in the small build), `top_hold` (the front-end loop hold at every decimation), `top_car_step` (carrier steps mid-frame), `top_regs` and `top_user_regs` (register map, commit rules, counters, interrupts and LLR
 beats, written from the interface specification), `top_agc_step`, `top_freq`, `top_fallback`,
