@@ -474,7 +474,8 @@ known-issues list of the README.
      - When lock fell while a frame's first item waited for its midpoint, an inserted item at position 0
        that followed reported the frame as not taken a second time.
      - low
-     - The reported mark passes on to the position-0 items that directly follow the frame's first item.
+     - An inserted item is never a frame start, because a frame start lies below its flywheel step, and
+       the reported mark holds the frame's first item until the next on-time item.
      - ``seq_lock_idle`` (scenario ``untaken_insert``), ``make formal`` (``seq_in``, ``seq_in4``)
    * - CT-29
      - At an ``IDLE_TIMEOUT`` of 1 to 4, frame lock fell on the clock count of the idle flag while the

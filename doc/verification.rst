@@ -996,14 +996,14 @@ base case and its induction step as two solver processes side by side.
        frame before it, and the symbol queue never overflows. Every frame holds 16 entries from its first
        to its last, the one that lock leaves open completed with erased entries. Every frame not taken is
        reported in the clock and with the descriptor that the sequencer design gives, and only at its
-       first on-time item at position 0. A tentative episode holds the window assignment until lock and
+       frame start. A tentative episode holds the window assignment until lock and
        loses no symbol when lock is declared, and without lock it is abandoned whole and its frame is
        reported exactly once.
      - ``pkd_seq_in``, ``pkd_seq_pair``
      - ``LANES`` 1, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 4 s
+     - pass, 7 s
      - ``make formal-seq_in``
    * - The same in the large build, whose repair stage pairs up to four items and places up to two
        symbols and two placeholders in a clock, and the symbol queue never holds more than 11 entries
@@ -1011,7 +1011,7 @@ base case and its induction step as two solver processes side by side.
      - ``LANES`` 4, 16-symbol frame
      - smtbmc bitwuzla, k-induction
      - full (induction depth 4)
-     - pass, 27 s
+     - pass, 34 s
      - ``make formal-seq_in4``
    * - A batch slot keeps the banks of its windows while it is active, a window keeps its bank in the
        open batch or in the next one when it arrives as its batch closes, the open batch never exceeds its
@@ -1100,7 +1100,8 @@ Every proof is full, and each of its properties has a concurrent twin in simulat
      - 4
      - ``fv_ref_entries`` and ``fv_tent_hold`` (``pkd_seq_in_ref_chk``), ``fv_queue_order``,
        ``fv_repair_count`` and ``fv_frame_flags`` (``pkd_seq_in_fv_chk``), ``a_abort_alone``,
-       ``fv_abort_report``, ``fv_trial_quiet`` and ``a_hold_trial`` (``pkd_seq_in_untaken_chk``), all
+       ``a_start_kept``, ``fv_abort_report``, ``fv_trial_quiet`` and ``a_hold_trial``
+       (``pkd_seq_in_untaken_chk``), all
        bound to ``pkd_seq_in``, ``a_pair_every_on`` and ``fv_report_first`` (``pkd_seq_pair_chk``,
        ``pkd_seq_pair``) and ``a_in_fifo`` (``pkd_seq_chk``, ``pkd_seq``)
    * - ``seq_bank``
@@ -1119,10 +1120,11 @@ Every proof is full, and each of its properties has a concurrent twin in simulat
 Three twins are weaker than their proofs. The engine harness asserts exactly when ``mxe_idle`` is high,
 while ``idle_quiet`` only checks that an idle engine issues and drains nothing. The sequencer harness
 compares every report of a frame not taken with its reference in clock and descriptor, while in
-simulation ``fv_abort_report``, ``fv_trial_quiet`` and ``fv_report_first`` check the report of an
-abandoned episode, that no frame is reported while an episode is undecided and that a formed frame start
-is a frame's first item, and the
-scenarios of ``seq_lock_idle`` check the clocks of the reports they expect. ``fv_ref_entries`` is
+simulation ``fv_abort_report``, ``fv_trial_quiet``, ``fv_report_first`` and ``a_start_kept`` check the
+report of an abandoned episode, that no frame is reported while an episode is undecided, that a formed
+frame start is a frame's first item and that each one is either taken or reported in its clock, and the
+scenarios of ``seq_lock_idle`` and ``seq_skip_start`` check the clocks or the descriptors of the reports
+they expect. ``fv_ref_entries`` is
 placed in ``dv/checkers/pkd_seq_in_chk.sv``, which every test that binds ``pkd_seq_chk.sv`` also binds.
 
 Assumptions and scope
@@ -1160,7 +1162,7 @@ tentative frames, with one harness for both builds (``LANES`` 1 in ``seq_in`` an
 Reset is applied only at the start, the record queue room is held high, the quantizer shift is 0 with
 samples inside INT8, and up to ``LANES`` items arrive in a clock. ``fsc_lock``, ``fsc_tentative``, the
 start permission (``seq_start_ok``), the restart and the descriptor indices are free in every clock,
-within the frame unit's rules below, and any item may be at frame position 0. In the large build an
+within the frame unit's rules below, and any item may be at any frame position. In the large build an
 on-time item follows another on-time item only as the first item of a clock after at least one clock
 without items, as the timing unit delivers them at ``RESTART``, and midpoints may come anywhere. In the
 small build on-time and midpoint items come in any order. Items may carry every slip code, code 3 of a
@@ -1168,8 +1170,9 @@ dropped frame included. The frame layout is tied to a constant 16-symbol frame, 
 the frame position.
 
 The frame unit's rules are those of its port table and of Frame lock and the first frame in the frame
-sync section of the interface specification. A frame start here is an on-time item at frame position 0
-whose on-time item before it is at another position.
+sync section of the interface specification. A frame start here is an on-time item whose frame position
+lies below its flywheel step, as Lock episodes and frames in the sequencer section of the interface
+specification gives (position 0 with no slip or a skip, position 1 with a skip).
 
 .. list-table::
    :header-rows: 1
@@ -1180,17 +1183,15 @@ whose on-time item before it is at another position.
      - A tentative frame is open only in confirm, and its items never carry ``fsc_lock``.
    * - ``fsc_tentative`` rises only after a clock in which both flags are low.
      - The unit reaches confirm only from search, and both flags are registered from its state.
-   * - The last on-time item before the rise of ``fsc_tentative`` is not at frame position 0.
+   * - The last on-time item before the rise of ``fsc_tentative`` is not a frame start.
      - The flag rises with the items of the clock in which the flywheel passes the end of the frame
        before, so the tentative frame's first item comes with the flag or after it.
    * - From the rise of ``fsc_tentative`` up to the clock of its fall the items hold at most one frame
        start.
      - The tentative frame ends at its unique-word check or earlier, long before the next frame
        starts in frames of at least 256 symbols.
-   * - An on-time item at frame position 0 that follows another one at position 0 carries an insert or
-       the drop code.
-     - The flywheel gives an inserted item the position of the item before it and moves the position
-       on for every other item.
+   * - A frame start never follows another frame start.
+     - The flywheel moves the position by a whole frame from one frame start to the next.
 
 Nothing else ties the flags together. ``fsc_tentative`` may fall with ``fsc_lock`` rising in the same
 clock (lock declared in the frame) or with both flags low (the frame given up), and ``fsc_lock`` may rise
@@ -1206,7 +1207,7 @@ proves that a word never starts a frame in its second entry or ends one in its f
 that every frame the unit pushes has its first and last entries 16 entries apart and that the frame open
 at a fall of lock is complete when the unit reports its end, which keeps the frame counts in step across
 the fall. It proves that every report of a frame not taken comes in the clock and with the descriptor of
-its reference and names the first on-time item at position 0 of a frame, so no frame is reported twice,
+its reference and names a frame start, so no frame is reported twice,
 and that an abandoned episode is reported in the clock after it, with the descriptor of its first symbol,
 while no frame is reported as long as the episode is undecided. For the window assignment it proves that
 ``seq_in_hold`` is high exactly from the clock after a tentative episode starts until lock reaches the
@@ -1233,14 +1234,15 @@ harness (``mode cover``, not part of ``make formal``) reaches a skip placeholder
 the output, a placeholder for a dropped frame, a frame wrap, a clock with the most entries placed, a
 symbol that forms alone in a clock without items, a tentative episode kept at lock while a word leaves,
 an abandoned episode with entries in flight, an erased entry that ends a frame after loss of lock at the
-output, and the report of a frame start held at a fall of lock, all by clock 15 in the small build
+output, the report of a frame start held at a fall of lock, and an episode that starts with the
+placeholder of a skipped position 0, all by clock 15 in the small build
 (depth 30) and by clock 14 in the large one (depth 16).
 
 In simulation, ``fv_ref_entries`` of ``pkd_seq_in_ref_chk`` follows the same pairing and slip table from
 the ports of ``pkd_seq_in``, with the configured frame length and quantizer shift, and checks the frame
 flags of every word. It also runs across
 loss of lock, where it expects the erased entries that complete the open frame and takes an item held at
-the fall of lock, and an inserted item at position 0 after it, as no frame start, across tentative
+the fall of lock, and an inserted item after it, as no frame start, across tentative
 episodes, which it keeps at lock or empties its expected queue for, and across frames dropped whole for
 lack of record queue room
 (``seq_room_ok`` low at the frame's first entry), whose items it expects to place nothing up to the next

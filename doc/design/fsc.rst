@@ -720,13 +720,19 @@ frame 7 (carried by the first item of frame 8). The output must equal the NumPy 
 bench with its frame sync option), from reset on 512-symbol frames with ``HDR_REP`` 3, pilot blocks of 8
 every 100 data symbols, a header mode that numbers the frames, QPSK data at 30 dB and the reset frame sync
 settings. The input stops 200 symbols into the last frame and the input-idle flag completes it. The
-harness stands in for the demapper's frame ends. In four scenarios, with 32-symbol and 128-symbol unique
-words at 0.9 T/2 items per clock (144 Mbaud), and with the unique word of the frame in which lock would be
-declared removed at 0.9 and 0.3 items per clock, it checks that the first frame out is the frame in which
-lock is declared (frame 2 of the acquisition, or frame 2 of the second acquisition after the removed word),
-that every frame out is whole, of its own sent frame and in order, with no erased data symbol, that a
-given-up tentative frame is reported as not taken once and never reaches the output, and that no
-descriptor entry is held at the end.
+harness stands in for the demapper's frame ends, and the register block's commit stage
+(``pkd_regs_commit``) counts the frames in flight per page from the descriptor pulses, the frame ends and
+the reports of frames not taken. In six scenarios, with 32-symbol and 128-symbol unique words at 0.9 T/2
+items per clock (144 Mbaud), with the unique word of the frame in which lock would be declared removed at
+0.9 and 0.3 items per clock, and with timing slips on and next to the first symbol of the lock frame and of
+later frames (a skip of position 0 of the lock frame, an insert that repeats it, a skip of a frame's last
+symbol, skips of the symbols before and after a frame start, a skip and an insert on the two items after a
+frame start), it checks that the first frame out is the frame in which lock is declared (frame 2 of the
+acquisition, or frame 2 of the second acquisition after the removed word), that every frame out is whole,
+of its own sent frame and in order, with no erased data symbol outside the windows of a slip repair, that
+a given-up tentative frame is reported as not taken once and never reaches the output, that no
+descriptor entry is held at the end, and that both page counts are 0 at the end, so that two FRAME commits
+requested then, the second after the page flip of the first, both apply.
 
 The same ``fsc_fine`` stimulus was also run once by hand on the large build with ``FINE_EN`` 0, outside
 ``make test``. There 18 of the 24 runs at 10 dB exceeded the 30-degree bound, with loop frequency errors up

@@ -76,10 +76,24 @@ closes there and the first clock of the new run keeps both of its slots. The lim
 every stream in which one on-time item follows another only across a clock without items, as on the
 timing unit's stream, and for every stream in the small build.
 
-The sequencer keeps its own frame position. It waits, while it is idle, for the first on-time item of
-frame position 0 with ``fsc_lock`` or ``fsc_tentative`` high and starts there. From then on each symbol
-takes the next position, and the position after ``FRAME_LEN - 1`` is 0. ``FRAME_LEN`` is taken from the
-frame unit's active configuration at each frame start.
+The sequencer keeps its own frame position. It waits, while it is idle, for a frame start with
+``fsc_lock`` or ``fsc_tentative`` high and starts there. From then on each symbol takes the next
+position, and the position after ``FRAME_LEN - 1`` is 0. ``FRAME_LEN`` is taken from the frame unit's
+active configuration at each frame start.
+
+A frame start is the on-time item whose flywheel step carried the frame unit's position past the end of
+a frame. The step is 1, 2 for a skip and 0 for an insert, so the item's position lies below its step:
+position 0 without a slip mark or with a skip, and position 1 with a skip when the frame's own position
+0 was skipped. No other item is a frame start, an insert and an item of a dropped frame (whose skip
+mark the drop code may have replaced) included, and two frame starts are a frame apart. The first
+register stage computes the flag from the item's position and slip code, and the pairing stage passes
+it to the symbol (``seq_sym_first_s2``) beside a flag for position 0. Every place of the repair that
+looks for a frame of the stream takes this flag: the start of an episode, the resume after a frame
+dropped for lack of room and the items discarded up to it, the report of a frame not taken and the
+report of a first item held at a fall of lock. An episode that starts at position 1 places the
+placeholder of position 0 first. One that starts on a skip at position 0 places none, because the
+missing symbol was the last one of the frame before. The frame, segment and window boundaries of the
+store, the erasure tracker and the tag queue come from the repair's own count.
 
 .. list-table::
    :header-rows: 1
@@ -98,9 +112,9 @@ frame unit's active configuration at each frame start.
        frame is still open (its position is not 0), the frame before lacks its last symbol because of a
        skip whose mark the drop code replaced, and one placeholder completes it.
 
-A skip on the first item of a frame finds the position at 0 when the frame before it was dropped. Its
-missing symbol was that dropped frame's last one, so no placeholder is placed and only the symbol is
-kept.
+A skip on a frame start at position 0 finds the repair's position at 0 when the frame before it was
+dropped. Its missing symbol was that dropped frame's last one, so no placeholder is placed and only the
+symbol is kept.
 ``SLIP_ERASE`` symbols on each side of a repair are erased as well. For a skip they are the
 ``SLIP_ERASE`` symbols before and after the placeholder. For an insert they are the ``SLIP_ERASE``
 symbols before the dropped one and the ``SLIP_ERASE`` symbols from the one after it on. The type of a
@@ -379,9 +393,9 @@ Every pattern entry of the frame moves one unit from ``R`` into the queue, and t
 returns what it did not use. The repair takes a frame at its first entry only when ``E + R + B`` stays
 within the queue less 8 entries (``E`` the tag queue's entries), fewer than 16 frames are in flight and
 the budget queue has room. Otherwise it drops the frame whole. It reports the frame as not taken with the
-descriptor of that entry, pulses ``seq_evt_frame_drop``, discards items up to the next item at frame
-position 0 (an insert or dropped-frame item excepted) and keeps its position at 0, so the next frame
-starts as after a frame that the frame unit dropped. A record that is not a pattern entry can add an
+descriptor of that entry, pulses ``seq_evt_frame_drop``, discards items up to the next frame start of
+the stream and keeps its position at 0, so the next frame starts as after a frame that the frame unit
+dropped. A record that is not a pattern entry can add an
 entry only through its tags or power. While ``E + R`` or the metric queue's entries reach the queue less
 8, every record is folded. It leaves with the drop bit set and no erasure bits, and the metric queue
 takes it as void, so it merges with the void run before it. The margin of 8 covers the record taken while
@@ -427,14 +441,12 @@ assign a waiting window in the clock before it, and in the clock of the clear th
 what it takes.
 
 The pairing stage holds an on-time item until the next item arrives. When the fall of lock reaches it while
-the held item is a frame's first on-time item (frame position 0, not an insert and not of a dropped frame),
-no symbol of that frame has formed and the frame ends unseen. The stage then reports the frame as not taken
-one clock later in the repair stage, which gives the same four clocks from the stream as every other
-report, and marks the held item so that it is no longer a frame start when its symbol forms. The mark
-passes on to the on-time items at frame position 0 that directly follow it (inserts of the same frame
-start), so none of them reports the frame again. A formed frame
-start and such a report never fall in one clock, because the held item is reported only when no symbol of
-frame position 0 forms in the clock of the fall.
+the held item is a frame start, no symbol of that frame has formed and the frame ends unseen. The stage
+then reports the frame as not taken one clock later in the repair stage, which gives the same four clocks
+from the stream as every other report, and marks the held item so that it is no longer a frame start
+when its symbol forms. The next on-time item clears the mark, and it is no frame start itself, an insert
+that repeats the held item's position included. A formed frame start and such a report never fall in one
+clock, because the held item is reported only when no frame start forms in the clock of the fall.
 
 Bank ownership
 --------------
@@ -630,8 +642,11 @@ of lock included (``fv_frame_flags``). The input
 checkers also assert that an episode is abandoned only while it is tentative, with no push and no other
 frame start or report in that clock, that the abandoned frame is reported in the next clock with the
 descriptor of the episode's first symbol and no frame is reported while the episode is undecided, that
-a symbol that starts a frame comes from the frame's first on-time item at position 0
-(``fv_report_first``), and that the assignment is held through the tentative episode and its clear. The
+the pairing stage marks a symbol as a frame start exactly when its on-time item lies below its flywheel
+step, unless the item was reported at a fall of lock (``fv_report_first``), that every frame start
+either opens a frame of the repair or is reported as not taken in the clock in which its symbol forms and
+that the repair opens a frame nowhere else (``a_start_kept``), and that the assignment is held through
+the tentative episode and its clear. The
 reference of ``pkd_seq_in_ref_chk`` empties its expected queue at the abandonment, checks the frame flags
 of every word and asserts that no word of an undecided tentative episode leaves without the hold
 (``fv_tent_hold``). For the banks it asserts that a window is only
@@ -746,6 +761,29 @@ its scenarios in turn from reset in one simulation. Their stimulus and expected 
      - As untaken_lone, then out of lock the held item's midpoint and an inserted item at frame position 0
        of the same frame
      - That frame reported as not taken once, four clocks after the fall
+   * - ``seq_skip_start``, tent_skip
+     - ``REC_DEPTH`` of 64, a tentative frame whose first symbol is skipped and in which lock is
+       declared, then in lock a skip of a frame's last symbol, skips of the symbols before and after a
+       frame start and an insert that repeats a frame's first symbol
+     - Every symbol against the NumPy reference, the episode from the placeholder at position 0 of the
+       tentative frame, no frame reported as not taken
+   * - ``seq_skip_start``, lock_last
+     - An episode that starts in lock on a first item that carries a skip at position 0
+     - Every symbol as the reference, with no placeholder before the first symbol
+   * - ``seq_skip_start``, drain_skip
+     - Loss of lock in mid-frame and an output stall, in which three frames start in lock while the
+       sequencer drains, the first with its first symbol skipped, the second after a skip of the last
+       symbol before it and the third with its first symbol repeated, then an episode that starts with
+       a skipped first symbol
+     - Each of the three frames reported as not taken once, in order, and none of them out, both
+       episodes exact
+   * - ``seq_skip_start``, dropped_skip and dropped_last
+     - ``SLIP_ERASE`` 0, twelve frames in lock through an output stall of six frames, each frame after
+       the first opening with a skip of its own first symbol (dropped_skip) or of the last symbol of the
+       frame before (dropped_last)
+     - Every frame either out or dropped whole and reported once (five dropped measured), the episode
+       resumed at the frame after a drop, count, order, types and markers exact against the reference
+       of the frames kept, every clean symbol exact
    * - ``seq_tent_idle`` (small build)
      - As tentative_lost, with the input stopped for 40 tentative clocks before the frame is given up,
        so that no word is on its way to the store at the abandonment

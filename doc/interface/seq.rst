@@ -205,12 +205,42 @@ Bits that are not listed read as zero.
 Lock episodes and frames
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer takes the stream in lock episodes. While it is idle, it waits for the first on-time item at
-frame position 0 that arrives with ``fsc_lock`` high, or with ``fsc_tentative`` high (the frame in which
-frame sync can declare lock, see Frame lock and the first frame in the frame sync section), and with a
-slip code other than 2 (insert) or 3 (dropped frame), and the episode starts there. From then on it keeps
-every frame until lock falls, completes the frame in progress with erased symbols, and becomes idle again
-once every window has left. Items with slip code 3 are discarded in every state.
+The sequencer takes the stream in lock episodes. While it is idle, it waits for a frame start that
+arrives with ``fsc_lock`` high, or with ``fsc_tentative`` high (the frame in which frame sync can declare
+lock, see Frame lock and the first frame in the frame sync section), and the episode starts there. From
+then on it keeps every frame until lock falls, completes the frame in progress with erased symbols, and
+becomes idle again once every window has left. Items with slip code 3 are discarded in every state.
+
+A frame start is the first on-time item of a frame on the T/2 stream. The frame unit moves its position
+by a step of 1 for each on-time item, 2 for a skip and 0 for an insert, so the first item of a frame is
+the one whose position lies below its step. The sequencer finds every frame start by this rule, whatever
+slips fall on or next to it and in whichever lane of a clock it arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slip code of the on-time item
+     - Step
+     - Frame start at
+   * - 0 (none)
+     - 1
+     - position 0
+   * - 1 (skip)
+     - 2
+     - position 0 or 1
+   * - 2 (insert)
+     - 0
+     - never, an inserted item repeats the position of the item before it
+   * - 3 (dropped frame)
+     - unknown
+     - never, the item is discarded
+
+A skip at position 1 means that the frame's own position 0 was skipped. An episode that starts there
+begins with an erased placeholder at position 0 and then takes the symbol at position 1. A skip at
+position 0 means that the last symbol of the frame before was skipped, and an episode that starts there
+takes the symbol at position 0 with no placeholder. Two frame starts are a whole frame apart. Inside an
+episode the sequencer counts the frame positions itself and repairs the slips as the design section
+gives, so a frame that starts with a slip keeps exactly ``FRAME_LEN`` symbols.
 
 An episode that starts on a tentative frame is itself tentative until ``fsc_tentative`` falls. The
 sequencer repairs, quantizes and stores the frame's symbols as usual, but it assigns no window to a batch,
@@ -227,11 +257,10 @@ so no window runs, no counter or fallback state changes and nothing reaches the 
 
 A frame that starts in lock or tentatively while the sequencer is not waiting in this way is not taken,
 and none of its symbols reaches the LLR port. This happens to frames that start while an episode drains
-after a loss of lock, in the three clocks after a SEQ commit, while a memory-sourced run is active, and to a frame whose
-first on-time item carries an insert mark. Inside an episode a frame is not taken, and is dropped whole,
-when the record queues have no room for it (`Window rate and overflow`_). The sequencer reports every frame that it does not take,
-except a dropped frame (slip code 3), four clocks after the frame's first on-time item (the first item at
-frame position 0) arrives on the T/2 stream. The report (``seq_frame_untaken`` with the descriptor index
+after a loss of lock, in the three clocks after a SEQ commit and while a memory-sourced run is active.
+Inside an episode a frame is not taken, and is dropped whole, when the record queues have no room for it
+(`Window rate and overflow`_). The sequencer reports every frame that it does not take, except a dropped
+frame (slip code 3), four clocks after the frame start arrives on the T/2 stream. The report (``seq_frame_untaken`` with the descriptor index
 ``seq_untaken_desc``) is made whatever the lock state of the item, and the frame unit frees the entry
 only when the named frame holds it, as the frame unit section states.
 
@@ -239,8 +268,8 @@ A frame can also end before its first symbol forms. When ``fsc_lock`` (or ``fsc_
 tentative frame) falls while the frame's first on-time item still waits for its midpoint (the input
 stopped just after the frame start, for example), the frame ends with the lock. The sequencer reports it as
 not taken four clocks after the fall,
-and that item is no longer a frame start. Neither a midpoint that arrives later nor an inserted item at
-frame position 0 that follows it reports the frame again or starts an episode with it.
+and that item is no longer a frame start. Neither a midpoint that arrives later nor an inserted item that
+repeats its position reports the frame again or starts an episode with it.
 
 Loss of lock
 ~~~~~~~~~~~~
@@ -521,7 +550,7 @@ keeps both queues from overflowing, for every frame layout and stall, with three
   ``B`` is then reserved until the frame's last window is recorded.
 * Otherwise the frame is dropped whole. It is reported as not taken, as in `Lock episodes and frames`_,
   four clocks after its first on-time item, and counted in ``FRAME_DROP``, and ``OVERFLOW`` is raised.
-  Its items are discarded up to the next frame start on the stream (frame position 0), where the rule is
+  Its items are discarded up to the next frame start on the stream, where the rule is
   applied again. The frames before and after it are whole, and the episode goes on.
 * While the tag queue's entries and reservations together, or the metric queue's entries, are at the
   queue size less 8 or more, every recorded window is folded into a void run. It runs no job, takes no

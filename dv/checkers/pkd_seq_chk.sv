@@ -1012,9 +1012,13 @@ module pkd_seq_pair_chk #(
     input logic held,
     input logic held_next,
     input logic [((LANES > 1) ? LANES / 2 : 1)-1:0] formed,
-    input logic [LANES-1:0] pos0,
-    input logic [((LANES > 1) ? LANES / 2 : 1)-1:0] formed_pos0
+    input logic [16*LANES-1:0] pos,
+    input logic [2*LANES-1:0] slip,
+    input logic lone,
+    input logic [((LANES > 1) ? LANES / 2 : 1)-1:0] formed_first
 );
+
+  `include "pkd_defs.vh"
 
   localparam integer SYM_IN = (LANES > 1) ? LANES / 2 : 1;
 
@@ -1033,47 +1037,60 @@ module pkd_seq_pair_chk #(
   else $error("pairing stage took %0d on-time items with %0d held and formed %0d symbols with %0d held",
               on_items, held, $countones(formed), held_next);
 
-  // A symbol that starts a frame, at position 0 after one that is not, comes from the first on-time
-  // item at position 0 of its frame. Symbols form from the on-time items in stream order.
+  // A symbol starts a frame exactly when its on-time item lies below the flywheel step that the item
+  // took (1, 2 for a skip, 0 for an insert and unknown for a dropped item), unless the item was
+  // reported at a fall of lock while it waited for its midpoint. Symbols form from the on-time
+  // items in stream order, and a report names the one item still held.
   logic first_q[$];
-  logic last_pos0;
-  logic last_sym_pos0;
   logic first_ok;
+  logic [15:0] pos_d1[LANES];
+  logic [1:0] slip_d1[LANES];
+  logic [15:0] pos_d2[LANES];
+  logic [1:0] slip_d2[LANES];
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pos_d1[lane]  <= pos[16*lane+:16];
+      slip_d1[lane] <= slip[2*lane+:2];
+      pos_d2[lane]  <= pos_d1[lane];
+      slip_d2[lane] <= slip_d1[lane];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
-    logic at_pos0;
-    logic sym_pos0;
+    int step;
     logic first;
     if (!rst_n) begin
       first_q.delete();
-      last_pos0 <= 1'b0;
-      last_sym_pos0 <= 1'b0;
       first_ok <= 1'b1;
     end else begin
-      at_pos0 = last_pos0;
-      sym_pos0 = last_sym_pos0;
       first_ok <= 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane < int'(cnt) && !mid[lane]) begin
-          first_q.push_back(pos0[lane] && !at_pos0);
-          at_pos0 = pos0[lane];
+          case (slip_d2[lane])
+            PKD_SLIP_NONE: step = 1;
+            PKD_SLIP_SKIP: step = 2;
+            default: step = 0;
+          endcase
+          first_q.push_back(int'(pos_d2[lane]) < step);
         end
       end
       for (int sym = 0; sym < SYM_IN; sym++) begin
         if (formed[sym] && first_q.size() != 0) begin
           first = first_q.pop_front();
-          if (formed_pos0[sym] && !sym_pos0 && !first) first_ok <= 1'b0;
-          sym_pos0 = formed_pos0[sym];
+          if (formed_first[sym] != first) first_ok <= 1'b0;
         end
       end
-      last_pos0 <= at_pos0;
-      last_sym_pos0 <= sym_pos0;
+      if (lone) begin
+        if (first_q.size() != 1 || !first_q[0]) first_ok <= 1'b0;
+        else first_q[0] = 1'b0;
+      end
     end
   end
 
   fv_report_first :
   assert property (@(posedge clk) disable iff (!rst_n) first_ok)
-  else $error("pairing stage formed a frame start from an item that is not its frame's first");
+  else $error("pairing stage marked a frame start against the position and step of its item");
 
 endmodule
 
@@ -1084,11 +1101,13 @@ bind pkd_seq_pair pkd_seq_pair_chk #(
     .rst_n    (rst_n),
     .cnt      (seq_cnt_s1),
     .mid      (seq_mid_s1),
-    .held       (seq_pend_vld),
-    .held_next  (pair_vld),
-    .formed     (pair_sym_vld),
-    .pos0       (seq_pos0_s1),
-    .formed_pos0(pair_sym_pos0)
+    .held        (seq_pend_vld),
+    .held_next   (pair_vld),
+    .formed      (pair_sym_vld),
+    .pos         (fsc_t2_pos),
+    .slip        (fsc_t2_slip),
+    .lone        (pair_lone),
+    .formed_first(pair_sym_first)
 );
 
 // A frame reported as not taken is never taken, and a frame that starts an episode is not reported.
@@ -1096,7 +1115,9 @@ bind pkd_seq_pair pkd_seq_pair_chk #(
 // abandoned only while it is tentative, with nothing pushed and no other report in that clock, and
 // no window is assigned until the clear that follows it.
 module pkd_seq_in_untaken_chk #(
-    parameter integer SYM_IN = 2
+    parameter integer SYM_IN  = 2,
+    parameter integer PUSH_N  = 4,
+    parameter integer ENTRY_W = 44
 ) (
     input logic clk,
     input logic rst_n,
@@ -1115,13 +1136,14 @@ module pkd_seq_in_untaken_chk #(
     input logic abort_q,
     input logic hold,
     input logic lone,
-    input logic prev_pos0,
+    input logic [ENTRY_W*PUSH_N-1:0] push,
     input logic [SYM_IN-1:0] sym_vld,
-    input logic [SYM_IN-1:0] sym_pos0
+    input logic [SYM_IN-1:0] sym_first
 );
 
   localparam logic [1:0] ST_WAIT = 2'd0;
   localparam logic [1:0] ST_RUN = 2'd1;
+  localparam integer E_FS = 42;
 
   a_untaken_not_run :
   assert property (@(posedge clk) disable iff (!rst_n) untaken |-> state != ST_RUN || skip);
@@ -1139,15 +1161,26 @@ module pkd_seq_in_untaken_chk #(
   a_abort_trial :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> trial && state == ST_RUN);
 
-  // A symbol at position 0 after one that is not starts a frame
+  // Symbols that start a frame of the stream, and entries pushed as a frame's first
   logic [SYM_IN-1:0] sym_start;
+  logic opened;
 
   always_comb begin
-    for (int sym = 0; sym < SYM_IN; sym++) begin
-      sym_start[sym] = sym_vld[sym] && sym_pos0[sym] &&
-          !((sym == 0) ? prev_pos0 : (sym_vld[sym-1] ? sym_pos0[sym-1] : prev_pos0));
+    sym_start = sym_vld & sym_first;
+    opened = 1'b0;
+    for (int slot = 0; slot < PUSH_N; slot++) begin
+      if (slot < int'(push_n)) opened = opened || push[ENTRY_W*slot+E_FS];
     end
   end
+
+  // Every frame start of the stream either opens a frame of the repair or is reported as not
+  // taken, in the clock in which its symbol forms, and the repair opens a frame only there
+  a_start_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sym_start != '0) == (opened || (untaken_next && !lone && !abort)) &&
+      !(opened && untaken_next))
+  else $error("pkd_seq_in_untaken_chk: frame start %b, frame opened %b, report %b",
+              sym_start, opened, untaken_next);
 
   a_abort_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1172,7 +1205,9 @@ module pkd_seq_in_untaken_chk #(
 endmodule
 
 bind pkd_seq_in pkd_seq_in_untaken_chk #(
-    .SYM_IN(SYM_IN)
+    .SYM_IN (SYM_IN),
+    .PUSH_N (PUSH_N),
+    .ENTRY_W(E_W)
 ) u_pkd_seq_in_untaken_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -1191,9 +1226,9 @@ bind pkd_seq_in pkd_seq_in_untaken_chk #(
     .abort_q   (seq_in_abort),
     .hold      (seq_in_hold),
     .lone      (seq_lone_untaken),
-    .prev_pos0 (seq_prev_pos0),
+    .push      (rep_push),
     .sym_vld   (seq_sym_vld_s2),
-    .sym_pos0  (seq_sym_pos0_s2)
+    .sym_first (seq_sym_first_s2)
 );
 
 // Formal proof properties, bank load wait

@@ -48,6 +48,7 @@ module pkd_seq_in_ref_chk #(
     logic [LANES-1:0] tag;
     logic [LANES-1:0] mid;
     logic [2*LANES-1:0] slip;
+    logic [LANES-1:0] first;
     logic [LANES-1:0] pos0;
     logic lock;
     logic tent;
@@ -84,8 +85,15 @@ module pkd_seq_in_ref_chk #(
     items_now.slip = fsc_t2_slip;
     items_now.lock = fsc_lock;
     items_now.tent = fsc_tentative;
+    // An on-time item opens a frame when the flywheel step it took carried the position past the
+    // frame end, which puts it below the step
     for (int lane = 0; lane < LANES; lane++) begin
       items_now.pos0[lane] = (fsc_t2_pos[16*lane+:16] == 16'd0);
+      case (fsc_t2_slip[2*lane+:2])
+        PKD_SLIP_NONE: items_now.first[lane] = (fsc_t2_pos[16*lane+:16] < 16'd1);
+        PKD_SLIP_SKIP: items_now.first[lane] = (fsc_t2_pos[16*lane+:16] < 16'd2);
+        default: items_now.first[lane] = 1'b0;
+      endcase
     end
   end
 
@@ -120,6 +128,7 @@ module pkd_seq_in_ref_chk #(
   logic [15:0] on_smp;
   logic on_tag;
   logic [1:0] on_slip;
+  logic on_first;
   logic on_pos0;
   logic on_reported;
   logic lock_seen;
@@ -132,6 +141,7 @@ module pkd_seq_in_ref_chk #(
     logic [15:0] smp;
     logic [35:0] real_entry;
     logic [35:0] hold;
+    logic start_first;
     logic start_pos0;
     logic start_formed;
     logic start_now;
@@ -141,6 +151,7 @@ module pkd_seq_in_ref_chk #(
     logic [35:0] close_entry;
     logic [35:0] f_entry[LANES+1];
     logic [1:0] f_slip[LANES+1];
+    logic f_first[LANES+1];
     logic f_pos0[LANES+1];
     logic [1:0] sl;
     int formed;
@@ -165,6 +176,7 @@ module pkd_seq_in_ref_chk #(
       automatic logic [15:0] os = on_smp;
       automatic logic ot = on_tag;
       automatic logic [1:0] osl = on_slip;
+      automatic logic of = on_first;
       automatic logic op = on_pos0;
       automatic logic orp = on_reported;
       automatic logic tr = trial;
@@ -213,45 +225,52 @@ module pkd_seq_in_ref_chk #(
         if (close_now) begin
           f_entry[formed] = close_entry;
           f_slip[formed]  = osl;
-          f_pos0[formed]  = op && !orp;
+          f_first[formed] = of && !orp;
+          f_pos0[formed]  = op;
           formed++;
           ov = 1'b0;
         end
-        // An item at frame position 0 after a reported frame start stays reported
         if (lane < int'(it.cnt) && !it.mid[lane]) begin
-          orp = orp && op && it.pos0[lane];
+          orp = 1'b0;
           ov  = 1'b1;
           os  = smp;
           ot  = it.tag[lane];
           osl = it.slip[2*lane+:2];
+          of  = it.first[lane];
           op  = it.pos0[lane];
         end
       end
 
       // Repair the symbols as the slip table gives
       for (int k = 0; k < formed; k++) begin
+        start_first = f_first[k];
         start_pos0 = f_pos0[k];
         sl = f_slip[k];
-        start_formed = start_formed || start_pos0;
+        start_formed = start_formed || start_first;
         real_entry = f_entry[k];
         hold = {in_mark, 1'b1, 2'b11, 32'd0};
         start_now = 1'b0;
         resumed = 1'b0;
         if (st == REF_WAIT) begin
-          if (seq_start_ok && !aborted && seq_room_ok && sync && start_pos0 &&
-              sl != PKD_SLIP_INSERT && sl != PKD_SLIP_DROP) begin
+          // An episode starts at a frame start, behind a placeholder when its first symbol was
+          // skipped
+          if (seq_start_ok && !aborted && seq_room_ok && sync && start_first) begin
             st = REF_RUN;
             tr = it.tent;
             start_now = 1'b1;
             in_mark = 1'b0;
             n = int'(frame_len_d);
-            expect_q.push_back(stamp(real_entry, 0, n));
-            p = (n == 1) ? 0 : 1;
+            p = 0;
+            if (sl == PKD_SLIP_SKIP && !start_pos0) begin
+              expect_q.push_back(stamp({2'b01, 2'b11, 32'd0}, p, n));
+              p++;
+            end
+            expect_q.push_back(stamp(real_entry, p, n));
+            p = (p == n - 1) ? 0 : p + 1;
           end
         end else begin
           // A frame that finds no room is dropped whole up to the next frame start
-          if (st == REF_SKIP && seq_room_ok && start_pos0 && sl != PKD_SLIP_INSERT &&
-              sl != PKD_SLIP_DROP) begin
+          if (st == REF_SKIP && seq_room_ok && start_first) begin
             st = REF_RUN;
             resumed = 1'b1;
           end
@@ -296,8 +315,7 @@ module pkd_seq_in_ref_chk #(
       // Mark a held frame start as untaken when lock falls
       // The mark is set in any state and holds until the next on-time item, so the item's symbol
       // starts no frame and counts as no frame start even when its midpoint arrives in lock.
-      if (lock_seen && !sync && ov && op && !orp && osl != PKD_SLIP_INSERT &&
-          osl != PKD_SLIP_DROP && !start_formed) begin
+      if (lock_seen && !sync && ov && of && !orp && !start_formed) begin
         orp = 1'b1;
       end
       lock_seen <= sync;
@@ -318,6 +336,7 @@ module pkd_seq_in_ref_chk #(
       on_smp <= os;
       on_tag <= ot;
       on_slip <= osl;
+      on_first <= of;
       on_pos0 <= op;
       on_reported <= orp;
 

@@ -126,6 +126,7 @@ module pkd_seq_in (
   wire [2*SYM_IN-1:0] seq_sym_tag_s2;
   wire [2*SYM_IN-1:0] seq_sym_slip_s2;
   wire [2*SYM_IN-1:0] seq_sym_type_s2;
+  wire [SYM_IN-1:0] seq_sym_first_s2;
   wire [SYM_IN-1:0] seq_sym_pos0_s2;
   wire [4*SYM_IN-1:0] seq_sym_desc_s2;
   wire seq_lock_s2;
@@ -153,6 +154,7 @@ module pkd_seq_in (
       .seq_sym_tag_s2  (seq_sym_tag_s2),
       .seq_sym_slip_s2 (seq_sym_slip_s2),
       .seq_sym_type_s2 (seq_sym_type_s2),
+      .seq_sym_first_s2(seq_sym_first_s2),
       .seq_sym_pos0_s2 (seq_sym_pos0_s2),
       .seq_sym_desc_s2 (seq_sym_desc_s2),
       .seq_lock_s2     (seq_lock_s2),
@@ -185,7 +187,6 @@ module pkd_seq_in (
   reg [7:0] seq_pilot_run;
   reg [3:0] seq_last_desc;
   reg seq_ins_pend;
-  reg seq_prev_pos0;
   reg seq_skip;
   reg seq_trial;
   reg [3:0] seq_trial_desc;
@@ -203,7 +204,6 @@ module pkd_seq_in (
   reg rep_lost;
   reg rep_untaken;
   reg [3:0] rep_untaken_desc;
-  reg rep_prev_pos0;
   reg rep_skip;
   reg rep_admit;
   reg rep_drop;
@@ -278,7 +278,6 @@ module pkd_seq_in (
     rep_lost = 1'b0;
     rep_untaken = 1'b0;
     rep_untaken_desc = 4'd0;
-    rep_prev_pos0 = seq_prev_pos0;
     rep_skip = seq_skip;
     rep_admit = 1'b0;
     rep_drop = 1'b0;
@@ -318,17 +317,15 @@ module pkd_seq_in (
       if (seq_sym_vld_s2[sym]) begin
         // Resume after a dropped frame at the next frame start of the stream
         if ((rep_state == ST_RUN) && rep_skip && !rep_admit && seq_room_ok &&
-            seq_sym_pos0_s2[sym] && !rep_prev_pos0 &&
-            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
-            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
+            seq_sym_first_s2[sym]) begin
           rep_skip  = 1'b0;
           rep_admit = 1'b1;
         end
 
+        // Start an episode at a frame start, with a placeholder first when its position 0 was
+        // skipped
         if ((rep_state == ST_WAIT) && seq_start_ok && !seq_in_abort && seq_room_ok &&
-            seq_lock_s2 && seq_sym_pos0_s2[sym] &&
-            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_INSERT) &&
-            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
+            seq_lock_s2 && seq_sym_first_s2[sym]) begin
           rep_state = ST_RUN;
           rep_trial = seq_tent_s2;
           rep_trial_desc = seq_sym_desc_s2[4*sym+:4];
@@ -369,13 +366,13 @@ module pkd_seq_in (
           rep_entry[E_TYPE+:2] = rep_pred;
           rep_entry[E_DESC+:4] = (rep_pos == 16'd0) ? seq_sym_desc_s2[4*sym+:4] : rep_desc;
           rep_entry[E_FS] = (rep_pos == 16'd0);
+          if (rep_pos == 16'd0) begin
+            rep_last = seq_lay_frame_last;
+          end
           rep_entry[E_FL] = (rep_pos == rep_last);
           rep_push[E_W*rep_n+:E_W] = rep_entry;
           rep_n = rep_n + 1'b1;
           rep_ins = 1'b0;
-          if (rep_pos == 16'd0) begin
-            rep_last = seq_lay_frame_last;
-          end
           rep_desc = rep_entry[E_DESC+:4];
           if (rep_pred == PKD_TYPE_DATA) begin
             rep_data_run  = (rep_pilot_run != 8'd0) ? 16'd1 : rep_data_run + 16'd1;
@@ -390,13 +387,11 @@ module pkd_seq_in (
         end
         // Report a frame that is not taken at its first on-time item, so that the frame unit
         // frees its descriptor entry. Items of a dropped frame hold no entry of their own.
-        if (seq_sym_pos0_s2[sym] && !rep_prev_pos0 && ((rep_state != ST_RUN) || rep_skip) &&
-            (seq_sym_slip_s2[2*sym+:2] != PKD_SLIP_DROP)) begin
+        if (seq_sym_first_s2[sym] && ((rep_state != ST_RUN) || rep_skip)) begin
           rep_untaken = 1'b1;
           rep_untaken_desc = seq_sym_desc_s2[4*sym+:4];
           rep_drop = rep_drop || rep_skip;
         end
-        rep_prev_pos0 = seq_sym_pos0_s2[sym];
 
         // Take a frame at its first entry only when the record queues have room for it, and
         // drop it whole otherwise. A dropped frame ends at the next frame start of the stream,
@@ -489,7 +484,6 @@ module pkd_seq_in (
       seq_pilot_run <= 8'd0;
       seq_last_desc <= 4'd0;
       seq_ins_pend <= 1'b0;
-      seq_prev_pos0 <= 1'b0;
       seq_skip <= 1'b0;
       seq_trial <= 1'b0;
       seq_trial_desc <= 4'd0;
@@ -507,7 +501,6 @@ module pkd_seq_in (
       seq_pilot_run <= rep_pilot_run;
       seq_last_desc <= rep_desc;
       seq_ins_pend <= rep_ins;
-      seq_prev_pos0 <= rep_prev_pos0;
       seq_skip <= rep_skip;
       seq_trial <= rep_trial;
       seq_trial_desc <= rep_trial_desc;

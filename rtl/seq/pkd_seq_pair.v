@@ -19,6 +19,7 @@ module pkd_seq_pair (
     seq_sym_tag_s2,
     seq_sym_slip_s2,
     seq_sym_type_s2,
+    seq_sym_first_s2,
     seq_sym_pos0_s2,
     seq_sym_desc_s2,
     seq_lock_s2,
@@ -53,6 +54,7 @@ module pkd_seq_pair (
   output reg [2*SYM_IN-1:0] seq_sym_tag_s2;
   output reg [2*SYM_IN-1:0] seq_sym_slip_s2;
   output reg [2*SYM_IN-1:0] seq_sym_type_s2;
+  output reg [SYM_IN-1:0] seq_sym_first_s2;
   output reg [SYM_IN-1:0] seq_sym_pos0_s2;
   output reg [4*SYM_IN-1:0] seq_sym_desc_s2;
   output reg seq_lock_s2;
@@ -86,6 +88,22 @@ module pkd_seq_pair (
     end
   endfunction
 
+  // Find the first on-time item of a frame
+  // The flywheel steps by 1, by 2 for a skip and by 0 for an insert, so an item opens a frame exactly
+  // when its position lies below its step. A skipped position 0 leaves the frame's first item at
+  // position 1. A dropped item has lost its step and opens nothing.
+  function opens;
+    input [PKD_POS_W-1:0] pos;
+    input [PKD_SLIP_W-1:0] slip;
+    begin
+      case (slip)
+        PKD_SLIP_NONE: opens = (pos == {PKD_POS_W{1'b0}});
+        PKD_SLIP_SKIP: opens = (pos[PKD_POS_W-1:1] == {(PKD_POS_W - 1) {1'b0}});
+        default: opens = 1'b0;
+      endcase
+    end
+  endfunction
+
   // Register the stream
   reg [CNT_W-1:0] seq_cnt_s0;
   reg [PKD_SMP_W*LANES-1:0] seq_i_s0;
@@ -94,6 +112,7 @@ module pkd_seq_pair (
   reg [LANES-1:0] seq_mid_s0;
   reg [PKD_SLIP_W*LANES-1:0] seq_slip_s0;
   reg [PKD_TYPE_W*LANES-1:0] seq_type_s0;
+  reg [LANES-1:0] seq_first_s0;
   reg [LANES-1:0] seq_pos0_s0;
   reg [PKD_DESC_IDX_W*LANES-1:0] seq_desc_s0;
   reg seq_lock_s0;
@@ -118,6 +137,9 @@ module pkd_seq_pair (
     seq_type_s0 <= fsc_t2_type;
     seq_desc_s0 <= fsc_t2_desc;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
+      seq_first_s0[lane] <= opens(
+          fsc_t2_pos[PKD_POS_W*lane+:PKD_POS_W], fsc_t2_slip[PKD_SLIP_W*lane+:PKD_SLIP_W]
+      );
       seq_pos0_s0[lane] <= (fsc_t2_pos[PKD_POS_W*lane+:PKD_POS_W] == {PKD_POS_W{1'b0}});
     end
   end
@@ -129,6 +151,7 @@ module pkd_seq_pair (
   reg [LANES-1:0] seq_mid_s1;
   reg [PKD_SLIP_W*LANES-1:0] seq_slip_s1;
   reg [PKD_TYPE_W*LANES-1:0] seq_type_s1;
+  reg [LANES-1:0] seq_first_s1;
   reg [LANES-1:0] seq_pos0_s1;
   reg [PKD_DESC_IDX_W*LANES-1:0] seq_desc_s1;
   reg seq_lock_s1;
@@ -148,12 +171,13 @@ module pkd_seq_pair (
       seq_smp_s1[16*lane+:8]   <= quant(seq_i_s0[PKD_SMP_W*lane+:PKD_SMP_W], cfg_qshift);
       seq_smp_s1[16*lane+8+:8] <= quant(seq_q_s0[PKD_SMP_W*lane+:PKD_SMP_W], cfg_qshift);
     end
-    seq_tag_s1  <= seq_tag_s0;
-    seq_mid_s1  <= seq_mid_s0;
-    seq_slip_s1 <= seq_slip_s0;
-    seq_type_s1 <= seq_type_s0;
-    seq_pos0_s1 <= seq_pos0_s0;
-    seq_desc_s1 <= seq_desc_s0;
+    seq_tag_s1   <= seq_tag_s0;
+    seq_mid_s1   <= seq_mid_s0;
+    seq_slip_s1  <= seq_slip_s0;
+    seq_type_s1  <= seq_type_s0;
+    seq_first_s1 <= seq_first_s0;
+    seq_pos0_s1  <= seq_pos0_s0;
+    seq_desc_s1  <= seq_desc_s0;
   end
 
   // Pair on-time and midpoint items into symbols
@@ -164,6 +188,7 @@ module pkd_seq_pair (
   reg seq_pend_tag;
   reg [1:0] seq_pend_slip;
   reg [1:0] seq_pend_type;
+  reg seq_pend_first;
   reg seq_pend_pos0;
   reg [3:0] seq_pend_desc;
   reg seq_pend_reported;
@@ -175,6 +200,7 @@ module pkd_seq_pair (
   reg pair_tag;
   reg [1:0] pair_slip;
   reg [1:0] pair_type;
+  reg pair_first;
   reg pair_pos0;
   reg [3:0] pair_desc;
   reg pair_reported;
@@ -184,6 +210,7 @@ module pkd_seq_pair (
   reg [2*SYM_IN-1:0] pair_sym_tag;
   reg [2*SYM_IN-1:0] pair_sym_slip;
   reg [2*SYM_IN-1:0] pair_sym_type;
+  reg [SYM_IN-1:0] pair_sym_first;
   reg [SYM_IN-1:0] pair_sym_pos0;
   reg [4*SYM_IN-1:0] pair_sym_desc;
 
@@ -193,6 +220,7 @@ module pkd_seq_pair (
     pair_tag = seq_pend_tag;
     pair_slip = seq_pend_slip;
     pair_type = seq_pend_type;
+    pair_first = seq_pend_first;
     pair_pos0 = seq_pend_pos0;
     pair_desc = seq_pend_desc;
     pair_reported = seq_pend_reported;
@@ -202,6 +230,7 @@ module pkd_seq_pair (
     pair_sym_tag = {2 * SYM_IN{1'b0}};
     pair_sym_slip = {2 * SYM_IN{1'b0}};
     pair_sym_type = {2 * SYM_IN{1'b0}};
+    pair_sym_first = {SYM_IN{1'b0}};
     pair_sym_pos0 = {SYM_IN{1'b0}};
     pair_sym_desc = {4 * SYM_IN{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -215,22 +244,22 @@ module pkd_seq_pair (
           pair_sym_tag[2*pair_n+:2] = seq_mid_s1[lane] ? {seq_tag_s1[lane], pair_tag} : 2'b11;
           pair_sym_slip[2*pair_n+:2] = pair_slip;
           pair_sym_type[2*pair_n+:2] = pair_type;
-          pair_sym_pos0[pair_n] = pair_pos0 && !pair_reported;
+          pair_sym_first[pair_n] = pair_first && !pair_reported;
+          pair_sym_pos0[pair_n] = pair_pos0;
           pair_sym_desc[4*pair_n+:4] = pair_desc;
           pair_n = pair_n + 1;
         end
         pair_vld = 1'b0;
 
         // Hold an on-time item for its midpoint
-        // An item at frame position 0 after a reported frame start belongs to that frame start, so
-        // it stays reported and starts no frame either.
         if (!seq_mid_s1[lane]) begin
-          pair_reported = pair_reported && pair_pos0 && seq_pos0_s1[lane];
+          pair_reported = 1'b0;
           pair_vld = 1'b1;
           pair_smp = seq_smp_s1[16*lane+:16];
           pair_tag = seq_tag_s1[lane];
           pair_slip = seq_slip_s1[2*lane+:2];
           pair_type = seq_type_s1[2*lane+:2];
+          pair_first = seq_first_s1[lane];
           pair_pos0 = seq_pos0_s1[lane];
           pair_desc = seq_desc_s1[4*lane+:4];
         end
@@ -244,7 +273,8 @@ module pkd_seq_pair (
       pair_sym_tag[2*pair_n+:2] = 2'b11;
       pair_sym_slip[2*pair_n+:2] = pair_slip;
       pair_sym_type[2*pair_n+:2] = pair_type;
-      pair_sym_pos0[pair_n] = pair_pos0 && !pair_reported;
+      pair_sym_first[pair_n] = pair_first && !pair_reported;
+      pair_sym_pos0[pair_n] = pair_pos0;
       pair_sym_desc[4*pair_n+:4] = pair_desc;
       pair_vld = 1'b0;
     end
@@ -259,12 +289,13 @@ module pkd_seq_pair (
   end
 
   always @(posedge clk) begin
-    seq_pend_smp  <= pair_smp;
-    seq_pend_tag  <= pair_tag;
-    seq_pend_slip <= pair_slip;
-    seq_pend_type <= pair_type;
-    seq_pend_pos0 <= pair_pos0;
-    seq_pend_desc <= pair_desc;
+    seq_pend_smp   <= pair_smp;
+    seq_pend_tag   <= pair_tag;
+    seq_pend_slip  <= pair_slip;
+    seq_pend_type  <= pair_type;
+    seq_pend_first <= pair_first;
+    seq_pend_pos0  <= pair_pos0;
+    seq_pend_desc  <= pair_desc;
   end
 
   // Register the paired symbols
@@ -280,21 +311,21 @@ module pkd_seq_pair (
   end
 
   always @(posedge clk) begin
-    seq_sym_smp_s2  <= pair_sym_smp;
-    seq_sym_tag_s2  <= pair_sym_tag;
-    seq_sym_slip_s2 <= pair_sym_slip;
-    seq_sym_type_s2 <= pair_sym_type;
-    seq_sym_pos0_s2 <= pair_sym_pos0;
-    seq_sym_desc_s2 <= pair_sym_desc;
+    seq_sym_smp_s2   <= pair_sym_smp;
+    seq_sym_tag_s2   <= pair_sym_tag;
+    seq_sym_slip_s2  <= pair_sym_slip;
+    seq_sym_type_s2  <= pair_sym_type;
+    seq_sym_first_s2 <= pair_sym_first;
+    seq_sym_pos0_s2  <= pair_sym_pos0;
+    seq_sym_desc_s2  <= pair_sym_desc;
   end
 
   // Report a frame whose first on-time item still waits for its midpoint when lock falls
   // The frame ends with the lock, and its symbol never forms when the input has stopped. The item
   // is then no longer a frame start, so neither a late midpoint nor lock reports or starts it again.
   wire seq_lock_fall_s1 = seq_lock_s2 && !seq_lock_s1;
-  wire pair_lone = seq_lock_fall_s1 && pair_vld && pair_pos0 && !pair_reported &&
-      (pair_slip != PKD_SLIP_DROP) && (pair_slip != PKD_SLIP_INSERT) &&
-      ((pair_sym_vld & pair_sym_pos0) == {SYM_IN{1'b0}});
+  wire pair_lone = seq_lock_fall_s1 && pair_vld && pair_first && !pair_reported &&
+      ((pair_sym_vld & pair_sym_first) == {SYM_IN{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

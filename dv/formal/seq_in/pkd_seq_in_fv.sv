@@ -181,11 +181,18 @@ module pkd_seq_in_fv (
   reg [LANES-1:0] d1_pos0;
   reg [LANES-1:0] d2_pos0;
   reg [LANES-1:0] d3_pos0;
+  reg [LANES-1:0] d1_pos1;
+  reg [LANES-1:0] d2_pos1;
+  reg [LANES-1:0] d3_pos1;
+  wire [LANES-1:0] d1_first;
+  wire [LANES-1:0] d2_first;
+  wire [LANES-1:0] d3_first;
   reg [4*LANES-1:0] d1_desc;
   reg [4*LANES-1:0] d2_desc;
   reg [4*LANES-1:0] d3_desc;
   reg [16*LANES-1:0] item_smp;
   reg [LANES-1:0] item_pos0;
+  reg [LANES-1:0] item_pos1;
   reg [1:0] d1_ctx;
   reg [1:0] d2_ctx;
   reg [1:0] d3_ctx;
@@ -202,6 +209,7 @@ module pkd_seq_in_fv (
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       item_smp[16*lane+:16] = {fsc_t2_q[16*lane+:8], fsc_t2_i[16*lane+:8]};
       item_pos0[lane] = (fsc_t2_pos[16*lane+:16] == 16'd0);
+      item_pos1[lane] = (fsc_t2_pos[16*lane+:16] == 16'd1);
     end
   end
 
@@ -255,6 +263,9 @@ module pkd_seq_in_fv (
     d1_pos0 <= item_pos0;
     d2_pos0 <= d1_pos0;
     d3_pos0 <= d2_pos0;
+    d1_pos1 <= item_pos1;
+    d2_pos1 <= d1_pos1;
+    d3_pos1 <= d2_pos1;
     d1_desc <= fsc_t2_desc;
     d2_desc <= d1_desc;
     d3_desc <= d2_desc;
@@ -262,31 +273,39 @@ module pkd_seq_in_fv (
 
   // Frame unit rules on frame starts and the tentative flag
   // They are assumed on the items as the repair stage takes them, three clocks after the ports. A
-  // frame start is an on-time item at position 0 after an on-time item at another position. Only
-  // an insert or a dropped item repeats position 0, and the tentative flag rises after a clock with
-  // neither flag, never right after an item at position 0, and holds at most one frame start up to
-  // the clock of its fall.
-  reg last_pos0;
+  // frame start is an on-time item that opens a frame, and one never follows another, because the
+  // flywheel moves by a whole frame between them. The tentative flag rises after a clock with
+  // neither flag, never right after a frame start, and holds at most one frame start up to the
+  // clock of its fall.
+  reg last_first;
   reg run_seen;
-  reg walk_pos0;
-  reg [LANES-1:0] d3_first;
+  reg walk_first;
   reg rules_ok;
   integer starts;
 
+  // An on-time item opens a frame when its position lies below its flywheel step, 1 without a
+  // slip, 2 for a skip and 0 for an insert. A dropped item has lost its step.
+  genvar gl;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_first
+      assign d1_first[gl] = (d1_slip[2*gl+:2] == PKD_SLIP_NONE) ? d1_pos0[gl] :
+          (d1_slip[2*gl+:2] == PKD_SLIP_SKIP) && (d1_pos0[gl] || d1_pos1[gl]);
+      assign d2_first[gl] = (d2_slip[2*gl+:2] == PKD_SLIP_NONE) ? d2_pos0[gl] :
+          (d2_slip[2*gl+:2] == PKD_SLIP_SKIP) && (d2_pos0[gl] || d2_pos1[gl]);
+      assign d3_first[gl] = (d3_slip[2*gl+:2] == PKD_SLIP_NONE) ? d3_pos0[gl] :
+          (d3_slip[2*gl+:2] == PKD_SLIP_SKIP) && (d3_pos0[gl] || d3_pos1[gl]);
+    end
+  endgenerate
+
   always @(*) begin
-    walk_pos0 = last_pos0;
+    walk_first = last_first;
     rules_ok = 1'b1;
     starts = 0;
-    d3_first = {LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < d3_cnt && !d3_mid[lane]) begin
-        d3_first[lane] = d3_pos0[lane] && !walk_pos0;
         if (d3_first[lane]) starts = starts + 1;
-        if (d3_pos0[lane] && walk_pos0) begin
-          rules_ok = rules_ok && (d3_slip[2*lane+:2] == PKD_SLIP_INSERT ||
-                              d3_slip[2*lane+:2] == PKD_SLIP_DROP);
-        end
-        walk_pos0 = d3_pos0[lane];
+        rules_ok = rules_ok && !(d3_first[lane] && walk_first);
+        walk_first = d3_first[lane];
       end
     end
   end
@@ -298,17 +317,17 @@ module pkd_seq_in_fv (
   always @(*) begin
     if (!fv_init) begin
       assume (rules_ok);
-      if (tent_rise) assume (!d4_sync && !last_pos0);
+      if (tent_rise) assume (!d4_sync && !last_first);
       if (tent_run) assume (starts + (seen_base ? 1 : 0) <= 1);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pos0 <= 1'b0;
+      last_first <= 1'b0;
       run_seen <= 1'b0;
     end else begin
-      last_pos0 <= walk_pos0;
+      last_first <= walk_first;
       run_seen <= d3_tent && (seen_base || starts != 0);
     end
   end
@@ -330,13 +349,13 @@ module pkd_seq_in_fv (
   reg [3:0] untaken_desc_q;
   reg ins_pend;
   reg [3:0] frame_pos;
-  reg prev_pos0;
   reg ever_run;
   reg on_wait;
   reg [15:0] on_smp;
   reg on_tag;
   reg [1:0] on_slip;
   reg on_pos0;
+  reg on_pos1;
   reg [3:0] on_desc;
   reg on_reported;
   reg on_first;
@@ -347,6 +366,10 @@ module pkd_seq_in_fv (
   reg rec_open;
   reg rec_doomed;
   reg [4:0] excess;
+
+  // Whether the held item opens a frame, from its own fields
+  wire on_opens = (on_slip == PKD_SLIP_NONE) ? on_pos0 :
+      (on_slip == PKD_SLIP_SKIP) && (on_pos0 || on_pos1);
 
   // Mark an entry as the first or last of its frame from its frame position
   function [ENTRY_W-1:0] stamp;
@@ -367,18 +390,19 @@ module pkd_seq_in_fv (
   reg [SYM_IN-1:0] sym_pos0;
   reg [4*SYM_IN-1:0] sym_desc;
   reg [SYM_IN-1:0] sym_first;
+  reg [SYM_IN-1:0] sym_start;
   reg [1:0] next_state;
   reg next_trial;
   reg [3:0] next_trial_desc;
   reg next_trial_first;
   reg next_ins;
   reg [3:0] next_pos;
-  reg next_prev_pos0;
   reg next_wait;
   reg [15:0] next_smp;
   reg next_tag;
   reg [1:0] next_slip;
   reg next_pos0;
+  reg next_pos1;
   reg [3:0] next_desc;
   reg next_reported;
   reg next_first;
@@ -409,18 +433,19 @@ module pkd_seq_in_fv (
     sym_pos0 = {SYM_IN{1'b0}};
     sym_desc = {(4 * SYM_IN) {1'b0}};
     sym_first = {SYM_IN{1'b0}};
+    sym_start = {SYM_IN{1'b0}};
     next_state = state;
     next_trial = trial;
     next_trial_desc = trial_desc;
     next_trial_first = trial_first;
     next_ins = ins_pend;
     next_pos = frame_pos;
-    next_prev_pos0 = prev_pos0;
     next_wait = on_wait;
     next_smp = on_smp;
     next_tag = on_tag;
     next_slip = on_slip;
     next_pos0 = on_pos0;
+    next_pos1 = on_pos1;
     next_desc = on_desc;
     next_reported = on_reported;
     next_first = on_first;
@@ -447,19 +472,21 @@ module pkd_seq_in_fv (
           sym_smp[32*sym_n+:32] = {d3_mid[lane] ? d3_smp[16*lane+:16] : 16'd0, next_smp};
           sym_tag[2*sym_n+:2] = d3_mid[lane] ? {d3_tag[lane], next_tag} : 2'b11;
           sym_slip[2*sym_n+:2] = next_slip;
-          sym_pos0[sym_n] = next_pos0 && !next_reported;
+          sym_pos0[sym_n] = next_pos0;
           sym_desc[4*sym_n+:4] = next_desc;
           sym_first[sym_n] = next_first;
+          sym_start[sym_n] = next_first && !next_reported;
           sym_n = sym_n + 1;
         end
         next_wait = 1'b0;
         if (!d3_mid[lane]) begin
-          next_reported = next_reported && next_pos0 && d3_pos0[lane];
+          next_reported = 1'b0;
           next_wait = 1'b1;
           next_smp = d3_smp[16*lane+:16];
           next_tag = d3_tag[lane];
           next_slip = d3_slip[2*lane+:2];
           next_pos0 = d3_pos0[lane];
+          next_pos1 = d3_pos1[lane];
           next_desc = d3_desc[4*lane+:4];
           next_first = d3_first[lane];
         end
@@ -470,17 +497,17 @@ module pkd_seq_in_fv (
       sym_smp[32*sym_n+:32] = {16'd0, next_smp};
       sym_tag[2*sym_n+:2] = 2'b11;
       sym_slip[2*sym_n+:2] = next_slip;
-      sym_pos0[sym_n] = next_pos0 && !next_reported;
+      sym_pos0[sym_n] = next_pos0;
       sym_desc[4*sym_n+:4] = next_desc;
       sym_first[sym_n] = next_first;
+      sym_start[sym_n] = next_first && !next_reported;
       next_wait = 1'b0;
     end
 
     // A held frame start whose clock ends the lock or the tentative frame is reported, unless a
     // frame start formed in that clock
-    lone = d4_sync && !d3_sync && next_wait && next_pos0 && !next_reported &&
-        next_slip != PKD_SLIP_DROP && next_slip != PKD_SLIP_INSERT &&
-        ((sym_vld & sym_pos0) == {SYM_IN{1'b0}});
+    lone = d4_sync && !d3_sync && next_wait && next_first && !next_reported &&
+        ((sym_vld & sym_start) == {SYM_IN{1'b0}});
     lone_desc = next_desc;
     lone_first = next_first;
     if (lone) next_reported = 1'b1;
@@ -507,14 +534,19 @@ module pkd_seq_in_fv (
         real_entry = {1'b0, 1'b0, sym_tag[2*sym+:2], sym_smp[32*sym+:32]};
         hold_entry = {next_ins, 1'b1, 2'b11, 32'd0};
         if (next_state == ST_WAIT) begin
-          if (seq_start_ok && !abort_q && d3_sync && sym_pos0[sym] && slip != PKD_SLIP_INSERT &&
-              slip != PKD_SLIP_DROP) begin
+          if (seq_start_ok && !abort_q && d3_sync && sym_start[sym]) begin
             next_state = ST_RUN;
             next_trial = d3_tent;
             next_trial_desc = sym_desc[4*sym+:4];
             next_trial_first = sym_first[sym];
             next_ins = 1'b0;
             next_pos = 4'd0;
+            // A skipped position 0 is the episode's own, so its placeholder comes first
+            if (slip == PKD_SLIP_SKIP && !sym_pos0[sym]) begin
+              push[ENTRY_W*push_n+:ENTRY_W] = stamp({1'b0, 1'b1, 2'b11, 32'd0}, next_pos);
+              push_n = push_n + 3'd1;
+              next_pos = next_pos + 4'd1;
+            end
             push[ENTRY_W*push_n+:ENTRY_W] = stamp(real_entry, next_pos);
             push_n = push_n + 3'd1;
             next_pos = next_pos + 4'd1;
@@ -551,16 +583,15 @@ module pkd_seq_in_fv (
         end
 
         // Report a frame start outside an episode, whatever the lock state
-        if (sym_pos0[sym] && !next_prev_pos0 && next_state != ST_RUN && slip != PKD_SLIP_DROP) begin
+        if (sym_start[sym] && next_state != ST_RUN) begin
           untaken = 1'b1;
           untaken_desc = sym_desc[4*sym+:4];
           untaken_first = sym_first[sym];
         end
-        next_prev_pos0 = sym_pos0[sym];
       end
     end
 
-    start_formed = (sym_vld & sym_first) != {SYM_IN{1'b0}};
+    start_formed = (sym_vld & sym_start) != {SYM_IN{1'b0}};
     if (lone && !untaken) begin
       untaken = 1'b1;
       untaken_desc = lone_desc;
@@ -614,13 +645,13 @@ module pkd_seq_in_fv (
       untaken_desc_q <= 4'd0;
       ins_pend <= 1'b0;
       frame_pos <= 4'd0;
-      prev_pos0 <= 1'b0;
       ever_run <= 1'b0;
       on_wait <= 1'b0;
       on_smp <= 16'd0;
       on_tag <= 1'b0;
       on_slip <= 2'd0;
       on_pos0 <= 1'b0;
+      on_pos1 <= 1'b0;
       on_desc <= 4'd0;
       on_reported <= 1'b0;
       on_first <= 1'b0;
@@ -644,13 +675,13 @@ module pkd_seq_in_fv (
       untaken_desc_q <= untaken_desc;
       ins_pend <= next_ins;
       frame_pos <= next_pos;
-      prev_pos0 <= next_prev_pos0;
       ever_run <= ever_run || (next_state == ST_RUN);
       on_wait <= next_wait;
       on_smp <= next_smp;
       on_tag <= next_tag;
       on_slip <= next_slip;
       on_pos0 <= next_pos0;
+      on_pos1 <= next_pos1;
       on_desc <= next_desc;
       on_reported <= next_reported;
       on_first <= next_first;
@@ -736,6 +767,7 @@ module pkd_seq_in_fv (
             && (u_in.u_pair.seq_tag_s0[lane] == d1_tag[lane]) && (u_in.u_pair.seq_mid_s0[lane] == d1_mid[lane])
             && (u_in.u_pair.seq_slip_s0[2*lane+:2] == d1_slip[2*lane+:2])
             && (u_in.u_pair.seq_pos0_s0[lane] == d1_pos0[lane])
+            && (u_in.u_pair.seq_first_s0[lane] == d1_first[lane])
             && (u_in.u_pair.seq_desc_s0[4*lane+:4] == d1_desc[4*lane+:4]);
       end
       if (lane < d2_cnt) begin
@@ -743,6 +775,7 @@ module pkd_seq_in_fv (
             && (u_in.u_pair.seq_tag_s1[lane] == d2_tag[lane]) && (u_in.u_pair.seq_mid_s1[lane] == d2_mid[lane])
             && (u_in.u_pair.seq_slip_s1[2*lane+:2] == d2_slip[2*lane+:2])
             && (u_in.u_pair.seq_pos0_s1[lane] == d2_pos0[lane])
+            && (u_in.u_pair.seq_first_s1[lane] == d2_first[lane])
             && (u_in.u_pair.seq_desc_s1[4*lane+:4] == d2_desc[4*lane+:4]);
       end
     end
@@ -838,10 +871,11 @@ module pkd_seq_in_fv (
       if (next_wait) begin
         assert (u_in.u_pair.seq_pend_smp == next_smp && u_in.u_pair.seq_pend_tag == next_tag);
         assert (u_in.u_pair.seq_pend_slip == next_slip && u_in.u_pair.seq_pend_pos0 == next_pos0);
+        assert (u_in.u_pair.seq_pend_first == next_first);
         assert (u_in.u_pair.seq_pend_desc == next_desc);
       end
       assert (u_in.u_pair.seq_pend_reported == next_reported);
-      if (next_reported) assert (u_in.u_pair.seq_pend_pos0 && next_pos0);
+      if (next_reported) assert (u_in.u_pair.seq_pend_first && next_first);
       assert (u_in.seq_lone_untaken == lone);
       if (lone) assert (u_in.seq_lone_desc == lone_desc);
       assert (closes <= SYM_IN);
@@ -852,6 +886,7 @@ module pkd_seq_in_fv (
           assert (u_in.seq_sym_tag_s2[2*sym+:2] == sym_tag[2*sym+:2]);
           assert (u_in.seq_sym_slip_s2[2*sym+:2] == sym_slip[2*sym+:2]);
           assert (u_in.seq_sym_pos0_s2[sym] == sym_pos0[sym]);
+          assert (u_in.seq_sym_first_s2[sym] == sym_start[sym]);
           assert (u_in.seq_sym_desc_s2[4*sym+:4] == sym_desc[4*sym+:4]);
         end
       end
@@ -859,7 +894,7 @@ module pkd_seq_in_fv (
       // Relate the repair state to the reference
       assert (u_in.seq_state == state && u_in.seq_trial == trial && u_in.seq_in_abort == abort_q);
       if (trial) assert (state == ST_RUN && u_in.seq_trial_desc == trial_desc);
-      assert (u_in.seq_ins_pend == ins_pend && u_in.seq_prev_pos0 == prev_pos0);
+      assert (u_in.seq_ins_pend == ins_pend);
       assert (u_in.seq_next_pos == {12'd0, frame_pos});
       if (ever_run) assert (u_in.seq_frame_last == 16'd15);
       if (state != ST_WAIT) assert (ever_run && frame_cnt == frame_pos);
@@ -871,15 +906,9 @@ module pkd_seq_in_fv (
 
       // Relate the reference to the frame unit rules
       if (trial) assert (d4_tent && run_seen && trial_first);
-      if (on_first) assert (on_pos0);
-      if (on_wait && on_pos0 && !on_first) begin
-        assert (on_slip == PKD_SLIP_INSERT || on_slip == PKD_SLIP_DROP);
-      end
-      assert (last_pos0 == on_pos0);
-      if (!on_wait) assert (prev_pos0 == (on_pos0 && !on_reported));
-      if (on_wait && on_first) assert (!prev_pos0);
-      if (on_wait && on_pos0 && !on_first && !on_reported) assert (prev_pos0);
-      if (on_reported) assert (on_pos0);
+      assert (last_first == on_first);
+      assert (on_first == on_opens);
+      if (on_reported) assert (on_first);
       if (trial && on_wait) assert (!on_first);
       if (d4_tent && on_first) assert (run_seen);
       if (state == ST_RUN) assert (d4_sync);
@@ -918,6 +947,7 @@ module pkd_seq_in_fv (
       fv_cover_abandon : cover (u_in.rep_abort && in_flight > 2);
       fv_cover_fill : cover (out_hit_1 && rec[37] && rec[35:0] == {2'b00, 2'b11, 32'd0});
       fv_cover_lone : cover (lone && next_state == ST_FILL);
+      fv_cover_open_skip : cover (state == ST_WAIT && next_state == ST_RUN && push[34]);
     end
   end
 

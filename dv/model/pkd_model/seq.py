@@ -165,6 +165,13 @@ def _quantize_pair(item, cfg):
     return complex(quantize(item.i, cfg.qshift), quantize(item.q, cfg.qshift))
 
 
+def opens_frame(item):
+    """An on-time item opens a frame when its position lies below its flywheel step, which is 1, 2
+    for a skip and 0 for an insert. A skipped position 0 leaves the frame's first item at 1."""
+    step = {SLIP_NONE: 1, SLIP_SKIP: 2}.get(item.slip, 0)
+    return item.pos < step
+
+
 def repair(items, cfg):
     """Episodes of repaired symbols from the stream of one reset period.
 
@@ -190,16 +197,14 @@ def repair(items, cfg):
         if on is None or not sync:
             continue
         if current is None:
-            if on.pos != 0:
+            if not opens_frame(on):
                 continue
             current = Episode(symbols=[])
             trial = not lock
             position = 0
             erase_ahead = 0
-            if on.slip == SLIP_INSERT:
-                current = None
-                continue
-            on_slip = SLIP_NONE
+            # Only a skip of the frame's own first symbol is repaired in the episode
+            on_slip = on.slip if on.pos == 1 else SLIP_NONE
         else:
             on_slip = on.slip
         symbols = current.symbols

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Check that the frame in which lock is declared is the first frame the sequencer delivers, that a
-tentative frame whose unique word is missing leaves nothing and gives its entry back, and that
-every delivered frame carries its own symbols in order."""
+"""Check that the frame in which lock is declared is the first frame the sequencer delivers, also
+when a timing slip falls on or next to its first symbol, that a tentative frame whose unique word is
+missing leaves nothing and gives its entry back, that every delivered frame carries its own symbols in
+order, and that the register block's count of frames in flight per page returns to zero, so that a
+FRAME commit after a page flip applies."""
 
 import argparse
 import os
@@ -12,6 +14,9 @@ import numpy as np
 CONFIRM_N = 2
 FRAME_LEN = 512
 STEP = 16
+K1 = 48
+LEAD = 8
+SLIP_ERASE = 2
 TAIL = 200
 TYPE_DATA = 3
 
@@ -58,6 +63,25 @@ def load_frames(folder):
     return frames
 
 
+def slip_windows(slips, lock_frame, count):
+    """Symbols of the delivered frames whose window reads a sample tagged by a slip repair.
+
+    A skip places an erased placeholder and tags SLIP_ERASE symbols on each side of it, an insert
+    tags SLIP_ERASE symbols before the dropped symbol and SLIP_ERASE from the one after it on, and
+    every symbol of a window with a tagged input is erased at the reset ERASE_REACH."""
+    tagged = set()
+    for frame, pos, is_skip in slips:
+        at = (int(frame) - lock_frame) * FRAME_LEN + int(pos)
+        low = at - SLIP_ERASE if is_skip else at + 1 - SLIP_ERASE
+        tagged.update(range(low, at + SLIP_ERASE + 1))
+    hit = np.zeros(count * FRAME_LEN, dtype=bool)
+    for window in range(count * FRAME_LEN // STEP):
+        first = STEP * window - LEAD // 2
+        if any(first <= k < first + K1 // 2 for k in tagged):
+            hit[STEP * window:STEP * (window + 1)] = True
+    return hit.reshape(count, FRAME_LEN)
+
+
 def check_scenario(folder, name):
     truth = dict(np.load(os.path.join(folder, "truth.npz")))
     sent_frames = int(truth["frames"])
@@ -98,8 +122,10 @@ def check_scenario(folder, name):
     if sent != want:
         fail("%s: frames out are sent frames %s, expected %s" % (name, sent, want))
 
-    # Every frame is whole, with its own symbols in order, and only the flushed tail is erased
+    # Every frame is whole, with its own symbols in order, and only the flushed tail and the
+    # windows of slip repairs are erased
     types = layout.astype(np.int64)
+    repaired = slip_windows(truth["slips"], lock_frame, len(frames))
     for number, (frame, index) in enumerate(zip(frames, sent)):
         if len(frame) != FRAME_LEN:
             fail("%s: sent frame %d left with %d symbols" % (name, index, len(frame)))
@@ -114,16 +140,19 @@ def check_scenario(folder, name):
         clean = np.full(FRAME_LEN, not last)
         if number == 0:
             clean[:STEP] = False
+        clean &= ~repaired[number]
         if np.any(frame[clean, 2] != 0):
             fail("%s: sent frame %d has %d erased symbols where none is expected"
                  % (name, index, int(np.count_nonzero(frame[clean, 2]))))
         if last and not np.all(frame[TAIL:, 2] != 0):
             fail("%s: the flushed frame is not erased after the input stop" % name)
-        sym = truth["sym"][truth["frame"] == index]
-        data = clean & (types == TYPE_DATA)
-        data[len(sym):] = False
-        wrong = (np.sign(frame[data, 0]) != np.sign(sym[data[:len(sym)]].real)) | \
-            (np.sign(frame[data, 1]) != np.sign(sym[data[:len(sym)]].imag))
+        # Sent symbols by frame position, a skipped one missing and an inserted one repeated
+        own = truth["frame"] == index
+        sym = np.full(FRAME_LEN, np.nan + 0j)
+        sym[truth["pos"][own]] = truth["sym"][own]
+        data = clean & (types == TYPE_DATA) & ~np.isnan(sym.real)
+        wrong = (np.sign(frame[data, 0]) != np.sign(sym[data].real)) | \
+            (np.sign(frame[data, 1]) != np.sign(sym[data].imag))
         if np.any(wrong):
             fail("%s: sent frame %d has %d data symbols off their sent quadrant"
                  % (name, index, int(np.count_nonzero(wrong))))
@@ -152,6 +181,18 @@ def check_scenario(folder, name):
         fail("%s: descriptor entries %s still held at the end" % (name, busy))
     print("%s: %d descriptor pulses, %d given back, no entry held at the end"
           % (name, starts, untaken), flush=True)
+
+    # The register block counts every frame until it ends or is given back, per page, and a FRAME
+    # commit waits while the page it overwrites holds a frame
+    pages = [v for kind, _, v in events if kind == "pages"]
+    commits = [(c, v[0]) for kind, c, v in events if kind == "commit"]
+    if pages != [[0, 0]]:
+        fail("%s: frames in flight per page %s at the end, expected [0, 0]" % (name, pages))
+    if [number for _, number in commits] != [1, 2]:
+        fail("%s: FRAME commits applied %s, expected the first and the one after the page flip"
+             % (name, commits))
+    print("%s: no frame left in flight on either page, both FRAME commits applied at clocks %s"
+          % (name, [clock for clock, _ in commits]), flush=True)
 
 
 def main():

@@ -136,7 +136,9 @@ def check_phase(chk, number, expected, received, cfg, truncated, primary_at):
             chk.error("phase %d: run of %d erased windows at %d is shorter than a segment's reach %d"
                       % (number, high - low + 1, low, reach))
 
-    # Banks change only at a batch boundary after the PRIMARY write
+    # Banks change only after the PRIMARY write. The windows assigned from the fourth clock after
+    # the write take the new primary, so the batch being filled at the write can be mixed, with each
+    # window on its own bank. Every later change falls at a batch boundary.
     previous = None
     changes = 0
     for n, bank, cyc, batch, index, episode_index in banks:
@@ -144,7 +146,7 @@ def check_phase(chk, number, expected, received, cfg, truncated, primary_at):
             continue
         if previous is not None and bank != previous[1]:
             same_batch = previous[5] == episode_index and previous[3] == batch
-            if same_batch:
+            if same_batch and changes:
                 chk.error("phase %d window %d: bank changes inside batch %d" % (number, n, batch))
             if not primary_at or cyc < primary_at[0][0]:
                 chk.error("phase %d window %d: bank %d before any PRIMARY write" % (number, n, bank))

@@ -118,7 +118,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | 20,000-clock `tready` stall at 600 Mbaud, 1,024-symbol frames (large) | stored frames keep their modes, order kept | 0 of 71,940 bits wrong, 32 frames dropped whole and counted in `FRAME_DROP`, 14 frames erased | `top_stall` |
 | Recovery after a 2,000-symbol dropout and after a 2,000-symbol full-scale clipping burst, 32APSK at 600 and 150 Mbaud | frame lock and valid LLRs within 4 frames of clean input (the first frame without erasure starts within 4 frame lengths of the first clean ADC sample), every affected symbol flagged | first clean frame, the frame in which lock is declared, 3 frames after the frame in which each event ends, every affected symbol erased | `top_recovery` |
 | Recovery at the reset frame-sync settings, unique words of 32, 64 and 128 symbols, 2,000-symbol dropout ending 35 ADC samples before a frame start, and four input stops past `IDLE_TIMEOUT` at 2.22 and 2.71 samples per symbol | first frame without erasure within 4 frame lengths of the first clean ADC sample | 3.01 to 3.03 frame lengths after the dropout, 1.98 to 3.45 after the stops | `top_recovery_uw` |
-| Frame in which lock is declared, frame unit in front of the sequencer, 32 and 128-symbol unique words at 0.9 and 0.3 T/2 items per clock, and with the deciding unique word removed | the lock frame reaches the output, a given-up frame leaves nothing | lock frame first out in every scenario of both builds, whole and in order, the given-up frame reported once as not taken, no descriptor entry left held | `fsc_seq_lock`, `seq_lock_idle` |
+| Frame in which lock is declared, frame unit in front of the sequencer, 32 and 128-symbol unique words at 0.9 and 0.3 T/2 items per clock, with the deciding unique word removed, and with a skip or an insert on the lock frame's first symbol and slips next to later frame starts | the lock frame reaches the output, a given-up frame leaves nothing, every frame delivered or given back | lock frame first out in every scenario of both builds, whole and in order, the given-up frame reported once as not taken, no descriptor entry left held, frames in flight per page back to 0 and both FRAME commits applied | `fsc_seq_lock`, `seq_lock_idle` |
+| Skips and inserts on and next to a frame's first symbol, in a tentative frame, in lock, while the sequencer drains after a loss of lock and after a frame it dropped for lack of room | every frame that starts in lock or tentatively delivered whole or reported once as not taken | as the reference in 5 scenarios of both builds, the 3 frames started while draining reported, 5 frames dropped and reported and the next one taken | `seq_skip_start` |
 | `RESTART` of timing recovery in frame lock, 2.6 (small) and 2.5 to 3.2 (large) samples per symbol, 200 to 450 ppm, QPSK and 32APSK at 40 dB, four seeds | every frame of D data symbols with `tlast` on its last beat, no symbol misplaced, no unerased wrong decision | frame lock left at the fall of timing lock, every frame of 436 symbols in place, 0 unerased wrong decisions, first clean frame 7 to 8 frames after the frame of the restart | `top_restart` |
 | `RESTART` before timing lock, in the tentative frame, twice, 1,000 symbols into the reacquisition, under a `tready` hold, during an input stop, and in 1,024-symbol frames with four modulations, 2.13 to 4.0 samples per symbol, up to 400 ppm | every frame of D symbols in order, the open frame delivered, no unerased wrong decision around the restart, a clean frame within `CONFIRM_N` + 1 frames of the first unique word after timing lock | as required in all 7 cases of both builds, timing lock back 2,067 to 2,716 symbols after the restart | `top_restart_states` |
 | Lock frame after dropouts, clipping bursts and input stops ending 40 symbols before to 240 after a frame start, unique words of 32 to 128 symbols, `CONFIRM_N` 1 to 3, `IDLE_TIMEOUT` 8 and 64, `DEC_STAGES` 1, `tready` holds after each lock | lock frame delivered first and whole, first clean frame within 4 frame lengths at `CONFIRM_N` 2 or less | lock frame first and whole in every recovery of both builds (wholly erased at `CONFIRM_N` 1, the next frame clean), 2.04 to 3.03 frame lengths at `CONFIRM_N` 1 and 2, 3.98 after a rejected candidate, 3.71 to 4.03 at `CONFIRM_N` 3 | `top_recovery_lock` |
