@@ -236,10 +236,10 @@ registered beside ``fsc_lock_s1`` from the same state, so it travels with the it
 delay and the output delay and leaves as ``fsc_tentative``. The register clears at the frame's unique-word
 check and whenever the state leaves confirm. A check that declares lock hands the frame over to the lock
 state without a break in the flags. Any other end raises ``fsc_try_fail``, which closes every waiting
-segment entry and the erased-header register as a loss of lock does, and the sequencer's report of the
-given-up frame frees its descriptor entry or cancels its pulse. The frame's unique-word verdict reaches the
-segment table only after the check, so a given-up frame never opens its segment entry or counts a failed
-bound.
+segment entry as a loss of lock does, the erased marks end with the tentative flag at the output (Header
+vote, below), and the sequencer's report of the given-up frame frees its descriptor entry or cancels its
+pulse. The frame's unique-word verdict reaches the segment table only after the check, so a given-up
+frame never opens its segment entry or counts a failed bound.
 
 Descriptors
 -----------
@@ -257,8 +257,11 @@ The header vote writes mode, modulation (from word 0 of the page ``reg_frame_pag
 and page, and clears the pending bit, in the entry of the frame that took it. ``fsc_frame_start`` pulses in
 the clock in which that entry first shows. When lock is lost before the header of a frame that took an
 entry has been decided, the descriptor is written at the loss of lock with the mode of the previous
-header, so every frame counted by ``fsc_frame_start`` has exactly one pulse. A tentative frame takes its
-entry at its start in the same way, and the other frames of the confirm state write their entry at their
+header and its erased mark set, so every frame counted by ``fsc_frame_start`` has exactly one pulse. A
+frame that takes its entry in the clock of the loss of lock is written in the next clock
+(``fsc_unlock_late``), after the pending one. When the frame end falls inside the clock, its first items
+are tagged in that clock, still with ``fsc_lock``, so the sequencer can take the frame and the demapper
+needs its entry. A tentative frame takes its entry at its start in the same way, and the other frames of the confirm state write their entry at their
 header decision only when it is not busy. No descriptor is written while the unit searches. The entry is in ``fsc_desc_tab`` at least one
 clock before the frame's first data symbol leaves the unit at 600 Mbaud, which is why the output passes a
 6-clock delay after the tap. At low rates the first window of a frame can reach the demapper before the
@@ -412,8 +415,9 @@ period at most the build's limit, one comparison with a constant), so the state 
 two clocks and is read as ``SEG_OFF``. A register names the entry being judged: a
 unique-word verdict closes that entry and opens the entry it names when that one waits with no bound
 yet, and a pilot verdict counts only for the named entry. A loss of lock closes every waiting entry with
-its remaining bounds failed. The demapper reads the table through a 16-to-1 select, as it reads the
-pending bits, and ``pkd_dmap_seg`` holds and erases the data symbols.
+its remaining bounds failed, and the entry taken in that clock with all of them failed. The demapper
+reads the table through a 16-to-1 select, as it reads the pending bits, and ``pkd_dmap_seg`` holds and
+erases the data symbols.
 
 Fine frequency stage
 --------------------
@@ -474,14 +478,22 @@ Header vote
 The header symbols of each mode bit are summed, ``H_b``, and the bit is 1 when
 ``Re(H_b conj(Y_uw)) < 0`` with ``Y_uw`` the unique-word sum of the same frame (both truncated to 16 bits).
 The unique word is the phase reference, so the header decodes right after acquisition, before the loop has
-settled. When the frame's unique word was missed, the loop phase is the reference instead. Erased header
-symbols add nothing. ``pkd_fsc_car`` also keeps two flags per mode bit, one set by an untagged and one by a tagged
+settled. When the frame's unique word was missed, the loop phase is the reference instead. A bit with
+``HDR_REP = 2t + 1`` is therefore decided right with up to ``t`` symbol errors. Erased header symbols add
+nothing. ``pkd_fsc_car`` also keeps two flags per mode bit, one set by an untagged and one by a tagged
 symbol, and reports the header as erased when a bit has only tagged symbols. ``pkd_fsc_desc`` then writes the previous decided mode
-into the entry and holds the entry index in a register, and ``pkd_fsc_out`` sets the tag of every data
-item of that index as it leaves. The descriptor is written before the frame's first data item reaches the
-output, so every data item of the frame is caught. The register is cleared by the next descriptor write or
-by a loss of lock. A bit with ``HDR_REP = 2t + 1`` is therefore decided right with up to ``t`` symbol
-errors.
+into the entry and sets the entry's bit in the erased mark ``fsc_erase_tab``, one bit per entry, and
+``pkd_fsc_out`` sets the tag of every data item of a marked entry as it leaves. The descriptor is written
+before the frame's first data item reaches the output, so every data item of the frame is caught. Every
+descriptor write sets or clears the bit of its entry, and a frame start clears it. A bit per entry keeps
+the mark of a frame whose last items are still in the delays when the next frame's entry is written at a
+loss of lock.
+
+The marks are not cleared at the loss of lock itself, because the items tagged before it are then still
+in the rotator and output delays with ``fsc_lock`` set. ``pkd_fsc_out`` instead raises ``fsc_out_fall``
+when ``fsc_lock`` or ``fsc_tentative`` falls at its output stage, which is the first item tagged after a
+loss of lock or after a given-up tentative frame. That item and every later one leave without a mark, and
+the table is cleared in the next clock, so an item's mark and lock flag always change together.
 
 The header is reported as erased in the same way when the carrier of its frame is not trusted, by the
 rule of the frame descriptors in the interface specification. ``pkd_fsc_acc`` keeps a third unique-word
@@ -632,6 +644,16 @@ pulse, or later when a test holds it back.
        lock that carries an item in every lane
      - The 64 items before that clock locked, every item from that clock on for 100 clocks unlocked, and
        one loss of lock
+   * - ``fsc_erase_unlock``
+     - Full rate at 20 dB with a different mode in every frame, and six losses of lock six frames apart,
+       by ``RELOCK``, by ``str_lock`` low for 200 clocks or by an input stop followed at once by 300
+       clocks of ``str_input_idle`` (one case each): at positions 600, 80 and 1,000 of a frame whose
+       header is erased, at position 2 of the frame after one, at position 80 of a clean frame whose
+       header is not yet decided, and at the last position before a frame start
+     - Every data item that leaves with ``fsc_lock`` in a frame with an erased header is tagged, every
+       untagged one reads its own frame's decided mode, none of a decided frame is tagged beyond the
+       input, and every frame that starts in lock or tentatively has its descriptor written by its last
+       item, also the one that starts in the clock of ``RELOCK``
    * - ``fsc_reset_state``
      - 3,000 noise symbols, then frames of mode 5, from Verilator random initial state on seeds 1, 2 and 3
      - ``STATE``, ``FINE``, ``MODE`` and ``FREQ`` read 0 until acquisition, and ``MODE`` reads 0 or 5
@@ -707,8 +729,12 @@ a tentative frame is open only in confirm and its items never carry ``fsc_lock``
 confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that an entry
 written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
 the clock after its start, and that the unit is in search and takes no acquisition in the clock after it
-saw ``str_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and
-compares, in every clock, each running energy sum of the correlator that is marked whole with the sum of
+saw ``str_input_idle``. At the output stage it checks that the data items of one entry that carry
+``fsc_lock`` or ``fsc_tentative`` all have the same erased mark, in one clock and from clock to clock
+(``a_erase_uniform``, ``a_erase_kept``), that they have it when the entry was written for an erased
+header or at a loss of lock (``a_undecided_erased``), and that a frame taking its entry in the clock of a
+loss of lock gets its descriptor pulse two clocks later (``a_desc_at_unlock_start``). The bound checker
+``pkd_fsc_corr_chk`` runs in the same tests and compares, in every clock, each running energy sum of the correlator that is marked whole with the sum of
 its window taken entry by entry from the history.
 
 ``fsc_seqdrop`` runs the sequencer alone on frames 5 to 10 with frames 7 and 9 marked dropped, a skip on

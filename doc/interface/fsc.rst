@@ -523,11 +523,19 @@ The header of the frame in which the search acquires is not decided at all, beca
 was placed and gives no phase reference for the vote. It writes no entry and leaves ``MODE`` as it was,
 so from reset ``MODE`` reads 0 until the first header that is decided after the fine stage of the first
 acquisition ends. The entry of a header that is not decided takes the
-mode of the previous decided header, and every data symbol of the frame leaves the unit with its erasure tag
-set, so the demapper erases it. The FEC is then told the previous frame's mode for a frame with every symbol
+mode of the previous decided header, and the frame's data symbols leave the unit with their erasure tag
+set (the rule follows below), so the demapper erases them. The FEC is then told the previous frame's mode for a frame with every symbol
 erased. ``MODE`` in the status keeps the previous decided mode. When lock is lost before that decision, the
-entry is written with the mode of the previous header at the loss of lock. Any other frame of the confirm
-state writes its entry at its header decision only when no frame in flight holds it.
+entry is written with the mode of the previous header at the loss of lock, and the header counts as not
+decided, so the frame's data symbols that leave with ``fsc_lock`` carry the erasure tag too. A frame that
+starts in lock in the clock of a loss of lock, whose first symbols can still leave with ``fsc_lock``, has its
+entry written in the same way one clock later. Any other frame of the confirm state writes its entry at its
+header decision only when no frame in flight holds it.
+
+The erasure tag of a frame whose header is not decided changes with the lock flag of each item. Every data
+symbol of the frame that leaves with ``fsc_lock`` or ``fsc_tentative`` carries it, also those that were
+tagged before a loss of lock and leave after it. The tag ends with the flags, at the first item that
+leaves with both flags low after a loss of lock or a given-up tentative frame.
 
 A header is also not decided when the carrier estimate of its frame cannot be trusted, because its
 symbols and the frame's data were then derotated wrongly. The carrier is trusted when both of the following
@@ -622,8 +630,9 @@ The entry is cleared with ``WAIT`` set when its frame takes its descriptor entry
 opens it (bound 0), each pilot block of the frame adds a bound, and the next frame's unique word judges
 the last bound and clears ``WAIT``. A loss of lock clears ``WAIT`` in every entry that still waits and
 marks the bounds not judged as failed, so the segments whose last bound was not judged are erased. The
-end of a tentative frame that is given up does the same, and the entry then belongs to no frame that
-reaches the demapper.
+entry of a frame that starts in the clock of the loss of lock is closed in the same clock with every bound
+failed. The end of a tentative frame that is given up does the same, and the entry then belongs to no frame
+that reaches the demapper.
 
 The demapper counts the segments of each frame from the symbol types it receives. A data symbol of
 segment ``s`` is held while ``WAIT`` is set and ``CNT`` is at most ``s + 1``, and it leaves with the

@@ -55,7 +55,14 @@ module pkd_fsc_chk #(
     input logic [         3:0] fsc_seg_desc,
     input logic                fsc_seg_desc_wait,
     input logic                fsc_seg_cur_v,
-    input logic [         3:0] fsc_seg_cur
+    input logic [         3:0] fsc_seg_cur,
+    input logic                fsc_lock_alloc,
+    input logic                fsc_force_write,
+    input logic [   CNT_W-1:0] fsc_out_cnt,
+    input logic [ 4*LANES-1:0] fsc_out_desc,
+    input logic [ 2*LANES-1:0] fsc_out_type,
+    input logic [   LANES-1:0] fsc_out_erase,
+    input logic                fsc_out_sync
 );
 
   // Lanes at and above the count carry zeros
@@ -138,6 +145,74 @@ module pkd_fsc_chk #(
   a_desc_before_unlock :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fsc_unlock && fsc_desc_pend) |=> fsc_frame_start);
+
+  // A frame that starts in the clock of a loss of lock gets its descriptor pulse in the clock after
+  // that of a pending frame
+  a_desc_at_unlock_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_unlock && fsc_lock_alloc) |-> ##2 fsc_frame_start);
+
+  // Data items at the output stage, and their erased marks, per descriptor entry
+  logic [15:0] out_data;
+  logic [15:0] out_marked;
+  logic [15:0] out_unmarked;
+
+  always_comb begin
+    out_data = '0;
+    out_marked = '0;
+    out_unmarked = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < fsc_out_cnt && fsc_out_type[2*lane+:2] == 2'd3) begin
+        out_data[fsc_out_desc[4*lane+:4]] = 1'b1;
+        if (fsc_out_erase[lane]) out_marked[fsc_out_desc[4*lane+:4]] = 1'b1;
+        else out_unmarked[fsc_out_desc[4*lane+:4]] = 1'b1;
+      end
+    end
+  end
+
+  // Note the mark of the last data item of each entry while the items carry lock or the tentative
+  // flag, and the entries written for a header not decided (erased or cut by loss of lock)
+  logic [15:0] last_seen;
+  logic [15:0] last_marked;
+  logic [15:0] undecided;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seen   <= '0;
+      last_marked <= '0;
+      undecided   <= '0;
+    end else begin
+      for (int e = 0; e < 16; e++) begin
+        if (!fsc_out_sync || (fsc_alloc && fsc_new_idx == e)) begin
+          last_seen[e] <= 1'b0;
+        end else if (out_data[e]) begin
+          last_seen[e]   <= 1'b1;
+          last_marked[e] <= out_marked[e];
+        end
+        if (fsc_desc_we && fsc_wr_idx == e) begin
+          undecided[e] <= fsc_hdr_erased || fsc_force_write;
+        end else if (!fsc_out_sync || (fsc_alloc && fsc_new_idx == e)) begin
+          undecided[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The data items of one frame that carry lock or the tentative flag all leave with the same
+  // erased mark, and with the mark when the frame's header was not decided
+  for (genvar e = 0; e < 16; e++) begin : g_erase_entry
+    a_erase_uniform :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fsc_out_sync |-> !(out_marked[e] && out_unmarked[e]));
+
+    a_erase_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (fsc_out_sync && out_data[e] && last_seen[e]) |-> out_marked[e] == last_marked[e]);
+
+    a_undecided_erased :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (fsc_out_sync && out_data[e] && undecided[e]) |-> !out_unmarked[e]);
+  end
 
   a_events_single :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,5 +306,12 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_seg_desc       (fsc_car_seg_desc),
     .fsc_seg_desc_wait  (fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+PKD_SEG_WAIT_LSB]),
     .fsc_seg_cur_v      (u_desc.fsc_seg_cur_v),
-    .fsc_seg_cur        (u_desc.fsc_seg_cur)
+    .fsc_seg_cur        (u_desc.fsc_seg_cur),
+    .fsc_lock_alloc     (u_desc.fsc_lock_alloc),
+    .fsc_force_write    (u_desc.fsc_force_write),
+    .fsc_out_cnt        (u_out.fsc_cnt_o),
+    .fsc_out_desc       (u_out.fsc_desc_o),
+    .fsc_out_type       (u_out.fsc_type_o),
+    .fsc_out_erase      (u_out.fsc_erase_o),
+    .fsc_out_sync       (u_out.fsc_sync_o)
 );

@@ -701,8 +701,8 @@ module pkd_fsc (
   end
 
   // Descriptor table
-  wire fsc_erase_valid;
-  wire [3:0] fsc_erase_desc;
+  wire [PKD_DESC_N-1:0] fsc_erase_tab;
+  wire fsc_out_fall;
   wire [3:0] fsc_last_mode;
   wire [31:0] fsc_mode_tab = reg_frame_page ? reg_dmap_cfg_p1[PKD_DMAP_MODE_MOD_LSB+:32]
       : reg_dmap_cfg_p0[PKD_DMAP_MODE_MOD_LSB+:32];
@@ -737,13 +737,13 @@ module pkd_fsc (
       .dmap_frame_desc(dmap_frame_desc),
       .seq_frame_untaken(seq_frame_untaken),
       .seq_untaken_desc(seq_untaken_desc),
+      .fsc_out_fall(fsc_out_fall),
       .fsc_desc_tab(fsc_desc_tab),
       .fsc_seg_tab(fsc_seg_tab),
       .fsc_evt_seg_erase(fsc_evt_seg_erase),
       .fsc_drop_next(fsc_drop_next),
       .fsc_next_busy(fsc_next_busy),
-      .fsc_erase_valid(fsc_erase_valid),
-      .fsc_erase_desc(fsc_erase_desc),
+      .fsc_erase_tab(fsc_erase_tab),
       .fsc_frame_start(fsc_frame_start),
       .fsc_frame_page(fsc_frame_page),
       .fsc_frame_untaken(fsc_frame_untaken),
@@ -758,32 +758,32 @@ module pkd_fsc (
   pkd_fsc_out #(
       .LANES(LANES)
   ) u_out (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fsc_cnt_t      (fsc_cnt_t),
-      .fsc_rot_i      (fsc_rot_i),
-      .fsc_rot_q      (fsc_rot_q),
-      .fsc_tag_t      (fsc_tag_t),
-      .fsc_mid_t      (fsc_mid_t),
-      .fsc_slip_t     (fsc_slip_t),
-      .fsc_type_t     (fsc_type_t),
-      .fsc_pos_t      (fsc_pos_t),
-      .fsc_desc_t     (fsc_desc_t),
-      .fsc_lock_t     (fsc_lock_t),
-      .fsc_tent_t     (fsc_tent_t),
-      .fsc_erase_valid(fsc_erase_valid),
-      .fsc_erase_desc (fsc_erase_desc),
-      .fsc_t2_cnt     (fsc_t2_cnt),
-      .fsc_t2_i       (fsc_t2_i),
-      .fsc_t2_q       (fsc_t2_q),
-      .fsc_t2_tag     (fsc_t2_tag),
-      .fsc_t2_mid     (fsc_t2_mid),
-      .fsc_t2_slip    (fsc_t2_slip),
-      .fsc_t2_type    (fsc_t2_type),
-      .fsc_t2_pos     (fsc_t2_pos),
-      .fsc_t2_desc    (fsc_t2_desc),
-      .fsc_lock       (fsc_lock),
-      .fsc_tentative  (fsc_tentative)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fsc_cnt_t    (fsc_cnt_t),
+      .fsc_rot_i    (fsc_rot_i),
+      .fsc_rot_q    (fsc_rot_q),
+      .fsc_tag_t    (fsc_tag_t),
+      .fsc_mid_t    (fsc_mid_t),
+      .fsc_slip_t   (fsc_slip_t),
+      .fsc_type_t   (fsc_type_t),
+      .fsc_pos_t    (fsc_pos_t),
+      .fsc_desc_t   (fsc_desc_t),
+      .fsc_lock_t   (fsc_lock_t),
+      .fsc_tent_t   (fsc_tent_t),
+      .fsc_erase_tab(fsc_erase_tab),
+      .fsc_t2_cnt   (fsc_t2_cnt),
+      .fsc_t2_i     (fsc_t2_i),
+      .fsc_t2_q     (fsc_t2_q),
+      .fsc_t2_tag   (fsc_t2_tag),
+      .fsc_t2_mid   (fsc_t2_mid),
+      .fsc_t2_slip  (fsc_t2_slip),
+      .fsc_t2_type  (fsc_t2_type),
+      .fsc_t2_pos   (fsc_t2_pos),
+      .fsc_t2_desc  (fsc_t2_desc),
+      .fsc_lock     (fsc_lock),
+      .fsc_tentative(fsc_tentative),
+      .fsc_out_fall (fsc_out_fall)
   );
 
   // Front-end loop hold

@@ -28,13 +28,13 @@ module pkd_fsc_desc (
     dmap_frame_desc,
     seq_frame_untaken,
     seq_untaken_desc,
+    fsc_out_fall,
     fsc_desc_tab,
     fsc_seg_tab,
     fsc_evt_seg_erase,
     fsc_drop_next,
     fsc_next_busy,
-    fsc_erase_valid,
-    fsc_erase_desc,
+    fsc_erase_tab,
     fsc_frame_start,
     fsc_frame_page,
     fsc_frame_untaken,
@@ -81,13 +81,13 @@ module pkd_fsc_desc (
   input wire [PKD_DESC_IDX_W-1:0] dmap_frame_desc;
   input wire seq_frame_untaken;
   input wire [PKD_DESC_IDX_W-1:0] seq_untaken_desc;
+  input wire fsc_out_fall;
   output reg [PKD_DESC_N*PKD_DESC_W-1:0] fsc_desc_tab;
   output reg [PKD_DESC_N*PKD_SEG_W-1:0] fsc_seg_tab;
   output reg [PKD_EVT_W-1:0] fsc_evt_seg_erase;
   output wire fsc_drop_next;
   output wire fsc_next_busy;
-  output reg fsc_erase_valid;
-  output reg [3:0] fsc_erase_desc;
+  output reg [PKD_DESC_N-1:0] fsc_erase_tab;
   output reg fsc_frame_start;
   output reg fsc_frame_page;
   output reg fsc_frame_untaken;
@@ -128,21 +128,24 @@ module pkd_fsc_desc (
   // Allocate an entry at each frame start in lock and at the start of a tentative frame, or drop
   // a frame in lock when its entry is busy. A tentative frame starts only on a free entry.
   wire fsc_frame_lock_start = (fsc_state == PKD_FSC_STATE_LOCK) && fsc_frame_start_s1;
-  wire fsc_alloc = (fsc_frame_lock_start && !fsc_drop_next) || fsc_try_start;
+  wire fsc_lock_alloc = fsc_frame_lock_start && !fsc_drop_next;
+  wire fsc_alloc = fsc_lock_alloc || fsc_try_start;
   wire fsc_drop = fsc_frame_lock_start && fsc_drop_next;
 
   // Write a descriptor at the header decision, or at loss of lock before it. A frame that took no
   // entry at its start writes only an entry that no frame in flight holds.
   reg fsc_desc_pend;
   reg [15:0] fsc_pend_frame;
+  reg fsc_unlock_late;
   wire fsc_hdr_write = fsc_car_hdr_valid && (fsc_state != PKD_FSC_STATE_SEARCH);
   wire fsc_hdr_pulse = fsc_hdr_write && fsc_desc_pend && (fsc_pend_frame == fsc_hdr_frame);
-  wire fsc_force_write = fsc_unlock && fsc_desc_pend && !fsc_hdr_pulse;
+  wire fsc_force_write = (fsc_unlock || fsc_unlock_late) && fsc_desc_pend && !fsc_hdr_pulse;
   wire fsc_free_write = fsc_hdr_write && !fsc_hdr_pulse && !fsc_desc_busy[fsc_hdr_frame[3:0]];
   wire fsc_desc_we = fsc_hdr_pulse || fsc_force_write || fsc_free_write;
   // A header voted on erased symbols or under an untrusted carrier keeps the previous mode, and
-  // its frame's data is erased
-  wire fsc_wr_erased = fsc_car_hdr_erased && !fsc_force_write;
+  // its frame's data is erased. So is the data of a frame whose header was not decided before
+  // loss of lock.
+  wire fsc_wr_erased = fsc_car_hdr_erased || fsc_force_write;
   wire [3:0] fsc_wr_mode = (fsc_force_write || fsc_car_hdr_erased) ? fsc_last_mode
       : fsc_car_hdr_mode;
   wire [15:0] fsc_wr_frame = fsc_force_write ? fsc_pend_frame : fsc_hdr_frame;
@@ -222,8 +225,8 @@ module pkd_fsc_desc (
       fsc_desc_pend <= 1'b0;
       fsc_pend_frame <= 16'd0;
       fsc_last_mode <= 4'd0;
-      fsc_erase_valid <= 1'b0;
-      fsc_erase_desc <= 4'd0;
+      fsc_unlock_late <= 1'b0;
+      fsc_erase_tab <= {PKD_DESC_N{1'b0}};
       fsc_frame_start <= 1'b0;
       fsc_frame_page <= 1'b0;
       fsc_frame_untaken <= 1'b0;
@@ -238,11 +241,21 @@ module pkd_fsc_desc (
       if (fsc_hdr_write || fsc_force_write) begin
         fsc_last_mode <= fsc_wr_mode;
       end
-      if (fsc_desc_we) begin
-        fsc_erase_valid <= fsc_wr_erased;
-        fsc_erase_desc  <= fsc_wr_frame[3:0];
-      end else if (fsc_unlock || fsc_try_fail) begin
-        fsc_erase_valid <= 1'b0;
+      // Write the frame that starts in the clock of a loss of lock in the next clock, after any
+      // pending one. Its first items can still carry lock, so the sequencer may take it.
+      fsc_unlock_late <= fsc_unlock && fsc_lock_alloc;
+
+      // Keep the erased mark of every entry until the items tagged after a loss of lock reach the
+      // output. Clearing it at the state change would leave the erased frame's items still in the
+      // rotator and output delays without their mark.
+      for (e = 0; e < PKD_DESC_N; e = e + 1) begin
+        if (fsc_desc_we && (fsc_wr_frame[3:0] == e[3:0])) begin
+          fsc_erase_tab[e] <= fsc_wr_erased;
+        end else if (fsc_alloc && (fsc_new_frame[3:0] == e[3:0])) begin
+          fsc_erase_tab[e] <= 1'b0;
+        end else if (fsc_out_fall) begin
+          fsc_erase_tab[e] <= 1'b0;
+        end
       end
       fsc_frame_start   <= fsc_hdr_pulse || fsc_force_write;
       fsc_frame_untaken <= fsc_untaken_hit && fsc_untaken_started;
@@ -323,6 +336,11 @@ module pkd_fsc_desc (
             fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W] <=
                 seg_mark(fsc_seg_tab[PKD_SEG_W*e+:PKD_SEG_W], 1'b1, SEG_ALL, 1'b0);
           end
+        end
+        // A frame that takes its entry in this clock closes it at once
+        if (fsc_alloc) begin
+          fsc_seg_tab[PKD_SEG_W*fsc_new_frame[3:0]+:PKD_SEG_W] <= fsc_seg_on ?
+              seg_mark({1'b1, {(PKD_SEG_W - 1) {1'b0}}}, 1'b1, SEG_ALL, 1'b0) : {PKD_SEG_W{1'b0}};
         end
         fsc_seg_cur_v <= 1'b0;
       end else begin

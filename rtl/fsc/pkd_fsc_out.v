@@ -14,8 +14,7 @@ module pkd_fsc_out (
     fsc_desc_t,
     fsc_lock_t,
     fsc_tent_t,
-    fsc_erase_valid,
-    fsc_erase_desc,
+    fsc_erase_tab,
     fsc_t2_cnt,
     fsc_t2_i,
     fsc_t2_q,
@@ -26,7 +25,8 @@ module pkd_fsc_out (
     fsc_t2_pos,
     fsc_t2_desc,
     fsc_lock,
-    fsc_tentative
+    fsc_tentative,
+    fsc_out_fall
 );
 
   parameter integer LANES = 4;
@@ -53,8 +53,7 @@ module pkd_fsc_out (
   input wire [4*LANES-1:0] fsc_desc_t;
   input wire fsc_lock_t;
   input wire fsc_tent_t;
-  input wire fsc_erase_valid;
-  input wire [3:0] fsc_erase_desc;
+  input wire [PKD_DESC_N-1:0] fsc_erase_tab;
   output reg [CNT_W-1:0] fsc_t2_cnt;
   output reg [LANES*16-1:0] fsc_t2_i;
   output reg [LANES*16-1:0] fsc_t2_q;
@@ -66,6 +65,7 @@ module pkd_fsc_out (
   output reg [4*LANES-1:0] fsc_t2_desc;
   output reg fsc_lock;
   output reg fsc_tentative;
+  output wire fsc_out_fall;
 
   integer k;
   integer l;
@@ -117,12 +117,17 @@ module pkd_fsc_out (
   assign {fsc_desc_o, fsc_pos_o, fsc_type_o, fsc_slip_o, fsc_mid_o, fsc_tag_o, fsc_q_o, fsc_i_o}
       = fsc_out_pipe[OUT_LAT-2];
 
-  // Erase the data of a frame whose header was decided on erased symbols
+  // Find the first items tagged after a loss of lock or the end of a tentative frame
+  wire fsc_sync_o = fsc_out_lock[OUT_LAT-2] || fsc_out_tent[OUT_LAT-2];
+  assign fsc_out_fall = (fsc_lock || fsc_tentative) && !fsc_sync_o;
+
+  // Erase the data of a frame whose header was not decided. The marks end with the lock flag, at
+  // the first item tagged after the loss of lock, and the table clears them from the next clock.
   reg [LANES-1:0] fsc_erase_o;
 
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
-      fsc_erase_o[l] = fsc_erase_valid && (fsc_desc_o[4*l+:4] == fsc_erase_desc)
+      fsc_erase_o[l] = fsc_erase_tab[fsc_desc_o[4*l+:4]] && !fsc_out_fall
           && (fsc_type_o[2*l+:2] == PKD_TYPE_DATA);
     end
   end
