@@ -2,7 +2,10 @@
 
 module pkd_fsc_chk #(
     parameter integer LANES = 4,
-    parameter integer CNT_W = $clog2(LANES + 1)
+    parameter integer CNT_W = $clog2(LANES + 1),
+    parameter integer SYM = (LANES + 1) / 2,
+    parameter integer SYM_CNT_W = $clog2(SYM + 1),
+    parameter integer TAG_W = 36
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -23,6 +26,11 @@ module pkd_fsc_chk #(
     input logic [        15:0] fsc_pos_reg,
     input logic [        15:0] fsc_frame_len_r,
     input logic                fsc_acq_v,
+    input logic [        15:0] fsc_acq_abs,
+    input logic [         1:0] fsc_epoch,
+    input logic [        15:0] fsc_uw_last_r,
+    input logic [SYM_CNT_W-1:0] fsc_sym_cnt,
+    input logic [SYM*TAG_W-1:0] fsc_sym_tag,
     input logic                fsc_desc_pend,
     input logic                fsc_unlock,
     input logic [         2:0] fsc_evt_lock,
@@ -134,6 +142,46 @@ module pkd_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (fsc_state != 2'd0 && !fsc_acq_v) |-> fsc_pos_reg < fsc_frame_len_r);
 
+  // The first correlator tags of a new epoch carry the positions that the acquisition places,
+  // the acquired window's last symbol at UW_LEN - 1 and every later symbol counted from it
+  logic epoch_fresh;
+  logic epoch_seen;
+  logic epoch_placed;
+
+  always_comb begin
+    epoch_seen   = 1'b0;
+    epoch_placed = 1'b1;
+    for (int k = 0; k < SYM; k++) begin
+      logic [1:0] tag_epoch;
+      logic [15:0] tag_pos;
+      logic [15:0] tag_abs;
+      logic [16:0] placed;
+      tag_epoch = fsc_sym_tag[TAG_W*k+32+:2];
+      tag_pos = fsc_sym_tag[TAG_W*k+16+:16];
+      tag_abs = fsc_sym_tag[TAG_W*k+:16];
+      placed = {1'b0, 16'(tag_abs - fsc_acq_abs)} + {1'b0, fsc_uw_last_r};
+      if (placed >= {1'b0, fsc_frame_len_r}) placed = placed - {1'b0, fsc_frame_len_r};
+      if (k < fsc_sym_cnt && tag_epoch == fsc_epoch) begin
+        epoch_seen = 1'b1;
+        if (tag_pos != placed[15:0]) epoch_placed = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_fresh <= 1'b0;
+    end else if (fsc_acq_v) begin
+      epoch_fresh <= !epoch_seen;
+    end else if (epoch_seen) begin
+      epoch_fresh <= 1'b0;
+    end
+  end
+
+  a_epoch_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((fsc_acq_v || epoch_fresh) && epoch_seen) |-> epoch_placed);
+
   // A frame started in lock gets its descriptor before lock is given up
   a_desc_before_unlock :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -199,6 +247,11 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_pos_reg        (fsc_pos_reg),
     .fsc_frame_len_r    (fsc_frame_len_r),
     .fsc_acq_v          (fsc_acq_v),
+    .fsc_acq_abs        (fsc_acq_abs),
+    .fsc_epoch          (fsc_epoch),
+    .fsc_uw_last_r      (fsc_uw_last_r),
+    .fsc_sym_cnt        (fsc_sym_cnt),
+    .fsc_sym_tag        (fsc_sym_tag),
     .fsc_desc_pend      (u_desc.fsc_desc_pend),
     .fsc_unlock         (fsc_unlock),
     .fsc_evt_lock       (fsc_evt_lock),

@@ -170,6 +170,24 @@ module pkd_fsc_pos (
   reg fsc_step_par;
   reg [10*32-1:0] fsc_mult_r;
 
+  // Tag with the state and epoch of the flywheel in use
+  // The flywheel takes an acquisition one clock after the lock state does, so the items of that
+  // clock keep the previous state and epoch, which their positions belong to.
+  reg [1:0] fsc_state_d;
+  reg [1:0] fsc_tag_epoch;
+  wire [1:0] fsc_tag_state = fsc_acq_v ? fsc_state_d : fsc_state;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_state_d   <= PKD_FSC_STATE_SEARCH;
+      fsc_tag_epoch <= 2'd0;
+    end else begin
+      fsc_state_d <= fsc_state;
+      if (fsc_acq_v) begin
+        fsc_tag_epoch <= fsc_epoch;
+      end
+    end
+  end
 
   // Count the symbol steps of each item
   reg [LANES*CUM_W-1:0] fsc_cum;
@@ -235,7 +253,7 @@ module pkd_fsc_pos (
   reg [1:0] fsc_df;
   reg fsc_last;
   reg [1:0] fsc_hbit;
-  wire fsc_sync = (fsc_state != PKD_FSC_STATE_SEARCH);
+  wire fsc_sync = (fsc_tag_state != PKD_FSC_STATE_SEARCH);
   wire fsc_pilot_en = (fsc_pilot_len_r != 8'd0);
 
   always @(*) begin
@@ -328,7 +346,7 @@ module pkd_fsc_pos (
             fsc_sym_tag[TAG_W*k+:TAG_W] = {
               fsc_clean_run >= fsc_uw_len_r,
               fsc_sync,
-              fsc_epoch,
+              fsc_tag_epoch,
               fsc_pos_c[POS_W*l+:POS_W],
               fsc_sym_abs
             };
@@ -463,7 +481,8 @@ module pkd_fsc_pos (
     fsc_tag_s1 <= fsc_tag_s0;
     fsc_mid_s1 <= fsc_mid_s0;
     for (k = 0; k < LANES; k = k + 1) begin
-      fsc_slip_s1[2*k+:2] <= (fsc_drop_c[k] && (k < fsc_cnt_s0) && (fsc_state == PKD_FSC_STATE_LOCK))
+      fsc_slip_s1[2*k+:2] <= (fsc_drop_c[k] && (k < fsc_cnt_s0)
+          && (fsc_tag_state == PKD_FSC_STATE_LOCK))
           ? PKD_SLIP_DROP
           : fsc_slip_s0[2*k+:2];
     end
@@ -480,7 +499,7 @@ module pkd_fsc_pos (
       fsc_lock_s1 <= 1'b0;
     end else begin
       fsc_cnt_s1  <= fsc_cnt_s0;
-      fsc_lock_s1 <= (fsc_state == PKD_FSC_STATE_LOCK);
+      fsc_lock_s1 <= (fsc_tag_state == PKD_FSC_STATE_LOCK);
     end
   end
 
