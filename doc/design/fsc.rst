@@ -145,6 +145,11 @@ last block of a frame is cut at the frame end. The descriptor index of an item i
 While the unit is searching, positions and types are still present but mean nothing, and ``fsc_lock`` is
 low.
 
+The lock state takes an acquisition one clock before the tagging stage places the flywheel for it, so the
+items tagged in that clock keep the state and the acquisition count (epoch) of the clock before. Every
+item's state, epoch and position therefore belong to one flywheel. The correlator tags carry the epoch,
+and the lock state judges tags of its current epoch only.
+
 Unique-word correlator
 ----------------------
 
@@ -173,14 +178,16 @@ reaches the correlator, because the sum held so far belongs to the old length. A
 symbols did not all enter after the restart reads ``E_n = 0`` and is not accepted. Such a change is a
 FRAME commit that changes the layout, which sends a searching unit back to search in any case.
 
-The angle of the first accepted window of a clock is taken by a 16-iteration vectoring CORDIC. Only
-the angle of a window found while the unit searches is used (it becomes the coarse frequency at
-acquisition), so the correlator sends its windows only in the search state and shares the CORDIC of the
-carrier loop, on 27 bits. The 16-bit normalized sum sign-extended to that width gives exactly the angle
-of a 19-bit CORDIC, because neither can overflow. A window takes the CORDIC ahead of the carrier blocks,
-which then wait one clock. Carrier blocks are only measured in sync, so this happens only in the few
-clocks after the unit returns to search. The angle, in ``2^-16`` turn per symbol, is the coarse frequency, because
-the differential product removes the modulation and leaves ``exp(j 2 pi f)``.
+The angle of the first accepted window of a clock is taken by a 16-iteration vectoring CORDIC, which
+the correlator shares with the carrier loop, on 27 bits. The angle of a window becomes the coarse
+frequency when the window is acquired, so the correlator sends its windows only while the unit searches.
+Each result also carries the normalized sums of its window, and the lock state sends those of a backup
+candidate once, when the backup replaces a rejected candidate (Backup candidates, below). The 16-bit
+normalized sum sign-extended to the CORDIC width gives exactly the angle of a 19-bit CORDIC, because
+neither can overflow. A request takes the CORDIC ahead of the carrier blocks, which then wait one clock.
+This happens in the few clocks after the unit returns to search and once at each switch to a backup. The
+angle, in ``2^-16`` turn per symbol, is the coarse frequency, because the differential product removes
+the modulation and leaves ``exp(j 2 pi f)``.
 
 Every register of the unit that holds control state has an asynchronous reset, including the registered
 configuration fields and the layout bounds derived from them, which reset to the values of the reset
@@ -204,7 +211,8 @@ Lock rules
      - After ``CONFIRM_N`` such frames the state becomes lock and ``fsc_evt_lock`` pulses.
    * - confirm
      - that window is not accepted
-     - Back to search, ``fsc_evt_unconfirmed`` pulses.
+     - ``fsc_evt_unconfirmed`` pulses. The oldest backup candidate becomes the acquisition when one is
+       held, and the state stays confirm. Otherwise back to search.
    * - lock
      - that window is not accepted
      - The miss count rises, and at ``MISS_N`` the state becomes search and ``fsc_evt_unlock`` pulses.
@@ -224,9 +232,13 @@ Lock rules
      - Search.
 
 The expected window is the first one in the frame at or past position ``UW_LEN - 1``, so a skip over that
-position still gives one check per frame. A unique word found in noise is therefore never enough: lock
-needs it again at the same place in ``CONFIRM_N`` more frames, and lock is declared in the
-``CONFIRM_N + 1``-th frame, about 16 clocks after its unique word ends.
+position still gives one check per frame. The first check after an acquisition into confirm is found by
+symbol number: it is the first window that ends ``FRAME_LEN`` or ``FRAME_LEN + 1`` symbols after the
+acquired one, whatever its tag. That is the same window, because the flywheel counts the same steps and
+``FRAME_LEN`` cannot change in confirm, and it is also found when the flywheel was placed after it was
+tagged. A unique word found in noise is therefore never enough: lock needs it again at the same place in
+``CONFIRM_N`` more frames, and lock is declared in the ``CONFIRM_N + 1``-th frame, about 16 clocks after
+its unique word ends.
 
 That frame started before lock was declared, so ``pkd_fsc_sync`` takes it as a tentative frame. In
 confirm, when the confirmations so far plus one reach ``CONFIRM_N``, a flywheel frame start whose new
@@ -240,6 +252,56 @@ segment entry and the erased-header register as a loss of lock does, and the seq
 given-up frame frees its descriptor entry or cancels its pulse. The frame's unique-word verdict reaches the
 segment table only after the check, so a given-up frame never opens its segment entry or counts a failed
 bound.
+
+Backup candidates
+-----------------
+
+While the unit confirms a candidate, the correlator keeps testing every window. An accepted window with
+no erased symbol that is not the candidate's check is a backup when its last symbol lies at least 4
+symbols past the last accepted window, so that the neighbours of one peak take one entry. ``pkd_fsc_sync``
+holds up to ``PKD_FSC_BACKUP_N`` (4) backups, oldest first, each as the symbol number of its last symbol and
+the two normalized 16-bit sums of its window. A backup found while the queue is full is dropped. A passed
+check empties the queue, and so do lock and every return to search.
+
+When the check of the candidate fails and a backup is held, the oldest one becomes the acquisition
+instead of a return to search. A window accepted in the same clock as the check counts as held.
+
+* ``fsc_evt_unconfirmed`` pulses for the rejected candidate, a tentative frame open for it is given up by
+  ``fsc_try_fail``, and the confirmations restart from 0.
+* The epoch advances and the flywheel is placed so that the backup's window ends at position
+  ``UW_LEN - 1``. Up to a frame has passed since that window, so the position is reduced once modulo
+  ``FRAME_LEN``, and the frame number advances by 1, or by 2 when the backup's next frame has already
+  begun.
+* The backup's sums go to the CORDIC in the next clock, and their angle is loaded as the coarse frequency
+  when it returns, about 10 clocks after the switch. That restarts the fine frequency stage, as any
+  acquisition does.
+* ``fsc_uw_good`` takes the failed verdict, so the rejected word's measurement, which leaves the CORDIC
+  after the switch, moves neither the loop nor a segment entry.
+* The other backups stay queued as backups of the new candidate, and windows found after the switch join
+  them.
+
+A backup lies after the candidate, so its own check comes after the candidate's, and the backups are
+taken in the order of their checks. The failed check reaches the lock state 14 clocks after its last
+symbol was tagged, and the placed flywheel applies from the 16th clock after that one. When the backup's
+next frame has begun by then, the frame number takes the second step and that frame is not seen to
+start, so it is not tentative. Its check is still judged, because the first check after an acquisition
+is found by symbol number. The fine stage takes no unique word whose first item reaches the tap (12 clocks
+after tagging) less than 14 clocks after a change of ``w``. When the backup's next frame starts less than
+about 27 clocks after the last symbol of the rejected check window, the fine stage therefore gets no
+unique word from that frame and ends in frame 2 of the acquisition. The frame sync interface section
+(Frame lock and the first frame) gives these distances in symbols.
+
+The queue absorbs the false candidates that come before the first clean unique word. Each one after the
+first takes an entry, and the word one more, so up to four false candidates in a row cost no frame. A
+fifth one fills the queue, the word is dropped and is found again a frame later. On random data with the
+reset ``ACCEPT_FRAC`` a window of a 32-symbol word passes with a probability of about 2.4e-4, because
+``|C|^2`` must exceed ``E^2 / 4`` with ``C`` a sum of 31 unit differential products. That is about 0.1
+false candidates per 512-symbol frame and 0.45 per 2,048-symbol frame, so a fifth one before the word
+comes about once in 10^7 recoveries with 512-symbol frames and once in 10^4 with 2,048-symbol frames. With
+48 symbols a window passes with a probability of about 5e-6. These are estimates for random QPSK data at
+high Es/N0, which no test of ``make test`` measures. Two entries would cover two false candidates in a
+row. Four keep the fifth one rarer than one recovery in 10^4 at the reset ``FRAME_LEN`` with the shortest
+word, at 48 flip-flops an entry.
 
 Descriptors
 -----------
@@ -516,8 +578,10 @@ Bounds
 * ``PILOT_SPACING`` must be at least 8 when ``PILOT_LEN`` is not 0. Smaller spacings can put two block
   boundaries in the symbols of one clock and close a pilot block while the previous one is still waiting
   for the CORDIC. A bound checker assertion watches the second case.
-* The flywheel is re-placed with the correlator latency of about 16 clocks, which the minimum frame length
-  of 256 symbols covers for every unique-word length.
+* An acquisition from search places the flywheel with the correlator latency of about 16 clocks, and a
+  backup up to a frame and that latency after its window. One reduction modulo ``FRAME_LEN`` covers
+  both, because the minimum frame length of 256 symbols exceeds ``UW_LEN`` plus the latency for every
+  unique-word length.
 * The descriptor leads the first data symbol of its frame out of the unit by at least one clock at every
   rate. A window can still reach the demapper before the header is decided at low rates, and the pending
   bit makes the demapper wait for it.
@@ -697,6 +761,18 @@ pulse, or later when a test holds it back.
      - 25 frames dropped in the small build and 26 in the large, each with every item marked, one
        ``fsc_evt_frame_drop`` pulse and no descriptor pulse, none after the stall. Every pilot and data
        item of the kept frames (about 60,000) reads its own frame's decided mode
+   * - ``fsc_backup``
+     - 512-symbol frames with a 32-symbol unique word, ``HDR_REP`` 3, pilot blocks of 8 every 100 data
+       symbols, ``FINE_EN`` 1 with ``FINE_UW`` 0, 30 dB, the items erased up to the end of frame 0's
+       header, and copies of the unique word on a QPSK point in frame 0's data: one, two and four copies
+       and one copy ending 36 symbols before frame 1's word at ``CONFIRM_N`` 2, one and the late copy at
+       ``CONFIRM_N`` 1
+     - Every copy rejected once, lock declared in frame 3 (frame 2 at ``CONFIRM_N`` 1), the lock frame
+       delivered first from its start as a tentative frame, every later item delivered, positions and
+       types exact. The lock frame is clean in the first three cases. After the late copy it leaves
+       wholly erased and frame 4 is clean, and at ``CONFIRM_N`` 1 the first frame delivered is frame 3,
+       started in lock. At ``CONFIRM_N`` 1 the fine stage erases the lock frame and the next frame is
+       clean. Before the backup candidates every case declared lock one frame later
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
@@ -704,7 +780,10 @@ a frame started in lock gets its descriptor pulse at loss of lock, single-count 
 the blocks fed to the angle CORDIC, that a frame takes only a free entry and is dropped only when its entry
 is busy, that a busy entry is written only for its own frame, that dropped items appear only in lock, that
 a tentative frame is open only in confirm and its items never carry ``fsc_lock``, that the unit is in
-confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that an entry
+confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that the first
+correlator tags of a new epoch carry the positions the acquisition places (``a_epoch_placed``), that
+backups are held only in confirm, packed oldest first and at least 4 symbols apart, and that a switch to
+a backup comes only with a rejection and keeps the unit in confirm, that an entry
 written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
 the clock after its start, and that the unit is in search and takes no acquisition in the clock after it
 saw ``str_input_idle``. The bound checker ``pkd_fsc_corr_chk`` runs in the same tests and

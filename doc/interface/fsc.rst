@@ -317,15 +317,38 @@ A frame whose descriptor entry is still held when it starts is not tentative, an
 that starts in confirm before a FRAME commit lowers ``CONFIRM_N`` so that its unique word declares lock.
 Such a frame does not reach the demapper, and the first frame that starts in lock is the next one.
 
-From clean input, the first frame delivered is therefore the frame in which lock is declared. It starts
-``CONFIRM_N`` frame lengths after the first unique word that the correlator receives with none of its
-symbols erased, so within ``CONFIRM_N + 1`` frame lengths of the first clean symbol when that word is the
-first one to begin after it. A false candidate on data before that unique word costs one frame, because
-the candidate is rejected only at its own expected position a frame later and a unique word that passes
-meanwhile is not searched. With the reset ``ACCEPT_FRAC`` of 0x4000 such candidates are common only with
-the shortest unique words. About one frame of search in ten holds one with 32 symbols, and fewer than one
-in 500 with 48 symbols or more (an estimate on random QPSK and 32APSK data at 20 dB, which no test of
-``make test`` measures).
+While the unit confirms a candidate, it keeps searching. Accepted windows at other positions with none of
+their symbols erased, each at least 4 symbols past the last accepted window, are held as backup
+candidates, up to four, and a passed check, lock or a return to search discards them. When the
+candidate's unique word is not accepted a frame later, ``fsc_evt_unconfirmed`` pulses and the oldest
+backup becomes the acquisition at once, with its own frame as frame 0 (Backup candidates in the frame sync
+design). ``STATE`` stays at confirm, and ``FRAME_NUM`` advances as at any acquisition, by 2 when the
+backup's next frame has already begun. The unit returns to search only when no backup is held.
+
+From clean input, the first frame delivered is therefore the frame in which lock is declared, frame
+``CONFIRM_N`` of the acquisition of the first unique word that the correlator receives with none of its
+symbols erased, whatever the data held before that word, as long as it held at most four false
+candidates. It starts ``CONFIRM_N`` frame lengths after that word, so within ``CONFIRM_N + 1`` frame
+lengths of the first clean symbol when that word is the first one to begin after it. A false candidate
+costs a frame only when the word cannot become its backup, or becomes it late:
+
+* A fifth false candidate before the word leaves no room for it, and the word is found again a frame
+  later.
+* When the word's next frame starts less than about 27 clocks after the last symbol of the false
+  candidate's check window reached the unit (the word's window then ends fewer than about
+  ``UW_LEN + 53`` symbols after the false one at 2 symbols per clock, and ``UW_LEN + 12`` at 0.5), the
+  fine frequency stage gets no unique word from that frame. With ``FINE_EN`` set the stage then ends only
+  in the lock frame at ``CONFIRM_N`` 2, whose header is not decided, so that frame leaves wholly erased
+  and the first clean frame is the next one.
+* When that frame starts less than 16 clocks after the same symbol (``UW_LEN + 31`` and ``UW_LEN + 7``
+  symbols), it has begun when the word is taken and is not tentative, so at ``CONFIRM_N`` 1 the first
+  frame delivered is the one after the lock frame.
+
+With the reset ``ACCEPT_FRAC`` of 0x4000 about one frame of search in ten holds a false candidate with a
+32-symbol word, and about one recovery in 50 has one in the ``UW_LEN + 53`` symbols before the word. Five
+before the word come about once in 10^7 recoveries with 512-symbol frames. With 48 symbols or more false
+candidates are rarer by a factor of 40 or more. These are estimates for random QPSK data at high Es/N0,
+which no test of ``make test`` measures.
 
 Loss of lock when the input stops
 """""""""""""""""""""""""""""""""

@@ -5,7 +5,9 @@ module pkd_fsc_chk #(
     parameter integer CNT_W = $clog2(LANES + 1),
     parameter integer SYM = (LANES + 1) / 2,
     parameter integer SYM_CNT_W = $clog2(SYM + 1),
-    parameter integer TAG_W = 36
+    parameter integer TAG_W = 36,
+    parameter integer BACKUP_N = 4,
+    parameter integer ENTRY_W = 48
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -26,11 +28,6 @@ module pkd_fsc_chk #(
     input logic [        15:0] fsc_pos_reg,
     input logic [        15:0] fsc_frame_len_r,
     input logic                fsc_acq_v,
-    input logic [        15:0] fsc_acq_abs,
-    input logic [         1:0] fsc_epoch,
-    input logic [        15:0] fsc_uw_last_r,
-    input logic [SYM_CNT_W-1:0] fsc_sym_cnt,
-    input logic [SYM*TAG_W-1:0] fsc_sym_tag,
     input logic                fsc_desc_pend,
     input logic                fsc_unlock,
     input logic [         2:0] fsc_evt_lock,
@@ -63,7 +60,15 @@ module pkd_fsc_chk #(
     input logic [         3:0] fsc_seg_desc,
     input logic                fsc_seg_desc_wait,
     input logic                fsc_seg_cur_v,
-    input logic [         3:0] fsc_seg_cur
+    input logic [         3:0] fsc_seg_cur,
+    input logic [        15:0] fsc_acq_abs,
+    input logic [         1:0] fsc_epoch,
+    input logic [        15:0] fsc_uw_last_r,
+    input logic [SYM_CNT_W-1:0] fsc_sym_cnt,
+    input logic [SYM*TAG_W-1:0] fsc_sym_tag,
+    input logic                fsc_swap_req,
+    input logic [BACKUP_N-1:0] fsc_bk_v,
+    input logic [BACKUP_N*ENTRY_W-1:0] fsc_bk_entry
 );
 
   // Lanes at and above the count carry zeros
@@ -182,6 +187,33 @@ module pkd_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ((fsc_acq_v || epoch_fresh) && epoch_seen) |-> epoch_placed);
 
+  // Backups are held only in confirm, oldest first from entry 0, each at least four symbols past
+  // the one before it
+  logic backup_packed;
+  logic backup_spaced;
+
+  always_comb begin
+    backup_packed = 1'b1;
+    backup_spaced = 1'b1;
+    for (int e = 1; e < BACKUP_N; e++) begin
+      logic [15:0] gap;
+      gap = fsc_bk_entry[ENTRY_W*e+:16] - fsc_bk_entry[ENTRY_W*(e-1)+:16];
+      if (fsc_bk_v[e] && !fsc_bk_v[e-1]) backup_packed = 1'b0;
+      if (fsc_bk_v[e] && gap < 16'd4) backup_spaced = 1'b0;
+    end
+  end
+
+  a_backup_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n) (fsc_state != 2'd1) |-> fsc_bk_v == '0);
+
+  a_backup_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) backup_packed && backup_spaced);
+
+  // A backup replaces only a rejected candidate and keeps the unit in confirm
+  a_swap_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_swap_req |-> fsc_acq_v && fsc_state == 2'd1 && fsc_evt_unconfirmed == 3'd1);
+
   // A frame started in lock gets its descriptor before lock is given up
   a_desc_before_unlock :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,7 +258,8 @@ module pkd_fsc_chk #(
 endmodule
 
 bind pkd_fsc pkd_fsc_chk #(
-    .LANES(LANES)
+    .LANES(LANES),
+    .BACKUP_N(PKD_FSC_BACKUP_N)
 ) u_pkd_fsc_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -247,11 +280,6 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_pos_reg        (fsc_pos_reg),
     .fsc_frame_len_r    (fsc_frame_len_r),
     .fsc_acq_v          (fsc_acq_v),
-    .fsc_acq_abs        (fsc_acq_abs),
-    .fsc_epoch          (fsc_epoch),
-    .fsc_uw_last_r      (fsc_uw_last_r),
-    .fsc_sym_cnt        (fsc_sym_cnt),
-    .fsc_sym_tag        (fsc_sym_tag),
     .fsc_desc_pend      (u_desc.fsc_desc_pend),
     .fsc_unlock         (fsc_unlock),
     .fsc_evt_lock       (fsc_evt_lock),
@@ -284,5 +312,13 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_seg_desc       (fsc_car_seg_desc),
     .fsc_seg_desc_wait  (fsc_seg_tab[PKD_SEG_W*fsc_car_seg_desc+PKD_SEG_WAIT_LSB]),
     .fsc_seg_cur_v      (u_desc.fsc_seg_cur_v),
-    .fsc_seg_cur        (u_desc.fsc_seg_cur)
+    .fsc_seg_cur        (u_desc.fsc_seg_cur),
+    .fsc_acq_abs        (fsc_acq_abs),
+    .fsc_epoch          (fsc_epoch),
+    .fsc_uw_last_r      (fsc_uw_last_r),
+    .fsc_sym_cnt        (fsc_sym_cnt),
+    .fsc_sym_tag        (fsc_sym_tag),
+    .fsc_swap_req       (fsc_swap_req),
+    .fsc_bk_v           (u_sync.fsc_bk_v),
+    .fsc_bk_entry       (u_sync.fsc_bk_entry)
 );

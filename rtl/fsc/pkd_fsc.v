@@ -414,6 +414,8 @@ module pkd_fsc (
   wire fsc_corr_ang_valid;
   wire [15:0] fsc_corr_ang;
   wire [POS_W-1:0] fsc_corr_ang_tag;
+  wire [SYM*16-1:0] fsc_corr_res_i;
+  wire [SYM*16-1:0] fsc_corr_res_q;
   wire fsc_corr_pick_valid;
   wire [15:0] fsc_corr_pick_i;
   wire [15:0] fsc_corr_pick_q;
@@ -438,6 +440,8 @@ module pkd_fsc (
       .fsc_corr_res_valid(fsc_corr_res_valid),
       .fsc_corr_res_accept(fsc_corr_res_accept),
       .fsc_corr_res_tag(fsc_corr_res_tag),
+      .fsc_corr_res_i(fsc_corr_res_i),
+      .fsc_corr_res_q(fsc_corr_res_q),
       .fsc_corr_pick_valid(fsc_corr_pick_valid),
       .fsc_corr_pick_i(fsc_corr_pick_i),
       .fsc_corr_pick_q(fsc_corr_pick_q),
@@ -464,6 +468,9 @@ module pkd_fsc (
   wire fsc_try_start;
   wire fsc_try_fail;
   wire fsc_next_busy;
+  wire fsc_swap_req;
+  wire [15:0] fsc_swap_x;
+  wire [15:0] fsc_swap_y;
   wire fsc_car_coarse_valid;
 
   pkd_fsc_sync #(
@@ -475,9 +482,12 @@ module pkd_fsc (
       .fsc_corr_res_valid  (fsc_corr_res_valid),
       .fsc_corr_res_accept (fsc_corr_res_accept),
       .fsc_corr_res_tag    (fsc_corr_res_tag),
+      .fsc_corr_res_i      (fsc_corr_res_i),
+      .fsc_corr_res_q      (fsc_corr_res_q),
       .fsc_corr_ang_valid  (fsc_corr_ang_valid),
       .fsc_corr_ang_tag    (fsc_corr_ang_tag),
       .fsc_uw_last_r       (fsc_uw_last_r),
+      .fsc_frame_len_r     (fsc_frame_len_r),
       .fsc_confirm_n_r     (fsc_confirm_n_r),
       .fsc_miss_n_r        (fsc_miss_n_r),
       .fsc_relock_r        (fsc_relock_r),
@@ -495,6 +505,9 @@ module pkd_fsc (
       .fsc_try             (fsc_try),
       .fsc_try_start       (fsc_try_start),
       .fsc_try_fail        (fsc_try_fail),
+      .fsc_swap_req        (fsc_swap_req),
+      .fsc_swap_x          (fsc_swap_x),
+      .fsc_swap_y          (fsc_swap_y),
       .fsc_car_coarse_valid(fsc_car_coarse_valid),
       .fsc_evt_lock        (fsc_evt_lock),
       .fsc_evt_unlock      (fsc_evt_unlock),
@@ -605,7 +618,15 @@ module pkd_fsc (
   wire [PKD_DESC_IDX_W-1:0] fsc_car_seg_desc;
   wire fsc_car_seg_bad;
 
-  // The carrier CORDIC takes the correlator angles while the unit searches
+  // Share the carrier CORDIC with the correlator
+  // The correlator asks for the angle of every accepted window while the unit searches, and the
+  // lock state asks once for the stored sums of the backup that replaces a rejected candidate.
+  wire fsc_aux_valid = (fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH))
+      || fsc_swap_req;
+  wire [15:0] fsc_aux_x = fsc_swap_req ? fsc_swap_x : fsc_corr_pick_i;
+  wire [15:0] fsc_aux_y = fsc_swap_req ? fsc_swap_y : fsc_corr_pick_q;
+  wire [POS_W-1:0] fsc_aux_tag = fsc_swap_req ? fsc_acq_abs : fsc_corr_pick_tag;
+
   pkd_fsc_car #(
       .LANES(LANES),
       .AUX_TAG_W(POS_W)
@@ -651,10 +672,10 @@ module pkd_fsc (
       .fsc_car_seg_uw(fsc_car_seg_uw),
       .fsc_car_seg_desc(fsc_car_seg_desc),
       .fsc_car_seg_bad(fsc_car_seg_bad),
-      .fsc_car_aux_valid(fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH)),
-      .fsc_car_aux_x(fsc_corr_pick_i),
-      .fsc_car_aux_y(fsc_corr_pick_q),
-      .fsc_car_aux_tag(fsc_corr_pick_tag),
+      .fsc_car_aux_valid(fsc_aux_valid),
+      .fsc_car_aux_x(fsc_aux_x),
+      .fsc_car_aux_y(fsc_aux_y),
+      .fsc_car_aux_tag(fsc_aux_tag),
       .fsc_car_aux_ang_valid(fsc_corr_ang_valid),
       .fsc_car_aux_ang(fsc_corr_ang),
       .fsc_car_aux_ang_tag(fsc_corr_ang_tag)

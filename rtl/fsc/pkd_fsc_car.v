@@ -296,10 +296,11 @@ module pkd_fsc_car (
   end
 
   // Share the CORDIC with the correlator
-  // The correlator asks only while the unit searches, when the blocks are idle except for the few
-  // clocks after a loss of lock. Its request goes first and the block sequence waits a clock, so
-  // that no coarse angle is lost. A 16-bit input sign-extended to the wider datapath keeps exactly
-  // the angle of a narrow CORDIC, because the iterations cannot overflow either.
+  // The correlator asks while the unit searches, when the blocks are idle except for the few clocks
+  // after a loss of lock, and once when a backup candidate replaces a rejected one. Its request goes
+  // first and the block sequence waits a clock, so that no coarse angle is lost. A 16-bit input
+  // sign-extended to the wider datapath keeps exactly the angle of a narrow CORDIC, because the
+  // iterations cannot overflow either.
   localparam integer SHARE_TAG_W = AUX_TAG_W + 1;
   wire fsc_car_share_v = fsc_car_vec_v || fsc_car_aux_valid;
   wire signed [ACC_W-1:0] fsc_car_share_x = fsc_car_aux_valid

@@ -15,6 +15,8 @@ module pkd_fsc_corr (
     fsc_corr_res_valid,
     fsc_corr_res_accept,
     fsc_corr_res_tag,
+    fsc_corr_res_i,
+    fsc_corr_res_q,
     fsc_corr_pick_valid,
     fsc_corr_pick_i,
     fsc_corr_pick_q,
@@ -46,6 +48,8 @@ module pkd_fsc_corr (
   output wire [SYM-1:0] fsc_corr_res_valid;
   output wire [SYM-1:0] fsc_corr_res_accept;
   output wire [SYM*TAG_W-1:0] fsc_corr_res_tag;
+  output wire [SYM*16-1:0] fsc_corr_res_i;
+  output wire [SYM*16-1:0] fsc_corr_res_q;
   output wire fsc_corr_pick_valid;
   output wire [15:0] fsc_corr_pick_i;
   output wire [15:0] fsc_corr_pick_q;
@@ -506,6 +510,8 @@ module pkd_fsc_corr (
       .fsc_det_res_valid(fsc_corr_res_valid),
       .fsc_det_res_accept(fsc_corr_res_accept),
       .fsc_det_res_tag(fsc_corr_res_tag),
+      .fsc_det_res_i(fsc_corr_res_i),
+      .fsc_det_res_q(fsc_corr_res_q),
       .fsc_det_pick_valid(fsc_corr_pick_valid),
       .fsc_det_pick_i(fsc_corr_pick_i),
       .fsc_det_pick_q(fsc_corr_pick_q),

@@ -12,6 +12,8 @@ module pkd_fsc_det (
     fsc_det_res_valid,
     fsc_det_res_accept,
     fsc_det_res_tag,
+    fsc_det_res_i,
+    fsc_det_res_q,
     fsc_det_pick_valid,
     fsc_det_pick_i,
     fsc_det_pick_q,
@@ -34,6 +36,8 @@ module pkd_fsc_det (
   output wire [SYM-1:0] fsc_det_res_valid;
   output wire [SYM-1:0] fsc_det_res_accept;
   output wire [SYM*TAG_W-1:0] fsc_det_res_tag;
+  output wire [SYM*16-1:0] fsc_det_res_i;
+  output wire [SYM*16-1:0] fsc_det_res_q;
   output wire fsc_det_pick_valid;
   output wire [15:0] fsc_det_pick_i;
   output wire [15:0] fsc_det_pick_q;
@@ -226,6 +230,8 @@ module pkd_fsc_det (
   reg [SYM-1:0] fsc_det_valid_m4;
   reg [SYM-1:0] fsc_det_accept_m4;
   reg [SYM*TAG_W-1:0] fsc_det_tag_m4;
+  reg [SYM*16-1:0] fsc_det_cni_m4;
+  reg [SYM*16-1:0] fsc_det_cnq_m4;
   reg [15:0] fsc_det_pick_x;
   reg [15:0] fsc_det_pick_y;
   reg [ANG_TAG_W-1:0] fsc_det_pick_t;
@@ -242,6 +248,8 @@ module pkd_fsc_det (
 
   always @(posedge clk) begin
     fsc_det_tag_m4 <= fsc_det_tag_m3;
+    fsc_det_cni_m4 <= fsc_det_cni_m3;
+    fsc_det_cnq_m4 <= fsc_det_cnq_m3;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -288,5 +296,7 @@ module pkd_fsc_det (
   assign fsc_det_res_valid = fsc_det_valid_m4;
   assign fsc_det_res_accept = fsc_det_accept_m4;
   assign fsc_det_res_tag = fsc_det_tag_m4;
+  assign fsc_det_res_i = fsc_det_cni_m4;
+  assign fsc_det_res_q = fsc_det_cnq_m4;
 
 endmodule

@@ -372,8 +372,14 @@ module pkd_fsc_pos (
   wire [POS_W-1:0] fsc_pos_step = fsc_cand[POS_W*fsc_cum_next+:POS_W];
   wire fsc_wrap = fsc_cand_dframe[2*fsc_cum_next];
   wire [CNT_W-1:0] fsc_cnt_m1 = fsc_cnt_s0 - 1'b1;
-  wire [POS_W-1:0] fsc_pos_next = fsc_acq_v
-      ? (fsc_abs_next - fsc_acq_abs + {8'd0, fsc_uw_len_r} - 16'd1) : fsc_pos_step;
+
+  // Place the acquired window's last symbol at UW_LEN - 1
+  // A backup taken in confirm can lie up to a frame back, so its next frame may have begun.
+  wire [POS_W:0] fsc_acq_dist = {1'b0, fsc_abs_next - fsc_acq_abs} + {1'b0, fsc_uw_last_r};
+  wire fsc_acq_wrap = (fsc_acq_dist >= {1'b0, fsc_frame_len_r});
+  wire [POS_W-1:0] fsc_acq_pos = fsc_acq_wrap ? (fsc_acq_dist[POS_W-1:0] - fsc_frame_len_r)
+      : fsc_acq_dist[POS_W-1:0];
+  wire [POS_W-1:0] fsc_pos_next = fsc_acq_v ? fsc_acq_pos : fsc_pos_step;
   assign fsc_frame_start_s1 = fsc_wrap && !fsc_acq_v;
 
   always @(posedge clk or negedge rst_n) begin
@@ -394,7 +400,9 @@ module pkd_fsc_pos (
     end else begin
       fsc_pos_reg <= fsc_pos_next;
       fsc_abs_reg <= fsc_abs_next;
-      if (fsc_acq_v || fsc_wrap) begin
+      if (fsc_acq_v) begin
+        fsc_frame_num <= fsc_frame_num + (fsc_acq_wrap ? 16'd2 : 16'd1);
+      end else if (fsc_wrap) begin
         fsc_frame_num <= fsc_frame_num + 16'd1;
       end
       if (fsc_acq_v) begin

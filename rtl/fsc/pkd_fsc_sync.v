@@ -6,9 +6,12 @@ module pkd_fsc_sync (
     fsc_corr_res_valid,
     fsc_corr_res_accept,
     fsc_corr_res_tag,
+    fsc_corr_res_i,
+    fsc_corr_res_q,
     fsc_corr_ang_valid,
     fsc_corr_ang_tag,
     fsc_uw_last_r,
+    fsc_frame_len_r,
     fsc_confirm_n_r,
     fsc_miss_n_r,
     fsc_relock_r,
@@ -26,6 +29,9 @@ module pkd_fsc_sync (
     fsc_try,
     fsc_try_start,
     fsc_try_fail,
+    fsc_swap_req,
+    fsc_swap_x,
+    fsc_swap_y,
     fsc_car_coarse_valid,
     fsc_evt_lock,
     fsc_evt_unlock,
@@ -42,15 +48,22 @@ module pkd_fsc_sync (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer POS_W = PKD_POS_W;
+  localparam integer BACKUP_N = PKD_FSC_BACKUP_N;
+  localparam integer VEC_W = 16;
+  localparam integer ENTRY_W = POS_W + 2 * VEC_W;
+  localparam [POS_W-1:0] BACKUP_GAP = 16'd4;
 
   input wire clk;
   input wire rst_n;
   input wire [SYM-1:0] fsc_corr_res_valid;
   input wire [SYM-1:0] fsc_corr_res_accept;
   input wire [SYM*TAG_W-1:0] fsc_corr_res_tag;
+  input wire [SYM*VEC_W-1:0] fsc_corr_res_i;
+  input wire [SYM*VEC_W-1:0] fsc_corr_res_q;
   input wire fsc_corr_ang_valid;
   input wire [POS_W-1:0] fsc_corr_ang_tag;
   input wire [15:0] fsc_uw_last_r;
+  input wire [15:0] fsc_frame_len_r;
   input wire [3:0] fsc_confirm_n_r;
   input wire [3:0] fsc_miss_n_r;
   input wire fsc_relock_r;
@@ -68,6 +81,9 @@ module pkd_fsc_sync (
   output reg fsc_try;
   output wire fsc_try_start;
   output wire fsc_try_fail;
+  output reg fsc_swap_req;
+  output reg [VEC_W-1:0] fsc_swap_x;
+  output reg [VEC_W-1:0] fsc_swap_y;
   output wire fsc_car_coarse_valid;
   output reg [PKD_EVT_W-1:0] fsc_evt_lock;
   output reg [PKD_EVT_W-1:0] fsc_evt_unlock;
@@ -75,7 +91,18 @@ module pkd_fsc_sync (
 
   integer k;
 
+  // Backup candidates, oldest first, valid entries packed from entry 0
+  reg [BACKUP_N-1:0] fsc_bk_v;
+  reg [BACKUP_N*ENTRY_W-1:0] fsc_bk_entry;
+  reg [POS_W-1:0] fsc_bk_ref;
+
+  // Symbol number of the first check after an acquisition in confirm
+  reg fsc_due_v;
+  reg [POS_W-1:0] fsc_due_abs;
+
   // Judge the correlator results in symbol order
+  // In confirm every other accepted window that lies at least BACKUP_GAP symbols past the last
+  // accepted one is offered as a backup, so that the shoulders of one peak take no entry.
   reg fsc_checked;
   reg [3:0] fsc_conf_cnt;
   reg [3:0] fsc_miss_cnt;
@@ -86,10 +113,20 @@ module pkd_fsc_sync (
   reg fsc_check_c;
   reg fsc_hit_c;
   reg fsc_checked_run;
+  reg fsc_due_run;
+  reg fsc_is_check;
+  reg fsc_push_c;
+  reg fsc_push_early_c;
+  reg [ENTRY_W-1:0] fsc_push_entry_c;
+  reg [POS_W-1:0] fsc_ref_run;
   reg fsc_r_clean;
   reg fsc_r_sync;
   reg [1:0] fsc_r_epoch;
   reg [POS_W-1:0] fsc_r_pos;
+  reg [POS_W-1:0] fsc_r_abs;
+  reg [POS_W-1:0] fsc_r_due_dist;
+  reg [POS_W-1:0] fsc_r_ref_dist;
+  wire fsc_confirm = (fsc_state == PKD_FSC_STATE_CONFIRM);
 
   always @(*) begin
     fsc_acq_c = 1'b0;
@@ -97,22 +134,54 @@ module pkd_fsc_sync (
     fsc_check_c = 1'b0;
     fsc_hit_c = 1'b0;
     fsc_checked_run = fsc_checked;
+    fsc_due_run = fsc_due_v;
+    fsc_push_c = 1'b0;
+    fsc_push_early_c = 1'b0;
+    fsc_push_entry_c = {ENTRY_W{1'b0}};
+    fsc_ref_run = fsc_bk_ref;
     for (k = 0; k < SYM; k = k + 1) begin
       {fsc_r_clean, fsc_r_sync, fsc_r_epoch, fsc_r_pos} = fsc_corr_res_tag[TAG_W*k+POS_W+:POS_W+4];
+      fsc_r_abs = fsc_corr_res_tag[TAG_W*k+:POS_W];
+      fsc_r_due_dist = fsc_r_abs - fsc_due_abs;
+      fsc_r_ref_dist = fsc_r_abs - fsc_ref_run;
+      fsc_is_check = 1'b0;
       if (fsc_corr_res_valid[k]) begin
         if (fsc_state == PKD_FSC_STATE_SEARCH) begin
           if (fsc_corr_res_accept[k] && fsc_r_clean && !fsc_acq_c) begin
             fsc_acq_c = 1'b1;
-            fsc_acq_abs_c = fsc_corr_res_tag[TAG_W*k+:POS_W];
+            fsc_acq_abs_c = fsc_r_abs;
+          end
+        end else if (fsc_due_run) begin
+          // Take the first window at or past the due symbol, whatever its tag, because the
+          // flywheel placed for a backup can start after that window was tagged
+          if (fsc_r_due_dist < 16'd2) begin
+            fsc_due_run = 1'b0;
+            fsc_checked_run = 1'b1;
+            fsc_is_check = !fsc_check_c;
           end
         end else if (fsc_r_sync && (fsc_r_epoch == fsc_epoch)) begin
           if (fsc_r_pos < fsc_uw_last_r) begin
             fsc_checked_run = 1'b0;
           end else if (!fsc_checked_run && !fsc_check_c) begin
-            fsc_check_c = 1'b1;
-            fsc_hit_c = fsc_corr_res_accept[k] && fsc_r_clean;
+            fsc_is_check = 1'b1;
             fsc_checked_run = 1'b1;
           end
+        end
+        if (fsc_is_check) begin
+          fsc_check_c = 1'b1;
+          fsc_hit_c   = fsc_corr_res_accept[k] && fsc_r_clean;
+          if (fsc_hit_c) begin
+            fsc_ref_run = fsc_r_abs;
+          end
+        end else if (fsc_confirm && fsc_corr_res_accept[k] && fsc_r_clean) begin
+          if ((fsc_r_ref_dist >= BACKUP_GAP) && !fsc_push_c) begin
+            fsc_push_c = 1'b1;
+            fsc_push_early_c = !fsc_check_c;
+            fsc_push_entry_c = {
+              fsc_corr_res_q[VEC_W*k+:VEC_W], fsc_corr_res_i[VEC_W*k+:VEC_W], fsc_r_abs
+            };
+          end
+          fsc_ref_run = fsc_r_abs;
         end
       end
     end
@@ -132,11 +201,18 @@ module pkd_fsc_sync (
     end
   end
 
+  // Pick the backup that replaces a rejected candidate
+  // The oldest entry goes first. A window accepted in the same clock as the check stands in for an
+  // empty queue.
+  wire fsc_bk_have = fsc_bk_v[0] || fsc_push_c;
+  wire [ENTRY_W-1:0] fsc_bk_take = fsc_bk_v[0] ? fsc_bk_entry[ENTRY_W-1:0] : fsc_push_entry_c;
+
   // Advance the lock state
   reg [1:0] fsc_state_c;
   reg fsc_evt_lock_c;
   reg fsc_evt_unlock_c;
   reg fsc_evt_unconf_c;
+  reg fsc_swap_c;
   reg [3:0] fsc_conf_c;
   reg [3:0] fsc_miss_c;
 
@@ -145,6 +221,7 @@ module pkd_fsc_sync (
     fsc_evt_lock_c = 1'b0;
     fsc_evt_unlock_c = 1'b0;
     fsc_evt_unconf_c = 1'b0;
+    fsc_swap_c = 1'b0;
     fsc_conf_c = fsc_conf_cnt;
     fsc_miss_c = fsc_miss_cnt;
     if (fsc_relock_r || fsc_idle_r || fsc_str_fall) begin
@@ -175,8 +252,13 @@ module pkd_fsc_sync (
                 fsc_evt_lock_c = 1'b1;
               end
             end else begin
-              fsc_state_c = PKD_FSC_STATE_SEARCH;
               fsc_evt_unconf_c = 1'b1;
+              if (fsc_bk_have && fsc_str_lock_r) begin
+                fsc_swap_c = 1'b1;
+                fsc_conf_c = 4'd0;
+              end else begin
+                fsc_state_c = PKD_FSC_STATE_SEARCH;
+              end
             end
           end
         end
@@ -197,9 +279,48 @@ module pkd_fsc_sync (
     end
   end
 
-  wire fsc_rebase = (fsc_state == PKD_FSC_STATE_SEARCH) && fsc_acq_c && !fsc_relock_r
+  wire fsc_acquire = (fsc_state == PKD_FSC_STATE_SEARCH) && fsc_acq_c && !fsc_relock_r
       && !fsc_idle_r && !fsc_relayout && fsc_str_lock_r;
+  wire fsc_rebase = fsc_acquire || fsc_swap_c;
+  wire [POS_W-1:0] fsc_rebase_abs = fsc_swap_c ? fsc_bk_take[POS_W-1:0] : fsc_acq_abs_c;
   assign fsc_unlock = (fsc_state == PKD_FSC_STATE_LOCK) && (fsc_state_c != PKD_FSC_STATE_LOCK);
+
+  // Update the backup queue
+  // The queue belongs to the candidate in confirm. A passed check empties it, and a rejected
+  // candidate hands the rest to the backup that replaces it. Windows after the check of a clock
+  // are kept for the candidate that follows it.
+  reg [BACKUP_N-1:0] fsc_bk_v_c;
+  reg [BACKUP_N*ENTRY_W-1:0] fsc_bk_entry_c;
+  reg fsc_bk_append;
+  reg fsc_bk_placed;
+
+  always @(*) begin
+    fsc_bk_v_c = fsc_bk_v;
+    fsc_bk_entry_c = fsc_bk_entry;
+    fsc_bk_append = fsc_push_c;
+    fsc_bk_placed = 1'b0;
+    if (fsc_check_c && fsc_hit_c) begin
+      fsc_bk_v_c = {BACKUP_N{1'b0}};
+      fsc_bk_append = fsc_push_c && !fsc_push_early_c;
+    end else if (fsc_swap_c) begin
+      if (fsc_bk_v[0]) begin
+        fsc_bk_v_c = {1'b0, fsc_bk_v[BACKUP_N-1:1]};
+        fsc_bk_entry_c = {{ENTRY_W{1'b0}}, fsc_bk_entry[BACKUP_N*ENTRY_W-1:ENTRY_W]};
+      end else begin
+        fsc_bk_append = 1'b0;
+      end
+    end
+    for (k = 0; k < BACKUP_N; k = k + 1) begin
+      if (fsc_bk_append && !fsc_bk_placed && !fsc_bk_v_c[k]) begin
+        fsc_bk_v_c[k] = 1'b1;
+        fsc_bk_entry_c[ENTRY_W*k+:ENTRY_W] = fsc_push_entry_c;
+        fsc_bk_placed = 1'b1;
+      end
+    end
+    if (fsc_state_c != PKD_FSC_STATE_CONFIRM) begin
+      fsc_bk_v_c = {BACKUP_N{1'b0}};
+    end
+  end
 
   // Open and end the tentative frame
   // The frame whose unique word can declare lock is taken from its start and keeps its mark until
@@ -220,9 +341,14 @@ module pkd_fsc_sync (
       fsc_conf_cnt <= 4'd0;
       fsc_miss_cnt <= 4'd0;
       fsc_checked <= 1'b1;
+      fsc_due_v <= 1'b0;
+      fsc_due_abs <= {POS_W{1'b0}};
+      fsc_bk_v <= {BACKUP_N{1'b0}};
+      fsc_bk_ref <= {POS_W{1'b0}};
       fsc_epoch <= 2'd0;
       fsc_acq_v <= 1'b0;
       fsc_acq_abs <= {POS_W{1'b0}};
+      fsc_swap_req <= 1'b0;
       fsc_coarse_pend <= 1'b0;
       fsc_coarse_abs <= {POS_W{1'b0}};
       fsc_uw_good <= 1'b0;
@@ -235,23 +361,41 @@ module pkd_fsc_sync (
       fsc_conf_cnt <= fsc_conf_c;
       fsc_miss_cnt <= fsc_miss_c;
       fsc_checked <= fsc_rebase ? 1'b1 : fsc_checked_run;
+      fsc_bk_v <= fsc_bk_v_c;
+      fsc_bk_ref <= fsc_acquire ? fsc_acq_abs_c : fsc_ref_run;
+      if (fsc_rebase && (fsc_state_c == PKD_FSC_STATE_CONFIRM)) begin
+        fsc_due_v   <= 1'b1;
+        fsc_due_abs <= fsc_rebase_abs + fsc_frame_len_r;
+      end else begin
+        fsc_due_v <= fsc_due_run && (fsc_state_c == PKD_FSC_STATE_CONFIRM);
+      end
       fsc_acq_v <= fsc_rebase;
-      if (fsc_rebase) begin
+      fsc_swap_req <= fsc_swap_c;
+      if (fsc_acquire) begin
         fsc_uw_good <= 1'b1;
       end else if (fsc_check_c) begin
         fsc_uw_good <= fsc_hit_c;
       end
       if (fsc_rebase) begin
         fsc_epoch <= fsc_epoch + 2'd1;
-        fsc_acq_abs <= fsc_acq_abs_c;
+        fsc_acq_abs <= fsc_rebase_abs;
         fsc_coarse_pend <= 1'b1;
-        fsc_coarse_abs <= fsc_acq_abs_c;
+        fsc_coarse_abs <= fsc_rebase_abs;
       end else if (fsc_corr_ang_valid && (fsc_corr_ang_tag == fsc_coarse_abs)) begin
         fsc_coarse_pend <= 1'b0;
       end
       fsc_evt_lock <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_evt_lock_c};
       fsc_evt_unlock <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_evt_unlock_c};
       fsc_evt_unconfirmed <= {{(PKD_EVT_W - 1) {1'b0}}, fsc_evt_unconf_c};
+    end
+  end
+
+  // The sums of a backup ride with its symbol number and are qualified by the valid bits
+  always @(posedge clk) begin
+    fsc_bk_entry <= fsc_bk_entry_c;
+    if (fsc_swap_c) begin
+      fsc_swap_x <= fsc_bk_take[POS_W+:VEC_W];
+      fsc_swap_y <= fsc_bk_take[POS_W+VEC_W+:VEC_W];
     end
   end
 

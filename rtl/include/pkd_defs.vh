@@ -49,6 +49,9 @@ localparam [1:0] PKD_MOD_8PSK = 2'd1;
 localparam [1:0] PKD_MOD_16APSK = 2'd2;
 localparam [1:0] PKD_MOD_32APSK = 2'd3;
 
+// Backup unique-word candidates that frame sync holds while it confirms one
+localparam integer PKD_FSC_BACKUP_N = 4;
+
 // Frame descriptor table
 localparam integer PKD_DESC_N = 16;
 localparam integer PKD_DESC_IDX_W = 4;

@@ -123,14 +123,15 @@ def frame_symbols(fmt, modes, rng, hdr_errors=0, kill_uw=()):
 def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
                 phase_noise=0.0, jumps=(), lead=300, hdr_errors=0, kill_uw=(),
                 slips=(), erase=(), noise_only=0, inject_uw_at=None, amp=AMP,
-                dense=False, extra_phase=None):
+                dense=False, extra_phase=None, overwrite=()):
     """Append lead symbols, frames and their T/2 items to stream.
 
     freq is in turns per symbol, phase_noise the Wiener step in radians per
     symbol, jumps a list of (symbol index in segment, radians), slips a list
     of (symbol index, "skip" or "insert") and erase a list of (symbol index,
     length) whose items are tagged and zeroed. extra_phase, when given, holds
-    radians added to the carrier phase of each symbol.
+    radians added to the carrier phase of each symbol. overwrite is a list of (symbol index in
+    segment, symbols) sent in place of the frame's own symbols, which keep their truth.
     """
     if noise_only:
         count = noise_only
@@ -150,6 +151,9 @@ def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
         numbers = np.concatenate([np.full(lead, -1), frames["frames"]])
         frame_modes = np.concatenate([np.full(lead, -1),
                                       np.asarray(modes)[frames["frames"]]])
+    symbols = np.asarray(symbols, dtype=complex)
+    for start, values in overwrite:
+        symbols[start:start + len(values)] = values
     count = len(symbols)
     n = np.arange(count + 1, dtype=float)
     theta = phase0 + 2 * np.pi * freq * n
