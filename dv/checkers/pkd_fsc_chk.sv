@@ -62,6 +62,7 @@ module pkd_fsc_chk #(
     input logic                fsc_seg_cur_v,
     input logic [         3:0] fsc_seg_cur,
     input logic [        15:0] fsc_acq_abs,
+    input logic [        15:0] fsc_acq_ref,
     input logic [         1:0] fsc_epoch,
     input logic [        15:0] fsc_uw_last_r,
     input logic [SYM_CNT_W-1:0] fsc_sym_cnt,
@@ -148,7 +149,8 @@ module pkd_fsc_chk #(
       (fsc_state != 2'd0 && !fsc_acq_v) |-> fsc_pos_reg < fsc_frame_len_r);
 
   // The first correlator tags of a new epoch carry the positions that the acquisition places,
-  // the acquired window's last symbol at UW_LEN - 1 and every later symbol counted from it
+  // the acquired window's last symbol at UW_LEN - 1 and every later symbol counted from it. The
+  // distance is summed through the result that took the acquisition, so that it stays exact.
   logic epoch_fresh;
   logic epoch_seen;
   logic epoch_placed;
@@ -160,12 +162,13 @@ module pkd_fsc_chk #(
       logic [1:0] tag_epoch;
       logic [15:0] tag_pos;
       logic [15:0] tag_abs;
-      logic [16:0] placed;
+      logic [17:0] placed;
       tag_epoch = fsc_sym_tag[TAG_W*k+32+:2];
       tag_pos = fsc_sym_tag[TAG_W*k+16+:16];
       tag_abs = fsc_sym_tag[TAG_W*k+:16];
-      placed = {1'b0, 16'(tag_abs - fsc_acq_abs)} + {1'b0, fsc_uw_last_r};
-      if (placed >= {1'b0, fsc_frame_len_r}) placed = placed - {1'b0, fsc_frame_len_r};
+      placed = {2'b00, 16'(fsc_acq_ref - fsc_acq_abs)} + {2'b00, 16'(tag_abs - fsc_acq_ref)}
+          + {2'b00, fsc_uw_last_r};
+      if (placed >= {2'b00, fsc_frame_len_r}) placed = placed - {2'b00, fsc_frame_len_r};
       if (k < fsc_sym_cnt && tag_epoch == fsc_epoch) begin
         epoch_seen = 1'b1;
         if (tag_pos != placed[15:0]) epoch_placed = 1'b0;
@@ -314,6 +317,7 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_seg_cur_v      (u_desc.fsc_seg_cur_v),
     .fsc_seg_cur        (u_desc.fsc_seg_cur),
     .fsc_acq_abs        (fsc_acq_abs),
+    .fsc_acq_ref        (fsc_acq_ref),
     .fsc_epoch          (fsc_epoch),
     .fsc_uw_last_r      (fsc_uw_last_r),
     .fsc_sym_cnt        (fsc_sym_cnt),

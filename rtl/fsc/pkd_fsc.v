@@ -321,6 +321,7 @@ module pkd_fsc (
   wire [1:0] fsc_epoch;
   wire fsc_acq_v;
   wire [POS_W-1:0] fsc_acq_abs;
+  wire [POS_W-1:0] fsc_acq_ref;
   wire [31:0] fsc_car_omega;
   wire [31:0] fsc_car_dtheta;
   wire fsc_car_dtheta_valid;
@@ -380,6 +381,7 @@ module pkd_fsc (
       .fsc_epoch(fsc_epoch),
       .fsc_acq_v(fsc_acq_v),
       .fsc_acq_abs(fsc_acq_abs),
+      .fsc_acq_ref(fsc_acq_ref),
       .fsc_drop_next(fsc_drop_next),
       .fsc_car_omega(fsc_car_omega),
       .fsc_car_dtheta(fsc_car_dtheta),
@@ -500,6 +502,7 @@ module pkd_fsc (
       .fsc_epoch           (fsc_epoch),
       .fsc_acq_v           (fsc_acq_v),
       .fsc_acq_abs         (fsc_acq_abs),
+      .fsc_acq_ref         (fsc_acq_ref),
       .fsc_uw_good         (fsc_uw_good),
       .fsc_unlock          (fsc_unlock),
       .fsc_try             (fsc_try),
@@ -621,8 +624,7 @@ module pkd_fsc (
   // Share the carrier CORDIC with the correlator
   // The correlator asks for the angle of every accepted window while the unit searches, and the
   // lock state asks once for the stored sums of the backup that replaces a rejected candidate.
-  wire fsc_aux_valid = (fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH))
-      || fsc_swap_req;
+  wire fsc_aux_valid = (fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH)) || fsc_swap_req;
   wire [15:0] fsc_aux_x = fsc_swap_req ? fsc_swap_x : fsc_corr_pick_i;
   wire [15:0] fsc_aux_y = fsc_swap_req ? fsc_swap_y : fsc_corr_pick_q;
   wire [POS_W-1:0] fsc_aux_tag = fsc_swap_req ? fsc_acq_abs : fsc_corr_pick_tag;

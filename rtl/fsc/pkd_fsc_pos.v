@@ -28,6 +28,7 @@ module pkd_fsc_pos (
     fsc_epoch,
     fsc_acq_v,
     fsc_acq_abs,
+    fsc_acq_ref,
     fsc_drop_next,
     fsc_car_omega,
     fsc_car_dtheta,
@@ -98,6 +99,7 @@ module pkd_fsc_pos (
   input wire [1:0] fsc_epoch;
   input wire fsc_acq_v;
   input wire [POS_W-1:0] fsc_acq_abs;
+  input wire [POS_W-1:0] fsc_acq_ref;
   input wire fsc_drop_next;
   // The phase advances in half-symbol steps, so bit 0 of the frequency drops out
   // verilator lint_off UNUSEDSIGNAL
@@ -374,11 +376,18 @@ module pkd_fsc_pos (
   wire [CNT_W-1:0] fsc_cnt_m1 = fsc_cnt_s0 - 1'b1;
 
   // Place the acquired window's last symbol at UW_LEN - 1
-  // A backup taken in confirm can lie up to a frame back, so its next frame may have begun.
-  wire [POS_W:0] fsc_acq_dist = {1'b0, fsc_abs_next - fsc_acq_abs} + {1'b0, fsc_uw_last_r};
-  wire fsc_acq_wrap = (fsc_acq_dist >= {1'b0, fsc_frame_len_r});
-  wire [POS_W-1:0] fsc_acq_pos = fsc_acq_wrap ? (fsc_acq_dist[POS_W-1:0] - fsc_frame_len_r)
-      : fsc_acq_dist[POS_W-1:0];
+  // A backup taken in confirm lies up to a frame before the result that took it, so its next
+  // frame may have begun. The distance is summed from the gap to that result and the few symbols
+  // since, each exact in 16 bits, and both candidates of the position are formed from registers
+  // before the steps of the clock are added.
+  localparam integer DIST_W = POS_W + 2;
+  wire [DIST_W-1:0] fsc_acq_base = {2'b00, fsc_acq_ref - fsc_acq_abs}
+      + {2'b00, fsc_abs_reg - fsc_acq_ref} + {2'b00, fsc_uw_last_r};
+  wire [DIST_W-1:0] fsc_acq_base_m = fsc_acq_base - {2'b00, fsc_frame_len_r};
+  wire [POS_W-1:0] fsc_acq_dist = fsc_acq_base[POS_W-1:0] + {{(POS_W - CUM_W) {1'b0}}, fsc_cum_total};
+  wire [DIST_W-1:0] fsc_acq_dist_m = fsc_acq_base_m + {{(DIST_W - CUM_W) {1'b0}}, fsc_cum_total};
+  wire fsc_acq_wrap = !fsc_acq_dist_m[DIST_W-1];
+  wire [POS_W-1:0] fsc_acq_pos = fsc_acq_wrap ? fsc_acq_dist_m[POS_W-1:0] : fsc_acq_dist[POS_W-1:0];
   wire [POS_W-1:0] fsc_pos_next = fsc_acq_v ? fsc_acq_pos : fsc_pos_step;
   assign fsc_frame_start_s1 = fsc_wrap && !fsc_acq_v;
 

@@ -24,6 +24,7 @@ module pkd_fsc_sync (
     fsc_epoch,
     fsc_acq_v,
     fsc_acq_abs,
+    fsc_acq_ref,
     fsc_uw_good,
     fsc_unlock,
     fsc_try,
@@ -76,6 +77,7 @@ module pkd_fsc_sync (
   output reg [1:0] fsc_epoch;
   output reg fsc_acq_v;
   output reg [POS_W-1:0] fsc_acq_abs;
+  output reg [POS_W-1:0] fsc_acq_ref;
   output reg fsc_uw_good;
   output wire fsc_unlock;
   output reg fsc_try;
@@ -96,13 +98,16 @@ module pkd_fsc_sync (
   reg [BACKUP_N*ENTRY_W-1:0] fsc_bk_entry;
   reg [POS_W-1:0] fsc_bk_ref;
 
-  // Symbol number of the first check after an acquisition in confirm
+  // Symbol number of the first check after an acquisition in confirm, and the one after it for a skip
   reg fsc_due_v;
   reg [POS_W-1:0] fsc_due_abs;
+  reg [POS_W-1:0] fsc_due_abs1;
 
   // Judge the correlator results in symbol order
   // In confirm every other accepted window that lies at least BACKUP_GAP symbols past the last
-  // accepted one is offered as a backup, so that the shoulders of one peak take no entry.
+  // accepted one is offered as a backup, so that the shoulders of one peak take no entry. The
+  // results of one clock lie at most 2 symbols apart, so a window after an accepted one of the
+  // same clock never passes the gap, and every distance is taken from registered values.
   reg fsc_checked;
   reg [3:0] fsc_conf_cnt;
   reg [3:0] fsc_miss_cnt;
@@ -112,49 +117,65 @@ module pkd_fsc_sync (
   reg [POS_W-1:0] fsc_acq_abs_c;
   reg fsc_check_c;
   reg fsc_hit_c;
+  reg [POS_W-1:0] fsc_check_abs_c;
   reg fsc_checked_run;
   reg fsc_due_run;
   reg fsc_is_check;
   reg fsc_push_c;
   reg fsc_push_early_c;
   reg [ENTRY_W-1:0] fsc_push_entry_c;
-  reg [POS_W-1:0] fsc_ref_run;
+  reg [POS_W-1:0] fsc_push_due_c;
+  reg [POS_W-1:0] fsc_push_due1_c;
+  reg [POS_W-1:0] fsc_acq_due_c;
+  reg [POS_W-1:0] fsc_acq_due1_c;
+  reg fsc_seen_run;
+  reg [POS_W-1:0] fsc_seen_abs;
   reg fsc_r_clean;
   reg fsc_r_sync;
   reg [1:0] fsc_r_epoch;
   reg [POS_W-1:0] fsc_r_pos;
   reg [POS_W-1:0] fsc_r_abs;
-  reg [POS_W-1:0] fsc_r_due_dist;
   reg [POS_W-1:0] fsc_r_ref_dist;
+  reg [POS_W-1:0] fsc_r_due;
+  reg [POS_W-1:0] fsc_r_due1;
   wire fsc_confirm = (fsc_state == PKD_FSC_STATE_CONFIRM);
 
   always @(*) begin
     fsc_acq_c = 1'b0;
     fsc_acq_abs_c = {POS_W{1'b0}};
+    fsc_acq_due_c = {POS_W{1'b0}};
+    fsc_acq_due1_c = {POS_W{1'b0}};
     fsc_check_c = 1'b0;
     fsc_hit_c = 1'b0;
+    fsc_check_abs_c = {POS_W{1'b0}};
     fsc_checked_run = fsc_checked;
     fsc_due_run = fsc_due_v;
     fsc_push_c = 1'b0;
     fsc_push_early_c = 1'b0;
     fsc_push_entry_c = {ENTRY_W{1'b0}};
-    fsc_ref_run = fsc_bk_ref;
+    fsc_push_due_c = {POS_W{1'b0}};
+    fsc_push_due1_c = {POS_W{1'b0}};
+    fsc_seen_run = 1'b0;
+    fsc_seen_abs = fsc_bk_ref;
     for (k = 0; k < SYM; k = k + 1) begin
       {fsc_r_clean, fsc_r_sync, fsc_r_epoch, fsc_r_pos} = fsc_corr_res_tag[TAG_W*k+POS_W+:POS_W+4];
       fsc_r_abs = fsc_corr_res_tag[TAG_W*k+:POS_W];
-      fsc_r_due_dist = fsc_r_abs - fsc_due_abs;
-      fsc_r_ref_dist = fsc_r_abs - fsc_ref_run;
+      fsc_r_ref_dist = fsc_r_abs - fsc_bk_ref;
+      fsc_r_due = fsc_r_abs + fsc_frame_len_r;
+      fsc_r_due1 = fsc_r_abs + fsc_frame_len_r + 16'd1;
       fsc_is_check = 1'b0;
       if (fsc_corr_res_valid[k]) begin
         if (fsc_state == PKD_FSC_STATE_SEARCH) begin
           if (fsc_corr_res_accept[k] && fsc_r_clean && !fsc_acq_c) begin
             fsc_acq_c = 1'b1;
             fsc_acq_abs_c = fsc_r_abs;
+            fsc_acq_due_c = fsc_r_due;
+            fsc_acq_due1_c = fsc_r_due1;
           end
         end else if (fsc_due_run) begin
           // Take the first window at or past the due symbol, whatever its tag, because the
           // flywheel placed for a backup can start after that window was tagged
-          if (fsc_r_due_dist < 16'd2) begin
+          if ((fsc_r_abs == fsc_due_abs) || (fsc_r_abs == fsc_due_abs1)) begin
             fsc_due_run = 1'b0;
             fsc_checked_run = 1'b1;
             fsc_is_check = !fsc_check_c;
@@ -169,19 +190,24 @@ module pkd_fsc_sync (
         end
         if (fsc_is_check) begin
           fsc_check_c = 1'b1;
-          fsc_hit_c   = fsc_corr_res_accept[k] && fsc_r_clean;
+          fsc_hit_c = fsc_corr_res_accept[k] && fsc_r_clean;
+          fsc_check_abs_c = fsc_r_abs;
           if (fsc_hit_c) begin
-            fsc_ref_run = fsc_r_abs;
+            fsc_seen_run = 1'b1;
+            fsc_seen_abs = fsc_r_abs;
           end
         end else if (fsc_confirm && fsc_corr_res_accept[k] && fsc_r_clean) begin
-          if ((fsc_r_ref_dist >= BACKUP_GAP) && !fsc_push_c) begin
+          if ((fsc_r_ref_dist >= BACKUP_GAP) && !fsc_seen_run) begin
             fsc_push_c = 1'b1;
             fsc_push_early_c = !fsc_check_c;
             fsc_push_entry_c = {
               fsc_corr_res_q[VEC_W*k+:VEC_W], fsc_corr_res_i[VEC_W*k+:VEC_W], fsc_r_abs
             };
+            fsc_push_due_c = fsc_r_due;
+            fsc_push_due1_c = fsc_r_due1;
           end
-          fsc_ref_run = fsc_r_abs;
+          fsc_seen_run = 1'b1;
+          fsc_seen_abs = fsc_r_abs;
         end
       end
     end
@@ -206,6 +232,10 @@ module pkd_fsc_sync (
   // empty queue.
   wire fsc_bk_have = fsc_bk_v[0] || fsc_push_c;
   wire [ENTRY_W-1:0] fsc_bk_take = fsc_bk_v[0] ? fsc_bk_entry[ENTRY_W-1:0] : fsc_push_entry_c;
+  wire [POS_W-1:0] fsc_bk_head_due = fsc_bk_entry[POS_W-1:0] + fsc_frame_len_r;
+  wire [POS_W-1:0] fsc_bk_head_due1 = fsc_bk_entry[POS_W-1:0] + fsc_frame_len_r + 16'd1;
+  wire [POS_W-1:0] fsc_bk_take_due = fsc_bk_v[0] ? fsc_bk_head_due : fsc_push_due_c;
+  wire [POS_W-1:0] fsc_bk_take_due1 = fsc_bk_v[0] ? fsc_bk_head_due1 : fsc_push_due1_c;
 
   // Advance the lock state
   reg [1:0] fsc_state_c;
@@ -283,6 +313,8 @@ module pkd_fsc_sync (
       && !fsc_idle_r && !fsc_relayout && fsc_str_lock_r;
   wire fsc_rebase = fsc_acquire || fsc_swap_c;
   wire [POS_W-1:0] fsc_rebase_abs = fsc_swap_c ? fsc_bk_take[POS_W-1:0] : fsc_acq_abs_c;
+  wire [POS_W-1:0] fsc_rebase_due = fsc_swap_c ? fsc_bk_take_due : fsc_acq_due_c;
+  wire [POS_W-1:0] fsc_rebase_due1 = fsc_swap_c ? fsc_bk_take_due1 : fsc_acq_due1_c;
   assign fsc_unlock = (fsc_state == PKD_FSC_STATE_LOCK) && (fsc_state_c != PKD_FSC_STATE_LOCK);
 
   // Update the backup queue
@@ -343,11 +375,13 @@ module pkd_fsc_sync (
       fsc_checked <= 1'b1;
       fsc_due_v <= 1'b0;
       fsc_due_abs <= {POS_W{1'b0}};
+      fsc_due_abs1 <= {POS_W{1'b0}};
       fsc_bk_v <= {BACKUP_N{1'b0}};
       fsc_bk_ref <= {POS_W{1'b0}};
       fsc_epoch <= 2'd0;
       fsc_acq_v <= 1'b0;
       fsc_acq_abs <= {POS_W{1'b0}};
+      fsc_acq_ref <= {POS_W{1'b0}};
       fsc_swap_req <= 1'b0;
       fsc_coarse_pend <= 1'b0;
       fsc_coarse_abs <= {POS_W{1'b0}};
@@ -362,10 +396,11 @@ module pkd_fsc_sync (
       fsc_miss_cnt <= fsc_miss_c;
       fsc_checked <= fsc_rebase ? 1'b1 : fsc_checked_run;
       fsc_bk_v <= fsc_bk_v_c;
-      fsc_bk_ref <= fsc_acquire ? fsc_acq_abs_c : fsc_ref_run;
+      fsc_bk_ref <= fsc_acquire ? fsc_acq_abs_c : fsc_seen_abs;
       if (fsc_rebase && (fsc_state_c == PKD_FSC_STATE_CONFIRM)) begin
-        fsc_due_v   <= 1'b1;
-        fsc_due_abs <= fsc_rebase_abs + fsc_frame_len_r;
+        fsc_due_v <= 1'b1;
+        fsc_due_abs <= fsc_rebase_due;
+        fsc_due_abs1 <= fsc_rebase_due1;
       end else begin
         fsc_due_v <= fsc_due_run && (fsc_state_c == PKD_FSC_STATE_CONFIRM);
       end
@@ -379,6 +414,7 @@ module pkd_fsc_sync (
       if (fsc_rebase) begin
         fsc_epoch <= fsc_epoch + 2'd1;
         fsc_acq_abs <= fsc_rebase_abs;
+        fsc_acq_ref <= fsc_swap_c ? fsc_check_abs_c : fsc_acq_abs_c;
         fsc_coarse_pend <= 1'b1;
         fsc_coarse_abs <= fsc_rebase_abs;
       end else if (fsc_corr_ang_valid && (fsc_corr_ang_tag == fsc_coarse_abs)) begin
