@@ -2,7 +2,12 @@
 
 module pkd_fsc_chk #(
     parameter integer LANES = 4,
-    parameter integer CNT_W = $clog2(LANES + 1)
+    parameter integer CNT_W = $clog2(LANES + 1),
+    parameter integer SYM = (LANES + 1) / 2,
+    parameter integer SYM_CNT_W = $clog2(SYM + 1),
+    parameter integer TAG_W = 36,
+    parameter integer BACKUP_N = 4,
+    parameter integer ENTRY_W = 48
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -68,7 +73,16 @@ module pkd_fsc_chk #(
     input logic [ 4*LANES-1:0] fsc_out_desc,
     input logic [ 2*LANES-1:0] fsc_out_type,
     input logic [   LANES-1:0] fsc_out_erase,
-    input logic                fsc_out_sync
+    input logic                fsc_out_sync,
+    input logic [        15:0] fsc_acq_abs,
+    input logic [        15:0] fsc_acq_ref,
+    input logic [         1:0] fsc_epoch,
+    input logic [        15:0] fsc_uw_last_r,
+    input logic [SYM_CNT_W-1:0] fsc_sym_cnt,
+    input logic [SYM*TAG_W-1:0] fsc_sym_tag,
+    input logic                fsc_swap_req,
+    input logic [BACKUP_N-1:0] fsc_bk_v,
+    input logic [BACKUP_N*ENTRY_W-1:0] fsc_bk_entry
 );
 
   // Lanes at and above the count carry zeros
@@ -146,6 +160,75 @@ module pkd_fsc_chk #(
   a_flywheel_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fsc_state != 2'd0 && !fsc_acq_v) |-> fsc_pos_reg < fsc_frame_len_r);
+
+  // The first correlator tags of a new epoch carry the positions that the acquisition places,
+  // the acquired window's last symbol at UW_LEN - 1 and every later symbol counted from it. The
+  // distance is summed through the result that took the acquisition, so that it stays exact.
+  logic epoch_fresh;
+  logic epoch_seen;
+  logic epoch_placed;
+
+  always_comb begin
+    epoch_seen   = 1'b0;
+    epoch_placed = 1'b1;
+    for (int k = 0; k < SYM; k++) begin
+      logic [1:0] tag_epoch;
+      logic [15:0] tag_pos;
+      logic [15:0] tag_abs;
+      logic [17:0] placed;
+      tag_epoch = fsc_sym_tag[TAG_W*k+32+:2];
+      tag_pos = fsc_sym_tag[TAG_W*k+16+:16];
+      tag_abs = fsc_sym_tag[TAG_W*k+:16];
+      placed = {2'b00, 16'(fsc_acq_ref - fsc_acq_abs)} + {2'b00, 16'(tag_abs - fsc_acq_ref)}
+          + {2'b00, fsc_uw_last_r};
+      if (placed >= {2'b00, fsc_frame_len_r}) placed = placed - {2'b00, fsc_frame_len_r};
+      if (k < fsc_sym_cnt && tag_epoch == fsc_epoch) begin
+        epoch_seen = 1'b1;
+        if (tag_pos != placed[15:0]) epoch_placed = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_fresh <= 1'b0;
+    end else if (fsc_acq_v) begin
+      epoch_fresh <= !epoch_seen;
+    end else if (epoch_seen) begin
+      epoch_fresh <= 1'b0;
+    end
+  end
+
+  a_epoch_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((fsc_acq_v || epoch_fresh) && epoch_seen) |-> epoch_placed);
+
+  // Backups are held only in confirm, oldest first from entry 0, each at least four symbols past
+  // the one before it
+  logic backup_packed;
+  logic backup_spaced;
+
+  always_comb begin
+    backup_packed = 1'b1;
+    backup_spaced = 1'b1;
+    for (int e = 1; e < BACKUP_N; e++) begin
+      logic [15:0] gap;
+      gap = fsc_bk_entry[ENTRY_W*e+:16] - fsc_bk_entry[ENTRY_W*(e-1)+:16];
+      if (fsc_bk_v[e] && !fsc_bk_v[e-1]) backup_packed = 1'b0;
+      if (fsc_bk_v[e] && gap < 16'd4) backup_spaced = 1'b0;
+    end
+  end
+
+  a_backup_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n) (fsc_state != 2'd1) |-> fsc_bk_v == '0);
+
+  a_backup_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) backup_packed && backup_spaced);
+
+  // A backup replaces only a rejected candidate and keeps the unit in confirm
+  a_swap_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_swap_req |-> fsc_acq_v && fsc_state == 2'd1 && fsc_evt_unconfirmed == 3'd1);
 
   // A frame started in lock gets its descriptor before lock is given up
   a_desc_before_unlock :
@@ -323,7 +406,8 @@ module pkd_fsc_chk #(
 endmodule
 
 bind pkd_fsc pkd_fsc_chk #(
-    .LANES(LANES)
+    .LANES(LANES),
+    .BACKUP_N(PKD_FSC_BACKUP_N)
 ) u_pkd_fsc_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -389,5 +473,14 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_out_desc       (u_out.fsc_desc_o),
     .fsc_out_type       (u_out.fsc_type_o),
     .fsc_out_erase      (u_out.fsc_erase_o),
-    .fsc_out_sync       (u_out.fsc_sync_o)
+    .fsc_out_sync       (u_out.fsc_sync_o),
+    .fsc_acq_abs        (fsc_acq_abs),
+    .fsc_acq_ref        (fsc_acq_ref),
+    .fsc_epoch          (fsc_epoch),
+    .fsc_uw_last_r      (fsc_uw_last_r),
+    .fsc_sym_cnt        (fsc_sym_cnt),
+    .fsc_sym_tag        (fsc_sym_tag),
+    .fsc_swap_req       (fsc_swap_req),
+    .fsc_bk_v           (u_sync.fsc_bk_v),
+    .fsc_bk_entry       (u_sync.fsc_bk_entry)
 );

@@ -28,6 +28,7 @@ module pkd_fsc_pos (
     fsc_epoch,
     fsc_acq_v,
     fsc_acq_abs,
+    fsc_acq_ref,
     fsc_drop_next,
     fsc_car_omega,
     fsc_car_dtheta,
@@ -98,6 +99,7 @@ module pkd_fsc_pos (
   input wire [1:0] fsc_epoch;
   input wire fsc_acq_v;
   input wire [POS_W-1:0] fsc_acq_abs;
+  input wire [POS_W-1:0] fsc_acq_ref;
   input wire fsc_drop_next;
   // The phase advances in half-symbol steps, so bit 0 of the frequency drops out
   // verilator lint_off UNUSEDSIGNAL
@@ -170,6 +172,24 @@ module pkd_fsc_pos (
   reg fsc_step_par;
   reg [10*32-1:0] fsc_mult_r;
 
+  // Tag with the state and epoch of the flywheel in use
+  // The flywheel takes an acquisition one clock after the lock state does, so the items of that
+  // clock keep the previous state and epoch, which their positions belong to.
+  reg [1:0] fsc_state_d;
+  reg [1:0] fsc_tag_epoch;
+  wire [1:0] fsc_tag_state = fsc_acq_v ? fsc_state_d : fsc_state;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_state_d   <= PKD_FSC_STATE_SEARCH;
+      fsc_tag_epoch <= 2'd0;
+    end else begin
+      fsc_state_d <= fsc_state;
+      if (fsc_acq_v) begin
+        fsc_tag_epoch <= fsc_epoch;
+      end
+    end
+  end
 
   // Count the symbol steps of each item
   reg [LANES*CUM_W-1:0] fsc_cum;
@@ -236,7 +256,7 @@ module pkd_fsc_pos (
   reg fsc_last;
   reg fsc_rep;
   reg [1:0] fsc_hbit;
-  wire fsc_sync = (fsc_state != PKD_FSC_STATE_SEARCH);
+  wire fsc_sync = (fsc_tag_state != PKD_FSC_STATE_SEARCH);
   wire fsc_pilot_en = (fsc_pilot_len_r != 8'd0);
 
   always @(*) begin
@@ -339,7 +359,7 @@ module pkd_fsc_pos (
             fsc_sym_tag[TAG_W*k+:TAG_W] = {
               fsc_clean_run >= fsc_uw_len_r,
               fsc_sync,
-              fsc_epoch,
+              fsc_tag_epoch,
               fsc_pos_c[POS_W*l+:POS_W],
               fsc_sym_abs
             };
@@ -365,8 +385,21 @@ module pkd_fsc_pos (
   wire [POS_W-1:0] fsc_pos_step = fsc_cand[POS_W*fsc_cum_next+:POS_W];
   wire fsc_wrap = fsc_cand_dframe[2*fsc_cum_next];
   wire [CNT_W-1:0] fsc_cnt_m1 = fsc_cnt_s0 - 1'b1;
-  wire [POS_W-1:0] fsc_pos_next = fsc_acq_v
-      ? (fsc_abs_next - fsc_acq_abs + {8'd0, fsc_uw_len_r} - 16'd1) : fsc_pos_step;
+
+  // Place the acquired window's last symbol at UW_LEN - 1
+  // A backup taken in confirm lies up to a frame before the result that took it, so its next
+  // frame may have begun. The distance is summed from the gap to that result and the few symbols
+  // since, each exact in 16 bits, and both candidates of the position are formed from registers
+  // before the steps of the clock are added.
+  localparam integer DIST_W = POS_W + 2;
+  wire [DIST_W-1:0] fsc_acq_base = {2'b00, fsc_acq_ref - fsc_acq_abs}
+      + {2'b00, fsc_abs_reg - fsc_acq_ref} + {2'b00, fsc_uw_last_r};
+  wire [DIST_W-1:0] fsc_acq_base_m = fsc_acq_base - {2'b00, fsc_frame_len_r};
+  wire [POS_W-1:0] fsc_acq_dist = fsc_acq_base[POS_W-1:0] + {{(POS_W - CUM_W) {1'b0}}, fsc_cum_total};
+  wire [DIST_W-1:0] fsc_acq_dist_m = fsc_acq_base_m + {{(DIST_W - CUM_W) {1'b0}}, fsc_cum_total};
+  wire fsc_acq_wrap = !fsc_acq_dist_m[DIST_W-1];
+  wire [POS_W-1:0] fsc_acq_pos = fsc_acq_wrap ? fsc_acq_dist_m[POS_W-1:0] : fsc_acq_dist[POS_W-1:0];
+  wire [POS_W-1:0] fsc_pos_next = fsc_acq_v ? fsc_acq_pos : fsc_pos_step;
   assign fsc_frame_start_s1 = fsc_wrap && !fsc_acq_v;
 
   always @(posedge clk or negedge rst_n) begin
@@ -387,7 +420,9 @@ module pkd_fsc_pos (
     end else begin
       fsc_pos_reg <= fsc_pos_next;
       fsc_abs_reg <= fsc_abs_next;
-      if (fsc_acq_v || fsc_wrap) begin
+      if (fsc_acq_v) begin
+        fsc_frame_num <= fsc_frame_num + (fsc_acq_wrap ? 16'd2 : 16'd1);
+      end else if (fsc_wrap) begin
         fsc_frame_num <= fsc_frame_num + 16'd1;
       end
       if (fsc_acq_v) begin
@@ -474,7 +509,8 @@ module pkd_fsc_pos (
     fsc_tag_s1 <= fsc_tag_s0;
     fsc_mid_s1 <= fsc_mid_s0;
     for (k = 0; k < LANES; k = k + 1) begin
-      fsc_slip_s1[2*k+:2] <= (fsc_drop_c[k] && (k < fsc_cnt_s0) && (fsc_state == PKD_FSC_STATE_LOCK))
+      fsc_slip_s1[2*k+:2] <= (fsc_drop_c[k] && (k < fsc_cnt_s0)
+          && (fsc_tag_state == PKD_FSC_STATE_LOCK))
           ? PKD_SLIP_DROP
           : fsc_slip_s0[2*k+:2];
     end
@@ -491,7 +527,7 @@ module pkd_fsc_pos (
       fsc_lock_s1 <= 1'b0;
     end else begin
       fsc_cnt_s1  <= fsc_cnt_s0;
-      fsc_lock_s1 <= (fsc_state == PKD_FSC_STATE_LOCK);
+      fsc_lock_s1 <= (fsc_tag_state == PKD_FSC_STATE_LOCK);
     end
   end
 
