@@ -728,6 +728,34 @@ that every frame out is whole, of its own sent frame and in order, with no erase
 given-up tentative frame is reported as not taken once and never reaches the output, and that no
 descriptor entry is held at the end.
 
+``fsc_false_cand``, ``fsc_epoch_pos`` and ``fsc_insert_last`` use the frame format of ``fsc_seq_lock``
+(pilot blocks every 200 data symbols with the 128-symbol unique word, so that a false run fits between
+two blocks) at 40 dB, with ``CONFIRM_N`` and ``UW_LEN`` loaded anew at the reset before each segment and
+the items packed at the rate of 2.18 to 2.72 ADC samples per symbol. The harness also stands in for the
+sequencer here and reports a given-up tentative frame as not taken 4 clocks after ``fsc_tentative``
+falls.
+
+* ``fsc_false_cand`` locks, then erases 2,000 symbols up to 4 symbols, half a word or a whole word into
+  a unique word, and sends one or two false candidates in the data of that frame: a unique word's length
+  of one QPSK point times the pattern. Its cases ``uw32``, ``uw64`` and ``uw128`` each run ``CONFIRM_N``
+  1, 2 and 3. The generator checks with the model's correlator rule that every clean unique word and
+  every false run is accepted with a margin of 25%, and that no other window in search or confirm comes
+  within 10% of the threshold, and draws the data again otherwise. The check requires lock at the unique
+  word of frame ``CONFIRM_N`` after the first clean unique word, the frame tentative from its start, one
+  ``fsc_evt_unconfirmed`` per false run within 40 clocks of its expected window one frame later, and
+  exact positions and types from the acquisition on.
+* ``fsc_epoch_pos`` applies the same checks, the rejections first, to a false run at data symbols 10 to 41
+  of a frame whose unique word has its first 16 symbols erased, with ``CONFIRM_N`` 1 to 3. The flywheel
+  that the run places starts its frames 23 symbols after the end of every later unique word, so the
+  acquisition on the next clean word meets that frame end while it confirms.
+* ``fsc_insert_last`` puts one slip in each of 12 frames in lock, an insert after or a skip over the last
+  position of the unique word, of the header or of a pilot block, in QPSK, 8PSK and 16APSK frames, in
+  three segments (32-symbol unique word at 2.72 and 2.18 samples per symbol, 64-symbol at 2.42). It
+  requires one carrier verdict per unique word and pilot block in frame order with none failed, one
+  closed segment entry per frame with every bound judged and passed, no data item tagged by the unit,
+  each data item reading its own frame's mode, and exact positions, types and slip codes, an inserted
+  item taking the type of the position it repeats.
+
 The same ``fsc_fine`` stimulus was also run once by hand on the large build with ``FINE_EN`` 0, outside
 ``make test``. There 18 of the 24 runs at 10 dB exceeded the 30-degree bound, with loop frequency errors up
 to 0.49 turn per pilot period, which is the failure the fine stage removes.

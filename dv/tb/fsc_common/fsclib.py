@@ -12,6 +12,9 @@ from pkd_model import waveform as wf  # noqa: E402
 
 SLIP_SKIP = 1
 SLIP_INSERT = 2
+# Stimulus operation bits of the harness
+OP_RESET = 1
+OP_CFG_NEXT = 0x100
 AMP = 12000.0
 MODE_TABLE = [wf.MOD_QPSK, wf.MOD_8PSK, wf.MOD_16APSK, wf.MOD_32APSK] * 4
 
@@ -70,12 +73,19 @@ def mode_word(fmt):
 
 def write_cfg(out, fmt, page1_table=None, **fields):
     """Configuration words, then the mode table word of page 0 and of page 1."""
+    write_cfgs(out, [(fmt, page1_table, fields)])
+
+
+def write_cfgs(out, blocks):
+    """One block per (format, page 1 table, fields), the first read at the start and each other
+    one at a reset marked with OP_CFG_NEXT."""
     with open(os.path.join(out, "cfg.txt"), "w") as handle:
-        for word in cfg_words(fmt, **fields):
-            handle.write("%08x\n" % word)
-        handle.write("%08x\n" % mode_word(fmt))
-        other = fmt if page1_table is None else wf.FrameFormat(mode_table=tuple(page1_table))
-        handle.write("%08x\n" % mode_word(other))
+        for fmt, page1_table, fields in blocks:
+            for word in cfg_words(fmt, **fields):
+                handle.write("%08x\n" % word)
+            handle.write("%08x\n" % mode_word(fmt))
+            other = fmt if page1_table is None else wf.FrameFormat(mode_table=tuple(page1_table))
+            handle.write("%08x\n" % mode_word(other))
 
 
 # Symbol streams
@@ -98,6 +108,7 @@ class Stream:
         self.ops = {}
         self.segment_start = []
         self.dense = []
+        self.rate = []
 
     def mark_op(self, op):
         self.ops[len(self.i)] = self.ops.get(len(self.i), 0) | op
@@ -123,14 +134,16 @@ def frame_symbols(fmt, modes, rng, hdr_errors=0, kill_uw=()):
 def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
                 phase_noise=0.0, jumps=(), lead=300, hdr_errors=0, kill_uw=(),
                 slips=(), erase=(), noise_only=0, inject_uw_at=None, amp=AMP,
-                dense=False, extra_phase=None):
+                dense=False, extra_phase=None, patch=(), rate=None):
     """Append lead symbols, frames and their T/2 items to stream.
 
     freq is in turns per symbol, phase_noise the Wiener step in radians per
     symbol, jumps a list of (symbol index in segment, radians), slips a list
     of (symbol index, "skip" or "insert") and erase a list of (symbol index,
     length) whose items are tagged and zeroed. extra_phase, when given, holds
-    radians added to the carrier phase of each symbol.
+    radians added to the carrier phase of each symbol. patch is a list of
+    (symbol index, symbols) sent in place of the frame's own, and rate, when
+    given, the mean number of items per clock of the segment.
     """
     if noise_only:
         count = noise_only
@@ -151,6 +164,8 @@ def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
         frame_modes = np.concatenate([np.full(lead, -1),
                                       np.asarray(modes)[frames["frames"]]])
     count = len(symbols)
+    for start, values in patch:
+        symbols[start:start + len(values)] = values
     n = np.arange(count + 1, dtype=float)
     theta = phase0 + 2 * np.pi * freq * n
     if phase_noise:
@@ -205,6 +220,7 @@ def add_segment(stream, fmt, modes, rng, esn0_db=None, freq=0.0, phase0=0.3,
                 stream.sym.append(symbols[k] if not is_mid else mids[k])
                 stream.phase.append(th)
                 stream.dense.append(dense)
+                stream.rate.append(rate)
     return stream
 
 
@@ -216,6 +232,9 @@ def write_stim(out, stream, lanes, rng, full=False):
     while index < total:
         if full or stream.dense[index]:
             count = lanes
+        elif stream.rate[index] is not None:
+            whole = int(stream.rate[index])
+            count = min(lanes, whole + int(rng.random() < stream.rate[index] - whole))
         else:
             count = int(rng.choice(np.arange(lanes + 1),
                                    p=_count_weights(lanes)))
@@ -227,11 +246,11 @@ def write_stim(out, stream, lanes, rng, full=False):
                 break
         if index in stream.ops:
             op = stream.ops.pop(index)
-            if op & 1:
-                lines.append((1, 0, []))
+            if op & OP_RESET:
+                lines.append((OP_RESET | (op & OP_CFG_NEXT), 0, []))
                 for _ in range(8):
-                    lines.append((1, 0, []))
-                op &= ~1
+                    lines.append((OP_RESET, 0, []))
+                op &= ~(OP_RESET | OP_CFG_NEXT)
         fields = []
         for j in range(index, stop):
             flag = stream.tag[j] | (stream.mid[j] << 1) | (stream.slip[j] << 2)

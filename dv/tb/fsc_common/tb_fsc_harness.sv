@@ -153,12 +153,17 @@ module tb_fsc_harness #(
     $fatal(1, "%s", reason);
   endtask
 
-  // Read the configuration words and the mode table
+  // Read the configuration words and the mode table. The file stays open, so that a reset with
+  // stimulus bit 8 can load the next block of words.
   task automatic read_cfg();
-    logic [31:0] word;
-    int code;
     cfg_fd = $fopen("cfg.txt", "r");
     if (cfg_fd == 0) fail("cannot open cfg.txt");
+    read_cfg_block();
+  endtask
+
+  task automatic read_cfg_block();
+    logic [31:0] word;
+    int code;
     for (int w = 0; w < PKD_FSC_CFG_WORDS; w++) begin
       code = $fscanf(cfg_fd, "%h", word);
       if (code != 1) fail("short cfg.txt");
@@ -170,7 +175,6 @@ module tb_fsc_harness #(
     code = $fscanf(cfg_fd, "%h", word);
     if (code != 1) fail("cfg.txt has no page 1 mode table");
     reg_dmap_cfg_p1[31:0] = word;
-    $fclose(cfg_fd);
   endtask
 
   // Log the output items with the descriptor they point to
@@ -391,12 +395,16 @@ module tb_fsc_harness #(
 
   // Stand in for the sequencer, which reports the frames it does not take at their first
   // on-time item. Frames started in lock or tentatively are counted at the output from 0, and a
-  // report can be held back so that it meets a decided descriptor.
+  // report can be held back so that it meets a decided descriptor. With +untaken_given_up a
+  // tentative frame that is given up is also reported, 4 clocks after fsc_tentative falls.
   int untaken_from = -1;
   int untaken_frames = 0;
   int untaken_delay = 0;
+  bit untaken_given_up = 1'b0;
   int out_starts = 0;
   bit out_prev_pos0 = 1'b0;
+  bit out_prev_tent = 1'b0;
+  logic [3:0] tent_idx = '0;
   int report_due[$];
   logic [3:0] report_idx[$];
 
@@ -404,9 +412,18 @@ module tb_fsc_harness #(
     seq_frame_untaken <= 1'b0;
     if (!rst_n) begin
       out_prev_pos0 = 1'b0;
+      out_prev_tent = 1'b0;
       report_due.delete();
       report_idx.delete();
     end else begin
+      // Report a given-up tentative frame by the index its items carried
+      if (untaken_given_up && out_prev_tent && !fsc_tentative && !fsc_lock) begin
+        report_due.push_back(cycle + 4);
+        report_idx.push_back(tent_idx);
+        $fwrite(ev_fd, "%0d given_up %0d\n", cycle, tent_idx);
+      end
+      if (fsc_tentative && fsc_t2_cnt != 0) tent_idx = fsc_t2_desc[4*(fsc_t2_cnt-1)+:4];
+      out_prev_tent = fsc_tentative;
       if (report_due.size() != 0 && int'(cycle) >= report_due[0]) begin
         seq_frame_untaken <= 1'b1;
         seq_untaken_desc <= report_idx[0];
@@ -463,6 +480,7 @@ module tb_fsc_harness #(
     void'($value$plusargs("untaken_frames=%d", untaken_frames));
     void'($value$plusargs("untaken_delay=%d", untaken_delay));
     void'($value$plusargs("uw_len_toggle=%d", uw_len_toggle));
+    untaken_given_up = $test$plusargs("untaken_given_up");
     read_cfg();
     read_cfg2();
     out_fd = $fopen("out.txt", "w");
@@ -506,6 +524,10 @@ module tb_fsc_harness #(
         fe_ref_grp = grp_value;
       end
       rst_n = !op[0];
+      if (op[8]) begin
+        read_cfg_block();
+        $display("clock %0d: next configuration block loaded", cycle);
+      end
       str_lock = !op[2];
       str_input_idle = op[6];
       if (op[0]) begin
@@ -532,6 +554,7 @@ module tb_fsc_harness #(
     @(negedge clk);
     str_t2_cnt = '0;
     repeat (64) @(posedge clk);
+    $fclose(cfg_fd);
     $fclose(out_fd);
     $fclose(ev_fd);
     if (probe_rot) $fclose(rot_fd);
