@@ -42,8 +42,9 @@ Every simulation starts from random initial state (Verilator's ``+verilator+rand
 from the run's seed, which the generator and the post step also get. ``top_e2e_seeds`` runs the
 end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, ``top_restart`` on
 seeds 1 to 4, one case each, and ``top_restart_offset`` on seed 106. The five cases of
-``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6 and the
-seven cases of ``top_restart_states`` on seeds 1 to 7.
+``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6, the 17
+cases of ``top_recovery_false_uw`` on seeds 1 to 17 and the seven cases of ``top_restart_states`` on seeds
+1 to 7.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
 error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
@@ -455,6 +456,79 @@ the figure is printed only, because the frame sync section's own bound of ``CONF
 lengths from the first clean symbol can pass 4. A bit counts as wrong only when its LLR is not zero and
 has the wrong sign, and every unerased symbol of every frame is checked. The checks of erasures, gaps,
 counters and the flushed frame are those of ``top_recovery_uw``.
+
+False unique-word candidates after a dropout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recovery_false_uw`` measures the recovery figure when the data near a dropout hold windows that
+the correlator accepts. Every case runs at the reset frame-sync settings with the frame layout of
+``top_recovery_uw``, QPSK frames (entries 0, 4, 8 and 12 of the reset mode table) at 40 dB Es/N0, 20 ppm
+off ``STEP`` and with one bank loaded. One 2,000-symbol dropout ends in or just before the unique word of
+sent frame 14, so that its erasure reaches that word. A planted window is a run of data symbols on one
+QPSK point and its negation in the sign pattern of the unique word, so that its differential products
+follow the pattern. The known symbols inside a window keep their values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases (samples per symbol)
+     - Unique word
+     - End of the dropout
+     - Planted windows
+     - ``UW_UNCONFIRMED`` over the recovery
+   * - ``late_218``, ``late_230``, ``late_242``
+     - 32
+     - 10 ADC samples before the start of frame 14
+     - data symbols 100 to 131 of frame 14
+     - printed
+   * - ``early_218``, ``early_226``, ``early_234``, ``early_242``
+     - 32
+     - 16 symbols into the unique word of frame 14
+     - data symbols 10 to 41 of frame 14
+     - 1
+   * - ``two32_222``, ``two32_238``
+     - 32
+     - as in the late cases
+     - data symbols 100 to 131 and 300 to 331 of frame 14
+     - printed
+   * - ``two64_230``, ``two64_218``
+     - 64
+     - as in the late cases
+     - data symbols 100 to 163 and 300 to 363 of frame 14
+     - printed
+   * - ``two128_238``, ``two128_226``
+     - 128
+     - as in the late cases
+     - 128 positions from data symbols 0 and 200 of frame 14, each window over a pilot block
+     - printed
+   * - ``after_226``, ``after_242``
+     - 32
+     - as in the late cases
+     - positions 32 to 63 (header and data symbols 0 to 19) of frames 15 and 16
+     - 0
+   * - ``before_234``, ``before_218``
+     - 32
+     - as in the late cases
+     - positions 480 to 511 of frames 15 and 16
+     - 0
+
+The generator runs the chain model over the whole waveform and applies to its on-time items both the
+correlator test of the frame sync design (8-bit reduction, differential products, normalizing shift and
+peak test) and the model's own test. An item counts as erased when the tag window of the matched filter
+around one of its interpolator taps holds a front-end tag. The generator fails when a planted window is
+erased or rejected by either test, when the erasure does not reach the unique word of frame 14, when the
+unique word of frame 15 is not accepted, or when a window of the random data is accepted between the
+erasure and the first planted window (the unique word of frame 15 in the ``after`` and ``before``
+cases). It prints every other window of the data that is accepted.
+
+The post check is that of ``top_recovery_lock``, except that a first clean frame more than 4 frame
+lengths after the first clean ADC sample fails the run whether or not a candidate was rejected. The
+bench reads the counters at the start of the dropout and at the end of the run. The check prints the
+first clean frame in frame lengths, the frames of the acquisition and of the lock and the rise of
+``UW_UNCONFIRMED`` over the recovery, and fails when the rise differs from the table. The windows of
+the ``after`` and ``before`` cases lie in the confirm state of the acquisition in frame 15, in which only
+the expected window counts (Lock rules in the frame sync design), so there the checks of
+``top_recovery_lock`` also require lock in frame 17.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -244,11 +244,17 @@ def apply_channel(x, sps, channel, rng):
 
 
 def generate(fmt, modes, sps, beta, seed, channel=None, lead_symbols=64,
-             constellations=None, **shaping):
-    """Frames through the channel to ADC codes, from one fixed seed."""
+             constellations=None, edit=None, **shaping):
+    """Frames through the channel to ADC codes, from one fixed seed.
+
+    edit, when given, is called with the frames before they are shaped and may change their
+    symbols and labels in place.
+    """
     rng = np.random.default_rng(seed)
     channel = channel or Channel()
     frames = build_frames(fmt, modes, rng, constellations)
+    if edit is not None:
+        edit(frames)
     lead = np.exp(1j * np.pi / 4) * (1 - 2 * rng.integers(0, 2, lead_symbols))
     symbols = np.concatenate([lead, frames["symbols"]])
     samples = int(np.ceil(len(symbols) * sps))

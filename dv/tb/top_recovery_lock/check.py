@@ -29,7 +29,10 @@ POLL_HALF = 32
 UW_SLACK = 40
 
 
-def main():
+def main(rejected_known=True, extra=None):
+    """Run the check. With rejected_known False a recovery that a rejected candidate makes longer
+    fails, and extra, when given, is called with the run's context and the lists of failures and
+    notes before the verdict."""
     args = toplib.parse_args(__doc__)
     with open(os.path.join(args.out, "setup.json")) as handle:
         setup = json.load(handle)
@@ -218,6 +221,7 @@ def main():
         acquisition = candidates[-1][0] if candidates else None
         false = len(rejected)
         false_total += false
+        event.update(lock_frame=lock_frame, acquisition=acquisition, rejected=false)
 
         # Time spent searching with timing lock high, in frame lengths
         searching = 0
@@ -290,6 +294,7 @@ def main():
             continue
         recovered[event["name"]] = clean
         figure = (start_sample(clean) - event["clean"]) / frame_samples
+        event.update(clean_frame=clean, figure=figure)
         tail = event["clean"] + TAG_TAIL[event["kind"]] + reach + toplib.STROBE_REACH
         expected = int(np.ceil((tail / period - setup["lead"] - setup["timing_offset"] + 0.5)
                                / frame_len))
@@ -310,10 +315,10 @@ def main():
         # Above CONFIRM_N 2 the frame sync section's own bound of CONFIRM_N + 1 frame lengths from
         # the first clean symbol can pass 4 frame lengths, so the figure is only reported there
         if figure > RECOVERY_FRAMES:
-            text = "%s: the first clean frame (sent frame %d) starts %.2f frame lengths after " \
+            text = "%s: the first clean frame (sent frame %d) starts %.3f frame lengths after " \
                 "the first clean ADC sample, limit %.0f" % (event["name"], clean, figure,
                                                             RECOVERY_FRAMES)
-            if false:
+            if false and rejected_known:
                 known.append(text + ", after %d false candidates" % false)
             elif confirm > 2:
                 notes.append(text + ", at CONFIRM_N %d" % confirm)
@@ -358,6 +363,9 @@ def main():
     for fault in toplib.check_flush_tails(trace, folder, counters.get("OVERFLOW_SEG", 0)):
         failures.append("frame completed by the idle flush: " + fault)
 
+    if extra is not None:
+        extra(dict(setup=setup, folder=folder, events=events, frames=frames, received=received,
+                   counters=counters, polls=polls), failures, notes)
     print("false candidates before a lock: %d over %d acquisitions and %.2f frame lengths of "
           "search with timing lock" % (false_total, len(windows), search_total), flush=True)
     for note in notes:
