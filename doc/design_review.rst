@@ -501,6 +501,57 @@ known-issues list of the README.
      - high
      - None yet. The lock rule or the loop gains must change.
      - ``top_restart_offset`` (a listed failure)
+   * - CT-32
+     - A false unique-word candidate on data after a dropout was confirmed against data a frame later,
+       and the true unique word that passed meanwhile was not searched, so the first clean frame came
+       4.006 to 4.009 frame lengths after the dropout.
+     - high
+     - The unit keeps searching while it confirms and holds up to four backup candidates, and a failed
+       check takes the oldest as the acquisition. A false window ending fewer than about ``UW_LEN + 53``
+       symbols before the true word still costs a frame (frame sync section, Frame lock and the first
+       frame).
+     - ``top_recovery_false_uw``, ``fsc_false_cand``, ``fsc_backup``
+   * - CT-33
+     - In the large build, the symbols tagged in the clock after an acquisition carried the new epoch with
+       the old flywheel's positions, which cleared the check mark, so the next correlator result was taken
+       as the confirm check and a true acquisition was given up 15 clocks after it was made.
+     - high
+     - The tagging stage loads the epoch in the same clock as the new flywheel position.
+     - ``fsc_epoch_pos``, ``top_recovery_false_uw`` (cases ``early_*``), ``a_epoch_placed``
+   * - CT-34
+     - An item inserted by timing recovery after the last position of the unique word repeated that
+       position and closed the word a second time with the inserted item alone. The second verdict closed
+       the frame's segment entry with its bounds failed, so all 436 data symbols of the frame left erased.
+       The header closed twice in the same way, and an insert after a pilot block was typed as data.
+     - high
+     - An inserted item keeps the position, type and descriptor of the item it repeats and is left out of
+       every block sum, so it never opens or closes a block.
+     - ``fsc_slip_block``, ``fsc_insert_last``, ``top_slip_block_end``
+   * - CT-35
+     - A skip of a frame's position 0 left no item at that position, and the sequencer found frame starts
+       only there, so a lock frame with that skip was neither delivered nor reported as not taken, and the
+       register block's count of frames on a page kept one too many, which would hold the next FRAME
+       commit after a page change.
+     - high
+     - A frame starts at the on-time item whose position lies below its flywheel step.
+     - ``seq_skip_start``, ``fsc_seq_lock`` (scenarios with slips at a frame start)
+   * - CT-36
+     - At a loss of lock the erased-header mark was cleared while items tagged in lock were still in the
+       rotator and output delays, so up to 34 data items of a frame with an undecided header left in lock
+       with no erasure and the previous frame's mode. A frame that started in the clock of the loss of
+       lock kept its descriptor entry pending.
+     - high
+     - The mark is one bit per descriptor entry and clears behind the last item tagged in lock, and a
+       frame started in the clock of the loss of lock is written as at a loss of lock.
+     - ``fsc_erase_unlock``
+   * - CT-37
+     - In the large build at ``LOCK_SPAN`` 4 or less and about 2 on-time symbols per clock, the timing
+       lock detector lost the swap of its averages whenever a span update landed in the swap clock or the
+       two clocks before it.
+     - medium
+     - The swap applies before the update of the same clock, and the update's step is taken from the
+       swapped averages.
+     - ``str_lock_exact`` (cases ``late`` and ``short_span*``)
 
 Review of the tentative lock frame
 ----------------------------------
