@@ -481,20 +481,32 @@ random ``tready`` backpressure of 10%.
 
 The bench polls the frame unit's ``STATE`` and ``FRAME_NUM`` every 64 clocks. The post check measures
 the clocks from a frame start at the ADC to the change of ``FRAME_NUM``, and from it places every entry
-into confirm and every declaration of lock in a sent frame. For the first lock of the run and for the lock
-after every event, the run fails when lock is not declared ``CONFIRM_N`` frames after the acquisition,
-when the lock frame is not delivered whole (D data symbols in ceil(D / ``LANES``) beats, at its own
-position, with its own mode, no erased symbol and no wrong decision), or when a frame of the acquisition
-before it is delivered. At ``CONFIRM_N`` 1 the fine frequency stage still runs in the lock frame, so that
-frame may leave wholly erased, and the next one must then be clean. The run also fails when the
-acquisition comes after the first unique word whose symbols the event's tags and the filter no longer
-reach and no candidate was rejected on the way, and at ``CONFIRM_N`` 2 or less when the first clean frame
-starts more than 4 frame lengths after the first clean ADC sample without a rejected candidate. A
-recovery that a rejected candidate makes longer is printed as the known weakness, and at ``CONFIRM_N`` 3
-the figure is printed only, because the frame sync section's own bound of ``CONFIRM_N + 1`` frame
-lengths from the first clean symbol can pass 4. A bit counts as wrong only when its LLR is not zero and
-has the wrong sign, and every unerased symbol of every frame is checked. The checks of erasures, gaps,
-counters and the flushed frame are those of ``top_recovery_uw``.
+into confirm and every declaration of lock in a sent frame. A backup candidate that becomes the
+acquisition when a check fails leaves ``STATE`` at confirm (Frame lock and the first frame in the frame
+sync interface), so the check also finds acquisitions from ``FRAME_NUM``. At every poll ``FRAME_NUM`` is
+``floor(c + u / FRAME_LEN)`` for the sent symbol ``u`` that the unit handles and a constant ``c`` of
+the flywheel, to within 8 symbols of ``u``. A poll in confirm whose ``FRAME_NUM`` no ``c`` of the polls
+since the last acquisition explains marks a switch to a backup. The switch comes ``UW_LEN - 1``
+symbols and 30 clocks after a frame start of the rejected candidate (Backup candidates in the frame
+sync design), and the backup's frame takes the number after that frame's, which places its window in a
+sent frame through the ``c`` of the polls after the switch. Several switches between two polls show as one, with ``FRAME_NUM`` at the next poll more than
+one above that number, and when such a switch is the last acquisition before the lock the run fails
+because its frame is not known.
+
+For the first lock of the run and for the lock after every event, the run fails when lock is not
+declared ``CONFIRM_N`` frames after the last acquisition, when the lock frame is not delivered whole (D
+data symbols in ceil(D / ``LANES``) beats, at its own position, with its own mode, no erased symbol and
+no wrong decision), or when a frame from the first acquisition after the event up to the lock frame is
+delivered with a symbol that is not erased. At ``CONFIRM_N`` 1 the fine frequency stage still runs in
+the lock frame, so that frame may leave wholly erased, and the next one must then be clean. The run
+also fails when the acquisition comes after the first unique word whose symbols the event's tags and
+the filter no longer reach and no candidate was rejected on the way, at ``CONFIRM_N`` 2 or less when
+the first clean frame starts more than 4 frame lengths after the first clean ADC sample, and when
+``UW_UNCONFIRMED`` at the end of the run is below the number of rejected candidates that the polls
+show. At ``CONFIRM_N`` 3 the figure is printed only, because the frame sync section's own bound of
+``CONFIRM_N + 1`` frame lengths from the first clean symbol can pass 4. A bit counts as wrong only when
+its LLR is not zero and has the wrong sign, and every unerased symbol of every frame is checked. The
+checks of erasures, gaps, counters and the flushed frame are those of ``top_recovery_uw``.
 
 False unique-word candidates after a dropout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -560,14 +572,14 @@ unique word of frame 15 is not accepted, or when a window of the random data is 
 erasure and the first planted window (the unique word of frame 15 in the ``after`` and ``before``
 cases). It prints every other window of the data that is accepted.
 
-The post check is that of ``top_recovery_lock``, except that a first clean frame more than 4 frame
-lengths after the first clean ADC sample fails the run whether or not a candidate was rejected. The
-bench reads the counters at the start of the dropout and at the end of the run. The check prints the
-first clean frame in frame lengths, the frames of the acquisition and of the lock and the rise of
-``UW_UNCONFIRMED`` over the recovery, and fails when the rise differs from the table. The windows of
-the ``after`` and ``before`` cases lie in the confirm state of the acquisition in frame 15, in which only
-the expected window counts (Lock rules in the frame sync design), so there the checks of
-``top_recovery_lock`` also require lock in frame 17.
+The post check is that of ``top_recovery_lock``. The bench reads the counters at the start of the
+dropout and at the end of the run. The check prints the first clean frame in frame lengths, the frames
+of the acquisition and of the lock and the rise of ``UW_UNCONFIRMED`` over the recovery, and fails when
+the rise differs from the table. The windows of the ``after`` and ``before`` cases lie in the confirm
+frames of the acquisition in frame 15, whose checks pass and so discard them as backups (Backup
+candidates in the frame sync design), so there the checks of ``top_recovery_lock`` also require lock
+in frame 17. In the other cases the unique word of frame 15 is a backup of the planted candidates, and
+the same checks require lock in frame 17 from its acquisition.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -60,7 +60,7 @@ def recovery_checks(context, failures, notes):
 
 
 def main():
-    return load_lock_check().main(rejected_known=False, extra=recovery_checks)
+    return load_lock_check().main(extra=recovery_checks)
 
 
 if __name__ == "__main__":

@@ -27,18 +27,23 @@ POLL_HALF = 32
 # Symbols before the end of a unique word from which a state change seen at a poll is taken as
 # that word's, for errors of the measured latency
 UW_SLACK = 40
+# Error of a poll's symbol against the flywheel, in symbols, allowed when FRAME_NUM is matched to
+# one flywheel phase
+FLYWHEEL_SLACK = 8
+# Clocks from the last symbol of a failed check window to the placed flywheel (14 to the lock
+# state and 16 more), from the frame sync design's Backup candidates
+SWITCH_CLOCKS = 30
 
 
-def main(rejected_known=True, extra=None):
-    """Run the check. With rejected_known False a recovery that a rejected candidate makes longer
-    fails, and extra, when given, is called with the run's context and the lists of failures and
-    notes before the verdict."""
+def main(extra=None):
+    """Run the check. Extra, when given, is called with the run's context and the lists of failures
+    and notes before the verdict."""
     args = toplib.parse_args(__doc__)
     with open(os.path.join(args.out, "setup.json")) as handle:
         setup = json.load(handle)
     sent = np.load(os.path.join(args.out, "sent.npy"))
     folder = os.path.abspath(args.out)
-    failures, notes, known = [], [], []
+    failures, notes = [], []
     stop_faults = []
     trace = toplib.caplib.read_trace(os.path.join(folder, "trace.txt"), stop_faults)
     trace["counters"] = trace["counters"].get("", {})
@@ -194,6 +199,34 @@ def main(rejected_known=True, extra=None):
             before = state
         return out
 
+    def flywheel_runs(first_clock, last_clock, starts):
+        """Runs of polls whose FRAME_NUM one flywheel phase explains. FRAME_NUM is
+        floor(c + u / FRAME_LEN) at the poll of symbol u for a flywheel constant c, so every poll
+        bounds c, and a poll that no c of the run meets begins a new run. A poll in starts, the
+        first in confirm after search, begins one too, and its own FRAME_NUM is not used because
+        it can still be that of the search. Each run keeps its first poll index and the bounds
+        of c."""
+        runs = []
+        number = None
+        for index, poll in enumerate(polls):
+            if poll[0] < first_clock or poll[0] >= last_clock:
+                continue
+            raw = poll[4] >> 16
+            number = raw if number is None else number + ((raw - number) & 0xFFFF)
+            if index in starts:
+                runs.append(dict(first=index, low=-np.inf, high=np.inf, numbers=[]))
+                continue
+            symbol = poll_symbol(poll)
+            low = number - (symbol + FLYWHEEL_SLACK) / frame_len
+            high = number + 1 - (symbol - FLYWHEEL_SLACK) / frame_len
+            run = runs[-1] if runs else None
+            if run is None or max(run["low"], low) >= min(run["high"], high):
+                runs.append(dict(first=index, low=low, high=high, numbers=[number]))
+                continue
+            run.update(low=max(run["low"], low), high=min(run["high"], high))
+            run["numbers"].append(number)
+        return runs
+
     # Judge every acquisition: the first of the run and one after every event
     windows = [dict(name="start", kind="start", clean=0, bench_end=0, last_frame=0,
                     first_frame=0)] + events
@@ -216,12 +249,49 @@ def main(rejected_known=True, extra=None):
         candidates = []
         for step in entries:
             symbol = poll_symbol(step[0])
-            position = symbol - uw_frame(symbol) * frame_len
-            candidates.append((uw_frame(symbol), position))
-        acquisition = candidates[-1][0] if candidates else None
-        false = len(rejected)
+            candidates.append((step[0][0], uw_frame(symbol), symbol - uw_frame(symbol) * frame_len,
+                               "search"))
+
+        # A backup taken at a failed check places the flywheel again with STATE left at confirm,
+        # so FRAME_NUM leaves the phase of the rejected candidate. The backup's frame takes the
+        # number after that of the failed check, and the first poll after the switch sees that
+        # number or the next one. More switches between two polls break that rule and leave the
+        # frame of the last one unknown.
+        lock_index = polls.index(lock_poll)
+        starts = {polls.index(s[0]) for s in entries}
+        runs = flywheel_runs(event["bench_end"], last_clock, starts)
+        switches = []
+        unknown = None
+        delay = uw_len - 1 + SWITCH_CLOCKS * lanes / period
+        for before, run in zip(runs, runs[1:]):
+            if run["first"] > lock_index:
+                break
+            previous, poll = polls[run["first"] - 1], polls[run["first"]]
+            if run["first"] in starts or previous[4] & 0x3 != STATE_CONFIRM or \
+                    poll[4] & 0x3 != STATE_CONFIRM:
+                continue
+            middle = (poll_symbol(previous) + poll_symbol(poll)) / 2
+            checked = int(round((before["low"] + before["high"]) / 2
+                                + (middle - delay) / frame_len))
+            window = frame_len * (checked + 1 - (run["low"] + run["high"]) / 2) + uw_len - 1
+            switches.append(poll)
+            seen = run["numbers"][0]
+            text = "backup after the failed check in FRAME_NUM %d, FRAME_NUM %d at the next poll" \
+                % (checked, seen)
+            candidates.append((poll[0], uw_frame(window), window - uw_frame(window) * frame_len,
+                               text))
+            unknown = None if 0 <= seen - (checked + 1) <= 1 else \
+                "FRAME_NUM rose from %d to %d between the polls of clocks %d and %d, more than " \
+                "one switch to a backup" % (previous[4] >> 16, seen, previous[0], poll[0])
+        candidates.sort()
+        acquisition = candidates[-1][1] if candidates else None
+        false = len(rejected) + len(switches)
         false_total += false
         event.update(lock_frame=lock_frame, acquisition=acquisition, rejected=false)
+        if unknown is not None and candidates[-1][0] == switches[-1][0]:
+            failures.append("%s: the frame of the acquisition is not known: %s" % (
+                event["name"], unknown))
+            acquisition = None
 
         # Time spent searching with timing lock high, in frame lengths
         searching = 0
@@ -230,10 +300,11 @@ def main(rejected_known=True, extra=None):
                     before[2] & toplib.STATUS_TIMING_LOCK:
                 searching += (after[1] - before[1]) * lanes
         search_total += searching / frame_samples
-        text = ", ".join("frame %d position %.0f" % c for c in candidates)
-        print("%s: confirm entered %d times before the lock (%s), %d rejected, lock declared at "
-              "the poll of clock %d in sent frame %d (position %.0f)" % (
-                  event["name"], len(entries), text, false, lock_poll[0], lock_frame,
+        text = ", ".join("frame %d position %.0f at clock %d (%s)" % (c[1], c[2], c[0], c[3])
+                         for c in candidates)
+        print("%s: %d acquisitions before the lock (%s), %d rejected, lock declared at the poll "
+              "of clock %d in sent frame %d (position %.0f)" % (
+                  event["name"], len(candidates), text, false, lock_poll[0], lock_frame,
                   poll_symbol(lock_poll) - lock_frame * frame_len), flush=True)
         if acquisition is not None and lock_frame - acquisition != confirm:
             failures.append("%s: lock declared in sent frame %d, %d frames after the acquisition "
@@ -270,9 +341,9 @@ def main(rejected_known=True, extra=None):
             if problems:
                 failures.append("%s: lock frame (sent frame %d): %s" % (
                     event["name"], lock_frame, ", ".join(problems)))
+        earliest = min((c[1] for c in candidates if c[3] == "search"), default=lock_frame)
         early = [f["index"] for f in frames if f["index"] >= 0 and
-                 (acquisition if acquisition is not None else lock_frame) <= f["index"] < lock_frame
-                 and not f["erased"].all()]
+                 earliest <= f["index"] < lock_frame and not f["erased"].all()]
         if early:
             failures.append("%s: sent frames %s before the lock frame delivered" % (
                 event["name"], early))
@@ -318,9 +389,7 @@ def main(rejected_known=True, extra=None):
             text = "%s: the first clean frame (sent frame %d) starts %.3f frame lengths after " \
                 "the first clean ADC sample, limit %.0f" % (event["name"], clean, figure,
                                                             RECOVERY_FRAMES)
-            if false and rejected_known:
-                known.append(text + ", after %d false candidates" % false)
-            elif confirm > 2:
+            if confirm > 2:
                 notes.append(text + ", at CONFIRM_N %d" % confirm)
             else:
                 failures.append(text)
@@ -357,6 +426,10 @@ def main(rejected_known=True, extra=None):
         for name, value in wanted.items():
             if counters[name] != value:
                 failures.append("%s %d, expected %d" % (name, counters[name], value))
+        # Several switches between two polls show as one, so the count is a lower bound
+        if counters["UW_UNCONFIRMED"] < false_total:
+            failures.append("UW_UNCONFIRMED %d, %d candidates seen rejected in the polls" % (
+                counters["UW_UNCONFIRMED"], false_total))
         over = []
         toplib.check_overflow(trace["polls"], counters["OVERFLOW_SEG"], failures, over)
         notes += over
@@ -370,8 +443,6 @@ def main(rejected_known=True, extra=None):
           "search with timing lock" % (false_total, len(windows), search_total), flush=True)
     for note in notes:
         print("note: %s" % note)
-    for item in known:
-        print("known weakness: %s" % item)
     for failure in failures:
         print("  %s" % failure)
     if failures:

@@ -123,7 +123,8 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Skips and inserts on and next to a frame's first symbol, in a tentative frame, in lock, while the sequencer drains after a loss of lock and after a frame it dropped for lack of room | every frame that starts in lock or tentatively delivered whole or reported once as not taken | as the reference in 5 scenarios of both builds, the 3 frames started while draining reported, 5 frames dropped and reported and the next one taken | `seq_skip_start` |
 | `RESTART` of timing recovery in frame lock, 2.6 (small) and 2.5 to 3.2 (large) samples per symbol, 200 to 450 ppm, QPSK and 32APSK at 40 dB, four seeds | every frame of D data symbols with `tlast` on its last beat, no symbol misplaced, no unerased wrong decision | frame lock left at the fall of timing lock, every frame of 436 symbols in place, 0 unerased wrong decisions, first clean frame 7 to 8 frames after the frame of the restart | `top_restart` |
 | `RESTART` before timing lock, in the tentative frame, twice, 1,000 symbols into the reacquisition, under a `tready` hold, during an input stop, and in 1,024-symbol frames with four modulations, 2.13 to 4.0 samples per symbol, up to 400 ppm | every frame of D symbols in order, the open frame delivered, no unerased wrong decision around the restart, a clean frame within `CONFIRM_N` + 1 frames of the first unique word after timing lock | as required in all 7 cases of both builds, timing lock back 2,067 to 2,716 symbols after the restart | `top_restart_states` |
-| Lock frame after dropouts, clipping bursts and input stops ending 40 symbols before to 240 after a frame start, unique words of 32 to 128 symbols, `CONFIRM_N` 1 to 3, `IDLE_TIMEOUT` 8 and 64, `DEC_STAGES` 1, `tready` holds after each lock | lock frame delivered first and whole, first clean frame within 4 frame lengths at `CONFIRM_N` 2 or less | lock frame first and whole in every recovery of both builds (wholly erased at `CONFIRM_N` 1, the next frame clean), 2.04 to 3.03 frame lengths at `CONFIRM_N` 1 and 2, 3.98 after a rejected candidate, 3.71 to 4.03 at `CONFIRM_N` 3 | `top_recovery_lock` |
+| Lock frame after dropouts, clipping bursts and input stops ending 40 symbols before to 240 after a frame start, unique words of 32 to 128 symbols, `CONFIRM_N` 1 to 3, `IDLE_TIMEOUT` 8 and 64, `DEC_STAGES` 1, `tready` holds after each lock | lock frame delivered first and whole, first clean frame within 4 frame lengths at `CONFIRM_N` 2 or less | lock frame first and whole in every recovery of both builds, `CONFIRM_N` frames after the acquisition (wholly erased at `CONFIRM_N` 1, the next frame clean), 1.80 to 3.03 frame lengths at `CONFIRM_N` 1 and 2, among them 2.98 after the clipping burst of `u32_hold`, where a false candidate in sent frame 24 was rejected and the unique word of frame 25 taken as its backup, 3.71 to 4.03 at `CONFIRM_N` 3 | `top_recovery_lock` |
+| Recovery at the reset frame-sync settings after a 2,000-symbol dropout ending 10 ADC samples before a frame start or 16 symbols into its unique word, with data windows that the correlator accepts planted in the frame of the dropout's end (one or two, unique words of 32, 64 and 128 symbols) or in the two confirm frames after it | first frame without erasure within 4 frame lengths of the first clean ADC sample | lock in sent frame 17 from the acquisition of the unique word of frame 15 in all 17 cases of both builds, that word taken as a backup in the 13 cases with a planted candidate, `UW_UNCONFIRMED` +0 to +3 over the recovery, first clean frame 2.969 to 3.009 frame lengths after the first clean ADC sample, except 4.008 to 4.009 in `two64_218`, `two128_226` and `two128_238` of the large build, where the second planted window ends 112 and 156 symbols before the word and the lock frame leaves wholly erased (the residual of the known weaknesses), which fail | `top_recovery_false_uw` |
 | On-time items with no midpoint in every lane, in a row, at frame edges, with slips, across an input stop and at lock changes | every symbol as the model, none misplaced | as the model, 0 clean symbols misplaced | `seq_pair_orphan` |
 | Neural EVM against the linear fallback, 32APSK through the Saleh transponder model, both banks on the same frames, output symbols bit-exact to the model on the input windows of a second run | at least 2 dB better | 2.84 dB (small), 2.79 dB (large), −17.3 against −14.5 dB | `top_eq_gain` |
 | Same, model on 4,000 windows, two seeds | at least 2 dB better | 2.98 and 3.07 dB | `eq_gain` |
@@ -279,16 +280,17 @@ Known weaknesses:
   level only if the top-level clock tree brings the reference flip-flop of every unit to the same arrival.
   The top level is not laid out,
   so the rule is not checked. `make synth` times setup only, and port hold is checked only in the layouts.
-- A false correlator candidate on data before the first clean unique word costs one frame, because it is
-  rejected only at its own expected position a frame later. With `CONFIRM_N` 2 the first clean frame then
-  starts up to 4.03 frame lengths after the first clean sample (`top_recovery_lock`). At the reset
-  `ACCEPT_FRAC` about one frame of search in ten holds such a candidate with a 32-symbol unique word and
-  fewer than one in 500 with 48 symbols or more (an estimate, not measured by `make test`). Probe runs at
-  35 dB outside `make test` saw 7 rejected candidates in about 177 frame lengths of search with 32-symbol
-  words, none in about 171 with 48 symbols or more, and 3 of 112 recoveries at 4.03 frame lengths.
-- Recovery within 4 frames holds at `CONFIRM_N` 2 or less. At 3 the first clean frame came 4.03 frame
-  lengths after the first clean sample (`top_recovery_lock`), as the frame sync bound of `CONFIRM_N` + 1
-  frames allows.
+- A false correlator candidate whose window ends fewer than about `UW_LEN` + 53 symbols (at 2 symbols per
+  clock) before the first clean unique word leaves the lock frame wholly erased when `FINE_EN` is set.
+  When the dropout guard also hides the first unique word after the event, recovery then takes more than
+  4 frame lengths (4.008 and 4.009 in three large-build cases of `top_recovery_false_uw`, which fail).
+  More than four false candidates before the word cost a frame. For 32-symbol words, 512-symbol frames
+  and random QPSK data at the reset `ACCEPT_FRAC`, the frame sync interface estimates the first case in
+  about one recovery in 50 and the second in about one in 10^7, and false candidates are rarer by a
+  factor of 40 or more with words of 48 symbols or more. These are estimates, not measured by `make test`.
+- Apart from such candidates, recovery within 4 frames holds at `CONFIRM_N` 2 or less. At 3 the first
+  clean frame came 4.03 frame lengths after the first clean sample (`top_recovery_lock`), as the frame
+  sync bound of `CONFIRM_N` + 1 frames allows.
 - The frame in which lock is declared is not delivered when its descriptor entry is still held at its
   start (16 frames in flight at re-acquisition), or when a FRAME commit lowers `CONFIRM_N` after that frame
   has started, and the next frame is then the first. Neither case is tested.
