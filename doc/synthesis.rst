@@ -1076,6 +1076,18 @@ earliest, reference flip-flop and latest.
      - 114 / 128 / 136
      - 0
      - 0
+   * - ``regs``
+     - 37,994
+     - 5,014
+     - 45.4 %
+     - 82 ps
+     - 19 ps
+     - 211 ps
+     - 18 ps
+     - 207 / 231 / 240
+     - 123 / 137 / 144
+     - 0
+     - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
 worst hold path is a drain header output against its hold requirement at the fast corner. Its worst hold
@@ -1090,6 +1102,10 @@ worst output hold is 22 ps at BC and its worst hold from a data input is 42 ps a
 The W256 twiddle's run took 73 minutes and about 5 GB, and ``dec`` 75 minutes and about 9 GB, both beside
 other work on the machine. The reference flip-flop of ``dec`` is ``dec_map_base[0]`` and that of the W256
 twiddle ``g_path[0].mf_cd_s1[0]``.
+
+``regs`` took 154 minutes with 4 cores beside other work on the machine, 97 of them in detailed routing, and
+about 11.5 GB. Its reference flip-flop is a flip-flop with a generated name (``_49876_``) in the final
+netlist, and it was laid out with the corner script that checks the port delays.
 
 The engine and W32 twiddle layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the
 check was run again on a copy of each final database, its constraints and its parasitics, loaded outside the
