@@ -506,10 +506,11 @@ known-issues list of the README.
        and the true unique word that passed meanwhile was not searched, so the first clean frame came
        4.006 to 4.009 frame lengths after the dropout.
      - high
-     - The unit keeps searching while it confirms and holds up to four backup candidates, and a failed
-       check takes the oldest as the acquisition. A false window ending fewer than about ``UW_LEN + 53``
-       symbols before the true word still costs a frame (frame sync section, Frame lock and the first
-       frame).
+     - The unit keeps searching while it confirms and holds up to four backup candidates, and a
+       rejection takes the oldest as the acquisition. A candidate is rejected at its own pilot blocks
+       when their differential products do not add coherently, so a false window close before the true
+       word costs a frame only when it passes that test or the layout has too few pilot pairs (frame
+       sync section, Frame lock and the first frame).
      - ``top_recovery_false_uw``, ``fsc_false_cand``, ``fsc_backup``
    * - CT-33
      - In the large build, the symbols tagged in the clock after an acquisition carried the new epoch with

@@ -17,7 +17,7 @@ input item leaves the unit, in order, 19 clocks after it arrived.
 The unit is built from ``pkd_fsc`` (configuration, rotator side path, unit wiring), ``pkd_fsc_pos``
 (input register, flywheel, tagging, NCO), ``pkd_fsc_ref`` (front-end loop hold), ``pkd_fsc_desc``
 (descriptor table), ``pkd_fsc_corr`` (correlator history and sums), ``pkd_fsc_tree`` (pipelined adder
-tree), ``pkd_fsc_det`` (peak test), ``pkd_fsc_sync`` (lock state), ``pkd_fsc_rot`` (rotator),
+tree), ``pkd_fsc_det`` (peak test), ``pkd_fsc_pil`` (pilot test), ``pkd_fsc_sync`` (lock state), ``pkd_fsc_rot`` (rotator),
 ``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and header vote), ``pkd_fsc_acc`` (block
 sums of the carrier loop), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power
 estimates) and ``pkd_fsc_out`` (output delay). The fine frequency stage shares the reciprocal ``pkd_recip`` with the
@@ -212,7 +212,7 @@ Lock rules
      - the window ending at position ``UW_LEN - 1`` is accepted
      - After ``CONFIRM_N`` such frames the state becomes lock and ``fsc_evt_lock`` pulses.
    * - confirm
-     - that window is not accepted
+     - that window is not accepted, or the pilot test of the candidate fails (Pilot test, below)
      - ``fsc_evt_unconfirmed`` pulses. The oldest backup candidate becomes the acquisition when one is
        held, and the state stays confirm. Otherwise back to search.
    * - lock
@@ -265,8 +265,9 @@ holds up to ``PKD_FSC_BACKUP_N`` (4) backups, oldest first, each as the symbol n
 the two normalized 16-bit sums of its window. A backup found while the queue is full is dropped. A passed
 check empties the queue, and so do lock and every return to search.
 
-When the check of the candidate fails and a backup is held, the oldest one becomes the acquisition
-instead of a return to search. A window accepted in the same clock as the check counts as held.
+When the candidate is rejected, at its check or by the pilot test, and a backup is held, the oldest one
+becomes the acquisition instead of a return to search. A window accepted in the same clock as the
+rejection counts as held.
 
 * ``fsc_evt_unconfirmed`` pulses for the rejected candidate, a tentative frame open for it is given up by
   ``fsc_try_fail``, and the confirmations restart from 0.
@@ -284,14 +285,56 @@ instead of a return to search. A window accepted in the same clock as the check 
 
 A backup lies after the candidate, so its own check comes after the candidate's, and the backups are
 taken in the order of their checks. The failed check reaches the lock state 14 clocks after its last
-symbol was tagged, and the placed flywheel applies from the 16th clock after that one. When the backup's
-next frame has begun by then, the frame number takes the second step and that frame is not seen to
-start, so it is not tentative. Its check is still judged, because the first check after an acquisition
-is found by symbol number. The fine stage takes no unique word whose first item reaches the tap (12 clocks
-after tagging) less than 14 clocks after a change of ``w``. When the backup's next frame starts less than
-about 27 clocks after the last symbol of the rejected check window, the fine stage therefore gets no
-unique word from that frame and ends in frame 2 of the acquisition. The frame sync interface section
-(Frame lock and the first frame) gives these distances in symbols.
+symbol was tagged, a failed pilot verdict 8 clocks after the last symbol of its block, and the placed
+flywheel applies from the 16th clock after that one. When the backup's next frame has begun by then, the
+frame number takes the second step and that frame is not seen to start, so it is not tentative. Its
+check is still judged, because the first check after an acquisition is found by symbol number. The fine
+stage takes no unique word whose first item reaches the tap (12 clocks after tagging) less than 14 clocks
+after a change of ``w``. When the backup's next frame starts less than about 27 clocks after the last
+symbol of the rejected check window, or 21 clocks after that of a failed pilot block, the fine stage
+therefore gets no unique word from that frame and ends in frame 2 of the acquisition. A pilot rejection
+comes in the candidate's own frame, before the frame ends, so it leaves the backup a whole frame ahead of
+its next frame, except when the failing block is the last one of that frame. The frame sync interface
+section (Frame lock and the first frame) gives these distances in symbols.
+
+Pilot test
+----------
+
+A candidate found on data predicts pilot blocks that hold data, so the lock state also rejects a
+candidate in confirm whose pilot pairs fail the pilot test of the frame sync interface section (Frame
+lock and the first frame). The test is built on the correlator's differential products ``d_n`` and
+energies ``e_n``, which carry no carrier phase, so it needs neither the coarse frequency nor the carrier
+loop and is independent of ``FREQ_EN``, ``FINE_EN`` and ``CAR_HOLD``.
+
+``pkd_fsc_pos`` marks each on-time symbol for the correlator with two bits: a pilot pair (the symbol and
+the on-time symbol before it are pilots of the flywheel, not erased and without a slip, and the
+flywheel was not placed between them) and the last position of a pilot block. ``pkd_fsc_corr`` carries
+the marks beside ``d_n`` and ``e_n`` to its second stage, where ``pkd_fsc_pil`` takes them:
+
+1. The sums ``D`` (two 20-bit parts) and ``E`` (20 bits) and a 9-bit pair count add the pairs of the
+   clock. A symbol out of sync, or with another epoch than the sums, restarts them, so they belong to
+   one flywheel. They stop at 256 pairs, which bounds their width.
+2. At a block end with 12 pairs or more, the sums are registered with the epoch and the symbol number of
+   the block's last symbol, and the leading one of ``E`` is found.
+3. ``D`` and ``E`` are shifted right alike, so that ``E`` lies below ``2^15``. ``|D|`` is at most the
+   geometric mean of the energies of the pairs' two symbols, so it stays below ``2^16``.
+4. The squares of the two parts of ``D`` and of ``E``.
+5. The sum ``Di^2 + Dq^2``.
+6. ``5 (Di^2 + Dq^2) >= 2 E^2``, one add and one compare, registered as the verdict 8 clocks after the
+   last symbol was tagged.
+
+``pkd_fsc_sync`` takes a failed verdict only in confirm and when its epoch is the current one, so a
+verdict still in the pipeline at a switch or an acquisition never judges the new candidate. It rejects
+in the clock it arrives, by the same path as a failed check: ``fsc_evt_unconfirmed``, the switch to
+the oldest backup, ``fsc_try_fail`` for an open tentative frame and ``fsc_uw_good`` low. The block's
+symbol number serves as the reference of the new placement in place of the check's, because it lies
+after every queued backup and a few clocks before the placement. A failed verdict in the same clock as
+a passed check rejects.
+
+Blocks cut at the frame end, pairs lost to erasures or slips and a flywheel placed inside a block only
+lower the pair count, so the test keeps its meaning in every layout with ``PILOT_LEN`` of 2 or more. A
+layout with ``PILOT_LEN`` of 0 or 1 has no pairs and no test. The test adds three multipliers of 17 and
+15 bits and about 250 flip-flops to the correlator.
 
 The queue absorbs the false candidates that come before the first clean unique word. Each one after the
 first takes an entry, and the word one more, so up to four false candidates in a row cost no frame. A
@@ -813,12 +856,14 @@ pulse, or later when a test holds it back.
        header, and copies of the unique word on a QPSK point in frame 0's data: one, two and four copies
        and one copy ending 36 symbols before frame 1's word at ``CONFIRM_N`` 2, one and the late copy at
        ``CONFIRM_N`` 1
-     - Every copy rejected once, lock declared in frame 3 (frame 2 at ``CONFIRM_N`` 1), the lock frame
-       delivered first from its start as a tentative frame, every later item delivered, positions and
-       types exact. The lock frame is clean in the first three cases. After the late copy it leaves
-       wholly erased and frame 4 is clean, and at ``CONFIRM_N`` 1 the first frame delivered is frame 3,
-       started in lock. At ``CONFIRM_N`` 1 the fine stage erases the lock frame and the next frame is
-       clean. Before the backup candidates every case declared lock one frame later
+     - Every copy rejected once, and by the pilot test before its unique-word check except the last
+       of four copies, which is taken too late to sum 12 pilot pairs first. No tentative frame is
+       given up. Lock declared in frame 3 (frame 2 at ``CONFIRM_N`` 1), the lock
+       frame delivered first from its start as a tentative frame, every later item delivered, positions
+       and types exact. The lock frame is clean at ``CONFIRM_N`` 2, the late copy included. At
+       ``CONFIRM_N`` 1 the fine stage erases the lock frame and the next frame is clean. Before the
+       backup candidates every case declared lock one frame later, and before the pilot test the late
+       copy left the lock frame wholly erased
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
@@ -832,7 +877,9 @@ a tentative frame is open only in confirm and its items never carry ``fsc_lock``
 confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that the first
 correlator tags of a new epoch carry the positions the acquisition places (``a_epoch_placed``), that
 backups are held only in confirm, packed oldest first and at least 4 symbols apart, and that a switch to
-a backup comes only with a rejection and keeps the unit in confirm, that an entry
+a backup comes only with a rejection and keeps the unit in confirm, that a failed pilot verdict rejects
+only the candidate of its own epoch in confirm and then acts as a failed check does
+(``a_pilot_reject_own``, ``a_pilot_reject_acts``, ``a_pilot_verdict_judged``), that an entry
 written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
 the clock after its start, and that the unit is in search and takes no acquisition in the clock after it
 saw ``str_input_idle``. At the output stage it checks that the data items of one entry that carry
@@ -880,7 +927,8 @@ falls.
   every false run is accepted with a margin of 25%, and that no other window in search or confirm comes
   within 10% of the threshold, and draws the data again otherwise. The check requires lock at the unique
   word of frame ``CONFIRM_N`` after the first clean unique word, the frame tentative from its start, one
-  ``fsc_evt_unconfirmed`` per false run within 40 clocks of its expected window one frame later, and
+  ``fsc_evt_unconfirmed`` per false run within 40 clocks of the arrival of the last symbol of one of
+  the pilot blocks that its flywheel places or of its expected window one frame later, and
   exact positions and types from the acquisition on.
 * ``fsc_epoch_pos`` applies the same checks, the rejections first, to a false run at data symbols 10 to 41
   of a frame whose unique word has its first 16 symbols erased, with ``CONFIRM_N`` 1 to 3. The flywheel

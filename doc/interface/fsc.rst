@@ -320,35 +320,87 @@ Such a frame does not reach the demapper, and the first frame that starts in loc
 While the unit confirms a candidate, it keeps searching. Accepted windows at other positions with none of
 their symbols erased, each at least 4 symbols past the last accepted window, are held as backup
 candidates, up to four, and a passed check, lock or a return to search discards them. When the
-candidate's unique word is not accepted a frame later, ``fsc_evt_unconfirmed`` pulses and the oldest
-backup becomes the acquisition at once, with its own frame as frame 0 (Backup candidates in the frame sync
-design). ``STATE`` stays at confirm, and ``FRAME_NUM`` advances as at any acquisition, by 2 when the
-backup's next frame has already begun. The unit returns to search only when no backup is held.
+candidate is rejected, ``fsc_evt_unconfirmed`` pulses and the oldest backup becomes the acquisition at
+once, with its own frame as frame 0 (Backup candidates in the frame sync design). ``STATE`` stays at
+confirm, and ``FRAME_NUM`` advances as at any acquisition, by 2 when the backup's next frame has already
+begun. The unit returns to search only when no backup is held.
+
+A candidate is rejected when its unique word is not accepted a frame later, or earlier, as soon as its
+pilot blocks fail the pilot test. Pilot symbols are all alike, so the differential product of two
+neighbouring pilot symbols, ``d_n = s_n conj(s_(n-1))`` as the correlator forms it, has the same angle
+in every block whatever the carrier phase and frequency, while the products of data symbols add at
+random. The test uses the pilot pairs of the flywheel of the candidate: symbols that the flywheel types as
+pilots, whose on-time predecessor is a pilot of the same block, neither of them erased nor carrying a
+slip. Over the pairs since the flywheel was placed, at most the first 256, the unit sums ``D = sum of
+d_n`` and ``E = sum of e_n`` (the correlator's energy of the later symbol). At the last symbol of each
+pilot block, once 12 pairs or more are summed, the candidate passes when ``5 |D|^2 >= 2 E^2``, that is
+``|D|`` at least 0.63 ``E``, and is rejected otherwise. The verdict comes 8 clocks after the block's
+last symbol reached the unit, and it is taken only while the unit confirms that same candidate. A
+rejection by the pilot test is seen at the ports exactly as a rejection at the unique word, apart from
+its time: the same event, the same switch to a backup or return to search, and a tentative frame of the
+candidate given up. The test needs ``PILOT_LEN`` of 2 or more, and a layout with fewer than 12 pilot
+pairs in a frame takes its first verdict in a later frame of the confirmation.
+
+The estimates below are for Es/N0 of 10 dB and random QPSK data, from a NumPy simulation of the test
+outside ``make test``. They hold at every carrier frequency, because the frequency only turns all pilot
+products by one common angle, which the magnitude of their sum ignores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pairs summed
+     - True candidate rejected
+     - Candidate on random data passed
+   * - 12
+     - 2.5e-7
+     - 6.5e-3
+   * - 14 (``PILOT_LEN`` 8, second block)
+     - 5e-8
+     - 2.8e-3
+   * - 15 (``PILOT_LEN`` 16, first block)
+     - 5e-8
+     - 1.1e-3
+   * - 28 (``PILOT_LEN`` 8, fourth block)
+     - below 5e-8
+     - 2.5e-6 over the tests at 14, 21 and 28 pairs
+   * - 30 (``PILOT_LEN`` 16, second block)
+     - below 5e-8
+     - 1.5e-6 over the tests at 15 and 30 pairs
+
+Data that repeat the pilot symbol in the candidate's pilot blocks, or pilot blocks of the candidate that
+overlap those of the frame or runs of equal header symbols, pass more often. A candidate whose blocks
+hold half pilots and half random data still passes 28 pairs about three times in a hundred.
 
 From clean input, the first frame delivered is therefore the frame in which lock is declared, frame
 ``CONFIRM_N`` of the acquisition of the first unique word that the correlator receives with none of its
 symbols erased, whatever the data held before that word, as long as it held at most four false
 candidates. It starts ``CONFIRM_N`` frame lengths after that word, so within ``CONFIRM_N + 1`` frame
 lengths of the first clean symbol when that word is the first one to begin after it. A false candidate
-costs a frame only when the word cannot become its backup, or becomes it late:
+that the pilot test rejects in its own frame hands over to the word a whole frame ahead of the word's
+next frame. A false candidate costs a frame only when the word cannot become its backup, or becomes it
+late:
 
 * A fifth false candidate before the word leaves no room for it, and the word is found again a frame
   later.
-* When the word's next frame starts less than about 27 clocks after the last symbol of the false
-  candidate's check window reached the unit (the word's window then ends fewer than about
-  ``UW_LEN + 53`` symbols after the false one at 2 symbols per clock, and ``UW_LEN + 12`` at 0.5), the
-  fine frequency stage gets no unique word from that frame. With ``FINE_EN`` set the stage then ends only
-  in the lock frame at ``CONFIRM_N`` 2, whose header is not decided, so that frame leaves wholly erased
-  and the first clean frame is the next one.
+* When the false candidate is rejected only at its unique word a frame later (it passed its pilot tests,
+  or the layout gives it fewer than 12 pilot pairs in that frame), and the word's next frame starts less
+  than about 27 clocks after the last symbol of the false candidate's check window reached the unit (the
+  word's window then ends fewer than about ``UW_LEN + 53`` symbols after the false one at 2 symbols per
+  clock, and ``UW_LEN + 12`` at 0.5), the fine frequency stage gets no unique word from that frame. With
+  ``FINE_EN`` set the stage then ends only in the lock frame at ``CONFIRM_N`` 2, whose header is not
+  decided, so that frame leaves wholly erased and the first clean frame is the next one. A rejection at a
+  pilot block does the same only when the word's next frame starts less than about 21 clocks after the
+  block's last symbol, which needs that block to be the last of the false candidate's frame.
 * When that frame starts less than 16 clocks after the same symbol (``UW_LEN + 31`` and ``UW_LEN + 7``
-  symbols), it has begun when the word is taken and is not tentative, so at ``CONFIRM_N`` 1 the first
-  frame delivered is the one after the lock frame.
+  symbols, or about 10 clocks after a failed pilot block), it has begun when the word is taken and is not
+  tentative, so at ``CONFIRM_N`` 1 the first frame delivered is the one after the lock frame.
 
 With the reset ``ACCEPT_FRAC`` of 0x4000 about one frame of search in ten holds a false candidate with a
-32-symbol word, and about one recovery in 50 has one in the ``UW_LEN + 53`` symbols before the word. Five
-before the word come about once in 10^7 recoveries with 512-symbol frames. With 48 symbols or more false
-candidates are rarer by a factor of 40 or more. These are estimates for random QPSK data at high Es/N0,
-which no test of ``make test`` measures.
+32-symbol word, and about one recovery in 50 has one in the ``UW_LEN + 53`` symbols before the word. With
+pilot blocks of 8 or 16 symbols the pilot test leaves about one such candidate in 4 x 10^5 to its
+check, so the lost frame comes fewer than once in 10^7 recoveries, about as often as five false
+candidates before the word with 512-symbol frames. With 48 symbols or more false candidates are rarer by a factor of 40 or more.
+These are estimates for random QPSK data at high Es/N0, which no test of ``make test`` measures.
 
 Loss of lock when the input stops
 """""""""""""""""""""""""""""""""

@@ -82,7 +82,12 @@ module pkd_fsc_chk #(
     input logic [SYM*TAG_W-1:0] fsc_sym_tag,
     input logic                fsc_swap_req,
     input logic [BACKUP_N-1:0] fsc_bk_v,
-    input logic [BACKUP_N*ENTRY_W-1:0] fsc_bk_entry
+    input logic [BACKUP_N*ENTRY_W-1:0] fsc_bk_entry,
+    input logic                fsc_pil_valid,
+    input logic                fsc_pil_pass,
+    input logic [         1:0] fsc_pil_epoch,
+    input logic                fsc_pil_fail,
+    input logic                fsc_sync_abort
 );
 
   // Lanes at and above the count carry zeros
@@ -229,6 +234,26 @@ module pkd_fsc_chk #(
   a_swap_rejected :
   assert property (@(posedge clk) disable iff (!rst_n)
       fsc_swap_req |-> fsc_acq_v && fsc_state == 2'd1 && fsc_evt_unconfirmed == 3'd1);
+
+  // A pilot verdict rejects only the candidate of its own epoch in confirm, and it rejects as a
+  // failed check does: one unconfirmed event, then the switch to a backup or the return to search
+  a_pilot_reject_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_pil_fail |-> fsc_state == 2'd1 && fsc_pil_valid && !fsc_pil_pass
+      && fsc_pil_epoch == fsc_epoch);
+
+  a_pilot_reject_acts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_pil_fail && !fsc_sync_abort) |=> fsc_evt_unconfirmed == 3'd1
+      && ((fsc_state == 2'd1 && fsc_acq_v) || fsc_state == 2'd0));
+
+  a_pilot_verdict_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_pil_valid && !fsc_pil_pass && fsc_state == 2'd1 && fsc_pil_epoch == fsc_epoch)
+      |-> fsc_pil_fail);
+
+  c_pilot_reject :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_pil_fail && !fsc_sync_abort);
 
   // A frame started in lock gets its descriptor before lock is given up
   a_desc_before_unlock :
@@ -482,5 +507,10 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_sym_tag        (fsc_sym_tag),
     .fsc_swap_req       (fsc_swap_req),
     .fsc_bk_v           (u_sync.fsc_bk_v),
-    .fsc_bk_entry       (u_sync.fsc_bk_entry)
+    .fsc_bk_entry       (u_sync.fsc_bk_entry),
+    .fsc_pil_valid      (fsc_corr_pil_valid),
+    .fsc_pil_pass       (fsc_corr_pil_pass),
+    .fsc_pil_epoch      (fsc_corr_pil_epoch),
+    .fsc_pil_fail       (u_sync.fsc_pil_fail_c),
+    .fsc_sync_abort     (fsc_relock_r || fsc_idle_r || u_sync.fsc_str_fall || fsc_relayout)
 );

@@ -332,6 +332,7 @@ module pkd_fsc (
   wire [SYM*16-1:0] fsc_sym_q;
   wire [SYM-1:0] fsc_sym_erase;
   wire [SYM*TAG_W-1:0] fsc_sym_tag;
+  wire [2*SYM-1:0] fsc_sym_pilot;
   wire [15:0] fsc_frame_num;
   wire fsc_frame_start_s1;
   wire [CNT_W-1:0] fsc_cnt_s1;
@@ -392,6 +393,7 @@ module pkd_fsc (
       .fsc_sym_q(fsc_sym_q),
       .fsc_sym_erase(fsc_sym_erase),
       .fsc_sym_tag(fsc_sym_tag),
+      .fsc_sym_pilot(fsc_sym_pilot),
       .fsc_frame_num(fsc_frame_num),
       .fsc_pos_reg(fsc_pos_reg),
       .fsc_cnt_s1(fsc_cnt_s1),
@@ -423,6 +425,10 @@ module pkd_fsc (
   wire [15:0] fsc_corr_pick_i;
   wire [15:0] fsc_corr_pick_q;
   wire [POS_W-1:0] fsc_corr_pick_tag;
+  wire fsc_corr_pil_valid;
+  wire fsc_corr_pil_pass;
+  wire [1:0] fsc_corr_pil_epoch;
+  wire [POS_W-1:0] fsc_corr_pil_abs;
 
   pkd_fsc_corr #(
       .SYM(SYM),
@@ -436,6 +442,7 @@ module pkd_fsc (
       .fsc_corr_q(fsc_sym_q),
       .fsc_corr_erase(fsc_sym_erase),
       .fsc_corr_tag(fsc_sym_tag),
+      .fsc_corr_pilot(fsc_sym_pilot),
       .fsc_corr_shift(fsc_corr_shift_r),
       .fsc_corr_uw_pat(fsc_uw_pat_r),
       .fsc_corr_uw_len(fsc_uw_len_r),
@@ -448,7 +455,11 @@ module pkd_fsc (
       .fsc_corr_pick_valid(fsc_corr_pick_valid),
       .fsc_corr_pick_i(fsc_corr_pick_i),
       .fsc_corr_pick_q(fsc_corr_pick_q),
-      .fsc_corr_pick_tag(fsc_corr_pick_tag)
+      .fsc_corr_pick_tag(fsc_corr_pick_tag),
+      .fsc_corr_pil_valid(fsc_corr_pil_valid),
+      .fsc_corr_pil_pass(fsc_corr_pil_pass),
+      .fsc_corr_pil_epoch(fsc_corr_pil_epoch),
+      .fsc_corr_pil_abs(fsc_corr_pil_abs)
   );
 
   // Restart the search only for a commit that changes the frame layout, because a candidate
@@ -489,6 +500,10 @@ module pkd_fsc (
       .fsc_corr_res_q      (fsc_corr_res_q),
       .fsc_corr_ang_valid  (fsc_corr_ang_valid),
       .fsc_corr_ang_tag    (fsc_corr_ang_tag),
+      .fsc_pil_valid       (fsc_corr_pil_valid),
+      .fsc_pil_pass        (fsc_corr_pil_pass),
+      .fsc_pil_epoch       (fsc_corr_pil_epoch),
+      .fsc_pil_abs         (fsc_corr_pil_abs),
       .fsc_uw_last_r       (fsc_uw_last_r),
       .fsc_frame_len_r     (fsc_frame_len_r),
       .fsc_confirm_n_r     (fsc_confirm_n_r),

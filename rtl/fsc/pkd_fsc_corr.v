@@ -8,6 +8,7 @@ module pkd_fsc_corr (
     fsc_corr_q,
     fsc_corr_erase,
     fsc_corr_tag,
+    fsc_corr_pilot,
     fsc_corr_shift,
     fsc_corr_uw_pat,
     fsc_corr_uw_len,
@@ -20,7 +21,11 @@ module pkd_fsc_corr (
     fsc_corr_pick_valid,
     fsc_corr_pick_i,
     fsc_corr_pick_q,
-    fsc_corr_pick_tag
+    fsc_corr_pick_tag,
+    fsc_corr_pil_valid,
+    fsc_corr_pil_pass,
+    fsc_corr_pil_epoch,
+    fsc_corr_pil_abs
 );
 
   parameter integer SYM = 2;
@@ -41,6 +46,7 @@ module pkd_fsc_corr (
   input wire [SYM*16-1:0] fsc_corr_q;
   input wire [SYM-1:0] fsc_corr_erase;
   input wire [SYM*TAG_W-1:0] fsc_corr_tag;
+  input wire [2*SYM-1:0] fsc_corr_pilot;
   input wire [3:0] fsc_corr_shift;
   input wire [127:0] fsc_corr_uw_pat;
   input wire [7:0] fsc_corr_uw_len;
@@ -54,6 +60,10 @@ module pkd_fsc_corr (
   output wire [15:0] fsc_corr_pick_i;
   output wire [15:0] fsc_corr_pick_q;
   output wire [ANG_TAG_W-1:0] fsc_corr_pick_tag;
+  output wire fsc_corr_pil_valid;
+  output wire fsc_corr_pil_pass;
+  output wire [1:0] fsc_corr_pil_epoch;
+  output wire [15:0] fsc_corr_pil_abs;
 
   integer j;
   integer k;
@@ -118,8 +128,10 @@ module pkd_fsc_corr (
   reg [SYM*8-1:0] fsc_corr_i_s0;
   reg [SYM*8-1:0] fsc_corr_q_s0;
   reg [SYM*TAG_W-1:0] fsc_corr_tag_s0;
+  reg [2*SYM-1:0] fsc_corr_pilot_s0;
 
   always @(posedge clk) begin
+    fsc_corr_pilot_s0 <= fsc_corr_pilot;
     for (j = 0; j < SYM; j = j + 1) begin
       fsc_corr_i_s0[8*j+:8] <= fsc_corr_erase[j] ? 8'd0 : quant8(
           fsc_corr_i[16*j+:16], fsc_corr_shift
@@ -147,6 +159,7 @@ module pkd_fsc_corr (
   reg [SYM*D_W-1:0] fsc_corr_dq_s1;
   reg [SYM*E_W-1:0] fsc_corr_e_s1;
   reg [SYM*TAG_W-1:0] fsc_corr_tag_s1;
+  reg [2*SYM-1:0] fsc_corr_pilot_s1;
   reg [SYM*D_W-1:0] fsc_corr_di_c;
   reg [SYM*D_W-1:0] fsc_corr_dq_c;
   reg [SYM*E_W-1:0] fsc_corr_e_c;
@@ -188,10 +201,11 @@ module pkd_fsc_corr (
   wire [CNT_W-1:0] fsc_corr_last_k = fsc_corr_cnt_s0 - 1'b1;
 
   always @(posedge clk) begin
-    fsc_corr_di_s1  <= fsc_corr_di_c;
-    fsc_corr_dq_s1  <= fsc_corr_dq_c;
-    fsc_corr_e_s1   <= fsc_corr_e_c;
+    fsc_corr_di_s1 <= fsc_corr_di_c;
+    fsc_corr_dq_s1 <= fsc_corr_dq_c;
+    fsc_corr_e_s1 <= fsc_corr_e_c;
     fsc_corr_tag_s1 <= fsc_corr_tag_s0;
+    fsc_corr_pilot_s1 <= fsc_corr_pilot_s0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -207,6 +221,27 @@ module pkd_fsc_corr (
       end
     end
   end
+
+  // Test the pilot pairs of a candidate
+  pkd_fsc_pil #(
+      .SYM  (SYM),
+      .TAG_W(TAG_W),
+      .D_W  (D_W),
+      .E_W  (E_W)
+  ) u_pil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fsc_pil_cnt(fsc_corr_cnt_s1),
+      .fsc_pil_di(fsc_corr_di_s1),
+      .fsc_pil_dq(fsc_corr_dq_s1),
+      .fsc_pil_e(fsc_corr_e_s1),
+      .fsc_pil_mark(fsc_corr_pilot_s1),
+      .fsc_pil_tag(fsc_corr_tag_s1),
+      .fsc_pil_valid(fsc_corr_pil_valid),
+      .fsc_pil_pass(fsc_corr_pil_pass),
+      .fsc_pil_epoch(fsc_corr_pil_epoch),
+      .fsc_pil_abs(fsc_corr_pil_abs)
+  );
 
   // Shift the histories, newest at index 0
   reg [HIST*D_W-1:0] fsc_corr_dh_i;

@@ -38,6 +38,7 @@ module pkd_fsc_pos (
     fsc_sym_q,
     fsc_sym_erase,
     fsc_sym_tag,
+    fsc_sym_pilot,
     fsc_frame_num,
     fsc_pos_reg,
     fsc_cnt_s1,
@@ -68,6 +69,7 @@ module pkd_fsc_pos (
   localparam integer SYM = (LANES + 1) / 2;
   localparam integer SYM_CNT_W = $clog2(SYM + 1);
   localparam integer INFO_W = 9;
+  localparam integer INFO_LAST = 1;
   localparam integer TAG_W = 36;
   localparam integer CUM_W = 4;
   localparam integer POS_W = PKD_POS_W;
@@ -112,6 +114,7 @@ module pkd_fsc_pos (
   output reg [SYM*16-1:0] fsc_sym_q;
   output reg [SYM-1:0] fsc_sym_erase;
   output reg [SYM*TAG_W-1:0] fsc_sym_tag;
+  output reg [2*SYM-1:0] fsc_sym_pilot;
   output reg [15:0] fsc_frame_num;
   output reg [POS_W-1:0] fsc_pos_reg;
   output reg [CNT_W-1:0] fsc_cnt_s1;
@@ -330,9 +333,15 @@ module pkd_fsc_pos (
   end
 
   // Pack the on-time symbols for the correlator
+  // A pilot pair is a clean, unslipped pilot symbol whose on-time predecessor is one too, so that
+  // its differential product belongs to one pilot block of the flywheel in use.
   reg [7:0] fsc_clean_cnt;
   reg [7:0] fsc_clean_run;
   reg [POS_W-1:0] fsc_sym_abs;
+  reg fsc_pil_prev;
+  reg fsc_pil_run;
+  reg fsc_pil_ok;
+  reg [1:0] fsc_pil_mark;
 
   always @(*) begin
     fsc_sym_cnt = {SYM_CNT_W{1'b0}};
@@ -340,7 +349,11 @@ module pkd_fsc_pos (
     fsc_sym_q = {SYM * 16{1'b0}};
     fsc_sym_erase = {SYM{1'b0}};
     fsc_sym_tag = {SYM * TAG_W{1'b0}};
+    fsc_sym_pilot = {2 * SYM{1'b0}};
     fsc_clean_run = fsc_clean_cnt;
+    fsc_pil_run = fsc_pil_prev;
+    fsc_pil_ok = 1'b0;
+    fsc_pil_mark = 2'b00;
     for (l = 0; l < LANES; l = l + 1) begin
       if (fsc_on[l]) begin
         if (fsc_tag_s0[l]) begin
@@ -348,6 +361,13 @@ module pkd_fsc_pos (
         end else if (fsc_clean_run != 8'hFF) begin
           fsc_clean_run = fsc_clean_run + 8'd1;
         end
+        fsc_pil_ok = (fsc_type_c[2*l+:2] == PKD_TYPE_PILOT) && !fsc_tag_s0[l]
+            && (fsc_slip_s0[2*l+:2] == PKD_SLIP_NONE);
+        fsc_pil_mark = {
+          (fsc_type_c[2*l+:2] == PKD_TYPE_PILOT) && fsc_info_c[INFO_W*l+INFO_LAST],
+          fsc_pil_ok && fsc_pil_run
+        };
+        fsc_pil_run = fsc_pil_ok;
       end
       fsc_sym_abs = fsc_abs_reg + {{(POS_W - CUM_W) {1'b0}}, fsc_cum[CUM_W*l+:CUM_W]} - 16'd1;
       if (fsc_on[l]) begin
@@ -363,6 +383,7 @@ module pkd_fsc_pos (
               fsc_pos_c[POS_W*l+:POS_W],
               fsc_sym_abs
             };
+            fsc_sym_pilot[2*k+:2] = fsc_pil_mark;
           end
         end
         fsc_sym_cnt = fsc_sym_cnt + 1'b1;
@@ -371,11 +392,14 @@ module pkd_fsc_pos (
   end
 
   // Count clean symbols since the last erasure
+  // A placed flywheel starts its pairs afresh, because the item before it was typed by the old one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_clean_cnt <= 8'd0;
+      fsc_pil_prev  <= 1'b0;
     end else begin
       fsc_clean_cnt <= fsc_clean_run;
+      fsc_pil_prev  <= fsc_pil_run && !fsc_acq_v;
     end
   end
 

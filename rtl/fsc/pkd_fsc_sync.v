@@ -10,6 +10,10 @@ module pkd_fsc_sync (
     fsc_corr_res_q,
     fsc_corr_ang_valid,
     fsc_corr_ang_tag,
+    fsc_pil_valid,
+    fsc_pil_pass,
+    fsc_pil_epoch,
+    fsc_pil_abs,
     fsc_uw_last_r,
     fsc_frame_len_r,
     fsc_confirm_n_r,
@@ -63,6 +67,10 @@ module pkd_fsc_sync (
   input wire [SYM*VEC_W-1:0] fsc_corr_res_q;
   input wire fsc_corr_ang_valid;
   input wire [POS_W-1:0] fsc_corr_ang_tag;
+  input wire fsc_pil_valid;
+  input wire fsc_pil_pass;
+  input wire [1:0] fsc_pil_epoch;
+  input wire [POS_W-1:0] fsc_pil_abs;
   input wire [15:0] fsc_uw_last_r;
   input wire [15:0] fsc_frame_len_r;
   input wire [3:0] fsc_confirm_n_r;
@@ -227,6 +235,14 @@ module pkd_fsc_sync (
     end
   end
 
+  // Reject a candidate whose pilot pairs fail the coherence test
+  // Only a verdict on pairs of the current epoch counts, so a verdict still in flight at a switch
+  // never judges the new candidate. It rejects as a failed check does, at once.
+  wire fsc_pil_fail_c = fsc_confirm && fsc_pil_valid && !fsc_pil_pass && (fsc_pil_epoch == fsc_epoch);
+  wire fsc_pass_c = fsc_check_c && fsc_hit_c && !fsc_pil_fail_c;
+  wire fsc_reject_c = (fsc_check_c && !fsc_hit_c) || fsc_pil_fail_c;
+  wire [POS_W-1:0] fsc_reject_abs = fsc_check_c ? fsc_check_abs_c : fsc_pil_abs;
+
   // Pick the backup that replaces a rejected candidate
   // The oldest entry goes first. A window accepted in the same clock as the check stands in for an
   // empty queue.
@@ -274,21 +290,19 @@ module pkd_fsc_sync (
           end
         end
         PKD_FSC_STATE_CONFIRM: begin
-          if (fsc_check_c) begin
-            if (fsc_hit_c) begin
-              fsc_conf_c = fsc_conf_cnt + 4'd1;
-              if (fsc_conf_c >= fsc_confirm_n_r) begin
-                fsc_state_c = PKD_FSC_STATE_LOCK;
-                fsc_evt_lock_c = 1'b1;
-              end
+          if (fsc_pass_c) begin
+            fsc_conf_c = fsc_conf_cnt + 4'd1;
+            if (fsc_conf_c >= fsc_confirm_n_r) begin
+              fsc_state_c = PKD_FSC_STATE_LOCK;
+              fsc_evt_lock_c = 1'b1;
+            end
+          end else if (fsc_reject_c) begin
+            fsc_evt_unconf_c = 1'b1;
+            if (fsc_bk_have && fsc_str_lock_r) begin
+              fsc_swap_c = 1'b1;
+              fsc_conf_c = 4'd0;
             end else begin
-              fsc_evt_unconf_c = 1'b1;
-              if (fsc_bk_have && fsc_str_lock_r) begin
-                fsc_swap_c = 1'b1;
-                fsc_conf_c = 4'd0;
-              end else begin
-                fsc_state_c = PKD_FSC_STATE_SEARCH;
-              end
+              fsc_state_c = PKD_FSC_STATE_SEARCH;
             end
           end
         end
@@ -331,7 +345,7 @@ module pkd_fsc_sync (
     fsc_bk_entry_c = fsc_bk_entry;
     fsc_bk_append = fsc_push_c;
     fsc_bk_placed = 1'b0;
-    if (fsc_check_c && fsc_hit_c) begin
+    if (fsc_check_c && fsc_hit_c && !fsc_pil_fail_c) begin
       fsc_bk_v_c = {BACKUP_N{1'b0}};
       fsc_bk_append = fsc_push_c && !fsc_push_early_c;
     end else if (fsc_swap_c) begin
@@ -363,7 +377,8 @@ module pkd_fsc_sync (
       && (fsc_conf_next >= {1'b0, fsc_confirm_n_r});
   assign fsc_try_start = fsc_try_frame && fsc_frame_start_s1 && !fsc_next_busy;
   wire fsc_try_on = fsc_try || fsc_try_start;
-  wire fsc_try_keep = fsc_try_on && (fsc_state_c == PKD_FSC_STATE_CONFIRM) && !fsc_check_c;
+  wire fsc_try_keep = fsc_try_on && (fsc_state_c == PKD_FSC_STATE_CONFIRM) && !fsc_check_c
+      && !fsc_pil_fail_c;
   assign fsc_try_fail = fsc_try_on && !fsc_try_keep && (fsc_state_c != PKD_FSC_STATE_LOCK);
 
   always @(posedge clk or negedge rst_n) begin
@@ -408,13 +423,13 @@ module pkd_fsc_sync (
       fsc_swap_req <= fsc_swap_c;
       if (fsc_acquire) begin
         fsc_uw_good <= 1'b1;
-      end else if (fsc_check_c) begin
-        fsc_uw_good <= fsc_hit_c;
+      end else if (fsc_check_c || fsc_pil_fail_c) begin
+        fsc_uw_good <= fsc_hit_c && !fsc_pil_fail_c;
       end
       if (fsc_rebase) begin
         fsc_epoch <= fsc_epoch + 2'd1;
         fsc_acq_abs <= fsc_rebase_abs;
-        fsc_acq_ref <= fsc_swap_c ? fsc_check_abs_c : fsc_acq_abs_c;
+        fsc_acq_ref <= fsc_swap_c ? fsc_reject_abs : fsc_acq_abs_c;
         fsc_coarse_pend <= 1'b1;
         fsc_coarse_abs <= fsc_rebase_abs;
       end else if (fsc_corr_ang_valid && (fsc_corr_ang_tag == fsc_coarse_abs)) begin

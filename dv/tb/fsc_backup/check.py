@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
-from common import CONFIRM, EXPECT, FRAMES, RUN_AT, UW_LEN  # noqa: E402
+from common import EARLY, EXPECT, FRAMES, RUN_AT, UW_LEN  # noqa: E402
 
 TYPE_DATA = 3
 
@@ -28,7 +28,6 @@ def tentative_runs(events):
 def main():
     args = fsclib.parse_args()
     case = args.case
-    confirm_n = CONFIRM[case]
     runs = len(RUN_AT[case])
     res = fsclib.load_out(args.out)
     truth = fsclib.load_truth(args.out)
@@ -42,16 +41,31 @@ def main():
     if unlocks:
         fsclib.fail("lock lost at clock %d" % unlocks[0])
 
-    # Every copy is taken as a candidate once and rejected a frame later
-    rejected = sum(v[0] for _, name, v in events if name == "unconfirmed")
-    print("%s: %d candidates rejected, %d copies sent" % (case, rejected, runs), flush=True)
-    if rejected != runs:
-        fsclib.fail("%d candidates rejected, expected %d" % (rejected, runs))
+    # Every copy is taken as a candidate once and rejected once, the first ones by the pilot test
+    # before the first symbol of their unique-word check a frame later leaves the unit, and none later
+    # than 40 clocks after the last one
+    rejections = sorted(c for c, name, v in events if name == "unconfirmed" for _ in range(v[0]))
+    print("%s: %d candidates rejected, %d copies sent" % (case, len(rejections), runs), flush=True)
+    if len(rejections) != runs:
+        fsclib.fail("%d candidates rejected, expected %d" % (len(rejections), runs))
+    early = 0
+    for start, cycle in zip(RUN_AT[case], rejections):
+        check = np.nonzero((truth["frame"] == 1) & (truth["pos"] == start) & (truth["mid"] == 0))[0][0]
+        last = np.nonzero((truth["frame"] == 1) & (truth["pos"] == start + UW_LEN - 1)
+                          & (truth["mid"] == 0))[0][0]
+        print("%s: copy from frame 0 position %d rejected at clock %d, its check window leaves "
+              "from clock %d" % (case, start, cycle, res["cycle"][check]), flush=True)
+        early += int(cycle < res["cycle"][check])
+        if cycle > res["cycle"][last] + 40:
+            fsclib.fail("copy from position %d rejected at clock %d, after its check window "
+                        "left by clock %d" % (start, cycle, res["cycle"][last]))
+    if early != EARLY[case]:
+        fsclib.fail("%d copies rejected before their check, expected %d" % (early, EARLY[case]))
 
     late = first_frame != lock_frame
 
-    # A tentative frame that is given up reaches nothing, and every rejected copy gives one up
-    # when the check of a copy can declare lock
+    # A tentative frame that is given up reaches nothing. A copy is rejected at its pilot blocks
+    # before its next frame begins, so it opens no tentative frame
     cycles = res["cycle"]
     kept = np.zeros(len(cycles), dtype=bool)
     given_up = 0
@@ -61,7 +75,7 @@ def main():
             kept |= inside
         else:
             given_up += 1
-    want = runs if confirm_n == 1 else 0
+    want = 0
     print("%s: %d tentative frames given up" % (case, given_up), flush=True)
     if given_up != want:
         fsclib.fail("%d tentative frames given up, expected %d" % (given_up, want))

@@ -24,18 +24,21 @@ RUN_AT = {
     "one_c1": (152,),
     "close_c1": (476,),
 }
+# Copies rejected by the pilot test before their unique-word check. The last of four copies is taken
+# only after the third is rejected, too late to sum 12 pilot pairs before its check.
+EARLY = {"one": 1, "two": 2, "four": 3, "close": 1, "one_c1": 1, "close_c1": 1}
 CONFIRM = {"one": 2, "two": 2, "four": 2, "close": 2, "one_c1": 1, "close_c1": 1}
 
 # Frames in which lock is declared, the first frame delivered and the first one delivered without
-# erasure. Lock comes in frame CONFIRM_N of the acquisition of frame 1's unique word. A backup
-# taken after its next frame began does not deliver that frame at CONFIRM_N 1, and the fine stage
-# then has no unique word in that frame, so its header comes one frame later. At CONFIRM_N 1 the
-# fine stage ends only in the lock frame.
+# erasure. Lock comes in frame CONFIRM_N of the acquisition of frame 1's unique word. Every copy is
+# rejected at its second pilot block, the first that holds 8 pilot pairs, before its next frame
+# begins, so the unique word of frame 1 is taken a whole frame ahead of its next frame. At
+# CONFIRM_N 1 the fine stage ends only in the lock frame.
 EXPECT = {
     "one": (3, 3, 3),
     "two": (3, 3, 3),
     "four": (3, 3, 3),
-    "close": (3, 3, 4),
+    "close": (3, 3, 3),
     "one_c1": (2, 2, 3),
-    "close_c1": (2, 3, 4),
+    "close_c1": (2, 2, 3),
 }

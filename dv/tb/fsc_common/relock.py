@@ -262,28 +262,57 @@ def check_first_lock(seg):
     return unlocks[0]
 
 
+def pilot_ends(seg, end):
+    """Clocks at which the last symbol of each pilot block arrived under the flywheel that a false
+    run ending at frame position end of frame D places, over that frame and the next."""
+    sc = seg.sc
+    layout = seg.fmt.layout()
+    last = [p for p in range(len(layout) - 1)
+            if layout[p] == wf.TYPE_PILOT and layout[p + 1] != wf.TYPE_PILOT]
+    if layout[-1] == wf.TYPE_PILOT:
+        last.append(len(layout) - 1)
+    origin = sc.drop_frame * FRAME_LEN + end - (sc.uw_len - 1)
+    out = []
+    for lap in (0, 1):
+        for p in last:
+            frame, pos = divmod(origin + lap * FRAME_LEN + p, FRAME_LEN)
+            if (frame, pos) in seg.item:
+                out.append(seg.arrival(frame, pos))
+    return out
+
+
 def check_rejections(seg, unlock):
-    """Each false run is rejected once, at its own expected window one frame later, and nothing
-    else is rejected."""
+    """Each false run is rejected once, at one of the pilot blocks its flywheel places or at its own
+    expected window one frame later, and nothing else is rejected."""
     sc = seg.sc
     ends = run_ends(sc, seg.fmt)
     checks = [seg.arrival(sc.drop_frame + 1, end) for end in ends]
+    pilots = [pilot_ends(seg, end) for end in ends]
     rejected = [c for c in seg.times("unconfirmed") if c > unlock]
     used = set()
     for cycle in rejected:
-        match = [k for k, due in enumerate(checks)
-                 if due <= cycle <= due + VERDICT_CLOCKS and k not in used]
+        match = []
+        for k, due in enumerate(checks):
+            if k in used:
+                continue
+            if due <= cycle <= due + VERDICT_CLOCKS:
+                match.append((k, "its expected window one frame later", due))
+            else:
+                for block in pilots[k]:
+                    if block <= cycle <= block + VERDICT_CLOCKS and block < due:
+                        match.append((k, "the end of a pilot block of its flywheel", block))
+                        break
         if not match:
             frame = seg.nearest_word(cycle)
             word = seg.arrival(frame, sc.uw_len - 1)
             fsclib.fail("%s: candidate rejected at clock %d, %d clocks after the unique word of "
-                        "frame %d arrived, which is the expected window of no false run (their "
-                        "windows arrive at clocks %s)"
+                        "frame %d arrived, which is neither the expected window nor a pilot block "
+                        "of a false run (their windows arrive at clocks %s)"
                         % (seg.label, cycle, cycle - word, frame, checks))
-        used.add(match[0])
+        k, where, when = match[0]
+        used.add(k)
         print("%s: false run ending at position %d of frame %d rejected at clock %d, %d clocks "
-              "after its expected window one frame later arrived"
-              % (seg.label, ends[match[0]], sc.drop_frame, cycle, cycle - checks[match[0]]),
+              "after %s arrived" % (seg.label, ends[k], sc.drop_frame, cycle, cycle - when, where),
               flush=True)
     if len(rejected) != len(ends):
         fsclib.fail("%s: %d candidates rejected after the dropout, expected %d, one per false run"

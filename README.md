@@ -279,13 +279,14 @@ Known weaknesses:
   level only if the top-level clock tree brings the reference flip-flop of every unit to the same arrival.
   The top level is not laid out,
   so the rule is not checked. `make synth` times setup only, and port hold is checked only in the layouts.
-- A false correlator candidate on data before the first clean unique word costs one frame, because it is
-  rejected only at its own expected position a frame later. With `CONFIRM_N` 2 the first clean frame then
-  starts up to 4.03 frame lengths after the first clean sample (`top_recovery_lock`). At the reset
-  `ACCEPT_FRAC` about one frame of search in ten holds such a candidate with a 32-symbol unique word and
-  fewer than one in 500 with 48 symbols or more (an estimate, not measured by `make test`). Probe runs at
-  35 dB outside `make test` saw 7 rejected candidates in about 177 frame lengths of search with 32-symbol
-  words, none in about 171 with 48 symbols or more, and 3 of 112 recoveries at 4.03 frame lengths.
+- A false correlator candidate on data before the first clean unique word is rejected at its own pilot
+  blocks, or a frame later at its unique word, and the true word held as a backup takes over. It still
+  costs a frame when it passes its pilot test and its window ends fewer than about `UW_LEN` + 53 symbols
+  before the true word (frame sync interface, Frame lock and the first frame), or in a layout with fewer
+  than 12 pilot pairs per frame (none with `PILOT_LEN` below 2). On random QPSK data with pilot blocks of
+  8 or 16 symbols about one candidate in 4 x 10^5 passes the pilot test, an estimate not measured by
+  `make test`. At the reset `ACCEPT_FRAC` about one frame of search in ten holds a false candidate with a
+  32-symbol unique word and fewer than one in 500 with 48 symbols or more.
 - Recovery within 4 frames holds at `CONFIRM_N` 2 or less. At 3 the first clean frame came 4.03 frame
   lengths after the first clean sample (`top_recovery_lock`), as the frame sync bound of `CONFIRM_N` + 1
   frames allows.
