@@ -280,14 +280,15 @@ Known weaknesses:
   level only if the top-level clock tree brings the reference flip-flop of every unit to the same arrival.
   The top level is not laid out,
   so the rule is not checked. `make synth` times setup only, and port hold is checked only in the layouts.
-- A false correlator candidate whose window ends fewer than about `UW_LEN` + 53 symbols (at 2 symbols per
-  clock) before the first clean unique word leaves the lock frame wholly erased when `FINE_EN` is set.
-  When the dropout guard also hides the first unique word after the event, recovery then takes more than
-  4 frame lengths (4.008 and 4.009 in three large-build cases of `top_recovery_false_uw`, which fail).
-  More than four false candidates before the word cost a frame. For 32-symbol words, 512-symbol frames
-  and random QPSK data at the reset `ACCEPT_FRAC`, the frame sync interface estimates the first case in
-  about one recovery in 50 and the second in about one in 10^7, and false candidates are rarer by a
-  factor of 40 or more with words of 48 symbols or more. These are estimates, not measured by `make test`.
+- A false correlator candidate on data before the first clean unique word is rejected at its own pilot
+  blocks, or a frame later at its unique word, and the true word held as a backup takes over. It still
+  costs a frame when it passes its pilot test and its window ends fewer than about `UW_LEN` + 53 symbols
+  before the true word (frame sync interface, Frame lock and the first frame), in a layout with fewer
+  than 12 pilot pairs per frame (none with `PILOT_LEN` below 2), or when more than four false candidates
+  come before the word. On random QPSK data with pilot blocks of 8 or 16 symbols about one candidate in
+  4 x 10^5 passes the pilot test, an estimate not measured by `make test`. At the reset `ACCEPT_FRAC`
+  about one frame of search in ten holds a false candidate with a 32-symbol unique word and fewer than
+  one in 500 with 48 symbols or more.
 - Apart from such candidates, recovery within 4 frames holds at `CONFIRM_N` 2 or less. At 3 the first
   clean frame came 4.03 frame lengths after the first clean sample (`top_recovery_lock`), as the frame
   sync bound of `CONFIRM_N` + 1 frames allows.
