@@ -926,7 +926,9 @@ falls.
   1, 2 and 3. The generator checks with the model's correlator rule that every clean unique word and
   every false run is accepted with a margin of 25%, and that no other window in search or confirm comes
   within 10% of the threshold, and draws the data again otherwise. The check requires lock at the unique
-  word of frame ``CONFIRM_N`` after the first clean unique word, the frame tentative from its start, one
+  word of frame ``CONFIRM_N`` after the first clean unique word, the frame tentative from its start
+  (at ``CONFIRM_N`` 1 not tentative when it starts less than 16 clocks after the check window of the
+  last false run rejected at its check, as the frame sync interface states), one
   ``fsc_evt_unconfirmed`` per false run within 40 clocks of the arrival of the last symbol of one of
   the pilot blocks that its flywheel places or of its expected window one frame later, and
   exact positions and types from the acquisition on.

@@ -347,9 +347,25 @@ def check_relock(seg, unlock):
                     "of clock %d, when the unique word of frame %d arrived"
                     % (seg.label, locks, VERDICT_CLOCKS, word, sc.lock_frame))
 
-    # The lock frame leaves tentative from its first item until lock is declared
+    # The lock frame leaves tentative from its first item until lock is declared, unless at
+    # CONFIRM_N 1 it started less than 16 clocks after the check window of the false run rejected
+    # last reached the unit, when the interface says it has begun before the word is taken
     flags = sorted((c, v[0]) for c, kind, v in seg.events if kind == "tentative_out")
     start = seg.item[(sc.lock_frame, 0)]
+    if sc.confirm_n == 1 and sc.runs:
+        check = seg.arrival(sc.drop_frame + 1, run_ends(sc, seg.fmt)[-1])
+        gap = seg.arrival(sc.lock_frame, 0) - check
+        rejected = [c for c in seg.times("unconfirmed") if c > unlock]
+        if rejected and max(rejected) >= check and gap < 16:
+            if any(value for when, value in flags if when <= int(res["cycle"][first])
+                   and when >= int(res["cycle"][start])):
+                fsclib.fail("%s: lock frame %d started %d clocks after the last false run's check "
+                            "window and was tentative, which it cannot be by the interface"
+                            % (seg.label, sc.lock_frame, gap))
+            print("%s: lock frame %d started %d clocks after the last false run's check window, "
+                  "so it is not tentative and frame %d is the first delivered"
+                  % (seg.label, sc.lock_frame, gap, sc.lock_frame + 1), flush=True)
+            return
     for k in range(start, first):
         cycle = int(res["cycle"][k])
         state = 0
