@@ -481,32 +481,35 @@ random ``tready`` backpressure of 10%.
 
 The bench polls the frame unit's ``STATE`` and ``FRAME_NUM`` every 64 clocks. The post check measures
 the clocks from a frame start at the ADC to the change of ``FRAME_NUM``, and from it places every entry
-into confirm and every declaration of lock in a sent frame. A backup candidate that becomes the
-acquisition when a check fails leaves ``STATE`` at confirm (Frame lock and the first frame in the frame
-sync interface), so the check also finds acquisitions from ``FRAME_NUM``. At every poll ``FRAME_NUM`` is
-``floor(c + u / FRAME_LEN)`` for the sent symbol ``u`` that the unit handles and a constant ``c`` of
-the flywheel, to within 8 symbols of ``u``. A poll in confirm whose ``FRAME_NUM`` no ``c`` of the polls
-since the last acquisition explains marks a switch to a backup. The switch comes ``UW_LEN - 1``
-symbols and 30 clocks after a frame start of the rejected candidate (Backup candidates in the frame
-sync design), and the backup's frame takes the number after that frame's, which places its window in a
-sent frame through the ``c`` of the polls after the switch. Several switches between two polls show as one, with ``FRAME_NUM`` at the next poll more than
-one above that number, and when such a switch is the last acquisition before the lock the run fails
-because its frame is not known.
+into confirm and every declaration of lock in a sent frame. Lock is declared in frame ``CONFIRM_N`` of
+the acquisition (Frame lock and the first frame in the frame sync interface), so the check takes the
+lock frame less ``CONFIRM_N`` as the acquisition, whether the unit took it in search or as a backup
+after a rejection at a check or at a pilot block. The check prints ``STATE`` and ``FRAME_NUM`` from
+the first entry into confirm to the lock, and uses ``FRAME_NUM`` for nothing else.
 
-For the first lock of the run and for the lock after every event, the run fails when lock is not
-declared ``CONFIRM_N`` frames after the last acquisition, when the lock frame is not delivered whole (D
-data symbols in ceil(D / ``LANES``) beats, at its own position, with its own mode, no erased symbol and
-no wrong decision), or when a frame from the first acquisition after the event up to the lock frame is
-delivered with a symbol that is not erased. At ``CONFIRM_N`` 1 the fine frequency stage still runs in
-the lock frame, so that frame may leave wholly erased, and the next one must then be clean. The run
-also fails when the acquisition comes after the first unique word whose symbols the event's tags and
-the filter no longer reach and no candidate was rejected on the way, at ``CONFIRM_N`` 2 or less when
-the first clean frame starts more than 4 frame lengths after the first clean ADC sample, and when
-``UW_UNCONFIRMED`` at the end of the run is below the number of rejected candidates that the polls
-show. At ``CONFIRM_N`` 3 the figure is printed only, because the frame sync section's own bound of
-``CONFIRM_N + 1`` frame lengths from the first clean symbol can pass 4. A bit counts as wrong only when
-its LLR is not zero and has the wrong sign, and every unerased symbol of every frame is checked. The
-checks of erasures, gaps, counters and the flushed frame are those of ``top_recovery_uw``.
+The first unique word that the unit can receive clean after an event is found from the stimulus.
+After a dropout or a clipping burst it is the first word whose symbols the event's tags and the filter
+(64 samples on each side) no longer reach. A stop loses no sample, but the unit searches only from the
+input-idle flag, which follows the items of every sample before the stop except those held in the
+decimation and filter buffers, so there it is the first word that ends in the held samples or after
+them.
+
+For the first lock of the run and for the lock after every event, the run fails when the acquisition
+comes before that word, when the lock frame is not delivered whole (D data symbols in ceil(D /
+``LANES``) beats, at its own position, with its own mode, no erased symbol and no wrong decision), or
+when a frame from the first entry into confirm after the event up to the lock frame is delivered with a
+symbol that is not erased. At ``CONFIRM_N`` 1 the fine frequency stage still runs in the lock frame, so
+that frame may leave wholly erased, and the next one must then be clean. When ``UW_UNCONFIRMED`` at the
+end of the run equals the number of returns from confirm to search that the polls show, every rejection
+returned to search and no backup was taken. The run then also fails when an acquisition is not the last
+entry into confirm before its lock, or when a recovery without a rejection acquires a word after the
+first one whose symbols the event's tags and the filter no longer reach. It fails at ``CONFIRM_N`` 2 or
+less when the first clean frame starts more than 4 frame lengths after the first clean ADC sample, and
+when ``UW_UNCONFIRMED`` at the end of the run is below the number of returns to search. At
+``CONFIRM_N`` 3 the figure is printed only, because the frame sync section's own bound of ``CONFIRM_N +
+1`` frame lengths from the first clean symbol can pass 4. A bit counts as wrong only when its LLR is not
+zero and has the wrong sign, and every unerased symbol of every frame is checked. The checks of
+erasures, gaps, counters and the flushed frame are those of ``top_recovery_uw``.
 
 False unique-word candidates after a dropout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -526,12 +529,12 @@ follow the pattern. The known symbols inside a window keep their values.
      - Unique word
      - End of the dropout
      - Planted windows
-     - ``UW_UNCONFIRMED`` over the recovery
+     - False candidates before the unique word of frame 15
    * - ``late_218``, ``late_230``, ``late_242``
      - 32
      - 10 ADC samples before the start of frame 14
      - data symbols 100 to 131 of frame 14
-     - printed
+     - 1
    * - ``early_218``, ``early_226``, ``early_234``, ``early_242``
      - 32
      - 16 symbols into the unique word of frame 14
@@ -541,17 +544,17 @@ follow the pattern. The known symbols inside a window keep their values.
      - 32
      - as in the late cases
      - data symbols 100 to 131 and 300 to 331 of frame 14
-     - printed
+     - 3 (``two32_222``, with a window of the random data at position 245), 2 (``two32_238``)
    * - ``two64_230``, ``two64_218``
      - 64
      - as in the late cases
      - data symbols 100 to 163 and 300 to 363 of frame 14
-     - printed
+     - 2
    * - ``two128_238``, ``two128_226``
      - 128
      - as in the late cases
      - 128 positions from data symbols 0 and 200 of frame 14, each window over a pilot block
-     - printed
+     - 2
    * - ``after_226``, ``after_242``
      - 32
      - as in the late cases
@@ -572,14 +575,25 @@ unique word of frame 15 is not accepted, or when a window of the random data is 
 erasure and the first planted window (the unique word of frame 15 in the ``after`` and ``before``
 cases). It prints every other window of the data that is accepted.
 
+The generator then counts the false candidates before the unique word of frame 15 by the rules of
+Backup candidates in the frame sync design. Every accepted window from the end of the erasure on is a
+candidate when it ends at least 4 symbols past the accepted window before it, so each planted window
+and its neighbours count once. When the word leads its own group, at most four false candidates come
+before it and no window at the check of a false candidate (``FRAME_LEN`` or ``FRAME_LEN + 1`` symbols
+later) is accepted, the frame sync interface (Frame lock and the first frame) fixes the outcome: every
+false candidate is taken and rejected once, at a pilot block or at its check, and the word of frame 15
+is the acquisition. The count is then exact, as it is in every case of the table.
+
 The post check is that of ``top_recovery_lock``. The bench reads the counters at the start of the
 dropout and at the end of the run. The check prints the first clean frame in frame lengths, the frames
-of the acquisition and of the lock and the rise of ``UW_UNCONFIRMED`` over the recovery, and fails when
-the rise differs from the table. The windows of the ``after`` and ``before`` cases lie in the confirm
-frames of the acquisition in frame 15, whose checks pass and so discard them as backups (Backup
-candidates in the frame sync design), so there the checks of ``top_recovery_lock`` also require lock
-in frame 17. In the other cases the unique word of frame 15 is a backup of the planted candidates, and
-the same checks require lock in frame 17 from its acquisition.
+of the acquisition and of the lock and the rise of ``UW_UNCONFIRMED`` over the recovery. With an exact
+count, it fails when the acquisition is not the unique word of frame 15, that is when lock is not
+declared in frame 17, or when the rise differs from the number of false candidates. Otherwise it fails
+when the rise is below the number of planted windows before the word, and the checks of
+``top_recovery_lock`` bound the acquisition from below. The windows of the ``after`` and ``before``
+cases lie in the confirm frames of the acquisition in frame 15, whose checks pass and so discard them
+as backups, so no candidate is rejected there. In the other cases the word of frame 15 is taken once
+the false candidates are rejected, from search or as a backup.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -35,9 +35,12 @@ def counter_snapshots(path):
 
 
 def recovery_checks(context, failures, notes):
-    """Report the recovery with its candidates and judge the rise of UW_UNCONFIRMED."""
+    """Report the recovery with its candidates, and judge its acquisition and the rise of
+    UW_UNCONFIRMED against the false candidates that the generator found before the unique word
+    of the first frame after the dropout."""
     setup = context["setup"]
     event = context["events"][0]
+    queue = setup["queue"]
     build = "small" if setup["lanes"] == 1 else "large"
     snapshots = counter_snapshots(os.path.join(context["folder"], "trace.txt"))
     if SNAPSHOT not in snapshots or "" not in snapshots:
@@ -49,14 +52,32 @@ def recovery_checks(context, failures, notes):
                         for w in setup["windows"])
     figure = event.get("figure")
     print("RESULT %s [%s]: planted windows %s; first clean frame %s, %s frame lengths after the "
-          "first clean ADC sample; acquisition in sent frame %s, lock frame %s, %s candidates "
-          "seen rejected in the polls; UW_UNCONFIRMED +%d over the recovery, %d in the run" % (
+          "first clean ADC sample; acquisition in sent frame %s, lock frame %s; %d false "
+          "candidates before the unique word of sent frame %d, %d of them planted; "
+          "UW_UNCONFIRMED +%d over the recovery, %d in the run" % (
               setup["case"], build, windows, event.get("clean_frame"),
               "%.3f" % figure if figure is not None else "none", event.get("acquisition"),
-              event.get("lock_frame"), event.get("rejected"), rise, total), flush=True)
-    wanted = setup["rejections"]
-    if wanted is not None and rise != wanted:
-        failures.append("UW_UNCONFIRMED rose by %d over the recovery, expected %d" % (rise, wanted))
+              event.get("lock_frame"), queue["false"], setup["word_frame"], queue["planted"],
+              rise, total), flush=True)
+
+    # Every planted candidate before the word must be rejected once, and every false candidate
+    # exactly once when the frame sync rules fix their order
+    if rise < queue["planted"]:
+        failures.append("UW_UNCONFIRMED rose by %d over the recovery, below the %d planted "
+                        "candidates before the unique word of sent frame %d" % (
+                            rise, queue["planted"], setup["word_frame"]))
+    if not queue["exact"]:
+        notes.append("acquisition and UW_UNCONFIRMED bounded only: %s" % ", ".join(
+            queue["reasons"]))
+        return
+    if rise != queue["false"]:
+        failures.append("UW_UNCONFIRMED rose by %d over the recovery, expected %d, one for each "
+                        "false candidate before the unique word of sent frame %d" % (
+                            rise, queue["false"], setup["word_frame"]))
+    if event.get("acquisition") is not None and event["acquisition"] != setup["word_frame"]:
+        failures.append("lock declared in sent frame %d, so the acquisition is in sent frame %d, "
+                        "not the first clean unique word in sent frame %d" % (
+                            event["lock_frame"], event["acquisition"], setup["word_frame"]))
 
 
 def main():

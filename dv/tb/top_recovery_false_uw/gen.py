@@ -37,6 +37,10 @@ FRAMES = DROP_FRAME + 10
 # Reset correlator settings
 ACCEPT_FRAC = 0x4000
 CORR_SHIFT = 7
+# Backups held by the frame unit, and the least distance in symbols of a backup's window from
+# the accepted window before it (Backup candidates in the frame sync design)
+BACKUP_N = 4
+BACKUP_GAP = 4
 # Items of the matched filter output whose tag window covers one input sample, and the Farrow
 # taps of an item around the base sample
 TAG_WINDOW = 128
@@ -44,17 +48,14 @@ FARROW_TAPS = (-1, 0, 1, 2)
 
 # Each case: ADC samples per symbol, unique word, end of the dropout against the start of frame
 # DROP_FRAME (in ADC samples or in symbols), runs as (frames after DROP_FRAME, "data" or
-# "position", first data symbol or first frame position of the window), and the rise of
-# UW_UNCONFIRMED that the recovery must show (None to report it only)
-LATE = dict(uw=32, end=("samples", -10), runs=[(0, "data", 100)], rejections=None)
-EARLY = dict(uw=32, end=("symbols", 16), runs=[(0, "data", 10)], rejections=1)
+# "position", first data symbol or first frame position of the window)
+LATE = dict(uw=32, end=("samples", -10), runs=[(0, "data", 100)])
+EARLY = dict(uw=32, end=("symbols", 16), runs=[(0, "data", 10)])
 TWO = dict(LATE, runs=[(0, "data", 100), (0, "data", 300)])
 # Windows in the two confirm frames of the acquisition, one ending UW_LEN symbols after the end of
 # the unique word (over the header) and one ending at the last symbol before the next unique word
-AFTER = dict(LATE, runs=[(1, "position", 32), (2, "position", 32)], rejections=0,
-             confirm_only=True)
-BEFORE = dict(LATE, runs=[(1, "position", 480), (2, "position", 480)], rejections=0,
-              confirm_only=True)
+AFTER = dict(LATE, runs=[(1, "position", 32), (2, "position", 32)], confirm_only=True)
+BEFORE = dict(LATE, runs=[(1, "position", 480), (2, "position", 480)], confirm_only=True)
 CASES = {
     "late_218": dict(LATE, sps=2.18),
     "late_230": dict(LATE, sps=2.30),
@@ -179,6 +180,34 @@ def correlator_scan(wave, setup, fmt, frames):
                 accepted=accepted)
 
 
+def queued_candidates(scan, fmt, last_erased, word_end, planted):
+    """False candidates that the unit takes before the unique word ending at word_end, by the
+    rules of Backup candidates in the frame sync design. Every accepted window from the end of
+    the erasure on is the acquisition or a backup when it ends at least 4 symbols past the
+    accepted window before it. Each false candidate is then rejected exactly once, so the rise
+    of UW_UNCONFIRMED and the acquisition of the word are exact, as long as the word leads its
+    own group of windows, at most BACKUP_N false candidates come before it and none of them is
+    accepted again at its check a frame later."""
+    accepted = [int(n) for n in np.flatnonzero(scan["accepted"]) if last_erased < n <= word_end]
+    leads = [n for number, n in enumerate(accepted)
+             if number == 0 or n - accepted[number - 1] >= BACKUP_GAP]
+    false = [n for n in leads if n < word_end]
+    reasons = []
+    if word_end not in leads:
+        reasons.append("the word ends fewer than %d symbols past another accepted window"
+                       % BACKUP_GAP)
+    if len(false) > BACKUP_N:
+        reasons.append("%d false candidates before the word" % len(false))
+    checked = [n for n in false if scan["accepted"][n + fmt.frame_len]
+               or scan["accepted"][n + fmt.frame_len + 1]]
+    if checked:
+        reasons.append("the check window of the candidate ending at frame %d position %d is "
+                       "accepted" % (checked[0] // fmt.frame_len, checked[0] % fmt.frame_len))
+    return dict(false=len(false), planted=len([n for n in planted if n < word_end]),
+                ends=["frame %d position %d" % (n // fmt.frame_len, n % fmt.frame_len)
+                      for n in false], exact=not reasons, reasons=reasons)
+
+
 def main():
     args = toplib.parse_args(__doc__)
     started = time.time()
@@ -286,6 +315,12 @@ def main():
                                                    early[0] % fmt.frame_len))
     if not scan["accepted"][uw_end + fmt.frame_len]:
         failures.append("the unique word of frame %d is not accepted" % (DROP_FRAME + 1))
+    queue = queued_candidates(scan, fmt, last_erased, uw_end + fmt.frame_len, planted)
+    print("  %d false candidates before the unique word of frame %d (%s), %d of them planted, "
+          "%s" % (queue["false"], DROP_FRAME + 1, ", ".join(queue["ends"]) or "none",
+                  queue["planted"], "so the acquisition and the rise of UW_UNCONFIRMED are exact"
+                  if queue["exact"] else "not exact: " + ", ".join(queue["reasons"])),
+          flush=True)
     if failures:
         for failure in failures:
             print("  %s" % failure)
@@ -314,7 +349,7 @@ def main():
                        frame_len=fmt.frame_len, modes=[int(m) for m in modes], bits=5,
                        lead=lock.LEAD, period=period, timing_offset=timing_offset, events=[event],
                        latency=latency, layout=[int(t) for t in fmt.layout()], clocks=clocks,
-                       windows=windows, rejections=case["rejections"],
+                       windows=windows, word_frame=DROP_FRAME + 1, queue=queue,
                        confirm_only=bool(case.get("confirm_only"))), handle)
     print("generated in %.1f s" % (time.time() - started), flush=True)
     return 0

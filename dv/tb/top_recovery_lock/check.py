@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Check the lock frame recovery test: the lock frame of every acquisition delivered whole and
-clean, the first clean frame within 4 frame lengths of the first clean ADC sample, false
-candidates counted, and every unerased decision right."""
+"""Check the lock frame recovery test: the lock frame of every recovery delivered whole and
+clean, its acquisition a clean unique word, the first clean frame within 4 frame lengths of the
+first clean ADC sample, rejections counted, and every unerased decision right."""
 
 import json
 import os
@@ -27,12 +27,6 @@ POLL_HALF = 32
 # Symbols before the end of a unique word from which a state change seen at a poll is taken as
 # that word's, for errors of the measured latency
 UW_SLACK = 40
-# Error of a poll's symbol against the flywheel, in symbols, allowed when FRAME_NUM is matched to
-# one flywheel phase
-FLYWHEEL_SLACK = 8
-# Clocks from the last symbol of a failed check window to the placed flywheel (14 to the lock
-# state and 16 more), from the frame sync design's Backup candidates
-SWITCH_CLOCKS = 30
 
 
 def main(extra=None):
@@ -199,39 +193,52 @@ def main(extra=None):
             before = state
         return out
 
-    def flywheel_runs(first_clock, last_clock, starts):
-        """Runs of polls whose FRAME_NUM one flywheel phase explains. FRAME_NUM is
-        floor(c + u / FRAME_LEN) at the poll of symbol u for a flywheel constant c, so every poll
-        bounds c, and a poll that no c of the run meets begins a new run. A poll in starts, the
-        first in confirm after search, begins one too, and its own FRAME_NUM is not used because
-        it can still be that of the search. Each run keeps its first poll index and the bounds
-        of c."""
-        runs = []
-        number = None
-        for index, poll in enumerate(polls):
-            if poll[0] < first_clock or poll[0] >= last_clock:
-                continue
-            raw = poll[4] >> 16
-            number = raw if number is None else number + ((raw - number) & 0xFFFF)
-            if index in starts:
-                runs.append(dict(first=index, low=-np.inf, high=np.inf, numbers=[]))
-                continue
-            symbol = poll_symbol(poll)
-            low = number - (symbol + FLYWHEEL_SLACK) / frame_len
-            high = number + 1 - (symbol - FLYWHEEL_SLACK) / frame_len
-            run = runs[-1] if runs else None
-            if run is None or max(run["low"], low) >= min(run["high"], high):
-                runs.append(dict(first=index, low=low, high=high, numbers=[number]))
-                continue
-            run.update(low=max(run["low"], low), high=min(run["high"], high))
-            run["numbers"].append(number)
-        return runs
+    def first_word(event):
+        """Earliest sent frame whose unique word the unit can acquire clean after an event. A
+        dropout or a burst tags samples, so that is the first word that its tags and the filter
+        no longer reach. A stop loses no sample, and every word after the loss of lock is clean,
+        but the unit searches only from the input-idle flag, which follows every item of the
+        samples before the stop except those held in the decimation and filter buffers, so that
+        is the first word that ends in those held samples or after them."""
+        if event["kind"] == "start":
+            return 0
+        if event["kind"] != "stop":
+            return untouched_word(event)
+        first = event["clean"] - (toplib.FILTER_BLOCK - 1 + toplib.FILTER_REACH
+                                  + toplib.STROBE_REACH) * (1 << setup["stages"])
+        index = event["first_frame"] - 1
+        while start_sample(index) + (uw_len - 1) * period < first:
+            index += 1
+        return index
 
-    # Judge every acquisition: the first of the run and one after every event
+    def untouched_word(event):
+        """First sent frame whose unique word begins after the tags and the filter reach of an
+        event."""
+        tail = event["clean"] + TAG_TAIL[event["kind"]] + reach + toplib.STROBE_REACH
+        return int(np.ceil((tail / period - setup["lead"] - setup["timing_offset"] + 0.5)
+                           / frame_len))
+
+    def history(first_clock, last_clock):
+        """STATE and FRAME_NUM at every poll that changes either, as printed text."""
+        out = []
+        before = None
+        for poll in polls:
+            if poll[0] < first_clock or poll[0] > last_clock:
+                continue
+            value = (poll[4] & 0x3, poll[4] >> 16)
+            if value != before:
+                out.append("%s %d at %d" % (("search", "confirm", "lock", "state 3")[value[0]],
+                                            value[1], poll[0]))
+            before = value
+        return ", ".join(out)
+
+    # Judge every lock: the first of the run and one after every event. Lock is declared in frame
+    # CONFIRM_N of the acquisition, so the acquisition is the lock frame less CONFIRM_N, and it
+    # must be a true unique word that the unit received clean.
     windows = [dict(name="start", kind="start", clean=0, bench_end=0, last_frame=0,
                     first_frame=0)] + events
     recovered = {}
-    false_total = 0
+    seen_total = 0
     search_total = 0.0
     for number, event in enumerate(windows):
         last_clock = windows[number + 1]["bench"] if number + 1 < len(windows) else 1 << 62
@@ -242,56 +249,22 @@ def main(extra=None):
             continue
         lock_poll = locks[0][0]
         lock_frame = uw_frame(poll_symbol(lock_poll))
+        acquisition = lock_frame - confirm
         entries = [s for s in steps if s[1] == STATE_SEARCH and s[2] == STATE_CONFIRM
                    and s[0][0] < lock_poll[0]]
         rejected = [s for s in steps if s[1] == STATE_CONFIRM and s[2] == STATE_SEARCH
                     and s[0][0] < lock_poll[0]]
-        candidates = []
-        for step in entries:
-            symbol = poll_symbol(step[0])
-            candidates.append((step[0][0], uw_frame(symbol), symbol - uw_frame(symbol) * frame_len,
-                               "search"))
-
-        # A backup taken at a failed check places the flywheel again with STATE left at confirm,
-        # so FRAME_NUM leaves the phase of the rejected candidate. The backup's frame takes the
-        # number after that of the failed check, and the first poll after the switch sees that
-        # number or the next one. More switches between two polls break that rule and leave the
-        # frame of the last one unknown.
-        lock_index = polls.index(lock_poll)
-        starts = {polls.index(s[0]) for s in entries}
-        runs = flywheel_runs(event["bench_end"], last_clock, starts)
-        switches = []
-        unknown = None
-        delay = uw_len - 1 + SWITCH_CLOCKS * lanes / period
-        for before, run in zip(runs, runs[1:]):
-            if run["first"] > lock_index:
-                break
-            previous, poll = polls[run["first"] - 1], polls[run["first"]]
-            if run["first"] in starts or previous[4] & 0x3 != STATE_CONFIRM or \
-                    poll[4] & 0x3 != STATE_CONFIRM:
-                continue
-            middle = (poll_symbol(previous) + poll_symbol(poll)) / 2
-            checked = int(round((before["low"] + before["high"]) / 2
-                                + (middle - delay) / frame_len))
-            window = frame_len * (checked + 1 - (run["low"] + run["high"]) / 2) + uw_len - 1
-            switches.append(poll)
-            seen = run["numbers"][0]
-            text = "backup after the failed check in FRAME_NUM %d, FRAME_NUM %d at the next poll" \
-                % (checked, seen)
-            candidates.append((poll[0], uw_frame(window), window - uw_frame(window) * frame_len,
-                               text))
-            unknown = None if 0 <= seen - (checked + 1) <= 1 else \
-                "FRAME_NUM rose from %d to %d between the polls of clocks %d and %d, more than " \
-                "one switch to a backup" % (previous[4] >> 16, seen, previous[0], poll[0])
-        candidates.sort()
-        acquisition = candidates[-1][1] if candidates else None
-        false = len(rejected) + len(switches)
-        false_total += false
-        event.update(lock_frame=lock_frame, acquisition=acquisition, rejected=false)
-        if unknown is not None and candidates[-1][0] == switches[-1][0]:
-            failures.append("%s: the frame of the acquisition is not known: %s" % (
-                event["name"], unknown))
-            acquisition = None
+        searched = [uw_frame(poll_symbol(s[0])) for s in entries]
+        seen_total += len(rejected)
+        lowest = first_word(event)
+        highest = untouched_word(event) if event["kind"] != "start" else None
+        event.update(lock_frame=lock_frame, acquisition=acquisition, rejected=len(rejected),
+                     entered=searched[-1] if searched else None, lowest=lowest,
+                     highest=highest)
+        if acquisition < lowest:
+            failures.append("%s: lock declared in sent frame %d, so the acquisition is in sent "
+                            "frame %d, before sent frame %d, the first unique word received clean"
+                            % (event["name"], lock_frame, acquisition, lowest))
 
         # Time spent searching with timing lock high, in frame lengths
         searching = 0
@@ -300,17 +273,15 @@ def main(extra=None):
                     before[2] & toplib.STATUS_TIMING_LOCK:
                 searching += (after[1] - before[1]) * lanes
         search_total += searching / frame_samples
-        text = ", ".join("frame %d position %.0f at clock %d (%s)" % (c[1], c[2], c[0], c[3])
-                         for c in candidates)
-        print("%s: %d acquisitions before the lock (%s), %d rejected, lock declared at the poll "
-              "of clock %d in sent frame %d (position %.0f)" % (
-                  event["name"], len(candidates), text, false, lock_poll[0], lock_frame,
-                  poll_symbol(lock_poll) - lock_frame * frame_len), flush=True)
-        if acquisition is not None and lock_frame - acquisition != confirm:
-            failures.append("%s: lock declared in sent frame %d, %d frames after the acquisition "
-                            "in sent frame %d, CONFIRM_N %d" % (
-                                event["name"], lock_frame, lock_frame - acquisition, acquisition,
-                                confirm))
+        print("%s: %d entries into confirm before the lock (in sent frames %s), %d returns to "
+              "search, lock declared at the poll of clock %d in sent frame %d (position %.0f), "
+              "acquisition in sent frame %d, first clean unique word in sent frame %d" % (
+                  event["name"], len(entries), searched, len(rejected), lock_poll[0], lock_frame,
+                  poll_symbol(lock_poll) - lock_frame * frame_len, acquisition, lowest),
+              flush=True)
+        first_entry = entries[0][0][0] if entries else lock_poll[0]
+        print("%s: STATE and FRAME_NUM from the first entry into confirm to the lock: %s" % (
+            event["name"], history(first_entry, lock_poll[0])), flush=True)
 
         # The lock frame must be the first frame of the episode, whole and correct
         frame = received.get(lock_frame)
@@ -341,7 +312,7 @@ def main(extra=None):
             if problems:
                 failures.append("%s: lock frame (sent frame %d): %s" % (
                     event["name"], lock_frame, ", ".join(problems)))
-        earliest = min((c[1] for c in candidates if c[3] == "search"), default=lock_frame)
+        earliest = min(searched + [acquisition])
         early = [f["index"] for f in frames if f["index"] >= 0 and
                  earliest <= f["index"] < lock_frame and not f["erased"].all()]
         if early:
@@ -366,22 +337,15 @@ def main(extra=None):
         recovered[event["name"]] = clean
         figure = (start_sample(clean) - event["clean"]) / frame_samples
         event.update(clean_frame=clean, figure=figure)
-        tail = event["clean"] + TAG_TAIL[event["kind"]] + reach + toplib.STROBE_REACH
-        expected = int(np.ceil((tail / period - setup["lead"] - setup["timing_offset"] + 0.5)
-                               / frame_len))
         print("%s [%s]: RECOVERY %.2f frame lengths from the first clean ADC sample (%+.0f symbols "
               "from sent frame %d) to the start of the first clean frame (sent frame %d), lock "
-              "frame %d, acquisition in sent frame %s, first untouched unique word in sent frame "
-              "%d, %d false candidates" % (
+              "frame %d, acquisition in sent frame %d, first untouched unique word in sent frame "
+              "%d, %d returns to search" % (
                   event["name"], build, figure, event["offset"], event["frame"], clean,
-                  lock_frame, acquisition, expected, false), flush=True)
+                  lock_frame, acquisition, highest, len(rejected)), flush=True)
         if clean != lock_frame and confirm >= 2:
             failures.append("%s: the first clean frame is sent frame %d, not the lock frame %d" % (
                 event["name"], clean, lock_frame))
-        if acquisition is not None and acquisition > expected and not false:
-            failures.append("%s: acquisition in sent frame %d, after the first untouched unique "
-                            "word in sent frame %d, with no false candidate" % (
-                                event["name"], acquisition, expected))
 
         # Above CONFIRM_N 2 the frame sync section's own bound of CONFIRM_N + 1 frame lengths from
         # the first clean symbol can pass 4 frame lengths, so the figure is only reported there
@@ -426,10 +390,34 @@ def main(extra=None):
         for name, value in wanted.items():
             if counters[name] != value:
                 failures.append("%s %d, expected %d" % (name, counters[name], value))
-        # Several switches between two polls show as one, so the count is a lower bound
-        if counters["UW_UNCONFIRMED"] < false_total:
-            failures.append("UW_UNCONFIRMED %d, %d candidates seen rejected in the polls" % (
-                counters["UW_UNCONFIRMED"], false_total))
+        # Every return to search seen in the polls follows a rejection
+        if counters["UW_UNCONFIRMED"] < seen_total:
+            failures.append("UW_UNCONFIRMED %d, %d returns to search seen in the polls" % (
+                counters["UW_UNCONFIRMED"], seen_total))
+
+        # When every rejection of the run returned to search, no backup was taken, so each
+        # acquisition is the last entry into confirm before its lock, and a recovery without a
+        # rejection takes the first untouched unique word or an earlier clean one
+        if counters["UW_UNCONFIRMED"] == seen_total:
+            for event in windows:
+                if "acquisition" not in event:
+                    continue
+                if event["entered"] != event["acquisition"]:
+                    failures.append("%s: lock declared in sent frame %d, %d frames after the "
+                                    "entry into confirm in sent frame %s, CONFIRM_N %d, with no "
+                                    "backup taken in the run" % (
+                                        event["name"], event["lock_frame"],
+                                        event["lock_frame"] - (event["entered"] or 0),
+                                        event["entered"], confirm))
+                if event["highest"] is not None and not event["rejected"] and \
+                        event["acquisition"] > event["highest"]:
+                    failures.append("%s: acquisition in sent frame %d, after the first untouched "
+                                    "unique word in sent frame %d, with no candidate rejected" % (
+                                        event["name"], event["acquisition"], event["highest"]))
+        else:
+            print("%d rejections and %d returns to search, so backups were taken and the "
+                  "acquisitions are bounded from below only" % (counters["UW_UNCONFIRMED"],
+                                                                seen_total), flush=True)
         over = []
         toplib.check_overflow(trace["polls"], counters["OVERFLOW_SEG"], failures, over)
         notes += over
@@ -439,8 +427,8 @@ def main(extra=None):
     if extra is not None:
         extra(dict(setup=setup, folder=folder, events=events, frames=frames, received=received,
                    counters=counters, polls=polls), failures, notes)
-    print("false candidates before a lock: %d over %d acquisitions and %.2f frame lengths of "
-          "search with timing lock" % (false_total, len(windows), search_total), flush=True)
+    print("returns to search before a lock: %d over %d locks and %.2f frame lengths of search "
+          "with timing lock" % (seen_total, len(windows), search_total), flush=True)
     for note in notes:
         print("note: %s" % note)
     for failure in failures:
