@@ -942,7 +942,9 @@ falls.
   requires one carrier verdict per unique word and pilot block in frame order with none failed, one
   closed segment entry per frame with every bound judged and passed, no data item tagged by the unit,
   each data item reading its own frame's mode, and exact positions, types and slip codes, an inserted
-  item taking the type of the position it repeats.
+  item taking the type of the position it repeats. Each segment ends with one frame more than the test
+  checks, so that the reset before the next segment comes after the verdict of the last checked pilot
+  block.
 
 The same ``fsc_fine`` stimulus was also run once by hand on the large build with ``FINE_EN`` 0, outside
 ``make test``. There 18 of the 24 runs at 10 dB exceeded the 30-degree bound, with loop frequency errors up

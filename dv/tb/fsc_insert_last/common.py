@@ -30,6 +30,10 @@ SLIPS = [("insert", "uw", 0), ("skip", "uw", 0), ("insert", "header", 0), ("skip
          ("skip", "pilot", 3)]
 FIRST_SLIP_FRAME = CONFIRM_N + 1
 FRAMES = FIRST_SLIP_FRAME + len(SLIPS) + 1
+# Send one frame past the checked ones. A block's verdict comes about 25 clocks after its last item
+# arrives, which in the large build is later than the end of the frame, and the reset that starts
+# the next segment would cut the verdict of the last pilot block.
+SENT_FRAMES = FRAMES + 1
 
 
 @dataclasses.dataclass
@@ -64,4 +68,4 @@ def slip_position(fmt, target, block):
 
 
 def frame_modes():
-    return [MODES[frame % len(MODES)] for frame in range(FRAMES)]
+    return [MODES[frame % len(MODES)] for frame in range(SENT_FRAMES)]
