@@ -913,9 +913,10 @@ a given-up tentative frame is reported as not taken once and never reaches the o
 descriptor entry is held at the end, and that both page counts are 0 at the end, so that two FRAME commits
 requested then, the second after the page flip of the first, both apply.
 
-``fsc_false_cand``, ``fsc_epoch_pos`` and ``fsc_insert_last`` use the frame format of ``fsc_seq_lock``
-(pilot blocks every 200 data symbols with the 128-symbol unique word, so that a false run fits between
-two blocks) at 40 dB, with ``CONFIRM_N`` and ``UW_LEN`` loaded anew at the reset before each segment and
+``fsc_false_cand`` and ``fsc_epoch_pos`` use the frame format of ``fsc_seq_lock`` (pilot blocks every
+200 data symbols with the 128-symbol unique word, so that a false run fits between two blocks), and
+``fsc_insert_last`` 512-symbol frames with 32- and 64-symbol unique words and 8 pilot symbols every 100
+data symbols. All three run at 40 dB, with ``CONFIRM_N`` and ``UW_LEN`` loaded anew at the reset before each segment and
 the items packed at the rate of 2.18 to 2.72 ADC samples per symbol. The harness also stands in for the
 sequencer here and reports a given-up tentative frame as not taken 4 clocks after ``fsc_tentative``
 falls.
