@@ -155,6 +155,11 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Carrier events between pilot blocks (phase steps of 20 to 80 degrees, quarter-turn slips, frequency steps), 30 per case at 10 and 20 dB | no unerased wrong data | 0 unerased of 3,818 to 4,789 symbols wrong by the carrier, every closed segment entry as the model | `fsc_seg_check` |
 | Data erased by the carrier check in clean tracking | none stated | 0 of 4,848 data symbols at 10 and 20 dB | `fsc_seg_check` |
 | Timing skips and inserts on and next to the last symbol of the unique word, the header, a pilot block and a pilot block cut by the frame end, frame unit alone, full rate and random item counts | every block measured once, inserted items in no block, no data erased beyond the slip rule | every block of 14 frames per run closed once with the sums of its own symbols, no data symbol erased by the unit, every segment entry as its verdicts | `fsc_slip_block` |
+| False candidates on data before the first clean unique word, frame unit alone: one, two and four copies of the unique word on a QPSK point and one ending 36 symbols before the word, `CONFIRM_N` 1 and 2, 30 dB; one or two copies after an erasure into a unique word of 32, 64 and 128 symbols at `CONFIRM_N` 1 to 3, 40 dB | lock at the rule's frame, the lock frame tentative from its start, one rejection per copy | lock declared `CONFIRM_N` frames after the first clean unique word in every case of both builds, each copy rejected once (all but the last of four copies by the pilot test before its check window), the lock frame taken from its start, and in `fsc_backup` clean at `CONFIRM_N` 2 and erased by the fine stage at `CONFIRM_N` 1 with the next frame clean; in one `fsc_false_cand` case at `CONFIRM_N` 1 the lock frame started 15 clocks after the last copy's check window and so was not tentative, as the interface states | `fsc_backup`, `fsc_false_cand`, `fsc_epoch_pos` |
+| Inserts and skips after the last position of the unique word, the header and a pilot block in lock, frame unit alone, 2.18 to 2.72 samples per symbol, QPSK to 16APSK | each block closes once, data apart from the slip erasure | every block verdict in frame order, no data item tagged by the unit, every data item on its frame's mode | `fsc_insert_last` |
+| Loss of lock (`RELOCK`, a fall of timing lock, an input stop) at positions 2 to 1,000 of frames with an erased header, an undecided header and at a frame start | every data symbol of a frame whose header is not decided erased, every started frame written | 0 of 37,406 data items in lock tagged beyond the input, 28 frames started in lock or tentatively, every one written | `fsc_erase_unlock` |
+| Slips aimed after the last position of the unique word, the header and each pilot block through the whole chain, 2.72 samples per symbol, QPSK, 8PSK and 16APSK at 40 dB | no checker fires, erasures as the slip and segment rules, no unerased wrong decision | every target reached (small build: 7 to 12 skips and 8 to 12 inserts per target), 52 frames with 0 unerased wrong decisions and 0 erasures beyond the rules, 8 frames whose header lost its decision to the slip's timing erasure | `top_slip_block_end` |
+| Timing lock detector with a label swap in the clock of a span update or up to two clocks before it, `LOCK_SPAN` 1 to 4 at 1.6 to 2 symbols per clock | averages as the model | every average and decision as the model in all 5 cases of both builds | `str_lock_exact` |
 | Carrier steps mid-frame through the whole chain, 20 dB QPSK | no unerased wrong hard decision | 0, 9,272 of 13,332 symbols erased after the steps, 0 of 3,636 before | `top_car_step` |
 | Carrier check off past the segment buffer (2,016-symbol pilot period, or `PILOT_LEN` 1) | check off, no hold | `SEG_OFF` set at every frame start, no entry waits | `fsc_seg_off` |
 | Pilot-block phase error under frequency offset and phase noise | at most 4 degrees rms | 2.4 degrees rms | `fsc_carrier` |
