@@ -310,6 +310,13 @@ Known weaknesses:
 - A 128-symbol unique word with `UW_PAT2` and `UW_PAT3` left at their reset value of 0 was seen in one
   probe run to declare frame lock and then deliver every frame wholly erased with mode 14. It is not
   reduced further.
+- After a label swap of the timing lock detector the relabelled strobes reach the detector about 20
+  clocks later, so at `LOCK_SPAN` 4 and about 2 symbols per clock the next two or three spans still add
+  sums under the old labels into the swapped averages, which can push them toward a second swap. This is
+  found by reasoning, not simulated, and the timing design does not address it.
+- A loss of lock closes the waiting segment entries in its own clock, so a carrier bound of an item
+  tagged in lock that is judged a few clocks later fails, and the data segment before it is erased (up
+  to 224 data symbols in `fsc_erase_unlock`). No symbol is left unerased by it.
 - The large build's pairing stage holds one on-time item per clock and relies on the timing unit's item
   order (one on-time item follows another only across an empty clock). `a_pair_every_on` asserts it in
   every simulation, and the slip-repair proofs assume it.
