@@ -423,13 +423,12 @@ The rows do not all come from one run. The Run column gives the source of each r
   boundary figure under the current budgets.
 
 The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
-``make synth-<unit>-small`` and timed against both SDC files, and so was the large build's ``fe``, ``str`` and
-``seq``. The small build's ``fsc`` ran on RTL before this tree's tentative lock frame and loss of lock at a
-fall of timing lock, and the large build's ``seq`` on RTL before the pairing of every on-time item and the
-tentative lock frame. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
+``make synth-<unit>-small`` and timed against both SDC files, and so was the large build's ``fe`` and ``str``.
+``seq`` was synthesized again in both builds on the current RTL. The small build's ``fsc`` ran on RTL before
+this tree's tentative lock frame and loss of lock at a fall of timing lock. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
 ``str`` and ``fsc`` have new figures. The small build's ``regs`` was synthesized again with
 ``make synth-regs-small`` after the routing of the unit events moved into the block, while the large build's
-``regs`` row is from the RTL before that move. The small build's ``seq``, ``pp`` and ``spad`` rows and the other
+``regs`` row is from the RTL before that move. The small build's ``pp`` and ``spad`` rows and the other
 rows of the large build were not run again.
 
 The small build's ``fe``, ``dec``, ``mf`` and ``dmap`` were synthesized and timed once more on the RTL of commit
@@ -543,13 +542,13 @@ Small build (``LANES`` = 1):
      - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 16 cells
      - new
    * - seq
-     - 67,176
-     - 10,562
-     - 1,193
+     - 68,623
+     - 11,319
+     - 1,334
      - 0
-     - ``spad_src_run``, ``u_in.seq_data_run[3]$_DFF_PN0_/D``, 27 cells
-     - 170
-     - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cells
+     - ``reg_seq_cfg[65]``, ``u_geo.geo_pwr_lo[21]$_DFF_PN0_/D``, 24 cells
+     - 172
+     - ``u_sched.u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
      - new
 
 Large build (``LANES`` = 4):
@@ -657,22 +656,23 @@ Large build (``LANES`` = 4):
      - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 31 cells
      - new
    * - seq
-     - 86,103
-     - 20,006
-     - 278
+     - 78,976
+     - 21,271
+     - 613
      - 0
-     - ``u_tag.seq_rec_rd[5]$_DFFE_PN0P_/QN``, ``u_in.seq_data_run[13]$_DFF_PN0_/D``, 40 cells
-     - 178
-     - ``u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
+     - ``u_front.u_in.u_pair.seq_sym_first_s2[0]$_DFF_P_/Q``, ``u_front.u_in.seq_fifo[13][10]$_DFFE_PP_/D``, 48 cells
+     - 171
+     - ``u_sched.u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
      - new
 
-Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, so no path
-needed a fix and no timing exception was added. The smallest slack is that of ``seq`` in the large build, 278 ps
-on a 40-cell path from the read pointer of the record queue (``u_tag.seq_rec_rd``) through the sequencer's busy
-term and the start test of the input stage into its data run counter. The read pointer drives the read address
-of the record RAM macros, which has no buffer tree before placement. ``fsc``
-in the large build has the deepest path, 53 cells from the position counter into the phase accumulator with
-521 ps to spare. Depth counts cells, and a ripple adder bit is two of them, which is why paths of 30 to 50 cells
+Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, and no
+timing exception was added. The smallest slack is that of ``fsc`` in the large build,
+599 ps on its deepest path, 54 cells from the item count into the phase accumulator. ``seq`` in the large build
+follows with 613 ps on a 48-cell path from the frame-start flag of the pairing stage through the slip repair
+into the symbol queue. The sequencer's permission to start an episode is formed from its busy flags, which
+include the record queue's read pointer, and that pointer drives the read address of the record RAM macros
+with no buffer tree before placement. The repair therefore applies the permission after its chain (see the
+sequencer design). Depth counts cells, and a ripple adder bit is two of them, which is why paths of 30 to 50 cells
 still fit. Layout adds wire and clock-tree delay that these figures leave out.
 
 Every port path that failed the half-period budget in the previous tables now meets the boundary run in the
@@ -690,7 +690,7 @@ units timed again:
      - ``reg_fsc_cfg`` to ``u_in.seq_data_run``, 45 cells
      - -623
      - the input stage takes the frame layout from registers (see the sequencer design)
-     - 178
+     - 171
    * - ``dmap`` small and large
      - ``pp_eq_desc`` to ``dmap_eq_ready``
      - -383 and -434
@@ -719,15 +719,15 @@ The ready path that crossed ``pp``, ``spad`` and ``dmap`` in one clock is now br
 ``spad`` and ``dmap``, so each unit's ready is a flip-flop. ``regs`` meets the 90 % output delay on all 2,679 of
 its flip-flop driven outputs with at least 33 ps, the slowest being ``reg_seq_cfg[49]`` (a bit of ``STEP``),
 which also fans out to the commit checks inside the block and so has a buffer tree. ``mxe`` meets it on its 57 drain header outputs with 175 ps, and
-``seq`` on ``seq_primary_now`` and ``seq_tag_cnt`` with 170 ps. The large build's ``pp`` and ``mf`` were not
+``seq`` on ``seq_primary_now`` and ``seq_tag_cnt`` with at least 171 ps. The large build's ``pp`` and ``mf`` were not
 timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 67,176, ``spad`` 54,963,
+- Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,623, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 200,252, ``fe`` 112,628, ``str`` 108,104, ``seq`` 85,716, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 200,252, ``fe`` 112,628, ``str`` 108,104, ``seq`` 78,976, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.

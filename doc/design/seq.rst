@@ -131,6 +131,13 @@ start at the earliest and then passes the frame unit's output register and three
 sequencer, so it reaches the repair four clocks after the frame start or later, when the copy already holds
 the new layout.
 
+The permission to start an episode (``seq_start_ok``) is formed in the same clock from the busy flags of
+the whole sequencer, so it settles late. The repair builds its pushes and next state as if a start were
+allowed, and while it waits without the permission it takes the result of a clock without a start
+instead: its state held, no push, and the frames not taken reported. Only the write count of the symbol
+queue and the repair registers wait for the permission, and the outputs are those of a start test that
+includes it.
+
 The repaired symbols wait in a 16-entry queue, which takes up to two symbols and two placeholders per
 clock and gives two symbols (one store word) per clock. A word holds the on-time and midpoint samples of
 two symbols, sample ``k`` at bits ``[16*k +: 16]`` with the real part in the low byte.

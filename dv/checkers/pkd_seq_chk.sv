@@ -1138,7 +1138,8 @@ module pkd_seq_in_untaken_chk #(
     input logic lone,
     input logic [ENTRY_W*PUSH_N-1:0] push,
     input logic [SYM_IN-1:0] sym_vld,
-    input logic [SYM_IN-1:0] sym_first
+    input logic [SYM_IN-1:0] sym_first,
+    input logic start_ok
 );
 
   localparam logic [1:0] ST_WAIT = 2'd0;
@@ -1160,6 +1161,13 @@ module pkd_seq_in_untaken_chk #(
 
   a_abort_trial :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> trial && state == ST_RUN);
+
+  // A waiting repair without the start permission pushes nothing and keeps its state
+  a_wait_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_WAIT && !start_ok |->
+      push_n == 4'd0 && state_next == ST_WAIT && skip_next == skip)
+  else $error("pkd_seq_in_untaken_chk: repair left the wait or pushed without the permission");
 
   // Symbols that start a frame of the stream, and entries pushed as a frame's first
   logic [SYM_IN-1:0] sym_start;
@@ -1228,7 +1236,8 @@ bind pkd_seq_in pkd_seq_in_untaken_chk #(
     .lone      (seq_lone_untaken),
     .push      (rep_push),
     .sym_vld   (seq_sym_vld_s2),
-    .sym_first (seq_sym_first_s2)
+    .sym_first (seq_sym_first_s2),
+    .start_ok  (seq_start_ok)
 );
 
 // Formal proof properties, bank load wait

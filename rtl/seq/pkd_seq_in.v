@@ -266,6 +266,29 @@ module pkd_seq_in (
     end
   endfunction
 
+  // Report the frames of a waiting clock without a start
+  reg wait_untaken;
+  reg [3:0] wait_untaken_desc;
+  reg wait_drop;
+  integer wait_sym;
+
+  always @(*) begin
+    wait_untaken = 1'b0;
+    wait_untaken_desc = 4'd0;
+    wait_drop = 1'b0;
+    for (wait_sym = 0; wait_sym < SYM_IN; wait_sym = wait_sym + 1) begin
+      if (seq_sym_vld_s2[wait_sym] && seq_sym_first_s2[wait_sym]) begin
+        wait_untaken = 1'b1;
+        wait_untaken_desc = seq_sym_desc_s2[4*wait_sym+:4];
+        wait_drop = seq_skip;
+      end
+    end
+    if (seq_lone_untaken && !wait_untaken) begin
+      wait_untaken = 1'b1;
+      wait_untaken_desc = seq_lone_desc;
+    end
+  end
+
   // Build the pushes of this clock
   always @(*) begin
     rep_state = seq_state;
@@ -323,9 +346,9 @@ module pkd_seq_in (
         end
 
         // Start an episode at a frame start, with a placeholder first when its position 0 was
-        // skipped
-        if ((rep_state == ST_WAIT) && seq_start_ok && !seq_in_abort && seq_room_ok &&
-            seq_lock_s2 && seq_sym_first_s2[sym]) begin
+        // skipped. The start permission is applied after the loop.
+        if ((rep_state == ST_WAIT) && !seq_in_abort && seq_room_ok && seq_lock_s2 &&
+            seq_sym_first_s2[sym]) begin
           rep_state = ST_RUN;
           rep_trial = seq_tent_s2;
           rep_trial_desc = seq_sym_desc_s2[4*sym+:4];
@@ -471,6 +494,28 @@ module pkd_seq_in (
           rep_pos = (rep_entry[E_FL]) ? 16'd0 : rep_pos + 16'd1;
         end
       end
+    end
+
+    // Hold the wait state when no episode may start
+    // seq_start_ok comes from the busy flags of the whole sequencer and settles late in the clock, so
+    // the chain above is formed as if a start were allowed and only this select waits for it. The
+    // values are those that the chain gives in the wait state without a start.
+    if ((seq_state == ST_WAIT) && !seq_start_ok) begin
+      rep_state = ST_WAIT;
+      rep_pos = seq_next_pos;
+      rep_last = seq_frame_last;
+      rep_data_run = seq_data_run;
+      rep_pilot_run = seq_pilot_run;
+      rep_desc = seq_last_desc;
+      rep_ins = seq_ins_pend;
+      rep_skip = seq_skip;
+      rep_trial = seq_trial;
+      rep_trial_desc = seq_trial_desc;
+      rep_admit = 1'b0;
+      rep_n = {PUSH_W{1'b0}};
+      rep_untaken = wait_untaken;
+      rep_untaken_desc = wait_untaken_desc;
+      rep_drop = wait_drop;
     end
   end
 
