@@ -552,6 +552,15 @@ known-issues list of the README.
      - The swap applies before the update of the same clock, and the update's step is taken from the
        swapped averages.
      - ``str_lock_exact`` (cases ``late`` and ``short_span*``)
+   * - CT-38
+     - ``seq_idle`` falls two clocks after a lock episode starts, so the register block can apply a SEQ
+       commit in the clock of the start or in one of the two after. The sequencer's clear at the end of
+       the settling after the commit then resets the record-queue room and window state under the running
+       episode, and the room checker fails in both builds.
+     - high
+     - None yet. Listed in the README.
+     - ``seq_commit_race`` (known issue), and ``seq_commit_start`` for the commits that do not meet a
+       start
 
 Review of the tentative lock frame
 ----------------------------------

@@ -43,6 +43,7 @@ class Config:
         self.dist_lag = 48
         self.dist_hi0 = 65535
         self.drop_ok = 0
+        self.commit_line = -1
         for key, value in kw.items():
             setattr(self, key, value)
 
@@ -365,7 +366,7 @@ def write_run(out, cfg, lines, layers, expect_rows, extra=None, fb_layers=None,
                   stall_len=cfg.stall_len, expect=len(expect_rows))
     for key in ("pwr_lo", "pwr_hi", "hyst_enter", "hyst_exit", "fill_mark", "bank_valid",
                 "load_req", "load_at", "load_bank", "swap_at", "dist_mode", "dist_lag",
-                "dist_hi0", "drop_ok"):
+                "dist_hi0", "drop_ok", "commit_line"):
         params[key] = getattr(cfg, key)
     params["fb_layers"] = 0
     if fb_layers:

@@ -65,6 +65,10 @@ module tb_seq_harness #(
   logic [3:0] seq_untaken_desc;
   logic seq_evt_frame_drop;
 
+  // SEQ commit strobe, which the register block raises the clock after it finds the sequencer idle
+  logic reg_cmt_seq = 1'b0;
+  logic cmt_wait = 1'b0;
+
   // Engine and post-processing
   logic seq_job_valid;
   logic [PKD_JOB_W-1:0] seq_job;
@@ -182,7 +186,7 @@ module tb_seq_harness #(
       .reg_seq_cfg       (reg_seq_cfg),
       .reg_seq_ctl       (reg_seq_ctl),
       .reg_seq_ctl_wr    (reg_seq_ctl_wr),
-      .reg_cmt_seq       (1'b0),
+      .reg_cmt_seq       (reg_cmt_seq),
       .seq_stat          (seq_stat),
       .seq_idle          (seq_idle),
       .seq_job_valid     (seq_job_valid),
@@ -537,6 +541,7 @@ module tb_seq_harness #(
   int p_stall_len = 0;
   int p_expect = 0;
   int p_drop_ok = 0;
+  int p_commit_line = -1;
   int idle_clocks;
   int p_clocks = 0;
 
@@ -619,6 +624,7 @@ module tb_seq_harness #(
         "stall_len": p_stall_len = value;
         "expect": p_expect = value;
         "drop_ok": p_drop_ok = value;
+        "commit_line": p_commit_line = value;
         "clocks": p_clocks = value;
         default: begin
           $display("TEST FAILED: unknown parameter %s", key);
@@ -809,6 +815,7 @@ module tb_seq_harness #(
   // Drive the stimulus, one line per clock
   int stim_fd;
   int stim_done = 0;
+  int stim_line = 0;
 
   // Drive the frame unit's input items, with bit 6 of the operation word for the input-idle flag
   task automatic drive_fsc_line();
@@ -849,8 +856,19 @@ module tb_seq_harness #(
     if (code != 2) begin
       stim_done = 1;
       fsc_t2_cnt <= '0;
+      reg_cmt_seq <= 1'b0;
       return;
     end
+
+    // Request a commit at the set line and apply it once the sequencer is idle
+    if (stim_line == p_commit_line) cmt_wait = 1'b1;
+    reg_cmt_seq <= cmt_wait && seq_idle;
+    if (cmt_wait && seq_idle) begin
+      cmt_wait = 1'b0;
+      $fdisplay(untaken_fd, "commit %0d 0", stim_line);
+    end
+    stim_line++;
+
     fsc_t2_cnt <= cnt[CNT_W-1:0];
     fsc_lock   <= lock[0];
     fsc_tentative <= lock[1];
@@ -934,6 +952,9 @@ module tb_seq_harness #(
       $fatal(1);
     end
     stim_done = 0;
+    stim_line = 0;
+    cmt_wait = 1'b0;
+    reg_cmt_seq <= 1'b0;
     out_count = 0;
     overflow_count = 0;
     fold_count = 0;
