@@ -422,11 +422,10 @@ The rows do not all come from one run. The Run column gives the source of each r
 - ``earlier`` rows keep the figures of a previous run. Their netlists were not timed again, so they have no
   boundary figure under the current budgets.
 
-The small build's ``fe``, ``dec``, ``mf``, ``str``, ``fsc``, ``mxe`` and ``dmap`` were synthesized again with
-``make synth-<unit>-small`` and timed against both SDC files, and so was the large build's ``fe`` and ``str``.
-``seq`` was synthesized again in both builds on the current RTL. The small build's ``fsc`` ran on RTL before
-this tree's tentative lock frame and loss of lock at a fall of timing lock. ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` gave exactly the figures of their earlier rows, and
-``str`` and ``fsc`` have new figures. The small build's ``regs`` was synthesized again with
+The small build's ``fe``, ``dec``, ``mf``, ``mxe`` and ``dmap`` were synthesized again with
+``make synth-<unit>-small`` and timed against both SDC files, and so was the large build's ``fe``. They gave
+exactly the figures of their earlier rows. ``str``, ``fsc`` and ``seq`` were synthesized again in both builds
+on the current RTL. The small build's ``regs`` was synthesized again with
 ``make synth-regs-small`` after the routing of the unit events moved into the block, while the large build's
 ``regs`` row is from the RTL before that move. The small build's ``pp`` and ``spad`` rows and the other
 rows of the large build were not run again.
@@ -479,13 +478,13 @@ Small build (``LANES`` = 1):
      - ``u_ifft.u_s1.mf_pos_out[1]$_DFF_PN0_/QN``, ``mf_evt_ovf[0]``, 11 cells
      - new
    * - str
-     - 36,064
-     - 5,095
-     - 1,376
+     - 37,427
+     - 5,309
+     - 1,573
      - 0
-     - ``u_loop.str_freq_int[0]$_DFF_PN0_/QN``, ``u_loop.str_freq_int[34]$_DFF_PN0_/D``, 35 cells
-     - 1,276
-     - ``u_loop.str_err_g4[34]$_DFFE_PN0P_/QN``, ``str_stat[189]``, 4 cells
+     - ``u_lock.str_swap$_DFF_PN0_/QN``, ``u_lock.str_step_mid_l7[30]$_DFF_P_/D``, 31 cells
+     - 1,317
+     - ``str_idle_r$_DFF_PN0_/QN``, ``str_stat[128]``, 4 cells
      - new
    * - dmap
      - 89,381
@@ -533,13 +532,13 @@ Small build (``LANES`` = 1):
      - ``mxe_drn_acc_i[96]``, ``g_lane[3].u_rq_i.pp_sum_s4[32]$_DFF_P_/D``, 31 cells
      - new
    * - fsc
-     - 119,203
-     - 16,413
-     - 1,077
+     - 153,565
+     - 20,845
+     - 675
      - 0
-     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``u_pos.fsc_step_pend[31]$_DFF_PN0_/D``, 40 cells
-     - 690
-     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 16 cells
+     - ``u_sync.fsc_acq_ref[1]$_DFFE_PN0P_/QN``, ``u_pos.fsc_phase_reg[30]$_DFF_PN0_/D``, 45 cells
+     - 499
+     - ``u_pos.fsc_pos_reg[4]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 21 cells
      - new
    * - seq
      - 68,623
@@ -593,13 +592,13 @@ Large build (``LANES`` = 4):
      -
      - earlier
    * - str
-     - 108,104
-     - 14,890
-     - 1,432
+     - 107,537
+     - 14,919
+     - 1,337
      - 0
-     - ``u_nco.str_eta[0]$_DFFE_PN0P_/QN``, ``u_nco.str_floor_s1[6]$_DFF_P_/D``, 33 cells
-     - 1,233
-     - ``str_t2_cnt[1]$_DFF_PN0_/QN``, ``str_t2_cnt[1]``, 5 cells
+     - ``u_nco.str_frac_s3[16]$_DFF_P_/Q``, ``u_nco.str_prod_s4[62]$_DFF_P_/D``, 38 cells
+     - 1,253
+     - ``str_t2_cnt[2]$_DFF_PN0_/QN``, ``str_t2_cnt[2]``, 5 cells
      - new
    * - dmap
      - 280,257
@@ -647,13 +646,13 @@ Large build (``LANES`` = 4):
      -
      - earlier
    * - fsc
-     - 200,252
-     - 27,285
-     - 599
+     - 238,606
+     - 32,113
+     - 342
      - 0
-     - ``u_pos.fsc_cnt_s0[1]$_DFF_PN0_/QN``, ``u_pos.fsc_phase_reg[30]$_DFF_PN0_/D``, 54 cells
-     - 113
-     - ``u_pos.fsc_pos_reg[0]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 31 cells
+     - ``u_pos.fsc_slip_s0[2]$_DFF_P_/Q``, ``u_pos.fsc_phase_reg[31]$_DFF_PN0_/D``, 58 cells
+     - 189
+     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 30 cells
      - new
    * - seq
      - 78,976
@@ -724,10 +723,10 @@ timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 119,203, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,623, ``spad`` 54,963,
+- Small build: ``fsc`` 153,565, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,623, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 200,252, ``fe`` 112,628, ``str`` 108,104, ``seq`` 78,976, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 238,606, ``fe`` 112,628, ``str`` 107,537, ``seq`` 78,976, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.
@@ -800,8 +799,9 @@ The cells after synthesis are those of the run's own synthesis step (``make pnr-
 layout then starts from, except where the table names another source. ``dec``, ``str`` and ``regs`` give the
 cells of ``make synth``, which runs the same flow step with the same parameters against the unit SDC, and the
 three runs marked "its layout run" give the synthesis step of that run. The synthesis steps of
-``spad_cap``, ``seq_front`` and ``seq_sched`` ran on RTL before this tree's capture run end, short-ring drop,
-pairing of every on-time item and tentative lock frame, so their cells are not those of this tree.
+``spad_cap`` and ``seq_sched`` ran on RTL before this tree's capture run end, short-ring drop, pairing of
+every on-time item and tentative lock frame, so their cells are not those of this tree. ``seq_front``,
+``fsc_pos`` and ``fsc_acc`` were synthesized again on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -840,7 +840,7 @@ pairing of every on-time item and tentative lock frame, so their cells are not t
      - ``seq``
      - ``pkd_seq_front``
      - ``LANES`` 1, ``BANK_WORDS`` 64, ``IDX_W`` 16
-     - 30,509
+     - 34,278
      - slip repair and quantization, the memory-sourced input, the window store writer with its segment ring and
        power monitor, and the erasure and symbol record builder
    * - ``seq_sched``
@@ -860,13 +860,13 @@ pairing of every on-time item and tentative lock frame, so their cells are not t
      - ``fsc``
      - ``pkd_fsc_pos``
      - ``LANES`` 1
-     - 5,155
+     - 5,428
      - the frame flywheel, item tags and carrier phase, which hold the unit's deepest path
    * - ``fsc_acc``
      - ``fsc``
      - ``pkd_fsc_acc``
      - ``LANES`` 1
-     - 6,369
+     - 6,396
      - the block sums of the carrier loop
    * - ``fsc_vec``
      - ``fsc``
@@ -926,7 +926,7 @@ pairing of every on-time item and tentative lock frame, so their cells are not t
      - ``str``
      - ``pkd_str``
      - ``LANES`` 1
-     - 36,064 (``make synth``)
+     - 37,427 (``make synth``)
      - the whole unit
    * - ``mxe_4x2``
      - ``mxe``
@@ -965,7 +965,7 @@ runs, which is only a guide because a flat unit and its submodules alone do not 
        out. The smaller modules have no run yet.
    * - ``seq``
      - ``pkd_seq_geo`` and the logic of ``pkd_seq``
-     - logic of the unit's own top module (the three runs sum to 68,248 cells against 67,176 for the unit)
+     - logic of the unit's own top module (the three runs sum to about 68,000 cells against 68,623 for the unit)
    * - ``pp``
      - the requantizers and output buffer columns beyond 8 x 2
      - the same modules, laid out at the reduced array
