@@ -965,7 +965,7 @@ runs, which is only a guide because a flat unit and its submodules alone do not 
        out. The smaller modules have no run yet.
    * - ``seq``
      - ``pkd_seq_geo`` and the logic of ``pkd_seq``
-     - logic of the unit's own top module (the three runs sum to about 68,000 cells against 68,623 for the unit)
+     - logic of the unit's own top module (the three runs sum to 72,017 cells against 68,623 for the unit, ``seq_sched`` on earlier RTL)
    * - ``pp``
      - the requantizers and output buffer columns beyond 8 x 2
      - the same modules, laid out at the reduced array
