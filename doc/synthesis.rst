@@ -1088,6 +1088,18 @@ earliest, reference flip-flop and latest.
      - 123 / 137 / 144
      - 0
      - 0
+   * - ``fsc_pos``
+     - 6,855
+     - 807
+     - 49.5 %
+     - -1,096 ps
+     - 7 ps
+     - -504 ps
+     - 18 ps
+     - 133 / 148 / 158
+     - 67 / 74 / 81
+     - 0
+     - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
 worst hold path is a drain header output against its hold requirement at the fast corner. Its worst hold
@@ -1106,6 +1118,14 @@ twiddle ``g_path[0].mf_cd_s1[0]``.
 ``regs`` took 154 minutes with 4 cores beside other work on the machine, 97 of them in detailed routing, and
 about 11.5 GB. Its reference flip-flop is a flip-flop with a generated name (``_49876_``) in the final
 netlist, and it was laid out with the corner script that checks the port delays.
+
+``fsc_pos`` fails. It was laid out on the RTL before the pilot-pair marks that the pilot test of the frame
+unit added to the correlator tags, and took 29 minutes and about 3 GB. Its worst setup path runs from the
+input ``fsc_frame_len_r`` through the position and tag logic to the output ``fsc_sym_tag``, which feeds the
+correlator inside the unit with no register between. Against ``syn/boundary.sdc`` such a path is given half
+the period at each end, so it has no time left for its own logic, while inside the unit the same path is
+register to register and meets the clock in ``make synth``. The run therefore needs port budgets taken from
+the unit, or registered tag outputs, before it can pass. It was not run again on the current RTL.
 
 The engine and W32 twiddle layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the
 check was run again on a copy of each final database, its constraints and its parasitics, loaded outside the
