@@ -1457,7 +1457,9 @@ The table was measured before the latest area changes of the unit. Since then th
 sum instead of the third adder tree, the correlator angle is taken by the CORDIC of the carrier loop instead of a
 second ``pkd_fsc_vec``, and the loop multipliers are 17 x 16 bits instead of 32 x 32. The peak test and the block
 sums now sit in ``pkd_fsc_det`` and ``pkd_fsc_acc``, which the table counts in ``pkd_fsc_corr`` and
-``pkd_fsc_car``. ``make synth-breakdown`` was not run again. The unique-word correlator (``pkd_fsc_corr``) was the
+``pkd_fsc_car``. The backup candidates, the pilot test (``pkd_fsc_pil``) and the slip and erasure-mark rules
+then raised the unit from 119,203 to 153,565 cells in the small build (``make synth-fsc-small``), and which
+modules took that growth was not measured, because ``make synth-breakdown`` was not run again. The unique-word correlator (``pkd_fsc_corr``) was the
 largest block. Its 128-entry history keeps 12-bit differential products and energies, and most of its cells are
 the multiplexers that shift the history and mask it with the programmable word length. Two full adder trees over
 the history (``pkd_fsc_tree``) follow it.
