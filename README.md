@@ -322,6 +322,10 @@ Known weaknesses:
 - A 128-symbol unique word with `UW_PAT2` and `UW_PAT3` left at their reset value of 0 was seen in one
   probe run to declare frame lock and then deliver every frame wholly erased with mode 14. It is not
   reduced further.
+- The sequencer interface says that a frame starting in the three clocks after a SEQ commit is not
+  taken. `seq_commit_start` keeps a frame out for a commit requested from 1 clock before to 2 clocks
+  after the clock in which its first symbol forms, four clocks counted at the request, and the two
+  reference points have not been reconciled.
 - After a label swap of the timing lock detector the relabelled strobes reach the detector about 20
   clocks later, so at `LOCK_SPAN` 4 and about 2 symbols per clock the next two or three spans still add
   sums under the old labels into the swapped averages, which can push them toward a second swap. This is
