@@ -967,11 +967,12 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
-over the whole suite, 373 runs on 177 compiled models in both builds, with the exclusions of
-``dv/coverage/exclusions``. Every run passed but the eight listed known issues. Every simulation of the
-runs, those eight included, wrote its data, and all 376 data files are counted. There are three more files
-than runs, because the post steps of ``fsc_reset_state``, ``top_corner`` and ``top_eq_gain`` simulate again
-in both builds and the three script tests simulate nothing. The top holds only wiring, so it has no
+over the whole suite, 453 runs on 191 compiled models in both builds, with the exclusions of
+``dv/coverage/exclusions``. Every run passed but the ten listed known issues. Every simulation of the
+runs wrote its data except the two runs of ``seq_commit_race``, whose known failure stops the simulation
+before it writes, and all 456 data files are counted. There are five more files than counted runs,
+because the post steps of ``fsc_reset_state``, ``top_corner``, ``top_eq_gain`` and ``top_slip_block_end``
+simulate again in both builds and the three script tests simulate nothing. The top holds only wiring, so it has no
 point of its own.
 
 .. list-table::
@@ -998,9 +999,9 @@ point of its own.
      - 98.3% (118 of 120)
      - 96.7% (29 of 30)
    * - ``fsc``
-     - 99.8% (2,060 of 2,064)
-     - 99.0% (517 of 522)
-     - 98.1% (104 of 106)
+     - 99.9% (2,301 of 2,304)
+     - 99.1% (565 of 570)
+     - 97.8% (135 of 138)
    * - ``mf``
      - 98.4% (610 of 620)
      - 97.3% (214 of 220)
@@ -1018,21 +1019,21 @@ point of its own.
      - 100.0% (142 of 142)
      - 100.0% (44 of 44)
    * - ``seq``
-     - 99.5% (1,908 of 1,918)
-     - 99.3% (530 of 534)
+     - 99.7% (1,952 of 1,957)
+     - 99.6% (541 of 543)
      - 94.2% (162 of 172)
    * - ``spad``
      - 100.0% (557 of 557)
      - 100.0% (187 of 187)
      - 100.0% (122 of 122)
    * - ``str``
-     - 100.0% (941 of 941)
+     - 100.0% (945 of 945)
      - 100.0% (215 of 215)
-     - 97.7% (43 of 44)
+     - 98.1% (51 of 52)
    * - Total
-     - 99.6% (8,179 of 8,209)
-     - 99.3% (2,355 of 2,372)
-     - 98.0% (674 of 688)
+     - 99.7% (8,468 of 8,492)
+     - 99.4% (2,414 of 2,429)
+     - 97.9% (713 of 728)
 
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
 only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
@@ -1063,10 +1064,10 @@ those tests alone, not in a run of the whole suite with coverage.
 Run time
 ~~~~~~~~
 
-In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 1,555 s of wall time
+In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 1,991 s of wall time
 on 8 cores, with a layout on 4 cores beside them, and the report took about one minute more. Their CPU
-time was 5,188 s for the model builds, 4,293 s for the simulations, 1,025 s for the generators, 349 s for
-the post steps and 51 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
+time was 6,225 s for the model builds, 5,661 s for the simulations, 1,400 s for the generators, 523 s for
+the post steps and 56 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
 the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and 8.3 s
 and 10.7 s to simulate. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI
 runs it in place of ``make test`` and not beside it.
