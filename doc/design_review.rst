@@ -554,14 +554,17 @@ known-issues list of the README.
        swapped averages.
      - ``str_lock_exact`` (cases ``late`` and ``short_span*``)
    * - CT-38
-     - ``seq_idle`` falls two clocks after a lock episode starts, so the register block can apply a SEQ
+     - ``seq_idle`` falls two clocks after a lock episode starts, so the register block could apply a SEQ
        commit in the clock of the start or in one of the two after. The sequencer's clear at the end of
-       the settling after the commit then resets the record-queue room and window state under the running
-       episode, and the room checker fails in both builds.
+       the settling after the commit then reset the record-queue room and window state under the running
+       episode, and the room checker failed in both builds.
      - high
-     - None yet. Listed in the README.
-     - ``seq_commit_race`` (known issue), and ``seq_commit_start`` for the commits that do not meet a
-       start
+     - Fixed. The commit removes the start permission in its own clock, and it abandons an episode started
+       in the two clocks before as an undecided tentative episode is abandoned, so the frame is reported
+       once as not taken and the settle clear finds nothing in flight. ``a_cmt_clear_quiet`` and
+       ``a_cmt_abandon`` assert it.
+     - ``seq_commit_race`` (commits in the clock of the start and the two after), ``seq_commit_start``
+       (commits around the start that do not meet it)
 
 Review of the tentative lock frame
 ----------------------------------

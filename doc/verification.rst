@@ -1301,8 +1301,8 @@ The sequencer proofs cover the repair stage and its symbol queue, the part that 
 tentative frames, with one harness for both builds (``LANES`` 1 in ``seq_in`` and 4 in ``seq_in4``).
 Reset is applied only at the start, the record queue room is held high, the quantizer shift is 0 with
 samples inside INT8, and up to ``LANES`` items arrive in a clock. ``fsc_lock``, ``fsc_tentative``, the
-start permission (``seq_start_ok``), the restart and the descriptor indices are free in every clock,
-within the frame unit's rules below, and any item may be at any frame position. In the large build an
+start permission (``seq_start_ok``), the restart, the SEQ commit (``reg_cmt_seq``) and the descriptor
+indices are free in every clock, within the frame unit's rules and the commit rule below, and any item may be at any frame position. In the large build an
 on-time item follows another on-time item only as the first item of a clock after at least one clock
 without items, as the timing unit delivers them at ``RESTART``, and midpoints may come anywhere. In the
 small build on-time and midpoint items come in any order. Items may carry every slip code, code 3 of a
@@ -1337,9 +1337,16 @@ Nothing else ties the flags together. ``fsc_tentative`` may fall with ``fsc_lock
 clock (lock declared in the frame) or with both flags low (the frame given up), and ``fsc_lock`` may rise
 or fall in any clock, in the middle of a frame included.
 
+A SEQ commit comes only when the repair stage was waiting two clocks before, and never with the start
+permission, because the register block applies a commit only after a clock with ``seq_idle`` set and the
+commit withdraws the permission in the sequencer. In the clock of a commit that meets an episode no other
+frame start forms and no held frame start is reported, because that episode started at most two clocks
+before and frames are at least 256 symbols long.
+
 The harness delays the items and the flags by the three input registers of the unit, pairs the items as
 the sequencer design gives, repairs them as its slip table gives, completes the open frame with erased
-entries at a fall of lock, keeps or abandons a tentative episode, and derives each frame not taken with
+entries at a fall of lock, keeps or abandons a tentative episode, abandons an episode that a commit
+meets, and derives each frame not taken with
 the clock and descriptor of its report. Every expected entry is numbered, and one entry chosen at random
 is followed to the output, so a loss, a duplicate or a reordering shows as a mismatch at some number. An
 abandoned episode drops the numbers of every entry that has not left. Beyond the slip table, the harness

@@ -430,6 +430,24 @@ or a memory-sourced run. It stays high through the clear that settles the geomet
 commit, because that clear finds nothing in flight. ``a_idle_kept`` of ``pkd_seq_chk`` asserts that the
 flag falls only when an episode or a run takes the input.
 
+The flag is registered from the busy flags, which rise in the clock after the repair stage starts an
+episode, so it falls in the second clock after the start, and a commit that the register block applies
+at the flag can reach the sequencer (``reg_cmt_seq``) in the clock of a start or in one of the two after.
+The sequencer keeps the two apart. ``reg_cmt_seq`` removes the start permission in its own clock, and the
+three settle clocks and the settle clear that follow remove it as well. An episode that the repair stage
+has already started when ``reg_cmt_seq`` arrives is abandoned as an undecided tentative episode is. The
+repair stage returns to waiting, pushes nothing in that clock, reports the frame as not taken in the next
+clock with the descriptor of its first symbol, empties its symbol queue and drops the word in flight, and
+``seq_in_abort`` raises the restart clear two clocks before the settle clear. No window of the episode has
+a bank by then, because a window record forms only after the writer and the five snapshot stages of the
+erasure tracker, so the clear removes everything the episode took. A memory-sourced run that the
+scratchpad starts at the same ``seq_idle`` needs nothing more. Such a commit reaches the sequencer at most
+two clocks after ``spad_src_run`` rises, so its settle clear comes no later than the run's own entry clear,
+six clocks after that rise, which resets the same state again. ``a_cmt_clear_quiet`` of ``pkd_seq_chk`` asserts that the settle
+clear finds the repair stage waiting with an empty queue and nothing in the writer, the erasure tracker,
+the scheduler or the tile store, and ``a_cmt_abandon`` of ``pkd_seq_in_untaken_chk`` asserts that a
+commit leaves no episode running.
+
 An episode that starts on a tentative frame holds the window assignment until the frame is decided.
 ``pkd_seq_in`` pairs the items on ``fsc_lock`` or ``fsc_tentative``, delays ``fsc_tentative`` beside the
 lock pipeline of the pairing stage, and keeps a register of the tentative episode with the frame's
@@ -534,7 +552,9 @@ Ports
    * - ``reg_cmt_seq``
      - in
      - 1
-     - SEQ commit. The derived geometry settles in three clocks and no episode starts before.
+     - SEQ commit. The derived geometry settles in three clocks. No episode starts in its clock, in the
+       settle clocks or in the clear after them, and an episode started in the two clocks before is
+       abandoned.
    * - ``seq_stat``
      - out
      - 64

@@ -145,6 +145,14 @@ Weight banks, sequencer and capture
        mode and page.
    * - ``MEM_SRC`` is committed while the live path runs
      - It is in the SEQ group, so it takes effect only once the sequencer is idle.
+   * - A SEQ commit applies in the clock in which an episode starts or in one of the two after, while
+       ``SEQ_IDLE`` still reads 1
+     - The episode is abandoned, its frame is reported once as not taken and nothing of it reaches the
+       LLR port. The frames around the commit follow SEQ commit and frame starts in the sequencer
+       section.
+   * - A SEQ commit and the start of a memory-sourced run both find ``SEQ_IDLE`` set
+     - Both take effect. The run's entry clear comes no earlier than the commit's settle clear, so the run
+       takes its words with the new values.
    * - ``RELOCK`` is written while frames are in flight
      - Frame sync drops lock at once. The sequencer lets issued jobs finish, completes the current frame
        with erased symbols and then sends nothing until lock returns.

@@ -257,12 +257,14 @@ so no window runs, no counter or fallback state changes and nothing reaches the 
 
 A frame that starts in lock or tentatively while the sequencer is not waiting in this way is not taken,
 and none of its symbols reaches the LLR port. This happens to frames that start while an episode drains
-after a loss of lock, in the three clocks after a SEQ commit and while a memory-sourced run is active.
-Inside an episode a frame is not taken, and is dropped whole, when the record queues have no room for it
-(`Window rate and overflow`_). The sequencer reports every frame that it does not take, except a dropped
-frame (slip code 3), four clocks after the frame start arrives on the T/2 stream. The report (``seq_frame_untaken`` with the descriptor index
-``seq_untaken_desc``) is made whatever the lock state of the item, and the frame unit frees the entry
-only when the named frame holds it, as the frame unit section states.
+after a loss of lock, around a SEQ commit (`SEQ commit and frame starts`_) and while a memory-sourced run
+is active. Inside an episode a frame is not taken, and is dropped whole, when the record queues have no
+room for it (`Window rate and overflow`_). The sequencer reports every frame that it does not take, except
+a dropped frame (slip code 3), four clocks after the frame start arrives on the T/2 stream, and except a
+frame abandoned at a SEQ commit, which is reported as the table below gives. The report
+(``seq_frame_untaken`` with the descriptor index ``seq_untaken_desc``) is made whatever the lock state of
+the item, and the frame unit frees the entry only when the named frame holds it, as the frame unit section
+states.
 
 A frame can also end before its first symbol forms. When ``fsc_lock`` (or ``fsc_tentative`` of a
 tentative frame) falls while the frame's first on-time item still waits for its midpoint (the input
@@ -270,6 +272,37 @@ stopped just after the frame start, for example), the frame ends with the lock. 
 not taken four clocks after the fall,
 and that item is no longer a frame start. Neither a midpoint that arrives later nor an inserted item that
 repeats its position reports the frame again or starts an episode with it.
+
+SEQ commit and frame starts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SEQ commit and the start of a lock episode never both take effect. The register block applies a
+commit in the clock after one in which ``seq_idle`` is set, and ``seq_idle`` falls only in the second clock
+after an episode starts, so a commit can meet an episode that has just started. Count from clock ``c``,
+the first clock in which the sequencer sees the new SEQ values (``reg_cmt_seq`` high). A frame is placed by
+the clock in which the item that completes its first symbol, normally the midpoint item, is on the T/2
+stream. Every frame placed from ``c - 5`` to ``c + 1`` is not taken, and nothing of it reaches the LLR
+port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First symbol of the frame completed in
+     - Outcome
+   * - ``c - 6`` or earlier
+     - An episode that the frame starts holds ``seq_idle`` low, so the commit waits for its end.
+   * - ``c - 5`` or ``c - 4``
+     - The frame has started an episode. The sequencer abandons it whole, as a tentative episode that ends
+       without lock, with no placeholder and no LLR beat. It reports the frame as not taken in clock
+       ``c + 1`` and is idle again from the third clock after the report.
+   * - ``c - 3`` to ``c + 1``
+     - The frame finds the sequencer not waiting and is reported four clocks after its frame start
+       arrives.
+   * - ``c + 2`` or later
+     - The frame can start an episode, with the new values.
+
+This holds for a frame that starts in lock and for one that starts tentatively. A frame start that is
+not taken in this way is not repeated, so the episode starts at the next frame start.
 
 Loss of lock
 ~~~~~~~~~~~~

@@ -25,7 +25,12 @@ module pkd_seq_chk #(
     input logic queue_valid,
     input logic [1:0] out_wait,
     input logic seq_idle,
-    input logic mx_busy
+    input logic mx_busy,
+    input logic cmt,
+    input logic clr,
+    input logic clr_own,
+    input logic in_busy,
+    input logic core_busy
 );
 
   `include "pkd_job.vh"
@@ -34,6 +39,17 @@ module pkd_seq_chk #(
   a_idle_kept :
   assert property (@(posedge clk) disable iff (!rst_n) seq_idle && !mx_busy |=> seq_idle)
   else $error("pkd_seq_chk: idle flag fell with no episode or run started");
+
+  // A SEQ commit arrives only in the clock after the idle flag is set
+  a_cmt_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt |-> $past(seq_idle))
+  else $error("pkd_seq_chk: SEQ commit while the sequencer was not idle");
+
+  // The clear that ends the settling after a commit or reset never lands under a live episode, a
+  // word of the stream or a window
+  a_cmt_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) clr && !clr_own |-> !in_busy && !core_busy)
+  else $error("pkd_seq_chk: settle clear of a SEQ commit under a running episode");
 
   // Job handshake holds its descriptor
   a_job_hold :
@@ -296,7 +312,12 @@ bind pkd_seq pkd_seq_chk #(
     .queue_valid  (u_sched.u_issue.seq_queue_valid),
     .out_wait     (u_sched.u_issue.seq_out_wait),
     .seq_idle     (seq_idle),
-    .mx_busy      (seq_mx_busy)
+    .mx_busy      (seq_mx_busy),
+    .cmt          (reg_cmt_seq),
+    .clr          (seq_clr),
+    .clr_own      (seq_clr_own),
+    .in_busy      (u_front.seq_in_busy),
+    .core_busy    (seq_core_busy)
 );
 
 // Symbol queue of the input stage
@@ -918,7 +939,7 @@ module pkd_seq_in_fv_chk #(
       for (int slot = 0; slot < PUSH_N; slot++) begin
         if (slot < int'(push_n)) fv_queue.push_back(push[ENTRY_W*slot+:36]);
       end
-      // An abandoned tentative episode empties the queue
+      // An abandoned episode empties the queue
       if (flush) fv_queue.delete();
     end
   end
@@ -929,7 +950,7 @@ module pkd_seq_in_fv_chk #(
 
   fv_repair_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state == ST_RUN && lock_s2 && !skip && !skip_next |-> int'(push_n) == fv_expect_n)
+    state == ST_RUN && lock_s2 && !skip && !skip_next && !flush |-> int'(push_n) == fv_expect_n)
   else $error("repair pushed %0d entries where the slips give %0d", push_n, fv_expect_n);
 
   // Every frame pushed holds its length in entries, the first and the last marked, and the frame
@@ -1139,7 +1160,8 @@ module pkd_seq_in_untaken_chk #(
     input logic [ENTRY_W*PUSH_N-1:0] push,
     input logic [SYM_IN-1:0] sym_vld,
     input logic [SYM_IN-1:0] sym_first,
-    input logic start_ok
+    input logic start_ok,
+    input logic cmt
 );
 
   localparam logic [1:0] ST_WAIT = 2'd0;
@@ -1159,8 +1181,15 @@ module pkd_seq_in_untaken_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (state == ST_WAIT && state_next == ST_RUN) |=> !untaken);
 
+  // An episode is abandoned when it is tentative and ends without lock, or when a SEQ commit meets it
   a_abort_trial :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> trial && state == ST_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort |-> (trial && state == ST_RUN) || (cmt && state != ST_WAIT));
+
+  a_cmt_abandon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt && state != ST_WAIT |-> abort && state_next == ST_WAIT)
+  else $error("pkd_seq_in_untaken_chk: SEQ commit met an episode that went on");
 
   // A waiting repair without the start permission pushes nothing and keeps its state
   a_wait_no_start :
@@ -1237,7 +1266,8 @@ bind pkd_seq_in pkd_seq_in_untaken_chk #(
     .push      (rep_push),
     .sym_vld   (seq_sym_vld_s2),
     .sym_first (seq_sym_first_s2),
-    .start_ok  (seq_start_ok)
+    .start_ok  (seq_start_ok),
+    .cmt       (reg_cmt_seq)
 );
 
 // Formal proof properties, bank load wait

@@ -19,6 +19,7 @@ module pkd_seq_in_ref_chk #(
     input logic seq_start_ok,
     input logic seq_room_ok,
     input logic seq_restart,
+    input logic reg_cmt_seq,
     input logic seq_in_wd_valid,
     input logic [63:0] seq_in_wd_data,
     input logic [3:0] seq_in_wd_tag,
@@ -191,6 +192,15 @@ module pkd_seq_in_ref_chk #(
       // every entry still queued when the frame ends without lock
       if ((st == REF_RUN || st == REF_SKIP) && tr && it.lock) tr = 1'b0;
       if ((st == REF_RUN || st == REF_SKIP) && tr && !sync) begin
+        expect_q.delete();
+        p  = 0;
+        tr = 1'b0;
+        abandon = 1'b1;
+        st = REF_WAIT;
+      end
+
+      // A SEQ commit abandons the episode that it meets, whatever its state
+      if (reg_cmt_seq && st != REF_WAIT) begin
         expect_q.delete();
         p  = 0;
         tr = 1'b0;
@@ -393,6 +403,7 @@ bind pkd_seq_in pkd_seq_in_ref_chk #(
     .seq_start_ok   (seq_start_ok),
     .seq_room_ok    (seq_room_ok),
     .seq_restart    (seq_restart),
+    .reg_cmt_seq    (reg_cmt_seq),
     .seq_in_wd_valid(seq_in_wd_valid),
     .seq_in_wd_data (seq_in_wd_data),
     .seq_in_wd_tag  (seq_in_wd_tag),

@@ -320,7 +320,7 @@ module pkd_seq (
   reg seq_clr_own;
   wire seq_core_busy = seq_wr_busy || seq_era_busy || seq_sched_busy || seq_tile_busy;
   wire seq_restart = seq_mx_end && seq_wr_done && !seq_core_busy && !seq_clr;
-  wire seq_start_ok = !seq_core_busy && (seq_settle == 2'd0) && !seq_clr;
+  wire seq_start_ok = !seq_core_busy && (seq_settle == 2'd0) && !seq_clr && !reg_cmt_seq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,6 +381,7 @@ module pkd_seq (
       .seq_clr           (seq_clr),
       .seq_start_ok      (seq_start_ok),
       .seq_restart       (seq_restart),
+      .reg_cmt_seq       (reg_cmt_seq),
       .fsc_t2_cnt        (fsc_t2_cnt),
       .fsc_t2_i          (fsc_t2_i),
       .fsc_t2_q          (fsc_t2_q),

@@ -6,6 +6,7 @@ module pkd_seq_front (
     seq_clr,
     seq_start_ok,
     seq_restart,
+    reg_cmt_seq,
     fsc_t2_cnt,
     fsc_t2_i,
     fsc_t2_q,
@@ -98,6 +99,7 @@ module pkd_seq_front (
   input wire seq_clr;
   input wire seq_start_ok;
   input wire seq_restart;
+  input wire reg_cmt_seq;
 
   // Symbol-tagged T/2 stream
   input wire [CNT_W-1:0] fsc_t2_cnt;
@@ -229,6 +231,7 @@ module pkd_seq_front (
       .cfg_pilot_spacing  (cfg_pilot_spacing),
       .seq_start_ok       (seq_start_ok && !seq_src_hold),
       .seq_restart        (seq_restart),
+      .reg_cmt_seq        (reg_cmt_seq),
       .seq_in_wd_valid    (seq_in_wd_valid),
       .seq_in_wd_data     (seq_in_wd_data),
       .seq_in_wd_tag      (seq_in_wd_tag),

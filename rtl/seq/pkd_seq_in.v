@@ -22,6 +22,7 @@ module pkd_seq_in (
     cfg_pilot_spacing,
     seq_start_ok,
     seq_restart,
+    reg_cmt_seq,
     seq_room_ok,
     seq_in_wd_valid,
     seq_in_wd_data,
@@ -96,6 +97,7 @@ module pkd_seq_in (
 
   input wire seq_start_ok;
   input wire seq_restart;
+  input wire reg_cmt_seq;
   input wire seq_room_ok;
 
   output reg seq_in_wd_valid;
@@ -516,6 +518,23 @@ module pkd_seq_in (
       rep_untaken = wait_untaken;
       rep_untaken_desc = wait_untaken_desc;
       rep_drop = wait_drop;
+    end
+
+    // Abandon an episode that a SEQ commit meets
+    // A commit arrives only after a clock with seq_idle set, so the episode began in one of the two
+    // clocks before and no window of it has a bank. It is left as an undecided tentative episode
+    // is, so that the settle clear of the commit finds nothing in flight.
+    if (reg_cmt_seq && (seq_state != ST_WAIT)) begin
+      rep_state = ST_WAIT;
+      rep_trial = 1'b0;
+      rep_abort = 1'b1;
+      rep_skip = 1'b0;
+      rep_lost = 1'b0;
+      rep_admit = 1'b0;
+      rep_drop = 1'b0;
+      rep_n = {PUSH_W{1'b0}};
+      rep_untaken = 1'b1;
+      rep_untaken_desc = seq_trial_desc;
     end
   end
 

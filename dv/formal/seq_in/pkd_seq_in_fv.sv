@@ -15,6 +15,7 @@ module pkd_seq_in_fv (
     fsc_tentative,
     seq_start_ok,
     seq_restart,
+    reg_cmt_seq,
     watch
 );
 
@@ -56,6 +57,7 @@ module pkd_seq_in_fv (
   input wire fsc_tentative;
   input wire seq_start_ok;
   input wire seq_restart;
+  input wire reg_cmt_seq;
   input wire [IDX_W-1:0] watch;
 
   wire seq_in_wd_valid;
@@ -101,6 +103,7 @@ module pkd_seq_in_fv (
       .cfg_pilot_spacing  (16'd4),
       .seq_start_ok       (seq_start_ok),
       .seq_restart        (seq_restart),
+      .reg_cmt_seq        (reg_cmt_seq),
       .seq_room_ok        (1'b1),
       .seq_in_wd_valid    (seq_in_wd_valid),
       .seq_in_wd_data     (seq_in_wd_data),
@@ -367,6 +370,23 @@ module pkd_seq_in_fv (
   reg rec_doomed;
   reg [4:0] excess;
 
+  // A SEQ commit follows a clock with seq_idle set, so the repair waited two clocks before it, and
+  // the commit withdraws the start permission of its own clock
+  reg wait_q1;
+  reg wait_q2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q1 <= 1'b1;
+      wait_q2 <= 1'b1;
+    end else begin
+      wait_q1 <= (state == ST_WAIT);
+      wait_q2 <= wait_q1;
+    end
+  end
+
+  always @(*) if (reg_cmt_seq) assume (wait_q2 && !seq_start_ok);
+
   // Whether the held item opens a frame, from its own fields
   wire on_opens = (on_slip == PKD_SLIP_NONE) ? on_pos0 :
       (on_slip == PKD_SLIP_SKIP) && (on_pos0 || on_pos1);
@@ -610,7 +630,24 @@ module pkd_seq_in_fv (
         end
       end
     end
+
+    // A SEQ commit abandons the episode that it meets
+    if (reg_cmt_seq && state != ST_WAIT) begin
+      next_state = ST_WAIT;
+      next_trial = 1'b0;
+      abort = 1'b1;
+      lost = 1'b0;
+      untaken = 1'b1;
+      untaken_desc = trial_desc;
+      untaken_first = trial_first;
+      push_n = 3'd0;
+    end
   end
+
+  // No other frame start forms beside the episode start that a commit meets, because frames are at
+  // least 256 symbols long (FRAME_LEN) and that start came at most two clocks before. The frame
+  // unit rules above keep frame starts only one item apart.
+  always @(*) if (reg_cmt_seq && state != ST_WAIT) assume (!start_formed && !lone);
 
   // Bound the entries beyond the two a clock that the queue gives back
   wire [5:0] excess_sum = {1'b0, excess} + {3'd0, push_n};
@@ -945,6 +982,7 @@ module pkd_seq_in_fv (
       fv_cover_alone : cover (state == ST_RUN && sym_vld[0] && d3_cnt == 0);
       fv_cover_kept : cover (trial && !next_trial && next_state == ST_RUN && seq_in_wd_valid);
       fv_cover_abandon : cover (u_in.rep_abort && in_flight > 2);
+      fv_cover_commit : cover (reg_cmt_seq && u_in.rep_abort && !trial && in_flight > 0);
       fv_cover_fill : cover (out_hit_1 && rec[37] && rec[35:0] == {2'b00, 2'b11, 32'd0});
       fv_cover_lone : cover (lone && next_state == ST_FILL);
       fv_cover_open_skip : cover (state == ST_WAIT && next_state == ST_RUN && push[34]);

@@ -121,6 +121,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Recovery at the reset frame-sync settings, unique words of 32, 64 and 128 symbols, 2,000-symbol dropout ending 35 ADC samples before a frame start, and four input stops past `IDLE_TIMEOUT` at 2.22 and 2.71 samples per symbol | first frame without erasure within 4 frame lengths of the first clean ADC sample | 3.01 to 3.03 frame lengths after the dropout, 1.98 to 3.45 after the stops | `top_recovery_uw` |
 | Frame in which lock is declared, frame unit in front of the sequencer, 32 and 128-symbol unique words at 0.9 and 0.3 T/2 items per clock, with the deciding unique word removed, and with a skip or an insert on the lock frame's first symbol and slips next to later frame starts | the lock frame reaches the output, a given-up frame leaves nothing, every frame delivered or given back | lock frame first out in every scenario of both builds, whole and in order, the given-up frame reported once as not taken, no descriptor entry left held, frames in flight per page back to 0 and both FRAME commits applied | `fsc_seq_lock`, `seq_lock_idle` |
 | SEQ commit requested in each clock from 6 before to 2 after the clock in which the first symbol of a frame in lock forms, and 6 after | the frame delivered whole or reported once as not taken, as the reference gives either | as the reference in 10 runs of both builds, the frame kept out with the commit from 1 clock before to 2 after and taken otherwise | `seq_commit_start` |
+| SEQ commit requested 3, 4 and 5 clocks after the clock in which the first symbol of a frame in lock forms, so that it reaches the sequencer in the clock in which the episode starts or in one of the two after | the frame reported once as not taken and nothing of it delivered | as the reference of the episode from the next frame in 3 runs of both builds, the frame reported once | `seq_commit_race` |
 | Skips and inserts on and next to a frame's first symbol, in a tentative frame, in lock, while the sequencer drains after a loss of lock and after a frame it dropped for lack of room | every frame that starts in lock or tentatively delivered whole or reported once as not taken | as the reference in 5 scenarios of both builds, the 3 frames started while draining reported, 5 frames dropped and reported and the next one taken | `seq_skip_start` |
 | `RESTART` of timing recovery in frame lock, 2.6 (small) and 2.5 to 3.2 (large) samples per symbol, 200 to 450 ppm, QPSK and 32APSK at 40 dB, four seeds | every frame of D data symbols with `tlast` on its last beat, no symbol misplaced, no unerased wrong decision | frame lock left at the fall of timing lock, every frame of 436 symbols in place, 0 unerased wrong decisions, first clean frame 7 to 8 frames after the frame of the restart | `top_restart` |
 | `RESTART` before timing lock, in the tentative frame, twice, 1,000 symbols into the reacquisition, under a `tready` hold, during an input stop, and in 1,024-symbol frames with four modulations, 2.13 to 4.0 samples per symbol, up to 400 ppm | every frame of D symbols in order, the open frame delivered, no unerased wrong decision around the restart, a clean frame within `CONFIRM_N` + 1 frames of the first unique word after timing lock | as required in all 7 cases of both builds, timing lock back 2,067 to 2,716 symbols after the restart | `top_restart_states` |
@@ -215,10 +216,6 @@ Data loss still open:
   (`str_slow_slip`). On one of five `str_events` draws at the reset `ERASE_THR` of 48 (draw 4, large
   build), one wrong decision beside each 32APSK step is unflagged. After timing lock at offsets of about
   400 ppm a timing error of up to 0.075 symbol is left unflagged for several frames (`top_restart_offset`).
-- A SEQ commit that the register block applies in the clock in which a lock episode starts, or in one of
-  the two clocks after, still finds `SEQ_IDLE` set. The sequencer's clear at the end of the settling
-  after the commit then resets its record-queue room and window state under the running episode
-  (`seq_commit_race`).
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, each with the messages of
 its failure in `known_failure` lines:
@@ -231,8 +228,6 @@ its failure in `known_failure` lines:
   the same kind as `str_slow_slip`. The top-level benches program `KI_SHIFT` 21 at every rate where the
   timing design's table gives 20 below 2.5 samples per symbol, which doubles the error in the small-build
   case, and their error-rate allowances (1e-3 per run, 1e-2 per frame) let such errors through.
-- `seq_commit_race` (both builds): the SEQ commit at an episode start above. A bound checker of the
-  record-queue room stops the first run, with the commit in the clock of the start.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
   leave erased at the output rate, so input after the stall is dropped until they drain. In the small
   build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
@@ -322,10 +317,6 @@ Known weaknesses:
 - A 128-symbol unique word with `UW_PAT2` and `UW_PAT3` left at their reset value of 0 was seen in one
   probe run to declare frame lock and then deliver every frame wholly erased with mode 14. It is not
   reduced further.
-- The sequencer interface says that a frame starting in the three clocks after a SEQ commit is not
-  taken. `seq_commit_start` keeps a frame out for a commit requested from 1 clock before to 2 clocks
-  after the clock in which its first symbol forms, four clocks counted at the request, and the two
-  reference points have not been reconciled.
 - After a label swap of the timing lock detector the relabelled strobes reach the detector about 20
   clocks later, so at `LOCK_SPAN` 4 and about 2 symbols per clock the next two or three spans still add
   sums under the old labels into the swapped averages, which can push them toward a second swap. This is
