@@ -317,6 +317,9 @@ Known weaknesses:
 - A 128-symbol unique word with `UW_PAT2` and `UW_PAT3` left at their reset value of 0 was seen in one
   probe run to declare frame lock and then deliver every frame wholly erased with mode 14. It is not
   reduced further.
+- A memory-sourced run started beside a SEQ commit is safe by reasoning (the commit's clear lands no later
+  than the run's own entry clear), not by a test. By reading, the run's first word could be accepted in
+  the clock before that entry clear and be wiped; no test offers a word that early, and it is not checked.
 - After a label swap of the timing lock detector the relabelled strobes reach the detector about 20
   clocks later, so at `LOCK_SPAN` 4 and about 2 symbols per clock the next two or three spans still add
   sums under the old labels into the swapped averages, which can push them toward a second swap. This is
