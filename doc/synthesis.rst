@@ -541,11 +541,11 @@ Small build (``LANES`` = 1):
      - ``u_pos.fsc_pos_reg[4]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 21 cells
      - new
    * - seq
-     - 68,623
-     - 11,319
-     - 1,334
+     - 68,452
+     - 11,304
+     - 1,248
      - 0
-     - ``reg_seq_cfg[65]``, ``u_geo.geo_pwr_lo[21]$_DFF_PN0_/D``, 24 cells
+     - ``dmap_dist_bank``, ``u_sched.u_fb.rep_hi_r1[20]$_DFF_P_/D``, 27 cells
      - 172
      - ``u_sched.u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
      - new
@@ -655,20 +655,20 @@ Large build (``LANES`` = 4):
      - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 30 cells
      - new
    * - seq
-     - 78,976
-     - 21,271
-     - 613
+     - 79,185
+     - 21,307
+     - 708
      - 0
-     - ``u_front.u_in.u_pair.seq_sym_first_s2[0]$_DFF_P_/Q``, ``u_front.u_in.seq_fifo[13][10]$_DFFE_PP_/D``, 48 cells
+     - ``u_front.u_in.seq_state[1]$_DFF_PN0_/QN``, ``u_front.u_in.seq_data_run[12]$_DFFE_PN0N_/D``, 47 cells
      - 171
      - ``u_sched.u_fb.seq_primary_now$_DFFE_PN0P_/QN``, ``seq_primary_now``, 1 cell
      - new
 
 Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, and no
 timing exception was added. The smallest slack is that of ``fsc`` in the large build,
-599 ps on its deepest path, 54 cells from the item count into the phase accumulator. ``seq`` in the large build
-follows with 613 ps on a 48-cell path from the frame-start flag of the pairing stage through the slip repair
-into the symbol queue. The sequencer's permission to start an episode is formed from its busy flags, which
+342 ps on its deepest path, 58 cells from the slip marks of the tagging stage into the phase accumulator.
+``seq`` in the large build follows with 708 ps on a 47-cell path from the state of the slip repair into its
+data run. The sequencer's permission to start an episode is formed from its busy flags, which
 include the record queue's read pointer, and that pointer drives the read address of the record RAM macros
 with no buffer tree before placement. The repair therefore applies the permission after its chain (see the
 sequencer design). Depth counts cells, and a ripple adder bit is two of them, which is why paths of 30 to 50 cells
@@ -723,10 +723,10 @@ timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 153,565, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,623, ``spad`` 54,963,
+- Small build: ``fsc`` 153,565, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,452, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 238,606, ``fe`` 112,628, ``str`` 107,537, ``seq`` 78,976, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 238,606, ``fe`` 112,628, ``str`` 107,537, ``seq`` 79,185, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.
@@ -965,7 +965,7 @@ runs, which is only a guide because a flat unit and its submodules alone do not 
        out. The smaller modules have no run yet.
    * - ``seq``
      - ``pkd_seq_geo`` and the logic of ``pkd_seq``
-     - logic of the unit's own top module (the three runs sum to 72,017 cells against 68,623 for the unit, ``seq_sched`` on earlier RTL)
+     - logic of the unit's own top module (the three runs sum to 72,017 cells against 68,452 for the unit, ``seq_sched`` on earlier RTL)
    * - ``pp``
      - the requantizers and output buffer columns beyond 8 x 2
      - the same modules, laid out at the reduced array

@@ -271,7 +271,7 @@ Sign-off steps not done yet:
   and `dmap` rows were synthesized again on an earlier tree of this release, before the front-end hold and
   timing changes. The large build's `pp` and `mf` have no figure on their current RTL.
 - Most units are over the 40,000-cell unit limit, in the small build `fsc` 153,565, `mf` 99,458, `dmap`
-  89,226, `pp` 76,809, `seq` 68,623, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
+  89,226, `pp` 76,809, `seq` 68,452, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
   large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells.
 - The filter's W32 twiddle sums about 20 rows of two constant products in one carry-save stage with no
   carry chain, past the letter of the one-multiply-per-stage budget. It meets the clock with 1,288 ps, and
