@@ -968,9 +968,9 @@ Results
 
 The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
 over the whole suite, 453 runs on 191 compiled models in both builds, with the exclusions of
-``dv/coverage/exclusions``. Every run passed but the ten listed known issues. Every simulation of the
-runs wrote its data except the two runs of ``seq_commit_race``, whose known failure stops the simulation
-before it writes, and all 456 data files are counted. There are five more files than counted runs,
+``dv/coverage/exclusions``. Every run passed but the eight listed known issues. Every simulation of the
+runs, those eight included, wrote its data, and all 458 data files are counted. There are five more files
+than runs,
 because the post steps of ``fsc_reset_state``, ``top_corner``, ``top_eq_gain`` and ``top_slip_block_end``
 simulate again in both builds and the three script tests simulate nothing. The top holds only wiring, so it has no
 point of its own.
@@ -1019,8 +1019,8 @@ point of its own.
      - 100.0% (142 of 142)
      - 100.0% (44 of 44)
    * - ``seq``
-     - 99.7% (1,952 of 1,957)
-     - 99.6% (541 of 543)
+     - 99.7% (1,963 of 1,968)
+     - 99.6% (543 of 545)
      - 94.2% (162 of 172)
    * - ``spad``
      - 100.0% (557 of 557)
@@ -1031,8 +1031,8 @@ point of its own.
      - 100.0% (215 of 215)
      - 98.1% (51 of 52)
    * - Total
-     - 99.7% (8,468 of 8,492)
-     - 99.4% (2,414 of 2,429)
+     - 99.7% (8,479 of 8,503)
+     - 99.4% (2,416 of 2,431)
      - 97.9% (713 of 728)
 
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
@@ -1064,10 +1064,10 @@ those tests alone, not in a run of the whole suite with coverage.
 Run time
 ~~~~~~~~
 
-In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 1,991 s of wall time
+In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 2,176 s of wall time
 on 8 cores, with a layout on 4 cores beside them, and the report took about one minute more. Their CPU
-time was 6,225 s for the model builds, 5,661 s for the simulations, 1,400 s for the generators, 523 s for
-the post steps and 56 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
+time was 6,295 s for the model builds, 5,796 s for the simulations, 1,446 s for the generators, 529 s for
+the post steps and 53 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
 the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and 8.3 s
 and 10.7 s to simulate. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI
 runs it in place of ``make test`` and not beside it.
