@@ -1088,6 +1088,18 @@ earliest, reference flip-flop and latest.
      - 123 / 137 / 144
      - 0
      - 0
+   * - ``str``
+     - 37,674
+     - 5,482
+     - 41.4 %
+     - 1,040 ps
+     - 9 ps
+     - 1,316 ps
+     - 17 ps
+     - 202 / 215 / 234
+     - 119 / 129 / 141
+     - 0
+     - 0
    * - ``fsc_pos``
      - 6,855
      - 807
@@ -1119,6 +1131,11 @@ twiddle ``g_path[0].mf_cd_s1[0]``.
 about 11.5 GB. Its reference flip-flop is a flip-flop with a generated name (``_49876_``) in the final
 netlist, and it was laid out with the corner script that checks the port delays.
 
+``str`` was laid out twice on the current RTL of timing recovery. The first run was stopped by the machine's
+out-of-memory killer in detailed routing while a CI run shared the machine, and the second resumed the flow
+from the global route of the first and finished detailed routing in 86 minutes with about 12 GB. Its reference
+flip-flop is ``g_lane[0].u_farrow_i.str_a1_s6[0]``.
+
 ``fsc_pos`` fails. It was laid out on the RTL before the pilot-pair marks that the pilot test of the frame
 unit added to the correlator tags, and took 29 minutes and about 3 GB. Its worst setup path runs from the
 input ``fsc_frame_len_r`` through the position and tag logic to the output ``fsc_sym_tag``, which feeds the
@@ -1135,8 +1152,8 @@ and timed again with it by ``make pnr-retime-<run>``, which found both delays on
 gave the same report for the W256 twiddle and the worst setup and hold slacks of the flow's final metrics
 for ``dec``.
 
-Every other run of the table above has been synthesized under the cell limit but has no finished layout, so
-``make pnr`` fails.
+Every other run of the table above has been synthesized under the cell limit but has no finished layout, and
+``fsc_pos`` fails its setup slack, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------

@@ -238,13 +238,14 @@ its failure in `known_failure` lines:
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
-  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, five runs have
+  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, six runs have
   finished with every slack met at both corners, no DRC and every net routed (`make pnr-<run>`, figures by
   `make pnr-report`, worst setup and hold slack over both corners): the engine at 4 x 2 (24,334 cells,
   setup 126 ps, hold 19 ps, clock at its reference flip-flop 184 ps after the port at the slow corner), the
   filter's W32 twiddle on two paths (9,873 cells, 753 ps, 16 ps), its W256 twiddle (13,638 cells, 298 ps,
-  15 ps), `dec` (27,749 cells, 662 ps, 23 ps, clock at its reference flip-flop 214 ps) and `regs`
-  (37,994 cells, 82 ps, 18 ps, clock at its reference flip-flop 231 ps). The frame unit's `fsc_pos` was
+  15 ps), `dec` (27,749 cells, 662 ps, 23 ps, clock at its reference flip-flop 214 ps), `regs`
+  (37,994 cells, 82 ps, 18 ps, clock at its reference flip-flop 231 ps) and `str` (37,674 cells, 1,040 ps,
+  9 ps, clock at its reference flip-flop 215 ps). The frame unit's `fsc_pos` was
   laid out once, on the RTL before the pilot-pair marks of the pilot test: routed with no DRC and hold
   met, but setup fails by 1,096 ps at the slow corner on the path from the input `fsc_frame_len_r` through
   the tag logic to the output `fsc_sym_tag`, which is combinational inside the unit and so is charged both
@@ -252,7 +253,7 @@ Sign-off steps not done yet:
   registered ports before it can pass. The layout report fails when a port other than `clk` lacks a
   minimum or maximum delay, when a corner has no timed path, or when a figure is not a finite number. The
   other runs of `doc/synthesis.rst` are synthesized under 40,000 cells by `make pnr-synth` but not laid
-  out: `str` whole, `pp` at 8 x 2, and submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`, of which
+  out: `pp` at 8 x 2, and submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`, of which
   `spad_cap` and `seq_sched` were synthesized on RTL before this tree's capture, pairing, idle and
   lock-frame changes. No run covers the demapper lane (about 72,000 cells in one module), the correlator
   history and carrier loop logic of `fsc` (about 35,000 and 30,000 cells), the logic of the `fe` top
