@@ -43,8 +43,8 @@ from the run's seed, which the generator and the post step also get. ``top_e2e_s
 end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, ``top_restart`` on
 seeds 1 to 4, one case each, and ``top_restart_offset`` on seed 106. The five cases of
 ``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6, the 17
-cases of ``top_recovery_false_uw`` on seeds 1 to 17 and the seven cases of ``top_restart_states`` on seeds
-1 to 7.
+cases of ``top_recovery_false_uw`` on seeds 1 to 17, the six cases of ``top_recovery_pilots`` on seeds 1
+to 6, and the seven cases of ``top_freq_pilots`` and of ``top_restart_states`` on seeds 1 to 7.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
 error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
@@ -594,6 +594,135 @@ when the rise is below the number of planted windows before the word, and the ch
 cases lie in the confirm frames of the acquisition in frame 15, whose checks pass and so discard them
 as backups, so no candidate is rejected there. In the other cases the word of frame 15 is taken once
 the false candidates are rejected, from search or as a backup.
+
+Recovery with one or two pilot blocks a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recovery_pilots`` measures the recovery figure with frames that hold one or two complete pilot
+blocks, fewer than the three that let the fine frequency stage take its two block pairs in one frame
+at the reset ``FINE_PILOT`` of 1. Every case runs at the reset frame-sync settings with 512-symbol frames,
+a 32-symbol unique word and ``HDR_REP`` 3, QPSK frames (entries 0, 4, 8 and 12 of the reset mode table)
+at 40 dB Es/N0 with no carrier offset, 20 ppm off ``STEP``, ``DEC_STAGES`` 0 and one bank loaded. Both
+builds run at the rate of the case. One 2,000-symbol dropout ends 10 ADC samples before the start of
+sent frame 16, so that its tags reach that frame's unique word and the first unique word received clean
+is that of frame 17.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Samples per symbol
+     - ``PILOT_LEN``, ``PILOT_SPACING``
+     - Pilot blocks (first position and length)
+   * - ``two8``
+     - 1
+     - 2.26
+     - 8, 200
+     - 244 (8), 452 (8)
+   * - ``one8``
+     - 2
+     - 2.42
+     - 8, 300
+     - 344 (8)
+   * - ``two2``
+     - 3
+     - 2.14
+     - 2, 200
+     - 244 (2), 446 (2)
+   * - ``one16``
+     - 4
+     - 2.62
+     - 16, 300
+     - 344 (16)
+   * - ``cut16``
+     - 5
+     - 2.34
+     - 16, 220
+     - 264 (16), 500 (12, cut at the frame end)
+   * - ``cut8``
+     - 6
+     - 2.78
+     - 8, 150
+     - 194 (8), 352 (8), 510 (2, cut at the frame end)
+
+The post check is that of ``top_recovery_lock``, applied to the acquisition from reset and to the
+recovery after the dropout. It fails when the lock frame of either is not delivered whole and right,
+when the first clean frame after the dropout starts more than 4 frame lengths after the first clean ADC
+sample, when a delivered symbol that the dropout reaches is not erased, and on the erasure, gap, order,
+counter and flushed-frame checks of that test. The bench also reads ``FREQ`` at every poll. From the
+poll that first reads lock to the first affected symbol of the dropout, and from the lock after the
+dropout to the end of the file, the check fails when ``FREQ`` differs from the carrier offset by more
+than 1/16 turn per pilot period (``PILOT_SPACING + PILOT_LEN`` symbols), and it prints the last frame in
+which ``FINE`` was seen. The test is a known issue.
+
+Loop frequency with one or two pilot blocks a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_freq_pilots`` checks the frequency bound of the fine frequency stage (1/16 turn per pilot period
+from the frame in which lock is declared on) with the layouts of ``top_recovery_pilots`` that have blocks
+of 8 or 16 symbols, at 10 dB Es/N0. Frames, modes, symbol clock and settings are those of that test.
+Every run makes 16 acquisitions, the first from reset and each later one after a ``RELOCK``, on carrier
+offsets spread evenly over -0.005 to +0.005 turn per symbol and jittered within their own share of that
+range by the seed. Each later offset starts at a frame start, with the carrier phase continuous, and the
+``RELOCK`` follows half a frame later, so that the search takes the unique word of the next frame. The
+first acquisition has 12 frames, the others 8 each and the last 4 more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Samples per symbol
+     - ``PILOT_LEN``, ``PILOT_SPACING``
+     - Complete pilot blocks
+   * - ``one8a``
+     - 1
+     - 2.42
+     - 8, 300
+     - 1
+   * - ``one8b``
+     - 2
+     - 2.18
+     - 8, 300
+     - 1
+   * - ``two8a``
+     - 3
+     - 2.26
+     - 8, 200
+     - 2
+   * - ``two8b``
+     - 4
+     - 2.70
+     - 8, 200
+     - 2
+   * - ``one16``
+     - 5
+     - 2.62
+     - 16, 300
+     - 1
+   * - ``cut16``
+     - 6
+     - 2.34
+     - 16, 220
+     - 1 and a 12-symbol block cut at the frame end
+   * - ``cut8``
+     - 7
+     - 2.78
+     - 8, 150
+     - 2 and a 2-symbol block cut at the frame end
+
+The bench polls ``STATUS``, ``OVERFLOW_SEG``, the frame unit's ``STAT`` and ``FREQ`` every 64 clocks. For each acquisition
+the check takes every poll from the first one after the ``RELOCK`` that reads ``STATE`` lock to the last
+one before the next offset reaches the ADC. It fails when ``STATE`` leaves lock in that span or when
+``FREQ`` differs from the offset by more than 1/16 turn per pilot period at any of these polls, and it
+prints each acquisition's largest error and the frames after the lock in which ``FINE`` was seen. The
+counters, the overflow rule and the flushed frame are checked as in the other script tests. The
+generator also runs the fine stage of the frame sync model 400 times on the layout at 10 dB and prints
+the error after each step. The 2-symbol blocks of ``two2`` are left out, because on that layout the
+model's second step alone leaves about 2% of acquisitions beyond the bound at 10 dB (2,000 trials in
+NumPy, outside ``make test``), so a fixed draw of 16 acquisitions would pass or fail by chance. The test
+is a known issue.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -29,9 +29,9 @@ POLL_HALF = 32
 UW_SLACK = 40
 
 
-def main(extra=None):
+def main(extra=None, named=False):
     """Run the check. Extra, when given, is called with the run's context and the lists of failures
-    and notes before the verdict."""
+    and notes before the verdict, and named puts the case name in the verdict."""
     args = toplib.parse_args(__doc__)
     with open(os.path.join(args.out, "setup.json")) as handle:
         setup = json.load(handle)
@@ -426,7 +426,8 @@ def main(extra=None):
 
     if extra is not None:
         extra(dict(setup=setup, folder=folder, events=events, frames=frames, received=received,
-                   counters=counters, polls=polls), failures, notes)
+                   counters=counters, polls=polls, windows=windows, poll_symbol=poll_symbol),
+              failures, notes)
     print("returns to search before a lock: %d over %d locks and %.2f frame lengths of search "
           "with timing lock" % (seen_total, len(windows), search_total), flush=True)
     for note in notes:
@@ -434,7 +435,8 @@ def main(extra=None):
     for failure in failures:
         print("  %s" % failure)
     if failures:
-        return toplib.fail("%d checks failed" % len(failures))
+        prefix = "%s: " % setup["case"] if named else ""
+        return toplib.fail("%s%d checks failed" % (prefix, len(failures)))
     print("TEST PASSED")
     return 0
 

@@ -85,7 +85,9 @@ write data before the address), `top_restart` (`RESTART` of timing recovery in f
 `top_restart_states` (`RESTART` before timing lock, in a tentative frame, twice, under an LLR hold and
 during an input stop), `top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to
 128 symbols), `top_recovery_lock` (the lock frame after dropouts, clipping bursts and input stops at other
-rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_idle_flush_short` (input stops at
+rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_recovery_pilots` (recovery and the
+lock frame with one or two complete pilot blocks a frame), `top_freq_pilots` (the loop frequency from the
+lock on at 10 dB with those layouts), `top_idle_flush_short` (input stops at
 `IDLE_TIMEOUT` 1 and 4, the flushed frame against the exact flush rule), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
 idle after a live episode whose last beats are held back), `top_capture_rerun` (capture runs on full,
 stopped and barely large rings, write errors on records split at 4 KB, live input rings),
@@ -228,6 +230,20 @@ its failure in `known_failure` lines:
   the same kind as `str_slow_slip`. The top-level benches program `KI_SHIFT` 21 at every rate where the
   timing design's table gives 20 below 2.5 samples per symbol, which doubles the error in the small-build
   case, and their error-rate allowances (1e-3 per run, 1e-2 per frame) let such errors through.
+- `top_recovery_pilots` (both builds): with one or two complete pilot blocks a frame, the fine frequency
+  stage still runs in the frame in which lock is declared, so that frame leaves wholly erased, from reset
+  and after a dropout. With two blocks the first clean frame after the dropout starts 4.007 to 4.009
+  frame lengths after the first clean ADC sample. With one block the stage ends without its second step
+  four frames after its first, the first clean frame starts 6.01 (small) or 7.01 (large) frame lengths
+  after it, and from reset 2 (small) or 3 (large) more frames after the lock frame are erased. The
+  requirements ask for 4 frame lengths whatever the pilot layout.
+- `top_freq_pilots` (both builds): at 10 dB Es/N0 with the same layouts, the loop frequency is more than
+  1/16 turn per pilot period off after the lock in 69 of 112 acquisitions (small) and 71 of 112 (large).
+  With one complete block the stage leaves its first-step error, up to about 0.5 turn per pilot period
+  in these runs. The pilot loop pulls it in only slowly with one block a frame, and not at all while the
+  block phase errors pass `SLIP_THRESH`, so every acquisition whose error passed about 0.05 turn per
+  pilot period left all its frames wholly erased up to the next offset, 5 frames or more after the lock
+  frame. With two blocks the second step lands only at the second block of the lock frame.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
   leave erased at the output rate, so input after the stall is dropped until they drain. In the small
   build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
