@@ -598,14 +598,13 @@ the false candidates are rejected, from search or as a backup.
 Recovery with one or two pilot blocks a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_recovery_pilots`` measures the recovery figure with frames that hold one or two complete pilot
-blocks, fewer than the three that let the fine frequency stage take its two block pairs in one frame
-at the reset ``FINE_PILOT`` of 1. Every case runs at the reset frame-sync settings with 512-symbol frames,
-a 32-symbol unique word and ``HDR_REP`` 3, QPSK frames (entries 0, 4, 8 and 12 of the reset mode table)
-at 40 dB Es/N0 with no carrier offset, 20 ppm off ``STEP``, ``DEC_STAGES`` 0 and one bank loaded. Both
-builds run at the rate of the case. One 2,000-symbol dropout ends 10 ADC samples before the start of
-sent frame 16, so that its tags reach that frame's unique word and the first unique word received clean
-is that of frame 17.
+``top_recovery_pilots`` measures the recovery figure with frames that hold only one or two complete
+pilot blocks. Every case runs at the reset frame-sync settings (``FINE_UW`` 0, ``FINE_PILOT`` 1) with
+512-symbol frames, a 32-symbol unique word and ``HDR_REP`` 3, QPSK frames (entries 0, 4, 8 and 12 of the
+reset mode table) at 40 dB Es/N0 with no carrier offset, 20 ppm off ``STEP``, ``DEC_STAGES`` 0 and one
+bank loaded. Both builds run at the samples per symbol of the case. One 2,000-symbol dropout ends 10 ADC
+samples before the start of sent frame 16, so that its tags reach that frame's unique word and the first
+unique word received clean is that of frame 17.
 
 .. list-table::
    :header-rows: 1
