@@ -43,8 +43,9 @@ from the run's seed, which the generator and the post step also get. ``top_e2e_s
 end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, ``top_restart`` on
 seeds 1 to 4, one case each, and ``top_restart_offset`` on seed 106. The five cases of
 ``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6, the 17
-cases of ``top_recovery_false_uw`` on seeds 1 to 17 and the seven cases of ``top_restart_states`` on seeds
-1 to 7.
+cases of ``top_recovery_false_uw`` on seeds 1 to 17, the cases of ``top_recovery_late_backup``,
+``top_recovery_late_backup_few`` and ``top_recovery_late_backup_far`` on seeds 1 to 13, 1 to 4 and 1 to 6,
+and the seven cases of ``top_restart_states`` on seeds 1 to 7.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
 error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
@@ -594,6 +595,125 @@ when the rise is below the number of planted windows before the word, and the ch
 cases lie in the confirm frames of the acquisition in frame 15, whose checks pass and so discard them
 as backups, so no candidate is rejected there. In the other cases the word of frame 15 is taken once
 the false candidates are rejected, from search or as a backup.
+
+False candidates just before the unique word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recovery_late_backup`` measures the recovery figure when the last false candidate before the first
+clean unique word gets no pilot verdict, so that it is rejected only at its check a frame later, shortly
+before the word's next frame starts (Frame lock and the first frame in the frame sync interface). Every
+case runs at the reset frame-sync settings unless the table gives another, with 512-symbol frames, a
+32-symbol unique word and ``HDR_REP`` 3, QPSK frames at 40 dB Es/N0, 20 ppm off ``STEP``, no carrier
+offset unless the table gives one, and one bank loaded. One 2,000-symbol dropout ends 10 ADC samples
+before the start of sent frame 14, so that its erasure reaches that frame's unique word and the first word received clean is that of frame 15. The
+windows are planted as in ``top_recovery_false_uw``, and a window with a rotation has its points turned by
+a quarter turn per symbol, so that its differential products, and with them its coarse frequency, are a
+quarter turn off those of the word.
+
+The pilot layouts give fewer than 12 pilot pairs a frame, so the pilot test never judges a candidate
+before its check. A distance is counted from the last symbol of a window to the last symbol of the
+unique word of frame 15. A window at a distance below 32 ends inside that word and keeps its word
+symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Samples per symbol
+     - Pilots (length, spacing, blocks a frame)
+     - Planted windows (distance, rotation)
+     - Other settings
+   * - ``p4s140_adj``
+     - 2.30
+     - 4, 140, 3
+     - 32
+     - 
+   * - ``p0_adj``
+     - 2.42
+     - none
+     - 32
+     - 
+   * - ``p0_d28_freq``
+     - 2.18
+     - none
+     - 28
+     - carrier offset 0.002 turn per symbol
+   * - ``p2b3_d24``
+     - 2.26
+     - 2, 150, 3
+     - 24
+     - 
+   * - ``p2b3_d36``
+     - 2.58
+     - 2, 150, 3
+     - 36
+     - 
+   * - ``p4s140_d40``
+     - 2.70
+     - 4, 140, 3
+     - 40
+     - 
+   * - ``p4s140_rot``
+     - 2.34
+     - 4, 140, 3
+     - 32 rotated
+     - 
+   * - ``p4s140_freq``
+     - 2.22
+     - 4, 140, 3
+     - 32
+     - carrier offset 0.002 turn per symbol
+   * - ``p4s140_four``
+     - 2.38
+     - 4, 140, 3
+     - 400, 300 rotated, 180, 32
+     - 
+   * - ``p2b3_three_rot``
+     - 2.54
+     - 2, 150, 3
+     - 350, 200, 32 rotated
+     - 
+   * - ``p0_two_d40``
+     - 2.66
+     - none
+     - 250 rotated, 40
+     - 
+   * - ``p4b2_d40_fp0``
+     - 2.18
+     - 4, 200, 2
+     - 40
+     - ``FINE_PILOT`` 0
+   * - ``p2b2_d36_rot_freq_fp0``
+     - 2.46
+     - 2, 200, 2
+     - 36 rotated
+     - ``FINE_PILOT`` 0, carrier offset 0.002 turn per symbol
+
+The two layouts of two pilot blocks a frame take ``FINE_PILOT`` 0, because the fine frequency stage
+takes its pairs of blocks from one frame and ends before the lock frame only when every frame holds
+``2^FINE_PILOT + 1`` complete blocks. ``top_recovery_late_backup_few`` runs such layouts at the reset
+``FINE_PILOT`` of 1 in four more cases: ``p2b1_adj`` (2.50 samples per symbol, pilots 2 every 300, one
+block, distance 32), ``p4b1_d36`` (2.74, 4 every 300, one block, 36), ``p4b2_d40`` (2.18, 4 every 200, two
+blocks, 40) and ``p2b2_d36_rot_freq`` (2.46, 2 every 200, two blocks, 36 rotated, 0.002 turn per symbol).
+
+``top_recovery_late_backup_far`` runs the large build alone with the word farther from the false
+candidate, at distances for which the word's next frame starts less than 27 clocks after the last symbol
+of the candidate's check window only at the large build's symbol rates: ``p4s140_d48`` (2.74 samples per
+symbol, 48), ``p0_d56`` (2.50, no pilots, 56), ``p2b3_d60_two`` (2.42, windows at 300 and 60),
+``p4s140_d64_rot`` (2.30, 64 rotated), ``p4s140_d68`` (2.26, 68) and ``p2b3_d72_freq`` (2.18, 72, 0.002 turn
+per symbol). At the small build's rates these distances leave more than 27 clocks.
+
+The generator judges every window with the correlator rule as the generator of
+``top_recovery_false_uw`` does, counts the false candidates before the word by the same rules, and fails
+when a planted window is erased or not accepted, when the erasure does not reach the unique word of frame
+14, when the word of frame 15 is not accepted, when the layout gives 12 pilot pairs a frame or more, or
+when the count is not exact. A window of the random data that is accepted before the word would count
+as a false candidate, and none is in these cases. Those accepted after the word, in frame 15, are backups
+of the word, which its passed check discards. The post check is that of
+``top_recovery_false_uw``: it fails when lock is not declared in frame 17 from the acquisition of the
+word of frame 15, when that lock frame is not delivered whole and clean, when the first clean frame starts
+more than 4 frame lengths after the first clean ADC sample, when the rise of ``UW_UNCONFIRMED`` over the
+recovery differs from the number of false candidates, or on any check of ``top_recovery_lock``.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

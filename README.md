@@ -85,7 +85,10 @@ write data before the address), `top_restart` (`RESTART` of timing recovery in f
 `top_restart_states` (`RESTART` before timing lock, in a tentative frame, twice, under an LLR hold and
 during an input stop), `top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to
 128 symbols), `top_recovery_lock` (the lock frame after dropouts, clipping bursts and input stops at other
-rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_idle_flush_short` (input stops at
+rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_recovery_late_backup`,
+`top_recovery_late_backup_few` and `top_recovery_late_backup_far` (false unique-word candidates that are
+rejected only at their check, just before the next frame of the first clean word after a dropout),
+`top_idle_flush_short` (input stops at
 `IDLE_TIMEOUT` 1 and 4, the flushed frame against the exact flush rule), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
 idle after a live episode whose last beats are held back), `top_capture_rerun` (capture runs on full,
 stopped and barely large rings, write errors on records split at 4 KB, live input rings),
@@ -235,6 +238,18 @@ its failure in `known_failure` lines:
   frame completed after the input stop has 516 erased symbols before its erased end, which the bench's
   check of the stop does not allow even in a run with overflow; whether they are dropped segments is not
   traced.
+- `top_recovery_late_backup` (both builds) and `top_recovery_late_backup_far` (large build): after a
+  dropout whose erasure reaches a unique word, a false candidate that gets no pilot verdict (fewer than 12
+  pilot pairs a frame) is rejected only at its check, and when the next frame of the first clean word
+  starts less than 27 clocks after that check, the fine frequency stage gets no unique word from that
+  frame. The lock frame then leaves wholly erased, and the first clean frame starts 4.007 to 4.009 frame
+  lengths after the first clean ADC sample where the requirements ask 4. The frame sync interface gives
+  this outcome (Frame lock and the first frame).
+- `top_recovery_late_backup_few` (both builds): with one or two pilot blocks a frame at the reset
+  `FINE_PILOT` of 1, the fine frequency stage finds no two complete blocks in one frame often enough to
+  end before the lock frame, so every lock frame leaves wholly erased (with one block also the two frames
+  after it), even at the first lock of a run. After the dropout of these cases the first clean frame
+  starts 5.008 to 8.008 frame lengths after the first clean ADC sample.
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
