@@ -45,8 +45,9 @@ seeds 1 to 4, one case each, and ``top_restart_offset`` on seed 106. The five ca
 ``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6, the 17
 cases of ``top_recovery_false_uw`` on seeds 1 to 17, the six cases of ``top_recovery_pilots`` on seeds 1
 to 6, the cases of ``top_recovery_late_backup``, ``top_recovery_late_backup_few`` and
-``top_recovery_late_backup_far`` on seeds 1 to 13, 1 to 4 and 1 to 6, and the seven cases of
-``top_freq_pilots`` and of ``top_restart_states`` on seeds 1 to 7.
+``top_recovery_late_backup_far`` on seeds 1 to 13, 1 to 4 and 1 to 6, the seven cases of
+``top_freq_pilots`` and of ``top_restart_states`` on seeds 1 to 7, and the cases of
+``top_freq_late_backup`` and ``top_freq_late_backup_one`` on seeds 1 to 3 and 4.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
 error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
@@ -843,6 +844,94 @@ of the word, which its passed check discards. The post check is that of
 word of frame 15, when that lock frame is not delivered whole and clean, when the first clean frame starts
 more than 4 frame lengths after the first clean ADC sample, when the rise of ``UW_UNCONFIRMED`` over the
 recovery differs from the number of false candidates, or on any check of ``top_recovery_lock``.
+
+Loop frequency after a late switch to a backup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_freq_late_backup`` checks the frequency bound of the fine frequency stage (1/16 turn per pilot period
+from the frame in which lock is declared on) when every acquisition is taken from a backup just after a
+false candidate that is rejected only at its check, shortly before the backup's next frame starts (Frame
+lock and the first frame in the frame sync interface). Every case runs at the reset frame-sync settings
+with 512-symbol frames, a 32-symbol unique word and ``HDR_REP`` 3, QPSK frames (entries 0, 4, 8 and 12 of
+the reset mode table) at 10 dB Es/N0, 20 ppm off ``STEP``, ``DEC_STAGES`` 0 and one bank loaded. Both builds
+run at the samples per symbol of the case.
+
+Every run makes 16 acquisitions, one every 8 frames after 8 frames in which timing and frame sync lock
+from reset. Each acquisition starts with a 256-symbol dropout and a ``RELOCK`` that lands in its erasure,
+and the erasure ends at most 16 symbols before a planted window, so that this window is the first candidate
+of the search and no window of the random data comes before it. The window ends 24 to 40 symbols before
+the end of the unique word of the next frame, at 16 of these distances in an order drawn by the seed, and
+it is planted as in ``top_recovery_false_uw``. Half of the windows are turned by a quarter turn per symbol
+as in ``top_recovery_late_backup``. The carrier offset changes at the start of every dropout, to offsets
+spread evenly over -0.005 to +0.005 turn per symbol and jittered within their own share of that range by
+the seed. At these distances and rates the word's next frame starts at most 23 clocks after the last
+symbol of the candidate's check window reaches the unit, and before it at distances below 31. A last
+``RELOCK`` and a dropout to the end of the file leave no frame open at the input stop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and case
+     - Seed
+     - Samples per symbol
+     - ``PILOT_LEN``, ``PILOT_SPACING``
+     - Pilot blocks a frame (pairs)
+   * - ``top_freq_late_backup``, ``p4s140a``
+     - 1
+     - 2.30
+     - 4, 140
+     - 3 (9)
+   * - ``top_freq_late_backup``, ``p4s140b``
+     - 2
+     - 2.46
+     - 4, 140
+     - 3 (9)
+   * - ``top_freq_late_backup``, ``p0``
+     - 3
+     - 2.42
+     - 0
+     - none
+   * - ``top_freq_late_backup_one``, ``p8s300``
+     - 4
+     - 2.18
+     - 8, 300
+     - 1 (7)
+
+The generator runs the chain model over the whole waveform and judges every planted window and the word
+after it with the correlator rule, as the generator of ``top_recovery_late_backup`` does. It fails when
+a planted window is erased or not accepted, when the word is not accepted, when the false candidates
+before the word, counted by the rules of Backup candidates in the frame sync design, are not exactly the
+planted one, when the erasure ends more than 16 symbols before the window, when the word's next frame
+starts 27 clocks or more after the candidate's check window, or when the layout gives 12 pilot pairs a
+frame or more. It also runs the fine stage of the frame sync model as the generator of ``top_freq_pilots``
+does and prints its errors.
+
+The bench polls ``STATUS``, ``OVERFLOW_SEG``, the frame unit's ``STAT`` and ``FREQ``, and
+``UW_UNCONFIRMED`` every 64 clocks. For each acquisition the check takes the polls from the ``RELOCK`` to
+the last one before the next dropout reaches the ADC, and it fails when:
+
+* timing lock is low at the poll before the ``RELOCK``,
+* ``UW_UNCONFIRMED`` does not rise by exactly one from the poll before the ``RELOCK`` to the first poll
+  that reads lock again, or a poll between them sees a return to search,
+* lock is declared in another frame than frame 2 of the acquisition of the word, found from the
+  measured latency as in ``top_recovery_lock``,
+* ``STATE`` leaves lock before the next dropout, or
+* ``FREQ`` differs from the offset by more than 1/16 turn per pilot period at any poll from the one that
+  first reads lock.
+
+With three complete pilot blocks a frame or none, a fine stage that takes its first step in frame 1 of
+the acquisition ends before the lock frame (Fine frequency in the frame sync interface), so the check also
+fails when the lock frame is not delivered or carries a mode other than its own. A frame whose header is
+not decided takes the mode of the last decided header, here that of one of the three frames before it,
+whose modes differ from its own. The check allows segments erased by the carrier check of the data
+segments, which with 4-symbol pilot blocks at 10 dB erases some, and fails when the unerased part of the
+lock frame is misplaced or has more than 2% of its bits wrong. With
+``PILOT_LEN`` 0 the frame sync interface gives no frequency bound, so ``FREQ`` is printed in turns per
+symbol and not judged, and the data of the lock frame are not judged either. With one complete block a
+frame the stage ends without its second step four frames after its first, so the lock frame of
+``top_freq_late_backup_one`` is not judged. The check also prints the erasures and wrong bits of the frames
+after each lock frame. The counters, the overflow rule and the flushed frame are checked as in the other
+script tests. Both tests are known issues.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

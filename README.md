@@ -89,7 +89,9 @@ rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_recovery_pilot
 lock frame with one or two complete pilot blocks a frame), `top_freq_pilots` (the loop frequency from the
 lock on at 10 dB with those layouts), `top_recovery_late_backup`, `top_recovery_late_backup_few` and
 `top_recovery_late_backup_far` (false unique-word candidates that are rejected only at their check, just
-before the next frame of the first clean word after a dropout), `top_idle_flush_short` (input stops at
+before the next frame of the first clean word after a dropout), `top_freq_late_backup` and
+`top_freq_late_backup_one` (the loop frequency from the lock on at 10 dB after such a late switch to the
+backup), `top_idle_flush_short` (input stops at
 `IDLE_TIMEOUT` 1 and 4, the flushed frame against the exact flush rule), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
 idle after a live episode whose last beats are held back), `top_capture_rerun` (capture runs on full,
 stopped and barely large rings, write errors on records split at 4 KB, live input rings),
@@ -220,6 +222,13 @@ Data loss still open:
   (`str_slow_slip`). On one of five `str_events` draws at the reset `ERASE_THR` of 48 (draw 4, large
   build), one wrong decision beside each 32APSK step is unflagged. After timing lock at offsets of about
   400 ppm a timing error of up to 0.075 symbol is left unflagged for several frames (`top_restart_offset`).
+- Without pilots (`PILOT_LEN` 0) the loop measures the carrier only at the unique word, and at 10 dB
+  Es/N0 it keeps the error of the first fine step, about 5e-4 turn per symbol rms in the frame sync model,
+  which turns the data by about a quarter turn rms over the 468 data symbols of a 512-symbol frame. The
+  frame sync interface gives no frequency bound for that layout, and the carrier check of the data
+  segments is off without pilots, so the wrong decisions leave unflagged. In the four frames after each
+  lock of `top_freq_late_backup` case `p0`, 16% (small) and 18% (large) of the unerased bits are wrong,
+  0.7% to 35% per acquisition, where QPSK at 10 dB gives about 0.1%. No test fails on it.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, each with the messages of
 its failure in `known_failure` lines:
@@ -265,6 +274,15 @@ its failure in `known_failure` lines:
   end before the lock frame, so every lock frame leaves wholly erased (with one block also the two frames
   after it), even at the first lock of a run. After the dropout of these cases the first clean frame
   starts 5.008 to 8.008 frame lengths after the first clean ADC sample.
+- `top_freq_late_backup` (both builds): with the same late switch at 10 dB Es/N0, the fine frequency stage
+  takes its first step only in the lock frame, so none of the 48 lock frames of a build has its header
+  decided, and at the poll that first reads lock `FREQ` still holds the backup's coarse estimate, up to
+  0.68 turn per pilot period off. With pilot blocks of 4 every 140 symbols the loop frequency stays within
+  1/16 turn per pilot period from the lock on in 12 of 32 acquisitions (small) and 16 of 32 (large).
+- `top_freq_late_backup_one` (both builds): with one complete pilot block a frame the stage ends without
+  its second step, as in `top_freq_pilots`, and after the late switch its first step comes only in the
+  lock frame, so the loop frequency is more than 1/16 turn per pilot period off after the lock in 12 of 16
+  acquisitions (small) and 11 of 16 (large).
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
