@@ -54,6 +54,21 @@ module pkd_fsc_chk #(
     input logic                fsc_fine_start,
     input logic                fsc_fine_uw_v,
     input logic                fsc_fine_pred_v,
+    input logic                fsc_fine_coarse,
+    input logic                fsc_fine_switch,
+    input logic                fsc_fine_shd_valid,
+    input logic                fsc_fine_shd_take,
+    input logic [         2:0] fsc_car_shd_seq,
+    input logic                fsc_fine_wait,
+    input logic                fsc_fine_shd_on,
+    input logic                fsc_fine_hdr_in,
+    input logic                fsc_fine_res_shd,
+    input logic                fsc_car_res_shd,
+    input logic                fsc_car_is_phase,
+    input logic                fsc_fine_last_res,
+    input logic                fsc_fine_step1_apply,
+    input logic                fsc_fine_in_pilot,
+    input logic                fsc_fine_settled,
     input logic                fsc_idle_r,
     input logic                fsc_seg_valid,
     input logic                fsc_seg_uw,
@@ -350,6 +365,58 @@ module pkd_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fsc_fine_start |=> !fsc_fine_uw_v && !fsc_fine_pred_v);
 
+  // The backup's own measurement answers once per switch, at or after the coarse load of that
+  // switch, and never without one
+  logic shd_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shd_open <= 1'b0;
+    end else if (fsc_fine_coarse) begin
+      shd_open <= fsc_fine_switch && !fsc_fine_shd_valid;
+    end else if (fsc_fine_shd_valid) begin
+      shd_open <= 1'b0;
+    end
+  end
+
+  a_shd_once_per_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_fine_shd_valid |-> shd_open || (fsc_fine_coarse && fsc_fine_switch));
+
+  // An answer taken starts its four CORDIC requests from an idle sequence
+  a_shd_sequence_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_fine_shd_take |-> fsc_car_shd_seq == 3'd0);
+
+  // While the stage waits for that answer, or takes its results, no main-path header enters the
+  // first step, and a result of the measurement moves neither the loop nor a segment entry
+  a_fine_wait_no_main :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_fine_hdr_in |-> !fsc_fine_wait && (fsc_fine_res_shd == fsc_fine_shd_on));
+
+  a_shd_out_of_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_car_res_shd |-> !fsc_car_is_phase);
+
+  a_shd_out_of_segments :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_car_res_shd |=> !fsc_seg_valid);
+
+  // The last complete pilot block of a frame leaves the CORDIC only after the first step of the
+  // frame was added and its pair reference has settled, which the layout bounds guarantee when
+  // the first step ends at a main-path header
+  logic shd_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shd_used <= 1'b0;
+    end else if (fsc_fine_coarse || fsc_fine_shd_take) begin
+      shd_used <= fsc_fine_shd_take;
+    end
+  end
+
+  a_fine_last_block_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_fine_last_res && !shd_used)
+      |-> !fsc_fine_step1_apply && (!fsc_fine_in_pilot || fsc_fine_settled));
+
   // No lock and no acquisition in the clock after an idle input was seen
   a_idle_search :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_idle_r |=> fsc_state == 2'd0);
@@ -479,6 +546,21 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_fine_start     (u_car.u_fine.fsc_fine_start),
     .fsc_fine_uw_v      (u_car.u_fine.fsc_fine_uw_v),
     .fsc_fine_pred_v    (u_car.u_fine.fsc_fine_pred_v),
+    .fsc_fine_coarse    (u_car.u_fine.fsc_fine_start),
+    .fsc_fine_switch    (u_car.u_fine.fsc_fine_switch),
+    .fsc_fine_shd_valid (u_car.u_fine.fsc_fine_shd_valid),
+    .fsc_fine_shd_take  (u_car.u_fine.fsc_fine_shd_take),
+    .fsc_car_shd_seq    (u_car.fsc_car_shd_seq),
+    .fsc_fine_wait      (u_car.u_fine.fsc_fine_wait),
+    .fsc_fine_shd_on    (u_car.u_fine.fsc_fine_shd_on),
+    .fsc_fine_hdr_in    (u_car.u_fine.fsc_fine_hdr_in),
+    .fsc_fine_res_shd   (u_car.u_fine.fsc_fine_shd),
+    .fsc_car_res_shd    (u_car.fsc_car_ang_v && u_car.fsc_car_ang_shd),
+    .fsc_car_is_phase   (u_car.fsc_car_is_phase),
+    .fsc_fine_last_res  (u_car.u_fine.fsc_fine_pil_res && u_car.u_fine.fsc_fine_final),
+    .fsc_fine_step1_apply(u_car.u_fine.fsc_fine_state == 2'd3 && u_car.u_fine.fsc_fine_last_word),
+    .fsc_fine_in_pilot  (u_car.u_fine.fsc_fine_state == 2'd2),
+    .fsc_fine_settled   (u_car.u_fine.fsc_fine_settle == 2'd3),
     .fsc_idle_r         (fsc_idle_r),
     .fsc_seg_valid      (fsc_car_seg_valid),
     .fsc_seg_uw         (fsc_car_seg_uw),

@@ -227,10 +227,17 @@ module pkd_fsc (
   reg [15:0] fsc_uw_last_r;
   reg [15:0] fsc_hdr_last_r;
   reg [15:0] fsc_frame_last_r;
-  reg [ 2:0] fsc_log2h_r;
+  reg [2:0] fsc_log2h_r;
   reg [15:0] fsc_half_r;
-  reg [ 7:0] fsc_hdr_lag_r;
+  reg [7:0] fsc_hdr_lag_r;
   reg [16:0] fsc_period_w_r;
+  reg [15:0] fsc_uw_mid_r;
+  reg [15:0] fsc_pil_mid_r;
+  reg [17:0] fsc_pair_lag_r;
+  reg fsc_fine_blocks_r;
+
+  // The first pilot block and its centre, half symbols from the centre of the unique word
+  wire [7:0] fsc_pil_half = (fsc_pilot_len_r - 8'd1) >> 1;
 
   // Layout of the reset configuration
   localparam [7:0] RST_UW_LEN = PKD_FSC_CFG_RESET[PKD_FSC_UW_LEN_LSB+:PKD_FSC_UW_LEN_W];
@@ -242,6 +249,13 @@ module pkd_fsc (
   localparam [15:0] RST_HDR_END = {8'd0, RST_UW_LEN} + {10'd0, RST_HDR_REP, 2'b00};
   localparam [2:0] RST_LOG2H = (RST_UW_LEN >= 8'd128) ? 3'd6 :
       ((RST_UW_LEN >= 8'd64) ? 3'd5 : 3'd4);
+  localparam [15:0] RST_FIRST_PILOT = RST_HDR_END + RST_SPACING;
+  localparam [7:0] RST_PILOT_HALF = (RST_PILOT_LEN - 8'd1) >> 1;
+  localparam [17:0] RST_PAIR_LAG = {1'b0, RST_FIRST_PILOT, 1'b0} + {10'd0, RST_PILOT_LEN}
+      - {10'd0, RST_UW_LEN};
+  localparam RST_FINE_BLOCKS = (RST_PILOT_LEN != 8'd0)
+      && (({1'b0, RST_HDR_END} + {1'b0, RST_SPACING} + {9'd0, RST_PILOT_LEN})
+      <= {1'b0, RST_FRAME_LEN});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,6 +272,10 @@ module pkd_fsc (
       fsc_half_r <= 16'd1 << RST_LOG2H;
       fsc_hdr_lag_r <= {1'b0, RST_UW_LEN[7:1]} + {3'd0, RST_HDR_REP, 1'b0};
       fsc_period_w_r <= {1'b0, RST_SPACING} + {9'd0, RST_PILOT_LEN};
+      fsc_uw_mid_r <= ({8'd0, RST_UW_LEN} - 16'd1) >> 1;
+      fsc_pil_mid_r <= RST_FIRST_PILOT + {8'd0, RST_PILOT_HALF};
+      fsc_pair_lag_r <= RST_PAIR_LAG;
+      fsc_fine_blocks_r <= RST_FINE_BLOCKS;
     end else begin
       fsc_hb1_r <= {8'd0, fsc_uw_len_r} + {12'd0, fsc_hdr_rep_r};
       fsc_hb2_r <= {8'd0, fsc_uw_len_r} + {11'd0, fsc_hdr_rep_r, 1'b0};
@@ -278,6 +296,13 @@ module pkd_fsc (
       fsc_half_r <= 16'd1 << fsc_log2h_r;
       fsc_hdr_lag_r <= {1'b0, fsc_uw_len_r[7:1]} + {3'd0, fsc_hdr_rep_r, 1'b0};
       fsc_period_w_r <= {1'b0, fsc_pilot_spacing_r} + {9'd0, fsc_pilot_len_r};
+      fsc_uw_mid_r <= ({8'd0, fsc_uw_len_r} - 16'd1) >> 1;
+      fsc_pil_mid_r <= fsc_first_pilot_r + {8'd0, fsc_pil_half};
+      fsc_pair_lag_r <= {1'b0, fsc_first_pilot_r, 1'b0} + {10'd0, fsc_pilot_len_r}
+          - {10'd0, fsc_uw_len_r};
+      fsc_fine_blocks_r <= (fsc_pilot_len_r != 8'd0)
+          && (({1'b0, fsc_hdr_end_r} + {1'b0, fsc_pilot_spacing_r} + {9'd0, fsc_pilot_len_r})
+          <= {1'b0, fsc_frame_len_r});
     end
   end
 
@@ -348,6 +373,8 @@ module pkd_fsc (
   wire [LANES*INFO_W-1:0] fsc_info_s1;
   wire fsc_lock_s1;
   wire [15:0] fsc_fnum_s1;
+  wire fsc_first_s1;
+  wire fsc_final_s1;
   // The flywheel register is read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   wire [POS_W-1:0] fsc_pos_reg;
@@ -409,6 +436,8 @@ module pkd_fsc (
       .fsc_info_s1(fsc_info_s1),
       .fsc_lock_s1(fsc_lock_s1),
       .fsc_fnum_s1(fsc_fnum_s1),
+      .fsc_first_s1(fsc_first_s1),
+      .fsc_final_s1(fsc_final_s1),
       .fsc_frame_start_s1(fsc_frame_start_s1)
   );
 
@@ -550,6 +579,32 @@ module pkd_fsc (
     end
   endgenerate
 
+  // Note the derotation phase at the centre of the unique word and of the first pilot block
+  // The centre of a block of even length falls between two on-time symbols, and the midpoint
+  // item after the first of them carries exactly its phase.
+  reg [15:0] fsc_uw_phase_r;
+  reg [15:0] fsc_pil_phase_r;
+  wire fsc_uw_mid_half = !fsc_uw_len_r[0];
+  wire fsc_pil_mid_half = !fsc_pilot_len_r[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_uw_phase_r  <= 16'd0;
+      fsc_pil_phase_r <= 16'd0;
+    end else begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        if ((k < fsc_cnt_s1) && (fsc_pos_s1[POS_W*k+:POS_W] == fsc_uw_mid_r)
+            && (fsc_mid_s1[k] == fsc_uw_mid_half)) begin
+          fsc_uw_phase_r <= fsc_phase_s1[16*k+:16];
+        end
+        if ((k < fsc_cnt_s1) && (fsc_pos_s1[POS_W*k+:POS_W] == fsc_pil_mid_r)
+            && (fsc_mid_s1[k] == fsc_pil_mid_half)) begin
+          fsc_pil_phase_r <= fsc_phase_s1[16*k+:16];
+        end
+      end
+    end
+  end
+
   // Mark the items of a tentative frame in step with the lock flag of the tagging stage
   reg fsc_tent_s1;
   reg fsc_str_lock_s1;
@@ -571,10 +626,12 @@ module pkd_fsc (
 
   // Delay the item tags beside the rotators
   localparam integer SIDE_W = LANES * (1 + 1 + 2 + 2 + POS_W + 4 + INFO_W) + 16;
-  reg [ SIDE_W-1:0] fsc_side_pipe [0:ROT_LAT-1];
-  reg [  CNT_W-1:0] fsc_cnt_pipe  [0:ROT_LAT-1];
+  reg [SIDE_W-1:0] fsc_side_pipe[0:ROT_LAT-1];
+  reg [CNT_W-1:0] fsc_cnt_pipe[0:ROT_LAT-1];
   reg [ROT_LAT-1:0] fsc_lock_pipe;
   reg [ROT_LAT-1:0] fsc_tent_pipe;
+  reg [ROT_LAT-1:0] fsc_first_pipe;
+  reg [ROT_LAT-1:0] fsc_final_pipe;
 
   always @(posedge clk) begin
     fsc_side_pipe[0] <= {
@@ -597,15 +654,19 @@ module pkd_fsc (
       for (k = 0; k < ROT_LAT; k = k + 1) begin
         fsc_cnt_pipe[k] <= {CNT_W{1'b0}};
       end
-      fsc_lock_pipe <= {ROT_LAT{1'b0}};
-      fsc_tent_pipe <= {ROT_LAT{1'b0}};
+      fsc_lock_pipe  <= {ROT_LAT{1'b0}};
+      fsc_tent_pipe  <= {ROT_LAT{1'b0}};
+      fsc_first_pipe <= {ROT_LAT{1'b0}};
+      fsc_final_pipe <= {ROT_LAT{1'b0}};
     end else begin
       fsc_cnt_pipe[0] <= fsc_cnt_s1;
       for (k = 1; k < ROT_LAT; k = k + 1) begin
         fsc_cnt_pipe[k] <= fsc_cnt_pipe[k-1];
       end
-      fsc_lock_pipe <= {fsc_lock_pipe[ROT_LAT-2:0], fsc_lock_kept_s1};
-      fsc_tent_pipe <= {fsc_tent_pipe[ROT_LAT-2:0], fsc_tent_kept_s1};
+      fsc_lock_pipe  <= {fsc_lock_pipe[ROT_LAT-2:0], fsc_lock_kept_s1};
+      fsc_tent_pipe  <= {fsc_tent_pipe[ROT_LAT-2:0], fsc_tent_kept_s1};
+      fsc_first_pipe <= {fsc_first_pipe[ROT_LAT-2:0], fsc_first_s1};
+      fsc_final_pipe <= {fsc_final_pipe[ROT_LAT-2:0], fsc_final_s1};
     end
   end
 
@@ -613,6 +674,8 @@ module pkd_fsc (
   wire [CNT_W-1:0] fsc_cnt_t = fsc_cnt_pipe[ROT_LAT-1];
   wire fsc_lock_t = fsc_lock_pipe[ROT_LAT-1];
   wire fsc_tent_t = fsc_tent_pipe[ROT_LAT-1];
+  wire fsc_first_t = fsc_first_pipe[ROT_LAT-1];
+  wire fsc_final_t = fsc_final_pipe[ROT_LAT-1];
   wire [LANES-1:0] fsc_tag_t;
   wire [LANES-1:0] fsc_mid_t;
   wire [2*LANES-1:0] fsc_slip_t;
@@ -645,6 +708,21 @@ module pkd_fsc (
   wire [15:0] fsc_aux_y = fsc_swap_req ? fsc_swap_y : fsc_corr_pick_q;
   wire [POS_W-1:0] fsc_aux_tag = fsc_swap_req ? fsc_acq_abs : fsc_corr_pick_tag;
 
+  // Tie off the measurement of a backup candidate's next unique word, which has no source here
+  localparam integer SHD_W = 24;
+  wire fsc_coarse_switch = 1'b0;
+  wire fsc_shd_valid = 1'b0;
+  wire fsc_shd_ok = 1'b0;
+  wire [SHD_W-1:0] fsc_shd_uw_i = {SHD_W{1'b0}};
+  wire [SHD_W-1:0] fsc_shd_uw_q = {SHD_W{1'b0}};
+  wire [SHD_W-1:0] fsc_shd_h1_i = {SHD_W{1'b0}};
+  wire [SHD_W-1:0] fsc_shd_h1_q = {SHD_W{1'b0}};
+  wire [SHD_W-1:0] fsc_shd_h2_i = {SHD_W{1'b0}};
+  wire [SHD_W-1:0] fsc_shd_h2_q = {SHD_W{1'b0}};
+  wire [SHD_W-1:0] fsc_shd_hdr_i = {SHD_W{1'b0}};
+  wire [SHD_W-1:0] fsc_shd_hdr_q = {SHD_W{1'b0}};
+  wire [15:0] fsc_shd_phase = 16'd0;
+
   pkd_fsc_car #(
       .LANES(LANES),
       .AUX_TAG_W(POS_W)
@@ -670,13 +748,31 @@ module pkd_fsc (
       .fsc_car_hold(fsc_car_hold_r),
       .fsc_car_freq_en(fsc_freq_en_r),
       .fsc_car_coarse_valid(fsc_car_coarse_valid),
+      .fsc_car_coarse_switch(fsc_coarse_switch),
       .fsc_car_coarse(fsc_corr_ang),
       .fsc_car_pilot_len(fsc_pilot_len_r),
       .fsc_car_fine_en(fsc_fine_en_r),
       .fsc_car_fine_uw_log2(fsc_fine_uw_r),
       .fsc_car_fine_pilot_log2(fsc_fine_pilot_r),
+      .fsc_car_fine_pilot_en(fsc_fine_blocks_r),
       .fsc_car_hdr_lag(fsc_hdr_lag_r),
       .fsc_car_period(fsc_period_w_r),
+      .fsc_car_pair_lag(fsc_pair_lag_r),
+      .fsc_car_first(fsc_first_t),
+      .fsc_car_final(fsc_final_t),
+      .fsc_car_uw_phase(fsc_uw_phase_r),
+      .fsc_car_pil_phase(fsc_pil_phase_r),
+      .fsc_car_shd_valid(fsc_shd_valid),
+      .fsc_car_shd_ok(fsc_shd_ok),
+      .fsc_car_shd_uw_i(fsc_shd_uw_i),
+      .fsc_car_shd_uw_q(fsc_shd_uw_q),
+      .fsc_car_shd_h1_i(fsc_shd_h1_i),
+      .fsc_car_shd_h1_q(fsc_shd_h1_q),
+      .fsc_car_shd_h2_i(fsc_shd_h2_i),
+      .fsc_car_shd_h2_q(fsc_shd_h2_q),
+      .fsc_car_shd_hdr_i(fsc_shd_hdr_i),
+      .fsc_car_shd_hdr_q(fsc_shd_hdr_q),
+      .fsc_car_shd_phase(fsc_shd_phase),
       .fsc_car_fine_active(fsc_car_fine_active),
       .fsc_car_omega(fsc_car_omega),
       .fsc_car_dtheta(fsc_car_dtheta),

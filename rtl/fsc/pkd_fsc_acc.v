@@ -14,6 +14,8 @@ module pkd_fsc_acc (
     fsc_acc_pilot_len,
     fsc_acc_quiet,
     fsc_acc_freq_step,
+    fsc_acc_first,
+    fsc_acc_final,
     fsc_acc_su_i,
     fsc_acc_su_q,
     fsc_acc_su_a,
@@ -30,6 +32,8 @@ module pkd_fsc_acc (
     fsc_acc_sp_ok,
     fsc_acc_sp_use,
     fsc_acc_sp_par,
+    fsc_acc_sp_first,
+    fsc_acc_sp_final,
     fsc_acc_snap_lock,
     fsc_acc_uw_snap_v,
     fsc_acc_pil_snap_v,
@@ -72,6 +76,8 @@ module pkd_fsc_acc (
   input wire [7:0] fsc_acc_pilot_len;
   input wire [3:0] fsc_acc_quiet;
   input wire fsc_acc_freq_step;
+  input wire fsc_acc_first;
+  input wire fsc_acc_final;
   output reg signed [ACC_W-1:0] fsc_acc_su_i;
   output reg signed [ACC_W-1:0] fsc_acc_su_q;
   output reg [ACC_W-1:0] fsc_acc_su_a;
@@ -88,6 +94,8 @@ module pkd_fsc_acc (
   output reg fsc_acc_sp_ok;
   output reg fsc_acc_sp_use;
   output reg fsc_acc_sp_par;
+  output reg fsc_acc_sp_first;
+  output reg fsc_acc_sp_final;
   output reg fsc_acc_snap_lock;
   output reg fsc_acc_uw_snap_v;
   output reg fsc_acc_pil_snap_v;
@@ -281,20 +289,29 @@ module pkd_fsc_acc (
     end
   end
 
-  // Note the step parity of each pilot block and whether the loop frequency changed under it
+  // Note the step parity of each pilot block, whether the loop frequency changed under it and
+  // the layout flags of its clocks
   reg fsc_acc_pil_par;
   reg fsc_acc_pil_have;
   reg fsc_acc_pil_bad;
   reg fsc_acc_pil_par_run;
   reg fsc_acc_pil_have_run;
   reg fsc_acc_pil_bad_run;
+  reg fsc_acc_pil_first;
+  reg fsc_acc_pil_final;
+  reg fsc_acc_pil_first_run;
+  reg fsc_acc_pil_final_run;
 
   always @(*) begin
-    fsc_acc_pil_par_run  = fsc_acc_pil_par;
-    fsc_acc_pil_have_run = fsc_acc_pil_have;
-    fsc_acc_pil_bad_run  = fsc_acc_pil_bad;
+    fsc_acc_pil_par_run   = fsc_acc_pil_par;
+    fsc_acc_pil_have_run  = fsc_acc_pil_have;
+    fsc_acc_pil_bad_run   = fsc_acc_pil_bad;
+    fsc_acc_pil_first_run = fsc_acc_pil_first;
+    fsc_acc_pil_final_run = fsc_acc_pil_final;
     for (l = 0; l < LANES; l = l + 1) begin
       if (fsc_acc_on[l] && (fsc_acc_type[2*l+:2] == PKD_TYPE_PILOT)) begin
+        fsc_acc_pil_first_run = fsc_acc_first;
+        fsc_acc_pil_final_run = fsc_acc_final;
         if ((fsc_acc_pil_have_run && (fsc_acc_pil_par_run != fsc_acc_info[INFO_W*l+INFO_STEP]))
             || (fsc_acc_quiet < QUIET_MIN)) begin
           fsc_acc_pil_bad_run = 1'b1;
@@ -338,6 +355,8 @@ module pkd_fsc_acc (
   reg fsc_acc_lock_b;
   reg fsc_acc_pil_par_b;
   reg fsc_acc_pil_bad_b;
+  reg fsc_acc_pil_first_b;
+  reg fsc_acc_pil_final_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,6 +366,8 @@ module pkd_fsc_acc (
       fsc_acc_lock_b <= 1'b0;
       fsc_acc_pil_par_b <= 1'b0;
       fsc_acc_pil_bad_b <= 1'b0;
+      fsc_acc_pil_first_b <= 1'b0;
+      fsc_acc_pil_final_b <= 1'b0;
     end else begin
       fsc_acc_close_b <= fsc_acc_close;
       fsc_acc_unsync_b <= fsc_acc_unsync;
@@ -354,6 +375,8 @@ module pkd_fsc_acc (
       fsc_acc_lock_b <= fsc_acc_lock;
       fsc_acc_pil_par_b <= fsc_acc_pil_par_run;
       fsc_acc_pil_bad_b <= fsc_acc_pil_bad_run;
+      fsc_acc_pil_first_b <= fsc_acc_pil_first_run;
+      fsc_acc_pil_final_b <= fsc_acc_pil_final_run;
     end
   end
 
@@ -413,6 +436,8 @@ module pkd_fsc_acc (
       fsc_acc_sp_ok <= 1'b0;
       fsc_acc_sp_use <= 1'b0;
       fsc_acc_sp_par <= 1'b0;
+      fsc_acc_sp_first <= 1'b0;
+      fsc_acc_sp_final <= 1'b0;
       fsc_acc_snap_lock <= 1'b0;
     end else begin
       if (fsc_acc_close_b[0]) begin
@@ -425,6 +450,8 @@ module pkd_fsc_acc (
         fsc_acc_sp_use <= (({1'b0, fsc_acc_k_pil} + {6'd0, fsc_acc_n_pil}) == {1'b0, fsc_acc_pilot_len})
             && !fsc_acc_pil_bad_b;
         fsc_acc_sp_par <= fsc_acc_pil_par_b;
+        fsc_acc_sp_first <= fsc_acc_pil_first_b;
+        fsc_acc_sp_final <= fsc_acc_pil_final_b;
       end
       if (fsc_acc_close_b[0] || fsc_acc_close_b[2]) begin
         fsc_acc_snap_lock <= fsc_acc_lock_b;
@@ -459,15 +486,21 @@ module pkd_fsc_acc (
       fsc_acc_pil_par <= 1'b0;
       fsc_acc_pil_have <= 1'b0;
       fsc_acc_pil_bad <= 1'b0;
+      fsc_acc_pil_first <= 1'b0;
+      fsc_acc_pil_final <= 1'b0;
     end else begin
       if (fsc_acc_unsync || fsc_acc_close[2]) begin
-        fsc_acc_pil_par  <= 1'b0;
-        fsc_acc_pil_have <= 1'b0;
-        fsc_acc_pil_bad  <= 1'b0;
+        fsc_acc_pil_par   <= 1'b0;
+        fsc_acc_pil_have  <= 1'b0;
+        fsc_acc_pil_bad   <= 1'b0;
+        fsc_acc_pil_first <= 1'b0;
+        fsc_acc_pil_final <= 1'b0;
       end else begin
-        fsc_acc_pil_par  <= fsc_acc_pil_par_run;
-        fsc_acc_pil_have <= fsc_acc_pil_have_run;
-        fsc_acc_pil_bad  <= fsc_acc_pil_bad_run;
+        fsc_acc_pil_par   <= fsc_acc_pil_par_run;
+        fsc_acc_pil_have  <= fsc_acc_pil_have_run;
+        fsc_acc_pil_bad   <= fsc_acc_pil_bad_run;
+        fsc_acc_pil_first <= fsc_acc_pil_first_run;
+        fsc_acc_pil_final <= fsc_acc_pil_final_run;
       end
       fsc_acc_uw_snap_v <= fsc_acc_close_b[0] && !fsc_acc_unsync_b;
       if (fsc_acc_unsync || fsc_acc_close[0]) begin

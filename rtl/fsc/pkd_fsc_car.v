@@ -22,13 +22,31 @@ module pkd_fsc_car (
     fsc_car_hold,
     fsc_car_freq_en,
     fsc_car_coarse_valid,
+    fsc_car_coarse_switch,
     fsc_car_coarse,
     fsc_car_pilot_len,
     fsc_car_fine_en,
     fsc_car_fine_uw_log2,
     fsc_car_fine_pilot_log2,
+    fsc_car_fine_pilot_en,
     fsc_car_hdr_lag,
     fsc_car_period,
+    fsc_car_pair_lag,
+    fsc_car_first,
+    fsc_car_final,
+    fsc_car_uw_phase,
+    fsc_car_pil_phase,
+    fsc_car_shd_valid,
+    fsc_car_shd_ok,
+    fsc_car_shd_uw_i,
+    fsc_car_shd_uw_q,
+    fsc_car_shd_h1_i,
+    fsc_car_shd_h1_q,
+    fsc_car_shd_h2_i,
+    fsc_car_shd_h2_q,
+    fsc_car_shd_hdr_i,
+    fsc_car_shd_hdr_q,
+    fsc_car_shd_phase,
     fsc_car_fine_active,
     fsc_car_omega,
     fsc_car_dtheta,
@@ -67,12 +85,16 @@ module pkd_fsc_car (
   localparam [2:0] KIND_HALF2 = 3'd2;
   localparam [2:0] KIND_PILOT = 3'd3;
   localparam [2:0] KIND_HDR = 3'd4;
-  localparam integer VEC_TAG_W = 7 + PKD_DESC_IDX_W;
+  localparam integer VEC_TAG_W = 10 + PKD_DESC_IDX_W;
   localparam integer TAG_LOCK = 3;
   localparam integer TAG_OK = 4;
   localparam integer TAG_USE = 5;
   localparam integer TAG_PAR = 6;
-  localparam integer TAG_DESC = 7;
+  localparam integer TAG_FIRST = 7;
+  localparam integer TAG_FINAL = 8;
+  localparam integer TAG_SHD = 9;
+  localparam integer TAG_DESC = 10;
+  localparam integer PAIR_LAG_W = 18;
 
   input wire clk;
   input wire rst_n;
@@ -95,13 +117,31 @@ module pkd_fsc_car (
   input wire fsc_car_hold;
   input wire fsc_car_freq_en;
   input wire fsc_car_coarse_valid;
+  input wire fsc_car_coarse_switch;
   input wire [15:0] fsc_car_coarse;
   input wire [7:0] fsc_car_pilot_len;
   input wire fsc_car_fine_en;
   input wire [1:0] fsc_car_fine_uw_log2;
   input wire [1:0] fsc_car_fine_pilot_log2;
+  input wire fsc_car_fine_pilot_en;
   input wire [7:0] fsc_car_hdr_lag;
   input wire [16:0] fsc_car_period;
+  input wire [PAIR_LAG_W-1:0] fsc_car_pair_lag;
+  input wire fsc_car_first;
+  input wire fsc_car_final;
+  input wire [15:0] fsc_car_uw_phase;
+  input wire [15:0] fsc_car_pil_phase;
+  input wire fsc_car_shd_valid;
+  input wire fsc_car_shd_ok;
+  input wire [ACC_W-1:0] fsc_car_shd_uw_i;
+  input wire [ACC_W-1:0] fsc_car_shd_uw_q;
+  input wire [ACC_W-1:0] fsc_car_shd_h1_i;
+  input wire [ACC_W-1:0] fsc_car_shd_h1_q;
+  input wire [ACC_W-1:0] fsc_car_shd_h2_i;
+  input wire [ACC_W-1:0] fsc_car_shd_h2_q;
+  input wire [ACC_W-1:0] fsc_car_shd_hdr_i;
+  input wire [ACC_W-1:0] fsc_car_shd_hdr_q;
+  input wire [15:0] fsc_car_shd_phase;
   output wire fsc_car_fine_active;
   output reg [31:0] fsc_car_omega;
   output reg [31:0] fsc_car_dtheta;
@@ -145,6 +185,8 @@ module pkd_fsc_car (
   wire fsc_car_sp_ok;
   wire fsc_car_sp_use;
   wire fsc_car_sp_par;
+  wire fsc_car_sp_first;
+  wire fsc_car_sp_final;
   wire fsc_car_snap_lock;
   wire fsc_car_uw_snap_v;
   wire fsc_car_pil_snap_v;
@@ -171,6 +213,8 @@ module pkd_fsc_car (
       .fsc_acc_pilot_len(fsc_car_pilot_len),
       .fsc_acc_quiet(fsc_car_quiet),
       .fsc_acc_freq_step(fsc_car_omega_next != fsc_car_omega),
+      .fsc_acc_first(fsc_car_first),
+      .fsc_acc_final(fsc_car_final),
       .fsc_acc_su_i(fsc_car_su_i),
       .fsc_acc_su_q(fsc_car_su_q),
       .fsc_acc_su_a(fsc_car_su_a),
@@ -187,6 +231,8 @@ module pkd_fsc_car (
       .fsc_acc_sp_ok(fsc_car_sp_ok),
       .fsc_acc_sp_use(fsc_car_sp_use),
       .fsc_acc_sp_par(fsc_car_sp_par),
+      .fsc_acc_sp_first(fsc_car_sp_first),
+      .fsc_acc_sp_final(fsc_car_sp_final),
       .fsc_acc_snap_lock(fsc_car_snap_lock),
       .fsc_acc_uw_snap_v(fsc_car_uw_snap_v),
       .fsc_acc_pil_snap_v(fsc_car_pil_snap_v),
@@ -201,13 +247,18 @@ module pkd_fsc_car (
   // so the noted index still names the frame of every pilot block waiting for the CORDIC.
   reg [PKD_DESC_IDX_W-1:0] fsc_car_uw_desc;
   reg [PKD_DESC_IDX_W-1:0] fsc_car_pil_desc;
+  reg [PKD_DESC_IDX_W-1:0] fsc_car_tap_desc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_car_uw_desc  <= {PKD_DESC_IDX_W{1'b0}};
       fsc_car_pil_desc <= {PKD_DESC_IDX_W{1'b0}};
+      fsc_car_tap_desc <= {PKD_DESC_IDX_W{1'b0}};
     end else begin
       for (b = 0; b < LANES; b = b + 1) begin
+        if ((b < fsc_car_cnt) && !fsc_car_mid[b]) begin
+          fsc_car_tap_desc <= fsc_car_desc[PKD_DESC_IDX_W*b+:PKD_DESC_IDX_W];
+        end
         if ((b < fsc_car_cnt) && !fsc_car_mid[b] && (fsc_car_type[2*b+:2] == PKD_TYPE_UW)) begin
           fsc_car_uw_desc <= fsc_car_desc[PKD_DESC_IDX_W*b+:PKD_DESC_IDX_W];
         end
@@ -229,13 +280,19 @@ module pkd_fsc_car (
   reg signed [ACC_W-1:0] fsc_car_vec_y;
   reg [VEC_TAG_W-1:0] fsc_car_vec_tag;
   wire fsc_car_fine_word;
+  reg [2:0] fsc_car_shd_seq;
+  reg [PKD_DESC_IDX_W-1:0] fsc_car_shd_desc;
+  reg [4*ACC_W-1:0] fsc_car_shd_x;
+  reg [4*ACC_W-1:0] fsc_car_shd_y;
+  wire [1:0] fsc_car_shd_at = fsc_car_shd_seq[1:0] - 2'd1;
+  wire [2:0] fsc_car_shd_kind = (fsc_car_shd_seq == 3'd4) ? KIND_HDR : {1'b0, fsc_car_shd_at};
 
   always @(*) begin
     fsc_car_vec_v = 1'b0;
     fsc_car_vec_x = fsc_car_su_i;
     fsc_car_vec_y = fsc_car_su_q;
     fsc_car_vec_tag = {
-      fsc_car_uw_desc, 1'b0, fsc_car_su_fresh, fsc_car_su_ok, fsc_car_snap_lock, KIND_UW
+      fsc_car_uw_desc, 4'b0000, fsc_car_su_fresh, fsc_car_su_ok, fsc_car_snap_lock, KIND_UW
     };
     case (fsc_car_uw_seq)
       // Feed a word without a usable item as well, so that the segment check sees every word
@@ -243,38 +300,75 @@ module pkd_fsc_car (
         fsc_car_vec_v = 1'b1;
       end
       2'd2: begin
-        fsc_car_vec_v   = fsc_car_sf_ok;
-        fsc_car_vec_x   = fsc_car_s1_i;
-        fsc_car_vec_y   = fsc_car_s1_q;
-        fsc_car_vec_tag = {fsc_car_uw_desc, 2'b00, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1};
+        fsc_car_vec_v = fsc_car_sf_ok;
+        fsc_car_vec_x = fsc_car_s1_i;
+        fsc_car_vec_y = fsc_car_s1_q;
+        fsc_car_vec_tag = {fsc_car_uw_desc, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1};
       end
       2'd3: begin
-        fsc_car_vec_v   = fsc_car_sf_ok;
-        fsc_car_vec_x   = fsc_car_s2_i;
-        fsc_car_vec_y   = fsc_car_s2_q;
-        fsc_car_vec_tag = {fsc_car_uw_desc, 2'b00, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2};
+        fsc_car_vec_v = fsc_car_sf_ok;
+        fsc_car_vec_x = fsc_car_s2_i;
+        fsc_car_vec_y = fsc_car_s2_q;
+        fsc_car_vec_tag = {fsc_car_uw_desc, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2};
       end
       default: begin
         if (fsc_car_hdr_pend) begin
           fsc_car_vec_v   = 1'b1;
           fsc_car_vec_x   = fsc_car_sy_i;
           fsc_car_vec_y   = fsc_car_sy_q;
-          fsc_car_vec_tag = {fsc_car_uw_desc, 2'b00, 1'b1, fsc_car_snap_lock, KIND_HDR};
-        end else begin
+          fsc_car_vec_tag = {fsc_car_uw_desc, 5'b00000, 1'b1, fsc_car_snap_lock, KIND_HDR};
+        end else if (fsc_car_pil_pend || (fsc_car_shd_seq == 3'd0)) begin
           fsc_car_vec_v = fsc_car_pil_pend;
           fsc_car_vec_x = fsc_car_sp_i;
           fsc_car_vec_y = fsc_car_sp_q;
           fsc_car_vec_tag = {
             fsc_car_pil_desc,
+            1'b0,
+            fsc_car_sp_final,
+            fsc_car_sp_first,
             fsc_car_sp_par,
             fsc_car_sp_use,
             fsc_car_sp_ok,
             fsc_car_snap_lock,
             KIND_PILOT
           };
+        end else begin
+          fsc_car_vec_v   = 1'b1;
+          fsc_car_vec_x   = fsc_car_shd_x[ACC_W*fsc_car_shd_at+:ACC_W];
+          fsc_car_vec_y   = fsc_car_shd_y[ACC_W*fsc_car_shd_at+:ACC_W];
+          fsc_car_vec_tag = {fsc_car_shd_desc, 4'b1000, 3'b110, fsc_car_shd_kind};
         end
       end
     endcase
+  end
+
+  // Hold the answer of a backup's own measurement for the CORDIC
+  // Its four sums go after every pending block, so the blocks keep their timing, and their tag
+  // keeps them out of the loop, the segment check and the header vote.
+  wire fsc_car_shd_take;
+  wire fsc_car_shd_issue = (fsc_car_shd_seq != 3'd0) && (fsc_car_uw_seq == 2'd0)
+      && !fsc_car_hdr_pend && !fsc_car_pil_pend && !fsc_car_aux_valid;
+  reg [15:0] fsc_car_shd_ph;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_car_shd_seq  <= 3'd0;
+      fsc_car_shd_desc <= {PKD_DESC_IDX_W{1'b0}};
+      fsc_car_shd_ph   <= 16'd0;
+    end else if (fsc_car_shd_take) begin
+      fsc_car_shd_seq  <= 3'd1;
+      fsc_car_shd_desc <= fsc_car_tap_desc;
+      fsc_car_shd_ph   <= fsc_car_shd_phase;
+    end else if (fsc_car_shd_issue) begin
+      fsc_car_shd_seq <= (fsc_car_shd_seq == 3'd4) ? 3'd0 : (fsc_car_shd_seq + 3'd1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fsc_car_shd_take) begin
+      fsc_car_shd_x <= {fsc_car_shd_hdr_i, fsc_car_shd_h2_i, fsc_car_shd_h1_i, fsc_car_shd_uw_i};
+      fsc_car_shd_y <= {fsc_car_shd_hdr_q, fsc_car_shd_h2_q, fsc_car_shd_h1_q, fsc_car_shd_uw_q};
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -330,6 +424,8 @@ module pkd_fsc_car (
 
   wire fsc_car_ang_v = fsc_car_share_out_v && !fsc_car_share_out_tag[AUX_TAG_W];
   wire [VEC_TAG_W-1:0] fsc_car_ang_tag = fsc_car_share_out_tag[VEC_TAG_W-1:0];
+  wire fsc_car_ang_shd = fsc_car_ang_tag[TAG_SHD];
+  wire fsc_car_ang_m = fsc_car_ang_v && !fsc_car_ang_shd;
 
   assign fsc_car_aux_ang_valid = fsc_car_share_out_v && fsc_car_share_out_tag[AUX_TAG_W];
   assign fsc_car_aux_ang = fsc_car_ang;
@@ -339,7 +435,8 @@ module pkd_fsc_car (
   // A unique word without a usable item reaches only the segment check
   wire fsc_car_uw_empty = (fsc_car_ang_tag[2:0] == KIND_UW) && !fsc_car_ang_tag[TAG_OK];
   reg [15:0] fsc_car_half1;
-  wire [15:0] fsc_car_ferr = fsc_car_ang - fsc_car_half1;
+  reg [15:0] fsc_car_shd_half1;
+  wire [15:0] fsc_car_ferr = fsc_car_ang - (fsc_car_ang_shd ? fsc_car_shd_half1 : fsc_car_half1);
   wire fsc_car_fine_on;
   wire [31:0] fsc_car_fine_dw;
   wire fsc_car_fine_dw_v;
@@ -351,22 +448,36 @@ module pkd_fsc_car (
       .fsc_fine_en        (fsc_car_fine_en),
       .fsc_fine_uw_log2   (fsc_car_fine_uw_log2),
       .fsc_fine_pilot_log2(fsc_car_fine_pilot_log2),
-      .fsc_fine_pilot_en  (fsc_car_pilot_len != 8'd0),
+      .fsc_fine_pilot_en  (fsc_car_fine_pilot_en),
       .fsc_fine_log2h     (fsc_car_fll_log2h),
       .fsc_fine_hdr_lag   (fsc_car_hdr_lag),
       .fsc_fine_period    (fsc_car_period),
+      .fsc_fine_pair_lag  (fsc_car_pair_lag),
       .fsc_fine_start     (fsc_car_coarse_valid && !fsc_car_hold),
+      .fsc_fine_switch    (fsc_car_coarse_switch),
+      .fsc_fine_shd_valid (fsc_car_shd_valid),
+      .fsc_fine_shd_ok    (fsc_car_shd_ok),
+      .fsc_fine_shd_phase (fsc_car_shd_ph),
+      .fsc_fine_shd_desc  (fsc_car_shd_desc),
       .fsc_fine_ang_valid (fsc_car_ang_v && !fsc_car_uw_empty),
       .fsc_fine_ang       (fsc_car_ang),
       .fsc_fine_kind      (fsc_car_ang_tag[2:0]),
       .fsc_fine_ok        (fsc_car_ang_tag[TAG_OK]),
       .fsc_fine_use       (fsc_car_ang_tag[TAG_USE]),
       .fsc_fine_par       (fsc_car_ang_tag[TAG_PAR]),
+      .fsc_fine_first     (fsc_car_ang_tag[TAG_FIRST]),
+      .fsc_fine_final     (fsc_car_ang_tag[TAG_FINAL]),
+      .fsc_fine_shd       (fsc_car_ang_shd),
+      .fsc_fine_desc      (fsc_car_ang_tag[TAG_DESC+:PKD_DESC_IDX_W]),
       .fsc_fine_uw_good   (fsc_car_uw_good),
       .fsc_fine_ferr      (fsc_car_ferr),
+      .fsc_fine_uw_phase  (fsc_car_uw_phase),
+      .fsc_fine_pil_phase (fsc_car_pil_phase),
+      .fsc_fine_omega     (fsc_car_omega),
       .fsc_fine_active    (fsc_car_fine_on),
       .fsc_fine_word      (fsc_car_fine_word),
       .fsc_fine_anchor    (fsc_car_fine_anchor),
+      .fsc_fine_shd_take  (fsc_car_shd_take),
       .fsc_fine_dw        (fsc_car_fine_dw),
       .fsc_fine_dw_valid  (fsc_car_fine_dw_v)
   );
@@ -392,21 +503,21 @@ module pkd_fsc_car (
   // A unique word counts only when the correlator found it where the flywheel expected it.
   // While the fine stage runs, only the unique word moves the phase and nothing moves the
   // frequency, so that its differential angles see one frequency and no phase step.
-  wire fsc_car_is_uw = fsc_car_ang_v && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_UW)
+  wire fsc_car_is_uw = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_UW)
       && fsc_car_uw_good;
   // The block that completes the fine stage sets the phase, so that the phase has not drifted
   // at the residual of the first step by the next unique word, whose own step lands only
   // after the header and the first data symbols have been derotated.
-  wire fsc_car_is_pil = fsc_car_ang_v && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_PILOT)
+  wire fsc_car_is_pil = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_PILOT)
       && (!fsc_car_fine_on || fsc_car_fine_anchor);
   wire fsc_car_is_phase = fsc_car_is_uw || fsc_car_is_pil;
   // The step of the block that completes the stage can still wait over the next unique word and
   // header, and that word was derotated without it, so the word's error would count it twice.
   // The word therefore leaves the loop alone, and the segment check does not judge its phase.
   wire fsc_car_uw_skip = fsc_car_skip_uw && fsc_car_is_uw;
-  wire fsc_car_uw_unjudged = fsc_car_skip_uw && fsc_car_ang_v && (fsc_car_ang_tag[2:0] == KIND_UW);
+  wire fsc_car_uw_unjudged = fsc_car_skip_uw && fsc_car_ang_m && (fsc_car_ang_tag[2:0] == KIND_UW);
   // The slope of the half words pulls in frequency before lock when the fine stage is off
-  wire fsc_car_is_half2 = fsc_car_ang_v && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_HALF2)
+  wire fsc_car_is_half2 = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_HALF2)
       && fsc_car_uw_good && !fsc_car_ang_tag[TAG_LOCK] && !fsc_car_fine_en;
   wire signed [15:0] fsc_car_err = fsc_car_ang;
   wire signed [16:0] fsc_car_kp_s = {1'b0, fsc_car_kp};
@@ -423,8 +534,11 @@ module pkd_fsc_car (
   wire [4:0] fsc_car_fll_up = 5'd16 - {2'b00, fsc_car_fll_log2h};
 
   always @(posedge clk) begin
-    if (fsc_car_ang_v && (fsc_car_ang_tag[2:0] == KIND_HALF1)) begin
+    if (fsc_car_ang_m && (fsc_car_ang_tag[2:0] == KIND_HALF1)) begin
       fsc_car_half1 <= fsc_car_ang;
+    end
+    if (fsc_car_ang_v && fsc_car_ang_shd && (fsc_car_ang_tag[2:0] == KIND_HALF1)) begin
+      fsc_car_shd_half1 <= fsc_car_ang;
     end
     fsc_car_kp_e_u1 <= fsc_car_kp_s * fsc_car_err;
     fsc_car_ki_e_u1 <= fsc_car_ki_s * fsc_car_err;
@@ -511,7 +625,7 @@ module pkd_fsc_car (
       fsc_car_seg_desc <= {PKD_DESC_IDX_W{1'b0}};
       fsc_car_seg_bad <= 1'b0;
     end else begin
-      fsc_car_seg_valid <= fsc_car_ang_v && fsc_car_seg_kind;
+      fsc_car_seg_valid <= fsc_car_ang_m && fsc_car_seg_kind;
       fsc_car_seg_uw <= (fsc_car_ang_tag[2:0] == KIND_UW);
       fsc_car_seg_desc <= fsc_car_ang_tag[TAG_DESC+:PKD_DESC_IDX_W];
       fsc_car_seg_bad <= fsc_car_seg_miss

@@ -10,18 +10,32 @@ module pkd_fsc_fine (
     fsc_fine_log2h,
     fsc_fine_hdr_lag,
     fsc_fine_period,
+    fsc_fine_pair_lag,
     fsc_fine_start,
+    fsc_fine_switch,
+    fsc_fine_shd_valid,
+    fsc_fine_shd_ok,
+    fsc_fine_shd_phase,
+    fsc_fine_shd_desc,
     fsc_fine_ang_valid,
     fsc_fine_ang,
     fsc_fine_kind,
     fsc_fine_ok,
     fsc_fine_use,
     fsc_fine_par,
+    fsc_fine_first,
+    fsc_fine_final,
+    fsc_fine_shd,
+    fsc_fine_desc,
     fsc_fine_uw_good,
     fsc_fine_ferr,
+    fsc_fine_uw_phase,
+    fsc_fine_pil_phase,
+    fsc_fine_omega,
     fsc_fine_active,
     fsc_fine_word,
     fsc_fine_anchor,
+    fsc_fine_shd_take,
     fsc_fine_dw,
     fsc_fine_dw_valid
 );
@@ -37,11 +51,19 @@ module pkd_fsc_fine (
   localparam integer SUM_W = 28;
   localparam integer RECIP_W = 16;
   localparam integer PROD_W = SUM_W + RECIP_W + 1;
+  localparam integer PAIR_LAG_W = 18;
+  localparam integer LAG_W = 22;
+  localparam integer LAG_EXP_W = 5;
+  localparam integer DESC_W = 4;
   // Results of pilot blocks that closed before a frequency step can still leave the CORDIC
   // this long after it, so they are not paired
   localparam [4:0] BLANK = 5'd24;
   // A layout with too few complete pilot blocks ends the stage without its second step
   localparam [2:0] PAIR_FRAMES = 3'd4;
+  // The loop frequency reaches the pair reference this many clocks after it changes
+  localparam [1:0] SETTLE = 2'd3;
+  // The lag sum reaches its reciprocal two clocks after it is final
+  localparam [1:0] LAG_WAIT = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -52,26 +74,43 @@ module pkd_fsc_fine (
   input wire [2:0] fsc_fine_log2h;
   input wire [7:0] fsc_fine_hdr_lag;
   input wire [16:0] fsc_fine_period;
+  input wire [PAIR_LAG_W-1:0] fsc_fine_pair_lag;
   input wire fsc_fine_start;
+  input wire fsc_fine_switch;
+  input wire fsc_fine_shd_valid;
+  input wire fsc_fine_shd_ok;
+  input wire [15:0] fsc_fine_shd_phase;
+  input wire [DESC_W-1:0] fsc_fine_shd_desc;
   input wire fsc_fine_ang_valid;
   input wire [15:0] fsc_fine_ang;
   input wire [2:0] fsc_fine_kind;
   input wire fsc_fine_ok;
   input wire fsc_fine_use;
   input wire fsc_fine_par;
+  input wire fsc_fine_first;
+  input wire fsc_fine_final;
+  input wire fsc_fine_shd;
+  input wire [DESC_W-1:0] fsc_fine_desc;
   input wire fsc_fine_uw_good;
   input wire [15:0] fsc_fine_ferr;
+  input wire [15:0] fsc_fine_uw_phase;
+  input wire [15:0] fsc_fine_pil_phase;
+  input wire [31:0] fsc_fine_omega;
   output wire fsc_fine_active;
   output wire fsc_fine_word;
   output wire fsc_fine_anchor;
+  output wire fsc_fine_shd_take;
   output reg [31:0] fsc_fine_dw;
   output reg fsc_fine_dw_valid;
 
-  // Normalize both lags and look up their reciprocals
+  // Normalize the lags and look up their reciprocals
+  reg [LAG_W-1:0] fsc_fine_lag;
   wire [2:0] fsc_fine_hdr_lead;
   wire [4:0] fsc_fine_per_exp;
+  wire [LAG_EXP_W-1:0] fsc_fine_lag_exp;
   wire [RECIP_W-1:0] fsc_fine_hdr_recip;
   wire [RECIP_W-1:0] fsc_fine_per_recip;
+  wire [RECIP_W-1:0] fsc_fine_lag_recip;
   wire [4:0] fsc_fine_hdr_exp = {2'd0, fsc_fine_hdr_lead};
 
   pkd_recip #(
@@ -94,9 +133,51 @@ module pkd_fsc_fine (
       .recip_exp(fsc_fine_per_exp)
   );
 
+  pkd_recip #(
+      .IN_W    (LAG_W),
+      .NORM_REG(1)
+  ) u_lag_recip (
+      .clk      (clk),
+      .recip_in (fsc_fine_lag),
+      .recip_out(fsc_fine_lag_recip),
+      .recip_exp(fsc_fine_lag_exp)
+  );
+
+  // Wait for the backup's own measurement after a switch
+  // The first step then takes its frame only from that answer. Main-path words are still noted,
+  // so that an answer without a measurement leaves the stage as after any acquisition.
+  reg  fsc_fine_wait;
+  reg  fsc_fine_shd_on;
+  wire fsc_fine_start_wait = fsc_fine_start && fsc_fine_en && fsc_fine_switch;
+  wire fsc_fine_main_v = fsc_fine_ang_valid && !fsc_fine_shd && !fsc_fine_shd_on;
+  wire fsc_fine_shd_v = fsc_fine_ang_valid && fsc_fine_shd && fsc_fine_shd_on;
+  wire fsc_fine_step_v = fsc_fine_main_v || fsc_fine_shd_v;
+
+  assign fsc_fine_shd_take = fsc_fine_shd_valid && fsc_fine_shd_ok
+      && (fsc_fine_wait || fsc_fine_start_wait);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_fine_wait   <= 1'b0;
+      fsc_fine_shd_on <= 1'b0;
+    end else if (fsc_fine_start) begin
+      fsc_fine_wait   <= fsc_fine_start_wait && !fsc_fine_shd_valid;
+      fsc_fine_shd_on <= fsc_fine_shd_take;
+    end else begin
+      if (fsc_fine_shd_valid) begin
+        fsc_fine_wait <= 1'b0;
+      end
+      if (fsc_fine_shd_take) begin
+        fsc_fine_shd_on <= 1'b1;
+      end else if (fsc_fine_shd_v && (fsc_fine_kind == KIND_HDR)) begin
+        fsc_fine_shd_on <= 1'b0;
+      end
+    end
+  end
+
   // Unwrap the header lag with the half-word slope of the same frame. A unique word counts only
   // when every symbol of it saw the frequency loaded at the start (TAG_USE of its angle) and its
-  // angle left the CORDIC after the start.
+  // angle left the CORDIC after the start. The backup's measurement was taken at that frequency.
   reg [4:0] fsc_fine_blank;
   wire signed [15:0] fsc_fine_ferr_s = fsc_fine_ferr;
   wire signed [8:0] fsc_fine_lag_s = {1'b0, fsc_fine_hdr_lag};
@@ -105,6 +186,8 @@ module pkd_fsc_fine (
   reg signed [15:0] fsc_fine_uw_ang;
   reg fsc_fine_uw_v;
   reg fsc_fine_pred_v;
+  wire fsc_fine_uw_fit = fsc_fine_ok && fsc_fine_use
+      && (fsc_fine_shd || (fsc_fine_uw_good && (fsc_fine_blank == 5'd0)));
   wire [15:0] fsc_fine_hdr_diff = fsc_fine_ang - fsc_fine_uw_ang;
   wire [15:0] fsc_fine_gap = fsc_fine_pred[15:0] - fsc_fine_hdr_diff;
   wire signed [SUM_W-1:0] fsc_fine_unwrapped = fsc_fine_pred
@@ -119,20 +202,96 @@ module pkd_fsc_fine (
     end else if (fsc_fine_start) begin
       fsc_fine_uw_v   <= 1'b0;
       fsc_fine_pred_v <= 1'b0;
-    end else if (fsc_fine_ang_valid) begin
+    end else if (fsc_fine_step_v) begin
       if (fsc_fine_kind == KIND_UW) begin
         fsc_fine_uw_ang <= fsc_fine_ang;
-        fsc_fine_uw_v   <= fsc_fine_ok && fsc_fine_uw_good && fsc_fine_use
-            && (fsc_fine_blank == 5'd0);
+        fsc_fine_uw_v   <= fsc_fine_uw_fit;
         fsc_fine_pred_v <= 1'b0;
       end else if (fsc_fine_kind == KIND_HALF2) begin
         fsc_fine_pred <= $signed(
             {{(SUM_W - 25) {fsc_fine_pred_full[24]}}, fsc_fine_pred_full}
         ) >>> fsc_fine_log2h;
-        fsc_fine_pred_v <= fsc_fine_ok && fsc_fine_uw_good && fsc_fine_uw_v;
+        fsc_fine_pred_v <= fsc_fine_ok && (fsc_fine_shd || fsc_fine_uw_good) && fsc_fine_uw_v;
       end else if (fsc_fine_kind == KIND_HDR) begin
         fsc_fine_pred_v <= 1'b0;
       end
+    end
+  end
+
+  // Advance the loop frequency over the unique-word pair lag, in 2^-16 turn
+  // Only the low 33 bits of the product reach the result, so the multiply is split in two.
+  wire [32:0] fsc_fine_w33 = {fsc_fine_omega[31], fsc_fine_omega};
+  reg  [32:0] fsc_fine_wlo_m1;
+  reg  [23:0] fsc_fine_whi_m1;
+  reg  [15:0] fsc_fine_wlag;
+  // Only the rounded top of the sum is kept
+  // verilator lint_off UNUSEDSIGNAL
+  wire [32:0] fsc_fine_wsum = fsc_fine_wlo_m1 + {fsc_fine_whi_m1, 9'd0} + 33'h10000;
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [ 1:0] fsc_fine_settle;
+
+  always @(posedge clk) begin
+    fsc_fine_wlo_m1 <= fsc_fine_w33 * {24'd0, fsc_fine_pair_lag[8:0]};
+    fsc_fine_whi_m1 <= fsc_fine_w33[23:0] * {15'd0, fsc_fine_pair_lag[17:9]};
+    fsc_fine_wlag   <= fsc_fine_wsum[32:17];
+  end
+
+  // Pair the unique word with the first pilot block of its frame
+  // The word's angle and derotation phase at its centre are kept, and the block's angle and phase
+  // are added when the block's result arrives, whatever the stage does then, because both phases
+  // are the ones actually applied. Only the loop frequency after the first step is taken later.
+  reg fsc_fine_word_v;
+  reg [15:0] fsc_fine_word_ang;
+  reg [15:0] fsc_fine_word_phase;
+  reg [DESC_W-1:0] fsc_fine_word_desc;
+  reg fsc_fine_upair_v;
+  reg [15:0] fsc_fine_upair;
+  reg [DESC_W-1:0] fsc_fine_upair_desc;
+  reg [15:0] fsc_fine_word_ref;
+  reg [15:0] fsc_fine_upair_ref;
+  wire fsc_fine_word_in = fsc_fine_step_v && (fsc_fine_kind == KIND_UW);
+  wire fsc_fine_first_in = fsc_fine_ang_valid && !fsc_fine_shd && (fsc_fine_kind == KIND_PILOT)
+      && fsc_fine_first && fsc_fine_word_v && (fsc_fine_desc == fsc_fine_word_desc);
+  wire [15:0] fsc_fine_block_ref = fsc_fine_ang + fsc_fine_pil_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_fine_word_v <= 1'b0;
+      fsc_fine_word_ang <= 16'd0;
+      fsc_fine_word_phase <= 16'd0;
+      fsc_fine_word_desc <= {DESC_W{1'b0}};
+      fsc_fine_upair_v <= 1'b0;
+      fsc_fine_upair <= 16'd0;
+      fsc_fine_upair_desc <= {DESC_W{1'b0}};
+    end else if (fsc_fine_start) begin
+      fsc_fine_word_v  <= 1'b0;
+      fsc_fine_upair_v <= 1'b0;
+    end else if (fsc_fine_word_in) begin
+      fsc_fine_word_v <= fsc_fine_uw_fit;
+      fsc_fine_word_ang <= fsc_fine_ang;
+      fsc_fine_word_phase <= fsc_fine_shd ? fsc_fine_shd_phase : fsc_fine_uw_phase;
+      fsc_fine_word_desc <= fsc_fine_shd ? fsc_fine_shd_desc : fsc_fine_desc;
+      fsc_fine_upair_v <= 1'b0;
+    end else if (fsc_fine_first_in) begin
+      fsc_fine_word_v <= 1'b0;
+      fsc_fine_upair_v <= fsc_fine_ok && fsc_fine_use;
+      fsc_fine_upair <= fsc_fine_block_ref - fsc_fine_word_ang - fsc_fine_word_phase;
+      fsc_fine_upair_desc <= fsc_fine_desc;
+    end
+  end
+
+  always @(posedge clk) begin
+    fsc_fine_word_ref  <= fsc_fine_word_ang + fsc_fine_word_phase + fsc_fine_wlag;
+    fsc_fine_upair_ref <= fsc_fine_upair - fsc_fine_wlag;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_fine_settle <= 2'd0;
+    end else if (fsc_fine_start || fsc_fine_dw_valid) begin
+      fsc_fine_settle <= 2'd0;
+    end else if (fsc_fine_settle != SETTLE) begin
+      fsc_fine_settle <= fsc_fine_settle + 2'd1;
     end
   end
 
@@ -144,13 +303,15 @@ module pkd_fsc_fine (
   reg fsc_fine_prev_par;
   reg fsc_fine_have;
   reg fsc_fine_last_word;
+  reg fsc_fine_mix;
+  reg [1:0] fsc_fine_hold;
   reg [2:0] fsc_fine_frames;
   wire [3:0] fsc_fine_word_n = 4'd1 << fsc_fine_uw_log2;
   wire [3:0] fsc_fine_pair_n = 4'd1 << fsc_fine_pilot_log2;
-  wire fsc_fine_hdr_in = fsc_fine_ang_valid && (fsc_fine_kind == KIND_HDR) && fsc_fine_ok
-      && fsc_fine_pred_v;
-  wire fsc_fine_pil_in = fsc_fine_ang_valid && (fsc_fine_kind == KIND_PILOT)
-      && (fsc_fine_blank == 5'd0);
+  wire fsc_fine_hdr_in = fsc_fine_step_v && (fsc_fine_kind == KIND_HDR) && fsc_fine_ok
+      && fsc_fine_pred_v && !fsc_fine_wait;
+  wire fsc_fine_pil_res = fsc_fine_ang_valid && !fsc_fine_shd && (fsc_fine_kind == KIND_PILOT);
+  wire fsc_fine_pil_in = fsc_fine_pil_res && (fsc_fine_blank == 5'd0);
   wire [15:0] fsc_fine_pair = fsc_fine_ang - fsc_fine_prev;
   wire fsc_fine_pair_in = fsc_fine_pil_in && fsc_fine_ok && fsc_fine_use && fsc_fine_have
       && (fsc_fine_par == fsc_fine_prev_par);
@@ -159,30 +320,59 @@ module pkd_fsc_fine (
   wire fsc_fine_pair_done = (fsc_fine_state == ST_PILOT) && fsc_fine_pair_in
       && (fsc_fine_count + 4'd1 == fsc_fine_pair_n);
 
+  // Complete the second step at the last complete block of a frame with the pairs it has
+  // The unique-word pair is taken only then, and the block pairs of the frame are fewer than
+  // 2^FINE_PILOT. A frame without any pair leaves the step to the next frame.
+  wire fsc_fine_upair_now = fsc_fine_first_in ? (fsc_fine_ok && fsc_fine_use)
+      : (fsc_fine_upair_v && (fsc_fine_upair_desc == fsc_fine_desc));
+  wire [15:0] fsc_fine_upair_res = fsc_fine_first_in ? (fsc_fine_block_ref - fsc_fine_word_ref)
+      : fsc_fine_upair_ref;
+  wire fsc_fine_final_done = (fsc_fine_state == ST_PILOT) && fsc_fine_pil_res && fsc_fine_final
+      && !fsc_fine_pair_done && (fsc_fine_settle == SETTLE)
+      && ((fsc_fine_count != 4'd0) || fsc_fine_pair_in || fsc_fine_upair_now);
+  wire fsc_fine_upair_add = fsc_fine_final_done && fsc_fine_upair_now;
+  wire [SUM_W-1:0] fsc_fine_pair_w = fsc_fine_pair_in
+      ? {{(SUM_W - 16) {fsc_fine_pair[15]}}, fsc_fine_pair} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] fsc_fine_upair_w = fsc_fine_upair_add
+      ? {{(SUM_W - 16) {fsc_fine_upair_res[15]}}, fsc_fine_upair_res} : {SUM_W{1'b0}};
+  wire [LAG_W-1:0] fsc_fine_lag_pair = fsc_fine_pair_in
+      ? {{(LAG_W - 18) {1'b0}}, fsc_fine_period, 1'b0} : {LAG_W{1'b0}};
+  wire [LAG_W-1:0] fsc_fine_lag_word = fsc_fine_upair_add
+      ? {{(LAG_W - PAIR_LAG_W) {1'b0}}, fsc_fine_pair_lag} : {LAG_W{1'b0}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_fine_state <= ST_TRACK;
       fsc_fine_sum <= {SUM_W{1'b0}};
       fsc_fine_count <= 4'd0;
+      fsc_fine_lag <= {LAG_W{1'b0}};
       fsc_fine_prev <= 16'd0;
       fsc_fine_prev_par <= 1'b0;
       fsc_fine_have <= 1'b0;
       fsc_fine_last_word <= 1'b0;
+      fsc_fine_mix <= 1'b0;
+      fsc_fine_hold <= 2'd0;
       fsc_fine_blank <= 5'd0;
       fsc_fine_frames <= 3'd0;
     end else if (fsc_fine_start) begin
       fsc_fine_state <= fsc_fine_en ? ST_WORD : ST_TRACK;
       fsc_fine_sum <= {SUM_W{1'b0}};
       fsc_fine_count <= 4'd0;
+      fsc_fine_lag <= {LAG_W{1'b0}};
       fsc_fine_prev <= 16'd0;
       fsc_fine_prev_par <= 1'b0;
       fsc_fine_have <= 1'b0;
       fsc_fine_last_word <= 1'b0;
+      fsc_fine_mix <= 1'b0;
+      fsc_fine_hold <= 2'd0;
       fsc_fine_blank <= BLANK;
       fsc_fine_frames <= 3'd0;
     end else begin
       if (fsc_fine_blank != 5'd0) begin
         fsc_fine_blank <= fsc_fine_blank - 5'd1;
+      end
+      if (fsc_fine_hold != 2'd0) begin
+        fsc_fine_hold <= fsc_fine_hold - 2'd1;
       end
       case (fsc_fine_state)
         ST_WORD: begin
@@ -196,7 +386,7 @@ module pkd_fsc_fine (
           end
         end
         ST_PILOT: begin
-          if (fsc_fine_ang_valid && (fsc_fine_kind == KIND_UW)) begin
+          if (fsc_fine_ang_valid && !fsc_fine_shd && (fsc_fine_kind == KIND_UW)) begin
             fsc_fine_have   <= 1'b0;
             fsc_fine_frames <= fsc_fine_frames + 3'd1;
           end else if (fsc_fine_pil_in) begin
@@ -204,13 +394,17 @@ module pkd_fsc_fine (
             fsc_fine_prev <= fsc_fine_ang;
             fsc_fine_prev_par <= fsc_fine_par;
           end
-          if (fsc_fine_pair_in) begin
-            fsc_fine_sum   <= fsc_fine_sum + {{(SUM_W - 16) {fsc_fine_pair[15]}}, fsc_fine_pair};
-            fsc_fine_count <= fsc_fine_count + 4'd1;
-          end
+          fsc_fine_sum   <= fsc_fine_sum + fsc_fine_pair_w + fsc_fine_upair_w;
+          fsc_fine_count <= fsc_fine_count + {3'd0, fsc_fine_pair_in} + {3'd0, fsc_fine_upair_add};
+          fsc_fine_lag   <= fsc_fine_lag + fsc_fine_lag_pair + fsc_fine_lag_word;
           if (fsc_fine_pair_done) begin
             fsc_fine_state <= ST_APPLY;
             fsc_fine_last_word <= 1'b0;
+          end else if (fsc_fine_final_done) begin
+            fsc_fine_state <= ST_APPLY;
+            fsc_fine_last_word <= 1'b0;
+            fsc_fine_mix <= 1'b1;
+            fsc_fine_hold <= LAG_WAIT;
           end else if (fsc_fine_frames == PAIR_FRAMES) begin
             fsc_fine_state <= ST_TRACK;
           end
@@ -220,7 +414,9 @@ module pkd_fsc_fine (
             fsc_fine_state <= (fsc_fine_last_word && fsc_fine_pilot_en) ? ST_PILOT : ST_TRACK;
             fsc_fine_sum <= {SUM_W{1'b0}};
             fsc_fine_count <= 4'd0;
+            fsc_fine_lag <= {LAG_W{1'b0}};
             fsc_fine_have <= 1'b0;
+            fsc_fine_mix <= 1'b0;
             fsc_fine_blank <= BLANK;
             fsc_fine_frames <= 3'd0;
           end
@@ -232,14 +428,17 @@ module pkd_fsc_fine (
     end
   end
 
-  // Scale the summed angle by the reciprocal of lag times count
+  // Scale the summed angle by the reciprocal of its lag
+  // A step of whole block pairs uses lag times count, a power of two. A step with the
+  // unique-word pair or fewer pairs uses the lag sum in half symbols, so one less shift.
   reg [2:0] fsc_fine_pipe;
   reg signed [SUM_W-1:0] fsc_fine_sum_m0;
   reg [RECIP_W-1:0] fsc_fine_recip_m0;
   reg [5:0] fsc_fine_shift_m0;
   reg signed [PROD_W-1:0] fsc_fine_prod_m1;
   reg [5:0] fsc_fine_shift_m1;
-  wire fsc_fine_go = (fsc_fine_state == ST_APPLY) && (fsc_fine_pipe == 3'd0) && !fsc_fine_dw_valid;
+  wire fsc_fine_go = (fsc_fine_state == ST_APPLY) && (fsc_fine_pipe == 3'd0) && !fsc_fine_dw_valid
+      && (fsc_fine_hold == 2'd0);
   // The step is well inside 32 bits, because the lags and sums are bounded by the frame format
   // verilator lint_off UNUSEDSIGNAL
   wire signed [PROD_W-1:0] fsc_fine_scaled = fsc_fine_prod_m1 >>> fsc_fine_shift_m1;
@@ -247,10 +446,17 @@ module pkd_fsc_fine (
 
   always @(posedge clk) begin
     fsc_fine_sum_m0 <= fsc_fine_sum;
-    fsc_fine_recip_m0 <= fsc_fine_last_word ? fsc_fine_hdr_recip : fsc_fine_per_recip;
-    fsc_fine_shift_m0 <= fsc_fine_last_word ? ({1'b0, fsc_fine_hdr_exp} + {4'd0, fsc_fine_uw_log2})
-        : ({1'b0, fsc_fine_per_exp} + {4'd0, fsc_fine_pilot_log2});
-    fsc_fine_prod_m1 <= fsc_fine_sum_m0 * $signed({1'b0, fsc_fine_recip_m0});
+    if (fsc_fine_last_word) begin
+      fsc_fine_recip_m0 <= fsc_fine_hdr_recip;
+      fsc_fine_shift_m0 <= {1'b0, fsc_fine_hdr_exp} + {4'd0, fsc_fine_uw_log2};
+    end else if (fsc_fine_mix) begin
+      fsc_fine_recip_m0 <= fsc_fine_lag_recip;
+      fsc_fine_shift_m0 <= {1'b0, fsc_fine_lag_exp} - 6'd1;
+    end else begin
+      fsc_fine_recip_m0 <= fsc_fine_per_recip;
+      fsc_fine_shift_m0 <= {1'b0, fsc_fine_per_exp} + {4'd0, fsc_fine_pilot_log2};
+    end
+    fsc_fine_prod_m1  <= fsc_fine_sum_m0 * $signed({1'b0, fsc_fine_recip_m0});
     fsc_fine_shift_m1 <= fsc_fine_shift_m0;
   end
 
@@ -268,6 +474,6 @@ module pkd_fsc_fine (
 
   assign fsc_fine_active = (fsc_fine_state != ST_TRACK);
   assign fsc_fine_word   = (fsc_fine_state == ST_WORD);
-  assign fsc_fine_anchor = fsc_fine_pair_done;
+  assign fsc_fine_anchor = fsc_fine_pair_done || fsc_fine_final_done;
 
 endmodule

@@ -54,6 +54,8 @@ module pkd_fsc_pos (
     fsc_info_s1,
     fsc_lock_s1,
     fsc_fnum_s1,
+    fsc_first_s1,
+    fsc_final_s1,
     fsc_frame_start_s1
 );
 
@@ -130,6 +132,8 @@ module pkd_fsc_pos (
   output reg [LANES*INFO_W-1:0] fsc_info_s1;
   output reg fsc_lock_s1;
   output reg [15:0] fsc_fnum_s1;
+  output reg fsc_first_s1;
+  output reg fsc_final_s1;
   output wire fsc_frame_start_s1;
 
   integer l;
@@ -552,6 +556,23 @@ module pkd_fsc_pos (
     end else begin
       fsc_cnt_s1  <= fsc_cnt_s0;
       fsc_lock_s1 <= (fsc_tag_state == PKD_FSC_STATE_LOCK);
+    end
+  end
+
+  // Mark the pilot block of the clock as the frame's first or last complete one
+  // The flags come from the block bounds alone, off the path of the item positions. A clock holds
+  // pilot items of one block at most, because PILOT_SPACING is at least 8.
+  wire [16:0] fsc_pen_w = {1'b0, fsc_pen};
+  wire [16:0] fsc_frame_len_w = {1'b0, fsc_frame_len_r};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_first_s1 <= 1'b0;
+      fsc_final_s1 <= 1'b0;
+    end else begin
+      fsc_first_s1 <= (fsc_pst == fsc_first_pilot_r);
+      fsc_final_s1 <= (fsc_pen_w <= fsc_frame_len_w)
+          && (fsc_pen_w + {1'b0, fsc_period_r} > fsc_frame_len_w);
     end
   end
 

@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+"""Three runs of one stimulus in which a false candidate hands over to its backup after the
+backup's next frame has begun, with the answer of the backup's own measurement of that frame."""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
+import fsclib  # noqa: E402
+from common import (CONFIRM_N, COPY_AT, COPY_PILOTS, ERASE_LEN, ESN0, FRAME_LEN, FRAMES,  # noqa: E402
+                    FREQ, HDR_REP, LEAD, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS, SHD_ERROR,
+                    SHD_FRAME, UW_LEN)
+
+
+def answer(fmt, stream, phase0):
+    """Sums of the unique word, its halves and the header of frame SHD_FRAME, derotated at the
+    offset plus SHD_ERROR and rounded as the rotator rounds, and the derotation phase at the
+    centre of the word in 2^-16 turn."""
+    base = LEAD + SHD_FRAME * FRAME_LEN
+    on = [k for k in range(len(stream.i)) if not stream.mid[k]]
+    header = UW_LEN + 4 * HDR_REP
+    items = np.array([stream.i[on[base + p]] + 1j * stream.q[on[base + p]] for p in range(header)])
+    index = base + np.arange(header)
+    turns = phase0 / (2 * np.pi) + (FREQ + SHD_ERROR) * index
+    y = items * np.exp(-2j * np.pi * turns)
+    y = np.round(y.real) + 1j * np.round(y.imag)
+    uw = fmt.uw_symbols()
+    half = 16
+    sums = [np.sum(uw * y[:UW_LEN]), np.sum(uw[:half] * y[:half]),
+            np.sum(uw[half:2 * half] * y[half:2 * half]),
+            np.sum(fmt.header_symbols(MODE) * y[UW_LEN:header])]
+    centre = phase0 / (2 * np.pi) + (FREQ + SHD_ERROR) * (base + (UW_LEN - 1) / 2.0)
+    phase = int(np.round(centre * 65536)) & 0xFFFF
+    return [int(v) for s in sums for v in (s.real, s.imag)], phase
+
+
+def main():
+    args = fsclib.parse_args()
+    fmt = fsclib.default_format(frame_len=FRAME_LEN, uw_len=UW_LEN, hdr_rep=HDR_REP,
+                                pilot_len=PILOT_LEN, pilot_spacing=PILOT_SPACING)
+    fsclib.write_cfg(args.out, fmt, confirm_n=CONFIRM_N, fine_en=1, fine_uw=0, fine_pilot=1)
+    copy = np.exp(3j * np.pi / 4) * fmt.uw_symbols()
+    overwrite = [(LEAD + COPY_AT, copy)]
+    overwrite += [(LEAD + FRAME_LEN + at, np.ones(PILOT_LEN)) for at in COPY_PILOTS]
+    stream = fsclib.Stream()
+    phase0 = 0.7
+    for number, (name, forced, ok) in enumerate(SEGMENTS):
+        if number:
+            stream.mark_op(fsclib.OP_RESET)
+        # Every segment draws the same symbols and noise, so that their runs can be compared
+        rng = np.random.default_rng(args.seed)
+        fsclib.add_segment(stream, fmt, [MODE] * FRAMES, rng, esn0_db=ESN0, freq=FREQ,
+                           phase0=phase0, lead=LEAD, erase=[(0, ERASE_LEN)], overwrite=overwrite,
+                           dense=True)
+        print("segment %d (%s): answer %s%s" % (number, name, "forced" if forced else "not forced",
+                                               ", ok %d" % ok if forced else ""), flush=True)
+    sums, phase = answer(fmt, stream, phase0)
+    with open(os.path.join(args.out, "shd.txt"), "w") as handle:
+        for name, forced, ok in SEGMENTS:
+            handle.write("%x %x %s %x\n" % (forced, ok, " ".join("%x" % (v & 0xFFFFFF) for v in sums),
+                                           phase))
+    print("answer sums %s, phase %d" % (sums, phase), flush=True)
+    fsclib.write_stim(args.out, stream, args.lanes, np.random.default_rng(args.seed))
+
+
+if __name__ == "__main__":
+    main()

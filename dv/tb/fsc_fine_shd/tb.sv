@@ -1,0 +1,121 @@
+// Answer of a backup candidate's own measurement driven into the fine stage
+
+module tb_fsc_fine_shd;
+
+  parameter integer LANES = 4;
+  localparam integer SEGMENTS = 3;
+  localparam integer ANSWER_DELAY = 8;
+
+  tb_fsc_harness #(
+      .LANES(LANES),
+      .MAX_CLOCKS(400000)
+  ) u_harness ();
+
+  // Read the answer of each segment: forced, ok, the eight sums and the phase
+  logic [SEGMENTS-1:0] seg_forced;
+  logic [SEGMENTS-1:0] seg_ok;
+  logic [23:0] seg_sum[SEGMENTS][8];
+  logic [15:0] seg_phase[SEGMENTS];
+
+  initial begin
+    int fd;
+    logic [31:0] word;
+    fd = $fopen("shd.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open shd.txt");
+    for (int s = 0; s < SEGMENTS; s++) begin
+      if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
+      seg_forced[s] = word[0];
+      if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
+      seg_ok[s] = word[0];
+      for (int k = 0; k < 8; k++) begin
+        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
+        seg_sum[s][k] = word[23:0];
+      end
+      if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
+      seg_phase[s] = word[15:0];
+    end
+    $fclose(fd);
+  end
+
+  // Count the segments by the releases of reset
+  int segment = -1;
+  logic rst_seen = 1'b0;
+
+  always @(posedge u_harness.clk) begin
+    rst_seen <= u_harness.rst_n;
+    if (u_harness.rst_n && !rst_seen) begin
+      segment <= segment + 1;
+      $display("clock %0d: segment %0d starts", u_harness.cycle, segment + 1);
+    end
+  end
+
+  // Qualify the coarse load that follows a switch to a backup, and answer a fixed time after it
+  logic switch_open = 1'b0;
+  logic answer_pulse = 1'b0;
+  int countdown = -1;
+  logic forced;
+  logic answer_ok;
+  logic [23:0] answer_sum[8];
+  logic [15:0] answer_phase;
+  logic coarse_switch;
+  int log_fd;
+
+  initial log_fd = $fopen("shd_events.txt", "w");
+
+  always_comb begin
+    forced = (segment >= 0) && (segment < SEGMENTS) && seg_forced[segment];
+    answer_ok = (segment >= 0) && (segment < SEGMENTS) && seg_ok[segment];
+    for (int k = 0; k < 8; k++) begin
+      answer_sum[k] = (segment >= 0 && segment < SEGMENTS) ? seg_sum[segment][k] : 24'd0;
+    end
+    answer_phase = (segment >= 0 && segment < SEGMENTS) ? seg_phase[segment] : 16'd0;
+    coarse_switch = forced && switch_open;
+  end
+
+  always @(posedge u_harness.clk) begin
+    answer_pulse <= 1'b0;
+    if (!u_harness.rst_n) begin
+      switch_open <= 1'b0;
+      countdown <= -1;
+    end else begin
+      if (u_harness.u_dut.fsc_swap_req) begin
+        switch_open <= 1'b1;
+      end else if (u_harness.u_dut.fsc_car_coarse_valid) begin
+        switch_open <= 1'b0;
+      end
+      if (u_harness.u_dut.fsc_car_coarse_valid) begin
+        $fwrite(log_fd, "%0d coarse %0d\n", u_harness.cycle, coarse_switch);
+      end
+      if (u_harness.u_dut.fsc_car_coarse_valid && coarse_switch) begin
+        countdown <= ANSWER_DELAY;
+      end else if (countdown > 0) begin
+        countdown <= countdown - 1;
+      end else if (countdown == 0) begin
+        answer_pulse <= 1'b1;
+        countdown <= -1;
+        $fwrite(log_fd, "%0d answer %0d\n", u_harness.cycle + 1, answer_ok);
+        $display("clock %0d: answer of the backup's measurement, ok %0d", u_harness.cycle + 1,
+                 answer_ok);
+      end
+    end
+  end
+
+  final $fclose(log_fd);
+
+  // Force from local nets only, as the tie-offs of the unit give these ports no source
+  initial begin
+    force u_harness.u_dut.u_car.fsc_car_coarse_switch = coarse_switch;
+    force u_harness.u_dut.u_car.fsc_car_shd_valid = answer_pulse;
+    force u_harness.u_dut.u_car.fsc_car_shd_ok = answer_ok;
+    force u_harness.u_dut.u_car.fsc_car_shd_uw_i = answer_sum[0];
+    force u_harness.u_dut.u_car.fsc_car_shd_uw_q = answer_sum[1];
+    force u_harness.u_dut.u_car.fsc_car_shd_h1_i = answer_sum[2];
+    force u_harness.u_dut.u_car.fsc_car_shd_h1_q = answer_sum[3];
+    force u_harness.u_dut.u_car.fsc_car_shd_h2_i = answer_sum[4];
+    force u_harness.u_dut.u_car.fsc_car_shd_h2_q = answer_sum[5];
+    force u_harness.u_dut.u_car.fsc_car_shd_hdr_i = answer_sum[6];
+    force u_harness.u_dut.u_car.fsc_car_shd_hdr_q = answer_sum[7];
+    force u_harness.u_dut.u_car.fsc_car_shd_phase = answer_phase;
+  end
+
+endmodule
