@@ -1691,7 +1691,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - killed
    * - ``fsc_1`` (control)
      - ``pkd_fsc_car.v`` line 392
-     - ``wire fsc_car_is_uw = fsc_car_ang_v && fsc_car_ang_tag[TAG_LOCK] && (fsc_car_ang_tag[2:0] == KIND_UW)``
+     - ``wire fsc_car_is_uw = fsc_car_ang_m && fsc_car_ang_tag[TAG_LOCK] && (fsc_car_ang_tag[2:0] == KIND_UW)``
      - ``fsc_confirm_loop``, small
      - killed
    * - ``fsc_2`` (control)

@@ -495,7 +495,8 @@ one result per block.
   and ``A2`` over ``[H, 2H)``, with ``H`` = 16, 32 or 64 for ``UW_LEN`` below 64, below 128 and 128.
 
 The angles come from one vectoring CORDIC, in ``2^-16`` turn, the unique word's three in consecutive
-clocks, then the signed header sum of the fine stage, then a pending pilot block. Every closed pilot block
+clocks, then the signed header sum of the fine stage, then a pending pilot block, then the four sums of a
+backup's own measurement (Measurement of a backup candidate, below). Every closed pilot block
 is fed, also one without a usable item, so that the fine stage sees each block in turn. With ``e`` the
 angle of ``Y`` the loop updates once per block that has a usable item:
 
@@ -569,11 +570,48 @@ The second step pairs pilot blocks. A block is usable when its count of usable i
 ``PILOT_LEN``, no phase step fell inside it, and the loop frequency had not changed for 14 clocks when each
 of its items reached the tap, which is the tagging-to-tap latency plus the clock of the ``M_h`` multiples.
 For each usable block whose predecessor in the same frame was usable and had the same phase-step parity,
-``wrap16(angle(Y_k) - angle(Y_(k-1)))`` is added to the sum, and the count carries over frames. A unique
-word, an unusable block and the start of the step break the chain. Results in the first 24 clocks of the
-step are ignored, because a block that closed before the frequency changed can still leave the CORDIC
-then. After ``2^FINE_PILOT`` pairs the step is ``(sum * R(P)) >>> (n(P) + FINE_PILOT)`` with
-``P = PILOT_SPACING + PILOT_LEN``. Four frames without the last pair end the stage without the step.
+``wrap16(angle(Y_k) - angle(Y_(k-1)))`` is added to the sum, and ``2P`` to a 22-bit lag sum in half
+symbols, with ``P = PILOT_SPACING + PILOT_LEN``. A unique word, an unusable block and the start of the
+step break the chain. Results in the first 24 clocks of the step are ignored for these pairs, because a
+block that closed before the frequency changed can still leave the CORDIC then. After ``2^FINE_PILOT``
+pairs the step is ``(sum * R(P)) >>> (n(P) + FINE_PILOT)``.
+
+Layouts with fewer blocks complete the step with the unique-word pair. The stage keeps the angle ``t1`` of
+every unique word that would count for the first step, with the derotation phase ``p1`` that the rotator
+applied at the centre of the word. When the first pilot block of the same frame (the same descriptor
+index) leaves the CORDIC, whatever the stage does at that time, it keeps ``r1 = t2 + p2 - t1 - p1``
+modulo ``2^16``, with ``t2`` the angle of the block and ``p2`` the phase at its centre. ``pkd_fsc`` notes
+both phases from the items that leave the tagging stage: the item at position ``floor((UW_LEN - 1)/2)``,
+the midpoint item after it when ``UW_LEN`` is even, and the item ``floor((PILOT_LEN - 1)/2)`` past the
+start of the first pilot block, again the midpoint item for an even ``PILOT_LEN``. The midpoint item
+between two on-time symbols carries exactly the phase of the point between them, so both centres are
+taken to the half symbol. The residual of the pair is ``wrap16(r1 - q)``, where
+``q = round(w * D / 2^17)`` is the advance of the loop frequency after the first step over the pair lag
+``D = 2 s1 + PILOT_LEN - UW_LEN`` in half symbols, ``s1`` being the start of the first pilot block.
+Because both phases are the ones that were applied, the frequency step of the first step and the word's
+own phase step, which both land between the two centres, drop out of the residual. ``q`` needs only the
+low 33 bits of ``w * D``, which are formed from the registered ``w`` in two halves of ``D``, and the
+references are in place 4 clocks after ``w`` changes.
+
+``pkd_fsc_pos`` marks the pilot items of each clock as items of the first block of the frame and of its
+last complete block, the one that ends inside the frame while the next one would not, from its block
+bounds alone and off the path of the item positions. ``pkd_fsc_acc`` keeps both marks with the block sum,
+and they reach the fine stage in the CORDIC tag. At the last complete block, when the block pairs of the
+frame are fewer than ``2^FINE_PILOT``, the step completes with the pairs it has: the unique-word pair when
+it belongs to the frame and its block was usable, and the block pairs, at least one pair in all. The
+unique-word pair adds ``D`` to the lag sum ``S``, and the step is ``(sum * R(S)) >>> (n(S) - 1)``, which
+is ``sum * 2^16 / (S/2)`` to within 1%. The reciprocal of ``S`` takes 2 more clocks, so such a step
+lands 2 clocks after the time a step of whole block pairs would. For ``2^FINE_PILOT`` block pairs ``S`` is
+``2^(FINE_PILOT + 1) P`` and gives the same result bit for bit, so those layouts keep the path of ``P``. A
+frame without a usable pair leaves the step to the next frame. The unique word of that frame has set the
+phase during the stage with no frequency step since, so it forms the unique-word pair of that frame. Four
+frames without a completed step end the stage without it.
+
+The last complete block of a frame ends at least ``(FRAME_LEN - UW_LEN - 4*HDR_REP)/2`` symbols after the
+header, at least 34 symbols in the shortest frame, so its result leaves the CORDIC at least 16 clocks after
+the header result that completed the first step, when the first step and the references are in place
+(``a_fine_last_block_settled``). A layout whose first pilot block does not fit whole in the frame skips
+the second step as ``PILOT_LEN`` 0 does, a condition that ``pkd_fsc`` registers beside the layout values.
 
 Each step is a registered multiply of the sum by the table value and a shift, three clocks, and the result
 is added to ``w`` in the clock after. The pilot block that completes the second step also takes
@@ -587,6 +625,65 @@ its segment verdict fails only for a missing or unaccepted word. A pilot block t
 first clears that mark, because the completing step has then been applied before the next word. When
 the stage ended without its second step, ``FINE`` falls and the next block that updates the loop takes
 ``F = F + e * 2^16`` with ``w`` unchanged, because the phase ran free.
+
+When the unique-word pair completes the step, the completing block is the last complete block of its
+frame. Unless a block cut by the frame end follows it, the first unique word after the stage then gives no
+loop update, so the phase that the block sets stays in use up to the first pilot block of the next frame.
+That phase is off by the first-step error over the symbols from the centre of the block to the clock in
+which the second step lands, some 35 clocks later, and the phase error of that next block carries it.
+
+Measurement of a backup candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A switch to a backup that comes after the backup's next frame has begun leaves the main path without a
+unique word measured at the loaded frequency in that frame (Backup candidates, above). The carrier loop
+therefore takes the answer of a measurement of the backup's next unique word and header made at the
+backup's own coarse frequency. ``pkd_fsc`` ties these ports off, so no answer comes and every switch runs
+as described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``pkd_fsc_car``
+     - Width
+     - Meaning
+   * - ``fsc_car_coarse_switch``
+     - 1
+     - With ``fsc_car_coarse_valid``, the coarse load comes from a switch to a backup.
+   * - ``fsc_car_shd_valid``
+     - 1
+     - The answer, one clock, once per switch, in or after the clock of its coarse load.
+   * - ``fsc_car_shd_ok``
+     - 1
+     - The answer holds a measurement.
+   * - ``fsc_car_shd_uw_i``, ``_q``
+     - 24, 24
+     - Unique-word sum ``Y_uw``, defined and scaled as the block sums of ``pkd_fsc_acc``.
+   * - ``fsc_car_shd_h1_i``, ``_q``, ``fsc_car_shd_h2_i``, ``_q``
+     - 24 each
+     - Half-word sums ``A1`` and ``A2``.
+   * - ``fsc_car_shd_hdr_i``, ``_q``
+     - 24, 24
+     - Header sum ``Y_h`` with the signs of the decided mode bits.
+   * - ``fsc_car_shd_phase``
+     - 16
+     - Derotation phase at the centre of the word in ``2^-16`` turn, as the rotator applies it.
+
+A coarse load with ``fsc_car_coarse_switch`` set makes the fine stage wait for the answer. While it waits,
+the main path's unique words and half words are noted as usual, but no header enters the first step. An
+answer with ``fsc_car_shd_ok`` 0 ends the wait, and the stage goes on exactly as after any acquisition.
+An answer with ``fsc_car_shd_ok`` 1 that comes while the stage waits, or in the clock of the coarse load,
+is taken: ``pkd_fsc_car`` holds its sums and sends them to the CORDIC after every pending block request,
+as unique-word, half-word and header results with the tag bit ``TAG_SHD``. These results reach only the
+fine stage, and a half-word register of their own gives their slope, so the loop, the segment check, the
+header vote and the main half-word register never see them. Until the header result of the answer has
+arrived, the stage takes no main-path result for the first step. The answer counts as one frame of the
+first step, so with ``FINE_UW`` above 0 the later frames come from the main path. Its word is the word of
+the unique-word pair for the frame whose items are at the tap when the answer arrives, with
+``fsc_car_shd_phase`` as its phase, and it pairs with the first pilot block of that frame when that
+block's result leaves the CORDIC after the word's. A first step that ends later than the main path's
+header would can meet the last complete block of its frame before the step is in place, and that frame
+then leaves the second step to the next one.
 
 Header vote
 -----------
@@ -660,8 +757,8 @@ Bounds
 * The pilot loop holds lock while the frequency error stays below about a quarter turn per pilot period
   (``PILOT_LEN + PILOT_SPACING`` symbols). With ``FINE_EN`` 0 the loop can settle a whole turn per pilot
   period away at low Es/N0, because the coarse and half-word estimates are not accurate enough for it.
-* The fine stage ends within one frame of its first step when a frame holds at least ``2^FINE_PILOT + 1``
-  complete pilot blocks after the header. Otherwise it ends after four frames without its second step.
+* The fine stage ends in the frame of its first step whenever a pilot block fits whole in the frame and
+  erasures leave that frame a usable pair. Otherwise it ends after four frames without its second step.
 
 Verification
 ------------
@@ -864,6 +961,35 @@ pulse, or later when a test holds it back.
        ``CONFIRM_N`` 1 the fine stage erases the lock frame and the next frame is clean. Before the
        backup candidates every case declared lock one frame later, and before the pilot test the late
        copy left the lock frame wholly erased
+   * - ``fsc_fine_few``
+     - Cases ``two`` and ``one``: 512-symbol frames with a 32-symbol unique word, ``HDR_REP`` 3 and pilot
+       blocks of 8 symbols every 200 data symbols (two complete blocks a frame) or every 300 (one), the
+       reset frame sync settings, 40 dB and 2.42 ADC samples per symbol. Lock from reset, then a
+       2,000-symbol dropout that ends four symbols into the unique word of frame 8
+     - Lock declared again in frame 11, two frames after the first clean unique word, the lock frame
+       tentative from its start. After both acquisitions ``FINE`` falls at the last complete block of the
+       frame before the lock frame, the lock frame and every later frame leave with no data symbol erased
+       and no failed segment bound, and the loop frequency stays within 0.0003 turn per pilot period
+   * - ``fsc_fine_few``
+     - Cases ``acc_two`` and ``acc_one``: the same layouts, 6 and 12 acquisitions from reset at 10 dB at
+       random carrier offsets within 0.005 turn per symbol, ``ACCEPT_FRAC`` 0x8000
+     - Lock in frame 2 and ``FINE`` falling in frame 1 in all 36 runs of both builds, no data symbol of
+       the lock frame erased by its header, loop frequency within 0.0076 turn per pilot period with two
+       blocks a frame and 0.0212 with one (bound 1/16). The segment verdicts are reported, not judged: the
+       entry of the lock frame failed in 9 of the 36 runs (Fine frequency in the interface specification)
+   * - ``fsc_fine_shd``
+     - The layout of case ``two`` at 30 dB, with the lead and frame 0 erased up to the end of its header,
+       a copy of the unique word ending at position 507 of frame 0, and pilot symbols at the copy's own
+       pilot positions in frame 1, so that the copy passes the pilot test, is rejected at its unique word
+       a frame later and hands over to the unique word of frame 1 after frame 2 has begun. The bench
+       forces the ports of the backup's measurement. Three runs of the same stimulus at full rate: no
+       answer, an answer with ``fsc_car_shd_ok`` 0 eight clocks after the coarse load of the switch, and one
+       with ``fsc_car_shd_ok`` 1 whose sums derotate frame 2 at the offset plus 1.5e-4 turn per symbol
+     - Without an answer and with ok 0 the first step comes from the header of the lock frame 3, which
+       leaves wholly erased, and frame 4 is the first clean frame. The run with ok 0 equals the run
+       without an answer item for item and event for event. With ok 1 the first step lands in frame 2
+       and matches the step computed from the answer's sums (-604,261 against -607,697 in ``2^-32`` turn
+       per symbol), the stage ends at the last complete block of frame 2, and frame 3 leaves clean
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
@@ -881,7 +1007,12 @@ a backup comes only with a rejection and keeps the unit in confirm, that a faile
 only the candidate of its own epoch in confirm and then acts as a failed check does
 (``a_pilot_reject_own``, ``a_pilot_reject_acts``, ``a_pilot_verdict_judged``), that an entry
 written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in
-the clock after its start, and that the unit is in search and takes no acquisition in the clock after it
+the clock after its start, that the answer of a backup's measurement comes once per switch and only after
+its coarse load (``a_shd_once_per_switch``), that no main-path header enters the first step while the stage
+waits for it or takes it, and that its results move neither the loop nor a segment entry
+(``a_fine_wait_no_main``, ``a_shd_out_of_loop``, ``a_shd_out_of_segments``), that the last complete pilot
+block of a frame reaches the fine stage only when the first step and the pair references are in place
+(``a_fine_last_block_settled``), and that the unit is in search and takes no acquisition in the clock after it
 saw ``str_input_idle``. At the output stage it checks that the data items of one entry that carry
 ``fsc_lock`` or ``fsc_tentative`` all have the same erased mark, in one clock and from clock to clock
 (``a_erase_uniform``, ``a_erase_kept``), that they have it when the entry was written for an erased

@@ -522,10 +522,20 @@ from zero at that load, so nothing measured under the previous lock or the previ
    ``L_h = floor(UW_LEN/2) + 2*HDR_REP`` symbols. The angle between the two half-word sums of the same unique word
    (lag ``H``, see the carrier loop in the design document) resolves the whole turns of that angle. The mean
    angle divided by ``L_h`` is added to the frequency.
-2. Over ``2^FINE_PILOT`` pairs of consecutive pilot blocks, the two blocks of a pair in one frame, both
-   complete, without an erased symbol and measured after the first step took effect, the unit measures
-   the angle between the two block sums (lag ``PILOT_SPACING + PILOT_LEN``). The mean divided by the lag is
-   added to the frequency. With ``PILOT_LEN`` 0 this step is skipped.
+2. The second step adds up the angles of pairs of references. A block pair is two consecutive pilot
+   blocks of one frame, both complete, without an erased symbol and measured after the first step took
+   effect, and its angle is the angle between the two block sums (lag ``PILOT_SPACING + PILOT_LEN``).
+   The unique-word pair takes the unique word whose header completed the first step, a word that counted
+   for that step, and the first pilot block of its frame, complete and without an erased symbol, with
+   the lag from the centre of the word to the centre of the block. Its angle is taken with the phases that the unit
+   applied at the two centres, so the frequency step and the phase step of the word that lie between
+   them do not bias it. The step completes at the block that brings the block pairs to
+   ``2^FINE_PILOT``. Otherwise it completes at the last pilot block that fits whole in the frame, where
+   the unique-word pair joins the block pairs of the frame, as long as at least one pair is usable. The
+   sum of the pair angles divided by the sum of their lags is added to the frequency. A frame without a
+   usable pair leaves the step to the next frame, whose unique word then forms the unique-word pair, and
+   four frames after the first step the stage ends without the second step. With ``PILOT_LEN`` 0, or when
+   the first pilot block does not fit whole in the frame, this step is skipped.
 3. Tracking starts. The pilot block that completes the second step sets the phase to its own, so that the
    phase does not drift at the error of the first step until the next unique word. When that block is
    the last block before a unique word, the unique word leaves the loop alone and its phase error is not
@@ -541,12 +551,11 @@ correction.
 
 The unique word of the frame in which the search acquires has passed the carrier loop before the
 acquisition, so the first header that counts is that of the next frame. The stage therefore ends within
-the ``(2^FINE_UW + 1)``-th frame of the acquisition when every frame holds at least ``2^FINE_PILOT + 1``
-complete pilot blocks after the header. Lock is declared at the unique word of frame ``CONFIRM_N`` of the
-acquisition, and that frame already reaches the demapper, so choose ``CONFIRM_N`` of at least
-``2^FINE_UW + 1`` to have the stage end before it. The reset values (``CONFIRM_N`` 2, ``FINE_UW`` 0) meet
-this. A layout with fewer blocks takes the pairs from more frames. When the pairs are not complete four
-frames after the first step, the stage ends without the second step.
+the ``(2^FINE_UW + 1)``-th frame of the acquisition in every layout in which a pilot block fits whole in
+the frame, unless erasures leave that frame without a usable pair. Lock is declared at the unique word of
+frame ``CONFIRM_N`` of the acquisition, and that frame already reaches the demapper, so choose
+``CONFIRM_N`` of at least ``2^FINE_UW + 1`` to have the stage end before it. The reset values
+(``CONFIRM_N`` 2, ``FINE_UW`` 0) meet this.
 
 At Es/N0 of 10 dB with a 32-symbol unique word, ``HDR_REP`` 5 and pilot blocks of 16 symbols every 400 data
 symbols, the variance of the estimates puts the error after the first step at about 0.17 turn per pilot
@@ -556,6 +565,39 @@ period, which is 2.9 standard deviations away with ``FINE_UW`` 0 (about 3 acquis
 Es/N0 then settle a whole turn per pilot period off) and 4.2 with ``FINE_UW`` 1. Verification requires the
 loop frequency to stay below 1/16 turn per pilot period from the frame in which lock is declared on.
 
+A layout with fewer than ``2^FINE_PILOT + 1`` complete pilot blocks a frame completes the second step with
+the unique-word pair, whose error comes from the word sum and the block sum at the two ends of its lag. The
+estimates below are for 512-symbol frames with a 32-symbol unique word, ``HDR_REP`` 3, pilot blocks of 8
+symbols, ``FINE_UW`` 0 and ``FINE_PILOT`` 1 at Es/N0 of 10 dB. They come from a NumPy simulation of the two
+steps outside ``make test``, over 10^6 acquisitions per layout at carrier offsets up to 0.005 turn per symbol,
+with the coarse estimate taken from the unique word and the angles and divisions in floating point. The rms
+figures leave out the acquisitions that settle a whole turn over the pair lag off, and the last column
+counts every acquisition beyond the bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PILOT_SPACING``
+     - Pairs of the second step
+     - After the first step, rms
+     - After the second step, rms
+     - Beyond 1/16 turn per pilot period
+   * - 300 (one complete block, pilot period 308)
+     - unique-word pair, lag 332 symbols
+     - 0.17 turn per pilot period
+     - 0.013 turn per pilot period
+     - 5.6e-3
+   * - 200 (two complete blocks, pilot period 208)
+     - unique-word pair, lag 232 symbols, and one block pair
+     - 0.11 turn per pilot period
+     - 0.0074 turn per pilot period
+     - 6e-5
+
+The unique-word pair resolves the first-step error only within half a turn over its lag. With one block a
+frame it is the only pair and its lag is longer than the pilot period, so about one acquisition in 180 at
+this Es/N0 settles a whole turn over that lag off. With two blocks a frame the noise of the first block
+cancels between the two pairs, so the step measures the angle from the word to the second block.
+
 A phase step found by a unique word takes effect only after the header, at a data symbol that depends on the
 rate (up to about position 110 of the frame at 600 Mbaud in the large build), because steps are held while
 the unique word and header pass and the measurement takes some 30 clocks. The data of the frame in which
@@ -563,9 +605,17 @@ lock is declared are derotated up to that point with the phase set by the last p
 and extrapolated at the final frequency. That phase is off by the first-step error times the symbols between
 the middle of that block and the clock its step is applied (some 70 symbols at the top rate), about 10
 degrees rms at 10 dB Es/N0 with the reset values and a tenth of that at 30 dB, so these symbols are not
-erased. When the stage ended without its second step, the phase at those symbols can be a large part of a
-turn off. The unique word or the first pilot block of that frame then fails the carrier check of the data
-segments below, which erases them.
+erased. When that block is the last one before the unique word, as it is when the unique-word pair
+completes the step in a frame whose last block is not cut by the frame end, the unique word of the frame in
+which lock is declared leaves the loop alone (step 3),
+so the offset lasts up to the first pilot block of that frame and enters its phase error. At low Es/N0
+that block can then fail the carrier check of the data segments, which erases the data on both sides of
+it. In ``fsc_fine_few`` at 10 dB with pilot blocks of 8 symbols (the layouts of the table above), the
+phase error of that block was 8 to 20 degrees rms over 6 or 12 acquisitions per layout and build, and the
+segment entry of the lock frame closed with a failed bound in 9 of the 36 acquisitions, while the header
+of the lock frame was decided in all of them. At 40 dB no bound failed. When the stage ended without its
+second step, the phase at those symbols can be a large part of a turn off. The unique word or the first
+pilot block of that frame then fails the carrier check of the data segments below, which erases them.
 
 Frame descriptors
 """""""""""""""""

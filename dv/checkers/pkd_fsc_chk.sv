@@ -69,6 +69,7 @@ module pkd_fsc_chk #(
     input logic                fsc_fine_step1_apply,
     input logic                fsc_fine_in_pilot,
     input logic                fsc_fine_settled,
+    input logic                fsc_fine_word_pair,
     input logic                fsc_idle_r,
     input logic                fsc_seg_valid,
     input logic                fsc_seg_uw,
@@ -399,6 +400,13 @@ module pkd_fsc_chk #(
   a_shd_out_of_segments :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_car_res_shd |=> !fsc_seg_valid);
 
+  c_shd_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_fine_shd_take);
+
+  // The second step completes with the unique-word pair at the last complete block of a frame
+  c_fine_word_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_fine_word_pair);
+
   // The last complete pilot block of a frame leaves the CORDIC only after the first step of the
   // frame was added and its pair reference has settled, which the layout bounds guarantee when
   // the first step ends at a main-path header
@@ -561,6 +569,7 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_fine_step1_apply(u_car.u_fine.fsc_fine_state == 2'd3 && u_car.u_fine.fsc_fine_last_word),
     .fsc_fine_in_pilot  (u_car.u_fine.fsc_fine_state == 2'd2),
     .fsc_fine_settled   (u_car.u_fine.fsc_fine_settle == 2'd3),
+    .fsc_fine_word_pair (u_car.u_fine.fsc_fine_upair_add),
     .fsc_idle_r         (fsc_idle_r),
     .fsc_seg_valid      (fsc_car_seg_valid),
     .fsc_seg_uw         (fsc_car_seg_uw),
