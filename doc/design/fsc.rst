@@ -585,7 +585,8 @@ both phases from the items that leave the tagging stage: the item at position ``
 the midpoint item after it when ``UW_LEN`` is even, and the item ``floor((PILOT_LEN - 1)/2)`` past the
 start of the first pilot block, again the midpoint item for an even ``PILOT_LEN``. The midpoint item
 between two on-time symbols carries exactly the phase of the point between them, so both centres are
-taken to the half symbol. The residual of the pair is ``wrap16(r1 - q)``, where
+taken to the half symbol. Every item before a centre marks its phase as not yet seen in the frame, so a
+word whose centre a timing skip passes over forms no pair. The residual of the pair is ``wrap16(r1 - q)``, where
 ``q = round(w * D / 2^17)`` is the advance of the loop frequency after the first step over the pair lag
 ``D = 2 s1 + PILOT_LEN - UW_LEN`` in half symbols, ``s1`` being the start of the first pilot block.
 Because both phases are the ones that were applied, the frequency step of the first step and the word's

@@ -386,7 +386,8 @@ module pkd_fsc_chk #(
 
   // An answer taken starts its four CORDIC requests from an idle sequence
   a_shd_sequence_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fsc_fine_shd_take |-> fsc_car_shd_seq == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_fine_shd_take |-> fsc_car_shd_seq == 3'd0);
 
   // While the stage waits for that answer, or takes its results, no main-path header enters the
   // first step, and a result of the measurement moves neither the loop nor a segment entry

@@ -236,7 +236,7 @@ module pkd_fsc (
   reg [17:0] fsc_pair_lag_r;
   reg fsc_fine_blocks_r;
 
-  // The first pilot block and its centre, half symbols from the centre of the unique word
+  // Offset of the centre of a pilot block from its start
   wire [7:0] fsc_pil_half = (fsc_pilot_len_r - 8'd1) >> 1;
 
   // Layout of the reset configuration
@@ -581,9 +581,12 @@ module pkd_fsc (
 
   // Note the derotation phase at the centre of the unique word and of the first pilot block
   // The centre of a block of even length falls between two on-time symbols, and the midpoint
-  // item after the first of them carries exactly its phase.
+  // item after the first of them carries exactly its phase. An item before a centre marks its
+  // phase as not yet seen in the frame, so a timing skip over a centre leaves no stale phase.
   reg [15:0] fsc_uw_phase_r;
   reg [15:0] fsc_pil_phase_r;
+  reg fsc_uw_phase_v;
+  reg fsc_pil_phase_v;
   wire fsc_uw_mid_half = !fsc_uw_len_r[0];
   wire fsc_pil_mid_half = !fsc_pilot_len_r[0];
 
@@ -591,15 +594,25 @@ module pkd_fsc (
     if (!rst_n) begin
       fsc_uw_phase_r  <= 16'd0;
       fsc_pil_phase_r <= 16'd0;
+      fsc_uw_phase_v  <= 1'b0;
+      fsc_pil_phase_v <= 1'b0;
     end else begin
       for (k = 0; k < LANES; k = k + 1) begin
+        if ((k < fsc_cnt_s1) && (fsc_pos_s1[POS_W*k+:POS_W] < fsc_uw_mid_r)) begin
+          fsc_uw_phase_v <= 1'b0;
+        end
+        if ((k < fsc_cnt_s1) && (fsc_pos_s1[POS_W*k+:POS_W] < fsc_pil_mid_r)) begin
+          fsc_pil_phase_v <= 1'b0;
+        end
         if ((k < fsc_cnt_s1) && (fsc_pos_s1[POS_W*k+:POS_W] == fsc_uw_mid_r)
             && (fsc_mid_s1[k] == fsc_uw_mid_half)) begin
           fsc_uw_phase_r <= fsc_phase_s1[16*k+:16];
+          fsc_uw_phase_v <= 1'b1;
         end
         if ((k < fsc_cnt_s1) && (fsc_pos_s1[POS_W*k+:POS_W] == fsc_pil_mid_r)
             && (fsc_mid_s1[k] == fsc_pil_mid_half)) begin
           fsc_pil_phase_r <= fsc_phase_s1[16*k+:16];
+          fsc_pil_phase_v <= 1'b1;
         end
       end
     end
@@ -761,7 +774,9 @@ module pkd_fsc (
       .fsc_car_first(fsc_first_t),
       .fsc_car_final(fsc_final_t),
       .fsc_car_uw_phase(fsc_uw_phase_r),
+      .fsc_car_uw_phase_v(fsc_uw_phase_v),
       .fsc_car_pil_phase(fsc_pil_phase_r),
+      .fsc_car_pil_phase_v(fsc_pil_phase_v),
       .fsc_car_shd_valid(fsc_shd_valid),
       .fsc_car_shd_ok(fsc_shd_ok),
       .fsc_car_shd_uw_i(fsc_shd_uw_i),

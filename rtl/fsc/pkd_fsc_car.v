@@ -35,7 +35,9 @@ module pkd_fsc_car (
     fsc_car_first,
     fsc_car_final,
     fsc_car_uw_phase,
+    fsc_car_uw_phase_v,
     fsc_car_pil_phase,
+    fsc_car_pil_phase_v,
     fsc_car_shd_valid,
     fsc_car_shd_ok,
     fsc_car_shd_uw_i,
@@ -130,7 +132,9 @@ module pkd_fsc_car (
   input wire fsc_car_first;
   input wire fsc_car_final;
   input wire [15:0] fsc_car_uw_phase;
+  input wire fsc_car_uw_phase_v;
   input wire [15:0] fsc_car_pil_phase;
+  input wire fsc_car_pil_phase_v;
   input wire fsc_car_shd_valid;
   input wire fsc_car_shd_ok;
   input wire [ACC_W-1:0] fsc_car_shd_uw_i;
@@ -443,43 +447,45 @@ module pkd_fsc_car (
   wire fsc_car_fine_anchor;
 
   pkd_fsc_fine u_fine (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .fsc_fine_en        (fsc_car_fine_en),
-      .fsc_fine_uw_log2   (fsc_car_fine_uw_log2),
-      .fsc_fine_pilot_log2(fsc_car_fine_pilot_log2),
-      .fsc_fine_pilot_en  (fsc_car_fine_pilot_en),
-      .fsc_fine_log2h     (fsc_car_fll_log2h),
-      .fsc_fine_hdr_lag   (fsc_car_hdr_lag),
-      .fsc_fine_period    (fsc_car_period),
-      .fsc_fine_pair_lag  (fsc_car_pair_lag),
-      .fsc_fine_start     (fsc_car_coarse_valid && !fsc_car_hold),
-      .fsc_fine_switch    (fsc_car_coarse_switch),
-      .fsc_fine_shd_valid (fsc_car_shd_valid),
-      .fsc_fine_shd_ok    (fsc_car_shd_ok),
-      .fsc_fine_shd_phase (fsc_car_shd_ph),
-      .fsc_fine_shd_desc  (fsc_car_shd_desc),
-      .fsc_fine_ang_valid (fsc_car_ang_v && !fsc_car_uw_empty),
-      .fsc_fine_ang       (fsc_car_ang),
-      .fsc_fine_kind      (fsc_car_ang_tag[2:0]),
-      .fsc_fine_ok        (fsc_car_ang_tag[TAG_OK]),
-      .fsc_fine_use       (fsc_car_ang_tag[TAG_USE]),
-      .fsc_fine_par       (fsc_car_ang_tag[TAG_PAR]),
-      .fsc_fine_first     (fsc_car_ang_tag[TAG_FIRST]),
-      .fsc_fine_final     (fsc_car_ang_tag[TAG_FINAL]),
-      .fsc_fine_shd       (fsc_car_ang_shd),
-      .fsc_fine_desc      (fsc_car_ang_tag[TAG_DESC+:PKD_DESC_IDX_W]),
-      .fsc_fine_uw_good   (fsc_car_uw_good),
-      .fsc_fine_ferr      (fsc_car_ferr),
-      .fsc_fine_uw_phase  (fsc_car_uw_phase),
-      .fsc_fine_pil_phase (fsc_car_pil_phase),
-      .fsc_fine_omega     (fsc_car_omega),
-      .fsc_fine_active    (fsc_car_fine_on),
-      .fsc_fine_word      (fsc_car_fine_word),
-      .fsc_fine_anchor    (fsc_car_fine_anchor),
-      .fsc_fine_shd_take  (fsc_car_shd_take),
-      .fsc_fine_dw        (fsc_car_fine_dw),
-      .fsc_fine_dw_valid  (fsc_car_fine_dw_v)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fsc_fine_en         (fsc_car_fine_en),
+      .fsc_fine_uw_log2    (fsc_car_fine_uw_log2),
+      .fsc_fine_pilot_log2 (fsc_car_fine_pilot_log2),
+      .fsc_fine_pilot_en   (fsc_car_fine_pilot_en),
+      .fsc_fine_log2h      (fsc_car_fll_log2h),
+      .fsc_fine_hdr_lag    (fsc_car_hdr_lag),
+      .fsc_fine_period     (fsc_car_period),
+      .fsc_fine_pair_lag   (fsc_car_pair_lag),
+      .fsc_fine_start      (fsc_car_coarse_valid && !fsc_car_hold),
+      .fsc_fine_switch     (fsc_car_coarse_switch),
+      .fsc_fine_shd_valid  (fsc_car_shd_valid),
+      .fsc_fine_shd_ok     (fsc_car_shd_ok),
+      .fsc_fine_shd_phase  (fsc_car_shd_ph),
+      .fsc_fine_shd_desc   (fsc_car_shd_desc),
+      .fsc_fine_ang_valid  (fsc_car_ang_v && !fsc_car_uw_empty),
+      .fsc_fine_ang        (fsc_car_ang),
+      .fsc_fine_kind       (fsc_car_ang_tag[2:0]),
+      .fsc_fine_ok         (fsc_car_ang_tag[TAG_OK]),
+      .fsc_fine_use        (fsc_car_ang_tag[TAG_USE]),
+      .fsc_fine_par        (fsc_car_ang_tag[TAG_PAR]),
+      .fsc_fine_first      (fsc_car_ang_tag[TAG_FIRST]),
+      .fsc_fine_final      (fsc_car_ang_tag[TAG_FINAL]),
+      .fsc_fine_shd        (fsc_car_ang_shd),
+      .fsc_fine_desc       (fsc_car_ang_tag[TAG_DESC+:PKD_DESC_IDX_W]),
+      .fsc_fine_uw_good    (fsc_car_uw_good),
+      .fsc_fine_ferr       (fsc_car_ferr),
+      .fsc_fine_uw_phase   (fsc_car_uw_phase),
+      .fsc_fine_uw_phase_v (fsc_car_uw_phase_v),
+      .fsc_fine_pil_phase  (fsc_car_pil_phase),
+      .fsc_fine_pil_phase_v(fsc_car_pil_phase_v),
+      .fsc_fine_omega      (fsc_car_omega),
+      .fsc_fine_active     (fsc_car_fine_on),
+      .fsc_fine_word       (fsc_car_fine_word),
+      .fsc_fine_anchor     (fsc_car_fine_anchor),
+      .fsc_fine_shd_take   (fsc_car_shd_take),
+      .fsc_fine_dw         (fsc_car_fine_dw),
+      .fsc_fine_dw_valid   (fsc_car_fine_dw_v)
   );
 
   assign fsc_car_fine_active = fsc_car_fine_on;

@@ -30,7 +30,9 @@ module pkd_fsc_fine (
     fsc_fine_uw_good,
     fsc_fine_ferr,
     fsc_fine_uw_phase,
+    fsc_fine_uw_phase_v,
     fsc_fine_pil_phase,
+    fsc_fine_pil_phase_v,
     fsc_fine_omega,
     fsc_fine_active,
     fsc_fine_word,
@@ -94,7 +96,9 @@ module pkd_fsc_fine (
   input wire fsc_fine_uw_good;
   input wire [15:0] fsc_fine_ferr;
   input wire [15:0] fsc_fine_uw_phase;
+  input wire fsc_fine_uw_phase_v;
   input wire [15:0] fsc_fine_pil_phase;
+  input wire fsc_fine_pil_phase_v;
   input wire [31:0] fsc_fine_omega;
   output wire fsc_fine_active;
   output wire fsc_fine_word;
@@ -267,14 +271,14 @@ module pkd_fsc_fine (
       fsc_fine_word_v  <= 1'b0;
       fsc_fine_upair_v <= 1'b0;
     end else if (fsc_fine_word_in) begin
-      fsc_fine_word_v <= fsc_fine_uw_fit;
+      fsc_fine_word_v <= fsc_fine_uw_fit && (fsc_fine_shd || fsc_fine_uw_phase_v);
       fsc_fine_word_ang <= fsc_fine_ang;
       fsc_fine_word_phase <= fsc_fine_shd ? fsc_fine_shd_phase : fsc_fine_uw_phase;
       fsc_fine_word_desc <= fsc_fine_shd ? fsc_fine_shd_desc : fsc_fine_desc;
       fsc_fine_upair_v <= 1'b0;
     end else if (fsc_fine_first_in) begin
       fsc_fine_word_v <= 1'b0;
-      fsc_fine_upair_v <= fsc_fine_ok && fsc_fine_use;
+      fsc_fine_upair_v <= fsc_fine_ok && fsc_fine_use && fsc_fine_pil_phase_v;
       fsc_fine_upair <= fsc_fine_block_ref - fsc_fine_word_ang - fsc_fine_word_phase;
       fsc_fine_upair_desc <= fsc_fine_desc;
     end
@@ -323,7 +327,8 @@ module pkd_fsc_fine (
   // Complete the second step at the last complete block of a frame with the pairs it has
   // The unique-word pair is taken only then, and the block pairs of the frame are fewer than
   // 2^FINE_PILOT. A frame without any pair leaves the step to the next frame.
-  wire fsc_fine_upair_now = fsc_fine_first_in ? (fsc_fine_ok && fsc_fine_use)
+  wire fsc_fine_upair_now = fsc_fine_first_in
+      ? (fsc_fine_ok && fsc_fine_use && fsc_fine_pil_phase_v)
       : (fsc_fine_upair_v && (fsc_fine_upair_desc == fsc_fine_desc));
   wire [15:0] fsc_fine_upair_res = fsc_fine_first_in ? (fsc_fine_block_ref - fsc_fine_word_ref)
       : fsc_fine_upair_ref;
