@@ -983,14 +983,17 @@ pulse, or later when a test holds it back.
        a copy of the unique word ending at position 507 of frame 0, and pilot symbols at the copy's own
        pilot positions in frame 1, so that the copy passes the pilot test, is rejected at its unique word
        a frame later and hands over to the unique word of frame 1 after frame 2 has begun. The bench
-       forces the ports of the backup's measurement. Three runs of the same stimulus at full rate: no
-       answer, an answer with ``fsc_car_shd_ok`` 0 eight clocks after the coarse load of the switch, and one
-       with ``fsc_car_shd_ok`` 1 whose sums derotate frame 2 at the offset plus 1.5e-4 turn per symbol
+       forces the ports of the backup's measurement. Four runs of the same stimulus at full rate: no
+       answer, an answer with ``fsc_car_shd_ok`` 0 eight clocks after the coarse load of the switch, one
+       with ``fsc_car_shd_ok`` 1 whose sums derotate frame 2 at the offset plus 1.5e-4 turn per symbol,
+       and that answer again with ``FINE_UW`` 1
      - Without an answer and with ok 0 the first step comes from the header of the lock frame 3, which
        leaves wholly erased, and frame 4 is the first clean frame. The run with ok 0 equals the run
        without an answer item for item and event for event. With ok 1 the first step lands in frame 2
        and matches the step computed from the answer's sums (-604,261 against -607,697 in ``2^-32`` turn
-       per symbol), the stage ends at the last complete block of frame 2, and frame 3 leaves clean
+       per symbol), the stage ends at the last complete block of frame 2, and frame 3 leaves clean. With
+       ``FINE_UW`` 1 the first step lands in frame 3 and matches the mean of the answer and the main
+       path's frame 3 (-334,714 against -335,127), and frame 4 is the first clean frame
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that

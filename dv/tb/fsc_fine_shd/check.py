@@ -10,8 +10,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
-from common import (CLEAN_FRAME, FREQ, HDR_REP, LOCK_FRAME, PILOT_LEN, PILOT_SPACING,  # noqa: E402
-                    SEGMENTS, SHD_FRAME, UW_LEN)
+from common import (CLEAN_FRAME, FINE_UW, FRAME_LEN, FREQ, HDR_REP, LOCK_FRAME, MODE,  # noqa: E402
+                    PILOT_LEN, PILOT_SPACING, SEGMENTS, SHD_FRAME, UW_LEN)
 from lockframe import fine_checks  # noqa: E402
 
 TYPE_DATA = 3
@@ -37,15 +37,33 @@ def angle16(x, y):
     return int(np.round(np.angle(x + 1j * y) / (2 * np.pi) * 65536)) & 0xFFFF
 
 
-def first_step(sums):
-    """First fine step from the answer's sums, in 2^-32 turn per symbol, by the stage's rule."""
+LAG = UW_LEN // 2 + 2 * HDR_REP
+
+
+def header_angle(sums):
+    """Header angle of one frame from its sums, unwrapped by the half-word slope, in 2^-16 turn."""
     uw, h1, h2, hdr = [(sums[2 * k], sums[2 * k + 1]) for k in range(4)]
-    lag = UW_LEN // 2 + 2 * HDR_REP
     log2h = 4
     slope = wrap16(angle16(*h2) - angle16(*h1))
-    predicted = (slope * lag) >> log2h
+    predicted = (slope * LAG) >> log2h
     gap = wrap16(predicted - ((angle16(*hdr) - angle16(*uw)) & 0xFFFF))
-    return (predicted - gap) * 65536.0 / lag
+    return predicted - gap
+
+
+def frame_sums(res, truth, frame):
+    """Sums of the unique word, its halves and the header of a frame from the derotated output
+    items, which are the items that the carrier loop sums."""
+    fmt = fsclib.default_format(frame_len=FRAME_LEN, uw_len=UW_LEN, hdr_rep=HDR_REP,
+                                pilot_len=PILOT_LEN, pilot_spacing=PILOT_SPACING)
+    header = UW_LEN + 4 * HDR_REP
+    pick = np.nonzero((truth["frame"] == frame) & (truth["mid"] == 0) & (truth["pos"] < header))[0]
+    y = res["i"][pick] + 1j * res["q"][pick]
+    uw = fmt.uw_symbols()
+    half = 16
+    sums = [np.sum(uw * y[:UW_LEN]), np.sum(uw[:half] * y[:half]),
+            np.sum(uw[half:2 * half] * y[half:2 * half]),
+            np.sum(fmt.header_symbols(MODE) * y[UW_LEN:header])]
+    return [v for s in sums for v in (s.real, s.imag)]
 
 
 def load_answers(out):
@@ -125,15 +143,21 @@ def main():
                                                         step_pos, steps[2][1] - steps[1][1],
                                                         steps[2][0]), flush=True)
         if ok:
-            want = first_step(answer)
-            tol = STEP_TOL_REL * abs(want) + STEP_TOL_LSB * 65536.0 / (UW_LEN // 2 + 2 * HDR_REP)
-            print("%s: first step from the answer's sums %+.0f, tolerance %.0f"
-                  % (name, want, tol), flush=True)
+            # The answer gives the first frame of the step and the main path the ones after it
+            angles = [header_angle(answer)]
+            angles += [header_angle(frame_sums(res, truth, SHD_FRAME + k))
+                       for k in range(1, 1 << FINE_UW[name])]
+            want = np.mean(angles) * 65536.0 / LAG
+            tol = STEP_TOL_REL * abs(want) + STEP_TOL_LSB * 65536.0 / LAG
+            print("%s: first step from the answer's sums%s %+.0f, tolerance %.0f"
+                  % (name, " and the main path's next frame" if FINE_UW[name] else "", want, tol),
+                  flush=True)
             if abs(step1 - want) > tol:
                 failures.append("%s: first step %+d, the answer gives %+.0f" % (name, step1, want))
-            if step_frame != SHD_FRAME:
+            last = SHD_FRAME + (1 << FINE_UW[name]) - 1
+            if step_frame != last:
                 failures.append("%s: first step as frame %d leaves, expected frame %d"
-                                % (name, step_frame, SHD_FRAME))
+                                % (name, step_frame, last))
 
         # The first frame with a decided header, and every later one, leaves clean
         clean = CLEAN_FRAME[name]

@@ -9,9 +9,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
-from common import (CONFIRM_N, COPY_AT, COPY_PILOTS, ERASE_LEN, ESN0, FRAME_LEN, FRAMES,  # noqa: E402
-                    FREQ, HDR_REP, LEAD, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS, SHD_ERROR,
-                    SHD_FRAME, UW_LEN)
+from common import (CONFIRM_N, COPY_AT, COPY_PILOTS, ERASE_LEN, ESN0, FINE_UW, FRAME_LEN,  # noqa: E402
+                    FRAMES, FREQ, HDR_REP, LEAD, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS,
+                    SHD_ERROR, SHD_FRAME, UW_LEN)
 
 
 def answer(fmt, stream, phase0):
@@ -40,7 +40,10 @@ def main():
     args = fsclib.parse_args()
     fmt = fsclib.default_format(frame_len=FRAME_LEN, uw_len=UW_LEN, hdr_rep=HDR_REP,
                                 pilot_len=PILOT_LEN, pilot_spacing=PILOT_SPACING)
-    fsclib.write_cfg(args.out, fmt, confirm_n=CONFIRM_N, fine_en=1, fine_uw=0, fine_pilot=1)
+    # One configuration block per FINE_UW value, the second loaded at the reset before its segment
+    fine_uws = sorted(set(FINE_UW.values()))
+    fsclib.write_cfgs(args.out, [(fmt, None, dict(confirm_n=CONFIRM_N, fine_en=1, fine_uw=value,
+                                                  fine_pilot=1)) for value in fine_uws])
     copy = np.exp(3j * np.pi / 4) * fmt.uw_symbols()
     overwrite = [(LEAD + COPY_AT, copy)]
     overwrite += [(LEAD + FRAME_LEN + at, np.ones(PILOT_LEN)) for at in COPY_PILOTS]
@@ -48,14 +51,16 @@ def main():
     phase0 = 0.7
     for number, (name, forced, ok) in enumerate(SEGMENTS):
         if number:
-            stream.mark_op(fsclib.OP_RESET)
+            changed = FINE_UW[name] != FINE_UW[SEGMENTS[number - 1][0]]
+            stream.mark_op(fsclib.OP_RESET | (fsclib.OP_CFG_NEXT if changed else 0))
         # Every segment draws the same symbols and noise, so that their runs can be compared
         rng = np.random.default_rng(args.seed)
         fsclib.add_segment(stream, fmt, [MODE] * FRAMES, rng, esn0_db=ESN0, freq=FREQ,
                            phase0=phase0, lead=LEAD, erase=[(0, ERASE_LEN)], overwrite=overwrite,
                            dense=True)
-        print("segment %d (%s): answer %s%s" % (number, name, "forced" if forced else "not forced",
-                                               ", ok %d" % ok if forced else ""), flush=True)
+        print("segment %d (%s): FINE_UW %d, answer %s%s"
+              % (number, name, FINE_UW[name], "forced" if forced else "not forced",
+                 ", ok %d" % ok if forced else ""), flush=True)
     sums, phase = answer(fmt, stream, phase0)
     with open(os.path.join(args.out, "shd.txt"), "w") as handle:
         for name, forced, ok in SEGMENTS:

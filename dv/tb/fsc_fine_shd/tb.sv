@@ -3,7 +3,7 @@
 module tb_fsc_fine_shd;
 
   parameter integer LANES = 4;
-  localparam integer SEGMENTS = 3;
+  localparam integer SEGMENTS = 4;
   localparam integer ANSWER_DELAY = 8;
 
   tb_fsc_harness #(
