@@ -325,7 +325,7 @@ module pkd_fsc_fine (
       && (fsc_fine_count + 4'd1 == fsc_fine_pair_n);
 
   // Complete the second step at the last complete block of a frame with the pairs it has
-  // The unique-word pair is taken only then, and the block pairs of the frame are fewer than
+  // The unique-word pair is taken only there, when the block pairs of the frame are fewer than
   // 2^FINE_PILOT. A frame without any pair leaves the step to the next frame.
   wire fsc_fine_upair_now = fsc_fine_first_in
       ? (fsc_fine_ok && fsc_fine_use && fsc_fine_pil_phase_v)
