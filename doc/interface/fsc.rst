@@ -102,7 +102,8 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - 1
      - RW
      - FRAME
-     - Pilot block pairs averaged in the second fine step, 2 to the ``FINE_PILOT``.
+     - Pilot block pairs averaged in the second fine step, 2 to the ``FINE_PILOT``. A frame with fewer
+       complete pilot blocks completes the step with the pairs it has (Fine frequency, below).
    * - ``0x010``
      - 30
      - ``REF_HOLD``
