@@ -656,7 +656,7 @@ counter and flushed-frame checks of that test. The bench also reads ``FREQ`` at 
 poll that first reads lock to the first affected symbol of the dropout, and from the lock after the
 dropout to the end of the file, the check fails when ``FREQ`` differs from the carrier offset by more
 than 1/16 turn per pilot period (``PILOT_SPACING + PILOT_LEN`` symbols), and it prints the last frame in
-which ``FINE`` was seen. The test is a known issue.
+which ``FINE`` was seen.
 
 Loop frequency with one or two pilot blocks a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

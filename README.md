@@ -241,13 +241,6 @@ its failure in `known_failure` lines:
   the same kind as `str_slow_slip`. The top-level benches program `KI_SHIFT` 21 at every rate where the
   timing design's table gives 20 below 2.5 samples per symbol, which doubles the error in the small-build
   case, and their error-rate allowances (1e-3 per run, 1e-2 per frame) let such errors through.
-- `top_recovery_pilots` (both builds): with one or two complete pilot blocks a frame, the fine frequency
-  stage still runs in the frame in which lock is declared, so that frame leaves wholly erased, from reset
-  and after a dropout. With two blocks the first clean frame after the dropout starts 4.007 to 4.009
-  frame lengths after the first clean ADC sample. With one block the stage ends without its second step
-  four frames after its first, the first clean frame starts 6.01 (small) or 7.01 (large) frame lengths
-  after it, and from reset 2 (small) or 3 (large) more frames after the lock frame are erased. The
-  requirements ask for 4 frame lengths whatever the pilot layout.
 - `top_freq_pilots` (both builds): at 10 dB Es/N0 with the same layouts, the loop frequency is more than
   1/16 turn per pilot period off after the lock in 69 of 112 acquisitions (small) and 71 of 112 (large).
   With one complete block the stage leaves its first-step error, up to about 0.5 turn per pilot period
