@@ -1112,6 +1112,66 @@ earliest, reference flip-flop and latest.
      - 67 / 74 / 81
      - 0
      - 0
+   * - ``dmap_nvar``
+     - 6,242
+     - 796
+     - 41.5 %
+     - 341 ps
+     - 16 ps
+     - 983 ps
+     - 19 ps
+     - 111 / 133 / 136
+     - 61 / 74 / 77
+     - 0
+     - 0
+   * - ``dmap_pack``
+     - 7,058
+     - 1,016
+     - 40.9 %
+     - 667 ps
+     - 56 ps
+     - 1,168 ps
+     - 22 ps
+     - 120 / 133 / 138
+     - 66 / 74 / 78
+     - 0
+     - 0
+   * - ``fe_guard``
+     - 10,255
+     - 1,601
+     - 41.3 %
+     - 479 ps
+     - 22 ps
+     - 1,059 ps
+     - 21 ps
+     - 155 / 176 / 178
+     - 86 / 99 / 101
+     - 0
+     - 0
+   * - ``fsc_tree``
+     - 11,313
+     - 1,488
+     - 44.5 %
+     - 687 ps
+     - 64 ps
+     - 1,155 ps
+     - 26 ps
+     - 114 / 133 / 135
+     - 62 / 74 / 77
+     - 0
+     - 0
+   * - ``fe_loop``
+     - 20,679
+     - 2,601
+     - 41.5 %
+     - -0.13 ps
+     - 0 ps
+     - -0.1 ps
+     - 0 ps
+     - 148 / 165 / 171
+     - 85 / 96 / 100
+     - 0
+     - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
 worst hold path is a drain header output against its hold requirement at the fast corner. Its worst hold
@@ -1144,6 +1204,14 @@ the period at each end, so it has no time left for its own logic, while inside t
 register to register and meets the clock in ``make synth``. The run therefore needs port budgets taken from
 the unit, or registered tag outputs, before it can pass. It was not run again on the current RTL.
 
+``dmap_nvar``, ``dmap_pack``, ``fe_guard``, ``fsc_tree`` and ``fe_loop`` were laid out one after the other
+with 4 cores, in 9 to 40 minutes each, and their detailed routers needed 3.1 to 6.7 GB. The first four meet
+every slack at both corners. ``fe_loop`` fails setup by 0.13 ps at both corners on a path with no logic:
+``pkd_fe_loop`` passes the input ``fe_drop_pwr`` straight to its status output ``fe_stat``, and the boundary
+split gives such a feed-through no time at all, so its wire alone fails. Its hold slack is 0 ps for the same
+reason. The other paths of the run meet the clock. Moving that field of the status bus into ``pkd_fe``, or a
+budget of its own for the feed-through, would let the run pass, and neither is done yet.
+
 The engine and W32 twiddle layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the
 check was run again on a copy of each final database, its constraints and its parasitics, loaded outside the
 flow as the final report step loads them. Every port but ``clk`` had both delays, and the reports were the
@@ -1153,7 +1221,7 @@ gave the same report for the W256 twiddle and the worst setup and hold slacks of
 for ``dec``.
 
 Every other run of the table above has been synthesized under the cell limit but has no finished layout, and
-``fsc_pos`` fails its setup slack, so ``make pnr`` fails.
+``fsc_pos`` and ``fe_loop`` fail their setup slack, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------

@@ -280,14 +280,18 @@ its failure in `known_failure` lines:
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
-  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, six runs have
+  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, ten runs have
   finished with every slack met at both corners, no DRC and every net routed (`make pnr-<run>`, figures by
   `make pnr-report`, worst setup and hold slack over both corners): the engine at 4 x 2 (24,334 cells,
   setup 126 ps, hold 19 ps, clock at its reference flip-flop 184 ps after the port at the slow corner), the
   filter's W32 twiddle on two paths (9,873 cells, 753 ps, 16 ps), its W256 twiddle (13,638 cells, 298 ps,
   15 ps), `dec` (27,749 cells, 662 ps, 23 ps, clock at its reference flip-flop 214 ps), `regs`
-  (37,994 cells, 82 ps, 18 ps, clock at its reference flip-flop 231 ps) and `str` (37,674 cells, 1,040 ps,
-  9 ps, clock at its reference flip-flop 215 ps). The frame unit's `fsc_pos` was
+  (37,994 cells, 82 ps, 18 ps, clock at its reference flip-flop 231 ps), `str` (37,674 cells, 1,040 ps,
+  9 ps, clock at its reference flip-flop 215 ps), `dmap_nvar` (6,242 cells, 341 ps, 16 ps), `dmap_pack`
+  (7,058 cells, 667 ps, 22 ps), `fe_guard` (10,255 cells, 479 ps, 21 ps) and `fsc_tree` (11,313 cells,
+  687 ps, 26 ps). `fe_loop` (20,679 cells) fails setup by 0.13 ps at both corners on the feed-through from
+  its input `fe_drop_pwr` to its status output `fe_stat`, which the boundary split gives no time. The
+  frame unit's `fsc_pos` was
   laid out once, on the RTL before the pilot-pair marks of the pilot test: routed with no DRC and hold
   met, but setup fails by 1,096 ps at the slow corner on the path from the input `fsc_frame_len_r` through
   the tag logic to the output `fsc_sym_tag`, which is combinational inside the unit and so is charged both
