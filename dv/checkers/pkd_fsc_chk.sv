@@ -70,6 +70,9 @@ module pkd_fsc_chk #(
     input logic                fsc_fine_in_pilot,
     input logic                fsc_fine_settled,
     input logic                fsc_fine_word_pair,
+    input logic                fsc_fine_land_take,
+    input logic                fsc_fine_land_wide,
+    input logic                fsc_fine_land_valid,
     input logic                fsc_idle_r,
     input logic                fsc_seg_valid,
     input logic                fsc_seg_uw,
@@ -408,6 +411,14 @@ module pkd_fsc_chk #(
   c_fine_word_pair :
   cover property (@(posedge clk) disable iff (!rst_n) fsc_fine_word_pair);
 
+  // The symbols counted from the centre of the completing block to the landing of the second
+  // step fit the count, which the latency from a block to its step bounds
+  a_fine_land_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_fine_land_take |-> !fsc_fine_land_wide);
+
+  c_fine_land :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_fine_land_valid);
+
   // The last complete pilot block of a frame leaves the CORDIC only after the first step of the
   // frame was added and its pair reference has settled, which the layout bounds guarantee when
   // the first step ends at a main-path header
@@ -571,6 +582,9 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_fine_in_pilot  (u_car.u_fine.fsc_fine_state == 2'd2),
     .fsc_fine_settled   (u_car.u_fine.fsc_fine_settle == 2'd3),
     .fsc_fine_word_pair (u_car.u_fine.fsc_fine_upair_add),
+    .fsc_fine_land_take (u_car.u_fine.fsc_fine_land_d2),
+    .fsc_fine_land_wide (|(u_car.u_fine.fsc_fine_land_span >> 10)),
+    .fsc_fine_land_valid(u_car.u_fine.fsc_fine_land_valid),
     .fsc_idle_r         (fsc_idle_r),
     .fsc_seg_valid      (fsc_car_seg_valid),
     .fsc_seg_uw         (fsc_car_seg_uw),

@@ -351,6 +351,8 @@ module pkd_fsc (
   wire [31:0] fsc_car_omega;
   wire [31:0] fsc_car_dtheta;
   wire fsc_car_dtheta_valid;
+  wire [31:0] fsc_car_land_step;
+  wire fsc_car_land_valid;
   wire fsc_drop_next;
   wire [SYM_CNT_W-1:0] fsc_sym_cnt;
   wire [SYM*16-1:0] fsc_sym_i;
@@ -375,10 +377,7 @@ module pkd_fsc (
   wire [15:0] fsc_fnum_s1;
   wire fsc_first_s1;
   wire fsc_final_s1;
-  // The flywheel register is read by the bound checker only
-  // verilator lint_off UNUSEDSIGNAL
   wire [POS_W-1:0] fsc_pos_reg;
-  // verilator lint_on UNUSEDSIGNAL
 
   pkd_fsc_pos #(
       .LANES(LANES)
@@ -415,6 +414,8 @@ module pkd_fsc (
       .fsc_car_omega(fsc_car_omega),
       .fsc_car_dtheta(fsc_car_dtheta),
       .fsc_car_dtheta_valid(fsc_car_dtheta_valid),
+      .fsc_car_land_step(fsc_car_land_step),
+      .fsc_car_land_valid(fsc_car_land_valid),
       .fsc_sym_cnt(fsc_sym_cnt),
       .fsc_sym_i(fsc_sym_i),
       .fsc_sym_q(fsc_sym_q),
@@ -773,6 +774,9 @@ module pkd_fsc (
       .fsc_car_pair_lag(fsc_pair_lag_r),
       .fsc_car_first(fsc_first_t),
       .fsc_car_final(fsc_final_t),
+      .fsc_car_first_pilot(fsc_first_pilot_r),
+      .fsc_car_frame_len(fsc_frame_len_r),
+      .fsc_car_nco_pos(fsc_pos_reg),
       .fsc_car_uw_phase(fsc_uw_phase_r),
       .fsc_car_uw_phase_v(fsc_uw_phase_v),
       .fsc_car_pil_phase(fsc_pil_phase_r),
@@ -792,6 +796,8 @@ module pkd_fsc (
       .fsc_car_omega(fsc_car_omega),
       .fsc_car_dtheta(fsc_car_dtheta),
       .fsc_car_dtheta_valid(fsc_car_dtheta_valid),
+      .fsc_car_land_step(fsc_car_land_step),
+      .fsc_car_land_valid(fsc_car_land_valid),
       .fsc_car_hdr_valid(fsc_car_hdr_valid),
       .fsc_car_hdr_mode(fsc_car_hdr_mode),
       .fsc_car_hdr_erased(fsc_car_hdr_erased),

@@ -38,6 +38,9 @@ module pkd_fsc_car (
     fsc_car_uw_phase_v,
     fsc_car_pil_phase,
     fsc_car_pil_phase_v,
+    fsc_car_first_pilot,
+    fsc_car_frame_len,
+    fsc_car_nco_pos,
     fsc_car_shd_valid,
     fsc_car_shd_ok,
     fsc_car_shd_uw_i,
@@ -53,6 +56,8 @@ module pkd_fsc_car (
     fsc_car_omega,
     fsc_car_dtheta,
     fsc_car_dtheta_valid,
+    fsc_car_land_step,
+    fsc_car_land_valid,
     fsc_car_hdr_valid,
     fsc_car_hdr_mode,
     fsc_car_hdr_erased,
@@ -135,6 +140,9 @@ module pkd_fsc_car (
   input wire fsc_car_uw_phase_v;
   input wire [15:0] fsc_car_pil_phase;
   input wire fsc_car_pil_phase_v;
+  input wire [15:0] fsc_car_first_pilot;
+  input wire [15:0] fsc_car_frame_len;
+  input wire [15:0] fsc_car_nco_pos;
   input wire fsc_car_shd_valid;
   input wire fsc_car_shd_ok;
   input wire [ACC_W-1:0] fsc_car_shd_uw_i;
@@ -150,6 +158,8 @@ module pkd_fsc_car (
   output reg [31:0] fsc_car_omega;
   output reg [31:0] fsc_car_dtheta;
   output reg fsc_car_dtheta_valid;
+  output wire [31:0] fsc_car_land_step;
+  output wire fsc_car_land_valid;
   output reg fsc_car_hdr_valid;
   output reg [3:0] fsc_car_hdr_mode;
   output reg fsc_car_hdr_erased;
@@ -445,6 +455,8 @@ module pkd_fsc_car (
   wire [31:0] fsc_car_fine_dw;
   wire fsc_car_fine_dw_v;
   wire fsc_car_fine_anchor;
+  // Centre of the first pilot block of a frame, in half symbols
+  wire [16:0] fsc_car_pil_centre = {fsc_car_first_pilot, 1'b0} + {9'd0, fsc_car_pilot_len} - 17'd1;
 
   pkd_fsc_fine u_fine (
       .clk                 (clk),
@@ -480,12 +492,18 @@ module pkd_fsc_car (
       .fsc_fine_pil_phase  (fsc_car_pil_phase),
       .fsc_fine_pil_phase_v(fsc_car_pil_phase_v),
       .fsc_fine_omega      (fsc_car_omega),
+      .fsc_fine_car_hold   (fsc_car_hold),
+      .fsc_fine_pil_centre (fsc_car_pil_centre),
+      .fsc_fine_frame_len  (fsc_car_frame_len),
+      .fsc_fine_nco_pos    (fsc_car_nco_pos),
       .fsc_fine_active     (fsc_car_fine_on),
       .fsc_fine_word       (fsc_car_fine_word),
       .fsc_fine_anchor     (fsc_car_fine_anchor),
       .fsc_fine_shd_take   (fsc_car_shd_take),
       .fsc_fine_dw         (fsc_car_fine_dw),
-      .fsc_fine_dw_valid   (fsc_car_fine_dw_v)
+      .fsc_fine_dw_valid   (fsc_car_fine_dw_v),
+      .fsc_fine_land_step  (fsc_car_land_step),
+      .fsc_fine_land_valid (fsc_car_land_valid)
   );
 
   assign fsc_car_fine_active = fsc_car_fine_on;

@@ -34,12 +34,18 @@ module pkd_fsc_fine (
     fsc_fine_pil_phase,
     fsc_fine_pil_phase_v,
     fsc_fine_omega,
+    fsc_fine_car_hold,
+    fsc_fine_pil_centre,
+    fsc_fine_frame_len,
+    fsc_fine_nco_pos,
     fsc_fine_active,
     fsc_fine_word,
     fsc_fine_anchor,
     fsc_fine_shd_take,
     fsc_fine_dw,
-    fsc_fine_dw_valid
+    fsc_fine_dw_valid,
+    fsc_fine_land_step,
+    fsc_fine_land_valid
 );
 
   localparam [2:0] KIND_UW = 3'd0;
@@ -57,6 +63,8 @@ module pkd_fsc_fine (
   localparam integer LAG_W = 22;
   localparam integer LAG_EXP_W = 5;
   localparam integer DESC_W = 4;
+  localparam integer CENTRE_W = 18;
+  localparam integer LAND_W = 10;
   // Results of pilot blocks that closed before a frequency step can still leave the CORDIC
   // this long after it, so they are not paired
   localparam [4:0] BLANK = 5'd24;
@@ -100,12 +108,18 @@ module pkd_fsc_fine (
   input wire [15:0] fsc_fine_pil_phase;
   input wire fsc_fine_pil_phase_v;
   input wire [31:0] fsc_fine_omega;
+  input wire fsc_fine_car_hold;
+  input wire [16:0] fsc_fine_pil_centre;
+  input wire [15:0] fsc_fine_frame_len;
+  input wire [15:0] fsc_fine_nco_pos;
   output wire fsc_fine_active;
   output wire fsc_fine_word;
   output wire fsc_fine_anchor;
   output wire fsc_fine_shd_take;
   output reg [31:0] fsc_fine_dw;
   output reg fsc_fine_dw_valid;
+  output reg [31:0] fsc_fine_land_step;
+  output reg fsc_fine_land_valid;
 
   // Normalize the lags and look up their reciprocals
   reg [LAG_W-1:0] fsc_fine_lag;
@@ -474,6 +488,85 @@ module pkd_fsc_fine (
       fsc_fine_pipe <= {fsc_fine_pipe[1:0], fsc_fine_go};
       fsc_fine_dw_valid <= fsc_fine_pipe[2] && (fsc_fine_state == ST_APPLY) && !fsc_fine_start;
       fsc_fine_dw <= fsc_fine_scaled[31:0];
+    end
+  end
+
+  // Track the centre of every pilot block, in half symbols from its frame start
+  // Every closed block reaches the CORDIC in order, so the first block of a frame and the period
+  // give the centre of each later one.
+  reg [CENTRE_W-1:0] fsc_fine_centre;
+  wire [CENTRE_W-1:0] fsc_fine_centre_now = fsc_fine_first ? {1'b0, fsc_fine_pil_centre}
+      : (fsc_fine_centre + {fsc_fine_period, 1'b0});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_fine_centre <= {CENTRE_W{1'b0}};
+    end else if (fsc_fine_pil_res) begin
+      fsc_fine_centre <= fsc_fine_centre_now;
+    end
+  end
+
+  // Land the second step as if its frequency had applied from the centre of the completing block
+  // The phase runs on at the old frequency from that centre until the NCO takes the step, so the
+  // step times the symbols in between is added as a phase step. The NCO takes a new loop
+  // frequency one clock after the loop register, so two clocks after the step is added the
+  // position before the flywheel register is the last one stepped at the old frequency.
+  reg fsc_fine_land_arm;
+  reg [CENTRE_W-1:0] fsc_fine_land_ref;
+  reg signed [31:0] fsc_fine_land_dw;
+  reg fsc_fine_land_d1;
+  reg fsc_fine_land_d2;
+  reg fsc_fine_land_cnt_v;
+  reg [LAND_W-1:0] fsc_fine_land_cnt;
+  wire fsc_fine_anchor_taken = fsc_fine_anchor && fsc_fine_ok && !fsc_fine_car_hold;
+  wire [CENTRE_W+1:0] fsc_fine_land_at = {3'd0, fsc_fine_nco_pos, 1'b0};
+  wire [CENTRE_W+1:0] fsc_fine_land_gap = fsc_fine_land_at - {{(CENTRE_W - 1) {1'b0}}, 3'd2}
+      - {2'b00, fsc_fine_land_ref};
+  // Keep the low bits of the span, which the latency from a block to its step bounds, and of the
+  // product, because the phase wraps
+  // verilator lint_off UNUSEDSIGNAL
+  wire [CENTRE_W+1:0] fsc_fine_land_span = fsc_fine_land_gap[CENTRE_W+1]
+      ? (fsc_fine_land_gap + {3'd0, fsc_fine_frame_len, 1'b0}) : fsc_fine_land_gap;
+  wire signed [32+LAND_W:0] fsc_fine_land_prod = fsc_fine_land_dw * $signed(
+      {1'b0, fsc_fine_land_cnt}
+  );
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_fine_land_arm <= 1'b0;
+      fsc_fine_land_ref <= {CENTRE_W{1'b0}};
+      fsc_fine_land_dw <= 32'sd0;
+      fsc_fine_land_d1 <= 1'b0;
+      fsc_fine_land_d2 <= 1'b0;
+      fsc_fine_land_cnt_v <= 1'b0;
+      fsc_fine_land_cnt <= {LAND_W{1'b0}};
+      fsc_fine_land_step <= 32'd0;
+      fsc_fine_land_valid <= 1'b0;
+    end else if (fsc_fine_start) begin
+      fsc_fine_land_arm <= 1'b0;
+      fsc_fine_land_d1 <= 1'b0;
+      fsc_fine_land_d2 <= 1'b0;
+      fsc_fine_land_cnt_v <= 1'b0;
+      fsc_fine_land_valid <= 1'b0;
+    end else begin
+      if (fsc_fine_anchor_taken) begin
+        fsc_fine_land_arm <= 1'b1;
+        fsc_fine_land_ref <= fsc_fine_centre_now;
+      end else if (fsc_fine_dw_valid) begin
+        fsc_fine_land_arm <= 1'b0;
+      end
+      if (fsc_fine_dw_valid) begin
+        fsc_fine_land_dw <= fsc_fine_dw;
+      end
+      fsc_fine_land_d1 <= fsc_fine_dw_valid && fsc_fine_land_arm && !fsc_fine_car_hold;
+      fsc_fine_land_d2 <= fsc_fine_land_d1;
+      fsc_fine_land_cnt_v <= fsc_fine_land_d2;
+      if (fsc_fine_land_d2) begin
+        fsc_fine_land_cnt <= fsc_fine_land_span[LAND_W-1:0];
+      end
+      fsc_fine_land_valid <= fsc_fine_land_cnt_v && !fsc_fine_car_hold;
+      fsc_fine_land_step  <= fsc_fine_land_prod[32:1];
     end
   end
 

@@ -33,6 +33,8 @@ module pkd_fsc_pos (
     fsc_car_omega,
     fsc_car_dtheta,
     fsc_car_dtheta_valid,
+    fsc_car_land_step,
+    fsc_car_land_valid,
     fsc_sym_cnt,
     fsc_sym_i,
     fsc_sym_q,
@@ -111,6 +113,8 @@ module pkd_fsc_pos (
   // verilator lint_on UNUSEDSIGNAL
   input wire [31:0] fsc_car_dtheta;
   input wire fsc_car_dtheta_valid;
+  input wire [31:0] fsc_car_land_step;
+  input wire fsc_car_land_valid;
   output reg [SYM_CNT_W-1:0] fsc_sym_cnt;
   output reg [SYM*16-1:0] fsc_sym_i;
   output reg [SYM*16-1:0] fsc_sym_q;
@@ -494,7 +498,8 @@ module pkd_fsc_pos (
   reg [31:0] fsc_step_pend;
   reg fsc_step_have;
   wire fsc_step_apply = !fsc_defer && fsc_step_have;
-  wire [31:0] fsc_step_in = fsc_car_dtheta_valid ? fsc_car_dtheta : 32'd0;
+  wire [31:0] fsc_step_in = (fsc_car_dtheta_valid ? fsc_car_dtheta : 32'd0)
+      + (fsc_car_land_valid ? fsc_car_land_step : 32'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,7 +512,8 @@ module pkd_fsc_pos (
       fsc_phase_reg <= fsc_phase_reg + fsc_mult_r[32*{fsc_cum_total[3:0], 1'b0}+:32]
           + (fsc_step_apply ? fsc_step_pend : 32'd0);
       fsc_step_pend <= (fsc_step_apply ? 32'd0 : fsc_step_pend) + fsc_step_in;
-      fsc_step_have <= (fsc_step_have && !fsc_step_apply) || fsc_car_dtheta_valid;
+      fsc_step_have <= (fsc_step_have && !fsc_step_apply) || fsc_car_dtheta_valid
+          || fsc_car_land_valid;
     end
   end
 

@@ -278,7 +278,7 @@ def write_stim(out, stream, lanes, rng, full=False):
              frame=np.array(stream.frame), mode=np.array(stream.mode),
              sym=np.array(stream.sym), phase=np.array(stream.phase),
              mid=np.array(stream.mid), tag=np.array(stream.tag),
-             slip=np.array(stream.slip),
+             slip=np.array(stream.slip), in_i=np.array(stream.i), in_q=np.array(stream.q),
              segment_start=np.array(stream.segment_start))
     print("wrote %d clocks of %d items" % (len(lines), total), flush=True)
 

@@ -112,3 +112,112 @@ def fine_checks(label, res, truth, events, lock_frame, last_frame, freq, per, un
     if strict and peak > CHUNK_BOUND_DEG:
         failures.append("%s: data chunk phase %.1f degrees" % (label, peak))
     return failures
+
+
+# The phase that the rotator applied to an item is read from its input and output, whose rounding
+# and the 16-bit phase of each item allow a few 2^-16 turn
+LAND_TOL_TURNS = 4.0 / 65536
+TYPE_PILOT = 2
+# Reset SEG_THRESH in degrees
+SEG_THRESH_DEG = 0x0C00 * 360.0 / 65536
+
+
+def _turns(z):
+    return np.angle(z) / (2 * np.pi)
+
+
+def _wrap(x):
+    return (x + 0.5) % 1.0 - 0.5
+
+
+def pilot_blocks(truth, count, frame):
+    """Item indices of the on-time symbols of each pilot block of a frame."""
+    pick = np.nonzero((truth["frame"][:count] == frame) & (truth["kind"][:count] == TYPE_PILOT)
+                      & (truth["mid"][:count] == 0))[0]
+    if len(pick) == 0:
+        return []
+    return np.split(pick, np.nonzero(np.diff(pick) > 2)[0] + 1)
+
+
+def freq_at(events, cycle):
+    """Loop frequency that the FREQ status shows at a clock, in turns per symbol."""
+    value = 0
+    for when, name, v in events:
+        if when > cycle:
+            break
+        if name == "stat":
+            value = v[1] - (1 << 32) if v[1] >= 1 << 31 else v[1]
+    return value / 2.0 ** 32
+
+
+def landing_check(label, res, truth, events, lock_frame, frame_len, pilot_len):
+    """Failures of the landing of the second fine step, which completes at the last complete pilot
+    block of the frame before the lock frame. With no loop update between that block and the first
+    pilot block of the lock frame, the first block must be derotated with the completing block's
+    applied centre phase plus its measured angle, advanced at the loop frequency after the step."""
+    count = len(res["cycle"])
+    before = [b for b in pilot_blocks(truth, count, lock_frame - 1) if len(b) == pilot_len]
+    after = pilot_blocks(truth, count, lock_frame)
+    if not before or not after:
+        return ["%s: no complete pilot block in frame %d or none in frame %d"
+                % (label, lock_frame - 1, lock_frame)]
+    block, first = before[-1], after[0]
+    applied = _turns((truth["in_i"][:count] + 1j * truth["in_q"][:count])
+                     * np.conj(res["i"] + 1j * res["q"]))
+    symbol = truth["frame"][:count] * frame_len + truth["pos"][:count]
+    start, end = int(res["cycle"][block[-1]]), int(res["cycle"][first[0]])
+    updates = [c for c, name, _ in events if name == "loop" and start < c < end]
+    if len(updates) != 1:
+        return ["%s: %d loop updates between the completing block and the first pilot block of "
+                "frame %d, expected only the completing block's own" % (label, len(updates),
+                                                                        lock_frame)]
+    phases = applied[block]
+    centre_phase = float(np.mean(phases[0] + _wrap(phases - phases[0])))
+    centre = float(np.mean(symbol[block]))
+    angle = float(_turns(np.sum(res["i"][block] + 1j * res["q"][block])))
+    old, new = freq_at(events, start), freq_at(events, end)
+    want = centre_phase + angle + new * (symbol[first] - centre)
+    residual = _wrap(applied[first] - want)
+    off = float(np.mean(residual))
+    tol = abs(new - old) + LAND_TOL_TURNS
+    print("%s: second step %+.3e turn per symbol, first block of frame %d derotated %+.6f turn "
+          "(%+.2f symbols of the step) off the completing block's phase at the new frequency, "
+          "tolerance %.6f" % (label, new - old, lock_frame, off,
+                              off / (new - old) if new != old else 0.0, tol), flush=True)
+    if np.max(np.abs(residual)) > tol:
+        return ["%s: first block of frame %d derotated %.6f turn off the landing rule"
+                % (label, lock_frame, off)]
+    return []
+
+
+def lock_block_checks(label, res, truth, events, lock_frame, strict=True):
+    """Failures of the lock frame at the carrier check of the data segments: the phase error of its
+    first pilot block beyond the reset SEG_THRESH or a failed bound in its segment entry. When
+    strict is not set they are only reported. Returns the failures and the phase error in
+    degrees."""
+    count = len(res["cycle"])
+    blocks = pilot_blocks(truth, count, lock_frame)
+    if not blocks:
+        return ["%s: no pilot block in frame %d" % (label, lock_frame)], None
+    first = blocks[0]
+    error = float(np.degrees(np.angle(np.sum((res["i"][first] + 1j * res["q"][first])
+                                             * np.conj(truth["sym"][first])))))
+    start = np.nonzero((truth["frame"][:count] == lock_frame) & (truth["pos"][:count] == 0))[0]
+    number = int(res["dtab"][start[0]]) & 0xFFFF
+    closes = [v for _, name, v in events if name == "segclose" and v[1] == number]
+    bad = [v for v in closes if v[5]]
+    print("%s: first pilot block of frame %d %+.1f degrees off (SEG_THRESH %.1f), its segment "
+          "entry %s%s" % (label, lock_frame, error, SEG_THRESH_DEG,
+                          "not closed" if not closes else
+                          "failed from bound %d" % bad[0][3] if bad else "clean",
+                          "" if strict else ", not judged"), flush=True)
+    failures = []
+    if not closes:
+        failures.append("%s: the segment entry of frame %d did not close" % (label, lock_frame))
+    if strict and bad:
+        failures.append("%s: frame %d erased from segment bound %d" % (label, lock_frame,
+                                                                      bad[0][3]))
+    if strict and abs(error) > SEG_THRESH_DEG:
+        failures.append("%s: first pilot block of frame %d %.1f degrees off" % (label, lock_frame,
+                                                                               error))
+    return failures, error

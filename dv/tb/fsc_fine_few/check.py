@@ -10,8 +10,9 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
 import relock  # noqa: E402
-from common import ACC_RUNS, CONFIRM_N, PILOT_LEN, UW_LEN, period, scenario  # noqa: E402
-from lockframe import fine_checks  # noqa: E402
+from common import (ACC_RUNS, CONFIRM_N, FRAME_LEN, LOCK_JUDGED, PILOT_LEN, UW_LEN,  # noqa: E402
+                    period, scenario)
+from lockframe import fine_checks, landing_check, lock_block_checks  # noqa: E402
 
 def check_recovery(args):
     """Lock from reset and again after the dropout, both lock frames clean."""
@@ -44,6 +45,7 @@ def check_acquisitions(args):
         fsclib.fail("%d segments for %d runs" % (len(parts), ACC_RUNS[args.case]))
     per = period(args.case)
     failures = []
+    errors = []
     for run, ((res, truth, events), freq) in enumerate(zip(parts, freqs)):
         label = "%s run %d (%+.5f turn per symbol)" % (args.case, run, freq)
         on = np.nonzero(res["lock"] == 1)[0]
@@ -55,11 +57,19 @@ def check_acquisitions(args):
             failures.append("%s locked in frame %d at position %d" % (label, frame, pos))
         if np.any(res["lock"][on[0]:] == 0):
             failures.append("%s lost lock" % label)
-        # At 10 dB the phase that the completing block sets is off by the first-step error over
-        # the symbols until the second step lands, and 8-symbol blocks pass the reset SEG_THRESH
-        # at times in tracking as well, so the segment verdicts and data phases are only reported
+        # 8-symbol blocks pass the reset SEG_THRESH at times in tracking at 10 dB, so the segment
+        # verdicts and data phases after the lock frame are only reported
         failures += fine_checks(label, res, truth, events, CONFIRM_N, int(truth["frame"].max()),
                                 freq, per, strict=False)
+        failures += landing_check(label, res, truth, events, CONFIRM_N, FRAME_LEN, PILOT_LEN)
+        found, error = lock_block_checks(label, res, truth, events, CONFIRM_N,
+                                         strict=LOCK_JUDGED[args.case])
+        failures += found
+        if error is not None:
+            errors.append(error)
+    if errors:
+        print("%s: first pilot block of the lock frame %.1f degrees rms over %d acquisitions"
+              % (args.case, float(np.sqrt(np.mean(np.square(errors)))), len(errors)), flush=True)
     return failures
 
 
