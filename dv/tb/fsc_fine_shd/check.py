@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """With the answer ok the first fine step comes from the backup's measurement, the stage ends in
-the frame of that measurement and the lock frame leaves clean. Without a measurement the stage
-runs exactly as when no answer is driven."""
+the frame of that measurement and the lock frame leaves clean. An answer that comes after the first
+pilot block of its frame forms no unique-word pair, so the stage ends in the next frame. Without a
+measurement the stage runs exactly as when no answer is driven."""
 
 import os
 import sys
@@ -10,10 +11,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
-from common import (CLEAN_FRAME, FINE_UW, FRAME_LEN, FREQ, HDR_REP, LOCK_FRAME, MODE,  # noqa: E402
-                    PILOT_LEN, PILOT_SPACING, SEGMENTS, SHD_FRAME, UW_LEN)
-from lockframe import fine_checks  # noqa: E402
+from common import (CLEAN_FRAME, END_FRAME, FINE_UW, FRAME_LEN, FREQ, HDR_REP, LATE,  # noqa: E402
+                    LOCK_FRAME, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS, SHD_FRAME, UW_LEN)
+from lockframe import fine_checks, fine_trace  # noqa: E402
 
+TYPE_PILOT = 2
 TYPE_DATA = 3
 # Error of the first step against the angle arithmetic of the stage: a few 2^-16 turn of CORDIC
 # error on each angle, and the 1% of the reciprocal table
@@ -131,6 +133,28 @@ def main():
         if switch_flag != forced or len(answers) != forced or any(v != ok for _, v in answers):
             fsclib.fail("%s: switch qualified %d with answers %s, expected %d and ok %d"
                         % (name, switch_flag, answers, forced, ok))
+        # A late answer comes after the result of the first pilot block of the switch's frame
+        blocks = [(c, v) for c, kind, v in shd_events if kind == "first_block"
+                  and switch_cycle < c <= end]
+        if name in LATE:
+            entry = int(res["desc"][np.nonzero((truth["frame"] == SHD_FRAME)
+                                               & (truth["kind"] == TYPE_PILOT))[0][0]])
+            print("%s: first pilot block result after the switch at clock %s (descriptor %s, frame "
+                  "%d has %d), answer at clock %d"
+                  % (name, blocks[0][0] if blocks else None, blocks[0][1] if blocks else None,
+                     SHD_FRAME, entry, answers[0][0]), flush=True)
+            if not blocks or blocks[0][1] != entry or answers[0][0] <= blocks[0][0]:
+                fsclib.fail("%s: the answer did not come after the first pilot block of frame %d"
+                            % (name, SHD_FRAME))
+
+        # The stage ends at the last complete block of the frame that completes the second step
+        falls = [c for c, v in fine_trace(events) if v == 0 and c > switch_cycle]
+        if not falls:
+            fsclib.fail("%s: FINE did not fall after the switch" % name)
+        end_frame = leaving(res, truth, falls[0])[0]
+        if end_frame != END_FRAME[name]:
+            failures.append("%s: the fine stage ended in frame %d, expected frame %d"
+                            % (name, end_frame, END_FRAME[name]))
 
         # The loop frequency is loaded, then moved by the two fine steps
         steps = freq_changes(events, switch_cycle)

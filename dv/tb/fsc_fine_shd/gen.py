@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
 from common import (CONFIRM_N, COPY_AT, COPY_PILOTS, ERASE_LEN, ESN0, FINE_UW, FRAME_LEN,  # noqa: E402
-                    FRAMES, FREQ, HDR_REP, LEAD, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS,
+                    FRAMES, FREQ, HDR_REP, LATE, LEAD, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS,
                     SHD_ERROR, SHD_FRAME, UW_LEN)
 
 
@@ -58,14 +58,16 @@ def main():
         fsclib.add_segment(stream, fmt, [MODE] * FRAMES, rng, esn0_db=ESN0, freq=FREQ,
                            phase0=phase0, lead=LEAD, erase=[(0, ERASE_LEN)], overwrite=overwrite,
                            dense=True)
-        print("segment %d (%s): FINE_UW %d, answer %s%s"
+        print("segment %d (%s): FINE_UW %d, answer %s%s%s"
               % (number, name, FINE_UW[name], "forced" if forced else "not forced",
-                 ", ok %d" % ok if forced else ""), flush=True)
+                 ", ok %d" % ok if forced else "",
+                 " after the first pilot block of its frame" if name in LATE else ""), flush=True)
     sums, phase = answer(fmt, stream, phase0)
     with open(os.path.join(args.out, "shd.txt"), "w") as handle:
         for name, forced, ok in SEGMENTS:
-            handle.write("%x %x %s %x\n" % (forced, ok, " ".join("%x" % (v & 0xFFFFFF) for v in sums),
-                                           phase))
+            handle.write("%x %x %s %x %x\n" % (forced, ok,
+                                              " ".join("%x" % (v & 0xFFFFFF) for v in sums), phase,
+                                              int(name in LATE)))
     print("answer sums %s, phase %d" % (sums, phase), flush=True)
     fsclib.write_stim(args.out, stream, args.lanes, np.random.default_rng(args.seed))
 

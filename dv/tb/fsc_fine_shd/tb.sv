@@ -3,17 +3,20 @@
 module tb_fsc_fine_shd;
 
   parameter integer LANES = 4;
-  localparam integer SEGMENTS = 4;
+  localparam integer SEGMENTS = 5;
   localparam integer ANSWER_DELAY = 8;
+  localparam integer LATE_DELAY = 2;
 
   tb_fsc_harness #(
       .LANES(LANES),
       .MAX_CLOCKS(400000)
   ) u_harness ();
 
-  // Read the answer of each segment: forced, ok, the eight sums and the phase
+  // Read the answer of each segment: forced, ok, the eight sums, the phase and whether it waits for
+  // the first pilot block of its frame
   logic [SEGMENTS-1:0] seg_forced;
   logic [SEGMENTS-1:0] seg_ok;
+  logic [SEGMENTS-1:0] seg_late;
   logic [23:0] seg_sum[SEGMENTS][8];
   logic [15:0] seg_phase[SEGMENTS];
 
@@ -33,6 +36,8 @@ module tb_fsc_fine_shd;
       end
       if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
       seg_phase[s] = word[15:0];
+      if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
+      seg_late[s] = word[0];
     end
     $fclose(fd);
   end
@@ -49,12 +54,16 @@ module tb_fsc_fine_shd;
     end
   end
 
-  // Qualify the coarse load that follows a switch to a backup, and answer a fixed time after it
+  // Qualify the coarse load that follows a switch to a backup, and answer a fixed time after it,
+  // or after the result of the next first pilot block of a frame for a late answer
   logic switch_open = 1'b0;
   logic answer_pulse = 1'b0;
+  logic late_wait = 1'b0;
   int countdown = -1;
   logic forced;
   logic answer_ok;
+  logic answer_late;
+  logic first_block;
   logic [23:0] answer_sum[8];
   logic [15:0] answer_phase;
   logic coarse_switch;
@@ -65,6 +74,9 @@ module tb_fsc_fine_shd;
   always_comb begin
     forced = (segment >= 0) && (segment < SEGMENTS) && seg_forced[segment];
     answer_ok = (segment >= 0) && (segment < SEGMENTS) && seg_ok[segment];
+    answer_late = (segment >= 0) && (segment < SEGMENTS) && seg_late[segment];
+    first_block = u_harness.u_dut.u_car.u_fine.fsc_fine_pil_res
+        && u_harness.u_dut.u_car.u_fine.fsc_fine_first;
     for (int k = 0; k < 8; k++) begin
       answer_sum[k] = (segment >= 0 && segment < SEGMENTS) ? seg_sum[segment][k] : 24'd0;
     end
@@ -76,8 +88,13 @@ module tb_fsc_fine_shd;
     answer_pulse <= 1'b0;
     if (!u_harness.rst_n) begin
       switch_open <= 1'b0;
+      late_wait <= 1'b0;
       countdown <= -1;
     end else begin
+      if (first_block) begin
+        $fwrite(log_fd, "%0d first_block %0d\n", u_harness.cycle,
+                u_harness.u_dut.u_car.u_fine.fsc_fine_desc);
+      end
       if (u_harness.u_dut.fsc_swap_req) begin
         switch_open <= 1'b1;
       end else if (u_harness.u_dut.fsc_car_coarse_valid) begin
@@ -86,8 +103,13 @@ module tb_fsc_fine_shd;
       if (u_harness.u_dut.fsc_car_coarse_valid) begin
         $fwrite(log_fd, "%0d coarse %0d\n", u_harness.cycle, coarse_switch);
       end
-      if (u_harness.u_dut.fsc_car_coarse_valid && coarse_switch) begin
+      if (u_harness.u_dut.fsc_car_coarse_valid && coarse_switch && answer_late) begin
+        late_wait <= 1'b1;
+      end else if (u_harness.u_dut.fsc_car_coarse_valid && coarse_switch) begin
         countdown <= ANSWER_DELAY;
+      end else if (late_wait && first_block) begin
+        late_wait <= 1'b0;
+        countdown <= LATE_DELAY;
       end else if (countdown > 0) begin
         countdown <= countdown - 1;
       end else if (countdown == 0) begin
