@@ -614,24 +614,41 @@ the header result that completed the first step, when the first step and the ref
 (``a_fine_last_block_settled``). A layout whose first pilot block does not fit whole in the frame skips
 the second step as ``PILOT_LEN`` 0 does, a condition that ``pkd_fsc`` registers beside the layout values.
 
-Each step is a registered multiply of the sum by the table value and a shift, three clocks, and the result
-is added to ``w`` in the clock after. The pilot block that completes the second step also takes
+Each step is a registered multiply of the sum by the table value and a shift, three clocks, and the
+result is added to ``w`` in the clock after. The pilot block that completes the second step also takes
 ``F = F + e * 2^16``, in the same way as a unique word during the stage, so that the phase does not drift
 at the first-step error until the next unique word, whose step lands only after the header and the first
 data symbols. When that block is the last one before a unique word, its result can arrive after the
-flywheel has passed ``FRAME_LEN - 4``, and its step then waits until the header has passed, while the
-unique word is derotated without it. The word's error then holds the same correction again, so the first
-unique word after a stage that ended with its second step gives no loop update (``fsc_car_skip_uw``), and
-its segment verdict fails only for a missing or unaccepted word. A pilot block that updates the loop
-first clears that mark, because the completing step has then been applied before the next word. When
-the stage ended without its second step, ``FINE`` falls and the next block that updates the loop takes
-``F = F + e * 2^16`` with ``w`` unchanged, because the phase ran free.
+flywheel has passed ``FRAME_LEN - 4``, and its step and the landing step below then wait until the header
+has passed, while the unique word is derotated without them. The word's error then holds the same
+correction again, so the first unique word after a stage that ended with its second step gives no loop
+update (``fsc_car_skip_uw``), and its segment verdict fails only for a missing or unaccepted word. A
+pilot block that updates the loop first clears that mark, because the completing step has then been
+applied before the next word. When the stage ended without its second step, ``FINE`` falls and the next
+block that updates the loop takes ``F = F + e * 2^16`` with ``w`` unchanged, because the phase ran free.
+
+The phase that the completing block sets is its own at its centre, but it runs on at the old frequency
+until the NCO takes the second step, some 35 clocks later. The stage therefore lands the step with a phase
+step of its own, the step times the symbols in between. It keeps the centre of every pilot block result
+in half symbols from its frame start, that of the first block of the frame from the layout
+(``2 * first pilot position + PILOT_LEN - 1``) and each later one a pilot period on, because every closed
+block reaches the CORDIC in order, and it notes the centre of the completing block. The NCO takes a new
+``w`` one clock after the loop register, so two clocks after the step is added the position before the
+flywheel register (``fsc_pos_reg - 1``) is the last symbol stepped at the old frequency. The half symbols
+from the centre to that symbol, plus ``2 * FRAME_LEN`` when the frame has wrapped, are registered in 10
+bits, which the latency from a block to its step bounds (``a_fine_land_count``). A registered multiply by
+the step, halved, gives the landing step (``fsc_car_land_step``) two clocks later, and ``pkd_fsc_pos``
+adds it to the pending phase step beside the loop's own, so it is held over a unique word and header as
+any step is. The flywheel counts a skip as two positions and an insert as none, exactly as the NCO steps,
+so the count holds at every symbol rate and across slips. A ``CAR_HOLD`` in the clock of the step or in
+the clock the landing step is registered drops the landing step, as it drops the loop's updates.
 
 When the unique-word pair completes the step, the completing block is the last complete block of its
 frame. Unless a block cut by the frame end follows it, the first unique word after the stage then gives no
-loop update, so the phase that the block sets stays in use up to the first pilot block of the next frame.
-That phase is off by the first-step error over the symbols from the centre of the block to the clock in
-which the second step lands, some 35 clocks later, and the phase error of that next block carries it.
+loop update, so the phase that the block sets, advanced at the new frequency, stays in use up to the first
+pilot block of the next frame. The phase error of that block carries the measurement error of the
+completing block and the error of the second step over the span, which the interface specification gives
+for the layouts of ``fsc_fine_few``.
 
 Measurement of a backup candidate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -975,9 +992,14 @@ pulse, or later when a test holds it back.
      - Cases ``acc_two`` and ``acc_one``: the same layouts, 6 and 12 acquisitions from reset at 10 dB at
        random carrier offsets within 0.005 turn per symbol, ``ACCEPT_FRAC`` 0x8000
      - Lock in frame 2 and ``FINE`` falling in frame 1 in all 36 runs of both builds, no data symbol of
-       the lock frame erased by its header, loop frequency within 0.0076 turn per pilot period with two
-       blocks a frame and 0.0212 with one (bound 1/16). The segment verdicts are reported, not judged: the
-       entry of the lock frame failed in 9 of the 36 runs (Fine frequency in the interface specification)
+       the lock frame erased by its header, loop frequency within 0.0097 turn per pilot period with two
+       blocks a frame and 0.0198 with one (bound 1/16). The first pilot block of the lock frame is
+       derotated with the completing block's applied centre phase and measured angle, advanced at the
+       new frequency, to within 2e-5 turn (tolerance the step times one symbol plus 4 ``2^-16`` turn).
+       Without the landing step it was 51 to 66 symbols of the step off in the large build and 14 to 18
+       in the small. With two blocks a frame that block is within ``SEG_THRESH`` and the segment entry
+       of the lock frame is clean in all 12 runs, where 4 failed without the landing step. With one
+       block the verdicts are judged in ``fsc_fine_lock_one``
    * - ``fsc_fine_shd``
      - The layout of case ``two`` at 30 dB, with the lead and frame 0 erased up to the end of its header,
        a copy of the unique word ending at position 507 of frame 0, and pilot symbols at the copy's own
@@ -986,14 +1008,36 @@ pulse, or later when a test holds it back.
        forces the ports of the backup's measurement. Four runs of the same stimulus at full rate: no
        answer, an answer with ``fsc_car_shd_ok`` 0 eight clocks after the coarse load of the switch, one
        with ``fsc_car_shd_ok`` 1 whose sums derotate frame 2 at the offset plus 1.5e-4 turn per symbol,
-       and that answer again with ``FINE_UW`` 1
+       the same answer sent 2 clocks after the first pilot block of frame 2 has left the CORDIC, and the
+       timely answer again with ``FINE_UW`` 1
      - Without an answer and with ok 0 the first step comes from the header of the lock frame 3, which
        leaves wholly erased, and frame 4 is the first clean frame. The run with ok 0 equals the run
        without an answer item for item and event for event. With ok 1 the first step lands in frame 2
        and matches the step computed from the answer's sums (-604,261 against -607,697 in ``2^-32`` turn
        per symbol), the stage ends at the last complete block of frame 2, and frame 3 leaves clean. With
        ``FINE_UW`` 1 the first step lands in frame 3 and matches the mean of the answer and the main
-       path's frame 3 (-334,714 against -335,127), and frame 4 is the first clean frame
+       path's frame 3 (-334,714 against -335,127), and frame 4 is the first clean frame. The late answer
+       gives the same first step, at position 265 (small) or 308 (large) of frame 2, its word forms no
+       pair, the stage ends at the last complete block of frame 3, which leaves wholly erased, and
+       frame 4 is the first clean frame
+   * - ``fsc_fine_skip``
+     - The layout of case ``one`` at 40 dB and 0.01 turn per symbol, ``ACCEPT_FRAC`` 0x1000, the lead
+       erased, four acquisitions from reset, each with one timing skip in frame 1, whose unique word
+       completes the first step: over position 15 (the centre of the word is the midpoint item after
+       it), over position 16, over position 14 (the centre item then carries the skip), and over the
+       symbol before the centre of the pilot block. The model's correlator accepts each skipped word
+     - Lock in frame 2 in all four. With position 15 or the block's symbol skipped, no unique-word pair
+       forms in frame 1, the stage ends at the block of frame 2, which leaves wholly erased, and frame 3
+       is clean. With positions 16 and 14 skipped, the pair is used, the stage ends in frame 1 and the
+       lock frame is clean. From the first clean frame on no data symbol is erased, no segment bound
+       fails, the landing step is right and the loop frequency is within 0.0005 turn per pilot period
+       (bound 0.0015, where a centre half a symbol off gives 0.0046)
+   * - ``fsc_fine_lock_one``
+     - The 12 acquisitions of case ``acc_one`` of ``fsc_fine_few``
+     - Fails, and is listed as a known issue. The first pilot block of the lock frame is 13.1 (small)
+       and 10.1 (large) degrees rms off, and the segment entry of the lock frame fails in 3 and 2 of the
+       12 runs, as many as without the landing step, because with one block a frame that block follows
+       the completing block's phase across a unique word that gives no loop update
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
@@ -1016,7 +1060,8 @@ its coarse load (``a_shd_once_per_switch``), that no main-path header enters the
 waits for it or takes it, and that its results move neither the loop nor a segment entry
 (``a_fine_wait_no_main``, ``a_shd_out_of_loop``, ``a_shd_out_of_segments``), that the last complete pilot
 block of a frame reaches the fine stage only when the first step and the pair references are in place
-(``a_fine_last_block_settled``), and that the unit is in search and takes no acquisition in the clock after it
+(``a_fine_last_block_settled``), that the count of the landing step of the second step fits its 10 bits
+(``a_fine_land_count``), and that the unit is in search and takes no acquisition in the clock after it
 saw ``str_input_idle``. At the output stage it checks that the data items of one entry that carry
 ``fsc_lock`` or ``fsc_tentative`` all have the same erased mark, in one clock and from clock to clock
 (``a_erase_uniform``, ``a_erase_kept``), that they have it when the entry was written for an erased

@@ -538,12 +538,16 @@ from zero at that load, so nothing measured under the previous lock or the previ
    four frames after the first step the stage ends without the second step. With ``PILOT_LEN`` 0, or when
    the first pilot block does not fit whole in the frame, this step is skipped.
 3. Tracking starts. The pilot block that completes the second step sets the phase to its own, so that the
-   phase does not drift at the error of the first step until the next unique word. When that block is
-   the last block before a unique word, the unique word leaves the loop alone and its phase error is not
-   judged by the carrier check of the data segments, because the block's phase step can still wait over
-   the unique word and header, which are derotated without it. When the stage ends without the second
-   step, the first block that updates the loop afterwards sets the phase to its own and leaves the
-   frequency alone.
+   phase does not drift at the error of the first step until the next unique word. When the frequency of
+   the second step takes effect, the phase is also moved by the step times the symbols from the centre
+   of that block to the first symbol derotated at the new frequency, so that from then on the phase is
+   that of the block, advanced at the new frequency from its centre. The symbols are counted on the
+   flywheel, a skip as two and an insert as none, so the rule holds at every symbol rate. When that block
+   is the last block before a unique word, the unique word leaves the loop alone and its phase error is
+   not judged by the carrier check of the data segments, because the phase steps of the block can still
+   wait over the unique word and header, which are derotated without them. When the stage ends without
+   the second step, the first block that updates the loop afterwards sets the phase to its own and leaves
+   the frequency alone.
 
 While the stage runs, pilot blocks do not update the loop, every accepted unique word sets the phase to
 its own without touching the frequency, no cycle slip is reported and the half-word pull-in is off. The
@@ -602,19 +606,20 @@ cancels between the two pairs, so the step measures the angle from the word to t
 A phase step found by a unique word takes effect only after the header, at a data symbol that depends on the
 rate (up to about position 110 of the frame at 600 Mbaud in the large build), because steps are held while
 the unique word and header pass and the measurement takes some 30 clocks. The data of the frame in which
-lock is declared are derotated up to that point with the phase set by the last pilot block of the fine stage
-and extrapolated at the final frequency. That phase is off by the first-step error times the symbols between
-the middle of that block and the clock its step is applied (some 70 symbols at the top rate), about 10
-degrees rms at 10 dB Es/N0 with the reset values and a tenth of that at 30 dB, so these symbols are not
-erased. When that block is the last one before the unique word, as it is when the unique-word pair
-completes the step in a frame whose last block is not cut by the frame end, the unique word of the frame in
-which lock is declared leaves the loop alone (step 3),
-so the offset lasts up to the first pilot block of that frame and enters its phase error. At low Es/N0
-that block can then fail the carrier check of the data segments, which erases the data on both sides of
-it. In ``fsc_fine_few`` at 10 dB with pilot blocks of 8 symbols (the layouts of the table above), the
-phase error of that block was 8 to 20 degrees rms over 6 or 12 acquisitions per layout and build, and the
-segment entry of the lock frame closed with a failed bound in 9 of the 36 acquisitions, while the header
-of the lock frame was decided in all of them. At 40 dB no bound failed. When the stage ended without its
+lock is declared are derotated up to that point with the phase set by the last pilot block of the fine stage,
+advanced at the final frequency from the centre of that block (step 3). Its error is the measurement error
+of that block plus the error of the final frequency times the symbols since that centre. When that block
+is the last one before the unique word, as it is when the unique-word pair completes the step in a frame
+whose last block is not cut by the frame end, the unique word of the frame in which lock is declared leaves
+the loop alone (step 3), so the same phase reaches the first pilot block of that frame and enters its
+phase error. At low Es/N0 that block can then fail the carrier check of the data segments, which erases
+the data on both sides of it. In ``fsc_fine_few`` at 10 dB with pilot blocks of 8 symbols (the layouts of
+the table above), the phase error of that block was 6.9 (small build) and 6.0 (large) degrees rms over 6
+acquisitions with two blocks a frame, with no failed bound in the lock frame, and 13.1 and 10.1 degrees
+rms over 12 acquisitions with one block, where the error of the unique-word pair is carried over a whole
+frame. With one block the segment entry of the lock frame closed with a failed bound in 3 (small) and 2
+(large) of the 12 acquisitions (``fsc_fine_lock_one``, a known issue), while the header of the lock frame
+was decided in all of them. At 40 dB no bound failed. When the stage ended without its
 second step, the phase at those symbols can be a large part of a turn off. The unique word or the first
 pilot block of that frame then fails the carrier check of the data segments below, which erases them.
 
