@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """The fine frequency stage ends before the header of the frame in which lock is declared, so that
-frame leaves clean, and the loop frequency meets its bound from that frame on."""
+frame leaves clean, the second step lands with the phase of the block that completed it, and the
+loop frequency meets its bound from that frame on."""
 
 import os
 import sys

@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import fsclib  # noqa: E402
 from common import (CLEAN_FRAME, END_FRAME, FINE_UW, FRAME_LEN, FREQ, HDR_REP, LATE,  # noqa: E402
                     LOCK_FRAME, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS, SHD_FRAME, UW_LEN)
-from lockframe import fine_checks, fine_trace  # noqa: E402
+from lockframe import fine_checks, fine_trace, landing_check  # noqa: E402
 
 TYPE_PILOT = 2
 TYPE_DATA = 3
@@ -155,6 +155,8 @@ def main():
         if end_frame != END_FRAME[name]:
             failures.append("%s: the fine stage ended in frame %d, expected frame %d"
                             % (name, end_frame, END_FRAME[name]))
+        failures += landing_check(name, res, truth, events, END_FRAME[name] + 1, FRAME_LEN,
+                                  PILOT_LEN)
 
         # The loop frequency is loaded, then moved by the two fine steps
         steps = freq_changes(events, switch_cycle)
