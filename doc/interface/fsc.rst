@@ -540,7 +540,7 @@ from zero at that load, so nothing measured under the previous lock or the previ
 3. Tracking starts. The pilot block that completes the second step sets the phase to its own, so that the
    phase does not drift at the error of the first step until the next unique word. When the frequency of
    the second step takes effect, the phase is also moved by the step times the symbols from the centre
-   of that block to the first symbol derotated at the new frequency, so that from then on the phase is
+   of that block to the last symbol derotated at the old frequency, so that from then on the phase is
    that of the block, advanced at the new frequency from its centre. The symbols are counted on the
    flywheel, a skip as two and an insert as none, so the rule holds at every symbol rate. When that block
    is the last block before a unique word, the unique word leaves the loop alone and its phase error is
