@@ -353,6 +353,7 @@ module pkd_fsc (
   wire fsc_car_dtheta_valid;
   wire [31:0] fsc_car_land_step;
   wire fsc_car_land_valid;
+  wire fsc_uw_landed;
   wire fsc_drop_next;
   wire [SYM_CNT_W-1:0] fsc_sym_cnt;
   wire [SYM*16-1:0] fsc_sym_i;
@@ -416,6 +417,7 @@ module pkd_fsc (
       .fsc_car_dtheta_valid(fsc_car_dtheta_valid),
       .fsc_car_land_step(fsc_car_land_step),
       .fsc_car_land_valid(fsc_car_land_valid),
+      .fsc_uw_landed(fsc_uw_landed),
       .fsc_sym_cnt(fsc_sym_cnt),
       .fsc_sym_i(fsc_sym_i),
       .fsc_sym_q(fsc_sym_q),
@@ -777,6 +779,7 @@ module pkd_fsc (
       .fsc_car_first_pilot(fsc_first_pilot_r),
       .fsc_car_frame_len(fsc_frame_len_r),
       .fsc_car_nco_pos(fsc_pos_reg),
+      .fsc_car_uw_landed(fsc_uw_landed),
       .fsc_car_uw_phase(fsc_uw_phase_r),
       .fsc_car_uw_phase_v(fsc_uw_phase_v),
       .fsc_car_pil_phase(fsc_pil_phase_r),

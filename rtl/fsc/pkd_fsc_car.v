@@ -41,6 +41,7 @@ module pkd_fsc_car (
     fsc_car_first_pilot,
     fsc_car_frame_len,
     fsc_car_nco_pos,
+    fsc_car_uw_landed,
     fsc_car_shd_valid,
     fsc_car_shd_ok,
     fsc_car_shd_uw_i,
@@ -143,6 +144,7 @@ module pkd_fsc_car (
   input wire [15:0] fsc_car_first_pilot;
   input wire [15:0] fsc_car_frame_len;
   input wire [15:0] fsc_car_nco_pos;
+  input wire fsc_car_uw_landed;
   input wire fsc_car_shd_valid;
   input wire fsc_car_shd_ok;
   input wire [ACC_W-1:0] fsc_car_shd_uw_i;
@@ -535,11 +537,16 @@ module pkd_fsc_car (
   wire fsc_car_is_pil = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_PILOT)
       && (!fsc_car_fine_on || fsc_car_fine_anchor);
   wire fsc_car_is_phase = fsc_car_is_uw || fsc_car_is_pil;
-  // The step of the block that completes the stage can still wait over the next unique word and
-  // header, and that word was derotated without it, so the word's error would count it twice.
-  // The word therefore leaves the loop alone, and the segment check does not judge its phase.
-  wire fsc_car_uw_skip = fsc_car_skip_uw && fsc_car_is_uw;
-  wire fsc_car_uw_unjudged = fsc_car_skip_uw && fsc_car_ang_m && (fsc_car_ang_tag[2:0] == KIND_UW);
+  // The steps of the block that completes the stage can still wait over the next unique word and
+  // header, and a word derotated without them would count them twice. Such a word leaves the loop
+  // alone, and the segment check does not judge its phase. A word that started after both steps
+  // were applied (fsc_car_uw_landed) is judged and updates the loop as in tracking, except that it
+  // sets the phase to its own. Its error holds the noise of the completing block, which a KP
+  // update would carry on to the next pilot block.
+  wire fsc_car_uw_late = fsc_car_skip_uw && !fsc_car_uw_landed;
+  wire fsc_car_uw_set = fsc_car_skip_uw && fsc_car_uw_landed && fsc_car_is_uw;
+  wire fsc_car_uw_skip = fsc_car_uw_late && fsc_car_is_uw;
+  wire fsc_car_uw_unjudged = fsc_car_uw_late && fsc_car_ang_m && (fsc_car_ang_tag[2:0] == KIND_UW);
   // The slope of the half words pulls in frequency before lock when the fine stage is off
   wire fsc_car_is_half2 = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_HALF2)
       && fsc_car_uw_good && !fsc_car_ang_tag[TAG_LOCK] && !fsc_car_fine_en;
@@ -550,6 +557,7 @@ module pkd_fsc_car (
   reg fsc_car_fll_v_u1;
   reg fsc_car_lock_u1;
   reg fsc_car_anchor_u1;
+  reg fsc_car_set_u1;
   reg signed [31:0] fsc_car_kp_e_u1;
   reg signed [31:0] fsc_car_ki_e_u1;
   reg signed [15:0] fsc_car_err_u1;
@@ -569,6 +577,7 @@ module pkd_fsc_car (
     fsc_car_err_u1 <= fsc_car_err;
     fsc_car_lock_u1 <= fsc_car_ang_tag[TAG_LOCK];
     fsc_car_anchor_u1 <= fsc_car_fine_on || fsc_car_anchor;
+    fsc_car_set_u1 <= fsc_car_uw_set;
     fsc_car_dfll_u1 <= (fsc_car_ferr_w <<< fsc_car_fll_up) >>> fsc_car_fll_shift;
   end
 
@@ -625,7 +634,8 @@ module pkd_fsc_car (
       end else if (fsc_car_quiet != 4'd15) begin
         fsc_car_quiet <= fsc_car_quiet + 4'd1;
       end
-      fsc_car_dtheta <= (fsc_car_slip_u1 || fsc_car_anchor_u1) ? {fsc_car_err_u1, 16'd0} : fsc_car_kp_e_u1;
+      fsc_car_dtheta <= (fsc_car_slip_u1 || fsc_car_anchor_u1 || fsc_car_set_u1)
+          ? {fsc_car_err_u1, 16'd0} : fsc_car_kp_e_u1;
       fsc_car_dtheta_valid <= fsc_car_pll_v_u1;
       if (fsc_car_pll_v_u1) begin
         fsc_car_phase_err <= fsc_car_err_u1;

@@ -35,6 +35,7 @@ module pkd_fsc_pos (
     fsc_car_dtheta_valid,
     fsc_car_land_step,
     fsc_car_land_valid,
+    fsc_uw_landed,
     fsc_sym_cnt,
     fsc_sym_i,
     fsc_sym_q,
@@ -115,6 +116,7 @@ module pkd_fsc_pos (
   input wire fsc_car_dtheta_valid;
   input wire [31:0] fsc_car_land_step;
   input wire fsc_car_land_valid;
+  output reg fsc_uw_landed;
   output reg [SYM_CNT_W-1:0] fsc_sym_cnt;
   output reg [SYM*16-1:0] fsc_sym_i;
   output reg [SYM*16-1:0] fsc_sym_q;
@@ -514,6 +516,29 @@ module pkd_fsc_pos (
       fsc_step_pend <= (fsc_step_apply ? 32'd0 : fsc_step_pend) + fsc_step_in;
       fsc_step_have <= (fsc_step_have && !fsc_step_apply) || fsc_car_dtheta_valid
           || fsc_car_land_valid;
+    end
+  end
+
+  // Note whether the frame's unique word saw a landing step
+  // The flag is taken one clock after the wrap, because no step is applied while the word and
+  // header pass, and that keeps it off the path of the item positions.
+  reg fsc_land_wait;
+  reg fsc_land_new;
+  reg fsc_start_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_land_wait <= 1'b0;
+      fsc_land_new  <= 1'b0;
+      fsc_start_d   <= 1'b0;
+      fsc_uw_landed <= 1'b0;
+    end else begin
+      fsc_land_wait <= fsc_car_land_valid || (fsc_land_wait && !fsc_step_apply);
+      fsc_land_new  <= (fsc_land_wait && fsc_step_apply) || (fsc_land_new && !fsc_start_d);
+      fsc_start_d   <= fsc_frame_start_s1;
+      if (fsc_start_d) begin
+        fsc_uw_landed <= fsc_land_new;
+      end
     end
   end
 

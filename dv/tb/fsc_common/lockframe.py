@@ -152,23 +152,24 @@ def freq_at(events, cycle):
 
 def landing_check(label, res, truth, events, lock_frame, frame_len, pilot_len):
     """Failures of the landing of the second fine step, which completes at the last complete pilot
-    block of the frame before the lock frame. With no loop update between that block and the first
-    pilot block of the lock frame, the first block must be derotated with the completing block's
+    block of the frame before the lock frame. With no loop update between that block and the unique
+    word of the lock frame, that word and its header must be derotated with the completing block's
     applied centre phase plus its measured angle, advanced at the loop frequency after the step."""
     count = len(res["cycle"])
     before = [b for b in pilot_blocks(truth, count, lock_frame - 1) if len(b) == pilot_len]
-    after = pilot_blocks(truth, count, lock_frame)
-    if not before or not after:
-        return ["%s: no complete pilot block in frame %d or none in frame %d"
+    first = np.nonzero((truth["frame"][:count] == lock_frame) & (truth["kind"][:count] < TYPE_PILOT)
+                       & (truth["mid"][:count] == 0))[0]
+    if not before or len(first) == 0:
+        return ["%s: no complete pilot block in frame %d or no unique word in frame %d"
                 % (label, lock_frame - 1, lock_frame)]
-    block, first = before[-1], after[0]
+    block = before[-1]
     applied = _turns((truth["in_i"][:count] + 1j * truth["in_q"][:count])
                      * np.conj(res["i"] + 1j * res["q"]))
     symbol = truth["frame"][:count] * frame_len + truth["pos"][:count]
     start, end = int(res["cycle"][block[-1]]), int(res["cycle"][first[0]])
     updates = [c for c, name, _ in events if name == "loop" and start < c < end]
     if len(updates) != 1:
-        return ["%s: %d loop updates between the completing block and the first pilot block of "
+        return ["%s: %d loop updates between the completing block and the unique word of "
                 "frame %d, expected only the completing block's own" % (label, len(updates),
                                                                         lock_frame)]
     phases = applied[block]
@@ -180,12 +181,12 @@ def landing_check(label, res, truth, events, lock_frame, frame_len, pilot_len):
     residual = _wrap(applied[first] - want)
     off = float(np.mean(residual))
     tol = abs(new - old) + LAND_TOL_TURNS
-    print("%s: second step %+.3e turn per symbol, first block of frame %d derotated %+.6f turn "
+    print("%s: second step %+.3e turn per symbol, unique word of frame %d derotated %+.6f turn "
           "(%+.2f symbols of the step) off the completing block's phase at the new frequency, "
           "tolerance %.6f" % (label, new - old, lock_frame, off,
                               off / (new - old) if new != old else 0.0, tol), flush=True)
     if np.max(np.abs(residual)) > tol:
-        return ["%s: first block of frame %d derotated %.6f turn off the landing rule"
+        return ["%s: unique word of frame %d derotated %.6f turn off the landing rule"
                 % (label, lock_frame, off)]
     return []
 
