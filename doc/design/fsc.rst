@@ -620,10 +620,25 @@ result is added to ``w`` in the clock after. The pilot block that completes the 
 at the first-step error until the next unique word, whose step lands only after the header and the first
 data symbols. When that block is the last one before a unique word, its result can arrive after the
 flywheel has passed ``FRAME_LEN - 4``, and its step and the landing step below then wait until the header
-has passed, while the unique word is derotated without them. The word's error then holds the same
-correction again, so the first unique word after a stage that ended with its second step gives no loop
-update (``fsc_car_skip_uw``), and its segment verdict fails only for a missing or unaccepted word. A
-pilot block that updates the loop first clears that mark, because the completing step has then been
+has passed, while the unique word is derotated without them. The word's error would then hold the same
+correction again. ``pkd_fsc_pos`` therefore tells the loop whether each word saw the landing step. It sets
+``fsc_land_wait`` when a landing step enters the pending register and clears it when the pending step is
+added to ``F``, which sets ``fsc_land_new``. One clock after every frame start it registers
+``fsc_land_new`` as ``fsc_uw_landed`` and clears it. No step is added to ``F`` between the frame start and
+that clock, and the landing step comes after the completing block's own step, so ``fsc_uw_landed`` is set
+exactly when both steps were in ``F`` before the word's first item. The flag is held for a frame, long
+after the word's result leaves the CORDIC. The first unique word after a stage that ended with its second
+step (``fsc_car_skip_uw``) is handled by that flag:
+
+* With ``fsc_uw_landed`` set, the word is judged by the segment check as any word, and it updates the
+  loop as a word in tracking with the slip test and ``w = w + ((KI * e) >>> 8)``, but with
+  ``F = F + e * 2^16`` in place of the ``KP`` step. Its error holds the measurement error of the completing
+  block and the error of the second step over the span from that block, and a ``KP`` of 0.375 would
+  leave most of it in the phase up to the next pilot block.
+* With ``fsc_uw_landed`` clear, the word gives no loop update, and its segment verdict fails only for a
+  missing or unaccepted word.
+
+A pilot block that updates the loop first clears the mark, because the completing step has then been
 applied before the next word. When the stage ended without its second step, ``FINE`` falls and the next
 block that updates the loop takes ``F = F + e * 2^16`` with ``w`` unchanged, because the phase ran free.
 
@@ -644,11 +659,11 @@ so the count holds at every symbol rate and across slips. A ``CAR_HOLD`` in the 
 the clock the landing step is registered drops the landing step, as it drops the loop's updates.
 
 When the unique-word pair completes the step, the completing block is the last complete block of its
-frame. Unless a block cut by the frame end follows it, the first unique word after the stage then gives no
-loop update, so the phase that the block sets, advanced at the new frequency, stays in use up to the first
-pilot block of the next frame. The phase error of that block carries the measurement error of the
-completing block and the error of the second step over the span, which the interface specification gives
-for the layouts of ``fsc_fine_few``.
+frame. Unless a block cut by the frame end follows it, the first unique word after the stage then sets the
+phase, and the first pilot block of the next frame sees the error of that word and of the second step over
+the lag from the word to the block. In the layouts of ``fsc_fine_few`` the landing step is applied before
+the word, and the tests check that the word and header of the lock frame are derotated with it. The
+interface specification gives the phase error of that block for those layouts.
 
 Measurement of a backup candidate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

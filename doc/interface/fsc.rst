@@ -542,12 +542,15 @@ from zero at that load, so nothing measured under the previous lock or the previ
    the second step takes effect, the phase is also moved by the step times the symbols from the centre
    of that block to the last symbol derotated at the old frequency, so that from then on the phase is
    that of the block, advanced at the new frequency from its centre. The symbols are counted on the
-   flywheel, a skip as two and an insert as none, so the rule holds at every symbol rate. When that block
-   is the last block before a unique word, the unique word leaves the loop alone and its phase error is
-   not judged by the carrier check of the data segments, because the phase steps of the block can still
-   wait over the unique word and header, which are derotated without them. When the stage ends without
-   the second step, the first block that updates the loop afterwards sets the phase to its own and leaves
-   the frequency alone.
+   flywheel, a skip as two and an insert as none, so the rule holds at every symbol rate. Both phase
+   steps of that block are held over a unique word and header as any step is. When both had been
+   applied before the hold of the next unique word began (the flywheel at position ``FRAME_LEN - 4`` of
+   the frame before), that word was derotated with them. It is then judged by the carrier check of the
+   data segments as any unique word, and it updates the loop as a unique word in tracking does, except
+   that it sets the phase to its own in place of the ``CAR_KP`` step. When a step of the block was still
+   held or had not yet come, the word was derotated without it, so the word leaves the loop alone and
+   its phase error is not judged. When the stage ends without the second step, the first block that
+   updates the loop afterwards sets the phase to its own and leaves the frequency alone.
 
 While the stage runs, pilot blocks do not update the loop, every accepted unique word sets the phase to
 its own without touching the frequency, no cycle slip is reported and the half-word pull-in is off. The
@@ -610,17 +613,17 @@ lock is declared are derotated up to that point with the phase set by the last p
 advanced at the final frequency from the centre of that block (step 3). Its error is the measurement error
 of that block plus the error of the final frequency times the symbols since that centre. When that block
 is the last one before the unique word, as it is when the unique-word pair completes the step in a frame
-whose last block is not cut by the frame end, the unique word of the frame in which lock is declared leaves
-the loop alone (step 3), so the same phase reaches the first pilot block of that frame and enters its
-phase error. At low Es/N0 that block can then fail the carrier check of the data segments, which erases
-the data on both sides of it. In ``fsc_fine_few`` at 10 dB with pilot blocks of 8 symbols (the layouts of
-the table above), the phase error of that block was 6.9 (small build) and 6.0 (large) degrees rms over 6
-acquisitions with two blocks a frame, with no failed bound in the lock frame, and 13.1 and 10.1 degrees
-rms over 12 acquisitions with one block, where the error of the unique-word pair is carried over a whole
-frame. With one block the segment entry of the lock frame closed with a failed bound in 3 (small) and 2
-(large) of the 12 acquisitions (``fsc_fine_lock_one``, a known issue), while the header of the lock frame
-was decided in all of them. At 40 dB no bound failed. When the stage ended without its
-second step, the phase at those symbols can be a large part of a turn off. The unique word or the first
+whose last block is not cut by the frame end, the unique word of the frame in which lock is declared sets
+the phase to its own when both phase steps of the block came before its hold (step 3). The first pilot
+block of that frame then sees the error of that word and of the final frequency over the lag from the word
+to the block. When a step came later, the word leaves the loop alone, so the phase of the completing
+block reaches that pilot block and enters its phase error, and at low Es/N0 that block can fail the
+carrier check of the data segments, which erases the data on both sides of it. In ``fsc_fine_few`` at 10
+dB with pilot blocks of 8 symbols (the layouts of the table above, ``make test``), the phase error of that
+block was 2.1 (small build) and 6.0 (large) degrees rms over 6 acquisitions with two blocks a
+frame, and 8.6 and 5.9 degrees rms over 12 acquisitions with one block (``fsc_fine_lock_one``). No
+segment entry of a lock frame closed with a failed bound, and the header of the lock frame was decided in
+all of them. At 40 dB no bound failed. When the stage ended without its second step, the phase at those symbols can be a large part of a turn off. The unique word or the first
 pilot block of that frame then fails the carrier check of the data segments below, which erases them.
 
 Frame descriptors
@@ -726,8 +729,8 @@ data between bound ``s`` and bound ``s + 1``: segment 0 runs from the header to 
 and the last segment from the last pilot block to the frame end. A bound fails when:
 
 * the magnitude of its phase error, the angle of its derotated sum in 1/65536 turn (the value that
-  ``PHASE_ERR`` reports), is above ``SEG_THRESH``, except at the unique word after a fine stage that
-  ended with its second step (step 3 of Fine frequency),
+  ``PHASE_ERR`` reports), is above ``SEG_THRESH``, except at a unique word that was derotated without a
+  phase step of the pilot block that completed the fine stage (step 3 of Fine frequency),
 * it has no usable item (every symbol erased), or
 * it is a unique word that the correlator did not accept at the expected position.
 

@@ -73,6 +73,10 @@ module pkd_fsc_chk #(
     input logic                fsc_fine_land_take,
     input logic                fsc_fine_land_wide,
     input logic                fsc_fine_land_valid,
+    input logic                fsc_pos_wrap_sync,
+    input logic                fsc_pos_step_apply,
+    input logic                fsc_car_uw_set,
+    input logic                fsc_car_uw_skip,
     input logic                fsc_idle_r,
     input logic                fsc_seg_valid,
     input logic                fsc_seg_uw,
@@ -419,6 +423,18 @@ module pkd_fsc_chk #(
   c_fine_land :
   cover property (@(posedge clk) disable iff (!rst_n) fsc_fine_land_valid);
 
+  // No phase step is applied at a frame start in sync, so the flag taken a clock later still
+  // tells whether the unique word saw the landing step
+  a_pos_wrap_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_pos_wrap_sync |-> !fsc_pos_step_apply);
+
+  // The first unique word after the stage sets the phase, or is skipped when a step waited over it
+  c_uw_set :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_car_uw_set);
+
+  c_uw_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_car_uw_skip);
+
   // The last complete pilot block of a frame leaves the CORDIC only after the first step of the
   // frame was added and its pair reference has settled, which the layout bounds guarantee when
   // the first step ends at a main-path header
@@ -585,6 +601,10 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_fine_land_take (u_car.u_fine.fsc_fine_land_d2),
     .fsc_fine_land_wide (|(u_car.u_fine.fsc_fine_land_span >> 10)),
     .fsc_fine_land_valid(u_car.u_fine.fsc_fine_land_valid),
+    .fsc_pos_wrap_sync  (u_pos.fsc_frame_start_s1 && u_pos.fsc_sync),
+    .fsc_pos_step_apply (u_pos.fsc_step_apply),
+    .fsc_car_uw_set     (u_car.fsc_car_uw_set),
+    .fsc_car_uw_skip    (u_car.fsc_car_uw_skip),
     .fsc_idle_r         (fsc_idle_r),
     .fsc_seg_valid      (fsc_car_seg_valid),
     .fsc_seg_uw         (fsc_car_seg_uw),

@@ -152,42 +152,54 @@ def freq_at(events, cycle):
 
 def landing_check(label, res, truth, events, lock_frame, frame_len, pilot_len):
     """Failures of the landing of the second fine step, which completes at the last complete pilot
-    block of the frame before the lock frame. With no loop update between that block and the unique
-    word of the lock frame, that word and its header must be derotated with the completing block's
-    applied centre phase plus its measured angle, advanced at the loop frequency after the step."""
+    block of the frame before the lock frame. The unique word and header of the lock frame must be
+    derotated with the completing block's applied centre phase plus its measured angle, advanced at
+    the loop frequency after the step, when both phase steps of the block came before the hold of
+    that word. That word then updates the loop. Otherwise the word leaves the loop alone, and the
+    same rule holds at the first pilot block of the lock frame. Only the completing block's own
+    loop update may lie between it and the items judged."""
     count = len(res["cycle"])
     before = [b for b in pilot_blocks(truth, count, lock_frame - 1) if len(b) == pilot_len]
-    first = np.nonzero((truth["frame"][:count] == lock_frame) & (truth["kind"][:count] < TYPE_PILOT)
-                       & (truth["mid"][:count] == 0))[0]
-    if not before or len(first) == 0:
-        return ["%s: no complete pilot block in frame %d or no unique word in frame %d"
-                % (label, lock_frame - 1, lock_frame)]
+    after = pilot_blocks(truth, count, lock_frame)
+    word = np.nonzero((truth["frame"][:count] == lock_frame) & (truth["kind"][:count] < TYPE_PILOT)
+                      & (truth["mid"][:count] == 0))[0]
+    if not before or not after or len(word) == 0:
+        return ["%s: no complete pilot block in frame %d or no unique word or pilot block in "
+                "frame %d" % (label, lock_frame - 1, lock_frame)]
     block = before[-1]
     applied = _turns((truth["in_i"][:count] + 1j * truth["in_q"][:count])
                      * np.conj(res["i"] + 1j * res["q"]))
     symbol = truth["frame"][:count] * frame_len + truth["pos"][:count]
-    start, end = int(res["cycle"][block[-1]]), int(res["cycle"][first[0]])
-    updates = [c for c, name, _ in events if name == "loop" and start < c < end]
-    if len(updates) != 1:
-        return ["%s: %d loop updates between the completing block and the unique word of "
-                "frame %d, expected only the completing block's own" % (label, len(updates),
-                                                                        lock_frame)]
+    start = int(res["cycle"][block[-1]])
     phases = applied[block]
     centre_phase = float(np.mean(phases[0] + _wrap(phases - phases[0])))
     centre = float(np.mean(symbol[block]))
     angle = float(_turns(np.sum(res["i"][block] + 1j * res["q"][block])))
-    old, new = freq_at(events, start), freq_at(events, end)
-    want = centre_phase + angle + new * (symbol[first] - centre)
-    residual = _wrap(applied[first] - want)
-    off = float(np.mean(residual))
-    tol = abs(new - old) + LAND_TOL_TURNS
-    print("%s: second step %+.3e turn per symbol, unique word of frame %d derotated %+.6f turn "
+    old = freq_at(events, start)
+    results = []
+    for name, first in (("unique word", word), ("first pilot block", after[0])):
+        end = int(res["cycle"][first[0]])
+        updates = [c for c, kind, _ in events if kind == "loop" and start < c < end]
+        new = freq_at(events, end)
+        residual = _wrap(applied[first] - (centre_phase + angle + new * (symbol[first] - centre)))
+        tol = abs(new - old) + LAND_TOL_TURNS
+        results.append((name, len(updates), float(np.mean(residual)),
+                        float(np.max(np.abs(residual))), tol, new - old))
+    landed = results[0][3] <= results[0][4]
+    name, updates, off, peak, tol, step = results[0] if landed else results[1]
+    print("%s: second step %+.3e turn per symbol, %s of frame %d derotated %+.6f turn "
           "(%+.2f symbols of the step) off the completing block's phase at the new frequency, "
-          "tolerance %.6f" % (label, new - old, lock_frame, off,
-                              off / (new - old) if new != old else 0.0, tol), flush=True)
-    if np.max(np.abs(residual)) > tol:
-        return ["%s: unique word of frame %d derotated %.6f turn off the landing rule"
-                % (label, lock_frame, off)]
+          "tolerance %.6f" % (label, step, name, lock_frame, off, off / step if step else 0.0, tol),
+          flush=True)
+    if updates != 1:
+        return ["%s: %d loop updates between the completing block and the %s of frame %d, "
+                "expected only the completing block's own" % (label, updates, name, lock_frame)]
+    if landed and results[1][1] != 2:
+        return ["%s: the unique word of frame %d was derotated with the landed phase but gave no "
+                "loop update" % (label, lock_frame)]
+    if peak > tol:
+        return ["%s: %s of frame %d derotated %.6f turn off the landing rule"
+                % (label, name, lock_frame, off)]
     return []
 
 
