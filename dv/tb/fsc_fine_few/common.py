@@ -25,8 +25,7 @@ ACC_LEAD = 300
 # test does
 ACC_ACCEPT_FRAC = 0x8000
 # The lock frame's first pilot block is judged against the reset SEG_THRESH with two blocks a
-# frame. With one block its phase error comes from a single unique-word pair and is measured, as a
-# known issue, in the test fsc_fine_lock_one.
+# frame. With one block it is judged in the test fsc_fine_lock_one.
 LOCK_JUDGED = {"acc_two": True, "acc_one": False}
 
 
