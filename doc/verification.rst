@@ -45,9 +45,11 @@ seeds 1 to 4, one case each, and ``top_restart_offset`` on seed 106. The five ca
 ``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6, the 17
 cases of ``top_recovery_false_uw`` on seeds 1 to 17, the six cases of ``top_recovery_pilots`` on seeds 1
 to 6, the cases of ``top_recovery_late_backup``, ``top_recovery_late_backup_few`` and
-``top_recovery_late_backup_far`` on seeds 1 to 13, 1 to 4 and 1 to 6, the seven cases of
-``top_freq_pilots`` and of ``top_restart_states`` on seeds 1 to 7, and the cases of
-``top_freq_late_backup`` and ``top_freq_late_backup_one`` on seeds 1 to 3 and 4.
+``top_recovery_late_backup_far`` on seeds 1 to 13, 1 to 4 and 1 to 6, the six cases of
+``top_freq_pilots`` on seeds 1 and 3 to 7 and the case of ``top_freq_pilots_one8b`` on seed 2, the
+seven cases of ``top_restart_states`` on seeds 1 to 7, the cases of ``top_freq_late_backup`` and
+``top_freq_late_backup_one`` on seeds 1 to 3 and 4, and the three cases of ``top_relock_word`` on
+seeds 8 to 10.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
 error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
@@ -667,8 +669,9 @@ of 8 or 16 symbols, at 10 dB Es/N0. Frames, modes, symbol clock and settings are
 Every run makes 16 acquisitions, the first from reset and each later one after a ``RELOCK``, on carrier
 offsets spread evenly over -0.005 to +0.005 turn per symbol and jittered within their own share of that
 range by the seed. Each later offset starts at a frame start, with the carrier phase continuous, and the
-``RELOCK`` follows half a frame later, so that the search takes the unique word of the next frame. The
-first acquisition has 12 frames, the others 8 each and the last 4 more.
+``RELOCK`` is written half a frame later at the ADC. Because of the chain latency it reaches the frame
+unit 20 to 155 clocks before the unit judges the unique word of the frame in which the offset starts, so
+the search takes that word. The first acquisition has 12 frames, the others 8 each and the last 4 more.
 
 .. list-table::
    :header-rows: 1
@@ -714,17 +717,86 @@ first acquisition has 12 frames, the others 8 each and the last 4 more.
      - 8, 150
      - 2 and a 2-symbol block cut at the frame end
 
-The bench polls ``STATUS``, ``OVERFLOW_SEG``, the frame unit's ``STAT`` and ``FREQ`` every 64 clocks. For each acquisition
-the check takes every poll from the first one after the ``RELOCK`` that reads ``STATE`` lock to the last
-one before the next offset reaches the ADC. It fails when ``STATE`` leaves lock in that span or when
-``FREQ`` differs from the offset by more than 1/16 turn per pilot period at any of these polls, and it
-prints each acquisition's largest error and the frames after the lock in which ``FINE`` was seen. The
-counters, the overflow rule and the flushed frame are checked as in the other script tests. The
+Case ``one8b`` runs as ``top_freq_pilots_one8b`` with the generator and check of this test, because it
+fails and the other cases pass.
+
+The bench polls ``STATUS``, ``OVERFLOW_SEG``, the frame unit's ``STAT`` and ``FREQ`` and the counters
+``CYCLE_SLIP`` and ``SEG_ERASE`` every 64 clocks. The polls stop 256 clocks before each ``RELOCK`` and
+resume after it, so that no poll in progress delays the write past the clock that the script gives. For
+each acquisition the check takes every poll from the first one after the ``RELOCK`` that reads ``STATE``
+lock to the last one before the next offset reaches the ADC. It fails when ``STATE`` leaves lock in that
+span, when ``FREQ`` differs from the offset by more than 1/16 turn per pilot period at any of these
+polls, or when no poll from the ``RELOCK`` (from reset for the first acquisition) to the lock reads
+``FINE``, because the fine stage starts at every acquisition. It prints each acquisition's largest error,
+the frames after the lock in which ``FINE`` was seen and the rise of ``CYCLE_SLIP`` and ``SEG_ERASE``
+over its polls.
+
+The check also judges the data that every acquisition delivers, and each acquisition owns the sent frames
+from its offset change to the next one. Frames are matched to sent frames as in ``top_recovery_lock``. A
+frame with too few unerased symbols to place takes its index from a placed frame of its own lock
+episode, and otherwise from the ADC clock of its first beat with the median delay of the placed frames,
+helped by the mode that a frame with a decided header carries, because the modes repeat every 4 frames.
+In the large build the LLR port's holds spread that delay by about a frame, so such an index can be a
+frame off, which moves a wholly erased frame only within its acquisition. A frame with unerased symbols
+takes the sent frame within two of that index that its decisions match best by a clear margin. A bit is
+wrong when its LLR is nonzero and of the wrong sign. The check prints the erased symbols and wrong
+unerased bits of every frame, and for each acquisition the frames erased whole and its bit error rate.
+It fails when more than 1e-2 of an acquisition's unerased bits, and more than 4 of them, are wrong, or
+when a frame with unerased symbols matches no sent frame. Gray-labelled QPSK has a bit error rate of
+Q(sqrt(Es/N0)), 7.8e-4 at 10 dB, and the chain gave 0.9e-3 to 1.5e-3 over whole runs, so the bound
+leaves a factor of about 7 for the phase errors that the carrier check of the data segments lets
+through (a phase error of ``SEG_THRESH``, 16.9 degrees, over a whole segment gives 8.8e-3). A loop a
+whole turn per pilot period off leaves about half of the bits between two references wrong. The floor
+of 4 bits keeps an acquisition with few unerased bits from failing by chance, which it does less than
+4e-4 of the time with up to 400 unerased bits at 1.5e-3.
+
+The counters, the overflow rule and the flushed frame are checked as in the other script tests. The
 generator also runs the fine stage of the frame sync model 400 times on the layout at 10 dB and prints
 the error after each step. The 2-symbol blocks of ``two2`` are left out, because on that layout the
 model's second step alone leaves about 2% of acquisitions beyond the bound at 10 dB (2,000 trials in
-NumPy, outside ``make test``), so a fixed draw of 16 acquisitions would pass or fail by chance. The test
-is a known issue.
+NumPy, outside ``make test``), so a fixed draw of 16 acquisitions would pass or fail by chance.
+``top_freq_pilots_one8b`` is a known issue.
+
+RELOCK at the unique word
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_relock_word`` writes ``RELOCK`` in each clock around the one in which the frame unit judges the
+unique word of a frame in lock. The ordering tables of the interface list no such meeting, so the write
+must act as in any other clock: lock drops, and the acquisition that follows loads the coarse estimate
+and runs the fine frequency stage. The runs are those of ``top_freq_pilots`` with 31 acquisitions on
+the layouts below, except that the ``RELOCK`` of each later acquisition comes a set number of clocks
+after the clock in which the on-time item of the last unique-word symbol of the frame of its offset change
+leaves timing recovery (chain latency table). The 30 numbers run from 6 to 15 clocks three times over.
+The clock in which the word is judged varies by a clock or two with the word's place against the clock,
+so every clock of that span is met. Case ``turn8`` alternates between two offsets a whole turn per pilot
+period apart (+0.0024 and -0.0024 turn per symbol), so that an acquisition that keeps the previous
+frequency sees its pilot blocks nearly in phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Samples per symbol
+     - ``PILOT_LEN``, ``PILOT_SPACING``
+     - Offsets
+   * - ``two8``
+     - 8
+     - 2.26
+     - 8, 200
+     - spread as in ``top_freq_pilots``
+   * - ``cut8``
+     - 9
+     - 2.78
+     - 8, 150
+     - spread as in ``top_freq_pilots``
+   * - ``turn8``
+     - 10
+     - 2.42
+     - 8, 200
+     - alternating
+
+The check is that of ``top_freq_pilots``, with its ``FINE`` and data checks. The test is a known issue.
 
 False candidates just before the unique word
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -907,8 +979,9 @@ frame or more. It also runs the fine stage of the frame sync model as the genera
 does and prints its errors.
 
 The bench polls ``STATUS``, ``OVERFLOW_SEG``, the frame unit's ``STAT`` and ``FREQ``, and
-``UW_UNCONFIRMED`` every 64 clocks. For each acquisition the check takes the polls from the ``RELOCK`` to
-the last one before the next dropout reaches the ADC, and it fails when:
+``UW_UNCONFIRMED``, ``CYCLE_SLIP`` and ``SEG_ERASE`` every 64 clocks. For each acquisition the check
+takes the polls from the ``RELOCK`` to the last one before the next dropout reaches the ADC, and it fails
+when:
 
 * timing lock is low at the poll before the ``RELOCK``,
 * ``UW_UNCONFIRMED`` does not rise by exactly one from the poll before the ``RELOCK`` to the first poll
@@ -928,10 +1001,13 @@ segments, which with 4-symbol pilot blocks at 10 dB erases some, and fails when 
 lock frame is misplaced or has more than 2% of its bits wrong. With
 ``PILOT_LEN`` 0 the frame sync interface gives no frequency bound, so ``FREQ`` is printed in turns per
 symbol and not judged, and the data of the lock frame are not judged either. With one complete block a
-frame the stage ends without its second step four frames after its first, so the lock frame of
-``top_freq_late_backup_one`` is not judged. The check also prints the erasures and wrong bits of the frames
-after each lock frame. The counters, the overflow rule and the flushed frame are checked as in the other
-script tests. Both tests are known issues.
+frame the stage ends in the lock frame, so the lock frame of ``top_freq_late_backup_one`` is not judged.
+The check also judges the data of the lock from reset and of every acquisition, each owning the sent
+frames from the unique word that it acquires to that of the next acquisition, as the check of
+``top_freq_pilots`` does and on the same bit error bound. Without pilots that bound fails, because the
+loop keeps the error of the first fine step and the carrier check of the data segments is off. The
+counters, the overflow rule and the flushed frame are checked as in the other script tests. Both tests
+are known issues.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -3,6 +3,7 @@
 import argparse
 import dataclasses
 import json
+import math
 import os
 import sys
 
@@ -245,12 +246,14 @@ def episode_start(body, tail, polls):
     return start
 
 
-def check_flush_tails(trace, folder, overflow=0):
+def check_flush_tails(trace, folder, overflow=0, indices=None):
     """Compare every unerased symbol of each flushed frame with the sent frame, and check that its
     erased end starts where the flush rules of the sequencer allow.
 
     Segments dropped on overflow leave their windows erased, so in a run that counted overflow the
-    erased end may start earlier than the flush rules place it, never later.
+    erased end may start earlier than the flush rules place it, never later. A check that has
+    matched the frames before it to their sent frames by other means gives their indices in order
+    of the stream, which then replace those inferred here for frames with too few unerased symbols.
     """
     faults = []
     if not trace["tails"]:
@@ -277,6 +280,12 @@ def check_flush_tails(trace, folder, overflow=0):
     body, _ = frames_from_beats(trace["beats"], lanes)
     identify(body, sent, bits)
     fill_indices(body, trace["polls"])
+    if indices is not None:
+        if len(indices) != len(body):
+            return ["the flushed frame cannot be placed, %d frame indices given for %d frames" % (
+                len(indices), len(body))]
+        for frame, index in zip(body, indices):
+            frame["index"] = index
     checked = sum(f["checked"] for f in body)
     rate = sum(f["errors"] for f in body) / checked if checked else 0.0
     tails, tail_faults = frames_from_beats(trace["tails"], lanes)
@@ -689,3 +698,193 @@ def check_placement(frames, failures):
         if frame.get("first_from"):
             failures.append("frame %d (sent frame %d): its first data symbol is %s" % (
                 number, frame["index"], frame["first_from"]))
+
+
+# Delivered data of the acquisitions of a run
+
+# Unerased bit error rate of the frames of one acquisition above which its data count as wrong, and
+# the fewest wrong bits that fail it. Gray-labelled QPSK gives about 8e-4 at 10 dB Es/N0
+# (qpsk_ber), the chain about 1.4e-3 on clean tracking, and a loop a whole turn per pilot period
+# off leaves about half of the bits between two references wrong.
+DATA_BER_LIMIT = 1e-2
+DATA_WRONG_MIN = 4
+# Standard deviations of chance by which a frame must match one sent frame better than the others
+# near it to be identified by its bits
+IDENTIFY_MARGIN = 6.0
+
+
+def qpsk_ber(esn0_db):
+    """Bit error rate of Gray-labelled QPSK on an AWGN channel, Q(sqrt(Es/N0))."""
+    return 0.5 * math.erfc(math.sqrt(10.0 ** (esn0_db / 10.0) / 2.0))
+
+
+def clock_indices(frames, setup, polls, sent):
+    """Sent frame of every frame that no placement identified.
+
+    Frames with no loss of frame lock between them (as the STATUS polls saw it) follow each other,
+    so a frame takes its index from the nearest placed frame of its own run. Any other frame is
+    placed from the ADC clock of its first beat, because a frame leaves a nearly fixed time after
+    its input, with the median delay of the placed frames. The LLR port's holds spread that delay
+    by more than a frame length in the large build. A frame therefore follows the frame before it
+    when its clock places it less than half a frame later, and skips frames when it places it more
+    than 1.5 frames later. In between, a frame whose header was decided carries the mode of its own
+    sent frame, which differs from that of its neighbours when the run gives the modes, so the mode
+    decides where it matches one of the two, and otherwise the frame follows the one before it
+    unless its clock places it later by more than twice the spread of the placed frames. Such an
+    index can be a frame off. A frame with unerased symbols then takes the sent frame within two of
+    that index whose bits it matches best, when it matches it by at least IDENTIFY_MARGIN standard
+    deviations of chance more than any other. Each frame gets "data_index" and "data_source"
+    ("placed", "run", "match" or "clock"). Returns the spread of the delay in frames, None when no
+    frame was placed.
+    """
+    lanes, frame_len = setup["lanes"], setup["frame_len"]
+    bits = setup["bits"]
+    modes = setup.get("modes")
+
+    def position(frame):
+        symbol = frame["adc"] * lanes / setup["period"] - setup["lead"] - setup["timing_offset"]
+        return symbol / frame_len
+
+    def placed(frame):
+        return frame["index"] >= 0 and not frame.get("inferred")
+
+    def own_mode(frame, index):
+        return modes is not None and 0 <= index < len(modes) and modes[index] == frame["mode"]
+
+    def best_match(frame, index):
+        keep = ~frame["erased"]
+        checked = bits * int(np.count_nonzero(keep))
+        candidates = [c for c in range(index - 2, index + 3) if 0 <= c < sent.shape[0]]
+        if not checked or len(candidates) < 2:
+            return None
+        right = []
+        for c in candidates:
+            diff = np.bitwise_xor(sent[c][keep], frame["labels"][keep]) & ((1 << bits) - 1)
+            right.append(checked - sum(int(np.count_nonzero((diff >> b) & 1))
+                                       for b in range(bits)))
+        order = np.argsort(right)[::-1]
+        if right[order[0]] - right[order[1]] < IDENTIFY_MARGIN * 0.5 * np.sqrt(checked):
+            return None
+        return candidates[order[0]]
+
+    delays = [position(f) - f["index"] for f in frames if placed(f)]
+    if not delays:
+        return None
+    delay = float(np.median(delays))
+    spread = max(delays) - min(delays)
+
+    # Split the stream at every loss of frame lock
+    runs = []
+    for number, frame in enumerate(frames):
+        if number and not lock_lost_between(polls, frames[number - 1]["end"], frame["clock"]):
+            runs[-1].append(frame)
+        else:
+            runs.append([frame])
+
+    before = None
+    for run in runs:
+        anchors = [k for k, f in enumerate(run) if placed(f)]
+        for k, frame in enumerate(run):
+            if anchors:
+                near = min(anchors, key=lambda a: abs(a - k))
+                frame.update(data_index=run[near]["index"] + k - near,
+                             data_source="placed" if near == k else "run")
+            else:
+                estimate = position(frame) - delay
+                if before is None:
+                    index = int(round(estimate))
+                elif estimate - (before + 1) <= 0.5:
+                    index = before + 1
+                elif estimate - (before + 1) > 1.5:
+                    index = max(int(round(estimate)), before + 2)
+                elif own_mode(frame, before + 1) != own_mode(frame, before + 2):
+                    index = before + 1 if own_mode(frame, before + 1) else before + 2
+                elif estimate - (before + 1) <= 2.0 * spread:
+                    index = before + 1
+                else:
+                    index = before + 2
+                match = best_match(frame, index)
+                if match is not None and (before is None or match > before):
+                    frame.update(data_index=match, data_source="match")
+                else:
+                    frame.update(data_index=index, data_source="clock")
+            before = frame["data_index"]
+    return spread
+
+
+def strict_errors(frame, expected, bits):
+    """Wrong and undecided bits of the unerased symbols of a frame against its sent labels. An LLR
+    of 0 decides nothing, so a bit is wrong only when its LLR is nonzero and of the wrong sign."""
+    keep = np.flatnonzero(~frame["erased"])
+    words = np.array(frame["words"], dtype=np.int64)[keep]
+    wrong = ties = 0
+    for b in range(bits):
+        field = (words >> (6 * b)) & 63
+        value = np.where(field >= 32, field - 64, field)
+        truth = (expected[keep] >> b) & 1
+        wrong += int(np.count_nonzero((value != 0) & ((value < 0) != (truth == 1))))
+        ties += int(np.count_nonzero(value == 0))
+    return wrong, ties, bits * len(keep)
+
+
+def judge_acquisition_data(frames, sent, setup, polls, spans, failures):
+    """Unerased wrong bits of every delivered frame, summed over the frames of each acquisition.
+
+    spans lists (name, first sent frame) in order, and each acquisition owns the sent frames from
+    its first to the first of the next one. An acquisition fails when more than DATA_BER_LIMIT of
+    its unerased bits, and more than DATA_WRONG_MIN, are wrong. A frame with unerased symbols that
+    cannot be matched to a sent frame fails. Returns one dict per span.
+    """
+    bits = setup["bits"]
+    spread = clock_indices(frames, setup, polls, sent)
+    results = [dict(name=name, first=first, frames=[], whole=0, erased=0, wrong=0, ties=0,
+                    bits=0, off=False) for name, first in spans]
+    for number, frame in enumerate(frames):
+        index = frame.get("data_index", -1) if spread is not None else -1
+        unerased = int(np.count_nonzero(~frame["erased"]))
+        if index < 0 or index >= sent.shape[0]:
+            if unerased:
+                failures.append("frame %d at clock %d: %d unerased symbols that match no sent "
+                                "frame" % (number, frame["clock"], unerased))
+            continue
+        owner = [r for r in results if r["first"] <= index]
+        if not owner:
+            continue
+        result = owner[-1]
+        wrong, ties, checked = strict_errors(frame, sent[index], bits)
+        erased = len(frame["erased"]) - unerased
+        result["frames"].append(dict(index=index, erased=erased, wrong=wrong, bits=checked,
+                                     source=frame["data_source"]))
+        result["whole"] += not unerased
+        result["erased"] += erased
+        result["wrong"] += wrong
+        result["ties"] += ties
+        result["bits"] += checked
+    for number, result in enumerate(results):
+        result["last"] = results[number + 1]["first"] - 1 if number + 1 < len(results) else None
+        allowed = max(DATA_WRONG_MIN, DATA_BER_LIMIT * result["bits"])
+        result["off"] = result["wrong"] > allowed
+        if result["off"]:
+            failures.append("acquisition %s: %d of %d unerased bits wrong in its frames (%.2e, "
+                            "bound %.0e)" % (result["name"], result["wrong"], result["bits"],
+                                             result["wrong"] / result["bits"], DATA_BER_LIMIT))
+    return results
+
+
+def data_text(result, esn0_db):
+    """One line of an acquisition's delivered data for the run log."""
+    rate = result["wrong"] / result["bits"] if result["bits"] else 0.0
+    sources = dict(placed="", run=" (in its run)", match=" (best match near its clock)",
+                   clock=" (from its clock)")
+    listed = "; ".join("%d%s %s" % (
+        f["index"], sources[f["source"]],
+        "erased whole" if not f["bits"] else "%d/%d wrong%s" % (
+            f["wrong"], f["bits"], ", %d erased" % f["erased"] if f["erased"] else ""))
+        for f in result["frames"])
+    return ("data of sent frames %d to %s: %d frames delivered, %d erased whole, %d erased "
+            "symbols, %d of %d unerased bits wrong (%.2e, bound %.0e, QPSK at %.0f dB gives "
+            "%.1e), %d LLRs of 0%s; %s" % (
+                result["first"], result["last"] if result["last"] is not None else "the end",
+                len(result["frames"]), result["whole"], result["erased"], result["wrong"],
+                result["bits"], rate, DATA_BER_LIMIT, esn0_db, qpsk_ber(esn0_db), result["ties"],
+                ", WRONG BITS BEYOND THE BOUND" if result["off"] else "", listed or "none"))

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check of the late backup frequency test: for every acquisition the rejection of the planted
-candidate, the acquisition of the word after it, the lock frame, and FREQ from the lock on."""
+candidate, the acquisition of the word after it, the lock frame, FREQ from the lock on and the
+unerased decisions of its frames."""
 
 import json
 import os
@@ -24,8 +25,9 @@ POLL_HALF = 32
 # Symbols before the end of a unique word from which a state change seen at a poll is taken as
 # that word's, for errors of the measured latency
 UW_SLACK = 40
-# Fields of a poll: clock, ADC clocks, STATUS, OVERFLOW_SEG, STAT, FREQ, UW_UNCONFIRMED
-POLL_STAT, POLL_FREQ, POLL_UNCONFIRMED = 4, 5, 6
+# Fields of a poll: clock, ADC clocks, STATUS, OVERFLOW_SEG, STAT, FREQ, UW_UNCONFIRMED,
+# CYCLE_SLIP, SEG_ERASE
+POLL_STAT, POLL_FREQ, POLL_UNCONFIRMED, POLL_SLIP, POLL_SEG = 4, 5, 6, 7, 8
 
 
 def signed(word):
@@ -60,8 +62,9 @@ def main():
               setup["complete_blocks"], len(acquisitions), setup["esn0_db"],
               "judged" if promised else "not judged, because the fine stage still runs in it"),
           flush=True)
-    if not polls or len(polls[0]) <= POLL_UNCONFIRMED:
-        return toplib.fail("%s: the polls hold no FREQ or UW_UNCONFIRMED word" % setup["case"])
+    if not polls or len(polls[0]) <= POLL_SEG:
+        return toplib.fail("%s: the polls hold no FREQ, UW_UNCONFIRMED, CYCLE_SLIP or SEG_ERASE "
+                           "word" % setup["case"])
 
     def start_sample(index):
         return (setup["lead"] + index * frame_len + setup["timing_offset"]) * period
@@ -96,6 +99,13 @@ def main():
         if frame["index"] >= 0:
             received.setdefault(frame["index"], frame)
 
+    # Judge the data of the lock from reset and of every acquisition
+    data = toplib.judge_acquisition_data(
+        frames, sent, setup, polls, [("from reset", 0)] + [
+            (str(n), item["word_frame"]) for n, item in enumerate(acquisitions)], failures)
+    print("lock from reset [%s]: %s" % (build, toplib.data_text(data[0], setup["esn0_db"])),
+          flush=True)
+
     # Judge every acquisition from its RELOCK to the next dropout
     errors = []
     off = switched = undecided = 0
@@ -113,8 +123,9 @@ def main():
              if p[POLL_STAT] & 0x3 == STATE_LOCK), None)
         if start is None or (until is not None and after[start][1] * lanes >= until):
             failures.append("%s: no lock after the RELOCK" % prefix)
-            print("%s [%s]: offset %+.5f turn per symbol, no lock" % (
-                prefix, build, item["offset"]), flush=True)
+            print("%s [%s]: offset %+.5f turn per symbol, no lock; %s" % (
+                prefix, build, item["offset"],
+                toplib.data_text(data[number + 1], setup["esn0_db"])), flush=True)
             errors.append(None)
             continue
         lock_poll = after[start]
@@ -175,17 +186,6 @@ def main():
                                 "wrong" % (prefix, item["lock_frame"], frame["errors"],
                                            frame["checked"]))
 
-        # Report the frames after the lock frame up to the frame of the next dropout
-        last = item["last_frame"]
-        later = [received.get(index) for index in range(item["lock_frame"] + 1, last + 1)]
-        delivered = [f for f in later if f is not None]
-        later_text = "sent frames %d to %d: %d delivered, %d erased whole, %d erased symbols, " \
-            "%d of %d unerased bits wrong" % (
-                item["lock_frame"] + 1, last, len(delivered),
-                sum(bool(f["erased"].all()) for f in delivered),
-                sum(int(np.count_nonzero(f["erased"])) for f in delivered),
-                sum(f["errors"] for f in delivered), sum(f["checked"] for f in delivered))
-
         # FREQ against the offset at every poll from the lock to the next dropout
         lost = [p for p in episode if p[POLL_STAT] & 0x3 != STATE_LOCK]
         if lost:
@@ -202,19 +202,22 @@ def main():
         errors.append(float(scaled[worst]))
         print("%s [%s]: offset %+.5f turn per symbol, window %d symbols before the word of frame "
               "%d (%.2f turn per symbol), %d search and %d confirm polls, UW_UNCONFIRMED +%s, "
-              "lock declared in sent frame %d (expected %d), %s; lock frame %s; %s; FREQ over %d "
-              "polls off by %+.3g to %+.3g %s, worst %+.4f at clock %d%s, %+.4f at the last poll, "
-              "FINE %s%s" % (
+              "lock declared in sent frame %d (expected %d), %s; lock frame %s; FREQ over %d polls "
+              "off by %+.3g to %+.3g %s, worst %+.4f at clock %d%s, %+.4f at the last poll, FINE "
+              "%s%s, CYCLE_SLIP +%d and SEG_ERASE +%d over these polls; %s" % (
                   prefix, build, item["offset"], window["distance"], item["word_frame"],
                   window["turn"], len(searched), len(confirmed), rise, lock_frame,
                   item["lock_frame"],
                   "word taken as the backup" if taken else "WORD NOT TAKEN AS THE BACKUP",
-                  verdict, later_text, len(episode), scaled.min(), scaled.max(),
+                  verdict, len(episode), scaled.min(), scaled.max(),
                   "turn per pilot period" if pilot_period else "turn per symbol",
                   scaled[worst], episode[worst][0],
                   " (limit %.4f)" % FREQ_LIMIT if pilot_period else " (no bound)", scaled[-1],
                   "seen until %d frames after the lock" % fine_frames if fine else
-                  "not seen in lock", ", BEYOND THE BOUND" if beyond else ""), flush=True)
+                  "not seen in lock", ", BEYOND THE BOUND" if beyond else "",
+                  episode[-1][POLL_SLIP] - episode[0][POLL_SLIP],
+                  episode[-1][POLL_SEG] - episode[0][POLL_SEG],
+                  toplib.data_text(data[number + 1], setup["esn0_db"])), flush=True)
         if beyond:
             failures.append("%s: FREQ %+.4f turn per pilot period off at the poll of clock %d, "
                             "lock declared at clock %d" % (prefix, scaled[worst],
@@ -230,9 +233,16 @@ def main():
             "PILOT_LEN 0"
     lock_text = "%d of %d lock frames missing or without their header" % (
         undecided, len(acquisitions)) if promised else "lock frames not judged"
-    print("RESULT %s [%s]: %s; word taken as the backup in %d of %d; %s; worst errors %s" % (
-        setup["case"], build, summary, switched, len(acquisitions), lock_text,
-        " ".join("%+.3g" % e for e in judged)), flush=True)
+    data_off = sum(d["off"] for d in data)
+    wrong = sum(d["wrong"] for d in data)
+    checked = sum(d["bits"] for d in data)
+    print("RESULT %s [%s]: %s; word taken as the backup in %d of %d; %s; worst errors %s; %d of %d "
+          "locks within the bit error bound, %d of %d unerased bits wrong (%.2e), %d frames "
+          "erased whole" % (
+              setup["case"], build, summary, switched, len(acquisitions), lock_text,
+              " ".join("%+.3g" % e for e in judged), len(data) - data_off, len(data), wrong,
+              checked, wrong / checked if checked else 0.0, sum(d["whole"] for d in data)),
+          flush=True)
 
     # Counters, overflow and the flushed frame
     counters = trace["counters"]
@@ -240,14 +250,17 @@ def main():
                                     ("UW_UNCONFIRMED", "DROPOUT", "CYCLE_SLIP", "SEG_ERASE",
                                      "OVERFLOW_SEG")):
         toplib.check_overflow(trace["polls"], counters["OVERFLOW_SEG"], failures, [])
-    for fault in toplib.check_flush_tails(trace, folder, counters.get("OVERFLOW_SEG", 0)):
+    for fault in toplib.check_flush_tails(trace, folder, counters.get("OVERFLOW_SEG", 0),
+                                          [f.get("data_index", -1) for f in frames]):
         failures.append("frame completed by the idle flush: " + fault)
     for failure in failures:
         print("  %s" % failure)
     if failures:
-        return toplib.fail("%s: %d checks failed, %s, %s" % (
-            setup["case"], len(failures), "%d of %d acquisitions off the frequency bound" % (
-                off, len(acquisitions)) if pilot_period else "FREQ not judged", lock_text))
+        return toplib.fail("%s: %d checks failed, %s, %s, %d of %d locks off the bit error "
+                           "bound" % (setup["case"], len(failures),
+                                      "%d of %d acquisitions off the frequency bound" % (
+                                          off, len(acquisitions)) if pilot_period else
+                                      "FREQ not judged", lock_text, data_off, len(data)))
     print("TEST PASSED")
     return 0
 

@@ -74,6 +74,8 @@ STR_LATENCY = {1: 636, 4: 227}
 LATE_CLOCKS = 27
 POLL_CLOCKS = 64
 A_UW_UNCONFIRMED = 0x1228
+A_CYCLE_SLIP = toplib.caplib.BASE_CNT + 4 * toplib.COUNTERS.index("CYCLE_SLIP")
+A_SEG_ERASE = toplib.caplib.BASE_CNT + 4 * toplib.COUNTERS.index("SEG_ERASE")
 
 # Each case: ADC samples per symbol and PILOT_LEN, PILOT_SPACING
 CASES = {
@@ -272,7 +274,8 @@ def main():
             print("  %s" % failure)
         return toplib.fail("the stimulus does not hold the case: %s" % failures[0])
 
-    # Write the script, polling the frame unit's STAT and FREQ words and UW_UNCONFIRMED
+    # Write the script, polling the frame unit's STAT and FREQ words, UW_UNCONFIRMED and the cycle
+    # slip and segment erasure counters
     script = toplib.Script()
     script.add("memory", "mem.hex")
     toplib.configure(script, setup, banks=1)
@@ -280,6 +283,8 @@ def main():
     script.add("watch", "%04x" % lock.A_FSC_STAT)
     script.add("watch", "%04x" % (lock.A_FSC_STAT + 4))
     script.add("watch", "%04x" % A_UW_UNCONFIRMED)
+    script.add("watch", "%04x" % A_CYCLE_SLIP)
+    script.add("watch", "%04x" % A_SEG_ERASE)
     script.add("poll", POLL_CLOCKS)
     script.add("play", "adc.hex")
     for index, item in enumerate(plan):

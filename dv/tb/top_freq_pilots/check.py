@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Check of the pilot layout frequency test: FREQ of every acquisition from the poll that first
-reads lock until the next offset reaches the ADC."""
+reads lock until the next offset reaches the ADC, and the unerased decisions of its frames."""
 
 import json
 import os
@@ -19,6 +19,8 @@ STATE_LOCK = 2
 FSC_FINE = 1 << 2
 # ADC clocks from a symbol at the ADC to the frame unit, only to name the sent frame of a lock
 FSC_LATENCY = {1: 655, 4: 246}
+# Fields of a poll: clock, ADC clocks, STATUS, OVERFLOW_SEG, STAT, FREQ, CYCLE_SLIP, SEG_ERASE
+POLL_FREQ, POLL_SLIP, POLL_SEG = 5, 6, 7
 
 
 def signed(word):
@@ -29,6 +31,7 @@ def main():
     args = toplib.parse_args(__doc__)
     with open(os.path.join(args.out, "setup.json")) as handle:
         setup = json.load(handle)
+    sent = np.load(os.path.join(args.out, "sent.npy"))
     folder = os.path.abspath(args.out)
     stop_faults = []
     trace = toplib.caplib.read_trace(os.path.join(folder, "trace.txt"), stop_faults)
@@ -44,8 +47,9 @@ def main():
         setup["case"], build, setup["sps"],
         ", ".join("%d (%d)" % tuple(b) for b in setup["blocks"]),
         len(setup["acquisitions"]), setup["esn0_db"]), flush=True)
-    if not polls or len(polls[0]) < 6:
-        return toplib.fail("%s: the polls hold no FREQ word" % setup["case"])
+    if not polls or len(polls[0]) <= POLL_SEG:
+        return toplib.fail("%s: the polls hold no FREQ, CYCLE_SLIP or SEG_ERASE word" %
+                           setup["case"])
 
     def sent_frame(poll):
         """Sent frame that the frame unit handles at a poll, from the nominal chain latency."""
@@ -53,10 +57,20 @@ def main():
             setup["timing_offset"]
         return int(np.floor(symbol / frame_len))
 
-    # Judge each acquisition from its lock until the next offset
+    # Match every delivered frame to its sent frame and judge the data of each acquisition
+    frames, faults = toplib.frames_from_beats(trace["beats"], lanes)
+    failures += faults
+    toplib.place_frames(frames, sent, setup["bits"])
+    toplib.infer_indices(frames, polls, frame_len * setup["period"] / lanes)
     acquisitions = setup["acquisitions"]
+    spans = [(str(n), item["first_frame"]) for n, item in enumerate(acquisitions)]
+    data = toplib.judge_acquisition_data(frames, sent, setup, polls, spans, failures)
+    print("%d frames received, %d LLR beats" % (len(frames), len(trace["beats"])), flush=True)
+
+    # Judge each acquisition from its lock until the next offset. The fine frequency stage starts
+    # at every acquisition, so FINE must be seen before the lock.
     errors = []
-    off = 0
+    off = unrun = 0
     for number, item in enumerate(acquisitions):
         last = acquisitions[number + 1]["change"] if number + 1 < len(acquisitions) else None
         mine = [p for p in polls if p[1] * lanes >= item["relock"]
@@ -67,16 +81,23 @@ def main():
         start = next((n for n, p in enumerate(mine) if p[4] & 0x3 == STATE_LOCK), None)
         if start is None:
             failures.append("acquisition %d: no lock after it" % number)
-            print("acquisition %d [%s]: offset %+.5f turn per symbol, no lock" % (
-                number, build, item["offset"]), flush=True)
+            print("acquisition %d [%s]: offset %+.5f turn per symbol, no lock; %s" % (
+                number, build, item["offset"], toplib.data_text(data[number], setup["esn0_db"])),
+                flush=True)
             errors.append(None)
             continue
         episode = mine[start:]
+        ran = any(p[4] & FSC_FINE for p in mine[:start + 1])
+        unrun += not ran
+        if not ran:
+            failures.append("acquisition %d: FINE not seen from the %s to the lock, so the fine "
+                            "frequency stage did not run" % (number, "RELOCK" if number else
+                                                             "reset"))
         lost = [p for p in episode if p[4] & 0x3 != STATE_LOCK]
         if lost:
             failures.append("acquisition %d: frame sync left lock at the poll of clock %d" % (
                 number, lost[0][0]))
-        frame_error = np.array([(signed(p[5]) / 2.0 ** 32 - item["offset"]) * period
+        frame_error = np.array([(signed(p[POLL_FREQ]) / 2.0 ** 32 - item["offset"]) * period
                                 for p in episode])
         worst = int(np.argmax(np.abs(frame_error)))
         lock_number = episode[0][4] >> 16
@@ -87,33 +108,48 @@ def main():
         off += beyond
         print("acquisition %d [%s]: offset %+.5f turn per symbol, lock declared in sent frame %d, "
               "FREQ over %d polls to sent frame %d off by %+.4f to %+.4f turn per pilot period, "
-              "worst %+.4f in sent frame %d (limit %.4f), %+.4f at the last poll, FINE %s%s" % (
+              "worst %+.4f in sent frame %d (limit %.4f), %+.4f at the last poll, FINE %s%s%s, "
+              "CYCLE_SLIP +%d and SEG_ERASE +%d over these polls; %s" % (
                   number, build, item["offset"], sent_frame(episode[0]), len(episode),
                   sent_frame(episode[-1]), frame_error.min(), frame_error.max(),
                   frame_error[worst], sent_frame(episode[worst]), FREQ_LIMIT, frame_error[-1],
                   "seen until %d frames after the lock" % fine_frames if fine else
-                  "not seen in lock", ", BEYOND THE BOUND" if beyond else ""), flush=True)
+                  "not seen in lock", "" if ran else ", FINE NOT SEEN BEFORE THE LOCK",
+                  ", BEYOND THE BOUND" if beyond else "",
+                  episode[-1][POLL_SLIP] - episode[0][POLL_SLIP],
+                  episode[-1][POLL_SEG] - episode[0][POLL_SEG],
+                  toplib.data_text(data[number], setup["esn0_db"])), flush=True)
         if beyond:
             failures.append("acquisition %d: FREQ %+.4f turn per pilot period off in sent frame "
                             "%d, lock declared in sent frame %d" % (
                                 number, frame_error[worst], sent_frame(episode[worst]),
                                 sent_frame(episode[0])))
 
-    # Report the spread of the worst errors
+    # Report the spread of the worst errors and the data of all acquisitions
     judged = [e for e in errors if e is not None]
+    wrong = sum(d["wrong"] for d in data)
+    checked = sum(d["bits"] for d in data)
+    data_off = sum(d["off"] for d in data)
     print("RESULT %s [%s]: %d of %d acquisitions within %.4f turn per pilot period from the lock "
-          "on; worst errors %s" % (setup["case"], build, len(judged) - off, len(acquisitions),
-                                   FREQ_LIMIT, " ".join("%+.3f" % e for e in judged)), flush=True)
-    if toplib.check_stream_counters(trace["counters"], toplib.frames_from_beats(
-            trace["beats"], lanes)[0], failures, ("UW_UNCONFIRMED", "CYCLE_SLIP", "OVERFLOW_SEG")):
+          "on; worst errors %s; %d of %d acquisitions within the bit error bound, %d of %d "
+          "unerased bits wrong (%.2e), %d frames erased whole" % (
+              setup["case"], build, len(judged) - off, len(acquisitions), FREQ_LIMIT,
+              " ".join("%+.3f" % e for e in judged), len(data) - data_off, len(data), wrong,
+              checked, wrong / checked if checked else 0.0, sum(d["whole"] for d in data)),
+          flush=True)
+    if toplib.check_stream_counters(trace["counters"], frames, failures,
+                                    ("UW_UNCONFIRMED", "CYCLE_SLIP", "SEG_ERASE", "OVERFLOW_SEG")):
         toplib.check_overflow(trace["polls"], trace["counters"]["OVERFLOW_SEG"], failures, [])
-    for fault in toplib.check_flush_tails(trace, folder, trace["counters"].get("OVERFLOW_SEG", 0)):
+    for fault in toplib.check_flush_tails(trace, folder, trace["counters"].get("OVERFLOW_SEG", 0),
+                                          [f.get("data_index", -1) for f in frames]):
         failures.append("frame completed by the idle flush: " + fault)
     for failure in failures:
         print("  %s" % failure)
     if failures:
-        return toplib.fail("%s: %d checks failed, %d of %d acquisitions off the frequency bound" % (
-            setup["case"], len(failures), off, len(acquisitions)))
+        return toplib.fail("%s: %d checks failed, %d of %d acquisitions off the frequency bound, "
+                           "%d without the fine stage, %d off the bit error bound" % (
+                               setup["case"], len(failures), off, len(acquisitions), unrun,
+                               data_off))
     print("TEST PASSED")
     return 0
 

@@ -37,9 +37,17 @@ RELOCK_DELAY_FRAMES = 0.5
 # the idle flush completes and place it in the sent stream
 TAIL_FRAMES = 4
 POLL_CLOCKS = 64
+# Clocks before each RELOCK write in which the polls stop, so that no poll in progress delays the
+# write past the clock that the script gives
+POLL_PAUSE = 256
+# Clocks from the ADC sample at or just before an item's strobe instant to the item leaving timing
+# recovery (chain latency table)
+STR_LATENCY = {1: 635, 4: 226}
 BACKPRESSURE_RUN = {1: 64, 4: 256}
 A_FSC_STAT = toplib.BASE_FSC + toplib.SEC_STAT
 A_FSC_FREQ = toplib.BASE_FSC + toplib.SEC_STAT + 0x004
+A_CYCLE_SLIP = toplib.caplib.BASE_CNT + 4 * toplib.COUNTERS.index("CYCLE_SLIP")
+A_SEG_ERASE = toplib.caplib.BASE_CNT + 4 * toplib.COUNTERS.index("SEG_ERASE")
 MODEL_TRIALS = 400
 
 # Each case: samples per symbol, PILOT_LEN and PILOT_SPACING, and the complete pilot blocks that
@@ -81,10 +89,14 @@ def model_errors(fmt, rng, trials=MODEL_TRIALS):
     return np.array(first_errors), np.array(second_errors)
 
 
-def main():
+def main(cases=CASES, sweep=None):
+    """Write the run. With sweep, the run makes one acquisition more than sweep has entries, and
+    the RELOCK of acquisition k comes sweep[k - 1] clocks after the clock in which the item of the
+    last unique-word symbol of its first frame leaves timing recovery, in place of half a frame
+    after the offset change."""
     args = toplib.parse_args(__doc__)
     started = time.time()
-    case = CASES[args.case]
+    case = cases[args.case]
     sps = case["sps"]
     fmt = waveform.FrameFormat(frame_len=FRAME_LEN, uw_len=UW_LEN, hdr_rep=HDR_REP,
                                pilot_len=case["pilot_len"], pilot_spacing=case["pilot_spacing"],
@@ -99,10 +111,11 @@ def main():
     blocks = [(int(s), int(e - s)) for s, e in zip(np.flatnonzero(pilot == 1),
                                                    np.flatnonzero(pilot == -1))]
     complete = len([b for b in blocks if b[1] == fmt.pilot_len])
-    frames = FIRST_FRAMES + FRAMES_PER_ACQUISITION * (ACQUISITIONS - 1) + TAIL_FRAMES + 2
+    count = ACQUISITIONS if sweep is None else len(sweep) + 1
+    frames = FIRST_FRAMES + FRAMES_PER_ACQUISITION * (count - 1) + TAIL_FRAMES + 2
     print("%s: %.1f Mbaud, %.4f samples per symbol, %d acquisitions over %d frames of %d symbols, "
           "PILOT_LEN %d, PILOT_SPACING %d, pilot blocks at %s, %d complete, QPSK at %.0f dB" % (
-              args.case, toplib.symbol_rate(sps, args.lanes), sps, ACQUISITIONS, frames,
+              args.case, toplib.symbol_rate(sps, args.lanes), sps, count, frames,
               fmt.frame_len, fmt.pilot_len, fmt.pilot_spacing,
               ", ".join("%d (%d)" % b for b in blocks), complete, ESN0_DB), flush=True)
     if complete != case["complete"]:
@@ -131,10 +144,14 @@ def main():
                   np.count_nonzero(np.abs(second[done]) > 1.0 / 16)) if done.any() else ""),
           flush=True)
 
-    # Draw the offsets and place them from frame starts, each followed by a RELOCK
-    offsets = np.linspace(-OFFSET_MAX, OFFSET_MAX, ACQUISITIONS)
-    offsets = offsets + rng.uniform(-0.4, 0.4, ACQUISITIONS) * (2 * OFFSET_MAX / ACQUISITIONS)
-    offsets = rng.permutation(np.clip(offsets, -OFFSET_MAX, OFFSET_MAX))
+    # Draw the offsets and place them from frame starts, each followed by a RELOCK. A case with
+    # "turn" alternates between two offsets a whole turn per pilot period apart.
+    if case.get("turn"):
+        offsets = 0.5 / pilot_period * np.where(np.arange(count) % 2, -1.0, 1.0)
+    else:
+        offsets = np.linspace(-OFFSET_MAX, OFFSET_MAX, count)
+        offsets = offsets + rng.uniform(-0.4, 0.4, count) * (2 * OFFSET_MAX / count)
+        offsets = rng.permutation(np.clip(offsets, -OFFSET_MAX, OFFSET_MAX))
 
     def frame_sample(index):
         return (LEAD + index * fmt.frame_len + timing_offset) * period
@@ -145,10 +162,17 @@ def main():
         change = 0 if index == 0 else int(round(frame_sample(first_frame)))
         relock = 0 if index == 0 else int(round(frame_sample(first_frame
                                                              + RELOCK_DELAY_FRAMES)))
+        word_clock = int(np.floor(frame_sample(first_frame) + (fmt.uw_len - 1) * period)) \
+            // args.lanes + STR_LATENCY[args.lanes]
+        if index and sweep is not None:
+            relock = (word_clock + sweep[index - 1]) * args.lanes
         acquisitions.append(dict(offset=float(offset), first_frame=first_frame, change=change,
-                                 relock=relock))
+                                 relock=relock, word_clock=word_clock))
         print("  acquisition %2d from frame %3d: offset %+.5f turn per symbol, %+.3f turn per "
-              "pilot period" % (index, first_frame, offset, offset * pilot_period), flush=True)
+              "pilot period, RELOCK at ADC clock %d, %+d clocks from the last unique-word item of "
+              "frame %d leaving timing recovery" % (
+                  index, first_frame, offset, offset * pilot_period, relock // args.lanes,
+                  relock // args.lanes - word_clock, first_frame), flush=True)
 
     # Shape the frames, then turn the carrier at a piecewise constant, phase-continuous offset
     build = waveform.build_frames(fmt, modes, np.random.default_rng(args.seed))
@@ -167,18 +191,24 @@ def main():
     clocks = waveform.write_adc(os.path.join(args.out, "adc.hex"), adc_i, adc_q, args.lanes)
     print("  %d ADC samples, %d clocks" % (len(adc_i), clocks), flush=True)
 
-    # Write the script, polling the frame unit's STAT and FREQ words
+    # Write the script, polling the frame unit's STAT and FREQ words and the cycle slip and
+    # segment erasure counters
     script = toplib.Script()
     script.add("memory", "mem.hex")
     toplib.configure(script, setup, banks=1)
     script.add("backpressure", 100, BACKPRESSURE_RUN[args.lanes])
     script.add("watch", "%04x" % A_FSC_STAT)
     script.add("watch", "%04x" % A_FSC_FREQ)
+    script.add("watch", "%04x" % A_CYCLE_SLIP)
+    script.add("watch", "%04x" % A_SEG_ERASE)
     script.add("poll", POLL_CLOCKS)
     script.add("play", "adc.hex")
     for index, item in enumerate(acquisitions[1:], 1):
+        script.at(item["relock"] // args.lanes - POLL_PAUSE, "pause_%d" % index)
+        script.add("poll", 0)
         script.at(item["relock"] // args.lanes, "relock_%d" % index)
         script.write(toplib.BASE_FSC + toplib.SEC_CTL, 1)
+        script.add("poll", POLL_CLOCKS)
     script.add("drain", 30000)
     script.add("counters")
     script.save(os.path.join(args.out, "script.txt"))
@@ -189,7 +219,7 @@ def main():
         json.dump(dict(case=args.case, lanes=args.lanes, sps=sps, frames=frames,
                        frame_len=fmt.frame_len, bits=2, lead=LEAD, period=period,
                        timing_offset=timing_offset, acquisitions=acquisitions,
-                       pilot_period=pilot_period, blocks=blocks, esn0_db=ESN0_DB,
+                       pilot_period=pilot_period, blocks=blocks, esn0_db=ESN0_DB, modes=modes,
                        layout=[int(t) for t in layout], clocks=clocks), handle)
     print("generated in %.1f s" % (time.time() - started), flush=True)
     return 0

@@ -86,8 +86,10 @@ write data before the address), `top_restart` (`RESTART` of timing recovery in f
 during an input stop), `top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to
 128 symbols), `top_recovery_lock` (the lock frame after dropouts, clipping bursts and input stops at other
 rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_recovery_pilots` (recovery and the
-lock frame with one or two complete pilot blocks a frame), `top_freq_pilots` (the loop frequency from the
-lock on at 10 dB with those layouts), `top_recovery_late_backup`, `top_recovery_late_backup_few` and
+lock frame with one or two complete pilot blocks a frame), `top_freq_pilots` and `top_freq_pilots_one8b`
+(the loop frequency from the lock on at 10 dB with those layouts, and the unerased decisions of every
+acquisition), `top_relock_word` (`RELOCK` in each clock around the judgement of a unique word in lock),
+`top_recovery_late_backup`, `top_recovery_late_backup_few` and
 `top_recovery_late_backup_far` (false unique-word candidates that are rejected only at their check, just
 before the next frame of the first clean word after a dropout), `top_freq_late_backup` and
 `top_freq_late_backup_one` (the loop frequency from the lock on at 10 dB after such a late switch to the
@@ -226,9 +228,15 @@ Data loss still open:
   Es/N0 it keeps the error of the first fine step, about 5e-4 turn per symbol rms in the frame sync model,
   which turns the data by about a quarter turn rms over the 468 data symbols of a 512-symbol frame. The
   frame sync interface gives no frequency bound for that layout, and the carrier check of the data
-  segments is off without pilots, so the wrong decisions leave unflagged. In the four frames after each
-  lock of `top_freq_late_backup` case `p0`, 16% (small) and 18% (large) of the unerased bits are wrong,
-  0.7% to 35% per acquisition, where QPSK at 10 dB gives about 0.1%. No test fails on it.
+  segments is off without pilots, so the wrong decisions leave unflagged. Over the frames of the 17 locks
+  of `top_freq_late_backup` case `p0`, 15% (small) and 18% (large) of the unerased bits are wrong, 0.5% to
+  34% per lock, where QPSK at 10 dB gives 0.08%, and that test fails on it.
+- A `RELOCK` written in the one clock in which the frame unit judges the unique word of a frame in lock
+  puts the unit in confirm on that word without loading the coarse estimate or running the fine frequency
+  stage, so lock is declared two frames later on the frequency of the previous lock. Most frames of such
+  a lock are erased whole, but in `top_relock_word` case `turn8` (small build), where that frequency is
+  about 0.93 turn per pilot period off the new offset, two frames leave 132 unerased data symbols each
+  with more than half of their bits wrong.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, each with the messages of
 its failure in `known_failure` lines:
@@ -248,13 +256,22 @@ its failure in `known_failure` lines:
   four frames after its first, the first clean frame starts 6.01 (small) or 7.01 (large) frame lengths
   after it, and from reset 2 (small) or 3 (large) more frames after the lock frame are erased. The
   requirements ask for 4 frame lengths whatever the pilot layout.
-- `top_freq_pilots` (both builds): at 10 dB Es/N0 with the same layouts, the loop frequency is more than
-  1/16 turn per pilot period off after the lock in 69 of 112 acquisitions (small) and 71 of 112 (large).
-  With one complete block the stage leaves its first-step error, up to about 0.5 turn per pilot period
-  in these runs. The pilot loop pulls it in only slowly with one block a frame, and not at all while the
-  block phase errors pass `SLIP_THRESH`, so every acquisition whose error passed about 0.05 turn per
-  pilot period left all its frames wholly erased up to the next offset, 5 frames or more after the lock
-  frame. With two blocks the second step lands only at the second block of the lock frame.
+- `top_freq_pilots_one8b` (both builds): with one complete pilot block of 8 symbols a frame at 10 dB
+  Es/N0, acquisition 15 of the run (offset -0.00362 turn per symbol) settles +0.967 turn per pilot period
+  off, as the unique-word pair of the second fine step can when the first-step error passes half a turn
+  over its lag (about one acquisition in 180 by the frame sync interface). Its pilot blocks then pass
+  `SLIP_THRESH` as cycle slips (12 in the small build, 11 in the large), which leave the loop frequency
+  alone, so `FREQ` is still 0.945 turn per pilot period off at the end of the file while frame lock
+  holds. The carrier check of the data segments erases all 11 frames of that lock whole, so no wrong
+  decision leaves unflagged, but the data stay lost until a `RELOCK`. The other 15 acquisitions, and the
+  96 acquisitions of each build in `top_freq_pilots`, stay within 1/16 turn per pilot period and the bit
+  error bound of the check.
+- `top_relock_word` (both builds): a `RELOCK` in the clock in which the frame unit judges the unique word
+  of a frame in lock, 10 or 11 clocks after the word's last item leaves timing recovery, starts an
+  acquisition without the coarse estimate and the fine stage (the data loss above) in 3 of the 31
+  acquisitions of every case in the small build, and in 1, 4 and 3 in the large build. Lock is then
+  declared on the previous lock's frequency, 0.12 to 1.84 turn per pilot period off the new offset, and
+  in case `turn8` the small build delivers unflagged wrong decisions.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
   leave erased at the output rate, so input after the stall is dropped until they drain. In the small
   build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
@@ -278,11 +295,14 @@ its failure in `known_failure` lines:
   takes its first step only in the lock frame, so none of the 48 lock frames of a build has its header
   decided, and at the poll that first reads lock `FREQ` still holds the backup's coarse estimate, up to
   0.68 turn per pilot period off. With pilot blocks of 4 every 140 symbols the loop frequency stays within
-  1/16 turn per pilot period from the lock on in 12 of 32 acquisitions (small) and 16 of 32 (large).
-- `top_freq_late_backup_one` (both builds): with one complete pilot block a frame the stage ends without
-  its second step, as in `top_freq_pilots`, and after the late switch its first step comes only in the
-  lock frame, so the loop frequency is more than 1/16 turn per pilot period off after the lock in 12 of 16
-  acquisitions (small) and 11 of 16 (large).
+  1/16 turn per pilot period from the lock on in 12 of 32 acquisitions (small) and 16 of 32 (large). The
+  data of every lock with pilots stay within the bit error bound of the check, and without pilots (case
+  `p0`) 15 of the 17 locks (small) and 16 (large) fail it, as the data loss above states.
+- `top_freq_late_backup_one` (both builds): with one complete pilot block a frame and the late switch,
+  the fine frequency stage takes its first step only in the lock frame and ends there, so the loop
+  frequency is more than 1/16 turn per pilot period off at the polls that first read lock in 12 of 16
+  acquisitions (small) and 11 of 16 (large), up to 1.23 turn per pilot period. Every lock frame and up to
+  three frames after it leave erased whole, and the data of every lock stay within the bit error bound.
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
