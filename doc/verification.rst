@@ -743,7 +743,7 @@ wrong when its LLR is nonzero and of the wrong sign. The check prints the erased
 unerased bits of every frame, and for each acquisition the frames erased whole and its bit error rate.
 It fails when more than 1e-2 of an acquisition's unerased bits, and more than 4 of them, are wrong, or
 when a frame with unerased symbols matches no sent frame. Gray-labelled QPSK has a bit error rate of
-Q(sqrt(Es/N0)), 7.8e-4 at 10 dB, and the chain gave 0.9e-3 to 1.5e-3 over whole runs, so the bound
+Q(sqrt(Es/N0)), 7.8e-4 at 10 dB, and the chain gave 0.7e-3 to 1.5e-3 over whole runs, so the bound
 leaves a factor of about 7 for the phase errors that the carrier check of the data segments lets
 through (a phase error of ``SEG_THRESH``, 16.9 degrees, over a whole segment gives 8.8e-3). A loop a
 whole turn per pilot period off leaves about half of the bits between two references wrong. The floor
