@@ -767,8 +767,8 @@ and runs the fine frequency stage. The runs are those of ``top_freq_pilots`` wit
 the layouts below, except that the ``RELOCK`` of each later acquisition comes a set number of clocks
 after the clock in which the on-time item of the last unique-word symbol of the frame of its offset change
 leaves timing recovery (chain latency table). The 30 numbers run from 6 to 15 clocks three times over.
-The clock in which the word is judged varies by a clock or two with the word's place against the clock,
-so every clock of that span is met. Case ``turn8`` alternates between two offsets a whole turn per pilot
+The clock in which the word is judged moves by a clock or two with the word's place against the clock,
+so each number is used three times. Case ``turn8`` alternates between two offsets a whole turn per pilot
 period apart (+0.0024 and -0.0024 turn per symbol), so that an acquisition that keeps the previous
 frequency sees its pilot blocks nearly in phase.
 
