@@ -18,8 +18,8 @@ The unit is built from ``pkd_fsc`` (configuration, rotator side path, unit wirin
 (input register, flywheel, tagging, NCO), ``pkd_fsc_ref`` (front-end loop hold), ``pkd_fsc_desc``
 (descriptor table), ``pkd_fsc_corr`` (correlator history and sums), ``pkd_fsc_tree`` (pipelined adder
 tree), ``pkd_fsc_det`` (peak test), ``pkd_fsc_pil`` (pilot test), ``pkd_fsc_sync`` (lock state), ``pkd_fsc_rot`` (rotator),
-``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_car`` (carrier loop and header vote), ``pkd_fsc_acc`` (block
-sums of the carrier loop), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power
+``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_shd`` (backup measurement), ``pkd_fsc_car`` (carrier loop and
+header vote), ``pkd_fsc_acc`` (block sums of the carrier loop), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power
 estimates) and ``pkd_fsc_out`` (output delay). The fine frequency stage shares the reciprocal ``pkd_recip`` with the
 demapper.
 
@@ -184,11 +184,12 @@ The angle of the first accepted window of a clock is taken by a 16-iteration vec
 the correlator shares with the carrier loop, on 27 bits. The angle of a window becomes the coarse
 frequency when the window is acquired, so the correlator sends its windows only while the unit searches.
 Each result also carries the normalized sums of its window, and the lock state sends those of a backup
-candidate once, when the backup replaces a rejected candidate (Backup candidates, below). The 16-bit
-normalized sum sign-extended to the CORDIC width gives exactly the angle of a 19-bit CORDIC, because
-neither can overflow. A request takes the CORDIC ahead of the carrier blocks, which then wait one clock.
-This happens in the few clocks after the unit returns to search and once at each switch to a backup. The
-angle, in ``2^-16`` turn per symbol, is the coarse frequency, because the differential product removes
+candidate once when it becomes the oldest backup and once when it replaces a rejected candidate (Backup
+candidates, below). The 16-bit normalized sum sign-extended to the CORDIC width gives exactly the angle
+of a 19-bit CORDIC, because neither can overflow. A request takes the CORDIC ahead of the carrier
+blocks, which then wait one clock. This happens in the few clocks after the unit returns to search, at
+each switch to a backup and once for each new oldest backup. A switch and its new oldest backup ask in
+two consecutive clocks. The angle, in ``2^-16`` turn per symbol, is the coarse frequency, because the differential product removes
 the modulation and leaves ``exp(j 2 pi f)``.
 
 Every register of the unit that holds control state has an asynchronous reset, including the registered
@@ -296,6 +297,75 @@ therefore gets no unique word from that frame and ends in frame 2 of the acquisi
 comes in the candidate's own frame, before the frame ends, so it leaves the backup a whole frame ahead of
 its next frame, except when the failing block is the last one of that frame. The frame sync interface
 section (Frame lock and the first frame) gives these distances in symbols.
+
+Backup measurement
+~~~~~~~~~~~~~~~~~~
+
+``pkd_fsc_shd`` measures the next unique word and header of the oldest backup at that backup's own
+coarse frequency, beside the carrier loop, so that a switch that comes too late for the loop to derotate
+that word at the new frequency still gives the fine frequency stage a first-step frame. It takes the raw
+on-time symbols that the tagging stage sends to the correlator, with their symbol numbers and erasure
+tags, and it needs no other item of the stream.
+
+When a backup becomes the oldest, ``pkd_fsc_sync`` sends its two sums to the angle CORDIC once
+(``fsc_head_req``). The request goes in the clock after the change, or one clock later when a switch
+sends the taken backup's sums in that clock, so the lock state never makes two requests in one clock and
+the correlator makes none outside search. The request sets the top bit of the CORDIC tag, so its result
+loads nothing, and ``pkd_fsc_shd`` keeps the newest such result with its symbol number. A switch sends
+the same sums again, and the CORDIC gives the same angle, so the frequency of the measurement, the angle
+when ``FREQ_EN`` is 1 and zero otherwise, is exactly what the switch loads into the loop. The path still
+compares the two at the load, and a FRAME commit of ``FREQ_EN`` between them makes the measurement not
+usable.
+
+For a backup whose window ends at symbol number ``n``, the path measures the symbols numbered
+``n + FRAME_LEN - UW_LEN + 1`` to ``n + FRAME_LEN + 4*HDR_REP``, the unique word and header of the frame
+that the backup predicts, as positions 0 to ``UW_LEN + 4*HDR_REP - 1``. Symbol numbers step by two over a
+skip and stand still at an insert, as the flywheel counts, so a slip between the backup and this span
+leaves the positions right. A slip inside the span, seen as a symbol number that does not follow the one
+before by exactly one, from the word's first symbol to the first symbol after the header, makes the
+measurement not usable. The path arms for the oldest backup once its angle is known, and only while no
+symbol of the span has reached it, so a backup whose angle comes too late is not measured.
+
+The phase of position ``p`` is ``p`` times the coarse angle, in 2^-16 turn. That is exactly the top half
+of the loop phase after a coarse load, because the loaded frequency has a zero low half. The symbols pass
+one ``pkd_fsc_rot`` per correlator symbol lane (two in the large build, one in the small) with their
+position, sign and class beside them. The sums are those of ``pkd_fsc_acc``, 24 bits each with erased
+symbols left out: the unique-word sum with the pattern signs, the half-word sums ``A1`` and ``A2``, and
+the four header-bit sums. After the header the bits are voted one per clock with two 16-bit multipliers,
+bits 19 to 4 of each bit sum against bits 23 to 8 of the unique-word sum as the header vote does, and the
+header sum with the decided signs is formed. The phase reported for the word's centre is that of the
+middle symbol, position ``(UW_LEN - 1)/2`` rounded down, plus half the angle for an even length.
+
+Every coarse load of a switch (``fsc_car_coarse_switch`` set) gets one answer, a pulse of
+``fsc_shd_valid`` with ``fsc_shd_ok``, the four sums and the centre phase, in a later clock and before
+the next coarse load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Switch
+     - Answer
+   * - To the measured backup, whose word starts 16 symbols or more after the coarse load
+     - ``fsc_shd_ok`` 0 in the clock after the load. The loop takes a word whose first symbol is tagged 3
+       clocks or more after the load, so the fine stage measures this one itself.
+   * - To the measured backup, whose word has begun or starts within 16 symbols of the load
+     - In the clock after the load or 3 clocks after the header's last symbol leaves the unit,
+       whichever is later. ``fsc_shd_ok`` is 1 when both half words and the header hold a symbol that was not erased
+       and the span holds no slip.
+   * - To another backup: one that was not the oldest when it could be armed, or the window accepted in
+       the clock of the rejection
+     - ``fsc_shd_ok`` 0 in the clock after the load.
+   * - Followed by another acquisition or switch before the answer
+     - ``fsc_shd_ok`` 0 in the clock after the new acquisition when the load had come. A switch whose
+       load had not come gets no load and no answer, because the new acquisition takes the coarse load.
+   * - Followed by a return to search or a FRAME commit that changes the layout before the answer
+     - ``fsc_shd_ok`` 0 in the clock after the load.
+
+The path follows the oldest backup. It drops its measurement when the oldest changes without a switch to
+it, at a new oldest after a switch, a passed check, lock, a return to search or a layout commit, except
+while a switch to the measured backup waits for its answer. It measures one backup at a time, so a new
+oldest whose word starts before that answer is not measured, and a switch to it is answered with
+``fsc_shd_ok`` 0.
 
 Pilot test
 ----------
@@ -864,6 +934,24 @@ pulse, or later when a test holds it back.
        ``CONFIRM_N`` 1 the fine stage erases the lock frame and the next frame is clean. Before the
        backup candidates every case declared lock one frame later, and before the pilot test the late
        copy left the lock frame wholly erased
+   * - ``fsc_shadow``
+     - The frame format of the late backup: 512-symbol frames with a 32-symbol unique word, ``HDR_REP``
+       3 and pilot blocks of 4 every 140 data symbols (9 pilot pairs a frame), 40 dB at 0.003 turn per
+       symbol, the items erased up to the end of frame 0's header, and copies of the unique word on a
+       QPSK point that turns 0.02 turn per symbol faster than the carrier. Seven cases: a copy ending 32
+       symbols before frame 1's word ends, alone, with three header symbols of frame 2 erased, with a
+       symbol of frame 2's word erased, with a skip and an insert in frame 1's data, and with a skip in
+       frame 2's header; a copy early in frame 0 and one ending 42 symbols before frame 1's word ends; a
+       copy in frame 1's data after the word
+     - Every coarse load of a switch answered once, after it. Each late switch to frame 1's word is
+       answered with ``fsc_shd_ok`` 1 and the sums and centre phase of frame 2's word and header
+       derotated at the backup's coarse angle, bit-exact to the rotator model, erased symbols left out
+       and positions counted across the slips before the span. That angle lies within 4 LSB of the
+       angle of the window's correlator sum and equals the angle the switch loads. A skip in the span
+       gives ``fsc_shd_ok`` 0, and so does the erased word, whose check fails before the measurement
+       completes. The early switch of the two-copy case is answered with ``fsc_shd_ok`` 0 in the clock
+       after its load, and the measurement then serves the late switch to frame 1's word. The copy
+       after the word is armed and dropped when the passed check empties the queue, with no answer
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
@@ -877,7 +965,13 @@ a tentative frame is open only in confirm and its items never carry ``fsc_lock``
 confirm or lock only when ``str_lock`` was high in the clock before (``a_str_lock_kept``), that the first
 correlator tags of a new epoch carry the positions the acquisition places (``a_epoch_placed``), that
 backups are held only in confirm, packed oldest first and at least 4 symbols apart, and that a switch to
-a backup comes only with a rejection and keeps the unit in confirm, that a failed pilot verdict rejects
+a backup comes only with a rejection and keeps the unit in confirm, that the correlator, a switch and a new
+oldest backup never ask for the CORDIC in one clock and that the oldest backup's request names the
+current oldest (``a_aux_single``, ``a_head_req_current``), that no coarse load falls in the clock that
+places the flywheel, that every coarse load of a switch gets exactly one answer of the backup
+measurement, in its clock or later and before the next coarse load, and none comes without one
+(``a_shd_after_load``, ``a_shd_before_next_load``), that a switch to the measured backup loads the
+angle the measurement used (``a_shd_same_angle``), that a failed pilot verdict rejects
 only the candidate of its own epoch in confirm and then acts as a failed check does
 (``a_pilot_reject_own``, ``a_pilot_reject_acts``, ``a_pilot_verdict_judged``), that an entry
 written for an erased header keeps the previous mode, and that the fine stage holds no unique-word measurement in

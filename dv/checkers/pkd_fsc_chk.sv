@@ -87,7 +87,19 @@ module pkd_fsc_chk #(
     input logic                fsc_pil_pass,
     input logic [         1:0] fsc_pil_epoch,
     input logic                fsc_pil_fail,
-    input logic                fsc_sync_abort
+    input logic                fsc_sync_abort,
+    input logic                fsc_aux_pick,
+    input logic                fsc_head_req,
+    input logic                fsc_head_v,
+    input logic [        15:0] fsc_head_abs,
+    input logic [        15:0] fsc_head_req_abs,
+    input logic                fsc_coarse_valid,
+    input logic                fsc_coarse_switch,
+    input logic [        15:0] fsc_coarse,
+    input logic                fsc_shd_valid,
+    input logic                fsc_shd_mine,
+    input logic                fsc_shd_active,
+    input logic [        15:0] fsc_shd_ang
 );
 
   // Lanes at and above the count carry zeros
@@ -254,6 +266,51 @@ module pkd_fsc_chk #(
 
   c_pilot_reject :
   cover property (@(posedge clk) disable iff (!rst_n) fsc_pil_fail && !fsc_sync_abort);
+
+  // The correlator, the switch and the oldest backup never ask for the CORDIC in one clock, and a
+  // backup's request carries the sums of the backup that is oldest when it goes out
+  a_aux_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({fsc_aux_pick, fsc_swap_req, fsc_head_req}));
+
+  a_head_req_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_head_req |-> fsc_head_v && fsc_head_req_abs == fsc_head_abs);
+
+  // A coarse load never falls in the clock that places the flywheel, so the backup measurement can
+  // tell the load of a switch from the switch that follows it
+  a_coarse_not_at_rebase :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fsc_acq_v && fsc_coarse_valid));
+
+  // Every coarse load of a switch gets exactly one answer of the backup measurement, in its own
+  // clock or later and before the next coarse load, and no answer comes without one
+  logic shd_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shd_owed <= 1'b0;
+    end else if (fsc_shd_valid) begin
+      shd_owed <= 1'b0;
+    end else if (fsc_coarse_valid && fsc_coarse_switch) begin
+      shd_owed <= 1'b1;
+    end
+  end
+
+  a_shd_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_shd_valid |-> shd_owed || (fsc_coarse_valid && fsc_coarse_switch));
+
+  a_shd_before_next_load :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_coarse_valid |-> !shd_owed);
+
+  // The switch loads exactly the coarse angle that the measured backup was derotated with
+  a_shd_same_angle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_coarse_valid && fsc_coarse_switch && fsc_shd_mine && fsc_shd_active)
+      |-> fsc_coarse == fsc_shd_ang);
+
+  c_shd_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_shd_valid && fsc_shd_mine);
 
   // A frame started in lock gets its descriptor before lock is given up
   a_desc_before_unlock :
@@ -512,5 +569,17 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_pil_pass       (fsc_corr_pil_pass),
     .fsc_pil_epoch      (fsc_corr_pil_epoch),
     .fsc_pil_fail       (u_sync.fsc_pil_fail_c),
-    .fsc_sync_abort     (fsc_relock_r || fsc_idle_r || u_sync.fsc_str_fall || fsc_relayout)
+    .fsc_sync_abort     (fsc_relock_r || fsc_idle_r || u_sync.fsc_str_fall || fsc_relayout),
+    .fsc_aux_pick       (fsc_aux_pick),
+    .fsc_head_req       (fsc_head_req),
+    .fsc_head_v         (fsc_head_v),
+    .fsc_head_abs       (fsc_head_abs),
+    .fsc_head_req_abs   (fsc_head_req_abs),
+    .fsc_coarse_valid   (fsc_car_coarse_valid),
+    .fsc_coarse_switch  (fsc_car_coarse_switch),
+    .fsc_coarse         (fsc_corr_ang),
+    .fsc_shd_valid      (fsc_shd_valid),
+    .fsc_shd_mine       (u_shd.fsc_shd_hv_mine),
+    .fsc_shd_active     (u_shd.fsc_shd_st != 3'd0),
+    .fsc_shd_ang        (u_shd.fsc_shd_ang_t)
 );

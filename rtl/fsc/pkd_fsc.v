@@ -418,7 +418,7 @@ module pkd_fsc (
   wire [SYM*TAG_W-1:0] fsc_corr_res_tag;
   wire fsc_corr_ang_valid;
   wire [15:0] fsc_corr_ang;
-  wire [POS_W-1:0] fsc_corr_ang_tag;
+  wire [POS_W:0] fsc_corr_ang_tag;
   wire [SYM*16-1:0] fsc_corr_res_i;
   wire [SYM*16-1:0] fsc_corr_res_q;
   wire fsc_corr_pick_valid;
@@ -485,52 +485,140 @@ module pkd_fsc (
   wire fsc_swap_req;
   wire [15:0] fsc_swap_x;
   wire [15:0] fsc_swap_y;
+  wire fsc_head_v;
+  wire [POS_W-1:0] fsc_head_abs;
+  wire fsc_head_req;
+  wire [15:0] fsc_head_req_x;
+  wire [15:0] fsc_head_req_y;
+  wire [POS_W-1:0] fsc_head_req_abs;
   wire fsc_car_coarse_valid;
+  wire fsc_car_coarse_switch;
+
+  // Results of the backup measurement's own requests carry the top tag bit and load nothing
+  wire fsc_main_ang_valid = fsc_corr_ang_valid && !fsc_corr_ang_tag[POS_W];
+  wire fsc_shd_ang_valid = fsc_corr_ang_valid && fsc_corr_ang_tag[POS_W];
 
   pkd_fsc_sync #(
       .SYM  (SYM),
       .TAG_W(TAG_W)
   ) u_sync (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .fsc_corr_res_valid  (fsc_corr_res_valid),
-      .fsc_corr_res_accept (fsc_corr_res_accept),
-      .fsc_corr_res_tag    (fsc_corr_res_tag),
-      .fsc_corr_res_i      (fsc_corr_res_i),
-      .fsc_corr_res_q      (fsc_corr_res_q),
-      .fsc_corr_ang_valid  (fsc_corr_ang_valid),
-      .fsc_corr_ang_tag    (fsc_corr_ang_tag),
-      .fsc_pil_valid       (fsc_corr_pil_valid),
-      .fsc_pil_pass        (fsc_corr_pil_pass),
-      .fsc_pil_epoch       (fsc_corr_pil_epoch),
-      .fsc_pil_abs         (fsc_corr_pil_abs),
-      .fsc_uw_last_r       (fsc_uw_last_r),
-      .fsc_frame_len_r     (fsc_frame_len_r),
-      .fsc_confirm_n_r     (fsc_confirm_n_r),
-      .fsc_miss_n_r        (fsc_miss_n_r),
-      .fsc_relock_r        (fsc_relock_r),
-      .fsc_idle_r          (fsc_idle_r),
-      .fsc_relayout        (fsc_relayout),
-      .fsc_str_lock_r      (fsc_str_lock_r),
-      .fsc_frame_start_s1  (fsc_frame_start_s1),
-      .fsc_next_busy       (fsc_next_busy),
-      .fsc_state           (fsc_state),
-      .fsc_epoch           (fsc_epoch),
-      .fsc_acq_v           (fsc_acq_v),
-      .fsc_acq_abs         (fsc_acq_abs),
-      .fsc_acq_ref         (fsc_acq_ref),
-      .fsc_uw_good         (fsc_uw_good),
-      .fsc_unlock          (fsc_unlock),
-      .fsc_try             (fsc_try),
-      .fsc_try_start       (fsc_try_start),
-      .fsc_try_fail        (fsc_try_fail),
-      .fsc_swap_req        (fsc_swap_req),
-      .fsc_swap_x          (fsc_swap_x),
-      .fsc_swap_y          (fsc_swap_y),
-      .fsc_car_coarse_valid(fsc_car_coarse_valid),
-      .fsc_evt_lock        (fsc_evt_lock),
-      .fsc_evt_unlock      (fsc_evt_unlock),
-      .fsc_evt_unconfirmed (fsc_evt_unconfirmed)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .fsc_corr_res_valid   (fsc_corr_res_valid),
+      .fsc_corr_res_accept  (fsc_corr_res_accept),
+      .fsc_corr_res_tag     (fsc_corr_res_tag),
+      .fsc_corr_res_i       (fsc_corr_res_i),
+      .fsc_corr_res_q       (fsc_corr_res_q),
+      .fsc_corr_ang_valid   (fsc_main_ang_valid),
+      .fsc_corr_ang_tag     (fsc_corr_ang_tag[POS_W-1:0]),
+      .fsc_pil_valid        (fsc_corr_pil_valid),
+      .fsc_pil_pass         (fsc_corr_pil_pass),
+      .fsc_pil_epoch        (fsc_corr_pil_epoch),
+      .fsc_pil_abs          (fsc_corr_pil_abs),
+      .fsc_uw_last_r        (fsc_uw_last_r),
+      .fsc_frame_len_r      (fsc_frame_len_r),
+      .fsc_confirm_n_r      (fsc_confirm_n_r),
+      .fsc_miss_n_r         (fsc_miss_n_r),
+      .fsc_relock_r         (fsc_relock_r),
+      .fsc_idle_r           (fsc_idle_r),
+      .fsc_relayout         (fsc_relayout),
+      .fsc_str_lock_r       (fsc_str_lock_r),
+      .fsc_frame_start_s1   (fsc_frame_start_s1),
+      .fsc_next_busy        (fsc_next_busy),
+      .fsc_state            (fsc_state),
+      .fsc_epoch            (fsc_epoch),
+      .fsc_acq_v            (fsc_acq_v),
+      .fsc_acq_abs          (fsc_acq_abs),
+      .fsc_acq_ref          (fsc_acq_ref),
+      .fsc_uw_good          (fsc_uw_good),
+      .fsc_unlock           (fsc_unlock),
+      .fsc_try              (fsc_try),
+      .fsc_try_start        (fsc_try_start),
+      .fsc_try_fail         (fsc_try_fail),
+      .fsc_swap_req         (fsc_swap_req),
+      .fsc_swap_x           (fsc_swap_x),
+      .fsc_swap_y           (fsc_swap_y),
+      .fsc_head_v           (fsc_head_v),
+      .fsc_head_abs         (fsc_head_abs),
+      .fsc_head_req         (fsc_head_req),
+      .fsc_head_req_x       (fsc_head_req_x),
+      .fsc_head_req_y       (fsc_head_req_y),
+      .fsc_head_req_abs     (fsc_head_req_abs),
+      .fsc_car_coarse_valid (fsc_car_coarse_valid),
+      .fsc_car_coarse_switch(fsc_car_coarse_switch),
+      .fsc_evt_lock         (fsc_evt_lock),
+      .fsc_evt_unlock       (fsc_evt_unlock),
+      .fsc_evt_unconfirmed  (fsc_evt_unconfirmed)
+  );
+
+  // Measure the oldest backup's next unique word and header at its own coarse frequency
+  wire [SYM*POS_W-1:0] fsc_sym_abs;
+  // The measurement is read by the bound checker and the testbench only
+  // verilator lint_off UNUSEDSIGNAL
+  wire fsc_shd_valid;
+  wire fsc_shd_ok;
+  wire [23:0] fsc_shd_uw_i;
+  wire [23:0] fsc_shd_uw_q;
+  wire [23:0] fsc_shd_h1_i;
+  wire [23:0] fsc_shd_h1_q;
+  wire [23:0] fsc_shd_h2_i;
+  wire [23:0] fsc_shd_h2_q;
+  wire [23:0] fsc_shd_hdr_i;
+  wire [23:0] fsc_shd_hdr_q;
+  wire [15:0] fsc_shd_phase;
+  // verilator lint_on UNUSEDSIGNAL
+
+  generate
+    for (lane = 0; lane < SYM; lane = lane + 1) begin : g_sym_abs
+      assign fsc_sym_abs[POS_W*lane+:POS_W] = fsc_sym_tag[TAG_W*lane+:POS_W];
+    end
+  endgenerate
+
+  pkd_fsc_shd #(
+      .SYM(SYM)
+  ) u_shd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsc_shd_cnt      (fsc_sym_cnt),
+      .fsc_shd_i        (fsc_sym_i),
+      .fsc_shd_q        (fsc_sym_q),
+      .fsc_shd_erase    (fsc_sym_erase),
+      .fsc_shd_abs      (fsc_sym_abs),
+      .fsc_uw_pat_r     (fsc_uw_pat_r),
+      .fsc_uw_len_r     (fsc_uw_len_r),
+      .fsc_uw_last_r    (fsc_uw_last_r),
+      .fsc_frame_len_r  (fsc_frame_len_r),
+      .fsc_hdr_end_r    (fsc_hdr_end_r),
+      .fsc_hdr_last_r   (fsc_hdr_last_r),
+      .fsc_hb1_r        (fsc_hb1_r[7:0]),
+      .fsc_hb2_r        (fsc_hb2_r[7:0]),
+      .fsc_hb3_r        (fsc_hb3_r[7:0]),
+      .fsc_half_r       (fsc_half_r[7:0]),
+      .fsc_freq_en_r    (fsc_freq_en_r),
+      .fsc_state        (fsc_state),
+      .fsc_relayout     (fsc_relayout),
+      .fsc_head_v       (fsc_head_v),
+      .fsc_head_abs     (fsc_head_abs),
+      .fsc_shd_ang_valid(fsc_shd_ang_valid),
+      .fsc_shd_ang      (fsc_corr_ang),
+      .fsc_shd_ang_tag  (fsc_corr_ang_tag[POS_W-1:0]),
+      .fsc_acq_v        (fsc_acq_v),
+      .fsc_swap_req     (fsc_swap_req),
+      .fsc_acq_abs      (fsc_acq_abs),
+      .fsc_coarse_valid (fsc_car_coarse_valid),
+      .fsc_coarse_switch(fsc_car_coarse_switch),
+      .fsc_coarse       (fsc_corr_ang),
+      .fsc_shd_valid    (fsc_shd_valid),
+      .fsc_shd_ok       (fsc_shd_ok),
+      .fsc_shd_uw_i     (fsc_shd_uw_i),
+      .fsc_shd_uw_q     (fsc_shd_uw_q),
+      .fsc_shd_h1_i     (fsc_shd_h1_i),
+      .fsc_shd_h1_q     (fsc_shd_h1_q),
+      .fsc_shd_h2_i     (fsc_shd_h2_i),
+      .fsc_shd_h2_q     (fsc_shd_h2_q),
+      .fsc_shd_hdr_i    (fsc_shd_hdr_i),
+      .fsc_shd_hdr_q    (fsc_shd_hdr_q),
+      .fsc_shd_phase    (fsc_shd_phase)
   );
 
   // Derotate every T/2 sample
@@ -639,15 +727,18 @@ module pkd_fsc (
 
   // Share the carrier CORDIC with the correlator
   // The correlator asks for the angle of every accepted window while the unit searches, and the
-  // lock state asks once for the stored sums of the backup that replaces a rejected candidate.
-  wire fsc_aux_valid = (fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH)) || fsc_swap_req;
-  wire [15:0] fsc_aux_x = fsc_swap_req ? fsc_swap_x : fsc_corr_pick_i;
-  wire [15:0] fsc_aux_y = fsc_swap_req ? fsc_swap_y : fsc_corr_pick_q;
-  wire [POS_W-1:0] fsc_aux_tag = fsc_swap_req ? fsc_acq_abs : fsc_corr_pick_tag;
+  // lock state asks once for the stored sums of the backup that replaces a rejected candidate and
+  // once for every new oldest backup. The three never ask in one clock.
+  wire fsc_aux_pick = fsc_corr_pick_valid && (fsc_state == PKD_FSC_STATE_SEARCH);
+  wire fsc_aux_valid = fsc_aux_pick || fsc_swap_req || fsc_head_req;
+  wire [15:0] fsc_aux_x = fsc_swap_req ? fsc_swap_x : (fsc_head_req ? fsc_head_req_x : fsc_corr_pick_i);
+  wire [15:0] fsc_aux_y = fsc_swap_req ? fsc_swap_y : (fsc_head_req ? fsc_head_req_y : fsc_corr_pick_q);
+  wire [POS_W:0] fsc_aux_tag = fsc_swap_req ? {1'b0, fsc_acq_abs}
+      : (fsc_head_req ? {1'b1, fsc_head_req_abs} : {1'b0, fsc_corr_pick_tag});
 
   pkd_fsc_car #(
       .LANES(LANES),
-      .AUX_TAG_W(POS_W)
+      .AUX_TAG_W(POS_W + 1)
   ) u_car (
       .clk(clk),
       .rst_n(rst_n),

@@ -37,7 +37,14 @@ module pkd_fsc_sync (
     fsc_swap_req,
     fsc_swap_x,
     fsc_swap_y,
+    fsc_head_v,
+    fsc_head_abs,
+    fsc_head_req,
+    fsc_head_req_x,
+    fsc_head_req_y,
+    fsc_head_req_abs,
     fsc_car_coarse_valid,
+    fsc_car_coarse_switch,
     fsc_evt_lock,
     fsc_evt_unlock,
     fsc_evt_unconfirmed
@@ -94,7 +101,14 @@ module pkd_fsc_sync (
   output reg fsc_swap_req;
   output reg [VEC_W-1:0] fsc_swap_x;
   output reg [VEC_W-1:0] fsc_swap_y;
+  output wire fsc_head_v;
+  output wire [POS_W-1:0] fsc_head_abs;
+  output reg fsc_head_req;
+  output reg [VEC_W-1:0] fsc_head_req_x;
+  output reg [VEC_W-1:0] fsc_head_req_y;
+  output reg [POS_W-1:0] fsc_head_req_abs;
   output wire fsc_car_coarse_valid;
+  output wire fsc_car_coarse_switch;
   output reg [PKD_EVT_W-1:0] fsc_evt_lock;
   output reg [PKD_EVT_W-1:0] fsc_evt_unlock;
   output reg [PKD_EVT_W-1:0] fsc_evt_unconfirmed;
@@ -120,6 +134,7 @@ module pkd_fsc_sync (
   reg [3:0] fsc_conf_cnt;
   reg [3:0] fsc_miss_cnt;
   reg fsc_coarse_pend;
+  reg fsc_coarse_sw;
   reg [POS_W-1:0] fsc_coarse_abs;
   reg fsc_acq_c;
   reg [POS_W-1:0] fsc_acq_abs_c;
@@ -399,6 +414,7 @@ module pkd_fsc_sync (
       fsc_acq_ref <= {POS_W{1'b0}};
       fsc_swap_req <= 1'b0;
       fsc_coarse_pend <= 1'b0;
+      fsc_coarse_sw <= 1'b0;
       fsc_coarse_abs <= {POS_W{1'b0}};
       fsc_uw_good <= 1'b0;
       fsc_evt_lock <= {PKD_EVT_W{1'b0}};
@@ -431,6 +447,7 @@ module pkd_fsc_sync (
         fsc_acq_abs <= fsc_rebase_abs;
         fsc_acq_ref <= fsc_swap_c ? fsc_reject_abs : fsc_acq_abs_c;
         fsc_coarse_pend <= 1'b1;
+        fsc_coarse_sw <= fsc_swap_c;
         fsc_coarse_abs <= fsc_rebase_abs;
       end else if (fsc_corr_ang_valid && (fsc_corr_ang_tag == fsc_coarse_abs)) begin
         fsc_coarse_pend <= 1'b0;
@@ -451,5 +468,36 @@ module pkd_fsc_sync (
   end
 
   assign fsc_car_coarse_valid = fsc_coarse_pend && fsc_corr_ang_valid && (fsc_corr_ang_tag == fsc_coarse_abs);
+  assign fsc_car_coarse_switch = fsc_coarse_sw;
+
+  // Ask for the coarse angle of every new oldest backup
+  // The backup measurement needs the frequency before the backup's next unique word arrives. The
+  // switch sends the taken backup's sums in the clock after it, so a new head found in that clock
+  // asks one clock later and the two requests never meet at the CORDIC.
+  reg fsc_head_pend;
+  wire fsc_head_new = fsc_bk_v_c[0]
+      && !(fsc_bk_v[0] && (fsc_bk_entry[POS_W-1:0] == fsc_bk_entry_c[POS_W-1:0]));
+  wire fsc_head_ask = fsc_bk_v_c[0] && (fsc_head_new || fsc_head_pend);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_head_pend <= 1'b0;
+      fsc_head_req  <= 1'b0;
+    end else begin
+      fsc_head_pend <= fsc_head_ask && fsc_swap_c;
+      fsc_head_req  <= fsc_head_ask && !fsc_swap_c;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fsc_head_ask && !fsc_swap_c) begin
+      fsc_head_req_abs <= fsc_bk_entry_c[POS_W-1:0];
+      fsc_head_req_x   <= fsc_bk_entry_c[POS_W+:VEC_W];
+      fsc_head_req_y   <= fsc_bk_entry_c[POS_W+VEC_W+:VEC_W];
+    end
+  end
+
+  assign fsc_head_v   = fsc_bk_v[0];
+  assign fsc_head_abs = fsc_bk_entry[POS_W-1:0];
 
 endmodule

@@ -11,13 +11,13 @@ module tb_fsc_cordic;
   logic collide;
   logic collide_s1 = 1'b0;
   logic real_valid;
-  logic [15:0] request_tag;
+  logic [16:0] request_tag;
   int collisions = 0;
 
   assign real_valid = u_harness.u_dut.fsc_corr_pick_valid && (u_harness.u_dut.fsc_state == 2'd0);
   assign collide = u_harness.u_dut.u_car.fsc_car_vec_v && !collide_s1 && !real_valid;
-  assign request_tag = real_valid ? u_harness.u_dut.fsc_corr_pick_tag
-      : ~u_harness.u_dut.u_sync.fsc_coarse_abs;
+  assign request_tag = real_valid ? {1'b0, u_harness.u_dut.fsc_corr_pick_tag}
+      : {1'b0, ~u_harness.u_dut.u_sync.fsc_coarse_abs};
 
   always @(posedge u_harness.clk) begin
     collide_s1 <= collide;
