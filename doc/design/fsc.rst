@@ -367,6 +367,12 @@ while a switch to the measured backup waits for its answer. It measures one back
 oldest whose word starts before that answer is not measured, and a switch to it is answered with
 ``fsc_shd_ok`` 0.
 
+Synthesized alone, the path has 19,049 cells (1,414 flip-flops) in the small build and 28,144 cells (2,203
+flip-flops) in the large build, about an eighth of the unit, and its rotators take about half of that. It
+meets the clock at the slow corner with 1.2 ns of slack in both builds. These figures come from ``make
+synth-fsc-small`` and ``make synth-fsc-large`` with ``PKD_TOP=pkd_fsc_shd`` in the environment and
+``PKD_TOP_PARAMS`` set to ``SYM 1`` or ``SYM 2``, timed with ``syn/timing.tcl`` against the unit SDC.
+
 Pilot test
 ----------
 

@@ -62,8 +62,9 @@ module pkd_fsc_shd (
   localparam integer SIDE_UW = 0;
   localparam integer SIDE_H1 = 1;
   localparam integer SIDE_H2 = 2;
-  localparam integer SIDE_HB = 3;
-  localparam integer SIDE_SIGN = 7;
+  localparam integer SIDE_HDR = 3;
+  localparam integer SIDE_HBIT = 4;
+  localparam integer SIDE_SIGN = 6;
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ARMED = 3'd1;
   localparam [2:0] ST_RUN = 3'd2;
@@ -400,7 +401,8 @@ module pkd_fsc_shd (
       fsc_shd_side_c[SIDE_W*k+SIDE_H1] = fsc_shd_is_uw && (fsc_shd_o < fsc_shd_half8);
       fsc_shd_side_c[SIDE_W*k+SIDE_H2] = fsc_shd_is_uw && (fsc_shd_o >= fsc_shd_half8)
           && ({1'b0, fsc_shd_o} < fsc_shd_twice);
-      fsc_shd_side_c[SIDE_W*k+SIDE_HB+:4] = fsc_shd_is_uw ? 4'b0000 : (4'b0001 << fsc_shd_bit);
+      fsc_shd_side_c[SIDE_W*k+SIDE_HDR] = !fsc_shd_is_uw;
+      fsc_shd_side_c[SIDE_W*k+SIDE_HBIT+:2] = fsc_shd_bit;
       fsc_shd_side_c[SIDE_W*k+SIDE_SIGN] = fsc_uw_pat_r[fsc_shd_o[6:0]];
       if (fsc_shd_in_r1[k] && (fsc_shd_o == fsc_shd_mid_pos)) begin
         fsc_shd_mid_v_c = 1'b1;
@@ -522,7 +524,6 @@ module pkd_fsc_shd (
   reg signed [ACC_W-1:0] fsc_shd_si;
   reg signed [ACC_W-1:0] fsc_shd_sq;
   reg fsc_shd_u;
-  integer b;
 
   always @(*) begin
     fsc_shd_c_uw_i = {ACC_W{1'b0}};
@@ -554,12 +555,12 @@ module pkd_fsc_shd (
         fsc_shd_c_h2_q = fsc_shd_c_h2_q + fsc_shd_sq;
         fsc_shd_c_seen[1] = 1'b1;
       end
-      for (b = 0; b < 4; b = b + 1) begin
-        if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_HB+b]) begin
-          fsc_shd_c_hb_i[ACC_W*b+:ACC_W] = fsc_shd_c_hb_i[ACC_W*b+:ACC_W] + fsc_shd_yi;
-          fsc_shd_c_hb_q[ACC_W*b+:ACC_W] = fsc_shd_c_hb_q[ACC_W*b+:ACC_W] + fsc_shd_yq;
-          fsc_shd_c_seen[2] = 1'b1;
-        end
+      if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_HDR]) begin
+        fsc_shd_c_hb_i[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] =
+            fsc_shd_c_hb_i[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] + fsc_shd_yi;
+        fsc_shd_c_hb_q[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] =
+            fsc_shd_c_hb_q[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] + fsc_shd_yq;
+        fsc_shd_c_seen[2] = 1'b1;
       end
       if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_UW]) begin
         fsc_shd_c_seen[3] = 1'b1;
