@@ -43,8 +43,11 @@ from the run's seed, which the generator and the post step also get. ``top_e2e_s
 end-to-end test on seeds 2, 3 and 11, ``top_freq`` runs on seeds 1, 6 and 13, ``top_restart`` on
 seeds 1 to 4, one case each, and ``top_restart_offset`` on seed 106. The five cases of
 ``top_recovery_uw`` run on seeds 1 to 5, the six cases of ``top_recovery_lock`` on seeds 1 to 6, the 17
-cases of ``top_recovery_false_uw`` on seeds 1 to 17 and the seven cases of ``top_restart_states`` on seeds
-1 to 7.
+cases of ``top_recovery_false_uw`` on seeds 1 to 17, the six cases of ``top_recovery_pilots`` on seeds 1
+to 6, the cases of ``top_recovery_late_backup``, ``top_recovery_late_backup_few`` and
+``top_recovery_late_backup_far`` on seeds 1 to 13, 1 to 4 and 1 to 6, the seven cases of
+``top_freq_pilots`` and of ``top_restart_states`` on seeds 1 to 7, and the cases of
+``top_freq_late_backup`` and ``top_freq_late_backup_one`` on seeds 1 to 3 and 4.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
 error line (``%Error``, ``%Fatal`` or ``Assertion failed``, which a run given an error limit can print and
@@ -594,6 +597,341 @@ when the rise is below the number of planted windows before the word, and the ch
 cases lie in the confirm frames of the acquisition in frame 15, whose checks pass and so discard them
 as backups, so no candidate is rejected there. In the other cases the word of frame 15 is taken once
 the false candidates are rejected, from search or as a backup.
+
+Recovery with one or two pilot blocks a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recovery_pilots`` measures the recovery figure with frames that hold only one or two complete
+pilot blocks. Every case runs at the reset frame-sync settings (``FINE_UW`` 0, ``FINE_PILOT`` 1) with
+512-symbol frames, a 32-symbol unique word and ``HDR_REP`` 3, QPSK frames (entries 0, 4, 8 and 12 of the
+reset mode table) at 40 dB Es/N0 with no carrier offset, 20 ppm off ``STEP``, ``DEC_STAGES`` 0 and one
+bank loaded. Both builds run at the samples per symbol of the case. One 2,000-symbol dropout ends 10 ADC
+samples before the start of sent frame 16, so that its tags reach that frame's unique word and the first
+unique word received clean is that of frame 17.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Samples per symbol
+     - ``PILOT_LEN``, ``PILOT_SPACING``
+     - Pilot blocks (first position and length)
+   * - ``two8``
+     - 1
+     - 2.26
+     - 8, 200
+     - 244 (8), 452 (8)
+   * - ``one8``
+     - 2
+     - 2.42
+     - 8, 300
+     - 344 (8)
+   * - ``two2``
+     - 3
+     - 2.14
+     - 2, 200
+     - 244 (2), 446 (2)
+   * - ``one16``
+     - 4
+     - 2.62
+     - 16, 300
+     - 344 (16)
+   * - ``cut16``
+     - 5
+     - 2.34
+     - 16, 220
+     - 264 (16), 500 (12, cut at the frame end)
+   * - ``cut8``
+     - 6
+     - 2.78
+     - 8, 150
+     - 194 (8), 352 (8), 510 (2, cut at the frame end)
+
+The post check is that of ``top_recovery_lock``, applied to the acquisition from reset and to the
+recovery after the dropout. It fails when the lock frame of either is not delivered whole and right,
+when the first clean frame after the dropout starts more than 4 frame lengths after the first clean ADC
+sample, when a delivered symbol that the dropout reaches is not erased, and on the erasure, gap, order,
+counter and flushed-frame checks of that test. The bench also reads ``FREQ`` at every poll. From the
+poll that first reads lock to the first affected symbol of the dropout, and from the lock after the
+dropout to the end of the file, the check fails when ``FREQ`` differs from the carrier offset by more
+than 1/16 turn per pilot period (``PILOT_SPACING + PILOT_LEN`` symbols), and it prints the last frame in
+which ``FINE`` was seen. The test is a known issue.
+
+Loop frequency with one or two pilot blocks a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_freq_pilots`` checks the frequency bound of the fine frequency stage (1/16 turn per pilot period
+from the frame in which lock is declared on) with the layouts of ``top_recovery_pilots`` that have blocks
+of 8 or 16 symbols, at 10 dB Es/N0. Frames, modes, symbol clock and settings are those of that test.
+Every run makes 16 acquisitions, the first from reset and each later one after a ``RELOCK``, on carrier
+offsets spread evenly over -0.005 to +0.005 turn per symbol and jittered within their own share of that
+range by the seed. Each later offset starts at a frame start, with the carrier phase continuous, and the
+``RELOCK`` follows half a frame later, so that the search takes the unique word of the next frame. The
+first acquisition has 12 frames, the others 8 each and the last 4 more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Samples per symbol
+     - ``PILOT_LEN``, ``PILOT_SPACING``
+     - Complete pilot blocks
+   * - ``one8a``
+     - 1
+     - 2.42
+     - 8, 300
+     - 1
+   * - ``one8b``
+     - 2
+     - 2.18
+     - 8, 300
+     - 1
+   * - ``two8a``
+     - 3
+     - 2.26
+     - 8, 200
+     - 2
+   * - ``two8b``
+     - 4
+     - 2.70
+     - 8, 200
+     - 2
+   * - ``one16``
+     - 5
+     - 2.62
+     - 16, 300
+     - 1
+   * - ``cut16``
+     - 6
+     - 2.34
+     - 16, 220
+     - 1 and a 12-symbol block cut at the frame end
+   * - ``cut8``
+     - 7
+     - 2.78
+     - 8, 150
+     - 2 and a 2-symbol block cut at the frame end
+
+The bench polls ``STATUS``, ``OVERFLOW_SEG``, the frame unit's ``STAT`` and ``FREQ`` every 64 clocks. For each acquisition
+the check takes every poll from the first one after the ``RELOCK`` that reads ``STATE`` lock to the last
+one before the next offset reaches the ADC. It fails when ``STATE`` leaves lock in that span or when
+``FREQ`` differs from the offset by more than 1/16 turn per pilot period at any of these polls, and it
+prints each acquisition's largest error and the frames after the lock in which ``FINE`` was seen. The
+counters, the overflow rule and the flushed frame are checked as in the other script tests. The
+generator also runs the fine stage of the frame sync model 400 times on the layout at 10 dB and prints
+the error after each step. The 2-symbol blocks of ``two2`` are left out, because on that layout the
+model's second step alone leaves about 2% of acquisitions beyond the bound at 10 dB (2,000 trials in
+NumPy, outside ``make test``), so a fixed draw of 16 acquisitions would pass or fail by chance. The test
+is a known issue.
+
+False candidates just before the unique word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_recovery_late_backup`` measures the recovery figure when the last false candidate before the first
+clean unique word gets no pilot verdict, so that it is rejected only at its check a frame later, shortly
+before the word's next frame starts (Frame lock and the first frame in the frame sync interface). Every
+case runs at the reset frame-sync settings unless the table gives another, with 512-symbol frames, a
+32-symbol unique word and ``HDR_REP`` 3, QPSK frames at 40 dB Es/N0, 20 ppm off ``STEP``, no carrier
+offset unless the table gives one, and one bank loaded. One 2,000-symbol dropout ends 10 ADC samples
+before the start of sent frame 14, so that its erasure reaches that frame's unique word and the first word received clean is that of frame 15. The
+windows are planted as in ``top_recovery_false_uw``, and a window with a rotation has its points turned by
+a quarter turn per symbol, so that its differential products, and with them its coarse frequency, are a
+quarter turn off those of the word.
+
+The pilot layouts give fewer than 12 pilot pairs a frame, so the pilot test never judges a candidate
+before its check. A distance is counted from the last symbol of a window to the last symbol of the
+unique word of frame 15. A window at a distance below 32 ends inside that word and keeps its word
+symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Samples per symbol
+     - Pilots (length, spacing, blocks a frame)
+     - Planted windows (distance, rotation)
+     - Other settings
+   * - ``p4s140_adj``
+     - 2.30
+     - 4, 140, 3
+     - 32
+     - 
+   * - ``p0_adj``
+     - 2.42
+     - none
+     - 32
+     - 
+   * - ``p0_d28_freq``
+     - 2.18
+     - none
+     - 28
+     - carrier offset 0.002 turn per symbol
+   * - ``p2b3_d24``
+     - 2.26
+     - 2, 150, 3
+     - 24
+     - 
+   * - ``p2b3_d36``
+     - 2.58
+     - 2, 150, 3
+     - 36
+     - 
+   * - ``p4s140_d40``
+     - 2.70
+     - 4, 140, 3
+     - 40
+     - 
+   * - ``p4s140_rot``
+     - 2.34
+     - 4, 140, 3
+     - 32 rotated
+     - 
+   * - ``p4s140_freq``
+     - 2.22
+     - 4, 140, 3
+     - 32
+     - carrier offset 0.002 turn per symbol
+   * - ``p4s140_four``
+     - 2.38
+     - 4, 140, 3
+     - 400, 300 rotated, 180, 32
+     - 
+   * - ``p2b3_three_rot``
+     - 2.54
+     - 2, 150, 3
+     - 350, 200, 32 rotated
+     - 
+   * - ``p0_two_d40``
+     - 2.66
+     - none
+     - 250 rotated, 40
+     - 
+   * - ``p4b2_d40_fp0``
+     - 2.18
+     - 4, 200, 2
+     - 40
+     - ``FINE_PILOT`` 0
+   * - ``p2b2_d36_rot_freq_fp0``
+     - 2.46
+     - 2, 200, 2
+     - 36 rotated
+     - ``FINE_PILOT`` 0, carrier offset 0.002 turn per symbol
+
+The two layouts of two pilot blocks a frame take ``FINE_PILOT`` 0, because the fine frequency stage
+takes its pairs of blocks from one frame and ends before the lock frame only when every frame holds
+``2^FINE_PILOT + 1`` complete blocks. ``top_recovery_late_backup_few`` runs such layouts at the reset
+``FINE_PILOT`` of 1 in four more cases: ``p2b1_adj`` (2.50 samples per symbol, pilots 2 every 300, one
+block, distance 32), ``p4b1_d36`` (2.74, 4 every 300, one block, 36), ``p4b2_d40`` (2.18, 4 every 200, two
+blocks, 40) and ``p2b2_d36_rot_freq`` (2.46, 2 every 200, two blocks, 36 rotated, 0.002 turn per symbol).
+
+``top_recovery_late_backup_far`` runs the large build alone with the word farther from the false
+candidate, at distances for which the word's next frame starts less than 27 clocks after the last symbol
+of the candidate's check window only at the large build's symbol rates: ``p4s140_d48`` (2.74 samples per
+symbol, 48), ``p0_d56`` (2.50, no pilots, 56), ``p2b3_d60_two`` (2.42, windows at 300 and 60),
+``p4s140_d64_rot`` (2.30, 64 rotated), ``p4s140_d68`` (2.26, 68) and ``p2b3_d72_freq`` (2.18, 72, 0.002 turn
+per symbol). At the small build's rates these distances leave more than 27 clocks.
+
+The generator judges every window with the correlator rule as the generator of
+``top_recovery_false_uw`` does, counts the false candidates before the word by the same rules, and fails
+when a planted window is erased or not accepted, when the erasure does not reach the unique word of frame
+14, when the word of frame 15 is not accepted, when the layout gives 12 pilot pairs a frame or more, or
+when the count is not exact. A window of the random data that is accepted before the word would count
+as a false candidate, and none is in these cases. Those accepted after the word, in frame 15, are backups
+of the word, which its passed check discards. The post check is that of
+``top_recovery_false_uw``: it fails when lock is not declared in frame 17 from the acquisition of the
+word of frame 15, when that lock frame is not delivered whole and clean, when the first clean frame starts
+more than 4 frame lengths after the first clean ADC sample, when the rise of ``UW_UNCONFIRMED`` over the
+recovery differs from the number of false candidates, or on any check of ``top_recovery_lock``.
+
+Loop frequency after a late switch to a backup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_freq_late_backup`` checks the frequency bound of the fine frequency stage (1/16 turn per pilot period
+from the frame in which lock is declared on) when every acquisition is taken from a backup just after a
+false candidate that is rejected only at its check, shortly before the backup's next frame starts (Frame
+lock and the first frame in the frame sync interface). Every case runs at the reset frame-sync settings
+with 512-symbol frames, a 32-symbol unique word and ``HDR_REP`` 3, QPSK frames (entries 0, 4, 8 and 12 of
+the reset mode table) at 10 dB Es/N0, 20 ppm off ``STEP``, ``DEC_STAGES`` 0 and one bank loaded. Both builds
+run at the samples per symbol of the case.
+
+Every run makes 16 acquisitions, one every 8 frames after 8 frames in which timing and frame sync lock
+from reset. Each acquisition starts with a 256-symbol dropout and a ``RELOCK`` that lands in its erasure,
+and the erasure ends at most 16 symbols before a planted window, so that this window is the first candidate
+of the search and no window of the random data comes before it. The window ends 24 to 40 symbols before
+the end of the unique word of the next frame, at 16 of these distances in an order drawn by the seed, and
+it is planted as in ``top_recovery_false_uw``. Half of the windows are turned by a quarter turn per symbol
+as in ``top_recovery_late_backup``. The carrier offset changes at the start of every dropout, to offsets
+spread evenly over -0.005 to +0.005 turn per symbol and jittered within their own share of that range by
+the seed. At these distances and rates the word's next frame starts at most 23 clocks after the last
+symbol of the candidate's check window reaches the unit, and before it at distances below 31. A last
+``RELOCK`` and a dropout to the end of the file leave no frame open at the input stop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and case
+     - Seed
+     - Samples per symbol
+     - ``PILOT_LEN``, ``PILOT_SPACING``
+     - Pilot blocks a frame (pairs)
+   * - ``top_freq_late_backup``, ``p4s140a``
+     - 1
+     - 2.30
+     - 4, 140
+     - 3 (9)
+   * - ``top_freq_late_backup``, ``p4s140b``
+     - 2
+     - 2.46
+     - 4, 140
+     - 3 (9)
+   * - ``top_freq_late_backup``, ``p0``
+     - 3
+     - 2.42
+     - 0
+     - none
+   * - ``top_freq_late_backup_one``, ``p8s300``
+     - 4
+     - 2.18
+     - 8, 300
+     - 1 (7)
+
+The generator runs the chain model over the whole waveform and judges every planted window and the word
+after it with the correlator rule, as the generator of ``top_recovery_late_backup`` does. It fails when
+a planted window is erased or not accepted, when the word is not accepted, when the false candidates
+before the word, counted by the rules of Backup candidates in the frame sync design, are not exactly the
+planted one, when the erasure ends more than 16 symbols before the window, when the word's next frame
+starts 27 clocks or more after the candidate's check window, or when the layout gives 12 pilot pairs a
+frame or more. It also runs the fine stage of the frame sync model as the generator of ``top_freq_pilots``
+does and prints its errors.
+
+The bench polls ``STATUS``, ``OVERFLOW_SEG``, the frame unit's ``STAT`` and ``FREQ``, and
+``UW_UNCONFIRMED`` every 64 clocks. For each acquisition the check takes the polls from the ``RELOCK`` to
+the last one before the next dropout reaches the ADC, and it fails when:
+
+* timing lock is low at the poll before the ``RELOCK``,
+* ``UW_UNCONFIRMED`` does not rise by exactly one from the poll before the ``RELOCK`` to the first poll
+  that reads lock again, or a poll between them sees a return to search,
+* lock is declared in another frame than frame 2 of the acquisition of the word, found from the
+  measured latency as in ``top_recovery_lock``,
+* ``STATE`` leaves lock before the next dropout, or
+* ``FREQ`` differs from the offset by more than 1/16 turn per pilot period at any poll from the one that
+  first reads lock.
+
+With three complete pilot blocks a frame or none, a fine stage that takes its first step in frame 1 of
+the acquisition ends before the lock frame (Fine frequency in the frame sync interface), so the check also
+fails when the lock frame is not delivered or carries a mode other than its own. A frame whose header is
+not decided takes the mode of the last decided header, here that of one of the three frames before it,
+whose modes differ from its own. The check allows segments erased by the carrier check of the data
+segments, which with 4-symbol pilot blocks at 10 dB erases some, and fails when the unerased part of the
+lock frame is misplaced or has more than 2% of its bits wrong. With
+``PILOT_LEN`` 0 the frame sync interface gives no frequency bound, so ``FREQ`` is printed in turns per
+symbol and not judged, and the data of the lock frame are not judged either. With one complete block a
+frame the stage ends without its second step four frames after its first, so the lock frame of
+``top_freq_late_backup_one`` is not judged. The check also prints the erasures and wrong bits of the frames
+after each lock frame. The counters, the overflow rule and the flushed frame are checked as in the other
+script tests. Both tests are known issues.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1691,7 +2029,7 @@ lists the first 25 rows and their outcomes, and the five ``seq`` rows follow in 
      - killed
    * - ``fsc_1`` (control)
      - ``pkd_fsc_car.v`` line 392
-     - ``wire fsc_car_is_uw = fsc_car_ang_v && fsc_car_ang_tag[TAG_LOCK] && (fsc_car_ang_tag[2:0] == KIND_UW)``
+     - ``wire fsc_car_is_uw = fsc_car_ang_m && fsc_car_ang_tag[TAG_LOCK] && (fsc_car_ang_tag[2:0] == KIND_UW)``
      - ``fsc_confirm_loop``, small
      - killed
    * - ``fsc_2`` (control)

@@ -85,7 +85,13 @@ write data before the address), `top_restart` (`RESTART` of timing recovery in f
 `top_restart_states` (`RESTART` before timing lock, in a tentative frame, twice, under an LLR hold and
 during an input stop), `top_recovery_uw` (recovery at the reset frame-sync settings, unique words of 32 to
 128 symbols), `top_recovery_lock` (the lock frame after dropouts, clipping bursts and input stops at other
-rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_idle_flush_short` (input stops at
+rates, unique words, `CONFIRM_N` and `IDLE_TIMEOUT` values), `top_recovery_pilots` (recovery and the
+lock frame with one or two complete pilot blocks a frame), `top_freq_pilots` (the loop frequency from the
+lock on at 10 dB with those layouts), `top_recovery_late_backup`, `top_recovery_late_backup_few` and
+`top_recovery_late_backup_far` (false unique-word candidates that are rejected only at their check, just
+before the next frame of the first clean word after a dropout), `top_freq_late_backup` and
+`top_freq_late_backup_one` (the loop frequency from the lock on at 10 dB after such a late switch to the
+backup), `top_idle_flush_short` (input stops at
 `IDLE_TIMEOUT` 1 and 4, the flushed frame against the exact flush rule), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
 idle after a live episode whose last beats are held back), `top_capture_rerun` (capture runs on full,
 stopped and barely large rings, write errors on records split at 4 KB, live input rings),
@@ -216,6 +222,13 @@ Data loss still open:
   (`str_slow_slip`). On one of five `str_events` draws at the reset `ERASE_THR` of 48 (draw 4, large
   build), one wrong decision beside each 32APSK step is unflagged. After timing lock at offsets of about
   400 ppm a timing error of up to 0.075 symbol is left unflagged for several frames (`top_restart_offset`).
+- Without pilots (`PILOT_LEN` 0) the loop measures the carrier only at the unique word, and at 10 dB
+  Es/N0 it keeps the error of the first fine step, about 5e-4 turn per symbol rms in the frame sync model,
+  which turns the data by about a quarter turn rms over the 468 data symbols of a 512-symbol frame. The
+  frame sync interface gives no frequency bound for that layout, and the carrier check of the data
+  segments is off without pilots, so the wrong decisions leave unflagged. In the four frames after each
+  lock of `top_freq_late_backup` case `p0`, 16% (small) and 18% (large) of the unerased bits are wrong,
+  0.7% to 35% per acquisition, where QPSK at 10 dB gives about 0.1%. No test fails on it.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, each with the messages of
 its failure in `known_failure` lines:
@@ -228,6 +241,20 @@ its failure in `known_failure` lines:
   the same kind as `str_slow_slip`. The top-level benches program `KI_SHIFT` 21 at every rate where the
   timing design's table gives 20 below 2.5 samples per symbol, which doubles the error in the small-build
   case, and their error-rate allowances (1e-3 per run, 1e-2 per frame) let such errors through.
+- `top_recovery_pilots` (both builds): with one or two complete pilot blocks a frame, the fine frequency
+  stage still runs in the frame in which lock is declared, so that frame leaves wholly erased, from reset
+  and after a dropout. With two blocks the first clean frame after the dropout starts 4.007 to 4.009
+  frame lengths after the first clean ADC sample. With one block the stage ends without its second step
+  four frames after its first, the first clean frame starts 6.01 (small) or 7.01 (large) frame lengths
+  after it, and from reset 2 (small) or 3 (large) more frames after the lock frame are erased. The
+  requirements ask for 4 frame lengths whatever the pilot layout.
+- `top_freq_pilots` (both builds): at 10 dB Es/N0 with the same layouts, the loop frequency is more than
+  1/16 turn per pilot period off after the lock in 69 of 112 acquisitions (small) and 71 of 112 (large).
+  With one complete block the stage leaves its first-step error, up to about 0.5 turn per pilot period
+  in these runs. The pilot loop pulls it in only slowly with one block a frame, and not at all while the
+  block phase errors pass `SLIP_THRESH`, so every acquisition whose error passed about 0.05 turn per
+  pilot period left all its frames wholly erased up to the next offset, 5 frames or more after the lock
+  frame. With two blocks the second step lands only at the second block of the lock frame.
 - `top_stall_long` (both builds): after a 19,661-clock `tready` hold the frames held through the stall
   leave erased at the output rate, so input after the stall is dropped until they drain. In the small
   build the first clean frame comes 5 frames after the stall where the test asks 4 (the interface states
@@ -235,6 +262,27 @@ its failure in `known_failure` lines:
   frame completed after the input stop has 516 erased symbols before its erased end, which the bench's
   check of the stop does not allow even in a run with overflow; whether they are dropped segments is not
   traced.
+- `top_recovery_late_backup` (both builds) and `top_recovery_late_backup_far` (large build): after a
+  dropout whose erasure reaches a unique word, a false candidate that gets no pilot verdict (fewer than 12
+  pilot pairs a frame) is rejected only at its check, and when the next frame of the first clean word
+  starts less than 27 clocks after that check, the fine frequency stage gets no unique word from that
+  frame. The lock frame then leaves wholly erased, and the first clean frame starts 4.007 to 4.009 frame
+  lengths after the first clean ADC sample where the requirements ask 4. The frame sync interface gives
+  this outcome (Frame lock and the first frame).
+- `top_recovery_late_backup_few` (both builds): with one or two pilot blocks a frame at the reset
+  `FINE_PILOT` of 1, the fine frequency stage finds no two complete blocks in one frame often enough to
+  end before the lock frame, so every lock frame leaves wholly erased (with one block also the two frames
+  after it), even at the first lock of a run. After the dropout of these cases the first clean frame
+  starts 5.008 to 8.008 frame lengths after the first clean ADC sample.
+- `top_freq_late_backup` (both builds): with the same late switch at 10 dB Es/N0, the fine frequency stage
+  takes its first step only in the lock frame, so none of the 48 lock frames of a build has its header
+  decided, and at the poll that first reads lock `FREQ` still holds the backup's coarse estimate, up to
+  0.68 turn per pilot period off. With pilot blocks of 4 every 140 symbols the loop frequency stays within
+  1/16 turn per pilot period from the lock on in 12 of 32 acquisitions (small) and 16 of 32 (large).
+- `top_freq_late_backup_one` (both builds): with one complete pilot block a frame the stage ends without
+  its second step, as in `top_freq_pilots`, and after the late switch its first step comes only in the
+  lock frame, so the loop frequency is more than 1/16 turn per pilot period off after the lock in 12 of 16
+  acquisitions (small) and 11 of 16 (large).
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
