@@ -102,7 +102,7 @@ module tb_fsc_fine_shd;
 
   final $fclose(log_fd);
 
-  // Force from local nets only, as the tie-offs of the unit give these ports no source
+  // Force the ports of the carrier loop over the unit's own backup measurement
   initial begin
     force u_harness.u_dut.u_car.fsc_car_coarse_switch = coarse_switch;
     force u_harness.u_dut.u_car.fsc_car_shd_valid = answer_pulse;
