@@ -931,7 +931,7 @@ symbol and not judged, and the data of the lock frame are not judged either. Wit
 frame the stage ends without its second step four frames after its first, so the lock frame of
 ``top_freq_late_backup_one`` is not judged. The check also prints the erasures and wrong bits of the frames
 after each lock frame. The counters, the overflow rule and the flushed frame are checked as in the other
-script tests. Both tests are known issues.
+script tests.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -378,29 +378,40 @@ symbols erased, whatever the data held before that word, as long as it held at m
 candidates. It starts ``CONFIRM_N`` frame lengths after that word, so within ``CONFIRM_N + 1`` frame
 lengths of the first clean symbol when that word is the first one to begin after it. A false candidate
 that the pilot test rejects in its own frame hands over to the word a whole frame ahead of the word's
-next frame. A false candidate costs a frame only when the word cannot become its backup, or becomes it
-late:
+next frame. A false candidate rejected only at its unique word a frame later (it passed its pilot tests,
+or the layout gives it fewer than 12 pilot pairs in that frame) hands over late when the word's next
+frame starts less than about 27 clocks after the last symbol of the false candidate's check window
+reached the unit. The word's window then ends fewer than about ``UW_LEN + 53`` symbols after the false
+one at 2 symbols per clock, and ``UW_LEN + 12`` at 0.5, and the carrier loop derotates that frame's unique
+word at the false candidate's frequency. A rejection at a pilot block hands over late only when that
+block is the last of the false candidate's frame. The unit measures the next unique word and header of its
+oldest backup at the backup's own coarse frequency (Backup measurement in the frame sync design), and the
+fine frequency stage takes its first step from that measurement, so a late switch costs no frame. A
+false candidate still costs a frame in these cases:
 
 * A fifth false candidate before the word leaves no room for it, and the word is found again a frame
   later.
-* When the false candidate is rejected only at its unique word a frame later (it passed its pilot tests,
-  or the layout gives it fewer than 12 pilot pairs in that frame), and the word's next frame starts less
-  than about 27 clocks after the last symbol of the false candidate's check window reached the unit (the
-  word's window then ends fewer than about ``UW_LEN + 53`` symbols after the false one at 2 symbols per
-  clock, and ``UW_LEN + 12`` at 0.5), the fine frequency stage gets no unique word from that frame. With
-  ``FINE_EN`` set the stage then ends only in the lock frame at ``CONFIRM_N`` 2, whose header is not
-  decided, so that frame leaves wholly erased and the first clean frame is the next one. A rejection at a
-  pilot block does the same only when the word's next frame starts less than about 21 clocks after the
-  block's last symbol, which needs that block to be the last of the false candidate's frame.
-* When that frame starts less than 16 clocks after the same symbol (``UW_LEN + 31`` and ``UW_LEN + 7``
-  symbols, or about 10 clocks after a failed pilot block), it has begun when the word is taken and is not
-  tentative, so at ``CONFIRM_N`` 1 the first frame delivered is the one after the lock frame.
+* Two false candidates before the word are both rejected late, the first handing over late to the
+  second and the second to the word. The measurement serves the switch to the second candidate and
+  cannot follow the word in time, so the fine stage gets no unique word from the word's next frame.
+* A skip or insert in the word's next unique word or header, the ``UW_LEN + 4*HDR_REP`` measured
+  symbols, makes the measurement unusable, and so does a FRAME commit of ``FREQ_EN`` between the word's
+  acceptance and the switch.
+
+In these cases, with ``FINE_EN`` set, the fine stage ends only in the lock frame at ``CONFIRM_N`` 2, whose
+header is not decided, so that frame leaves wholly erased and the first clean frame is the next one.
+When the word's next frame starts less than 16 clocks after the false candidate's check window
+(``UW_LEN + 31`` and ``UW_LEN + 7`` symbols, or about 10 clocks after a failed pilot block), it has begun
+when the word is taken and is not tentative, so at ``CONFIRM_N`` 1 the first frame delivered is the one
+after the lock frame, with or without the measurement.
 
 With the reset ``ACCEPT_FRAC`` of 0x4000 about one frame of search in ten holds a false candidate with a
-32-symbol word, and about one recovery in 50 has one in the ``UW_LEN + 53`` symbols before the word. With
-pilot blocks of 8 or 16 symbols the pilot test leaves about one such candidate in 4 x 10^5 to its
-check, so the lost frame comes fewer than once in 10^7 recoveries, about as often as five false
-candidates before the word with 512-symbol frames. With 48 symbols or more false candidates are rarer by a factor of 40 or more.
+32-symbol word, and about one recovery in 50 has one in the ``UW_LEN + 53`` symbols before the word. Two
+false candidates in the two such spans before the word come in about one recovery in 2,500 in a layout
+in which the pilot test decides nothing before the checks, and far more rarely with pilot blocks of 8 or
+16 symbols, which leave about one false candidate in 4 x 10^5 to its check. With 48 symbols or more
+false candidates are rarer by a factor of 40 or more. A slip in the measured span costs the frame at the
+rate of timing slips over ``UW_LEN + 4*HDR_REP`` symbols, times the one recovery in 50 with a late switch.
 These are estimates for random QPSK data at high Es/N0, which no test of ``make test`` measures.
 
 Loss of lock when the input stops

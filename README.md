@@ -227,8 +227,8 @@ Data loss still open:
   which turns the data by about a quarter turn rms over the 468 data symbols of a 512-symbol frame. The
   frame sync interface gives no frequency bound for that layout, and the carrier check of the data
   segments is off without pilots, so the wrong decisions leave unflagged. In the four frames after each
-  lock of `top_freq_late_backup` case `p0`, 16% (small) and 18% (large) of the unerased bits are wrong,
-  0.7% to 35% per acquisition, where QPSK at 10 dB gives about 0.1%. No test fails on it.
+  lock of `top_freq_late_backup` case `p0`, 18% (small) and 21% (large) of the unerased bits are wrong,
+  0.6% to 42% per acquisition, where QPSK at 10 dB gives about 0.1%. No test fails on it.
 
 Failing tests, kept in the suite and marked `known_issue` in their `test.cfg`, each with the messages of
 its failure in `known_failure` lines:
@@ -262,27 +262,6 @@ its failure in `known_failure` lines:
   frame completed after the input stop has 516 erased symbols before its erased end, which the bench's
   check of the stop does not allow even in a run with overflow; whether they are dropped segments is not
   traced.
-- `top_recovery_late_backup` (both builds) and `top_recovery_late_backup_far` (large build): after a
-  dropout whose erasure reaches a unique word, a false candidate that gets no pilot verdict (fewer than 12
-  pilot pairs a frame) is rejected only at its check, and when the next frame of the first clean word
-  starts less than 27 clocks after that check, the fine frequency stage gets no unique word from that
-  frame. The lock frame then leaves wholly erased, and the first clean frame starts 4.007 to 4.009 frame
-  lengths after the first clean ADC sample where the requirements ask 4. The frame sync interface gives
-  this outcome (Frame lock and the first frame).
-- `top_recovery_late_backup_few` (both builds): with one or two pilot blocks a frame at the reset
-  `FINE_PILOT` of 1, the fine frequency stage finds no two complete blocks in one frame often enough to
-  end before the lock frame, so every lock frame leaves wholly erased (with one block also the two frames
-  after it), even at the first lock of a run. After the dropout of these cases the first clean frame
-  starts 5.008 to 8.008 frame lengths after the first clean ADC sample.
-- `top_freq_late_backup` (both builds): with the same late switch at 10 dB Es/N0, the fine frequency stage
-  takes its first step only in the lock frame, so none of the 48 lock frames of a build has its header
-  decided, and at the poll that first reads lock `FREQ` still holds the backup's coarse estimate, up to
-  0.68 turn per pilot period off. With pilot blocks of 4 every 140 symbols the loop frequency stays within
-  1/16 turn per pilot period from the lock on in 12 of 32 acquisitions (small) and 16 of 32 (large).
-- `top_freq_late_backup_one` (both builds): with one complete pilot block a frame the stage ends without
-  its second step, as in `top_freq_pilots`, and after the late switch its first step comes only in the
-  lock frame, so the loop frequency is more than 1/16 turn per pilot period off after the lock in 12 of 16
-  acquisitions (small) and 11 of 16 (large).
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
@@ -342,12 +321,14 @@ Known weaknesses:
   The top level is not laid out,
   so the rule is not checked. `make synth` times setup only, and port hold is checked only in the layouts.
 - A false correlator candidate on data before the first clean unique word is rejected at its own pilot
-  blocks, or a frame later at its unique word, and the true word held as a backup takes over. It still
-  costs a frame when it passes its pilot test and its window ends fewer than about `UW_LEN` + 53 symbols
-  before the true word (frame sync interface, Frame lock and the first frame), in a layout with fewer
-  than 12 pilot pairs per frame (none with `PILOT_LEN` below 2), or when more than four false candidates
-  come before the word. On random QPSK data with pilot blocks of 8 or 16 symbols about one candidate in
-  4 x 10^5 passes the pilot test, an estimate not measured by `make test`. At the reset `ACCEPT_FRAC`
+  blocks, or a frame later at its unique word, and the true word held as a backup takes over, also when
+  the switch comes after the word's next frame has begun (`top_recovery_late_backup`). It still costs a
+  frame when two false candidates before the word are both rejected late, when a timing slip falls in
+  the measured unique word and header of the word's next frame, or when more than four false candidates
+  come before the word (frame sync interface, Frame lock and the first frame). Two late candidates come
+  in about one recovery in 2,500 in a layout with fewer than 12 pilot pairs per frame (none with
+  `PILOT_LEN` below 2), and on random QPSK data with pilot blocks of 8 or 16 symbols about one candidate
+  in 4 x 10^5 passes the pilot test, estimates not measured by `make test`. At the reset `ACCEPT_FRAC`
   about one frame of search in ten holds a false candidate with a 32-symbol unique word and fewer than
   one in 500 with 48 symbols or more.
 - Apart from such candidates, recovery within 4 frames holds at `CONFIRM_N` 2 or less. At 3 the first
