@@ -53,6 +53,7 @@ rtl/fsc/pkd_fsc_desc.v
 rtl/fsc/pkd_fsc_det.v
 rtl/fsc/pkd_fsc_pil.v
 rtl/fsc/pkd_fsc_shd.v
+rtl/fsc/pkd_fsc_shd_rot.v
 rtl/fsc/pkd_fsc_fine.v
 rtl/fsc/pkd_fsc_out.v
 rtl/fsc/pkd_fsc_pos.v

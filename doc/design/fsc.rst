@@ -18,7 +18,7 @@ The unit is built from ``pkd_fsc`` (configuration, rotator side path, unit wirin
 (input register, flywheel, tagging, NCO), ``pkd_fsc_ref`` (front-end loop hold), ``pkd_fsc_desc``
 (descriptor table), ``pkd_fsc_corr`` (correlator history and sums), ``pkd_fsc_tree`` (pipelined adder
 tree), ``pkd_fsc_det`` (peak test), ``pkd_fsc_pil`` (pilot test), ``pkd_fsc_sync`` (lock state), ``pkd_fsc_rot`` (rotator),
-``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_shd`` (backup measurement), ``pkd_fsc_car`` (carrier loop and
+``pkd_fsc_vec`` (angle CORDIC), ``pkd_fsc_shd`` (backup measurement) with its rotator ``pkd_fsc_shd_rot``, ``pkd_fsc_car`` (carrier loop and
 header vote), ``pkd_fsc_acc`` (block sums of the carrier loop), ``pkd_fsc_fine`` (fine frequency stage), ``pkd_fsc_snr`` (pilot power
 estimates) and ``pkd_fsc_out`` (output delay). The fine frequency stage shares the reciprocal ``pkd_recip`` with the
 demapper.
@@ -292,8 +292,9 @@ frame number takes the second step and that frame is not seen to start, so it is
 check is still judged, because the first check after an acquisition is found by symbol number. The fine
 stage takes no unique word whose first item reaches the tap (12 clocks after tagging) less than 14 clocks
 after a change of ``w``. When the backup's next frame starts less than about 27 clocks after the last
-symbol of the rejected check window, or 21 clocks after that of a failed pilot block, the fine stage
-therefore gets no unique word from that frame and ends in frame 2 of the acquisition. A pilot rejection
+symbol of the rejected check window, or 21 clocks after that of a failed pilot block, the main path
+therefore measures no unique word of that frame at the loaded frequency, and the fine stage takes that
+frame from the backup measurement (below). A pilot rejection
 comes in the candidate's own frame, before the frame ends, so it leaves the backup a whole frame ahead of
 its next frame, except when the failing block is the last one of that frame. The frame sync interface
 section (Frame lock and the first frame) gives these distances in symbols.
@@ -328,13 +329,24 @@ symbol of the span has reached it, so a backup whose angle comes too late is not
 
 The phase of position ``p`` is ``p`` times the coarse angle, in 2^-16 turn. That is exactly the top half
 of the loop phase after a coarse load, because the loaded frequency has a zero low half. The symbols pass
-one ``pkd_fsc_rot`` per correlator symbol lane (two in the large build, one in the small) with their
-position, sign and class beside them. The sums are those of ``pkd_fsc_acc``, 24 bits each with erased
-symbols left out: the unique-word sum with the pattern signs, the half-word sums ``A1`` and ``A2``, and
-the four header-bit sums. After the header the bits are voted one per clock with two 16-bit multipliers,
-bits 19 to 4 of each bit sum against bits 23 to 8 of the unique-word sum as the header vote does, and the
-header sum with the decided signs is formed. The phase reported for the word's centre is that of the
-middle symbol, position ``(UW_LEN - 1)/2`` rounded down, plus half the angle for an even length.
+one ``pkd_fsc_shd_rot`` per correlator symbol lane (two in the large build, one in the small) with their
+position, sign and class beside them. That rotator is a narrower CORDIC than the loop's ``pkd_fsc_rot``:
+the input is rounded to 12 bits, the datapath has 3 guard bits and 17 bits in all, 12 iterations take
+the arctangents in 2^-18 turn, and the gain is removed by shifts and adds (9949 / 2^14, within 2e-5 of
+the inverse gain) before the result is rounded back to the 16-bit scale of the input, 10 clocks after
+it. The sums are those of ``pkd_fsc_acc``, 24 bits each with erased symbols left out: the unique-word sum
+with the pattern signs, the half-word sums ``A1`` and ``A2``, and the four header-bit sums. The sums are
+therefore not bit-exact with the loop's, only as accurate in effect. Against an exact derotation the
+rotator's phase error is about 5.9e-4 rad rms per symbol, against 8e-5 for ``pkd_fsc_rot``, mostly from
+the 12-bit rounding. That is about 20 dB below the thermal phase noise of a symbol at 40 dB Es/N0, and
+about 1 LSB of the word sum's angle in 2^-16 turn. These are estimates from a NumPy model of both
+rotators over random symbols of amplitude 6,000 to 16,000, outside ``make test``.
+
+After the header the bits are voted with one 16-bit multiplier, which forms the I product of a bit in
+one clock and its Q product in the next, bits 19 to 4 of each bit sum against bits 23 to 8 of the
+unique-word sum as the header vote does, and the header sum with the decided signs is formed. The phase
+reported for the word's centre is that of the middle symbol, position ``(UW_LEN - 1)/2`` rounded down,
+plus half the angle for an even length.
 
 Every coarse load of a switch (``fsc_car_coarse_switch`` set) gets one answer, a pulse of
 ``fsc_shd_valid`` with ``fsc_shd_ok``, the four sums and the centre phase, in a later clock and before
@@ -345,13 +357,15 @@ the next coarse load.
 
    * - Switch
      - Answer
-   * - To the measured backup, whose word starts 16 symbols or more after the coarse load
-     - ``fsc_shd_ok`` 0 in the clock after the load. The loop takes a word whose first symbol is tagged 3
-       clocks or more after the load, so the fine stage measures this one itself.
+   * - To the measured backup, whose word starts more than 16 symbols after the newest symbol seen at the
+       coarse load
+     - ``fsc_shd_ok`` 0 in the clock after the load. The fine stage takes a main-path word whose first
+       symbol is tagged 3 clocks or more after the load, 6 symbols at 2 symbols a clock, so it measures
+       this one itself, with a margin of about 10 symbols in the large build and more in the small.
    * - To the measured backup, whose word has begun or starts within 16 symbols of the load
-     - In the clock after the load or 3 clocks after the header's last symbol leaves the unit,
-       whichever is later. ``fsc_shd_ok`` is 1 when both half words and the header hold a symbol that was not erased
-       and the span holds no slip.
+     - In the clock after the load or 6 clocks after the header's last symbol leaves the unit,
+       whichever is later. ``fsc_shd_ok`` is 1 when both half words and the header hold a symbol that
+       was not erased and the span holds no slip.
    * - To another backup: one that was not the oldest when it could be armed, or the window accepted in
        the clock of the rejection
      - ``fsc_shd_ok`` 0 in the clock after the load.
@@ -365,13 +379,17 @@ The path follows the oldest backup. It drops its measurement when the oldest cha
 it, at a new oldest after a switch, a passed check, lock, a return to search or a layout commit, except
 while a switch to the measured backup waits for its answer. It measures one backup at a time, so a new
 oldest whose word starts before that answer is not measured, and a switch to it is answered with
-``fsc_shd_ok`` 0.
+``fsc_shd_ok`` 0. When a late switch goes to a backup that is rejected late in turn, the next backup's
+word has begun before that answer, and the next switch costs a frame when it is late too (Frame lock
+and the first frame in the interface specification).
 
-Synthesized alone, the path has 19,049 cells (1,414 flip-flops) in the small build and 28,144 cells (2,203
-flip-flops) in the large build, about an eighth of the unit, and its rotators take about half of that. It
-meets the clock at the slow corner with 1.2 ns of slack in both builds. These figures come from ``make
-synth-fsc-small`` and ``make synth-fsc-large`` with ``PKD_TOP=pkd_fsc_shd`` in the environment and
-``PKD_TOP_PARAMS`` set to ``SYM 1`` or ``SYM 2``, timed with ``syn/timing.tcl`` against the unit SDC.
+Synthesized alone, the path has 13,758 cells (1,269 flip-flops) in the small build and 21,289 cells (1,912
+flip-flops) in the large build. One ``pkd_fsc_shd_rot`` synthesized alone has 6,678 cells, against 9,662
+for ``pkd_fsc_rot``, so the rotators take about half of the path in the small build and 60% in the large
+one. The path meets the clock at the slow corner with 1.25 ns of slack in both builds. These figures
+come from ``make synth-fsc-small`` and ``make synth-fsc-large`` with ``PKD_TOP`` set to the module in the
+environment and ``PKD_TOP_PARAMS`` set to ``SYM 1`` or ``SYM 2`` for ``pkd_fsc_shd``, timed with
+``syn/timing.tcl`` against the unit SDC.
 
 Pilot test
 ----------
@@ -715,8 +733,7 @@ Measurement of a backup candidate
 A switch to a backup that comes after the backup's next frame has begun leaves the main path without a
 unique word measured at the loaded frequency in that frame (Backup candidates, above). The carrier loop
 therefore takes the answer of a measurement of the backup's next unique word and header made at the
-backup's own coarse frequency. ``pkd_fsc`` ties these ports off, so no answer comes and every switch runs
-as described above.
+backup's own coarse frequency, which ``pkd_fsc_shd`` makes and sends (Backup measurement, above).
 
 .. list-table::
    :header-rows: 1
@@ -1081,13 +1098,24 @@ pulse, or later when a test holds it back.
        copy in frame 1's data after the word
      - Every coarse load of a switch answered once, after it. Each late switch to frame 1's word is
        answered with ``fsc_shd_ok`` 1 and the sums and centre phase of frame 2's word and header
-       derotated at the backup's coarse angle, bit-exact to the rotator model, erased symbols left out
-       and positions counted across the slips before the span. That angle lies within 4 LSB of the
-       angle of the window's correlator sum and equals the angle the switch loads. A skip in the span
-       gives ``fsc_shd_ok`` 0, and so does the erased word, whose check fails before the measurement
-       completes. The early switch of the two-copy case is answered with ``fsc_shd_ok`` 0 in the clock
+       derotated at the backup's coarse angle, bit-exact to the model of ``pkd_fsc_shd_rot``, erased
+       symbols left out and positions counted across the slips before the span. The angles of the four
+       sums lie within 6 LSB (2^-16 turn) of those of an exact derotation. The coarse angle lies within
+       4 LSB of the angle of the window's correlator sum and equals the angle the switch loads. A skip
+       in the span gives ``fsc_shd_ok`` 0, and so does the erased word, whose check fails before the
+       measurement completes. The early switch of the two-copy case is answered with ``fsc_shd_ok`` 0 in the clock
        after its load, and the measurement then serves the late switch to frame 1's word. The copy
        after the word is armed and dropped when the passed check empties the queue, with no answer
+   * - ``fsc_late_switch``
+     - The frame format of ``fsc_shadow`` at ``CONFIRM_N`` 2 and ``FINE_UW`` 0, with one QPSK point times
+       the unique-word pattern in the data of frame 0, its window ending 32, 48, 84 or 96 symbols before
+       the end of frame 1's word, at full rate, and ending 32 symbols before at a random rate. At 32 the
+       false check window ends one symbol before frame 2 starts
+     - Lock declared in frame 3 after one rejection and one switch, which gets exactly one answer after
+       its coarse load, taken when it is ok. The answer is ok at 32 and 48 symbols in both builds, and
+       ok 0 at 96, where the large build's switch comes about 16 symbols before frame 2's word. The
+       first fine step lands as frame 2 leaves, ``FINE`` has fallen when frame 3 leaves, and frame 3 and
+       every later frame leave with no data symbol erased and no failed segment bound
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that

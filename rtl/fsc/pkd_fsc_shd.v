@@ -57,7 +57,7 @@ module pkd_fsc_shd (
   localparam integer POS_W = PKD_POS_W;
   localparam integer ACC_W = 24;
   localparam integer OFF_W = 8;
-  localparam integer ROT_LAT = 11;
+  localparam integer ROT_LAT = 10;
   localparam integer SIDE_W = 8;
   localparam integer SIDE_UW = 0;
   localparam integer SIDE_H1 = 1;
@@ -70,7 +70,7 @@ module pkd_fsc_shd (
   localparam [2:0] ST_RUN = 3'd2;
   localparam [2:0] ST_DRAIN = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
-  localparam [2:0] VOTE_LAST = 3'd5;
+  localparam [3:0] VOTE_LAST = 4'd9;
   // A switch whose word starts this few symbols after its coarse load or earlier is served here,
   // because the loop cannot take that word at the loaded frequency
   localparam signed [POS_W-1:0] LATE_SYM = 16;
@@ -119,6 +119,7 @@ module pkd_fsc_shd (
   output wire [15:0] fsc_shd_phase;
 
   integer k;
+  integer b;
   genvar lane;
 
   // Register the on-time symbols of the tagging stage
@@ -467,13 +468,13 @@ module pkd_fsc_shd (
 
   generate
     for (lane = 0; lane < SYM; lane = lane + 1) begin : g_rot
-      pkd_fsc_rot u_rot (
+      pkd_fsc_shd_rot u_rot (
           .clk(clk),
-          .fsc_rot_i(fsc_shd_i_r2[16*lane+:16]),
-          .fsc_rot_q(fsc_shd_q_r2[16*lane+:16]),
-          .fsc_rot_phase(fsc_shd_ph_r2[16*lane+:16]),
-          .fsc_rot_out_i(fsc_shd_rot_i[16*lane+:16]),
-          .fsc_rot_out_q(fsc_shd_rot_q[16*lane+:16])
+          .fsc_shd_rot_i(fsc_shd_i_r2[16*lane+:16]),
+          .fsc_shd_rot_q(fsc_shd_q_r2[16*lane+:16]),
+          .fsc_shd_rot_phase(fsc_shd_ph_r2[16*lane+:16]),
+          .fsc_shd_rot_out_i(fsc_shd_rot_i[16*lane+:16]),
+          .fsc_shd_rot_out_q(fsc_shd_rot_q[16*lane+:16])
       );
     end
   endgenerate
@@ -555,11 +556,14 @@ module pkd_fsc_shd (
         fsc_shd_c_h2_q = fsc_shd_c_h2_q + fsc_shd_sq;
         fsc_shd_c_seen[1] = 1'b1;
       end
+      for (b = 0; b < 4; b = b + 1) begin
+        if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_HDR]
+            && (fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2] == b[1:0])) begin
+          fsc_shd_c_hb_i[ACC_W*b+:ACC_W] = fsc_shd_c_hb_i[ACC_W*b+:ACC_W] + fsc_shd_yi;
+          fsc_shd_c_hb_q[ACC_W*b+:ACC_W] = fsc_shd_c_hb_q[ACC_W*b+:ACC_W] + fsc_shd_yq;
+        end
+      end
       if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_HDR]) begin
-        fsc_shd_c_hb_i[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] =
-            fsc_shd_c_hb_i[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] + fsc_shd_yi;
-        fsc_shd_c_hb_q[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] =
-            fsc_shd_c_hb_q[ACC_W*fsc_shd_side_t[SIDE_W*k+SIDE_HBIT+:2]+:ACC_W] + fsc_shd_yq;
         fsc_shd_c_seen[2] = 1'b1;
       end
       if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_UW]) begin
@@ -578,7 +582,7 @@ module pkd_fsc_shd (
   reg [4*ACC_W-1:0] fsc_shd_a_hb_i;
   reg [4*ACC_W-1:0] fsc_shd_a_hb_q;
   reg [3:0] fsc_shd_seen;
-  reg [2:0] fsc_shd_vote_step;
+  reg [3:0] fsc_shd_vote_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -626,57 +630,67 @@ module pkd_fsc_shd (
   assign fsc_shd_h2_i   = fsc_shd_a_h2_i;
   assign fsc_shd_h2_q   = fsc_shd_a_h2_q;
 
-  // Vote the header bits against the word's phase, one bit per clock
+  // Vote the header bits against the word's phase, one product per clock
   // The bits are decided as the header vote of the carrier loop decides them, from bits 19 to 4 of
-  // each bit sum against bits 23 to 8 of the word sum.
+  // each bit sum against bits 23 to 8 of the word sum. One multiplier forms the I product of a bit and
+  // then its Q product, because the answer can wait the extra clocks.
   wire signed [15:0] fsc_shd_ref_i = fsc_shd_seen[3] ? fsc_shd_a_uw_i[23:8] : 16'sd16384;
   wire signed [15:0] fsc_shd_ref_q = fsc_shd_seen[3] ? fsc_shd_a_uw_q[23:8] : 16'sd0;
-  wire [1:0] fsc_shd_vote_bit = fsc_shd_vote_step[1:0] - 2'd1;
-  wire signed [15:0] fsc_shd_vote_hi = fsc_shd_a_hb_i[ACC_W*fsc_shd_vote_bit+4+:16];
-  wire signed [15:0] fsc_shd_vote_hq = fsc_shd_a_hb_q[ACC_W*fsc_shd_vote_bit+4+:16];
+  wire [2:0] fsc_shd_vote_at = fsc_shd_vote_step[2:0] - 3'd1;
+  wire [1:0] fsc_shd_vote_bit = fsc_shd_vote_at[2:1];
+  wire fsc_shd_vote_part = fsc_shd_vote_at[0];
+  wire [4*ACC_W-1:0] fsc_shd_vote_hb = fsc_shd_vote_part ? fsc_shd_a_hb_q : fsc_shd_a_hb_i;
+  wire signed [15:0] fsc_shd_vote_h = fsc_shd_vote_hb[ACC_W*fsc_shd_vote_bit+4+:16];
+  wire signed [15:0] fsc_shd_vote_r = fsc_shd_vote_part ? fsc_shd_ref_q : fsc_shd_ref_i;
+  reg signed [31:0] fsc_shd_vote_p;
   reg signed [31:0] fsc_shd_vote_pi;
-  reg signed [31:0] fsc_shd_vote_pq;
   reg [1:0] fsc_shd_vote_sel;
+  reg fsc_shd_vote_sel_q;
   reg fsc_shd_vote_have;
   reg signed [ACC_W-1:0] fsc_shd_y_hdr_i;
   reg signed [ACC_W-1:0] fsc_shd_y_hdr_q;
   wire signed [32:0] fsc_shd_vote_sum = $signed(
       {fsc_shd_vote_pi[31], fsc_shd_vote_pi}
   ) + $signed(
-      {fsc_shd_vote_pq[31], fsc_shd_vote_pq}
+      {fsc_shd_vote_p[31], fsc_shd_vote_p}
   );
   wire [ACC_W-1:0] fsc_shd_sel_i = fsc_shd_a_hb_i[ACC_W*fsc_shd_vote_sel+:ACC_W];
   wire [ACC_W-1:0] fsc_shd_sel_q = fsc_shd_a_hb_q[ACC_W*fsc_shd_vote_sel+:ACC_W];
-  wire fsc_shd_vote_mult = (fsc_shd_vote_step != 3'd0) && (fsc_shd_vote_step != VOTE_LAST);
+  wire fsc_shd_vote_mult = (fsc_shd_vote_step != 4'd0) && (fsc_shd_vote_step != VOTE_LAST);
   assign fsc_shd_vote_end = (fsc_shd_vote_step == VOTE_LAST);
 
   always @(posedge clk) begin
-    fsc_shd_vote_pi  <= fsc_shd_vote_hi * fsc_shd_ref_i;
-    fsc_shd_vote_pq  <= fsc_shd_vote_hq * fsc_shd_ref_q;
+    fsc_shd_vote_p <= fsc_shd_vote_h * fsc_shd_vote_r;
     fsc_shd_vote_sel <= fsc_shd_vote_bit;
+    fsc_shd_vote_sel_q <= fsc_shd_vote_part;
+    if (!fsc_shd_vote_sel_q) begin
+      fsc_shd_vote_pi <= fsc_shd_vote_p;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_shd_vote_step <= 3'd0;
+      fsc_shd_vote_step <= 4'd0;
       fsc_shd_vote_have <= 1'b0;
       fsc_shd_y_hdr_i   <= {ACC_W{1'b0}};
       fsc_shd_y_hdr_q   <= {ACC_W{1'b0}};
     end else if (fsc_shd_drop || fsc_shd_arm) begin
-      fsc_shd_vote_step <= 3'd0;
+      fsc_shd_vote_step <= 4'd0;
       fsc_shd_vote_have <= 1'b0;
     end else begin
       if (fsc_shd_edge_t) begin
-        fsc_shd_vote_step <= 3'd1;
+        fsc_shd_vote_step <= 4'd1;
         fsc_shd_y_hdr_i   <= {ACC_W{1'b0}};
         fsc_shd_y_hdr_q   <= {ACC_W{1'b0}};
       end else if (fsc_shd_vote_step == VOTE_LAST) begin
-        fsc_shd_vote_step <= 3'd0;
-      end else if (fsc_shd_vote_step != 3'd0) begin
-        fsc_shd_vote_step <= fsc_shd_vote_step + 3'd1;
+        fsc_shd_vote_step <= 4'd0;
+      end else if (fsc_shd_vote_step != 4'd0) begin
+        fsc_shd_vote_step <= fsc_shd_vote_step + 4'd1;
       end
       fsc_shd_vote_have <= fsc_shd_vote_mult;
-      if (fsc_shd_vote_have) begin
+
+      // Add the bit sum with its decided sign once both products are in
+      if (fsc_shd_vote_have && fsc_shd_vote_sel_q) begin
         if (fsc_shd_vote_sum < 33'sd0) begin
           fsc_shd_y_hdr_i <= fsc_shd_y_hdr_i - fsc_shd_sel_i;
           fsc_shd_y_hdr_q <= fsc_shd_y_hdr_q - fsc_shd_sel_q;

@@ -12,6 +12,11 @@ from common import CASES, FRAME_LEN, HDR_REP, HEADER_END, PILOT_LEN, PILOT_SPACI
 
 CORR_SHIFT = 7
 ANGLE_TOL = 4
+# The sums' angles against those of an exact derotation, in 2^-16 turn (frame sync design, Backup
+# measurement: about 1 LSB rms for the word and 2 for the header from the 12-bit rotator input)
+SUM_ANGLE_TOL = 6
+SHD_ATAN = [32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20]
+SHD_KINV = 9949
 FREQ_EN = 1
 MODE = 5
 
@@ -59,7 +64,39 @@ def corr_angle(fmt, si, sq):
     return np.angle(np.sum(sign * dr) + 1j * np.sum(sign * di)) / (2 * np.pi) * 65536
 
 
-def expected_sums(fmt, span, freq):
+def rotate_shd(phase, i, q):
+    """Derotate (i, q) by phase (2^-16 turn) as the backup measurement's rotator does: inputs
+    rounded to 12 bits, 3 guard bits, 12 iterations with the arctangents in 2^-18 turn and the
+    inverse gain 9949 / 2^14, the result rounded on the 16-bit scale."""
+    parts = [min((v >> 4) + ((v >> 3) & 1), 2047) for v in (i, q)]
+    angle = (-phase) & 0xFFFF
+    quad = ((angle >> 14) + ((angle >> 13) & 1)) & 3
+    rest = angle & 0x3FFF
+    if rest >= 0x2000:
+        rest -= 0x4000
+    i, q = parts
+    x, y = [(i, q), (-q, i), (-i, -q), (q, -i)][quad]
+    x <<= 3
+    y <<= 3
+    z = rest << 2
+    for k in range(12):
+        if z >= 0:
+            x, y, z = x - (y >> k), y + (x >> k), z - SHD_ATAN[k]
+        else:
+            x, y, z = x + (y >> k), y - (x >> k), z + SHD_ATAN[k]
+    return tuple(max(-32768, min(32767, (v * SHD_KINV + 4096) >> 13)) for v in (x, y))
+
+
+def rotate_exact(phase, i, q):
+    y = (i + 1j * q) * np.exp(-2j * np.pi * phase / 65536.0)
+    return y.real, y.imag
+
+
+def sum_angles(sums):
+    return [np.angle(sums[2 * k] + 1j * sums[2 * k + 1]) / (2 * np.pi) * 65536 for k in range(4)]
+
+
+def expected_sums(fmt, span, freq, rotate=rotate_shd):
     """Sums of the span's on-time items derotated at freq, as the measurement forms them."""
     half = 16 if UW_LEN < 64 else (32 if UW_LEN < 128 else 64)
     uw = [0, 0]
@@ -67,7 +104,7 @@ def expected_sums(fmt, span, freq):
     h2 = [0, 0]
     hb = [[0, 0] for _ in range(4)]
     for p, (vi, vq, flag) in span:
-        yi, yq = fsclib.rotate((freq * p) & 0xFFFF, vi, vq)
+        yi, yq = rotate((freq * p) & 0xFFFF, vi, vq)
         if flag & 1:
             continue
         if p < UW_LEN:
@@ -82,11 +119,11 @@ def expected_sums(fmt, span, freq):
             hb[bit] = [hb[bit][0] + yi, hb[bit][1] + yq]
 
     # Vote each header bit against the word, as the carrier loop votes
-    ref = (field(uw[0], 8), field(uw[1], 8))
+    ref = (field(int(uw[0]), 8), field(int(uw[1]), 8))
     hdr = [0, 0]
     mode = 0
     for bit in range(4):
-        vote = field(hb[bit][0], 4) * ref[0] + field(hb[bit][1], 4) * ref[1]
+        vote = field(int(hb[bit][0]), 4) * ref[0] + field(int(hb[bit][1]), 4) * ref[1]
         sign = -1 if vote < 0 else 1
         mode |= (vote < 0) << bit
         hdr = [hdr[0] + sign * hb[bit][0], hdr[1] + sign * hb[bit][1]]
@@ -197,6 +234,17 @@ def main():
             fsclib.fail("phase at the word's centre is %d, expected %d" % (answer[9], phase))
         if mode != MODE:
             fsclib.fail("header bits vote mode %d, sent %d" % (mode, MODE))
+
+        # The sums are as accurate as those of the main rotator
+        exact = sum_angles(expected_sums(fmt, span, freq, rotate_exact)[0])
+        errors = [(a - b + 32768) % 65536 - 32768 for a, b in zip(sum_angles(want), exact)]
+        main = [(a - b + 32768) % 65536 - 32768 for a, b in
+                zip(sum_angles(expected_sums(fmt, span, freq, fsclib.rotate)[0]), exact)]
+        print("%s: switch %d angle errors of the word, half-word and header sums %s, the main "
+              "rotator's %s (2^-16 turn)" % (args.case, index, " ".join("%+.2f" % e for e in errors),
+                                             " ".join("%+.2f" % e for e in main)), flush=True)
+        if max(abs(e) for e in errors) > SUM_ANGLE_TOL:
+            fsclib.fail("sum angles off the exact derotation by %s" % errors)
         print("%s: switch %d sums and centre phase %d exact, %d erased symbols left out, angle %d "
               "against %.2f" % (args.case, index, phase, sum(item[2] & 1 for _, item in span),
                                 angle, model), flush=True)
