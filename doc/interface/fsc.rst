@@ -382,12 +382,12 @@ next frame. A false candidate rejected only at its unique word a frame later (it
 or the layout gives it fewer than 12 pilot pairs in that frame) hands over late when the word's next
 frame starts less than about 27 clocks after the last symbol of the false candidate's check window
 reached the unit. The word's window then ends fewer than about ``UW_LEN + 53`` symbols after the false
-one at 2 symbols per clock, and ``UW_LEN + 12`` at 0.5, and the carrier loop derotates that frame's unique
-word at the false candidate's frequency. A rejection at a pilot block hands over late only when that
-block is the last of the false candidate's frame. The unit measures the next unique word and header of its
-oldest backup at the backup's own coarse frequency (Backup measurement in the frame sync design), and the
-fine frequency stage takes its first step from that measurement, so a late switch costs no frame. A
-false candidate still costs a frame in these cases:
+one at 2 symbols per clock, and ``UW_LEN + 12`` at 0.5, and the carrier loop derotates that frame's
+unique word at the false candidate's frequency. A rejection at a pilot block hands over late only when
+that block is the last of the false candidate's frame. The unit measures the next unique word and header
+of its oldest backup at the backup's own coarse frequency (Backup measurement in the frame sync design),
+and the fine frequency stage takes its first step from that measurement, so a late switch costs no
+frame. A false candidate still costs a frame in these cases:
 
 * A fifth false candidate before the word leaves no room for it, and the word is found again a frame
   later.
@@ -398,8 +398,8 @@ false candidate still costs a frame in these cases:
   symbols, makes the measurement unusable, and so does a FRAME commit of ``FREQ_EN`` between the word's
   acceptance and the switch.
 
-In these cases, with ``FINE_EN`` set, the fine stage ends only in the lock frame at ``CONFIRM_N`` 2, whose
-header is not decided, so that frame leaves wholly erased and the first clean frame is the next one.
+In the last two cases, with ``FINE_EN`` set, the fine stage ends only in the lock frame at ``CONFIRM_N``
+2, whose header is not decided, so that frame leaves wholly erased and the first clean frame is the next one.
 When the word's next frame starts less than 16 clocks after the false candidate's check window
 (``UW_LEN + 31`` and ``UW_LEN + 7`` symbols, or about 10 clocks after a failed pilot block), it has begun
 when the word is taken and is not tentative, so at ``CONFIRM_N`` 1 the first frame delivered is the one
