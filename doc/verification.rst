@@ -1001,13 +1001,12 @@ segments, which with 4-symbol pilot blocks at 10 dB erases some, and fails when 
 lock frame is misplaced or has more than 2% of its bits wrong. With
 ``PILOT_LEN`` 0 the frame sync interface gives no frequency bound, so ``FREQ`` is printed in turns per
 symbol and not judged, and the data of the lock frame are not judged either. With one complete block a
-frame the stage ends in the lock frame, so the lock frame of ``top_freq_late_backup_one`` is not judged.
+frame the lock frame of ``top_freq_late_backup_one`` is not judged.
 The check also judges the data of the lock from reset and of every acquisition, each owning the sent
 frames from the unique word that it acquires to that of the next acquisition, as the check of
 ``top_freq_pilots`` does and on the same bit error bound. Without pilots that bound fails, because the
 loop keeps the error of the first fine step and the carrier check of the data segments is off. The
-counters, the overflow rule and the flushed frame are checked as in the other script tests. Both tests
-are known issues.
+counters, the overflow rule and the flushed frame are checked as in the other script tests.
 
 Input stop at the shortest idle timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -273,30 +273,6 @@ its failure in `known_failure` lines:
   frame completed after the input stop has 516 erased symbols before its erased end, which the bench's
   check of the stop does not allow even in a run with overflow; whether they are dropped segments is not
   traced.
-- `top_recovery_late_backup` (both builds) and `top_recovery_late_backup_far` (large build): after a
-  dropout whose erasure reaches a unique word, a false candidate that gets no pilot verdict (fewer than 12
-  pilot pairs a frame) is rejected only at its check, and when the next frame of the first clean word
-  starts less than 27 clocks after that check, the fine frequency stage gets no unique word from that
-  frame. The lock frame then leaves wholly erased, and the first clean frame starts 4.007 to 4.009 frame
-  lengths after the first clean ADC sample where the requirements ask 4. The frame sync interface gives
-  this outcome (Frame lock and the first frame).
-- `top_recovery_late_backup_few` (both builds): with one or two pilot blocks a frame at the reset
-  `FINE_PILOT` of 1, the fine frequency stage finds no two complete blocks in one frame often enough to
-  end before the lock frame, so every lock frame leaves wholly erased (with one block also the two frames
-  after it), even at the first lock of a run. After the dropout of these cases the first clean frame
-  starts 5.008 to 8.008 frame lengths after the first clean ADC sample.
-- `top_freq_late_backup` (both builds): with the same late switch at 10 dB Es/N0, the fine frequency stage
-  takes its first step only in the lock frame, so none of the 48 lock frames of a build has its header
-  decided, and at the poll that first reads lock `FREQ` still holds the backup's coarse estimate, up to
-  0.68 turn per pilot period off. With pilot blocks of 4 every 140 symbols the loop frequency stays within
-  1/16 turn per pilot period from the lock on in 12 of 32 acquisitions (small) and 16 of 32 (large). The
-  data of every lock with pilots stay within the bit error bound of the check, and without pilots (case
-  `p0`) 15 of the 17 locks (small) and 16 (large) fail it, as the data loss above states.
-- `top_freq_late_backup_one` (both builds): with one complete pilot block a frame and the late switch,
-  the fine frequency stage takes its first step only in the lock frame and ends there, so the loop
-  frequency is more than 1/16 turn per pilot period off at the polls that first read lock in 12 of 16
-  acquisitions (small) and 11 of 16 (large), up to 1.23 turn per pilot period. Every lock frame and up to
-  three frames after it leave erased whole, and the data of every lock stay within the bit error bound.
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
@@ -360,12 +336,14 @@ Known weaknesses:
   The top level is not laid out,
   so the rule is not checked. `make synth` times setup only, and port hold is checked only in the layouts.
 - A false correlator candidate on data before the first clean unique word is rejected at its own pilot
-  blocks, or a frame later at its unique word, and the true word held as a backup takes over. It still
-  costs a frame when it passes its pilot test and its window ends fewer than about `UW_LEN` + 53 symbols
-  before the true word (frame sync interface, Frame lock and the first frame), in a layout with fewer
-  than 12 pilot pairs per frame (none with `PILOT_LEN` below 2), or when more than four false candidates
-  come before the word. On random QPSK data with pilot blocks of 8 or 16 symbols about one candidate in
-  4 x 10^5 passes the pilot test, an estimate not measured by `make test`. At the reset `ACCEPT_FRAC`
+  blocks, or a frame later at its unique word, and the true word held as a backup takes over, also when
+  the switch comes after the word's next frame has begun (`top_recovery_late_backup`). It still costs a
+  frame when two false candidates before the word are both rejected late, when a timing slip falls in
+  the measured unique word and header of the word's next frame, or when more than four false candidates
+  come before the word (frame sync interface, Frame lock and the first frame). Two late candidates come
+  in about one recovery in 2,500 in a layout with fewer than 12 pilot pairs per frame (none with
+  `PILOT_LEN` below 2), and on random QPSK data with pilot blocks of 8 or 16 symbols about one candidate
+  in 4 x 10^5 passes the pilot test, estimates not measured by `make test`. At the reset `ACCEPT_FRAC`
   about one frame of search in ten holds a false candidate with a 32-symbol unique word and fewer than
   one in 500 with 48 symbols or more.
 - Apart from such candidates, recovery within 4 frames holds at `CONFIRM_N` 2 or less. At 3 the first
