@@ -58,8 +58,9 @@ if {[llength $flop_outputs] > 0} {
 
 # Give the frame unit's tagging stage the budgets of its neighbours in the unit
 # Its fsc_*_r inputs are registered configuration and layout fields of pkd_fsc, and its fsc_sym_*
-# outputs are combinational tags that the correlator registers after its 8-bit quantizer. The 50/50
-# split would charge the tag logic between them twice. make synth of fsc times these paths whole.
+# outputs are combinational tags that the correlator registers after its 8-bit quantizer and the
+# backup measurement registers as they arrive. The 50/50 split would charge the tag logic between
+# them twice. make synth of fsc times these paths whole.
 set unit_flop_inputs [get_ports -quiet -filter "direction == input" {fsc_*_r fsc_*_r[*]}]
 set unit_quick_outputs [get_ports -quiet -filter "direction == output" {fsc_sym_*}]
 if {[llength $unit_flop_inputs] > 0} {
