@@ -1101,15 +1101,15 @@ earliest, reference flip-flop and latest.
      - 0
      - 0
    * - ``fsc_pos``
-     - 6,855
-     - 807
-     - 49.5 %
-     - -1,096 ps
-     - 7 ps
-     - -504 ps
-     - 18 ps
-     - 133 / 148 / 158
-     - 67 / 74 / 81
+     - 6,898
+     - 823
+     - 48.1 %
+     - 278 ps
+     - 16 ps
+     - 814 ps
+     - 22 ps
+     - 134 / 155 / 162
+     - 68 / 76 / 83
      - 0
      - 0
    * - ``dmap_nvar``
@@ -1196,13 +1196,20 @@ out-of-memory killer in detailed routing while a CI run shared the machine, and 
 from the global route of the first and finished detailed routing in 86 minutes with about 12 GB. Its reference
 flip-flop is ``g_lane[0].u_farrow_i.str_a1_s6[0]``.
 
-``fsc_pos`` fails. It was laid out on the RTL before the pilot-pair marks that the pilot test of the frame
-unit added to the correlator tags, and took 29 minutes and about 3 GB. Its worst setup path runs from the
-input ``fsc_frame_len_r`` through the position and tag logic to the output ``fsc_sym_tag``, which feeds the
-correlator inside the unit with no register between. Against ``syn/boundary.sdc`` such a path is given half
-the period at each end, so it has no time left for its own logic, while inside the unit the same path is
-register to register and meets the clock in ``make synth``. The run therefore needs port budgets taken from
-the unit, or registered tag outputs, before it can pass. It was not run again on the current RTL.
+``fsc_pos`` was laid out on the current RTL of the tagging stage in 26 minutes with 3 cores and about
+2.8 GB, with its own port budgets in ``syn/boundary.sdc``. Its inputs from registered fields of
+``pkd_fsc``, from the lock state and acquisition of ``pkd_fsc_sync`` and from the frequency and phase-step
+registers of the carrier loop come straight from flip-flops and get the flip-flop budget, and its
+``fsc_sym_*`` outputs, which the correlator registers after its 8-bit quantizer and the backup
+measurement registers as they arrive, get an output delay of 20 % of the period. With the plain 50/50
+split the tag logic between such ports was charged twice, and an earlier layout failed setup by
+1,096 ps on the path from ``fsc_frame_len_r`` to ``fsc_sym_tag``. The run was laid out before the
+inputs from the lock state and the carrier loop joined that list, and then timed again by
+``make pnr-retime-fsc_pos`` against the current SDC, which gives the figures above. Against the SDC of the layout itself the worst setup path ran from
+``fsc_acq_ref`` through the flywheel placement and the phase-step deferral to ``fsc_step_pend`` (-780 ps),
+and the worst path against the current SDC was not printed. Its reference flip-flop is
+``fsc_abs_reg[0]``. Inside the unit these paths are register to register and ``make synth`` of ``fsc``
+times them whole.
 
 ``dmap_nvar``, ``dmap_pack``, ``fe_guard``, ``fsc_tree`` and ``fe_loop`` were laid out one after the other
 with 4 cores, in 9 to 40 minutes each, and their detailed routers needed 3.1 to 6.7 GB. The first four meet
@@ -1221,7 +1228,7 @@ gave the same report for the W256 twiddle and the worst setup and hold slacks of
 for ``dec``.
 
 Every other run of the table above has been synthesized under the cell limit but has no finished layout, and
-``fsc_pos`` and ``fe_loop`` fail their setup slack, so ``make pnr`` fails.
+``fe_loop`` fails its setup slack, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------

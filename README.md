@@ -230,8 +230,8 @@ Data loss still open:
   which turns the data by about a quarter turn rms over the 468 data symbols of a 512-symbol frame. The
   frame sync interface gives no frequency bound for that layout, and the carrier check of the data
   segments is off without pilots, so the wrong decisions leave unflagged. Over the frames of the 17 locks
-  of `top_freq_late_backup` case `p0`, 15% (small) and 18% (large) of the unerased bits are wrong, 0.5% to
-  34% per lock, where QPSK at 10 dB gives 0.08%, and that test fails on it.
+  of `top_freq_late_backup_p0`, 17% (small) and 20% (large) of the unerased bits are wrong, up to 42% in
+  one lock, where QPSK at 10 dB gives 0.08%, and that test fails on it.
 - A `RELOCK` written in the one clock in which the frame unit judges the unique word of a frame in lock
   puts the unit in confirm on that word without loading the coarse estimate or running the fine frequency
   stage, so lock is declared two frames later on the frequency of the previous lock. Most frames of such
@@ -260,6 +260,9 @@ its failure in `known_failure` lines:
   decision leaves unflagged, but the data stay lost until a `RELOCK`. The other 15 acquisitions, and the
   96 acquisitions of each build in `top_freq_pilots`, stay within 1/16 turn per pilot period and the bit
   error bound of the check.
+- `top_freq_late_backup_p0` (both builds): the data loss without pilots above, after each late switch
+  to a backup at 10 dB Es/N0. The lock frame of every acquisition has its header decided, but the frames
+  of 16 of 17 locks (small) and all 17 (large) are beyond the check's bit error bound of 1e-2.
 - `top_relock_word` (both builds): a `RELOCK` in the clock in which the frame unit judges the unique word
   of a frame in lock, 10 or 11 clocks after the word's last item leaves timing recovery, starts an
   acquisition without the coarse estimate and the fine stage (the data loss above) in 3 of the 31
