@@ -47,8 +47,8 @@ cases of ``top_recovery_false_uw`` on seeds 1 to 17, the six cases of ``top_reco
 to 6, the cases of ``top_recovery_late_backup``, ``top_recovery_late_backup_few`` and
 ``top_recovery_late_backup_far`` on seeds 1 to 13, 1 to 4 and 1 to 6, the six cases of
 ``top_freq_pilots`` on seeds 1 and 3 to 7 and the case of ``top_freq_pilots_one8b`` on seed 2, the
-seven cases of ``top_restart_states`` on seeds 1 to 7, the cases of ``top_freq_late_backup`` and
-``top_freq_late_backup_one`` on seeds 1 to 3 and 4, and the three cases of ``top_relock_word`` on
+seven cases of ``top_restart_states`` on seeds 1 to 7, the cases of ``top_freq_late_backup``,
+``top_freq_late_backup_p0`` and ``top_freq_late_backup_one`` on seeds 1 and 2, 3 and 4, and the three cases of ``top_relock_word`` on
 seeds 8 to 10.
 
 A run passes when its simulation exits 0 and prints ``TEST PASSED``, no ``TEST FAILED`` and no simulator
@@ -958,7 +958,7 @@ symbol of the candidate's check window reaches the unit, and before it at distan
      - 2.46
      - 4, 140
      - 3 (9)
-   * - ``top_freq_late_backup``, ``p0``
+   * - ``top_freq_late_backup_p0``, ``p0``
      - 3
      - 2.42
      - 0

@@ -91,8 +91,8 @@ lock frame with one or two complete pilot blocks a frame), `top_freq_pilots` and
 acquisition), `top_relock_word` (`RELOCK` in each clock around the judgement of a unique word in lock),
 `top_recovery_late_backup`, `top_recovery_late_backup_few` and
 `top_recovery_late_backup_far` (false unique-word candidates that are rejected only at their check, just
-before the next frame of the first clean word after a dropout), `top_freq_late_backup` and
-`top_freq_late_backup_one` (the loop frequency from the lock on at 10 dB after such a late switch to the
+before the next frame of the first clean word after a dropout), `top_freq_late_backup`,
+`top_freq_late_backup_one` and `top_freq_late_backup_p0` (the loop frequency from the lock on at 10 dB after such a late switch to the
 backup), `top_idle_flush_short` (input stops at
 `IDLE_TIMEOUT` 1 and 4, the flushed frame against the exact flush rule), `top_capture_after_live` (a memory-sourced run started as soon as the sequencer reads
 idle after a live episode whose last beats are held back), `top_capture_rerun` (capture runs on full,
