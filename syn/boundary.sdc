@@ -63,7 +63,7 @@ if {[llength $flop_outputs] > 0} {
 # correlator registers after its 8-bit quantizer and the backup measurement registers as they arrive.
 # The 50/50 split would charge the logic between them twice. make synth of fsc times these paths whole.
 set unit_flop_inputs [get_ports -quiet -filter "direction == input" \
-    {fsc_*_r fsc_*_r[*] fsc_state* fsc_epoch* fsc_acq_* fsc_car_omega* fsc_car_dtheta* fsc_car_land_*}]
+    {fsc_*_r fsc_state* fsc_epoch* fsc_acq_* fsc_car_omega* fsc_car_dtheta* fsc_car_land_*}]
 set unit_quick_outputs [get_ports -quiet -filter "direction == output" {fsc_sym_*}]
 if {[llength $unit_flop_inputs] > 0} {
   set_input_delay -max $flop_delay -clock clk {*}$reference $unit_flop_inputs
