@@ -565,6 +565,61 @@ known-issues list of the README.
        ``a_cmt_abandon`` assert it.
      - ``seq_commit_race`` (commits in the clock of the start and the two after), ``seq_commit_start``
        (commits around the start that do not meet it)
+   * - CT-39
+     - With fewer than ``2^FINE_PILOT + 1`` complete pilot blocks a frame the fine stage paired only blocks
+       of one frame and ended without its second step four frames after the first, so ``FINE`` was still
+       set at the lock frame's header and that frame left wholly erased. After a 2,000-symbol dropout the
+       first clean frame came 4.007 frame lengths after the first clean ADC sample with two blocks a frame
+       and 6.01 to 7.01 with one, and at 10 dB the first-step error left the loop 0.1 to 0.5 turn per
+       pilot period off.
+     - high
+     - The second step also pairs the unique word of its frame with the first complete block, with the
+       phases that were applied at both centres, and completes at the frame's last complete block with the
+       pairs it has.
+     - ``top_recovery_pilots``, ``top_freq_pilots``, ``fsc_fine_few``, ``fsc_fine_skip``
+   * - CT-40
+     - A false candidate that gets no pilot verdict before its check is rejected a frame later, and when
+       the true word's next frame starts fewer than about 27 clocks after that check, the word of that
+       frame was derotated at the false candidate's frequency, so the fine stage had no first-step frame
+       and the lock frame left wholly erased (first clean frame 4.007 to 4.009 frame lengths after the
+       first clean ADC sample). One rotator cannot serve both candidates over that word.
+     - high
+     - ``pkd_fsc_shd`` measures the oldest backup's next unique word and header at the backup's own
+       coarse frequency, and a switch to that backup takes its first fine step from that measurement.
+     - ``top_recovery_late_backup``, ``top_recovery_late_backup_far``, ``top_recovery_late_backup_few``,
+       ``top_freq_late_backup``, ``fsc_shadow``, ``fsc_late_switch``, ``fsc_fine_shd``
+   * - CT-41
+     - The block that completes the second step set the phase, and the step's frequency landed some 35
+       clocks later, so the phase drifted by the first-step error until then. When that block was the last
+       one before a unique word, that word left the loop alone, and at 10 dB the offset made the carrier
+       check erase part of the lock frame in 9 of 36 acquisitions with one or two blocks a frame.
+     - medium
+     - The frequency lands with a phase step of the correction times the symbols from the block's centre,
+       and the unique word after the stage updates the loop and sets its phase when it saw both steps.
+     - ``fsc_fine_few``, ``fsc_fine_lock_one``, ``fsc_fine_shd``
+   * - CT-42
+     - A ``RELOCK`` written in the clock in which the unit judges the unique word of a frame in lock puts
+       the unit in confirm on that word without the coarse load and the fine stage, so lock is declared on
+       the previous lock's frequency, up to 1.8 turn per pilot period off, and in one case of the small
+       build two frames leave unerased with more than half of their bits wrong.
+     - high
+     - None yet. Listed in the README as a data loss.
+     - ``top_relock_word`` (known issue)
+   * - CT-43
+     - Without pilots the loop sees the carrier only at the unique word and keeps the first fine step's
+       error, and the carrier check of the data segments is off, so at 10 dB the frames after a lock leave
+       with 17 % to 20 % of their unerased bits wrong.
+     - high
+     - None yet. Listed in the README as a data loss.
+     - ``top_freq_late_backup_p0`` (known issue)
+   * - CT-44
+     - With one complete pilot block a frame the unique-word pair resolves the first-step error only within
+       half a turn over its lag, and about one acquisition in 180 at 10 dB settles a whole turn over that
+       lag off. Its blocks then count as cycle slips, which leave the frequency alone, and every frame of
+       that lock is erased until a ``RELOCK``.
+     - medium
+     - None yet. Listed in the README.
+     - ``top_freq_pilots_one8b`` (known issue)
 
 Review of the tentative lock frame
 ----------------------------------
