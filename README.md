@@ -136,6 +136,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | Lock frame after dropouts, clipping bursts and input stops ending 40 symbols before to 240 after a frame start, unique words of 32 to 128 symbols, `CONFIRM_N` 1 to 3, `IDLE_TIMEOUT` 8 and 64, `DEC_STAGES` 1, `tready` holds after each lock | lock frame delivered first and whole, first clean frame within 4 frame lengths at `CONFIRM_N` 2 or less | lock frame first and whole in every recovery of both builds, `CONFIRM_N` frames after the acquisition of the first unique word received clean after each event (wholly erased at `CONFIRM_N` 1, the next frame clean), 1.80 to 3.03 frame lengths at `CONFIRM_N` 1 and 2, among them 2.98 after the clipping burst of `u32_hold`, where a false candidate in sent frame 24 was rejected and the unique word of frame 25 taken as its backup, 3.71 to 4.03 at `CONFIRM_N` 3 | `top_recovery_lock` |
 | Recovery at the reset frame-sync settings after a 2,000-symbol dropout ending 10 ADC samples before a frame start or 16 symbols into its unique word, with data windows that the correlator accepts planted in the frame of the dropout's end (one or two, unique words of 32, 64 and 128 symbols) or in the two confirm frames after it | first frame without erasure within 4 frame lengths of the first clean ADC sample | lock in sent frame 17 from the acquisition of the unique word of frame 15 in all 17 cases of both builds, every false candidate before that word rejected once (`UW_UNCONFIRMED` +0 to +3 over the recovery, equal to the generator's count in every run), first clean frame 2.969 to 3.009 frame lengths after the first clean ADC sample | `top_recovery_false_uw` |
 | Recovery at the reset frame-sync settings after a 2,000-symbol dropout ending 10 ADC samples before a frame start, 512-symbol frames with one or two complete pilot blocks of 2 to 16 symbols (six layouts, two with a block cut at the frame end), 40 dB | lock frame delivered whole, first frame without erasure within 4 frame lengths of the first clean ADC sample | in every case of both builds the lock frame delivered whole from reset and after the dropout, first clean frame 3.007 to 3.009 frame lengths after the first clean ADC sample | `top_recovery_pilots` |
+| Recovery at the reset frame-sync settings after a 2,000-symbol dropout ending 10 ADC samples before a frame start, with one to four planted windows that the correlator accepts ending 24 to 72 symbols before the end of the first clean unique word, so that the last of them is rejected only at its check shortly before the word's next frame; layouts without pilots, with 2- and 4-symbol blocks (fewer than 12 pilot pairs a frame) and with one or two blocks a frame, 40 dB | first frame without erasure within 4 frame lengths of the first clean ADC sample | lock frame clean in all 40 runs (13 and 4 cases in both builds, 6 in the large build), first clean frame 3.01 frame lengths after the first clean ADC sample, every planted window rejected once | `top_recovery_late_backup`, `top_recovery_late_backup_few`, `top_recovery_late_backup_far` |
 | On-time items with no midpoint in every lane, in a row, at frame edges, with slips, across an input stop and at lock changes | every symbol as the model, none misplaced | as the model, 0 clean symbols misplaced | `seq_pair_orphan` |
 | Neural EVM against the linear fallback, 32APSK through the Saleh transponder model, both banks on the same frames, output symbols bit-exact to the model on the input windows of a second run | at least 2 dB better | 2.84 dB (small), 2.79 dB (large), −17.3 against −14.5 dB | `top_eq_gain` |
 | Same, model on 4,000 windows, two seeds | at least 2 dB better | 2.98 and 3.07 dB | `eq_gain` |
