@@ -1172,6 +1172,42 @@ earliest, reference flip-flop and latest.
      - 85 / 96 / 100
      - 0
      - 0
+   * - ``fsc_vec``
+     - 11,530
+     - 1,506
+     - 40.4 %
+     - 734 ps
+     - 15 ps
+     - 1,185 ps
+     - 18 ps
+     - 122 / 141 / 148
+     - 70 / 81 / 86
+     - 0
+     - 0
+   * - ``spad_cap``
+     - 14,741
+     - 2,361
+     - 42.1 %
+     - -607 ps
+     - 45 ps
+     - -288 ps
+     - -1 ps
+     - 173 / 195 / 203
+     - 98 / 109 / 118
+     - 0
+     - 0
+   * - ``seq_sched``
+     - 18,727
+     - 4,167
+     - 42.2 %
+     - -287 ps
+     - 20 ps
+     - -135 ps
+     - 2 ps
+     - 176 / 218 / 224
+     - 102 / 128 / 148
+     - 0
+     - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
 worst hold path is a drain header output against its hold requirement at the fast corner. Its worst hold
@@ -1219,6 +1255,14 @@ split gives such a feed-through no time at all, so its wire alone fails. Its hol
 reason. The other paths of the run meet the clock. Moving that field of the status bus into ``pkd_fe``, or a
 budget of its own for the feed-through, would let the run pass, and neither is done yet.
 
+``fsc_vec`` (24 minutes, 4.5 GB), ``spad_cap`` (32 minutes, 5.9 GB) and ``seq_sched`` (37 minutes, 7.8 GB)
+were laid out on the RTL of this tree with 4 cores. ``fsc_vec`` meets every slack. ``spad_cap`` and
+``seq_sched`` fail setup on paths that are combinational from an input to an output of the submodule
+(``spad_cap_step`` to ``spad_cap_ready``, -607 ps, and ``spad_load_req_bank`` to ``seq_bank_used``, -287 ps),
+which the boundary split charges at both ends, as it did ``fsc_pos`` and ``fe_loop``. ``spad_cap`` also fails
+hold by 0.96 ps at the fast corner on the write of its data buffer macro from ``spad_cap_data_wr_ptr``, a
+flip-flop to macro path inside the run, which the flow's hold repair left short.
+
 The engine and W32 twiddle layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the
 check was run again on a copy of each final database, its constraints and its parasitics, loaded outside the
 flow as the final report step loads them. Every port but ``clk`` had both delays, and the reports were the
@@ -1228,7 +1272,7 @@ gave the same report for the W256 twiddle and the worst setup and hold slacks of
 for ``dec``.
 
 Every other run of the table above has been synthesized under the cell limit but has no finished layout, and
-``fe_loop`` fails its setup slack, so ``make pnr`` fails.
+``fe_loop``, ``spad_cap`` and ``seq_sched`` fail, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------
