@@ -800,7 +800,13 @@ the main path's unique words and half words are noted as usual, but no header en
 answer with ``fsc_car_shd_ok`` 0 ends the wait, and the stage goes on exactly as after any acquisition.
 An answer with ``fsc_car_shd_ok`` 1 that comes while the stage waits, or in the clock of the coarse load,
 is taken: ``pkd_fsc_car`` holds its sums and sends them to the CORDIC after every pending block request,
-as unique-word, half-word and header results with the tag bit ``TAG_SHD``. These results reach only the
+as unique-word, half-word and header results with the tag bit ``TAG_SHD``. An answer in the clock of a
+coarse load belongs to that load, so it is taken only when that load is a switch's. The requests carry
+a 2-bit count of coarse loads (``TAG_RUN``). A coarse load cancels the requests that have not gone out,
+and a ``TAG_SHD`` result whose count is not the current one is dropped before the fine stage and the
+half-word register, so no result of an answer reaches the stage of a later load
+(``a_shd_result_current``). The count wraps at the fourth load, so this holds unless four coarse loads
+come within the 10 clocks that a request spends in the CORDIC. These results reach only the
 fine stage, and a half-word register of their own gives their slope, so the loop, the segment check, the
 header vote and the main half-word register never see them. Until the header result of the answer has
 arrived, the stage takes no main-path result for the first step. The answer counts as one frame of the
@@ -1113,17 +1119,21 @@ pulse, or later when a test holds it back.
        a copy of the unique word ending at position 507 of frame 0, and pilot symbols at the copy's own
        pilot positions in frame 1, so that the copy passes the pilot test, is rejected at its unique word
        a frame later and hands over to the unique word of frame 1 after frame 2 has begun. The bench
-       forces the ports of the backup's measurement. Four runs of the same stimulus at full rate: no
+       forces the ports of the backup's measurement. Six runs of the same stimulus at full rate: no
        answer, an answer with ``fsc_car_shd_ok`` 0 eight clocks after the coarse load of the switch, one
        with ``fsc_car_shd_ok`` 1 whose sums derotate frame 2 at the offset plus 1.5e-4 turn per symbol,
-       the same answer sent 2 clocks after the first pilot block of frame 2 has left the CORDIC, and the
-       timely answer again with ``FINE_UW`` 1
+       the same answer sent 2 clocks after the first pilot block of frame 2 has left the CORDIC, an
+       answer with ok 1 at the offset minus 1.5e-4 followed 3 clocks later by a forced second coarse
+       load of a switch (same angle) and 5 clocks after that by the timely answer, and the timely
+       answer again with ``FINE_UW`` 1
      - Without an answer and with ok 0 the first step comes from the header of the lock frame 3, which
        leaves wholly erased, and frame 4 is the first clean frame. The run with ok 0 equals the run
        without an answer item for item and event for event. With ok 1 the first step lands in frame 2
        and matches the step computed from the answer's sums (-604,261 against -607,697 in ``2^-32`` turn
        per symbol), the stage ends at the last complete block of frame 2, and frame 3 leaves clean. With
-       ``FINE_UW`` 1 the first step lands in frame 3 and matches the mean of the answer and the main
+       the second load, 2 (large) or 3 (small) results of the first answer leave the CORDIC after that
+       load and none reaches the fine stage, the first step is the one of the timely answer, and the
+       run ends as the run with ok 1. With ``FINE_UW`` 1 the first step lands in frame 3 and matches the mean of the answer and the main
        path's frame 3 (-334,714 against -335,127), and frame 4 is the first clean frame. The late answer
        gives the same first step, at position 265 (small) or 308 (large) of frame 2, its word forms no
        pair, the stage ends at the last complete block of frame 3, which leaves wholly erased, and

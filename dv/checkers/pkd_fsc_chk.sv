@@ -64,6 +64,8 @@ module pkd_fsc_chk #(
     input logic                fsc_fine_hdr_in,
     input logic                fsc_fine_res_shd,
     input logic                fsc_car_res_shd,
+    input logic                fsc_car_shd_req,
+    input logic                fsc_fine_shd_used,
     input logic                fsc_car_is_phase,
     input logic                fsc_fine_last_res,
     input logic                fsc_fine_step1_apply,
@@ -468,6 +470,32 @@ module pkd_fsc_chk #(
   c_shd_taken :
   cover property (@(posedge clk) disable iff (!rst_n) fsc_fine_shd_take);
 
+  // A result of the answer's requests that were in the CORDIC at a later coarse load or a later
+  // answer taken never reaches the first step
+  int shd_flight;
+  int shd_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shd_flight <= 0;
+      shd_stale  <= 0;
+    end else begin
+      shd_flight <= shd_flight + int'(fsc_car_shd_req) - int'(fsc_car_res_shd);
+      if (fsc_fine_coarse || fsc_fine_shd_take) begin
+        shd_stale <= shd_flight + int'(fsc_car_shd_req) - int'(fsc_car_res_shd);
+      end else if (fsc_car_res_shd && (shd_stale != 0)) begin
+        shd_stale <= shd_stale - 1;
+      end
+    end
+  end
+
+  a_shd_result_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fsc_car_res_shd && (shd_stale != 0)) |-> !fsc_fine_shd_used);
+
+  c_shd_result_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_car_res_shd && (shd_stale != 0));
+
   // The second step completes with the unique-word pair at the last complete block of a frame
   c_fine_word_pair :
   cover property (@(posedge clk) disable iff (!rst_n) fsc_fine_word_pair);
@@ -649,6 +677,8 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_fine_hdr_in    (u_car.u_fine.fsc_fine_hdr_in),
     .fsc_fine_res_shd   (u_car.u_fine.fsc_fine_shd),
     .fsc_car_res_shd    (u_car.fsc_car_ang_v && u_car.fsc_car_ang_shd),
+    .fsc_car_shd_req    (u_car.fsc_car_shd_issue),
+    .fsc_fine_shd_used  (u_car.u_fine.fsc_fine_shd_v),
     .fsc_car_is_phase   (u_car.fsc_car_is_phase),
     .fsc_fine_last_res  (u_car.u_fine.fsc_fine_pil_res && u_car.u_fine.fsc_fine_final),
     .fsc_fine_step1_apply(u_car.u_fine.fsc_fine_state == 2'd3 && u_car.u_fine.fsc_fine_last_word),

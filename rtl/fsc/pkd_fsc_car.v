@@ -93,7 +93,8 @@ module pkd_fsc_car (
   localparam [2:0] KIND_HALF2 = 3'd2;
   localparam [2:0] KIND_PILOT = 3'd3;
   localparam [2:0] KIND_HDR = 3'd4;
-  localparam integer VEC_TAG_W = 10 + PKD_DESC_IDX_W;
+  localparam integer RUN_W = 2;
+  localparam integer VEC_TAG_W = 10 + RUN_W + PKD_DESC_IDX_W;
   localparam integer TAG_LOCK = 3;
   localparam integer TAG_OK = 4;
   localparam integer TAG_USE = 5;
@@ -101,7 +102,8 @@ module pkd_fsc_car (
   localparam integer TAG_FIRST = 7;
   localparam integer TAG_FINAL = 8;
   localparam integer TAG_SHD = 9;
-  localparam integer TAG_DESC = 10;
+  localparam integer TAG_RUN = 10;
+  localparam integer TAG_DESC = TAG_RUN + RUN_W;
   localparam integer PAIR_LAG_W = 18;
 
   input wire clk;
@@ -297,6 +299,8 @@ module pkd_fsc_car (
   reg [VEC_TAG_W-1:0] fsc_car_vec_tag;
   wire fsc_car_fine_word;
   reg [2:0] fsc_car_shd_seq;
+  reg [RUN_W-1:0] fsc_car_run;
+  wire fsc_car_start = fsc_car_coarse_valid && !fsc_car_hold;
   reg [PKD_DESC_IDX_W-1:0] fsc_car_shd_desc;
   reg [4*ACC_W-1:0] fsc_car_shd_x;
   reg [4*ACC_W-1:0] fsc_car_shd_y;
@@ -308,7 +312,13 @@ module pkd_fsc_car (
     fsc_car_vec_x = fsc_car_su_i;
     fsc_car_vec_y = fsc_car_su_q;
     fsc_car_vec_tag = {
-      fsc_car_uw_desc, 4'b0000, fsc_car_su_fresh, fsc_car_su_ok, fsc_car_snap_lock, KIND_UW
+      fsc_car_uw_desc,
+      {RUN_W{1'b0}},
+      4'b0000,
+      fsc_car_su_fresh,
+      fsc_car_su_ok,
+      fsc_car_snap_lock,
+      KIND_UW
     };
     case (fsc_car_uw_seq)
       // Feed a word without a usable item as well, so that the segment check sees every word
@@ -319,26 +329,33 @@ module pkd_fsc_car (
         fsc_car_vec_v = fsc_car_sf_ok;
         fsc_car_vec_x = fsc_car_s1_i;
         fsc_car_vec_y = fsc_car_s1_q;
-        fsc_car_vec_tag = {fsc_car_uw_desc, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1};
+        fsc_car_vec_tag = {
+          fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1
+        };
       end
       2'd3: begin
         fsc_car_vec_v = fsc_car_sf_ok;
         fsc_car_vec_x = fsc_car_s2_i;
         fsc_car_vec_y = fsc_car_s2_q;
-        fsc_car_vec_tag = {fsc_car_uw_desc, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2};
+        fsc_car_vec_tag = {
+          fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2
+        };
       end
       default: begin
         if (fsc_car_hdr_pend) begin
-          fsc_car_vec_v   = 1'b1;
-          fsc_car_vec_x   = fsc_car_sy_i;
-          fsc_car_vec_y   = fsc_car_sy_q;
-          fsc_car_vec_tag = {fsc_car_uw_desc, 5'b00000, 1'b1, fsc_car_snap_lock, KIND_HDR};
+          fsc_car_vec_v = 1'b1;
+          fsc_car_vec_x = fsc_car_sy_i;
+          fsc_car_vec_y = fsc_car_sy_q;
+          fsc_car_vec_tag = {
+            fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, 1'b1, fsc_car_snap_lock, KIND_HDR
+          };
         end else if (fsc_car_pil_pend || (fsc_car_shd_seq == 3'd0)) begin
           fsc_car_vec_v = fsc_car_pil_pend;
           fsc_car_vec_x = fsc_car_sp_i;
           fsc_car_vec_y = fsc_car_sp_q;
           fsc_car_vec_tag = {
             fsc_car_pil_desc,
+            {RUN_W{1'b0}},
             1'b0,
             fsc_car_sp_final,
             fsc_car_sp_first,
@@ -352,7 +369,7 @@ module pkd_fsc_car (
           fsc_car_vec_v   = 1'b1;
           fsc_car_vec_x   = fsc_car_shd_x[ACC_W*fsc_car_shd_at+:ACC_W];
           fsc_car_vec_y   = fsc_car_shd_y[ACC_W*fsc_car_shd_at+:ACC_W];
-          fsc_car_vec_tag = {fsc_car_shd_desc, 4'b1000, 3'b110, fsc_car_shd_kind};
+          fsc_car_vec_tag = {fsc_car_shd_desc, fsc_car_run, 4'b1000, 3'b110, fsc_car_shd_kind};
         end
       end
     endcase
@@ -366,6 +383,18 @@ module pkd_fsc_car (
       && !fsc_car_hdr_pend && !fsc_car_pil_pend && !fsc_car_aux_valid;
   reg [15:0] fsc_car_shd_ph;
 
+  // Count the coarse loads and tag the answer's requests with the count
+  // A coarse load cancels the requests still queued, and the results of those already in the
+  // CORDIC come back with an older count and are dropped, so an answer never reaches the stage
+  // of a later load. An answer in the clock of a load belongs to that load.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_car_run <= {RUN_W{1'b0}};
+    end else if (fsc_car_start) begin
+      fsc_car_run <= fsc_car_run + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsc_car_shd_seq  <= 3'd0;
@@ -375,6 +404,8 @@ module pkd_fsc_car (
       fsc_car_shd_seq  <= 3'd1;
       fsc_car_shd_desc <= fsc_car_tap_desc;
       fsc_car_shd_ph   <= fsc_car_shd_phase;
+    end else if (fsc_car_start) begin
+      fsc_car_shd_seq <= 3'd0;
     end else if (fsc_car_shd_issue) begin
       fsc_car_shd_seq <= (fsc_car_shd_seq == 3'd4) ? 3'd0 : (fsc_car_shd_seq + 3'd1);
     end
@@ -442,6 +473,7 @@ module pkd_fsc_car (
   wire [VEC_TAG_W-1:0] fsc_car_ang_tag = fsc_car_share_out_tag[VEC_TAG_W-1:0];
   wire fsc_car_ang_shd = fsc_car_ang_tag[TAG_SHD];
   wire fsc_car_ang_m = fsc_car_ang_v && !fsc_car_ang_shd;
+  wire fsc_car_ang_stale = fsc_car_ang_shd && (fsc_car_ang_tag[TAG_RUN+:RUN_W] != fsc_car_run);
 
   assign fsc_car_aux_ang_valid = fsc_car_share_out_v && fsc_car_share_out_tag[AUX_TAG_W];
   assign fsc_car_aux_ang = fsc_car_ang;
@@ -471,13 +503,13 @@ module pkd_fsc_car (
       .fsc_fine_hdr_lag    (fsc_car_hdr_lag),
       .fsc_fine_period     (fsc_car_period),
       .fsc_fine_pair_lag   (fsc_car_pair_lag),
-      .fsc_fine_start      (fsc_car_coarse_valid && !fsc_car_hold),
+      .fsc_fine_start      (fsc_car_start),
       .fsc_fine_switch     (fsc_car_coarse_switch),
       .fsc_fine_shd_valid  (fsc_car_shd_valid),
       .fsc_fine_shd_ok     (fsc_car_shd_ok),
       .fsc_fine_shd_phase  (fsc_car_shd_ph),
       .fsc_fine_shd_desc   (fsc_car_shd_desc),
-      .fsc_fine_ang_valid  (fsc_car_ang_v && !fsc_car_uw_empty),
+      .fsc_fine_ang_valid  (fsc_car_ang_v && !fsc_car_uw_empty && !fsc_car_ang_stale),
       .fsc_fine_ang        (fsc_car_ang),
       .fsc_fine_kind       (fsc_car_ang_tag[2:0]),
       .fsc_fine_ok         (fsc_car_ang_tag[TAG_OK]),
@@ -569,7 +601,8 @@ module pkd_fsc_car (
     if (fsc_car_ang_m && (fsc_car_ang_tag[2:0] == KIND_HALF1)) begin
       fsc_car_half1 <= fsc_car_ang;
     end
-    if (fsc_car_ang_v && fsc_car_ang_shd && (fsc_car_ang_tag[2:0] == KIND_HALF1)) begin
+    if (fsc_car_ang_v && fsc_car_ang_shd && !fsc_car_ang_stale
+        && (fsc_car_ang_tag[2:0] == KIND_HALF1)) begin
       fsc_car_shd_half1 <= fsc_car_ang;
     end
     fsc_car_kp_e_u1 <= fsc_car_kp_s * fsc_car_err;

@@ -171,8 +171,9 @@ module pkd_fsc_fine (
   wire fsc_fine_shd_v = fsc_fine_ang_valid && fsc_fine_shd && fsc_fine_shd_on;
   wire fsc_fine_step_v = fsc_fine_main_v || fsc_fine_shd_v;
 
+  // An answer in the clock of a coarse load is the answer of that load
   assign fsc_fine_shd_take = fsc_fine_shd_valid && fsc_fine_shd_ok
-      && (fsc_fine_wait || fsc_fine_start_wait);
+      && (fsc_fine_start ? fsc_fine_start_wait : fsc_fine_wait);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,7 +12,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
 from common import (CLEAN_FRAME, END_FRAME, FINE_UW, FRAME_LEN, FREQ, HDR_REP, LATE,  # noqa: E402
-                    LOCK_FRAME, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS, SHD_FRAME, UW_LEN)
+                    LOCK_FRAME, MODE, PILOT_LEN, PILOT_SPACING, RELOAD, SEGMENTS, SHD_FRAME,
+                    UW_LEN)
 from lockframe import fine_checks, fine_trace, landing_check  # noqa: E402
 
 TYPE_PILOT = 2
@@ -130,9 +131,32 @@ def main():
         if frame != SHD_FRAME:
             failures.append("%s: the switch came as frame %d arrived, expected frame %d"
                             % (name, frame, SHD_FRAME))
-        if switch_flag != forced or len(answers) != forced or any(v != ok for _, v in answers):
-            fsclib.fail("%s: switch qualified %d with answers %s, expected %d and ok %d"
-                        % (name, switch_flag, answers, forced, ok))
+        want_answers = 2 if name in RELOAD else forced
+        if switch_flag != forced or len(answers) != want_answers or any(v != ok for _, v in answers):
+            fsclib.fail("%s: switch qualified %d with answers %s, expected %d and %d with ok %d"
+                        % (name, switch_flag, answers, forced, want_answers, ok))
+        if name in RELOAD:
+            # The second coarse load must come while the first answer's results are in the CORDIC
+            reloads = [c for c, kind, _ in shd_events if kind == "reload" and begin <= c <= end]
+            results = [(c, v) for c, kind, v in shd_events if kind == "shd_result"
+                       and begin <= c <= end]
+            print("%s: first answer at clock %d, second coarse load at clock %s, second answer at "
+                  "clock %d, results of the measurement at clocks %s (used %s)"
+                  % (name, answers[0][0], reloads, answers[1][0], [c for c, _ in results],
+                     [v for _, v in results]), flush=True)
+            # Results come back in request order, so the first ones answer the requests made up
+            # to the clock of the second load
+            issued = len([c for c, kind, _ in shd_events if kind == "shd_issue"
+                          and answers[0][0] <= c <= (reloads[0] if reloads else end)])
+            late = [(c, v) for c, v in results[:issued] if reloads and c > reloads[0]]
+            print("%s: %d requests of the first answer, %d of their results after the second load"
+                  % (name, issued, len(late)), flush=True)
+            if len(reloads) != 1 or not late:
+                fsclib.fail("%s: no result of the first answer left the CORDIC after the second "
+                            "coarse load" % name)
+            if any(v for _, v in late):
+                failures.append("%s: %d results of the first answer reached the fine stage after "
+                                "the second coarse load" % (name, sum(v for _, v in late)))
         # A late answer comes after the result of the first pilot block of the switch's frame
         blocks = [(c, v) for c, kind, v in shd_events if kind == "first_block"
                   and switch_cycle < c <= end]

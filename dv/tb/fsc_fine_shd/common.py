@@ -26,10 +26,16 @@ SHD_ERROR = 1.5e-4
 SHD_FRAME = 2
 # Segments: the answer is not forced, forced with ok 0, forced with ok 1, forced with ok 1 after
 # the first pilot block of its frame has left the CORDIC, so that its word pairs with no block, and
-# forced with ok 1 at FINE_UW 1, where the first step also takes the main path's next frame
-SEGMENTS = (("main", 0, 0), ("ok0", 1, 0), ("ok1", 1, 1), ("ok1_late", 1, 1), ("ok1_uw1", 1, 1))
-FINE_UW = {"main": 0, "ok0": 0, "ok1": 0, "ok1_uw1": 1, "ok1_late": 0}
+# an answer with ok 1 whose requests are still in the CORDIC when the bench forces a second coarse
+# load of a switch, which is answered with ok 1 a few clocks later, and forced with ok 1 at
+# FINE_UW 1, where the first step also takes the main path's next frame
+SEGMENTS = (("main", 0, 0), ("ok0", 1, 0), ("ok1", 1, 1), ("ok1_late", 1, 1), ("ok1_reload", 1, 1),
+            ("ok1_uw1", 1, 1))
+FINE_UW = {"main": 0, "ok0": 0, "ok1": 0, "ok1_uw1": 1, "ok1_late": 0, "ok1_reload": 0}
 LATE = ("ok1_late",)
+# The first answer of this segment derotates the word at the offset minus SHD_ERROR, and only the
+# second one, at the offset plus SHD_ERROR, may give the first step
+RELOAD = ("ok1_reload",)
 # Clocks from the coarse load of the switch to the answer, or from the result of the first pilot
 # block after it for a late answer
 ANSWER_DELAY = 8
@@ -38,5 +44,5 @@ LOCK_FRAME = 3
 # First frame of each segment whose header is decided after the fine stage ended, and the frame in
 # which the stage ends. A late answer leaves its frame without a pair, so the next frame, the lock
 # frame, completes the second step.
-CLEAN_FRAME = {"main": 4, "ok0": 4, "ok1": 3, "ok1_uw1": 4, "ok1_late": 4}
-END_FRAME = {"main": 3, "ok0": 3, "ok1": 2, "ok1_uw1": 3, "ok1_late": 3}
+CLEAN_FRAME = {"main": 4, "ok0": 4, "ok1": 3, "ok1_uw1": 4, "ok1_late": 4, "ok1_reload": 3}
+END_FRAME = {"main": 3, "ok0": 3, "ok1": 2, "ok1_uw1": 3, "ok1_late": 3, "ok1_reload": 2}

@@ -10,20 +10,20 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fsc_common"))
 import fsclib  # noqa: E402
 from common import (CONFIRM_N, COPY_AT, COPY_PILOTS, ERASE_LEN, ESN0, FINE_UW, FRAME_LEN,  # noqa: E402
-                    FRAMES, FREQ, HDR_REP, LATE, LEAD, MODE, PILOT_LEN, PILOT_SPACING, SEGMENTS,
-                    SHD_ERROR, SHD_FRAME, UW_LEN)
+                    FRAMES, FREQ, HDR_REP, LATE, LEAD, MODE, PILOT_LEN, PILOT_SPACING, RELOAD,
+                    SEGMENTS, SHD_ERROR, SHD_FRAME, UW_LEN)
 
 
-def answer(fmt, stream, phase0):
+def answer(fmt, stream, phase0, error):
     """Sums of the unique word, its halves and the header of frame SHD_FRAME, derotated at the
-    offset plus SHD_ERROR and rounded as the rotator rounds, and the derotation phase at the
+    offset plus an error and rounded as the rotator rounds, and the derotation phase at the
     centre of the word in 2^-16 turn."""
     base = LEAD + SHD_FRAME * FRAME_LEN
     on = [k for k in range(len(stream.i)) if not stream.mid[k]]
     header = UW_LEN + 4 * HDR_REP
     items = np.array([stream.i[on[base + p]] + 1j * stream.q[on[base + p]] for p in range(header)])
     index = base + np.arange(header)
-    turns = phase0 / (2 * np.pi) + (FREQ + SHD_ERROR) * index
+    turns = phase0 / (2 * np.pi) + (FREQ + error) * index
     y = items * np.exp(-2j * np.pi * turns)
     y = np.round(y.real) + 1j * np.round(y.imag)
     uw = fmt.uw_symbols()
@@ -31,7 +31,7 @@ def answer(fmt, stream, phase0):
     sums = [np.sum(uw * y[:UW_LEN]), np.sum(uw[:half] * y[:half]),
             np.sum(uw[half:2 * half] * y[half:2 * half]),
             np.sum(fmt.header_symbols(MODE) * y[UW_LEN:header])]
-    centre = phase0 / (2 * np.pi) + (FREQ + SHD_ERROR) * (base + (UW_LEN - 1) / 2.0)
+    centre = phase0 / (2 * np.pi) + (FREQ + error) * (base + (UW_LEN - 1) / 2.0)
     phase = int(np.round(centre * 65536)) & 0xFFFF
     return [int(v) for s in sums for v in (s.real, s.imag)], phase
 
@@ -62,13 +62,16 @@ def main():
               % (number, name, FINE_UW[name], "forced" if forced else "not forced",
                  ", ok %d" % ok if forced else "",
                  " after the first pilot block of its frame" if name in LATE else ""), flush=True)
-    sums, phase = answer(fmt, stream, phase0)
+    sums, phase = answer(fmt, stream, phase0, SHD_ERROR)
+    stale = answer(fmt, stream, phase0, -SHD_ERROR)[0]
     with open(os.path.join(args.out, "shd.txt"), "w") as handle:
         for name, forced, ok in SEGMENTS:
-            handle.write("%x %x %s %x %x\n" % (forced, ok,
-                                              " ".join("%x" % (v & 0xFFFFFF) for v in sums), phase,
-                                              int(name in LATE)))
-    print("answer sums %s, phase %d" % (sums, phase), flush=True)
+            handle.write("%x %x %s %x %x %x %s\n"
+                         % (forced, ok, " ".join("%x" % (v & 0xFFFFFF) for v in sums), phase,
+                            int(name in LATE), int(name in RELOAD),
+                            " ".join("%x" % (v & 0xFFFFFF) for v in stale)))
+    print("answer sums %s, phase %d, sums of the answer before a reload %s" % (sums, phase, stale),
+          flush=True)
     fsclib.write_stim(args.out, stream, args.lanes, np.random.default_rng(args.seed))
 
 

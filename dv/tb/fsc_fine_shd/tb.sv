@@ -3,21 +3,26 @@
 module tb_fsc_fine_shd;
 
   parameter integer LANES = 4;
-  localparam integer SEGMENTS = 5;
+  localparam integer SEGMENTS = 6;
   localparam integer ANSWER_DELAY = 8;
   localparam integer LATE_DELAY = 2;
+  localparam integer RELOAD_AFTER = 2;
+  localparam integer RELOAD_ANSWER = 4;
 
   tb_fsc_harness #(
       .LANES(LANES),
       .MAX_CLOCKS(400000)
   ) u_harness ();
 
-  // Read the answer of each segment: forced, ok, the eight sums, the phase and whether it waits for
-  // the first pilot block of its frame
+  // Read the answer of each segment: forced, ok, the eight sums, the phase, whether it waits for
+  // the first pilot block of its frame, and whether a second coarse load follows a first answer
+  // with the eight sums given last
   logic [SEGMENTS-1:0] seg_forced;
   logic [SEGMENTS-1:0] seg_ok;
   logic [SEGMENTS-1:0] seg_late;
+  logic [SEGMENTS-1:0] seg_reload;
   logic [23:0] seg_sum[SEGMENTS][8];
+  logic [23:0] seg_stale[SEGMENTS][8];
   logic [15:0] seg_phase[SEGMENTS];
 
   initial begin
@@ -38,6 +43,12 @@ module tb_fsc_fine_shd;
       seg_phase[s] = word[15:0];
       if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
       seg_late[s] = word[0];
+      if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
+      seg_reload[s] = word[0];
+      for (int k = 0; k < 8; k++) begin
+        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
+        seg_stale[s][k] = word[23:0];
+      end
     end
     $fclose(fd);
   end
@@ -67,6 +78,11 @@ module tb_fsc_fine_shd;
   logic [23:0] answer_sum[8];
   logic [15:0] answer_phase;
   logic coarse_switch;
+  logic answer_reload;
+  logic reload_pulse = 1'b0;
+  logic reloaded = 1'b0;
+  int reload_countdown = -1;
+  logic [15:0] held_coarse = 16'd0;
   int log_fd;
 
   initial log_fd = $fopen("shd_events.txt", "w");
@@ -75,22 +91,48 @@ module tb_fsc_fine_shd;
     forced = (segment >= 0) && (segment < SEGMENTS) && seg_forced[segment];
     answer_ok = (segment >= 0) && (segment < SEGMENTS) && seg_ok[segment];
     answer_late = (segment >= 0) && (segment < SEGMENTS) && seg_late[segment];
+    answer_reload = (segment >= 0) && (segment < SEGMENTS) && seg_reload[segment];
     first_block = u_harness.u_dut.u_car.u_fine.fsc_fine_pil_res
         && u_harness.u_dut.u_car.u_fine.fsc_fine_first;
     for (int k = 0; k < 8; k++) begin
-      answer_sum[k] = (segment >= 0 && segment < SEGMENTS) ? seg_sum[segment][k] : 24'd0;
+      answer_sum[k] = (segment < 0 || segment >= SEGMENTS) ? 24'd0
+          : ((answer_reload && !reloaded) ? seg_stale[segment][k] : seg_sum[segment][k]);
     end
     answer_phase = (segment >= 0 && segment < SEGMENTS) ? seg_phase[segment] : 16'd0;
-    coarse_switch = forced && switch_open;
+    coarse_switch = forced && (switch_open || reload_pulse);
   end
 
   always @(posedge u_harness.clk) begin
     answer_pulse <= 1'b0;
+    reload_pulse <= 1'b0;
     if (!u_harness.rst_n) begin
       switch_open <= 1'b0;
       late_wait <= 1'b0;
       countdown <= -1;
+      reloaded <= 1'b0;
+      reload_countdown <= -1;
     end else begin
+      if (u_harness.u_dut.fsc_car_coarse_valid) begin
+        held_coarse <= u_harness.u_dut.fsc_corr_ang;
+      end
+      if (u_harness.u_dut.u_car.fsc_car_shd_issue) begin
+        $fwrite(log_fd, "%0d shd_issue 1\n", u_harness.cycle);
+      end
+      if (u_harness.u_dut.u_car.fsc_car_ang_v && u_harness.u_dut.u_car.fsc_car_ang_shd) begin
+        $fwrite(log_fd, "%0d shd_result %0d\n", u_harness.cycle,
+                u_harness.u_dut.u_car.u_fine.fsc_fine_shd_v);
+      end
+      if (reload_countdown > 0) begin
+        reload_countdown <= reload_countdown - 1;
+      end else if (reload_countdown == 0) begin
+        reload_pulse <= 1'b1;
+        reloaded <= 1'b1;
+        reload_countdown <= -1;
+        countdown <= RELOAD_ANSWER;
+        $fwrite(log_fd, "%0d reload 1\n", u_harness.cycle + 1);
+        $display("clock %0d: coarse load of a switch forced on the carrier loop",
+                 u_harness.cycle + 1);
+      end
       if (first_block) begin
         $fwrite(log_fd, "%0d first_block %0d\n", u_harness.cycle,
                 u_harness.u_dut.u_car.u_fine.fsc_fine_desc);
@@ -115,6 +157,9 @@ module tb_fsc_fine_shd;
       end else if (countdown == 0) begin
         answer_pulse <= 1'b1;
         countdown <= -1;
+        if (answer_reload && !reloaded) begin
+          reload_countdown <= RELOAD_AFTER;
+        end
         $fwrite(log_fd, "%0d answer %0d\n", u_harness.cycle + 1, answer_ok);
         $display("clock %0d: answer of the backup's measurement, ok %0d", u_harness.cycle + 1,
                  answer_ok);
@@ -126,6 +171,10 @@ module tb_fsc_fine_shd;
 
   // Force the ports of the carrier loop over the unit's own backup measurement
   initial begin
+    force u_harness.u_dut.u_car.fsc_car_coarse_valid =
+        u_harness.u_dut.fsc_car_coarse_valid || reload_pulse;
+    force u_harness.u_dut.u_car.fsc_car_coarse = reload_pulse ? held_coarse
+        : u_harness.u_dut.fsc_corr_ang;
     force u_harness.u_dut.u_car.fsc_car_coarse_switch = coarse_switch;
     force u_harness.u_dut.u_car.fsc_car_shd_valid = answer_pulse;
     force u_harness.u_dut.u_car.fsc_car_shd_ok = answer_ok;
