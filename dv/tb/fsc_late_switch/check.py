@@ -76,9 +76,23 @@ def main():
                                               frame, pos), flush=True)
     if case["answer"] is not None and ok != case["answer"]:
         fsclib.fail("%s: answer ok %d, expected %d" % (label, ok, case["answer"]))
-    if takes != ([answer_cycle] if ok else []):
+    fine = case.get("fine_en", 1)
+    if takes != ([answer_cycle] if ok and fine else []):
         fsclib.fail("%s: answers taken at clocks %s, expected %s" % (
-            label, takes, [answer_cycle] if ok else []))
+            label, takes, [answer_cycle] if ok and fine else []))
+    if not fine:
+        # Without the fine stage the pilot loop alone pulls in from the coarse load of the switch,
+        # which takes the lock frame, so the frames after it are judged in full and the lock frame
+        # by its loop frequency only
+        last = int(truth["frame"].max())
+        period = PILOT_SPACING + PILOT_LEN
+        failures = [text for text in fine_checks(label, res, truth, events, LOCK_FRAME, last, FREQ,
+                                                 period) if "loop frequency" in text]
+        failures += fine_checks(label, res, truth, events, LOCK_FRAME + 1, last, FREQ, period)
+        if failures:
+            fsclib.fail("%d checks failed: %s" % (len(failures), "; ".join(failures[:4])))
+        print("TEST PASSED", flush=True)
+        return
 
     # The first fine step comes from the backup's next frame, whichever path measured it
     cycle, step = first_step(events, switch, coarse << 16)

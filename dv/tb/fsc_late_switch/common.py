@@ -36,4 +36,8 @@ CASES = {
     "end48": {"distance": 48, "dense": True, "answer": 1},
     "end84": {"distance": 84, "dense": True, "answer": None},
     "end96": {"distance": 96, "dense": True, "answer": 0},
+    "end32_fll": {"distance": 32, "dense": True, "answer": None, "fine_en": 0, "copy_freq": 0.02},
 }
+# In end32_fll the fine stage is off and the false window is sent 0.02 turn per symbol off the
+# carrier, so that frame 1's word, derotated at the false candidate's frequency before the switch
+# loads the backup's, must not pull in the loop frequency (0.32 turn over the half-word lag).

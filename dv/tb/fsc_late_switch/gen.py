@@ -21,11 +21,13 @@ def main():
     rng = np.random.default_rng(args.seed)
     fmt = fsclib.default_format(frame_len=FRAME_LEN, uw_len=UW_LEN, hdr_rep=HDR_REP,
                                 pilot_len=PILOT_LEN, pilot_spacing=PILOT_SPACING)
-    fsclib.write_cfg(args.out, fmt, confirm_n=CONFIRM_N, fine_en=1, fine_uw=0, fine_pilot=1)
+    fsclib.write_cfg(args.out, fmt, confirm_n=CONFIRM_N, fine_en=case.get("fine_en", 1), fine_uw=0,
+                     fine_pilot=1)
 
     # Send one QPSK point times the unique-word pattern in the data of frame 0
     start = FRAME_LEN + UW_LEN - 1 - case["distance"] - (UW_LEN - 1)
     run = np.exp(3j * np.pi / 4) * fmt.uw_symbols()
+    run = run * np.exp(2j * np.pi * case.get("copy_freq", 0.0) * np.arange(UW_LEN))
     stream = fsclib.Stream()
     fsclib.add_segment(stream, fmt, [MODE] * FRAMES, rng, esn0_db=ESN0, freq=FREQ, lead=LEAD,
                        erase=[(0, ERASE_LEN)], overwrite=[(LEAD + start, run)],
