@@ -326,6 +326,21 @@ once, with its own frame as frame 0 (Backup candidates in the frame sync design)
 confirm, and ``FRAME_NUM`` advances as at any acquisition, by 2 when the backup's next frame has already
 begun. The unit returns to search only when no backup is held.
 
+When a rejection meets another event in one clock, the outcome is as follows.
+
+* ``RELOCK``, the input-idle flag, a registered fall of ``str_lock`` or, in confirm, a FRAME commit
+  that changes the layout: search wins. ``fsc_evt_unconfirmed`` does not pulse, no backup is taken, and
+  the queue is emptied. A head request or a switch request for a later clock is not made, so the
+  correlator's first request in search never meets one at the CORDIC.
+* A passed check and a failed pilot verdict: the candidate is rejected, and the queue, which the passed
+  check would have emptied, supplies the switch.
+* A full queue and a window accepted in the rejection clock: the oldest backup is taken and the window
+  joins the end of the queue.
+
+A return to search in a clock after the switch cancels nothing already asked for. The carrier loop
+still loads the backup's coarse estimate (``FREQ``) when its angle returns, about 10 clocks after the
+switch, unless a new acquisition has come first.
+
 A candidate is rejected when its unique word is not accepted a frame later, or earlier, as soon as its
 pilot blocks fail the pilot test. Pilot symbols are all alike, so the differential product of two
 neighbouring pilot symbols, ``d_n = s_n conj(s_(n-1))`` as the correlator forms it, has the same angle
