@@ -322,9 +322,10 @@ For a backup whose window ends at symbol number ``n``, the path measures the sym
 ``n + FRAME_LEN - UW_LEN + 1`` to ``n + FRAME_LEN + 4*HDR_REP``, the unique word and header of the frame
 that the backup predicts, as positions 0 to ``UW_LEN + 4*HDR_REP - 1``. Symbol numbers step by two over a
 skip and stand still at an insert, as the flywheel counts, so a slip between the backup and this span
-leaves the positions right. A slip inside the span, seen as a symbol number that does not follow the one
-before by exactly one, from the word's first symbol to the first symbol after the header, makes the
-measurement not usable. The path arms for the oldest backup once its angle is known, and only while no
+leaves the positions right. A slip seen as a symbol number that does not follow the one before by exactly
+one, at any symbol from the word's first symbol (position 0, so a skip over position ``FRAME_LEN - 1``
+carried by it counts) to the first symbol after the header (a skip over the first data symbol counts),
+makes the measurement not usable. The path arms for the oldest backup once its angle is known, and only while no
 symbol of the span has reached it, so a backup whose angle comes too late is not measured.
 
 The phase of position ``p`` is ``p`` times the coarse angle, in 2^-16 turn. That is exactly the top half
@@ -350,7 +351,8 @@ plus half the angle for an even length.
 
 Every coarse load of a switch (``fsc_car_coarse_switch`` set) gets one answer, a pulse of
 ``fsc_shd_valid`` with ``fsc_shd_ok``, the four sums and the centre phase, in a later clock and before
-the next coarse load.
+the next coarse load. A switch that is followed by another acquisition or switch before its load comes
+gets no load and no answer, because the new acquisition takes the coarse load.
 
 .. list-table::
    :header-rows: 1
@@ -369,11 +371,10 @@ the next coarse load.
    * - To another backup: one that was not the oldest when it could be armed, or the window accepted in
        the clock of the rejection
      - ``fsc_shd_ok`` 0 in the clock after the load.
-   * - Followed by another acquisition or switch before the answer
-     - ``fsc_shd_ok`` 0 in the clock after the new acquisition when the load had come. A switch whose
-       load had not come gets no load and no answer, because the new acquisition takes the coarse load.
+   * - Followed, after its load, by another acquisition or switch before the answer
+     - ``fsc_shd_ok`` 0 in the clock after the new acquisition.
    * - Followed by a return to search or a FRAME commit that changes the layout before the answer
-     - ``fsc_shd_ok`` 0 in the clock after the load.
+     - ``fsc_shd_ok`` 0 in the clock after the later of the load and that event.
 
 The path follows the oldest backup. It drops its measurement when the oldest changes without a switch to
 it, at a new oldest after a switch, a passed check, lock, a return to search or a layout commit, except
@@ -783,7 +784,8 @@ backup's own coarse frequency, which ``pkd_fsc_shd`` makes and sends (Backup mea
      - With ``fsc_car_coarse_valid``, the coarse load comes from a switch to a backup.
    * - ``fsc_car_shd_valid``
      - 1
-     - The answer, one clock, once per switch, in or after the clock of its coarse load.
+     - The answer, one clock, once per coarse load of a switch, in a clock after that load and
+       before the next coarse load.
    * - ``fsc_car_shd_ok``
      - 1
      - The answer holds a measurement.
@@ -820,7 +822,8 @@ the unique-word pair for the frame whose items are at the tap when the answer ar
 ``fsc_car_shd_phase`` as its phase, and it pairs with the first pilot block of that frame when that
 block's result leaves the CORDIC after the word's. A first step that ends later than the main path's
 header would can meet the last complete block of its frame before the step is in place, and that frame
-then leaves the second step to the next one.
+then leaves the second step to the next one. ``a_fine_last_block_settled`` is therefore judged only in a
+stage that took no answer.
 
 Header vote
 -----------

@@ -409,11 +409,19 @@ frame. A false candidate still costs a frame in these cases:
 * Two false candidates before the word are both rejected late, the first handing over late to the
   second and the second to the word. The measurement serves the switch to the second candidate and
   cannot follow the word in time, so the fine stage gets no unique word from the word's next frame.
-* A skip or insert in the word's next unique word or header, the ``UW_LEN + 4*HDR_REP`` measured
-  symbols, makes the measurement unusable, and so does a FRAME commit of ``FREQ_EN`` between the word's
-  acceptance and the switch.
+* A skip or insert carried by any symbol from the first symbol of the word's next unique word to the
+  first data symbol after its header makes the measurement unusable. This includes a skip over the last
+  position of the frame before, which the word's first symbol carries, and a skip over the first data
+  symbol. So does a FRAME commit that changes ``FREQ_EN`` between the time the measurement starts
+  following the word, once the word is the oldest backup and its coarse angle is known, and the coarse
+  load of the switch, about 10 clocks after the switch.
+* A late switch with a usable measurement, in a layout whose last complete pilot block ends less than
+  about 46 symbols after the header at 2 symbols a clock. The first step from the measurement is in
+  place after that block's result, so the second step waits for the next frame, and at ``CONFIRM_N`` 2
+  the lock frame leaves wholly erased. With a first pilot block that ends less than about 24 symbols
+  after the header, the measured word also forms no unique-word pair.
 
-In the last two cases, with ``FINE_EN`` set, the fine stage ends only in the lock frame at ``CONFIRM_N``
+In the second and third cases, with ``FINE_EN`` set, the fine stage ends only in the lock frame at ``CONFIRM_N``
 2, whose header is not decided, so that frame leaves wholly erased and the first clean frame is the next one.
 When the word's next frame starts less than 16 clocks after the false candidate's check window
 (``UW_LEN + 31`` and ``UW_LEN + 7`` symbols, or about 10 clocks after a failed pilot block), it has begun
