@@ -601,12 +601,9 @@ angle of ``Y`` the loop updates once per block that has a usable item:
 
 With ``FINE_EN`` 0, before lock the unique word also pulls in frequency:
 ``e_f = angle(A2) - angle(A1)`` modulo one turn and ``w = w + ((e_f << (16 - log2 H)) >>> FLL_SHIFT)``.
-This runs only when no phase step fell inside the unique word and the word passes the fine stage's rule
-for a unique word: its first item reached the tap at least 14 clocks after the last change of ``w``, and
-``w`` did not change until the word closed (the ``use`` flag, which the half-word results carry as the
-word's result does). Before lock such a word also gives no phase or ``KI`` update, because its error
-holds the change of ``w``, which after a switch to a backup is the step from the rejected candidate's
-frequency. At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
+This runs only when no phase step fell inside the unique word. It does not take the fine stage's
+``use`` flag, so a word derotated at a rejected candidate's frequency before a late switch still pulls
+in the newly loaded ``w`` (``fsc_late_switch_fll``, a known issue). At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
 ``FREQ_EN`` is 0.
 
 The loop holds on erasures: erased items add nothing, and a block without a usable item gives no update.
@@ -1187,17 +1184,18 @@ pulse, or later when a test holds it back.
      - The frame format of ``fsc_shadow`` at ``CONFIRM_N`` 2 and ``FINE_UW`` 0, with one QPSK point times
        the unique-word pattern in the data of frame 0, its window ending 32, 48, 84 or 96 symbols before
        the end of frame 1's word, at full rate, and ending 32 symbols before at a random rate. At 32 the
-       false check window ends one symbol before frame 2 starts. Case ``end32_fll`` repeats the
-       32-symbol case with ``FINE_EN`` 0 and the false window sent 0.02 turn per symbol off the carrier
+       false check window ends one symbol before frame 2 starts. ``fsc_late_switch_fll`` (small build)
+       repeats the 32-symbol case with ``FINE_EN`` 0 and the false window sent 0.02 turn per symbol off
+       the carrier
      - Lock declared in frame 3 after one rejection and one switch, which gets exactly one answer after
        its coarse load, taken when it is ok and ``FINE_EN`` is 1. The answer is ok at 32 and 48 symbols in both builds, and
        ok 0 at 96, where the large build's switch comes about 16 symbols before frame 2's word. The
        first fine step lands as frame 2 leaves, ``FINE`` has fallen when frame 3 leaves, and frame 3 and
        every later frame leave with no data symbol erased and no failed segment bound. In
-       ``end32_fll`` the words derotated at the false candidate's frequency move nothing, the loop
-       frequency stays within 1/16 turn per pilot period from frame 3 on (0.015 large, 0.0011 small),
-       and frame 4 and every later frame leave clean. The lock frame is not judged, because the pilot
-       loop alone pulls in over it
+       ``fsc_late_switch_fll`` the loop frequency must stay within 1/16 turn per pilot period from
+       frame 3 on and frame 4 and every later frame must leave clean. It fails as a known issue: the
+       pull-in from the stale word leaves the loop 0.0748 turn per pilot period off, and both segment
+       entries from frame 4 on fail a bound
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that

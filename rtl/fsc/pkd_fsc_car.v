@@ -330,13 +330,7 @@ module pkd_fsc_car (
         fsc_car_vec_x = fsc_car_s1_i;
         fsc_car_vec_y = fsc_car_s1_q;
         fsc_car_vec_tag = {
-          fsc_car_uw_desc,
-          {RUN_W{1'b0}},
-          4'b0000,
-          fsc_car_su_fresh,
-          fsc_car_sf_ok,
-          fsc_car_snap_lock,
-          KIND_HALF1
+          fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1
         };
       end
       2'd3: begin
@@ -344,13 +338,7 @@ module pkd_fsc_car (
         fsc_car_vec_x = fsc_car_s2_i;
         fsc_car_vec_y = fsc_car_s2_q;
         fsc_car_vec_tag = {
-          fsc_car_uw_desc,
-          {RUN_W{1'b0}},
-          4'b0000,
-          fsc_car_su_fresh,
-          fsc_car_sf_ok,
-          fsc_car_snap_lock,
-          KIND_HALF2
+          fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2
         };
       end
       default: begin
@@ -573,11 +561,8 @@ module pkd_fsc_car (
   // A unique word counts only when the correlator found it where the flywheel expected it.
   // While the fine stage runs, only the unique word moves the phase and nothing moves the
   // frequency, so that its differential angles see one frequency and no phase step.
-  // Before lock with the fine stage off, a word derotated across a change of w (TAG_USE clear)
-  // updates nothing, because its error holds the frequency step, often that of a coarse load.
-  wire fsc_car_uw_stale = !fsc_car_fine_en && !fsc_car_ang_tag[TAG_LOCK] && !fsc_car_ang_tag[TAG_USE];
   wire fsc_car_is_uw = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_UW)
-      && fsc_car_uw_good && !fsc_car_uw_stale;
+      && fsc_car_uw_good;
   // The block that completes the fine stage sets the phase, so that the phase has not drifted
   // at the residual of the first step by the next unique word, whose own step lands only
   // after the header and the first data symbols have been derotated.
@@ -595,12 +580,8 @@ module pkd_fsc_car (
   wire fsc_car_uw_skip = fsc_car_uw_late && fsc_car_is_uw;
   wire fsc_car_uw_unjudged = fsc_car_uw_late && fsc_car_ang_m && (fsc_car_ang_tag[2:0] == KIND_UW);
   // The slope of the half words pulls in frequency before lock when the fine stage is off
-  // It takes the fine stage's rule: every symbol of the word was tagged at least 14 clocks after
-  // the last change of w, and w did not change until the word closed (TAG_USE), because a word
-  // derotated at an earlier frequency, such as that of a rejected candidate, holds its error.
-  wire fsc_car_is_half2 = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && fsc_car_ang_tag[TAG_USE]
-      && (fsc_car_ang_tag[2:0] == KIND_HALF2) && fsc_car_uw_good && !fsc_car_ang_tag[TAG_LOCK]
-      && !fsc_car_fine_en;
+  wire fsc_car_is_half2 = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_HALF2)
+      && fsc_car_uw_good && !fsc_car_ang_tag[TAG_LOCK] && !fsc_car_fine_en;
   wire signed [15:0] fsc_car_err = fsc_car_ang;
   wire signed [16:0] fsc_car_kp_s = {1'b0, fsc_car_kp};
   wire signed [16:0] fsc_car_ki_s = {1'b0, fsc_car_ki};
