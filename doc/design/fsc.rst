@@ -322,9 +322,10 @@ For a backup whose window ends at symbol number ``n``, the path measures the sym
 ``n + FRAME_LEN - UW_LEN + 1`` to ``n + FRAME_LEN + 4*HDR_REP``, the unique word and header of the frame
 that the backup predicts, as positions 0 to ``UW_LEN + 4*HDR_REP - 1``. Symbol numbers step by two over a
 skip and stand still at an insert, as the flywheel counts, so a slip between the backup and this span
-leaves the positions right. A slip inside the span, seen as a symbol number that does not follow the one
-before by exactly one, from the word's first symbol to the first symbol after the header, makes the
-measurement not usable. The path arms for the oldest backup once its angle is known, and only while no
+leaves the positions right. A slip seen as a symbol number that does not follow the one before by exactly
+one, at any symbol from the word's first symbol (position 0, so a skip over position ``FRAME_LEN - 1``
+carried by it counts) to the first symbol after the header (a skip over the first data symbol counts),
+makes the measurement not usable. The path arms for the oldest backup once its angle is known, and only while no
 symbol of the span has reached it, so a backup whose angle comes too late is not measured.
 
 The phase of position ``p`` is ``p`` times the coarse angle, in 2^-16 turn. That is exactly the top half
@@ -350,7 +351,8 @@ plus half the angle for an even length.
 
 Every coarse load of a switch (``fsc_car_coarse_switch`` set) gets one answer, a pulse of
 ``fsc_shd_valid`` with ``fsc_shd_ok``, the four sums and the centre phase, in a later clock and before
-the next coarse load.
+the next coarse load. A switch that is followed by another acquisition or switch before its load comes
+gets no load and no answer, because the new acquisition takes the coarse load.
 
 .. list-table::
    :header-rows: 1
@@ -369,11 +371,10 @@ the next coarse load.
    * - To another backup: one that was not the oldest when it could be armed, or the window accepted in
        the clock of the rejection
      - ``fsc_shd_ok`` 0 in the clock after the load.
-   * - Followed by another acquisition or switch before the answer
-     - ``fsc_shd_ok`` 0 in the clock after the new acquisition when the load had come. A switch whose
-       load had not come gets no load and no answer, because the new acquisition takes the coarse load.
+   * - Followed, after its load, by another acquisition or switch before the answer
+     - ``fsc_shd_ok`` 0 in the clock after the new acquisition.
    * - Followed by a return to search or a FRAME commit that changes the layout before the answer
-     - ``fsc_shd_ok`` 0 in the clock after the load.
+     - ``fsc_shd_ok`` 0 in the clock after the later of the load and that event.
 
 The path follows the oldest backup. It drops its measurement when the oldest changes without a switch to
 it, at a new oldest after a switch, a passed check, lock, a return to search or a layout commit, except
@@ -600,7 +601,9 @@ angle of ``Y`` the loop updates once per block that has a usable item:
 
 With ``FINE_EN`` 0, before lock the unique word also pulls in frequency:
 ``e_f = angle(A2) - angle(A1)`` modulo one turn and ``w = w + ((e_f << (16 - log2 H)) >>> FLL_SHIFT)``.
-This runs only when no phase step fell inside the unique word. At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
+This runs only when no phase step fell inside the unique word. It does not take the fine stage's
+``use`` flag, so a word derotated at a rejected candidate's frequency before a late switch still pulls
+in the newly loaded ``w`` (``fsc_late_switch_fll``, a known issue). At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
 ``FREQ_EN`` is 0.
 
 The loop holds on erasures: erased items add nothing, and a block without a usable item gives no update.
@@ -778,7 +781,8 @@ backup's own coarse frequency, which ``pkd_fsc_shd`` makes and sends (Backup mea
      - With ``fsc_car_coarse_valid``, the coarse load comes from a switch to a backup.
    * - ``fsc_car_shd_valid``
      - 1
-     - The answer, one clock, once per switch, in or after the clock of its coarse load.
+     - The answer, one clock, once per coarse load of a switch, in a clock after that load and
+       before the next coarse load.
    * - ``fsc_car_shd_ok``
      - 1
      - The answer holds a measurement.
@@ -800,7 +804,13 @@ the main path's unique words and half words are noted as usual, but no header en
 answer with ``fsc_car_shd_ok`` 0 ends the wait, and the stage goes on exactly as after any acquisition.
 An answer with ``fsc_car_shd_ok`` 1 that comes while the stage waits, or in the clock of the coarse load,
 is taken: ``pkd_fsc_car`` holds its sums and sends them to the CORDIC after every pending block request,
-as unique-word, half-word and header results with the tag bit ``TAG_SHD``. These results reach only the
+as unique-word, half-word and header results with the tag bit ``TAG_SHD``. An answer in the clock of a
+coarse load belongs to that load, so it is taken only when that load is a switch's. The requests carry
+a 2-bit count of coarse loads (``TAG_RUN``). A coarse load cancels the requests that have not gone out,
+and a ``TAG_SHD`` result whose count is not the current one is dropped before the fine stage and the
+half-word register, so no result of an answer reaches the stage of a later load
+(``a_shd_result_current``). The count wraps at the fourth load, so this holds unless four coarse loads
+come within the 10 clocks that a request spends in the CORDIC. These results reach only the
 fine stage, and a half-word register of their own gives their slope, so the loop, the segment check, the
 header vote and the main half-word register never see them. Until the header result of the answer has
 arrived, the stage takes no main-path result for the first step. The answer counts as one frame of the
@@ -809,7 +819,8 @@ the unique-word pair for the frame whose items are at the tap when the answer ar
 ``fsc_car_shd_phase`` as its phase, and it pairs with the first pilot block of that frame when that
 block's result leaves the CORDIC after the word's. A first step that ends later than the main path's
 header would can meet the last complete block of its frame before the step is in place, and that frame
-then leaves the second step to the next one.
+then leaves the second step to the next one. ``a_fine_last_block_settled`` is therefore judged only in a
+stage that took no answer.
 
 Header vote
 -----------
@@ -1113,17 +1124,21 @@ pulse, or later when a test holds it back.
        a copy of the unique word ending at position 507 of frame 0, and pilot symbols at the copy's own
        pilot positions in frame 1, so that the copy passes the pilot test, is rejected at its unique word
        a frame later and hands over to the unique word of frame 1 after frame 2 has begun. The bench
-       forces the ports of the backup's measurement. Four runs of the same stimulus at full rate: no
+       forces the ports of the backup's measurement. Six runs of the same stimulus at full rate: no
        answer, an answer with ``fsc_car_shd_ok`` 0 eight clocks after the coarse load of the switch, one
        with ``fsc_car_shd_ok`` 1 whose sums derotate frame 2 at the offset plus 1.5e-4 turn per symbol,
-       the same answer sent 2 clocks after the first pilot block of frame 2 has left the CORDIC, and the
-       timely answer again with ``FINE_UW`` 1
+       the same answer sent 2 clocks after the first pilot block of frame 2 has left the CORDIC, an
+       answer with ok 1 at the offset minus 1.5e-4 followed 3 clocks later by a forced second coarse
+       load of a switch (same angle) and 5 clocks after that by the timely answer, and the timely
+       answer again with ``FINE_UW`` 1
      - Without an answer and with ok 0 the first step comes from the header of the lock frame 3, which
        leaves wholly erased, and frame 4 is the first clean frame. The run with ok 0 equals the run
        without an answer item for item and event for event. With ok 1 the first step lands in frame 2
        and matches the step computed from the answer's sums (-604,261 against -607,697 in ``2^-32`` turn
        per symbol), the stage ends at the last complete block of frame 2, and frame 3 leaves clean. With
-       ``FINE_UW`` 1 the first step lands in frame 3 and matches the mean of the answer and the main
+       the second load, 2 (large) or 3 (small) results of the first answer leave the CORDIC after that
+       load and none reaches the fine stage, the first step is the one of the timely answer, and the
+       run ends as the run with ok 1. With ``FINE_UW`` 1 the first step lands in frame 3 and matches the mean of the answer and the main
        path's frame 3 (-334,714 against -335,127), and frame 4 is the first clean frame. The late answer
        gives the same first step, at position 265 (small) or 308 (large) of frame 2, its word forms no
        pair, the stage ends at the last complete block of frame 3, which leaves wholly erased, and
@@ -1169,12 +1184,18 @@ pulse, or later when a test holds it back.
      - The frame format of ``fsc_shadow`` at ``CONFIRM_N`` 2 and ``FINE_UW`` 0, with one QPSK point times
        the unique-word pattern in the data of frame 0, its window ending 32, 48, 84 or 96 symbols before
        the end of frame 1's word, at full rate, and ending 32 symbols before at a random rate. At 32 the
-       false check window ends one symbol before frame 2 starts
+       false check window ends one symbol before frame 2 starts. ``fsc_late_switch_fll`` (small build)
+       repeats the 32-symbol case with ``FINE_EN`` 0 and the false window sent 0.02 turn per symbol off
+       the carrier
      - Lock declared in frame 3 after one rejection and one switch, which gets exactly one answer after
-       its coarse load, taken when it is ok. The answer is ok at 32 and 48 symbols in both builds, and
+       its coarse load, taken when it is ok and ``FINE_EN`` is 1. The answer is ok at 32 and 48 symbols in both builds, and
        ok 0 at 96, where the large build's switch comes about 16 symbols before frame 2's word. The
        first fine step lands as frame 2 leaves, ``FINE`` has fallen when frame 3 leaves, and frame 3 and
-       every later frame leave with no data symbol erased and no failed segment bound
+       every later frame leave with no data symbol erased and no failed segment bound. In
+       ``fsc_late_switch_fll`` the loop frequency must stay within 1/16 turn per pilot period from
+       frame 3 on and frame 4 and every later frame must leave clean. It fails as a known issue: the
+       pull-in from the stale word leaves the loop 0.0748 turn per pilot period off, and both segment
+       entries from frame 4 on fail a bound
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
