@@ -652,3 +652,111 @@ cannot start during a tentative episode.
      - low
      - None. The frame sync section states the exception.
      - None (not tested, listed in the README)
+
+Review of the backup measurement and the new fine steps
+--------------------------------------------------------
+
+The backup measurement, the unique-word pair of the second fine step and the landing step change the
+carrier loop of the frame unit, so they were reviewed in the same way, against the requirements, the frame
+sync interface and the frame unit's design, without the RTL. Figures that the review recomputed and found
+to hold include the 27- and 21-clock distances of a late switch, the 16-symbol threshold of the
+measurement, the pair lags of 332 and 232 symbols with their whole-turn rates, and the 10-bit bound of the
+landing count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - RB-1
+     - An acquisition that the fine stage leaves a whole turn off (over the unique-word pair lag with one
+       block a frame, about one in 180 at 10 dB, or a whole turn per pilot period with several, about 3 in
+       1,000) is never corrected: the unique word after it counts as a cycle slip, which leaves the
+       frequency alone, and lock holds. With one block a frame every frame is erased until a ``RELOCK``,
+       and with several blocks the data between in-phase blocks turn unflagged.
+     - high
+     - None yet. Listed in the README.
+     - ``top_freq_pilots_one8b`` and ``fsc_seg_turn`` (known issues)
+   * - RB-2
+     - When the pilot period is shorter than the loop's latency of about 24 clocks times the symbol rate
+       (up to about 46 symbols at 2 symbols a clock, 10 to 12 at 0.5), several blocks are measured against
+       the same prediction and each applies its correction, so a 0.3-turn phase step gives a limit cycle of
+       slips, and at ``PILOT_LEN`` 2 and ``PILOT_SPACING`` 8 the reset ``CAR_KP`` of 0.375 is above the
+       loop's stability limit. This was found with a model of the loop outside the repository.
+     - high
+     - None yet. Listed in the README.
+     - None (not simulated)
+   * - RB-3
+     - With ``FINE_EN`` 0, the half-word pull-in takes the slope of the backup's next unique word after a
+       late switch, which was derotated at the rejected candidate's frequency, and leaves the loop about
+       0.01 turn per symbol off.
+     - high
+     - See the README and the frame sync design for the state of the fix.
+     - ``fsc_late_switch_fll``
+   * - RB-4
+     - After a late switch the measurement's sums reach the CORDIC later than the main path's, so a layout
+       whose last complete block ends less than about 46 symbols after the header loses the second step in
+       that frame and the lock frame at ``CONFIRM_N`` 2 leaves erased.
+     - medium
+     - The frame sync interface lists the case among those that still cost a frame.
+     - None (not tested)
+   * - RB-5
+     - Results of the measurement still in the CORDIC when a second answer was taken after a new coarse
+       load could become the new acquisition's first step.
+     - medium
+     - The requests carry a count of coarse loads, and results of an older load are dropped
+       (``a_shd_result_current``).
+     - ``fsc_fine_shd`` (case ``ok1_reload``)
+   * - RB-6
+     - The outcome of a rejection that meets a ``RELOCK``, a layout commit, a fall of timing lock or the
+       input-idle flag in one clock, and of a passed check with a failed pilot verdict, was not stated.
+     - medium
+     - No RTL change was needed. The frame sync interface states the priority.
+     - None (not tested)
+   * - RB-7
+     - The header vote is taken against the unique-word sum, so the angle from the word to the signed
+       header always lies within a quarter turn, and the first fine step resolves a frequency error only
+       within about ``1/(4 L_h)`` turn per symbol, not the half-word range the interface gives. With
+       ``FREQ_EN`` 0 and 0.015 turn per symbol the step comes out about 0.023 turn per symbol wrong.
+     - medium
+     - None yet. Listed in the README.
+     - None (not tested)
+   * - RB-8
+     - A pilot rejection hands over late not only at the last block of a frame: with short pilot periods
+       every block that ends within about 21 clocks of the backup's next frame does.
+     - medium
+     - None yet. Listed in the README.
+     - None (not tested)
+   * - RB-9
+     - The answer contract of the measurement contradicted itself for a switch whose coarse load never
+       came and for causes that come after the load.
+     - low
+     - The interface states the answer once per coarse load of a switch, in the clock after the later of
+       the load and the cancelling event.
+     - ``fsc_shadow``
+   * - RB-10
+     - A commit of ``FINE_EN``, ``FINE_UW`` or ``FINE_PILOT`` while the fine stage runs, and a fine step
+       dropped by ``CAR_HOLD``, have no stated outcome.
+     - low
+     - None yet.
+     - None (not tested)
+   * - RB-11
+     - Some latency figures differ by a clock between the interface and the design (the pilot verdict,
+       the 14-clock rule of the fine stage) or are stated only as "about".
+     - low
+     - None yet.
+     - None
+   * - RB-12
+     - The slip window of the measurement was wider in the design than in the interface.
+     - low
+     - The interface gives the design's window.
+     - ``fsc_shadow``
+   * - RB-13
+     - The ``FREQ_EN`` commit window of the measurement differed between the interface and the design.
+     - low
+     - The interface gives the design's window, from arming to the load.
+     - None (not tested)
