@@ -343,7 +343,8 @@ Known weaknesses:
   blocks, or a frame later at its unique word, and the true word held as a backup takes over, also when
   the switch comes after the word's next frame has begun (`top_recovery_late_backup`). It still costs a
   frame when two false candidates before the word are both rejected late, when a timing slip falls in
-  the measured unique word and header of the word's next frame, or when more than four false candidates
+  the measured unique word and header of the word's next frame, when the layout's last complete pilot
+  block ends less than about 46 symbols after the header (RB-4), or when more than four false candidates
   come before the word (frame sync interface, Frame lock and the first frame). Two late candidates come
   in about one recovery in 2,500 in a layout with fewer than 12 pilot pairs per frame (none with
   `PILOT_LEN` below 2), and on random QPSK data with pilot blocks of 8 or 16 symbols about one candidate
@@ -406,7 +407,22 @@ Known weaknesses:
 - A frequency step of a whole turn per pilot period leaves every pilot block in phase, so the carrier check
   of the data segments and the unique-word tests miss it and the data between blocks rotate unflagged
   (`fsc_seg_turn`). With the reset `FINE_UW` of 0 about 3 acquisitions in 1,000 at 10 dB with a 32-symbol
-  unique word are expected to settle so (an estimate, not measured).
+  unique word are expected to settle so (an estimate, not measured). With one complete pilot block a frame
+  about one acquisition in 180 at 10 dB settles a whole turn over the unique-word pair lag off (estimate,
+  seen once in 32 such acquisitions of `top_freq_pilots_one8b` and `top_freq_pilots`). Neither state is
+  ever corrected: the unique word then counts as a cycle slip, which leaves the frequency alone, and lock
+  holds, so with one block a frame every frame is erased until a `RELOCK` (design review RB-1).
+- When the pilot period is shorter than the carrier loop's latency of about 24 clocks times the symbol
+  rate (up to about 46 symbols at 2 symbols a clock), several pilot blocks are measured against one
+  prediction and each applies its correction, so by a model of the loop outside `make test` a 0.3-turn
+  phase step makes a lasting limit cycle of slips, and at `PILOT_LEN` 2 and `PILOT_SPACING` 8 the reset
+  `CAR_KP` is above the loop's stability limit. No test covers such short periods (RB-2).
+- The header vote of the first fine step is taken against the unique-word sum, so that step resolves a
+  frequency error only within about 1/(4 `L_h`) turn per symbol, less than the half-word range the frame
+  sync interface gives, which matters with `FREQ_EN` 0 and large offsets (RB-7, found by review, not
+  tested). A pilot rejection with a short pilot period can hand over late at blocks other than the last of
+  the frame (RB-8), and the outcome of a `FINE_EN`, `FINE_UW` or `FINE_PILOT` commit while the fine stage
+  runs is not stated (RB-10).
 - The carrier check of the data segments is off, with status `SEG_OFF` set, when `PILOT_LEN` is below 2 or
   the pilot period (`PILOT_SPACING` + `PILOT_LEN`) exceeds the demapper's segment buffer, 768 symbols in the
   small build and 1,792 in the large. Such layouts carry the carrier change weakness of a check that sees
