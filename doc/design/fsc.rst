@@ -601,10 +601,15 @@ angle of ``Y`` the loop updates once per block that has a usable item:
 
 With ``FINE_EN`` 0, before lock the unique word also pulls in frequency:
 ``e_f = angle(A2) - angle(A1)`` modulo one turn and ``w = w + ((e_f << (16 - log2 H)) >>> FLL_SHIFT)``.
-This runs only when no phase step fell inside the unique word. It does not take the fine stage's
-``use`` flag, so a word derotated at a rejected candidate's frequency before a late switch still pulls
-in the newly loaded ``w`` (``fsc_late_switch_fll``, a known issue). At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with zero when
-``FREQ_EN`` is 0.
+This runs only when no phase step fell inside the unique word and the word's first item reached the tap
+at least 14 clocks after the last coarse load, with no load while the word was summed. ``pkd_fsc_acc``
+notes this in a flag of its own beside the unique-word sums. The fine stage's ``use`` flag cannot serve
+here, because the pilot loop's updates before lock change ``w`` shortly before most words. Only a coarse
+load clears this flag, and it also clears the flag of a word already summed. The half-word request
+carries the load count, so a slope still in the CORDIC at a load is dropped. The word after a late
+switch, derotated wholly or in part at the rejected candidate's frequency, therefore leaves the newly
+loaded ``w`` alone. At acquisition ``w`` is loaded with the coarse estimate (times ``2^16``), or with
+zero when ``FREQ_EN`` is 0.
 
 The loop holds on erasures: erased items add nothing, and a block without a usable item gives no update.
 A unique-word measurement counts only in a frame whose unique word the correlator accepted at the expected
@@ -1193,9 +1198,7 @@ pulse, or later when a test holds it back.
        first fine step lands as frame 2 leaves, ``FINE`` has fallen when frame 3 leaves, and frame 3 and
        every later frame leave with no data symbol erased and no failed segment bound. In
        ``fsc_late_switch_fll`` the loop frequency must stay within 1/16 turn per pilot period from
-       frame 3 on and frame 4 and every later frame must leave clean. It fails as a known issue: the
-       pull-in from the stale word leaves the loop 0.0748 turn per pilot period off, and both segment
-       entries from frame 4 on fail a bound
+       frame 3 on and frame 4 and every later frame must leave clean
 
 The bound checker ``pkd_fsc_chk`` runs in every test. It checks the lane count and zeroed lanes, that
 ``fsc_frame_safe`` is high whenever the unit is not locked, that the flywheel stays inside the frame, that
@@ -1225,7 +1228,8 @@ waits for it or takes it, and that its results move neither the loop nor a segme
 (``a_fine_wait_no_main``, ``a_shd_out_of_loop``, ``a_shd_out_of_segments``), that the last complete pilot
 block of a frame reaches the fine stage only when the first step and the pair references are in place
 (``a_fine_last_block_settled``), that the count of the landing step of the second step fits its 10 bits
-(``a_fine_land_count``), and that the unit is in search and takes no acquisition in the clock after it
+(``a_fine_land_count``), that the half-word pull-in takes only a unique word that closed after the last
+coarse load (``a_pull_in_after_load``), and that the unit is in search and takes no acquisition in the clock after it
 saw ``str_input_idle``. At the output stage it checks that the data items of one entry that carry
 ``fsc_lock`` or ``fsc_tentative`` all have the same erased mark, in one clock and from clock to clock
 (``a_erase_uniform``, ``a_erase_kept``), that they have it when the entry was written for an erased

@@ -88,7 +88,7 @@ the frame-level page of the ``dmap`` block. Bits that are not listed read as zer
      - 1
      - RW
      - FRAME
-     - Run the fine frequency stage between acquisition and tracking. When 0 the half-word pull-in and the pilot loop start at acquisition.
+     - Run the fine frequency stage between acquisition and tracking. When 0 the half-word pull-in and the pilot loop start at acquisition, and the pull-in skips a unique word with a symbol derotated before the last coarse load (the word after a late switch).
    * - ``0x010``
      - 27:26
      - ``FINE_UW``

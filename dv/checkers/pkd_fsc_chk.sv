@@ -79,6 +79,8 @@ module pkd_fsc_chk #(
     input logic                fsc_pos_step_apply,
     input logic                fsc_car_uw_set,
     input logic                fsc_car_uw_skip,
+    input logic                fsc_car_load,
+    input logic                fsc_car_pull_in,
     input logic                fsc_idle_r,
     input logic                fsc_seg_valid,
     input logic                fsc_seg_uw,
@@ -520,6 +522,25 @@ module pkd_fsc_chk #(
   c_uw_skip :
   cover property (@(posedge clk) disable iff (!rst_n) fsc_car_uw_skip);
 
+  // The half-word pull-in takes only a unique word that closed after the last coarse load
+  logic pull_word_v;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_word_v <= 1'b0;
+    end else if (fsc_car_load) begin
+      pull_word_v <= 1'b0;
+    end else if (fsc_car_uw_snap_v) begin
+      pull_word_v <= 1'b1;
+    end
+  end
+
+  a_pull_in_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_car_pull_in |-> pull_word_v);
+
+  c_pull_in :
+  cover property (@(posedge clk) disable iff (!rst_n) fsc_car_pull_in);
+
   // The last complete pilot block of a frame leaves the CORDIC only after the first step of the
   // frame was added and its pair reference has settled, which the layout bounds guarantee when
   // the first step ends at a main-path header
@@ -692,6 +713,8 @@ bind pkd_fsc pkd_fsc_chk #(
     .fsc_pos_step_apply (u_pos.fsc_step_apply),
     .fsc_car_uw_set     (u_car.fsc_car_uw_set),
     .fsc_car_uw_skip    (u_car.fsc_car_uw_skip),
+    .fsc_car_load       (u_car.fsc_car_start),
+    .fsc_car_pull_in    (u_car.fsc_car_fll_v_u1),
     .fsc_idle_r         (fsc_idle_r),
     .fsc_seg_valid      (fsc_car_seg_valid),
     .fsc_seg_uw         (fsc_car_seg_uw),

@@ -14,6 +14,7 @@ module pkd_fsc_acc (
     fsc_acc_pilot_len,
     fsc_acc_quiet,
     fsc_acc_freq_step,
+    fsc_acc_load,
     fsc_acc_first,
     fsc_acc_final,
     fsc_acc_su_i,
@@ -39,6 +40,7 @@ module pkd_fsc_acc (
     fsc_acc_pil_snap_v,
     fsc_acc_hdr_snap_v,
     fsc_acc_su_fresh,
+    fsc_acc_sf_loaded,
     fsc_acc_sh_seen,
     fsc_acc_sh_tag
 );
@@ -76,6 +78,7 @@ module pkd_fsc_acc (
   input wire [7:0] fsc_acc_pilot_len;
   input wire [3:0] fsc_acc_quiet;
   input wire fsc_acc_freq_step;
+  input wire fsc_acc_load;
   input wire fsc_acc_first;
   input wire fsc_acc_final;
   output reg signed [ACC_W-1:0] fsc_acc_su_i;
@@ -101,6 +104,7 @@ module pkd_fsc_acc (
   output reg fsc_acc_pil_snap_v;
   output reg fsc_acc_hdr_snap_v;
   output reg fsc_acc_su_fresh;
+  output reg fsc_acc_sf_loaded;
   output reg [3:0] fsc_acc_sh_seen;
   output reg [3:0] fsc_acc_sh_tag;
 
@@ -576,6 +580,36 @@ module pkd_fsc_acc (
       end
       if (fsc_acc_close_b[0]) begin
         fsc_acc_su_fresh <= fsc_acc_uw_fresh;
+      end
+    end
+  end
+
+  // Note whether every symbol of the unique word came after the last coarse load
+  // Only a load clears the flag, so the pilot loop's own updates before lock keep the pull-in. The
+  // snapshot is cleared as well, because a load can still come before the half-word slope is used.
+  reg [3:0] fsc_acc_load_quiet;
+  reg fsc_acc_uw_loaded;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_acc_load_quiet <= 4'd15;
+      fsc_acc_uw_loaded  <= 1'b0;
+      fsc_acc_sf_loaded  <= 1'b0;
+    end else begin
+      if (fsc_acc_load) begin
+        fsc_acc_load_quiet <= 4'd0;
+      end else if (fsc_acc_load_quiet != 4'd15) begin
+        fsc_acc_load_quiet <= fsc_acc_load_quiet + 4'd1;
+      end
+      if (fsc_acc_load) begin
+        fsc_acc_uw_loaded <= 1'b0;
+      end else if (fsc_acc_open_run[0] && !fsc_acc_open[0]) begin
+        fsc_acc_uw_loaded <= (fsc_acc_load_quiet >= QUIET_MIN);
+      end
+      if (fsc_acc_load) begin
+        fsc_acc_sf_loaded <= 1'b0;
+      end else if (fsc_acc_close_b[0]) begin
+        fsc_acc_sf_loaded <= fsc_acc_uw_loaded;
       end
     end
   end

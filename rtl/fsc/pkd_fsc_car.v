@@ -98,6 +98,8 @@ module pkd_fsc_car (
   localparam integer TAG_LOCK = 3;
   localparam integer TAG_OK = 4;
   localparam integer TAG_USE = 5;
+  // The half words carry the coarse-load flag in the position of the use flag
+  localparam integer TAG_LOADED = TAG_USE;
   localparam integer TAG_PAR = 6;
   localparam integer TAG_FIRST = 7;
   localparam integer TAG_FINAL = 8;
@@ -210,6 +212,7 @@ module pkd_fsc_car (
   wire fsc_car_pil_snap_v;
   wire fsc_car_hdr_snap_v;
   wire fsc_car_su_fresh;
+  wire fsc_car_sf_loaded;
   wire [3:0] fsc_car_sh_seen;
   wire [3:0] fsc_car_sh_tag;
   reg [3:0] fsc_car_quiet;
@@ -231,6 +234,7 @@ module pkd_fsc_car (
       .fsc_acc_pilot_len(fsc_car_pilot_len),
       .fsc_acc_quiet(fsc_car_quiet),
       .fsc_acc_freq_step(fsc_car_omega_next != fsc_car_omega),
+      .fsc_acc_load(fsc_car_start),
       .fsc_acc_first(fsc_car_first),
       .fsc_acc_final(fsc_car_final),
       .fsc_acc_su_i(fsc_car_su_i),
@@ -256,6 +260,7 @@ module pkd_fsc_car (
       .fsc_acc_pil_snap_v(fsc_car_pil_snap_v),
       .fsc_acc_hdr_snap_v(fsc_car_hdr_snap_v),
       .fsc_acc_su_fresh(fsc_car_su_fresh),
+      .fsc_acc_sf_loaded(fsc_car_sf_loaded),
       .fsc_acc_sh_seen(fsc_car_sh_seen),
       .fsc_acc_sh_tag(fsc_car_sh_tag)
   );
@@ -338,7 +343,13 @@ module pkd_fsc_car (
         fsc_car_vec_x = fsc_car_s2_i;
         fsc_car_vec_y = fsc_car_s2_q;
         fsc_car_vec_tag = {
-          fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF2
+          fsc_car_uw_desc,
+          fsc_car_run,
+          4'b0000,
+          fsc_car_sf_loaded,
+          fsc_car_sf_ok,
+          fsc_car_snap_lock,
+          KIND_HALF2
         };
       end
       default: begin
@@ -580,7 +591,11 @@ module pkd_fsc_car (
   wire fsc_car_uw_skip = fsc_car_uw_late && fsc_car_is_uw;
   wire fsc_car_uw_unjudged = fsc_car_uw_late && fsc_car_ang_m && (fsc_car_ang_tag[2:0] == KIND_UW);
   // The slope of the half words pulls in frequency before lock when the fine stage is off
+  // Leave out a word with a symbol derotated before the last coarse load, and a slope that reaches
+  // the loop in or after the clock of a later load, because either adds a slope of the old frequency
+  // to the loaded one.
   wire fsc_car_is_half2 = fsc_car_ang_m && fsc_car_ang_tag[TAG_OK] && (fsc_car_ang_tag[2:0] == KIND_HALF2)
+      && fsc_car_ang_tag[TAG_LOADED] && (fsc_car_ang_tag[TAG_RUN+:RUN_W] == fsc_car_run) && !fsc_car_start
       && fsc_car_uw_good && !fsc_car_ang_tag[TAG_LOCK] && !fsc_car_fine_en;
   wire signed [15:0] fsc_car_err = fsc_car_ang;
   wire signed [16:0] fsc_car_kp_s = {1'b0, fsc_car_kp};
