@@ -695,7 +695,8 @@ landing count.
        late switch, which was derotated at the rejected candidate's frequency, and leaves the loop about
        0.01 turn per symbol off.
      - high
-     - See the README and the frame sync design for the state of the fix.
+     - The unique-word sums carry a flag that only a coarse load clears, set when the whole word was
+       derotated after the last load, and the pull-in needs it (``a_pull_in_after_load``).
      - ``fsc_late_switch_fll``
    * - RB-4
      - After a late switch the measurement's sums reach the CORDIC later than the main path's, so a layout
