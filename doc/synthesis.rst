@@ -532,13 +532,13 @@ Small build (``LANES`` = 1):
      - ``mxe_drn_acc_i[96]``, ``g_lane[3].u_rq_i.pp_sum_s4[32]$_DFF_P_/D``, 31 cells
      - new
    * - fsc
-     - 153,565
-     - 20,845
-     - 675
+     - 172,935
+     - 23,519
+     - 375
      - 0
-     - ``u_sync.fsc_acq_ref[1]$_DFFE_PN0P_/QN``, ``u_pos.fsc_phase_reg[30]$_DFF_PN0_/D``, 45 cells
-     - 499
-     - ``u_pos.fsc_pos_reg[4]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 21 cells
+     - ``u_sync.fsc_acq_abs[0]$_DFFE_PN0P_/QN``, ``u_pos.fsc_step_pend[30]$_DFF_PN0_/D``, 56 cells
+     - 478
+     - ``u_pos.fsc_pos_reg[2]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 22 cells
      - new
    * - seq
      - 68,452
@@ -646,13 +646,13 @@ Large build (``LANES`` = 4):
      -
      - earlier
    * - fsc
-     - 238,606
-     - 32,113
-     - 342
+     - 265,008
+     - 35,756
+     - 137
      - 0
-     - ``u_pos.fsc_slip_s0[2]$_DFF_P_/Q``, ``u_pos.fsc_phase_reg[31]$_DFF_PN0_/D``, 58 cells
-     - 189
-     - ``u_pos.fsc_pos_reg[3]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 30 cells
+     - ``u_pos.fsc_abs_reg[0]$_DFF_PN0_/QN``, ``u_pos.fsc_phase_reg[30]$_DFF_PN0_/D``, 64 cells
+     - 256
+     - ``u_pos.fsc_slip_s0[1]$_DFF_P_/Q``, ``fsc_frame_safe``, 28 cells
      - new
    * - seq
      - 79,185
@@ -666,7 +666,8 @@ Large build (``LANES`` = 4):
 
 Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, and no
 timing exception was added. The smallest slack is that of ``fsc`` in the large build,
-342 ps on its deepest path, 58 cells from the slip marks of the tagging stage into the phase accumulator.
+137 ps on its deepest path, 64 cells from the tagging stage's symbol count through the flywheel and the
+phase-step deferral into the phase accumulator.
 ``seq`` in the large build follows with 708 ps on a 47-cell path from the state of the slip repair into its
 data run. The sequencer's permission to start an episode is formed from its busy flags, which
 include the record queue's read pointer, and that pointer drives the read address of the record RAM macros
@@ -723,10 +724,10 @@ timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 153,565, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,452, ``spad`` 54,963,
+- Small build: ``fsc`` 172,935, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,452, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 238,606, ``fe`` 112,628, ``str`` 107,537, ``seq`` 79,185, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 265,008, ``fe`` 112,628, ``str`` 107,537, ``seq`` 79,185, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.
@@ -1594,8 +1595,10 @@ sum instead of the third adder tree, the correlator angle is taken by the CORDIC
 second ``pkd_fsc_vec``, and the loop multipliers are 17 x 16 bits instead of 32 x 32. The peak test and the block
 sums now sit in ``pkd_fsc_det`` and ``pkd_fsc_acc``, which the table counts in ``pkd_fsc_corr`` and
 ``pkd_fsc_car``. The backup candidates, the pilot test (``pkd_fsc_pil``) and the slip and erasure-mark rules
-then raised the unit from 119,203 to 153,565 cells in the small build (``make synth-fsc-small``), and which
-modules took that growth was not measured, because ``make synth-breakdown`` was not run again. The unique-word correlator (``pkd_fsc_corr``) was the
+then raised the unit from 119,203 to 153,565 cells in the small build (``make synth-fsc-small``), and the
+backup measurement (``pkd_fsc_shd`` with its own rotator, 13,758 cells in the small build when synthesized
+alone), the unique-word pair and the landing step of the fine stage to 172,935. Which modules took the
+growth in the unit was not measured, because ``make synth-breakdown`` was not run again. The unique-word correlator (``pkd_fsc_corr``) was the
 largest block. Its 128-entry history keeps 12-bit differential products and energies, and most of its cells are
 the multiplexers that shift the history and mask it with the programmable word length. Two full adder trees over
 the history (``pkd_fsc_tree``) follow it.

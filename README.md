@@ -312,12 +312,12 @@ Sign-off steps not done yet:
   netlist in the RTL top (`make gls-test-unit-dec`), and the other unit netlists have not been run that
   way. The whole netlist does not fit the machine (an estimated 20 GB for Verilator), and the flat
   synthesis of the whole top has not been run.
-- `make synth` rows of `str`, `fsc`, `spad` and `regs` (both builds) and every large-build row other
-  than `fe`, `str` and `seq` predate this tree's latest RTL changes, and the `fsc` and `spad` rows
-  also predate the tentative lock frame, the pairing of every on-time item and the capture run end. The small build's `fe`, `dec`, `mf`
+- `make synth` rows of `spad` and `regs` (both builds) and every large-build row other than `fe`, `str`,
+  `seq` and `fsc` predate this tree's latest RTL changes, and the `spad` rows also predate the tentative
+  lock frame, the pairing of every on-time item and the capture run end. The small build's `fe`, `dec`, `mf`
   and `dmap` rows were synthesized again on an earlier tree of this release, before the front-end hold and
   timing changes. The large build's `pp` and `mf` have no figure on their current RTL.
-- Most units are over the 40,000-cell unit limit, in the small build `fsc` 153,565, `mf` 99,458, `dmap`
+- Most units are over the 40,000-cell unit limit, in the small build `fsc` 172,935, `mf` 99,458, `dmap`
   89,226, `pp` 76,809, `seq` 68,452, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
   large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells.
 - The filter's W32 twiddle sums about 20 rows of two constant products in one carry-save stage with no
