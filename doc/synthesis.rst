@@ -799,10 +799,8 @@ arithmetic stages run on their own on the small build's two paths.
 The cells after synthesis are those of the run's own synthesis step (``make pnr-synth-<run>``), which the
 layout then starts from, except where the table names another source. ``dec``, ``str`` and ``regs`` give the
 cells of ``make synth``, which runs the same flow step with the same parameters against the unit SDC, and the
-three runs marked "its layout run" give the synthesis step of that run. The synthesis steps of
-``spad_cap`` and ``seq_sched`` ran on RTL before this tree's capture run end, short-ring drop, pairing of
-every on-time item and tentative lock frame, so their cells are not those of this tree. ``seq_front``,
-``fsc_pos`` and ``fsc_acc`` were synthesized again on the current RTL.
+runs marked "its layout run" give the synthesis step of that run. ``seq_front`` was synthesized again on
+the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -823,7 +821,7 @@ every on-time item and tentative lock frame, so their cells are not those of thi
      - ``spad``
      - ``pkd_spad_cap``
      - ``LANES`` 1
-     - 14,366
+     - 14,226 (its layout run)
      - the capture record writer with its record assembly, buffers and ring writer
    * - ``spad_store``
      - ``spad``
@@ -848,26 +846,26 @@ every on-time item and tentative lock frame, so their cells are not those of thi
      - ``seq``
      - ``pkd_seq_sched``
      - ``LANES`` 1, ``COLS`` 4, ``BANK_WORDS`` 64, ``REC_DEPTH`` 256, ``IDX_W`` 16
-     - 18,588
+     - 16,744 (its layout run)
      - bank choice and fallback, the batch former and queue, batch slots and job issue, and the symbol tag queue
        with its RAM
    * - ``seq_store``
      - ``seq``
      - ``pkd_seq_store``
      - ``COLS`` 4, ``BANK_WORDS`` 64, ``REC_DEPTH`` 256, ``IDX_W`` 16
-     - 19,151
+     - 19,167 (its layout run)
      - the window store RAMs, the tile fetch and row port, and the input-window capture reader
    * - ``fsc_pos``
      - ``fsc``
      - ``pkd_fsc_pos``
      - ``LANES`` 1
-     - 5,428
+     - 5,385 (its layout run)
      - the frame flywheel, item tags and carrier phase, which hold the unit's deepest path
    * - ``fsc_acc``
      - ``fsc``
      - ``pkd_fsc_acc``
      - ``LANES`` 1
-     - 6,396
+     - 6,497 (its layout run)
      - the block sums of the carrier loop
    * - ``fsc_vec``
      - ``fsc``
@@ -879,7 +877,7 @@ every on-time item and tentative lock frame, so their cells are not those of thi
      - ``fsc``
      - ``pkd_fsc_fine``
      - defaults
-     - 6,772
+     - 13,515 (its layout run)
      - the fine carrier frequency stage with its two reciprocals
    * - ``fsc_tree``
      - ``fsc``
@@ -903,7 +901,7 @@ every on-time item and tentative lock frame, so their cells are not those of thi
      - ``fe``
      - ``pkd_fe_loop``
      - ``LANES`` 1
-     - 20,373
+     - 20,304 (its layout run)
      - the AGC, blanking and the DC and IQ loops
    * - ``fe_guard``
      - ``fe``
@@ -1209,6 +1207,42 @@ earliest, reference flip-flop and latest.
      - 102 / 128 / 148
      - 0
      - 0
+   * - ``seq_store``
+     - 18,760
+     - 3,225
+     - 41.3 %
+     - -293 ps
+     - 20 ps
+     - -134 ps
+     - 1 ps
+     - 196 / 219 / 222
+     - 112 / 128 / 148
+     - 0
+     - 0
+   * - ``fsc_fine``
+     - 13,631
+     - 1,682
+     - 41.0 %
+     - 79 ps
+     - 45 ps
+     - 562 ps
+     - 21 ps
+     - 119 / 134 / 138
+     - 68 / 77 / 81
+     - 0
+     - 0
+   * - ``fsc_acc``
+     - 7,472
+     - 1,133
+     - 44.4 %
+     - 819 ps
+     - 18 ps
+     - 1,222 ps
+     - 23 ps
+     - 121 / 137 / 146
+     - 66 / 76 / 79
+     - 0
+     - 0
 
 The engine's worst setup path is a drain header output (``mxe_drn_row``) against its 90 % output delay, and its
 worst hold path is a drain header output against its hold requirement at the fast corner. Its worst hold
@@ -1264,6 +1298,16 @@ which the boundary split charges at both ends, as it did ``fsc_pos`` and ``fe_lo
 hold by 0.96 ps at the fast corner on the write of its data buffer macro from ``spad_cap_data_wr_ptr``, a
 flip-flop to macro path inside the run, which the flow's hold repair left short.
 
+``seq_store`` (45 minutes, 7.1 GB) fails setup by 293 ps on the combinational path from its input
+``geo_k4`` to its output ``seq_ps_take``, for the same reason as ``seq_sched``. ``fsc_fine`` (32 minutes,
+4.7 GB) and ``fsc_acc`` (15 minutes, 3.2 GB) were laid out with 3 cores on the current RTL of the fine stage
+and the block sums, and meet every slack. ``fsc_fine`` takes port budgets of its own in
+``syn/boundary.sdc``: its angle, tag and slope inputs come from the shared CORDIC's registered results
+through a gate or a subtract in the carrier loop, and its stage, word, anchor and answer-taken outputs reach
+the loop's update registers through a few gates, so both get 25 % of the period. With the plain split, an
+earlier layout of the same module failed setup by 361 ps on the path from ``fsc_fine_desc`` to
+``fsc_fine_anchor``, which that split leaves no time at all.
+
 The engine and W32 twiddle layouts predate the port-delay check of ``syn/pnr_corners.tcl``. The script with the
 check was run again on a copy of each final database, its constraints and its parasitics, loaded outside the
 flow as the final report step loads them. Every port but ``clk`` had both delays, and the reports were the
@@ -1273,7 +1317,7 @@ gave the same report for the W256 twiddle and the worst setup and hold slacks of
 for ``dec``.
 
 Every other run of the table above has been synthesized under the cell limit but has no finished layout, and
-``fe_loop``, ``spad_cap`` and ``seq_sched`` fail, so ``make pnr`` fails.
+``fe_loop``, ``spad_cap``, ``seq_sched`` and ``seq_store`` fail, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------

@@ -280,31 +280,31 @@ its failure in `known_failure` lines:
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
-  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, ten runs have
-  finished with every slack met at both corners, no DRC and every net routed (`make pnr-<run>`, figures by
-  `make pnr-report`, worst setup and hold slack over both corners): the engine at 4 x 2 (24,334 cells,
-  setup 126 ps, hold 19 ps, clock at its reference flip-flop 184 ps after the port at the slow corner), the
-  filter's W32 twiddle on two paths (9,873 cells, 753 ps, 16 ps), its W256 twiddle (13,638 cells, 298 ps,
-  15 ps), `dec` (27,749 cells, 662 ps, 23 ps, clock at its reference flip-flop 214 ps), `regs`
-  (37,994 cells, 82 ps, 18 ps, clock at its reference flip-flop 231 ps), `str` (37,674 cells, 1,040 ps,
-  9 ps, clock at its reference flip-flop 215 ps), `dmap_nvar` (6,242 cells, 341 ps, 16 ps), `dmap_pack`
-  (7,058 cells, 667 ps, 22 ps), `fe_guard` (10,255 cells, 479 ps, 21 ps) and `fsc_tree` (11,313 cells,
-  687 ps, 26 ps). `fe_loop` (20,679 cells) fails setup by 0.13 ps at both corners on the feed-through from
-  its input `fe_drop_pwr` to its status output `fe_stat`, which the boundary split gives no time. The
-  frame unit's `fsc_pos` was
-  laid out once, on the RTL before the pilot-pair marks of the pilot test: routed with no DRC and hold
-  met, but setup fails by 1,096 ps at the slow corner on the path from the input `fsc_frame_len_r` through
-  the tag logic to the output `fsc_sym_tag`, which is combinational inside the unit and so is charged both
-  halves of the boundary split (`doc/synthesis.rst`). Such a submodule run needs budgets of its own or
-  registered ports before it can pass. The layout report fails when a port other than `clk` lacks a
-  minimum or maximum delay, when a corner has no timed path, or when a figure is not a finite number. The
-  other runs of `doc/synthesis.rst` are synthesized under 40,000 cells by `make pnr-synth` but not laid
-  out: `pp` at 8 x 2, and submodules of `spad`, `seq`, `fsc`, `dmap` and `fe`, of which
-  `spad_cap` and `seq_sched` were synthesized on RTL before this tree's capture, pairing, idle and
-  lock-frame changes. No run covers the demapper lane (about 72,000 cells in one module), the correlator
-  history and carrier loop logic of `fsc` (about 35,000 and 30,000 cells), the logic of the `fe` top
-  (about 13,000 cells) and the smaller modules listed in `doc/synthesis.rst`, because these need an RTL
-  split before they fit. The large build is not laid out.
+  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, fourteen runs
+  have finished with every slack met at both corners, no DRC and every net routed (`make pnr-<run>`,
+  figures by `make pnr-report`, worst setup and hold slack over both corners): the engine at 4 x 2
+  (24,334 cells, setup 126 ps, hold 19 ps, clock at its reference flip-flop 184 ps after the port at the
+  slow corner), the filter's W32 twiddle on two paths (9,873 cells, 753 ps, 16 ps), its W256 twiddle
+  (13,638 cells, 298 ps, 15 ps), `dec` (27,749 cells, 662 ps, 23 ps, clock at its reference flip-flop
+  214 ps), `regs` (37,994 cells, 82 ps, 18 ps, clock at its reference flip-flop 231 ps), `str` (37,674
+  cells, 1,040 ps, 9 ps, clock at its reference flip-flop 215 ps), `dmap_nvar` (6,242 cells, 341 ps,
+  16 ps), `dmap_pack` (7,058 cells, 667 ps, 22 ps), `fe_guard` (10,255 cells, 479 ps, 21 ps), `fsc_tree`
+  (11,313 cells, 687 ps, 26 ps), `fsc_vec` (11,530 cells, 734 ps, 15 ps), and on the current RTL of the
+  frame unit `fsc_pos` (6,898 cells, 278 ps, 16 ps), `fsc_fine` (13,631 cells, 79 ps, 21 ps) and
+  `fsc_acc` (7,472 cells, 819 ps, 18 ps). `fsc_pos` and `fsc_fine` take port budgets of their own from
+  their neighbours inside the unit (`syn/boundary.sdc`, `doc/synthesis.rst`), and `fsc_pos` was timed
+  again against them by `make pnr-retime-fsc_pos` after its layout. Four runs fail setup on paths that
+  are combinational from an input to an output of the submodule, which the boundary split charges at
+  both ends: `fe_loop` (20,679 cells) by 0.13 ps on the feed-through from `fe_drop_pwr` to `fe_stat`,
+  `spad_cap` (14,741 cells) by 607 ps, `seq_sched` (18,727 cells) by 287 ps and `seq_store` (18,760
+  cells) by 293 ps, and `spad_cap` also fails hold by 0.96 ps at the fast corner on the write of its data
+  buffer macro. The layout report fails when a port other than `clk` lacks a minimum or maximum delay,
+  when a corner has no timed path, or when a figure is not a finite number. `pp` at 8 x 2, `spad_store`
+  and `seq_front` are synthesized under 40,000 cells by `make pnr-synth` but not laid out. No run covers
+  the demapper lane (about 72,000 cells in one module), the correlator history and carrier loop logic of
+  `fsc` with its backup measurement, the logic of the `fe` top (about 13,000 cells) and the smaller
+  modules listed in `doc/synthesis.rst`, because these need an RTL split before they fit. The large build
+  is not laid out.
 - `make gls` has not passed on the current RTL. The registers of `s_axil_bresp`, `s_axil_rresp`,
   `m_axi_wlast` and `m_axis_llr_tlast` are reset and `make gls-reset-rtl` passes, but the gate-level
   netlist has been rebuilt for nine units only (not `pp`, `fsc` or the top), so `make gls` has not been run
