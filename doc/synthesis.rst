@@ -955,8 +955,8 @@ runs, which is only a guide because a flat unit and its submodules alone do not 
      - logic of the unit's own top module, which no run can take without its submodules
    * - ``fsc``
      - the unique-word correlator ``pkd_fsc_corr`` apart from its adder tree (with ``pkd_fsc_det``), the logic
-       of the carrier loop ``pkd_fsc_car`` outside its submodules, the rotator ``pkd_fsc_rot``,
-       ``pkd_fsc_sync``, ``pkd_fsc_snr``, ``pkd_fsc_desc``, ``pkd_fsc_out``, ``pkd_fsc_ref`` and the logic of
+       of the carrier loop ``pkd_fsc_car`` outside its submodules, the rotator ``pkd_fsc_rot``, the backup
+       measurement ``pkd_fsc_shd`` with its rotator ``pkd_fsc_shd_rot``, ``pkd_fsc_sync``, ``pkd_fsc_snr``, ``pkd_fsc_desc``, ``pkd_fsc_out``, ``pkd_fsc_ref`` and the logic of
        ``pkd_fsc``
      - the correlator is 54,772 cells with its two trees and its peak detector ``pkd_fsc_det``, about 35,000 of
        them outside the trees and most of those the 128-entry history of its own module. The carrier loop is
