@@ -217,6 +217,7 @@ module pkd_fsc_car (
   wire [3:0] fsc_car_sh_tag;
   reg [3:0] fsc_car_quiet;
   wire [31:0] fsc_car_omega_next;
+  wire fsc_car_start = fsc_car_coarse_valid && !fsc_car_hold;
 
   pkd_fsc_acc #(
       .LANES(LANES)
@@ -305,7 +306,6 @@ module pkd_fsc_car (
   wire fsc_car_fine_word;
   reg [2:0] fsc_car_shd_seq;
   reg [RUN_W-1:0] fsc_car_run;
-  wire fsc_car_start = fsc_car_coarse_valid && !fsc_car_hold;
   reg [PKD_DESC_IDX_W-1:0] fsc_car_shd_desc;
   reg [4*ACC_W-1:0] fsc_car_shd_x;
   reg [4*ACC_W-1:0] fsc_car_shd_y;
