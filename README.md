@@ -19,7 +19,7 @@ ADC -> fe -> dec -> mf -> str -> fsc -> seq ==> mxe -> pp -> dmap -> LLR stream
 | Decimation | `pkd_dec` | Four fixed shift-and-add halfband stages, 0 to 4 enabled at run time, first stage polyphase at `LANES` samples per clock, tags widened over each stage's span |
 | Matched filter | `pkd_mf` | Overlap-save RRC filter through the 8 x 32 mixed-radix transform with 2 x `LANES` paths, three-multiply complex multipliers, shift-and-add constant twiddles, two-page coefficient store, tag delay and widening, input-idle flag passed on behind the output of the blocks completed before a stop |
 | Timing recovery | `pkd_str` | NCO with at most one strobe per input sample, cubic Farrow interpolator per lane, Gardner detector and PI loop with acquisition and tracking gains, Gardner-based lock detector, skip and insert marking on complete on-time and midpoint pairs, erasure of symbols whose timing phase lies near the half-symbol point |
-| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, the frame in which lock is declared taken tentatively from its start and delivered, flywheel and loss of lock (also at every fall of timing lock), coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, carrier check of the data segments at every unique word and pilot block (off past the pilot-period limit, `SEG_OFF`), loss of lock when the input stops |
+| Frame sync and carrier | `pkd_fsc` | Differential unique-word correlator with N-frame confirmation, up to four backup candidates with a pilot test and a measurement of the oldest backup's next unique word at its own coarse frequency, the frame in which lock is declared taken tentatively from its start and delivered, flywheel and loss of lock (also at every fall of timing lock), coarse and fine frequency estimates, header majority vote, per-frame descriptors with pending bits and whole-frame drop when none is free, pilot-aided phase and frequency loop with a rotator per lane, cycle-slip detection, pilot SNR, hold of the front-end DC and IQ loops over the unique word, header and pilots, carrier trust test at every unique word, carrier check of the data segments at every unique word and pilot block (off past the pilot-period limit, `SEG_OFF`), loss of lock when the input stops |
 | Inference sequencer | `pkd_seq` | Pairing that forms one symbol from every on-time item, slip repair, INT8 quantization, frame-aligned windows, four-bank window store with tile reads, batches in two slots with alternating layer jobs, per-window bank choice with fallback on input power and per-bank decision distance, mixed batches and the fill-mark rule, swap refusal, bypass of windows with no usable bank, erasure reach, overflow at segment granularity, loss-of-lock completion, episodes begun on a tentative frame held until lock and abandoned whole otherwise, idle only once the last beat has left for the demapper, input capture and memory-sourced windows |
 | Matrix engine | `pkd_mxe` | `ROWS` x `COLS` output-stationary array of three-multiply INT8 complex MACs with 32-bit accumulators and shadows, register-pipelined broadcast, shift-chain drain |
 | Post-processing | `pkd_pp` | Per-row bias and scale, round-half-to-even requantization with saturation, split-complex ReLU or 64-entry table, hidden buffers, the two-batch output buffer with per-bank column writes for mixed batches |
