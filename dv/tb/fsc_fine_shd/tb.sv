@@ -169,12 +169,23 @@ module tb_fsc_fine_shd;
 
   final $fclose(log_fd);
 
+  // Copy the unit's coarse load into local nets
+  // Under line coverage the simulator no longer follows a force expression that reads other
+  // hierarchies, so the forces below read local nets only.
+  logic unit_coarse_valid;
+  logic [15:0] unit_coarse;
+  logic forced_coarse_valid;
+  logic [15:0] forced_coarse;
+
+  assign unit_coarse_valid = u_harness.u_dut.fsc_car_coarse_valid;
+  assign unit_coarse = u_harness.u_dut.fsc_corr_ang;
+  assign forced_coarse_valid = unit_coarse_valid || reload_pulse;
+  assign forced_coarse = reload_pulse ? held_coarse : unit_coarse;
+
   // Force the ports of the carrier loop over the unit's own backup measurement
   initial begin
-    force u_harness.u_dut.u_car.fsc_car_coarse_valid =
-        u_harness.u_dut.fsc_car_coarse_valid || reload_pulse;
-    force u_harness.u_dut.u_car.fsc_car_coarse = reload_pulse ? held_coarse
-        : u_harness.u_dut.fsc_corr_ang;
+    force u_harness.u_dut.u_car.fsc_car_coarse_valid = forced_coarse_valid;
+    force u_harness.u_dut.u_car.fsc_car_coarse = forced_coarse;
     force u_harness.u_dut.u_car.fsc_car_coarse_switch = coarse_switch;
     force u_harness.u_dut.u_car.fsc_car_shd_valid = answer_pulse;
     force u_harness.u_dut.u_car.fsc_car_shd_ok = answer_ok;
