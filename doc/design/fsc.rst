@@ -336,7 +336,8 @@ the input is rounded to 12 bits, the datapath has 3 guard bits and 17 bits in al
 the arctangents in 2^-18 turn, and the gain is removed by shifts and adds (9949 / 2^14, within 2e-5 of
 the inverse gain) before the result is rounded back to the 16-bit scale of the input, 10 clocks after
 it. The sums are those of ``pkd_fsc_acc``, 24 bits each with erased symbols left out: the unique-word sum
-with the pattern signs, the half-word sums ``A1`` and ``A2``, and the four header-bit sums. The sums are
+with the pattern signs, the half-word sums ``A1`` and ``A2``, the sum ``Y_+`` of the word's +1 symbols and
+the four header-bit sums. The sums are
 therefore not bit-exact with the loop's, only as accurate in effect. Against an exact derotation the
 rotator's phase error is about 5.9e-4 rad rms per symbol, against 8e-5 for ``pkd_fsc_rot``, mostly from
 the 12-bit rounding. That is about 20 dB below the thermal phase noise of a symbol at 40 dB Es/N0, and
@@ -588,10 +589,14 @@ one result per block.
 * A pilot block gives ``Y = sum of y``.
 * The unique word gives ``Y = sum of u_k y_k``, and the half-word sums ``A1`` over positions ``[0, H)``
   and ``A2`` over ``[H, 2H)``, with ``H`` = 16, 32 or 64 for ``UW_LEN`` below 64, below 128 and 128.
+  It also gives ``Y_+ = sum of y_k`` over the positions where ``u_k`` is +1, which only the fine stage
+  uses.
 
-The angles come from one vectoring CORDIC, in ``2^-16`` turn, the unique word's three in consecutive
-clocks, then the signed header sum of the fine stage, then a pending pilot block, then the four sums of a
-backup's own measurement (Measurement of a backup candidate, below). Every closed pilot block
+The angles come from one vectoring CORDIC, in ``2^-16`` turn, the unique word's four in consecutive
+clocks (``Y``, ``A1``, ``A2``, ``Y_+``), then the signed header sum of the fine stage, then a pending
+pilot block, then the five sums of a backup's own measurement (Measurement of a backup candidate,
+below). ``Y_+`` is sent only for a word with a usable item, and its tag is ``OK`` when at least one +1
+item was summed. Every closed pilot block
 is fed, also one without a usable item, so that the fine stage sees each block in turn. With ``e`` the
 angle of ``Y`` the loop updates once per block that has a usable item:
 
@@ -679,8 +684,18 @@ block that closed before the frequency changed can still leave the CORDIC then. 
 pairs the step is ``(sum * R(P)) >>> (n(P) + FINE_PILOT)``.
 
 Layouts with fewer blocks complete the step with the unique-word pair. The stage keeps the angle ``t1`` of
-every unique word that would count for the first step, with the derotation phase ``p1`` that the rotator
-applied at the centre of the word. When the first pilot block of the same frame (the same descriptor
+``Y_+`` of every unique word that would count for the first step, with the derotation phase ``p1`` that
+the rotator applied at the centre of the word. The word end of the pair is ``Y_+`` and not ``Y``, because
+the front end leaves a DC offset ``d`` of up to 0.04 of the signal rms. ``Y_+`` has the angle of ``s + d``
+for a derotated signal ``s``, as a pilot block sum of +1 symbols has, so the offset cancels between the
+two ends as it does in a block pair. In ``Y`` the offset is weighted by the nearly balanced pattern and
+cancels, so a pair of ``Y`` and a block sum would carry the angle of ``d`` across the pilot direction as
+a frequency error over the pair lag. ``Y_+`` holds about half the word's symbols, so the variance of its
+angle noise is about twice that of ``Y``. Its angle is the phase at the mean position of the +1 symbols,
+so the distance of that mean from the word's centre times the remaining frequency error adds to the
+pair, a small part of the correction for a pattern whose +1 symbols spread over the whole word. The
+angle of ``Y_+`` leaves the CORDIC three clocks after that of ``Y``, and the word pairs only from then
+on, so a block result between the two pairs with no word. When the first pilot block of the same frame (the same descriptor
 index) leaves the CORDIC, whatever the stage does at that time, it keeps ``r1 = t2 + p2 - t1 - p1``
 modulo ``2^16``, with ``t2`` the angle of the block and ``p2`` the phase at its centre. ``pkd_fsc`` notes
 both phases from the items that leave the tagging stage: the item at position ``floor((UW_LEN - 1)/2)``,
@@ -794,6 +809,9 @@ backup's own coarse frequency, which ``pkd_fsc_shd`` makes and sends (Backup mea
    * - ``fsc_car_shd_uw_i``, ``_q``
      - 24, 24
      - Unique-word sum ``Y_uw``, defined and scaled as the block sums of ``pkd_fsc_acc``.
+   * - ``fsc_car_shd_plus_i``, ``_q``
+     - 24, 24
+     - Sum ``Y_+`` of the word's +1 symbols.
    * - ``fsc_car_shd_h1_i``, ``_q``, ``fsc_car_shd_h2_i``, ``_q``
      - 24 each
      - Half-word sums ``A1`` and ``A2``.
@@ -809,7 +827,8 @@ the main path's unique words and half words are noted as usual, but no header en
 answer with ``fsc_car_shd_ok`` 0 ends the wait, and the stage goes on exactly as after any acquisition.
 An answer with ``fsc_car_shd_ok`` 1 that comes while the stage waits, or in the clock of the coarse load,
 is taken: ``pkd_fsc_car`` holds its sums and sends them to the CORDIC after every pending block request,
-as unique-word, half-word and header results with the tag bit ``TAG_SHD``. An answer in the clock of a
+as unique-word, half-word, ``Y_+`` and header results with the tag bit ``TAG_SHD``, ``Y_+`` before the
+header and marked ``OK`` when it is not zero. An answer in the clock of a
 coarse load belongs to that load, so it is taken only when that load is a switch's. The requests carry
 a 2-bit count of coarse loads (``TAG_RUN``). A coarse load cancels the requests that have not gone out,
 and a ``TAG_SHD`` result whose count is not the current one is dropped before the fine stage and the

@@ -562,7 +562,9 @@ from zero at that load, so nothing measured under the previous lock or the previ
    effect, and its angle is the angle between the two block sums (lag ``PILOT_SPACING + PILOT_LEN``).
    The unique-word pair takes the unique word whose header completed the first step, a word that counted
    for that step, and the first pilot block of its frame, complete and without an erased symbol, with
-   the lag from the centre of the word to the centre of the block. Its angle is taken with the phases that the unit
+   the lag from the centre of the word to the centre of the block. The word end of the pair is the sum
+   of the word's +1 symbols, because a DC offset left by the front end then enters both ends as it
+   enters a pilot block, and cancels in the pair angle. A word without a usable +1 symbol forms no pair. Its angle is taken with the phases that the unit
    applied at the two centres, so the frequency step and the phase step of the word that lie between
    them do not bias it. The step completes at the block that brings the block pairs to
    ``2^FINE_PILOT``. Otherwise it completes at the last pilot block that fits whole in the frame, where
@@ -614,7 +616,10 @@ symbols, ``FINE_UW`` 0 and ``FINE_PILOT`` 1 at Es/N0 of 10 dB. They come from a 
 steps outside ``make test``, over 10^6 acquisitions per layout at carrier offsets up to 0.005 turn per symbol,
 with the coarse estimate taken from the unique word and the angles and divisions in floating point. The rms
 figures leave out the acquisitions that settle a whole turn over the pair lag off, and the last column
-counts every acquisition beyond the bound.
+counts every acquisition beyond the bound. The simulation took the pattern-weighted word sum as the word
+end of the pair. The sum of the +1 symbols holds about half the word's symbols, which raises the
+variance of the pair's angle noise by about a fifth in these layouts (16 symbols at the word end and 8
+in the block, against 32 and 8), so expect the second-step figures to be about 10% higher.
 
 .. list-table::
    :header-rows: 1

@@ -35,7 +35,7 @@ module pkd_fsc_chk #(
     input logic [         2:0] fsc_evt_cycle_slip,
     input logic [         2:0] fsc_evt_unconfirmed,
     input logic                fsc_car_uw_snap_v,
-    input logic [         1:0] fsc_car_uw_seq,
+    input logic [         2:0] fsc_car_uw_seq,
     input logic                fsc_car_pil_snap_v,
     input logic                fsc_car_pil_pend,
     input logic [        15:0] fsc_desc_busy,
@@ -419,9 +419,9 @@ module pkd_fsc_chk #(
   a_lock_unlock_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(fsc_evt_lock != 0 && fsc_evt_unlock != 0));
 
-  // The angle CORDIC takes a unique word in three clocks, so blocks must be further apart
+  // The angle CORDIC takes a unique word in four clocks, so blocks must be further apart
   a_uw_sequence_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fsc_car_uw_snap_v |-> fsc_car_uw_seq == 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) fsc_car_uw_snap_v |-> fsc_car_uw_seq == 3'd0);
 
   a_pilot_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_car_pil_snap_v |-> !fsc_car_pil_pend);
@@ -452,7 +452,7 @@ module pkd_fsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fsc_fine_shd_valid |-> shd_open || (fsc_fine_coarse && fsc_fine_switch));
 
-  // An answer taken starts its four CORDIC requests from an idle sequence
+  // An answer taken starts its five CORDIC requests from an idle sequence
   a_shd_sequence_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       fsc_fine_shd_take |-> fsc_car_shd_seq == 3'd0);

@@ -589,6 +589,8 @@ module pkd_fsc (
   wire fsc_shd_ok;
   wire [23:0] fsc_shd_uw_i;
   wire [23:0] fsc_shd_uw_q;
+  wire [23:0] fsc_shd_plus_i;
+  wire [23:0] fsc_shd_plus_q;
   wire [23:0] fsc_shd_h1_i;
   wire [23:0] fsc_shd_h1_q;
   wire [23:0] fsc_shd_h2_i;
@@ -641,6 +643,8 @@ module pkd_fsc (
       .fsc_shd_ok       (fsc_shd_ok),
       .fsc_shd_uw_i     (fsc_shd_uw_i),
       .fsc_shd_uw_q     (fsc_shd_uw_q),
+      .fsc_shd_plus_i   (fsc_shd_plus_i),
+      .fsc_shd_plus_q   (fsc_shd_plus_q),
       .fsc_shd_h1_i     (fsc_shd_h1_i),
       .fsc_shd_h1_q     (fsc_shd_h1_q),
       .fsc_shd_h2_i     (fsc_shd_h2_i),
@@ -861,6 +865,8 @@ module pkd_fsc (
       .fsc_car_shd_ok(fsc_shd_ok),
       .fsc_car_shd_uw_i(fsc_shd_uw_i),
       .fsc_car_shd_uw_q(fsc_shd_uw_q),
+      .fsc_car_shd_plus_i(fsc_shd_plus_i),
+      .fsc_car_shd_plus_q(fsc_shd_plus_q),
       .fsc_car_shd_h1_i(fsc_shd_h1_i),
       .fsc_car_shd_h1_q(fsc_shd_h1_q),
       .fsc_car_shd_h2_i(fsc_shd_h2_i),

@@ -24,11 +24,14 @@ module pkd_fsc_acc (
     fsc_acc_s1_q,
     fsc_acc_s2_i,
     fsc_acc_s2_q,
+    fsc_acc_plus_i,
+    fsc_acc_plus_q,
     fsc_acc_sp_i,
     fsc_acc_sp_q,
     fsc_acc_sh_i,
     fsc_acc_sh_q,
     fsc_acc_su_ok,
+    fsc_acc_plus_ok,
     fsc_acc_sf_ok,
     fsc_acc_sp_ok,
     fsc_acc_sp_use,
@@ -88,11 +91,14 @@ module pkd_fsc_acc (
   output reg signed [ACC_W-1:0] fsc_acc_s1_q;
   output reg signed [ACC_W-1:0] fsc_acc_s2_i;
   output reg signed [ACC_W-1:0] fsc_acc_s2_q;
+  output reg signed [ACC_W-1:0] fsc_acc_plus_i;
+  output reg signed [ACC_W-1:0] fsc_acc_plus_q;
   output reg signed [ACC_W-1:0] fsc_acc_sp_i;
   output reg signed [ACC_W-1:0] fsc_acc_sp_q;
   output reg [4*ACC_W-1:0] fsc_acc_sh_i;
   output reg [4*ACC_W-1:0] fsc_acc_sh_q;
   output reg fsc_acc_su_ok;
+  output reg fsc_acc_plus_ok;
   output reg fsc_acc_sf_ok;
   output reg fsc_acc_sp_ok;
   output reg fsc_acc_sp_use;
@@ -169,6 +175,8 @@ module pkd_fsc_acc (
   reg [LANES*ACC_W-1:0] fsc_acc_m_uw_q;
   reg [LANES*ACC_W-1:0] fsc_acc_m_uw_ai;
   reg [LANES*ACC_W-1:0] fsc_acc_m_uw_aq;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_plus_i;
+  reg [LANES*ACC_W-1:0] fsc_acc_m_plus_q;
   reg [LANES*ACC_W-1:0] fsc_acc_m_h1_i;
   reg [LANES*ACC_W-1:0] fsc_acc_m_h1_q;
   reg [LANES*ACC_W-1:0] fsc_acc_m_h2_i;
@@ -178,6 +186,7 @@ module pkd_fsc_acc (
   reg [4*LANES*ACC_W-1:0] fsc_acc_m_hdr_i;
   reg [4*LANES*ACC_W-1:0] fsc_acc_m_hdr_q;
   reg [LANES-1:0] fsc_acc_b_uw;
+  reg [LANES-1:0] fsc_acc_b_plus;
   reg [LANES-1:0] fsc_acc_b_h1;
   reg [LANES-1:0] fsc_acc_b_h2;
   reg [LANES-1:0] fsc_acc_b_pil;
@@ -199,11 +208,16 @@ module pkd_fsc_acc (
       fsc_acc_hb = fsc_acc_info[INFO_W*l+INFO_HBIT+:2];
       fsc_acc_use = fsc_acc_on[l] && !fsc_acc_tag[l];
       fsc_acc_b_uw[l] = fsc_acc_use && (fsc_acc_type[2*l+:2] == PKD_TYPE_UW);
+      fsc_acc_b_plus[l] = fsc_acc_b_uw[l] && !fsc_acc_info[INFO_W*l+INFO_SIGN];
       fsc_acc_b_h1[l] = fsc_acc_b_uw[l] && fsc_acc_info[INFO_W*l+INFO_H1];
       fsc_acc_b_h2[l] = fsc_acc_b_uw[l] && fsc_acc_info[INFO_W*l+INFO_H2];
       fsc_acc_b_pil[l] = fsc_acc_use && (fsc_acc_type[2*l+:2] == PKD_TYPE_PILOT);
       fsc_acc_m_pil_i[ACC_W*l+:ACC_W] = fsc_acc_b_pil[l] ? fsc_acc_yi : {ACC_W{1'b0}};
       fsc_acc_m_pil_q[ACC_W*l+:ACC_W] = fsc_acc_b_pil[l] ? fsc_acc_yq : {ACC_W{1'b0}};
+      // Sum the word's +1 symbols unsigned as well, because a DC offset then enters the angle of
+      // that sum as it enters a pilot block's, while the pattern-weighted sum cancels it
+      fsc_acc_m_plus_i[ACC_W*l+:ACC_W] = fsc_acc_b_plus[l] ? fsc_acc_yi : {ACC_W{1'b0}};
+      fsc_acc_m_plus_q[ACC_W*l+:ACC_W] = fsc_acc_b_plus[l] ? fsc_acc_yq : {ACC_W{1'b0}};
       if (fsc_acc_use && (fsc_acc_type[2*l+:2] == PKD_TYPE_HDR)) begin
         fsc_acc_m_hdr_i[ACC_W*(LANES*fsc_acc_hb+l)+:ACC_W] = fsc_acc_yi;
         fsc_acc_m_hdr_q[ACC_W*(LANES*fsc_acc_hb+l)+:ACC_W] = fsc_acc_yq;
@@ -561,6 +575,47 @@ module pkd_fsc_acc (
         fsc_acc_a_pil_i <= fsc_acc_a_pil_i + fsc_acc_c_pil_i;
         fsc_acc_a_pil_q <= fsc_acc_a_pil_q + fsc_acc_c_pil_q;
         fsc_acc_k_pil   <= fsc_acc_k_pil + {5'd0, fsc_acc_n_pil};
+      end
+    end
+  end
+
+  // Sum the word's +1 symbols beside the word sums
+  reg signed [ACC_W-1:0] fsc_acc_c_plus_i;
+  reg signed [ACC_W-1:0] fsc_acc_c_plus_q;
+  reg fsc_acc_c_plus_seen;
+  reg signed [ACC_W-1:0] fsc_acc_a_plus_i;
+  reg signed [ACC_W-1:0] fsc_acc_a_plus_q;
+  reg fsc_acc_a_plus_seen;
+
+  always @(posedge clk) begin
+    fsc_acc_c_plus_i <= lane_sum(fsc_acc_m_plus_i);
+    fsc_acc_c_plus_q <= lane_sum(fsc_acc_m_plus_q);
+    if (fsc_acc_close_b[0]) begin
+      fsc_acc_plus_i <= fsc_acc_a_plus_i + fsc_acc_c_plus_i;
+      fsc_acc_plus_q <= fsc_acc_a_plus_q + fsc_acc_c_plus_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsc_acc_c_plus_seen <= 1'b0;
+      fsc_acc_a_plus_i <= {ACC_W{1'b0}};
+      fsc_acc_a_plus_q <= {ACC_W{1'b0}};
+      fsc_acc_a_plus_seen <= 1'b0;
+      fsc_acc_plus_ok <= 1'b0;
+    end else begin
+      fsc_acc_c_plus_seen <= |fsc_acc_b_plus;
+      if (fsc_acc_unsync_b || fsc_acc_close_b[0]) begin
+        fsc_acc_a_plus_i <= {ACC_W{1'b0}};
+        fsc_acc_a_plus_q <= {ACC_W{1'b0}};
+        fsc_acc_a_plus_seen <= 1'b0;
+      end else begin
+        fsc_acc_a_plus_i <= fsc_acc_a_plus_i + fsc_acc_c_plus_i;
+        fsc_acc_a_plus_q <= fsc_acc_a_plus_q + fsc_acc_c_plus_q;
+        fsc_acc_a_plus_seen <= fsc_acc_a_plus_seen || fsc_acc_c_plus_seen;
+      end
+      if (fsc_acc_close_b[0]) begin
+        fsc_acc_plus_ok <= fsc_acc_a_plus_seen || fsc_acc_c_plus_seen;
       end
     end
   end

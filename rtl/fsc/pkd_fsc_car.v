@@ -46,6 +46,8 @@ module pkd_fsc_car (
     fsc_car_shd_ok,
     fsc_car_shd_uw_i,
     fsc_car_shd_uw_q,
+    fsc_car_shd_plus_i,
+    fsc_car_shd_plus_q,
     fsc_car_shd_h1_i,
     fsc_car_shd_h1_q,
     fsc_car_shd_h2_i,
@@ -93,6 +95,7 @@ module pkd_fsc_car (
   localparam [2:0] KIND_HALF2 = 3'd2;
   localparam [2:0] KIND_PILOT = 3'd3;
   localparam [2:0] KIND_HDR = 3'd4;
+  localparam [2:0] KIND_PLUS = 3'd5;
   localparam integer RUN_W = 2;
   localparam integer VEC_TAG_W = 10 + RUN_W + PKD_DESC_IDX_W;
   localparam integer TAG_LOCK = 3;
@@ -153,6 +156,8 @@ module pkd_fsc_car (
   input wire fsc_car_shd_ok;
   input wire [ACC_W-1:0] fsc_car_shd_uw_i;
   input wire [ACC_W-1:0] fsc_car_shd_uw_q;
+  input wire [ACC_W-1:0] fsc_car_shd_plus_i;
+  input wire [ACC_W-1:0] fsc_car_shd_plus_q;
   input wire [ACC_W-1:0] fsc_car_shd_h1_i;
   input wire [ACC_W-1:0] fsc_car_shd_h1_q;
   input wire [ACC_W-1:0] fsc_car_shd_h2_i;
@@ -192,6 +197,9 @@ module pkd_fsc_car (
   // verilator lint_off UNUSEDSIGNAL
   wire [ACC_W-1:0] fsc_car_su_a;
   // verilator lint_on UNUSEDSIGNAL
+  wire signed [ACC_W-1:0] fsc_car_plus_i;
+  wire signed [ACC_W-1:0] fsc_car_plus_q;
+  wire fsc_car_plus_ok;
   wire signed [ACC_W-1:0] fsc_car_s1_i;
   wire signed [ACC_W-1:0] fsc_car_s1_q;
   wire signed [ACC_W-1:0] fsc_car_s2_i;
@@ -241,6 +249,8 @@ module pkd_fsc_car (
       .fsc_acc_su_i(fsc_car_su_i),
       .fsc_acc_su_q(fsc_car_su_q),
       .fsc_acc_su_a(fsc_car_su_a),
+      .fsc_acc_plus_i(fsc_car_plus_i),
+      .fsc_acc_plus_q(fsc_car_plus_q),
       .fsc_acc_s1_i(fsc_car_s1_i),
       .fsc_acc_s1_q(fsc_car_s1_q),
       .fsc_acc_s2_i(fsc_car_s2_i),
@@ -250,6 +260,7 @@ module pkd_fsc_car (
       .fsc_acc_sh_i(fsc_car_sh_i),
       .fsc_acc_sh_q(fsc_car_sh_q),
       .fsc_acc_su_ok(fsc_car_su_ok),
+      .fsc_acc_plus_ok(fsc_car_plus_ok),
       .fsc_acc_sf_ok(fsc_car_sf_ok),
       .fsc_acc_sp_ok(fsc_car_sp_ok),
       .fsc_acc_sp_use(fsc_car_sp_use),
@@ -293,8 +304,9 @@ module pkd_fsc_car (
     end
   end
 
-  // Feed the angle CORDIC, whole unique word first, then its two halves, then the header
-  reg [1:0] fsc_car_uw_seq;
+  // Feed the angle CORDIC, whole unique word first, then its two halves and its +1 symbols, then
+  // the header
+  reg [2:0] fsc_car_uw_seq;
   reg fsc_car_pil_pend;
   reg fsc_car_hdr_pend;
   reg signed [ACC_W-1:0] fsc_car_sy_i;
@@ -307,10 +319,12 @@ module pkd_fsc_car (
   reg [2:0] fsc_car_shd_seq;
   reg [RUN_W-1:0] fsc_car_run;
   reg [PKD_DESC_IDX_W-1:0] fsc_car_shd_desc;
-  reg [4*ACC_W-1:0] fsc_car_shd_x;
-  reg [4*ACC_W-1:0] fsc_car_shd_y;
-  wire [1:0] fsc_car_shd_at = fsc_car_shd_seq[1:0] - 2'd1;
-  wire [2:0] fsc_car_shd_kind = (fsc_car_shd_seq == 3'd4) ? KIND_HDR : {1'b0, fsc_car_shd_at};
+  reg [5*ACC_W-1:0] fsc_car_shd_x;
+  reg [5*ACC_W-1:0] fsc_car_shd_y;
+  reg fsc_car_shd_plus_ok;
+  wire [2:0] fsc_car_shd_at = fsc_car_shd_seq - 3'd1;
+  wire [2:0] fsc_car_shd_kind = (fsc_car_shd_seq == 3'd5) ? KIND_HDR
+      : (fsc_car_shd_seq == 3'd4) ? KIND_PLUS : fsc_car_shd_at;
 
   always @(*) begin
     fsc_car_vec_v = 1'b0;
@@ -327,10 +341,10 @@ module pkd_fsc_car (
     };
     case (fsc_car_uw_seq)
       // Feed a word without a usable item as well, so that the segment check sees every word
-      2'd1: begin
+      3'd1: begin
         fsc_car_vec_v = 1'b1;
       end
-      2'd2: begin
+      3'd2: begin
         fsc_car_vec_v = fsc_car_sf_ok;
         fsc_car_vec_x = fsc_car_s1_i;
         fsc_car_vec_y = fsc_car_s1_q;
@@ -338,7 +352,7 @@ module pkd_fsc_car (
           fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, fsc_car_sf_ok, fsc_car_snap_lock, KIND_HALF1
         };
       end
-      2'd3: begin
+      3'd3: begin
         fsc_car_vec_v = fsc_car_sf_ok;
         fsc_car_vec_x = fsc_car_s2_i;
         fsc_car_vec_y = fsc_car_s2_q;
@@ -350,6 +364,15 @@ module pkd_fsc_car (
           fsc_car_sf_ok,
           fsc_car_snap_lock,
           KIND_HALF2
+        };
+      end
+      // Send the +1 symbols only for a word that reaches the fine stage
+      3'd4: begin
+        fsc_car_vec_v = fsc_car_su_ok;
+        fsc_car_vec_x = fsc_car_plus_i;
+        fsc_car_vec_y = fsc_car_plus_q;
+        fsc_car_vec_tag = {
+          fsc_car_uw_desc, {RUN_W{1'b0}}, 5'b00000, fsc_car_plus_ok, fsc_car_snap_lock, KIND_PLUS
         };
       end
       default: begin
@@ -377,20 +400,28 @@ module pkd_fsc_car (
             KIND_PILOT
           };
         end else begin
-          fsc_car_vec_v   = 1'b1;
-          fsc_car_vec_x   = fsc_car_shd_x[ACC_W*fsc_car_shd_at+:ACC_W];
-          fsc_car_vec_y   = fsc_car_shd_y[ACC_W*fsc_car_shd_at+:ACC_W];
-          fsc_car_vec_tag = {fsc_car_shd_desc, fsc_car_run, 4'b1000, 3'b110, fsc_car_shd_kind};
+          fsc_car_vec_v = 1'b1;
+          fsc_car_vec_x = fsc_car_shd_x[ACC_W*fsc_car_shd_at+:ACC_W];
+          fsc_car_vec_y = fsc_car_shd_y[ACC_W*fsc_car_shd_at+:ACC_W];
+          fsc_car_vec_tag = {
+            fsc_car_shd_desc,
+            fsc_car_run,
+            4'b1000,
+            1'b1,
+            (fsc_car_shd_kind != KIND_PLUS) || fsc_car_shd_plus_ok,
+            1'b0,
+            fsc_car_shd_kind
+          };
         end
       end
     endcase
   end
 
   // Hold the answer of a backup's own measurement for the CORDIC
-  // Its four sums go after every pending block, so the blocks keep their timing, and their tag
+  // Its five sums go after every pending block, so the blocks keep their timing, and their tag
   // keeps them out of the loop, the segment check and the header vote.
   wire fsc_car_shd_take;
-  wire fsc_car_shd_issue = (fsc_car_shd_seq != 3'd0) && (fsc_car_uw_seq == 2'd0)
+  wire fsc_car_shd_issue = (fsc_car_shd_seq != 3'd0) && (fsc_car_uw_seq == 3'd0)
       && !fsc_car_hdr_pend && !fsc_car_pil_pend && !fsc_car_aux_valid;
   reg [15:0] fsc_car_shd_ph;
 
@@ -418,30 +449,36 @@ module pkd_fsc_car (
     end else if (fsc_car_start) begin
       fsc_car_shd_seq <= 3'd0;
     end else if (fsc_car_shd_issue) begin
-      fsc_car_shd_seq <= (fsc_car_shd_seq == 3'd4) ? 3'd0 : (fsc_car_shd_seq + 3'd1);
+      fsc_car_shd_seq <= (fsc_car_shd_seq == 3'd5) ? 3'd0 : (fsc_car_shd_seq + 3'd1);
     end
   end
 
   always @(posedge clk) begin
     if (fsc_car_shd_take) begin
-      fsc_car_shd_x <= {fsc_car_shd_hdr_i, fsc_car_shd_h2_i, fsc_car_shd_h1_i, fsc_car_shd_uw_i};
-      fsc_car_shd_y <= {fsc_car_shd_hdr_q, fsc_car_shd_h2_q, fsc_car_shd_h1_q, fsc_car_shd_uw_q};
+      fsc_car_shd_x <= {
+        fsc_car_shd_hdr_i, fsc_car_shd_plus_i, fsc_car_shd_h2_i, fsc_car_shd_h1_i, fsc_car_shd_uw_i
+      };
+      fsc_car_shd_y <= {
+        fsc_car_shd_hdr_q, fsc_car_shd_plus_q, fsc_car_shd_h2_q, fsc_car_shd_h1_q, fsc_car_shd_uw_q
+      };
+      fsc_car_shd_plus_ok <= (fsc_car_shd_plus_i != {ACC_W{1'b0}})
+          || (fsc_car_shd_plus_q != {ACC_W{1'b0}});
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsc_car_uw_seq   <= 2'd0;
+      fsc_car_uw_seq   <= 3'd0;
       fsc_car_pil_pend <= 1'b0;
     end else begin
       if (fsc_car_uw_snap_v) begin
-        fsc_car_uw_seq <= 2'd1;
-      end else if ((fsc_car_uw_seq != 2'd0) && !fsc_car_aux_valid) begin
-        fsc_car_uw_seq <= fsc_car_uw_seq + 2'd1;
+        fsc_car_uw_seq <= 3'd1;
+      end else if ((fsc_car_uw_seq != 3'd0) && !fsc_car_aux_valid) begin
+        fsc_car_uw_seq <= (fsc_car_uw_seq == 3'd4) ? 3'd0 : (fsc_car_uw_seq + 3'd1);
       end
       if (fsc_car_pil_snap_v) begin
         fsc_car_pil_pend <= 1'b1;
-      end else if ((fsc_car_uw_seq == 2'd0) && !fsc_car_hdr_pend && !fsc_car_aux_valid) begin
+      end else if ((fsc_car_uw_seq == 3'd0) && !fsc_car_hdr_pend && !fsc_car_aux_valid) begin
         fsc_car_pil_pend <= 1'b0;
       end
     end
@@ -892,7 +929,7 @@ module pkd_fsc_car (
       fsc_car_hdr_pend <= 1'b0;
     end else if (fsc_car_hdr_v_h1 && fsc_car_fine_word) begin
       fsc_car_hdr_pend <= 1'b1;
-    end else if ((fsc_car_uw_seq == 2'd0) && !fsc_car_aux_valid) begin
+    end else if ((fsc_car_uw_seq == 3'd0) && !fsc_car_aux_valid) begin
       fsc_car_hdr_pend <= 1'b0;
     end
   end

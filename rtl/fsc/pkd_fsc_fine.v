@@ -52,6 +52,7 @@ module pkd_fsc_fine (
   localparam [2:0] KIND_HALF2 = 3'd2;
   localparam [2:0] KIND_PILOT = 3'd3;
   localparam [2:0] KIND_HDR = 3'd4;
+  localparam [2:0] KIND_PLUS = 3'd5;
   localparam [1:0] ST_TRACK = 2'd0;
   localparam [1:0] ST_WORD = 2'd1;
   localparam [1:0] ST_PILOT = 2'd2;
@@ -256,9 +257,12 @@ module pkd_fsc_fine (
   end
 
   // Pair the unique word with the first pilot block of its frame
-  // The word's angle and derotation phase at its centre are kept, and the block's angle and phase
-  // are added when the block's result arrives, whatever the stage does then, because both phases
-  // are the ones actually applied. Only the loop frequency after the first step is taken later.
+  // The word's derotation phase at its centre is kept with the angle of its +1 symbols, which
+  // follows the word's result, and the block's angle and phase are added when the block's result
+  // arrives, whatever the stage does then, because both phases are the ones actually applied.
+  // Only the loop frequency after the first step is taken later. The +1 symbols carry a DC offset
+  // into their angle as the block's +1 symbols do, so it cancels in the pair.
+  reg fsc_fine_word_fit;
   reg fsc_fine_word_v;
   reg [15:0] fsc_fine_word_ang;
   reg [15:0] fsc_fine_word_phase;
@@ -269,12 +273,14 @@ module pkd_fsc_fine (
   reg [15:0] fsc_fine_word_ref;
   reg [15:0] fsc_fine_upair_ref;
   wire fsc_fine_word_in = fsc_fine_step_v && (fsc_fine_kind == KIND_UW);
+  wire fsc_fine_plus_in = fsc_fine_step_v && (fsc_fine_kind == KIND_PLUS);
   wire fsc_fine_first_in = fsc_fine_ang_valid && !fsc_fine_shd && (fsc_fine_kind == KIND_PILOT)
       && fsc_fine_first && fsc_fine_word_v && (fsc_fine_desc == fsc_fine_word_desc);
   wire [15:0] fsc_fine_block_ref = fsc_fine_ang + fsc_fine_pil_phase;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fsc_fine_word_fit <= 1'b0;
       fsc_fine_word_v <= 1'b0;
       fsc_fine_word_ang <= 16'd0;
       fsc_fine_word_phase <= 16'd0;
@@ -283,14 +289,19 @@ module pkd_fsc_fine (
       fsc_fine_upair <= 16'd0;
       fsc_fine_upair_desc <= {DESC_W{1'b0}};
     end else if (fsc_fine_start) begin
-      fsc_fine_word_v  <= 1'b0;
-      fsc_fine_upair_v <= 1'b0;
+      fsc_fine_word_fit <= 1'b0;
+      fsc_fine_word_v   <= 1'b0;
+      fsc_fine_upair_v  <= 1'b0;
     end else if (fsc_fine_word_in) begin
-      fsc_fine_word_v <= fsc_fine_uw_fit && (fsc_fine_shd || fsc_fine_uw_phase_v);
-      fsc_fine_word_ang <= fsc_fine_ang;
+      fsc_fine_word_fit <= fsc_fine_uw_fit && (fsc_fine_shd || fsc_fine_uw_phase_v);
+      fsc_fine_word_v <= 1'b0;
       fsc_fine_word_phase <= fsc_fine_shd ? fsc_fine_shd_phase : fsc_fine_uw_phase;
       fsc_fine_word_desc <= fsc_fine_shd ? fsc_fine_shd_desc : fsc_fine_desc;
       fsc_fine_upair_v <= 1'b0;
+    end else if (fsc_fine_plus_in) begin
+      fsc_fine_word_fit <= 1'b0;
+      fsc_fine_word_v   <= fsc_fine_word_fit && fsc_fine_ok;
+      fsc_fine_word_ang <= fsc_fine_ang;
     end else if (fsc_fine_first_in) begin
       fsc_fine_word_v <= 1'b0;
       fsc_fine_upair_v <= fsc_fine_ok && fsc_fine_use && fsc_fine_pil_phase_v;

@@ -36,6 +36,8 @@ module pkd_fsc_shd (
     fsc_shd_ok,
     fsc_shd_uw_i,
     fsc_shd_uw_q,
+    fsc_shd_plus_i,
+    fsc_shd_plus_q,
     fsc_shd_h1_i,
     fsc_shd_h1_q,
     fsc_shd_h2_i,
@@ -110,6 +112,8 @@ module pkd_fsc_shd (
   output reg fsc_shd_ok;
   output wire [ACC_W-1:0] fsc_shd_uw_i;
   output wire [ACC_W-1:0] fsc_shd_uw_q;
+  output wire [ACC_W-1:0] fsc_shd_plus_i;
+  output wire [ACC_W-1:0] fsc_shd_plus_q;
   output wire [ACC_W-1:0] fsc_shd_h1_i;
   output wire [ACC_W-1:0] fsc_shd_h1_q;
   output wire [ACC_W-1:0] fsc_shd_h2_i;
@@ -513,6 +517,8 @@ module pkd_fsc_shd (
   // Sum the derotated symbols of the clock into the word, half-word and header-bit sums
   reg signed [ACC_W-1:0] fsc_shd_c_uw_i;
   reg signed [ACC_W-1:0] fsc_shd_c_uw_q;
+  reg signed [ACC_W-1:0] fsc_shd_c_plus_i;
+  reg signed [ACC_W-1:0] fsc_shd_c_plus_q;
   reg signed [ACC_W-1:0] fsc_shd_c_h1_i;
   reg signed [ACC_W-1:0] fsc_shd_c_h1_q;
   reg signed [ACC_W-1:0] fsc_shd_c_h2_i;
@@ -527,15 +533,17 @@ module pkd_fsc_shd (
   reg fsc_shd_u;
 
   always @(*) begin
-    fsc_shd_c_uw_i = {ACC_W{1'b0}};
-    fsc_shd_c_uw_q = {ACC_W{1'b0}};
-    fsc_shd_c_h1_i = {ACC_W{1'b0}};
-    fsc_shd_c_h1_q = {ACC_W{1'b0}};
-    fsc_shd_c_h2_i = {ACC_W{1'b0}};
-    fsc_shd_c_h2_q = {ACC_W{1'b0}};
-    fsc_shd_c_hb_i = {4 * ACC_W{1'b0}};
-    fsc_shd_c_hb_q = {4 * ACC_W{1'b0}};
-    fsc_shd_c_seen = 4'b0000;
+    fsc_shd_c_uw_i   = {ACC_W{1'b0}};
+    fsc_shd_c_uw_q   = {ACC_W{1'b0}};
+    fsc_shd_c_plus_i = {ACC_W{1'b0}};
+    fsc_shd_c_plus_q = {ACC_W{1'b0}};
+    fsc_shd_c_h1_i   = {ACC_W{1'b0}};
+    fsc_shd_c_h1_q   = {ACC_W{1'b0}};
+    fsc_shd_c_h2_i   = {ACC_W{1'b0}};
+    fsc_shd_c_h2_q   = {ACC_W{1'b0}};
+    fsc_shd_c_hb_i   = {4 * ACC_W{1'b0}};
+    fsc_shd_c_hb_q   = {4 * ACC_W{1'b0}};
+    fsc_shd_c_seen   = 4'b0000;
     for (k = 0; k < SYM; k = k + 1) begin
       fsc_shd_u  = fsc_shd_use_t[k];
       fsc_shd_yi = {{(ACC_W - 16) {fsc_shd_rot_i[16*k+15]}}, fsc_shd_rot_i[16*k+:16]};
@@ -545,6 +553,10 @@ module pkd_fsc_shd (
       if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_UW]) begin
         fsc_shd_c_uw_i = fsc_shd_c_uw_i + fsc_shd_si;
         fsc_shd_c_uw_q = fsc_shd_c_uw_q + fsc_shd_sq;
+      end
+      if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_UW] && !fsc_shd_side_t[SIDE_W*k+SIDE_SIGN]) begin
+        fsc_shd_c_plus_i = fsc_shd_c_plus_i + fsc_shd_yi;
+        fsc_shd_c_plus_q = fsc_shd_c_plus_q + fsc_shd_yq;
       end
       if (fsc_shd_u && fsc_shd_side_t[SIDE_W*k+SIDE_H1]) begin
         fsc_shd_c_h1_i = fsc_shd_c_h1_i + fsc_shd_si;
@@ -575,6 +587,8 @@ module pkd_fsc_shd (
   // Hold the sums, cleared when a target is armed
   reg signed [ACC_W-1:0] fsc_shd_a_uw_i;
   reg signed [ACC_W-1:0] fsc_shd_a_uw_q;
+  reg signed [ACC_W-1:0] fsc_shd_a_plus_i;
+  reg signed [ACC_W-1:0] fsc_shd_a_plus_q;
   reg signed [ACC_W-1:0] fsc_shd_a_h1_i;
   reg signed [ACC_W-1:0] fsc_shd_a_h1_q;
   reg signed [ACC_W-1:0] fsc_shd_a_h2_i;
@@ -588,30 +602,36 @@ module pkd_fsc_shd (
     if (!rst_n) begin
       fsc_shd_a_uw_i <= {ACC_W{1'b0}};
       fsc_shd_a_uw_q <= {ACC_W{1'b0}};
+      fsc_shd_a_plus_i <= {ACC_W{1'b0}};
+      fsc_shd_a_plus_q <= {ACC_W{1'b0}};
       fsc_shd_a_h1_i <= {ACC_W{1'b0}};
       fsc_shd_a_h1_q <= {ACC_W{1'b0}};
       fsc_shd_a_h2_i <= {ACC_W{1'b0}};
       fsc_shd_a_h2_q <= {ACC_W{1'b0}};
       fsc_shd_a_hb_i <= {4 * ACC_W{1'b0}};
       fsc_shd_a_hb_q <= {4 * ACC_W{1'b0}};
-      fsc_shd_seen   <= 4'b0000;
+      fsc_shd_seen <= 4'b0000;
     end else if (fsc_shd_arm) begin
       fsc_shd_a_uw_i <= {ACC_W{1'b0}};
       fsc_shd_a_uw_q <= {ACC_W{1'b0}};
+      fsc_shd_a_plus_i <= {ACC_W{1'b0}};
+      fsc_shd_a_plus_q <= {ACC_W{1'b0}};
       fsc_shd_a_h1_i <= {ACC_W{1'b0}};
       fsc_shd_a_h1_q <= {ACC_W{1'b0}};
       fsc_shd_a_h2_i <= {ACC_W{1'b0}};
       fsc_shd_a_h2_q <= {ACC_W{1'b0}};
       fsc_shd_a_hb_i <= {4 * ACC_W{1'b0}};
       fsc_shd_a_hb_q <= {4 * ACC_W{1'b0}};
-      fsc_shd_seen   <= 4'b0000;
+      fsc_shd_seen <= 4'b0000;
     end else begin
-      fsc_shd_a_uw_i <= fsc_shd_a_uw_i + fsc_shd_c_uw_i;
-      fsc_shd_a_uw_q <= fsc_shd_a_uw_q + fsc_shd_c_uw_q;
-      fsc_shd_a_h1_i <= fsc_shd_a_h1_i + fsc_shd_c_h1_i;
-      fsc_shd_a_h1_q <= fsc_shd_a_h1_q + fsc_shd_c_h1_q;
-      fsc_shd_a_h2_i <= fsc_shd_a_h2_i + fsc_shd_c_h2_i;
-      fsc_shd_a_h2_q <= fsc_shd_a_h2_q + fsc_shd_c_h2_q;
+      fsc_shd_a_uw_i   <= fsc_shd_a_uw_i + fsc_shd_c_uw_i;
+      fsc_shd_a_uw_q   <= fsc_shd_a_uw_q + fsc_shd_c_uw_q;
+      fsc_shd_a_plus_i <= fsc_shd_a_plus_i + fsc_shd_c_plus_i;
+      fsc_shd_a_plus_q <= fsc_shd_a_plus_q + fsc_shd_c_plus_q;
+      fsc_shd_a_h1_i   <= fsc_shd_a_h1_i + fsc_shd_c_h1_i;
+      fsc_shd_a_h1_q   <= fsc_shd_a_h1_q + fsc_shd_c_h1_q;
+      fsc_shd_a_h2_i   <= fsc_shd_a_h2_i + fsc_shd_c_h2_i;
+      fsc_shd_a_h2_q   <= fsc_shd_a_h2_q + fsc_shd_c_h2_q;
       for (k = 0; k < 4; k = k + 1) begin
         fsc_shd_a_hb_i[ACC_W*k+:ACC_W] <= fsc_shd_a_hb_i[ACC_W*k+:ACC_W] + fsc_shd_c_hb_i[ACC_W*k+:ACC_W];
         fsc_shd_a_hb_q[ACC_W*k+:ACC_W] <= fsc_shd_a_hb_q[ACC_W*k+:ACC_W] + fsc_shd_c_hb_q[ACC_W*k+:ACC_W];
@@ -625,6 +645,8 @@ module pkd_fsc_shd (
 
   assign fsc_shd_uw_i   = fsc_shd_a_uw_i;
   assign fsc_shd_uw_q   = fsc_shd_a_uw_q;
+  assign fsc_shd_plus_i = fsc_shd_a_plus_i;
+  assign fsc_shd_plus_q = fsc_shd_a_plus_q;
   assign fsc_shd_h1_i   = fsc_shd_a_h1_i;
   assign fsc_shd_h1_q   = fsc_shd_a_h1_q;
   assign fsc_shd_h2_i   = fsc_shd_a_h2_i;

@@ -15,9 +15,9 @@ from common import (CONFIRM_N, COPY_AT, COPY_PILOTS, ERASE_LEN, ESN0, FINE_UW, F
 
 
 def answer(fmt, stream, phase0, error):
-    """Sums of the unique word, its halves and the header of frame SHD_FRAME, derotated at the
-    offset plus an error and rounded as the rotator rounds, and the derotation phase at the
-    centre of the word in 2^-16 turn."""
+    """Sums of the unique word, its halves, the header and the word's +1 symbols of frame
+    SHD_FRAME, derotated at the offset plus an error and rounded as the rotator rounds, and the
+    derotation phase at the centre of the word in 2^-16 turn."""
     base = LEAD + SHD_FRAME * FRAME_LEN
     on = [k for k in range(len(stream.i)) if not stream.mid[k]]
     header = UW_LEN + 4 * HDR_REP
@@ -30,7 +30,8 @@ def answer(fmt, stream, phase0, error):
     half = 16
     sums = [np.sum(uw * y[:UW_LEN]), np.sum(uw[:half] * y[:half]),
             np.sum(uw[half:2 * half] * y[half:2 * half]),
-            np.sum(fmt.header_symbols(MODE) * y[UW_LEN:header])]
+            np.sum(fmt.header_symbols(MODE) * y[UW_LEN:header]),
+            np.sum(y[:UW_LEN][uw > 0])]
     centre = phase0 / (2 * np.pi) + (FREQ + error) * (base + (UW_LEN - 1) / 2.0)
     phase = int(np.round(centre * 65536)) & 0xFFFF
     return [int(v) for s in sums for v in (s.real, s.imag)], phase

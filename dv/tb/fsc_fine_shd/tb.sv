@@ -14,15 +14,15 @@ module tb_fsc_fine_shd;
       .MAX_CLOCKS(400000)
   ) u_harness ();
 
-  // Read the answer of each segment: forced, ok, the eight sums, the phase, whether it waits for
+  // Read the answer of each segment: forced, ok, the ten sums, the phase, whether it waits for
   // the first pilot block of its frame, and whether a second coarse load follows a first answer
-  // with the eight sums given last
+  // with the ten sums given last
   logic [SEGMENTS-1:0] seg_forced;
   logic [SEGMENTS-1:0] seg_ok;
   logic [SEGMENTS-1:0] seg_late;
   logic [SEGMENTS-1:0] seg_reload;
-  logic [23:0] seg_sum[SEGMENTS][8];
-  logic [23:0] seg_stale[SEGMENTS][8];
+  logic [23:0] seg_sum[SEGMENTS][10];
+  logic [23:0] seg_stale[SEGMENTS][10];
   logic [15:0] seg_phase[SEGMENTS];
 
   initial begin
@@ -35,7 +35,7 @@ module tb_fsc_fine_shd;
       seg_forced[s] = word[0];
       if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
       seg_ok[s] = word[0];
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 0; k < 10; k++) begin
         if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
         seg_sum[s][k] = word[23:0];
       end
@@ -45,7 +45,7 @@ module tb_fsc_fine_shd;
       seg_late[s] = word[0];
       if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
       seg_reload[s] = word[0];
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 0; k < 10; k++) begin
         if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short shd.txt");
         seg_stale[s][k] = word[23:0];
       end
@@ -75,7 +75,7 @@ module tb_fsc_fine_shd;
   logic answer_ok;
   logic answer_late;
   logic first_block;
-  logic [23:0] answer_sum[8];
+  logic [23:0] answer_sum[10];
   logic [15:0] answer_phase;
   logic coarse_switch;
   logic answer_reload;
@@ -94,7 +94,7 @@ module tb_fsc_fine_shd;
     answer_reload = (segment >= 0) && (segment < SEGMENTS) && seg_reload[segment];
     first_block = u_harness.u_dut.u_car.u_fine.fsc_fine_pil_res
         && u_harness.u_dut.u_car.u_fine.fsc_fine_first;
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 10; k++) begin
       answer_sum[k] = (segment < 0 || segment >= SEGMENTS) ? 24'd0
           : ((answer_reload && !reloaded) ? seg_stale[segment][k] : seg_sum[segment][k]);
     end
@@ -197,6 +197,8 @@ module tb_fsc_fine_shd;
     force u_harness.u_dut.u_car.fsc_car_shd_h2_q = answer_sum[5];
     force u_harness.u_dut.u_car.fsc_car_shd_hdr_i = answer_sum[6];
     force u_harness.u_dut.u_car.fsc_car_shd_hdr_q = answer_sum[7];
+    force u_harness.u_dut.u_car.fsc_car_shd_plus_i = answer_sum[8];
+    force u_harness.u_dut.u_car.fsc_car_shd_plus_q = answer_sum[9];
     force u_harness.u_dut.u_car.fsc_car_shd_phase = answer_phase;
   end
 

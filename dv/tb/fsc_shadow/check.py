@@ -93,13 +93,14 @@ def rotate_exact(phase, i, q):
 
 
 def sum_angles(sums):
-    return [np.angle(sums[2 * k] + 1j * sums[2 * k + 1]) / (2 * np.pi) * 65536 for k in range(4)]
+    return [np.angle(sums[2 * k] + 1j * sums[2 * k + 1]) / (2 * np.pi) * 65536 for k in range(5)]
 
 
 def expected_sums(fmt, span, freq, rotate=rotate_shd):
     """Sums of the span's on-time items derotated at freq, as the measurement forms them."""
     half = 16 if UW_LEN < 64 else (32 if UW_LEN < 128 else 64)
     uw = [0, 0]
+    plus = [0, 0]
     h1 = [0, 0]
     h2 = [0, 0]
     hb = [[0, 0] for _ in range(4)]
@@ -110,6 +111,8 @@ def expected_sums(fmt, span, freq, rotate=rotate_shd):
         if p < UW_LEN:
             sign = 1 - 2 * ((fmt.uw_pattern >> p) & 1)
             uw = [uw[0] + sign * yi, uw[1] + sign * yq]
+            if sign > 0:
+                plus = [plus[0] + yi, plus[1] + yq]
             if p < half:
                 h1 = [h1[0] + sign * yi, h1[1] + sign * yq]
             elif p < 2 * half:
@@ -129,7 +132,7 @@ def expected_sums(fmt, span, freq, rotate=rotate_shd):
         hdr = [hdr[0] + sign * hb[bit][0], hdr[1] + sign * hb[bit][1]]
     middle = (UW_LEN - 1) // 2
     phase = (freq * middle + (0 if UW_LEN % 2 else freq >> 1)) & 0xFFFF
-    return uw + h1 + h2 + hdr, phase, mode
+    return uw + h1 + h2 + hdr + plus, phase, mode
 
 
 def main():
@@ -226,8 +229,8 @@ def main():
         if len(span) != HEADER_END:
             fsclib.fail("%d symbols in the measured span" % len(span))
         want, phase, mode = expected_sums(fmt, span, freq)
-        names = ["uw_i", "uw_q", "h1_i", "h1_q", "h2_i", "h2_q", "hdr_i", "hdr_q"]
-        for name, got, value in zip(names, answer[1:9], want):
+        names = ["uw_i", "uw_q", "h1_i", "h1_q", "h2_i", "h2_q", "hdr_i", "hdr_q", "plus_i", "plus_q"]
+        for name, got, value in zip(names, answer[1:9] + answer[10:12], want):
             if got != value:
                 fsclib.fail("%s is %d, expected %d" % (name, got, value))
         if answer[9] != phase:
@@ -240,9 +243,10 @@ def main():
         errors = [(a - b + 32768) % 65536 - 32768 for a, b in zip(sum_angles(want), exact)]
         main = [(a - b + 32768) % 65536 - 32768 for a, b in
                 zip(sum_angles(expected_sums(fmt, span, freq, fsclib.rotate)[0]), exact)]
-        print("%s: switch %d angle errors of the word, half-word and header sums %s, the main "
-              "rotator's %s (2^-16 turn)" % (args.case, index, " ".join("%+.2f" % e for e in errors),
-                                             " ".join("%+.2f" % e for e in main)), flush=True)
+        print("%s: switch %d angle errors of the word, half-word, header and +1-symbol sums %s, "
+              "the main rotator's %s (2^-16 turn)"
+              % (args.case, index, " ".join("%+.2f" % e for e in errors),
+                 " ".join("%+.2f" % e for e in main)), flush=True)
         if max(abs(e) for e in errors) > SUM_ANGLE_TOL:
             fsclib.fail("sum angles off the exact derotation by %s" % errors)
         print("%s: switch %d sums and centre phase %d exact, %d erased symbols left out, angle %d "

@@ -33,12 +33,13 @@ module tb_fsc_shadow;
                 u_harness.u_dut.u_shd.fsc_shd_st);
       end
       if (u_harness.u_dut.fsc_shd_valid) begin
-        $fwrite(fd, "%0d answer %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", u_harness.cycle,
-                u_harness.u_dut.fsc_shd_ok, $signed(u_harness.u_dut.fsc_shd_uw_i),
+        $fwrite(fd, "%0d answer %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                u_harness.cycle, u_harness.u_dut.fsc_shd_ok, $signed(u_harness.u_dut.fsc_shd_uw_i),
                 $signed(u_harness.u_dut.fsc_shd_uw_q), $signed(u_harness.u_dut.fsc_shd_h1_i),
                 $signed(u_harness.u_dut.fsc_shd_h1_q), $signed(u_harness.u_dut.fsc_shd_h2_i),
                 $signed(u_harness.u_dut.fsc_shd_h2_q), $signed(u_harness.u_dut.fsc_shd_hdr_i),
-                $signed(u_harness.u_dut.fsc_shd_hdr_q), u_harness.u_dut.fsc_shd_phase);
+                $signed(u_harness.u_dut.fsc_shd_hdr_q), u_harness.u_dut.fsc_shd_phase,
+                $signed(u_harness.u_dut.fsc_shd_plus_i), $signed(u_harness.u_dut.fsc_shd_plus_q));
       end
     end
   end
