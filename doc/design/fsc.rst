@@ -685,17 +685,7 @@ pairs the step is ``(sum * R(P)) >>> (n(P) + FINE_PILOT)``.
 
 Layouts with fewer blocks complete the step with the unique-word pair. The stage keeps the angle ``t1`` of
 ``Y_+`` of every unique word that would count for the first step, with the derotation phase ``p1`` that
-the rotator applied at the centre of the word. The word end of the pair is ``Y_+`` and not ``Y``, because
-the front end leaves a DC offset ``d`` of up to 0.04 of the signal rms. ``Y_+`` has the angle of ``s + d``
-for a derotated signal ``s``, as a pilot block sum of +1 symbols has, so the offset cancels between the
-two ends as it does in a block pair. In ``Y`` the offset is weighted by the nearly balanced pattern and
-cancels, so a pair of ``Y`` and a block sum would carry the angle of ``d`` across the pilot direction as
-a frequency error over the pair lag. ``Y_+`` holds about half the word's symbols, so the variance of its
-angle noise is about twice that of ``Y``. Its angle is the phase at the mean position of the +1 symbols,
-so the distance of that mean from the word's centre times the remaining frequency error adds to the
-pair, a small part of the correction for a pattern whose +1 symbols spread over the whole word. The
-angle of ``Y_+`` leaves the CORDIC three clocks after that of ``Y``, and the word pairs only from then
-on, so a block result between the two pairs with no word. When the first pilot block of the same frame (the same descriptor
+the rotator applied at the centre of the word. When the first pilot block of the same frame (the same descriptor
 index) leaves the CORDIC, whatever the stage does at that time, it keeps ``r1 = t2 + p2 - t1 - p1``
 modulo ``2^16``, with ``t2`` the angle of the block and ``p2`` the phase at its centre. ``pkd_fsc`` notes
 both phases from the items that leave the tagging stage: the item at position ``floor((UW_LEN - 1)/2)``,
@@ -710,6 +700,18 @@ Because both phases are the ones that were applied, the frequency step of the fi
 own phase step, which both land between the two centres, drop out of the residual. ``q`` needs only the
 low 33 bits of ``w * D``, which are formed from the registered ``w`` in two halves of ``D``, and the
 references are in place 4 clocks after ``w`` changes.
+
+The word end of the pair is ``Y_+`` and not ``Y``, because the front end leaves a DC offset ``d`` of up
+to 0.04 of the signal rms. ``Y_+`` has the angle of ``s + d`` for a derotated signal ``s``, as the sum of
+a pilot block of +1 symbols has, so the offset cancels between the two ends as it does in a block pair.
+In ``Y`` the nearly balanced pattern cancels the offset, and a pair of ``Y`` and a block sum would carry
+the angle of ``d`` across the pilot direction as a frequency error over the pair lag (about 0.04 rad
+over a lag of 180 symbols, which the loop needs several frames to pull out). ``Y_+`` holds about half
+the word's symbols, so the variance of its angle noise is about twice that of ``Y``. Its angle is the
+phase at the mean position of the +1 symbols, so the step removes the remaining frequency error except
+for the fraction ``c/D``, with ``c`` the distance of that mean from the word's centre in half symbols.
+The angle of ``Y_+`` leaves the CORDIC at least three clocks after that of ``Y``, and the word pairs only
+from then on, so a block result between the two pairs with no word.
 
 ``pkd_fsc_pos`` marks the pilot items of each clock as items of the first block of the frame and of its
 last complete block, the one that ends inside the frame while the next one would not, from its block
@@ -1195,9 +1197,9 @@ pulse, or later when a test holds it back.
        frame 2's header; a copy early in frame 0 and one ending 42 symbols before frame 1's word ends; a
        copy in frame 1's data after the word
      - Every coarse load of a switch answered once, after it. Each late switch to frame 1's word is
-       answered with ``fsc_shd_ok`` 1 and the sums and centre phase of frame 2's word and header
-       derotated at the backup's coarse angle, bit-exact to the model of ``pkd_fsc_shd_rot``, erased
-       symbols left out and positions counted across the slips before the span. The angles of the four
+       answered with ``fsc_shd_ok`` 1 and the sums and centre phase of frame 2's word, its +1 symbols
+       and header derotated at the backup's coarse angle, bit-exact to the model of ``pkd_fsc_shd_rot``, erased
+       symbols left out and positions counted across the slips before the span. The angles of the five
        sums lie within 6 LSB (2^-16 turn) of those of an exact derotation. The coarse angle lies within
        4 LSB of the angle of the window's correlator sum and equals the angle the switch loads. A skip
        in the span gives ``fsc_shd_ok`` 0, and so does the erased word, whose check fails before the
