@@ -708,8 +708,10 @@ In ``Y`` the nearly balanced pattern cancels the offset, and a pair of ``Y`` and
 the angle of ``d`` across the pilot direction as a frequency error over the pair lag (about 0.04 rad
 over a lag of 180 symbols, which the loop needs several frames to pull out). ``Y_+`` holds about half
 the word's symbols, so the variance of its angle noise is about twice that of ``Y``. Its angle is the
-phase at the mean position of the +1 symbols, so the step removes the remaining frequency error except
-for the fraction ``c/D``, with ``c`` the distance of that mean from the word's centre in half symbols.
+phase at the mean position of the +1 symbols, so the pair also holds the residual frequency of the word
+times the distance of that mean from the word's centre (1.5 symbols for the 32-symbol pattern of the
+benches). The word was derotated before the first step landed, so that residual is the error of the
+coarse estimate.
 The angle of ``Y_+`` leaves the CORDIC at least three clocks after that of ``Y``, and the word pairs only
 from then on, so a block result between the two pairs with no word.
 
