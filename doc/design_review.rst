@@ -620,6 +620,17 @@ known-issues list of the README.
      - medium
      - None yet. Listed in the README.
      - ``top_freq_pilots_one8b`` (known issue)
+   * - CT-45
+     - With one complete pilot block a frame the unique-word pair compared the pattern-weighted word sum,
+       in which a leftover DC offset of the front end cancels, with a pilot block of +1 symbols, which
+       takes it whole. At 10 Mbaud with 256-symbol frames and 35 dB the DC bias of about 0.04 rad over the
+       180-symbol lag left the loop about 2.5 x 2^-16 turn per symbol off for some 8 frames, and two
+       32APSK frames after the lock frame left with 5 and 15 wrong bits and no erasure.
+     - high
+     - The word end of the pair is the sum of the word's +1 symbols, whose angle a DC offset moves as it
+       moves a pilot block's, so the bias cancels in the pair. Its noise is about twice that of the
+       pattern-weighted sum.
+     - ``top_range`` (case ``slow``), ``fsc_fine_lock_one_small`` (known issue)
 
 Review of the tentative lock frame
 ----------------------------------

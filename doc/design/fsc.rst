@@ -1183,12 +1183,14 @@ pulse, or later when a test holds it back.
        lock frame is clean. From the first clean frame on no data symbol is erased, no segment bound
        fails, the landing step is right and the loop frequency is within 0.0005 turn per pilot period
        (bound 0.0015, where a centre half a symbol off gives 0.0046)
-   * - ``fsc_fine_lock_one``
-     - The 12 acquisitions of case ``acc_one`` of ``fsc_fine_few``
+   * - ``fsc_fine_lock_one``, ``fsc_fine_lock_one_small``
+     - The 12 acquisitions of case ``acc_one`` of ``fsc_fine_few``, large and small build
      - The lock frame's unique word saw both steps of the completing block, updates the loop and sets
-       the phase, and the first pilot block of the lock frame is 8.6 (small) and 5.9 (large) degrees rms
-       off, with no failed segment entry of the lock frame in the 12 runs of either build (13.1 and 10.1
-       degrees and 3 and 2 failed entries while that word was skipped)
+       the phase, and the first pilot block of the lock frame is 8.5 (small) and 5.8 (large) degrees rms
+       off (13.1 and 10.1 degrees while that word was skipped). No segment entry of a lock frame failed
+       in the large build. In the small build run 9 is 17.4 degrees off and its entry fails, so
+       ``fsc_fine_lock_one_small`` is a known issue: the word end of the unique-word pair is the sum of
+       the word's +1 symbols, with about twice the noise of the pattern-weighted sum
    * - ``fsc_shadow``
      - The frame format of the late backup: 512-symbol frames with a 32-symbol unique word, ``HDR_REP``
        3 and pilot blocks of 4 every 140 data symbols (9 pilot pairs a frame), 40 dB at 0.003 turn per

@@ -659,10 +659,12 @@ to the block. When a step came later, the word leaves the loop alone, so the pha
 block reaches that pilot block and enters its phase error, and at low Es/N0 that block can fail the
 carrier check of the data segments, which erases the data on both sides of it. In ``fsc_fine_few`` at 10
 dB with pilot blocks of 8 symbols (the layouts of the table above, ``make test``), the phase error of that
-block was 2.1 (small build) and 6.0 (large) degrees rms over 6 acquisitions with two blocks a
-frame, and 8.6 and 5.9 degrees rms over 12 acquisitions with one block (``fsc_fine_lock_one``). No
-segment entry of a lock frame closed with a failed bound, and the header of the lock frame was decided in
-all of them. At 40 dB no bound failed. When the stage ended without its second step, the phase at those symbols can be a large part of a turn off. The unique word or the first
+block was 2.3 (small build) and 7.1 (large) degrees rms over 6 acquisitions with two blocks a
+frame, and 8.5 and 5.8 degrees rms over 12 acquisitions with one block (``fsc_fine_lock_one`` and
+``fsc_fine_lock_one_small``). With two blocks no segment entry of a lock frame closed with a failed
+bound. With one block the first pilot block of one lock frame of the small build was 17.4 degrees off,
+above ``SEG_THRESH``, and its segment entry failed, so part of that frame was erased. The header of the
+lock frame was decided in all of them. At 40 dB no bound failed. When the stage ended without its second step, the phase at those symbols can be a large part of a turn off. The unique word or the first
 pilot block of that frame then fails the carrier check of the data segments below, which erases them.
 
 Frame descriptors

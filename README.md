@@ -251,6 +251,12 @@ its failure in `known_failure` lines:
   the same kind as `str_slow_slip`. The top-level benches program `KI_SHIFT` 21 at every rate where the
   timing design's table gives 20 below 2.5 samples per symbol, which doubles the error in the small-build
   case, and their error-rate allowances (1e-3 per run, 1e-2 per frame) let such errors through.
+- `fsc_fine_lock_one_small` (small build): with one complete 8-symbol pilot block a frame at 10 dB
+  Es/N0, the first pilot block of the lock frame is 17.4 degrees off in run 9 of 12, above `SEG_THRESH`,
+  so part of that lock frame is erased and the first frame without erasure comes a frame later. The word
+  end of the fine stage's unique-word pair is the sum of the word's +1 symbols, which a leftover DC offset
+  biases as it biases a pilot block, and with half the word's symbols it carries about twice the noise of
+  the pattern-weighted sum (the large build's runs, `fsc_fine_lock_one`, pass).
 - `top_freq_pilots_one8b` (both builds): with one complete pilot block of 8 symbols a frame at 10 dB
   Es/N0, acquisition 15 of the run (offset -0.00362 turn per symbol) settles +0.967 turn per pilot period
   off, as the unique-word pair of the second fine step can when the first-step error passes half a turn
