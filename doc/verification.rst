@@ -1380,9 +1380,9 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of one run of ``bash .ci/run`` on a clean clone,
-over the whole suite, 453 runs on 191 compiled models in both builds, with the exclusions of
-``dv/coverage/exclusions``. Every run passed but the eight listed known issues. Every simulation of the
-runs, those eight included, wrote its data, and all 458 data files are counted. There are five more files
+over the whole suite, 572 runs on 203 compiled models in both builds, with the exclusions of
+``dv/coverage/exclusions``. Every run passed but the 19 runs of the listed known issues. Every simulation of
+the runs, those 19 included, wrote its data, and all 577 data files are counted. There are five more files
 than runs,
 because the post steps of ``fsc_reset_state``, ``top_corner``, ``top_eq_gain`` and ``top_slip_block_end``
 simulate again in both builds and the three script tests simulate nothing. The top holds only wiring, so it has no
@@ -1412,9 +1412,9 @@ point of its own.
      - 98.3% (118 of 120)
      - 96.7% (29 of 30)
    * - ``fsc``
-     - 99.9% (2,301 of 2,304)
-     - 99.1% (565 of 570)
-     - 97.8% (135 of 138)
+     - 99.9% (3,017 of 3,021)
+     - 99.3% (760 of 765)
+     - 97.9% (190 of 194)
    * - ``mf``
      - 98.4% (610 of 620)
      - 97.3% (214 of 220)
@@ -1432,9 +1432,9 @@ point of its own.
      - 100.0% (142 of 142)
      - 100.0% (44 of 44)
    * - ``seq``
-     - 99.7% (1,963 of 1,968)
+     - 99.8% (1,964 of 1,968)
      - 99.6% (543 of 545)
-     - 94.2% (162 of 172)
+     - 94.8% (163 of 172)
    * - ``spad``
      - 100.0% (557 of 557)
      - 100.0% (187 of 187)
@@ -1444,9 +1444,9 @@ point of its own.
      - 100.0% (215 of 215)
      - 98.1% (51 of 52)
    * - Total
-     - 99.7% (8,479 of 8,503)
-     - 99.4% (2,416 of 2,431)
-     - 97.9% (713 of 728)
+     - 99.7% (9,196 of 9,220)
+     - 99.4% (2,611 of 2,626)
+     - 98.1% (769 of 784)
 
 The exclusions drop 110 lines, 34 branch points and 2 ternary arms, all in constant functions that run
 only at elaboration: those that choose the macro tiling of the two RAM macro wrappers, and ``octants`` of
@@ -1477,10 +1477,10 @@ those tests alone, not in a run of the whole suite with coverage.
 Run time
 ~~~~~~~~
 
-In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 2,176 s of wall time
-on 8 cores, with a layout on 4 cores beside them, and the report took about one minute more. Their CPU
-time was 6,295 s for the model builds, 5,796 s for the simulations, 1,446 s for the generators, 529 s for
-the post steps and 53 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
+In the clean-clone run of ``bash .ci/run`` above, the tests of ``make coverage`` took 1,760 s of wall time
+on 8 cores, with a layout on 2 cores and two syntheses beside them, and the report took about one minute
+more. Their CPU time was 5,050 s for the model builds, 4,813 s for the simulations, 1,061 s for the
+generators, 365 s for the post steps and 38 s for the script checks. A direct comparison of ``top_smoke`` in the small build, with
 the plain and the coverage build run side by side, took 39.3 s and 66.9 s of CPU time to build and 8.3 s
 and 10.7 s to simulate. Because ``make coverage`` also gives the pass and fail tally of ``make test``, CI
 runs it in place of ``make test`` and not beside it.

@@ -65,8 +65,8 @@ with `verilator_coverage`, ccache, slang, Yosys with `read_slang`, SymbiYosys wi
 and Python 3 with NumPy, SciPy, onnx and onnxruntime (`dv/requirements.txt`). `bash .ci/run` installs ccache
 and the Python packages when they are missing and runs `make lint elab` beside `make coverage`, then
 `make formal` and `make mutants`. On a clean clone with an empty `HOME` and 8 cores, with a layout on
-4 cores beside it, it took 43 min 5 s, of which the tests of `make coverage` took 2,176 s for 453 runs on
-191 compiled models.
+2 cores and two syntheses beside it, it took 33 min 53 s, of which the tests of `make coverage` took
+1,760 s for 572 runs on 203 compiled models.
 
 The top-level tests run the whole chain from ADC vectors to the LLR port with the AXI4 memory and FEC models,
 random `tready` backpressure and AXI4-Lite scripts: `top_e2e` (network load with errors, reset under traffic),
@@ -200,7 +200,7 @@ timing and layout figures are in `doc/synthesis.rst` (`make synth`, `make pnr`).
 | C register header against its generator and the interface tables | equal | equal, 231 offsets and 57 reset words checked against the tables | `regs_header` |
 | Reset values, commit refusals, counters, interrupts, LLR beat format and meeting requests, from the interface specification alone | as specified | as specified in both builds, about 2,700 (small) and 1,900 (large) register checks, 0 of the LLR beats' hard decisions wrong | `top_user_regs`, `top_regs` |
 | Random initial state, `top_e2e` on seeds 2, 3 and 11 | passes | seeds 2, 3 and 11 pass in both builds | `top_e2e_seeds` |
-| RTL line and branch coverage per unit, whole suite, both builds | at least 90% per unit | lines and branches: `common` 100.0/100.0%, `dec` 100.0/100.0%, `dmap` 100.0/100.0%, `fe` 99.4/98.3%, `fsc` 99.9/99.1%, `mf` 98.4/97.3%, `mxe` 100.0/100.0%, `pp` 100.0/100.0%, `regs` 99.2/100.0%, `seq` 99.7/99.6%, `spad` 100.0/100.0%, `str` 100.0/100.0%, total 99.7/99.4% over 458 data files of 453 runs (the top holds only wiring) | `make coverage` |
+| RTL line and branch coverage per unit, whole suite, both builds | at least 90% per unit | lines and branches: `common` 100.0/100.0%, `dec` 100.0/100.0%, `dmap` 100.0/100.0%, `fe` 99.4/98.3%, `fsc` 99.9/99.3%, `mf` 98.4/97.3%, `mxe` 100.0/100.0%, `pp` 100.0/100.0%, `regs` 99.2/100.0%, `seq` 99.8/99.6%, `spad` 100.0/100.0%, `str` 100.0/100.0%, total 99.7/99.4% over 577 data files of 572 runs (the top holds only wiring) | `make coverage` |
 | Test plan cover points | every point hit | every point of the plan hit (113 points and bins) | `make coverage` |
 | SymbiYosys proofs of the engine schedule and drain (`mxe`), accumulator width (`mxe_pe`), loader ownership (`spad`), slip repair in both builds (`seq_in`, `seq_in4`), batch banks (`seq_bank`), bank choice (`seq_fb`) and load wait in batches (`seq_load`) | full | all eight full by k-induction, depths 6, 4, 4, 4, 4, 6, 3 and 4, about a minute with three at a time | `make formal` |
 | One-line RTL faults, 30 drawn with shuf, 15 control and 15 data | each killed or proved equivalent, at most 2 waived | 28 killed, 0 survived, 0 proved equivalent, 2 waived (`dmap_3`, `seq_5`) | `make mutants` |
