@@ -532,13 +532,13 @@ Small build (``LANES`` = 1):
      - ``mxe_drn_acc_i[96]``, ``g_lane[3].u_rq_i.pp_sum_s4[32]$_DFF_P_/D``, 31 cells
      - new
    * - fsc
-     - 172,935
-     - 23,519
-     - 375
+     - 174,379
+     - 23,707
+     - 399
      - 0
-     - ``u_sync.fsc_acq_abs[0]$_DFFE_PN0P_/QN``, ``u_pos.fsc_step_pend[30]$_DFF_PN0_/D``, 56 cells
-     - 478
-     - ``u_pos.fsc_pos_reg[2]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 22 cells
+     - ``u_pos.fsc_abs_reg[1]$_DFF_PN0_/QN``, ``u_pos.fsc_step_pend[28]$_DFF_PN0_/D``, 56 cells
+     - 472
+     - ``u_pos.fsc_pos_reg[5]$_DFF_PN0_/QN``, ``fsc_frame_safe``, 22 cells
      - new
    * - seq
      - 68,452
@@ -724,7 +724,7 @@ timed again, so their boundary figures are open.
 
 These units are over the 40,000-cell limit:
 
-- Small build: ``fsc`` 172,935, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,452, ``spad`` 54,963,
+- Small build: ``fsc`` 174,379, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,452, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
   280,257, ``fsc`` 265,008, ``fe`` 112,628, ``str`` 107,537, ``seq`` 79,185, ``spad`` 55,733 and ``mxe``
@@ -865,7 +865,7 @@ the current RTL.
      - ``fsc``
      - ``pkd_fsc_acc``
      - ``LANES`` 1
-     - 6,497 (its layout run)
+     - 6,986 (its layout run)
      - the block sums of the carrier loop
    * - ``fsc_vec``
      - ``fsc``
@@ -1232,15 +1232,15 @@ earliest, reference flip-flop and latest.
      - 0
      - 0
    * - ``fsc_acc``
-     - 7,472
-     - 1,133
-     - 44.4 %
-     - 819 ps
-     - 18 ps
-     - 1,222 ps
+     - 8,045
+     - 1,226
+     - 44.5 %
+     - 764 ps
      - 23 ps
-     - 121 / 137 / 146
-     - 66 / 76 / 79
+     - 1,186 ps
+     - 22 ps
+     - 122 / 143 / 148
+     - 67 / 80 / 85
      - 0
      - 0
 
@@ -1300,7 +1300,7 @@ flip-flop to macro path inside the run, which the flow's hold repair left short.
 
 ``seq_store`` (45 minutes, 7.1 GB) fails setup by 293 ps on the combinational path from its input
 ``geo_k4`` to its output ``seq_ps_take``, for the same reason as ``seq_sched``. ``fsc_fine`` (32 minutes,
-4.7 GB) and ``fsc_acc`` (15 minutes, 3.2 GB) were laid out with 3 cores on the current RTL of the fine stage
+4.7 GB) and ``fsc_acc`` (17 minutes, 3.4 GB) were laid out on the current RTL of the fine stage
 and the block sums, and meet every slack. ``fsc_fine`` takes port budgets of its own in
 ``syn/boundary.sdc``: its angle, tag and slope inputs come from the shared CORDIC's registered results
 through a gate or a subtract in the carrier loop, and its stage, word, anchor and answer-taken outputs reach
@@ -1641,7 +1641,7 @@ sums now sit in ``pkd_fsc_det`` and ``pkd_fsc_acc``, which the table counts in `
 ``pkd_fsc_car``. The backup candidates, the pilot test (``pkd_fsc_pil``) and the slip and erasure-mark rules
 then raised the unit from 119,203 to 153,565 cells in the small build (``make synth-fsc-small``), and the
 backup measurement (``pkd_fsc_shd`` with its own rotator, 13,758 cells in the small build when synthesized
-alone), the unique-word pair and the landing step of the fine stage to 172,935. Which modules took the
+alone), the unique-word pair, its +1-symbol word sum and the landing step of the fine stage to 174,379. Which modules took the
 growth in the unit was not measured, because ``make synth-breakdown`` was not run again. The unique-word correlator (``pkd_fsc_corr``) was the
 largest block. Its 128-entry history keeps 12-bit differential products and energies, and most of its cells are
 the multiplexers that shift the history and mask it with the programmable word length. Two full adder trees over

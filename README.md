@@ -297,7 +297,7 @@ Sign-off steps not done yet:
   16 ps), `dmap_pack` (7,058 cells, 667 ps, 22 ps), `fe_guard` (10,255 cells, 479 ps, 21 ps), `fsc_tree`
   (11,313 cells, 687 ps, 26 ps), `fsc_vec` (11,530 cells, 734 ps, 15 ps), and on the current RTL of the
   frame unit `fsc_pos` (6,898 cells, 278 ps, 16 ps), `fsc_fine` (13,631 cells, 79 ps, 21 ps) and
-  `fsc_acc` (7,472 cells, 819 ps, 18 ps). `fsc_pos` and `fsc_fine` take port budgets of their own from
+  `fsc_acc` (8,045 cells, 764 ps, 22 ps). `fsc_pos` and `fsc_fine` take port budgets of their own from
   their neighbours inside the unit (`syn/boundary.sdc`, `doc/synthesis.rst`), and `fsc_pos` was timed
   again against them by `make pnr-retime-fsc_pos` after its layout. Four runs fail setup on paths that
   are combinational from an input to an output of the submodule, which the boundary split charges at
@@ -323,7 +323,7 @@ Sign-off steps not done yet:
   lock frame, the pairing of every on-time item and the capture run end. The small build's `fe`, `dec`, `mf`
   and `dmap` rows were synthesized again on an earlier tree of this release, before the front-end hold and
   timing changes. The large build's `pp` and `mf` have no figure on their current RTL.
-- Most units are over the 40,000-cell unit limit, in the small build `fsc` 172,935, `mf` 99,458, `dmap`
+- Most units are over the 40,000-cell unit limit, in the small build `fsc` 174,379, `mf` 99,458, `dmap`
   89,226, `pp` 76,809, `seq` 68,452, `spad` 54,963, `mxe` 48,096 at 8 x 2 and `fe` 43,812, and more in the
   large build (`doc/synthesis.rst`). The engine at the small build's full 32 x 4 array is 343,579 cells.
 - The filter's W32 twiddle sums about 20 rows of two constant products in one carry-save stage with no
