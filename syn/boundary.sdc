@@ -74,14 +74,19 @@ if {[llength $unit_quick_outputs] > 0} {
 
 # Give the fine frequency stage the budgets of its neighbours in the carrier loop
 # Its angle, tag and slope inputs are the shared CORDIC's registered results after a gate or a 16-bit
-# subtract in pkd_fsc_car, and its stage, word, anchor and answer-taken outputs reach the loop update
-# registers of pkd_fsc_car through a few gates. The 50/50 split would leave the few gates of the
-# stage's decision between them no time at all. make synth of fsc times these paths whole.
+# subtract in pkd_fsc_car, its loop frequency input is the loop's frequency register, and its stage,
+# word, anchor and answer-taken outputs reach the loop update registers of pkd_fsc_car through a few
+# gates. The 50/50 split would leave the few gates of the stage's decision between them no time at all.
+# make synth of fsc times these paths whole.
 set fine_quick_inputs [get_ports -quiet -filter "direction == input" \
     {fsc_fine_ang* fsc_fine_kind* fsc_fine_ok fsc_fine_use fsc_fine_par fsc_fine_first fsc_fine_final
      fsc_fine_shd fsc_fine_desc* fsc_fine_ferr* fsc_fine_uw_good}]
 set fine_quick_outputs [get_ports -quiet -filter "direction == output" \
     {fsc_fine_active fsc_fine_word fsc_fine_anchor fsc_fine_shd_take}]
+set fine_flop_inputs [get_ports -quiet -filter "direction == input" {fsc_fine_omega*}]
+if {[llength $fine_flop_inputs] > 0} {
+  set_input_delay -max $flop_delay -clock clk {*}$reference $fine_flop_inputs
+}
 if {[llength $fine_quick_inputs] > 0} {
   set_input_delay -max [expr {$clk_period * 0.25}] -clock clk {*}$reference $fine_quick_inputs
 }
