@@ -646,13 +646,13 @@ Large build (``LANES`` = 4):
      -
      - earlier
    * - fsc
-     - 265,008
-     - 35,756
-     - 137
+     - 267,674
+     - 36,060
+     - 99
      - 0
-     - ``u_pos.fsc_abs_reg[0]$_DFF_PN0_/QN``, ``u_pos.fsc_phase_reg[30]$_DFF_PN0_/D``, 64 cells
-     - 256
-     - ``u_pos.fsc_slip_s0[1]$_DFF_P_/Q``, ``fsc_frame_safe``, 28 cells
+     - ``u_sync.fsc_acq_ref[0]$_DFFE_PN0P_/QN``, ``u_pos.fsc_phase_reg[31]$_DFF_PN0_/D``, 61 cells
+     - 206
+     - ``u_pos.fsc_slip_s0[0]$_DFF_P_/Q``, ``fsc_frame_safe``, 27 cells
      - new
    * - seq
      - 79,185
@@ -666,8 +666,8 @@ Large build (``LANES`` = 4):
 
 Every unit that was run meets the 3,125 ps clock before placement against ``syn/constraint.sdc``, and no
 timing exception was added. The smallest slack is that of ``fsc`` in the large build,
-137 ps on its deepest path, 64 cells from the tagging stage's symbol count through the flywheel and the
-phase-step deferral into the phase accumulator.
+99 ps on its deepest path, 61 cells from the acquisition reference of ``pkd_fsc_sync`` through the flywheel
+placement into the phase accumulator.
 ``seq`` in the large build follows with 708 ps on a 47-cell path from the state of the slip repair into its
 data run. The sequencer's permission to start an episode is formed from its busy flags, which
 include the record queue's read pointer, and that pointer drives the read address of the record RAM macros
@@ -727,7 +727,7 @@ These units are over the 40,000-cell limit:
 - Small build: ``fsc`` 174,379, ``mf`` 99,458, ``dmap`` 89,381, ``pp`` 76,809, ``seq`` 68,452, ``spad`` 54,963,
   ``mxe`` 48,096 at the reduced 8 x 2 array and ``fe`` 44,004.
 - Large build: ``mf`` 504,180 (earlier run, before the W32 twiddle change), ``pp`` 300,528 (earlier run), ``dmap``
-  280,257, ``fsc`` 265,008, ``fe`` 112,628, ``str`` 107,537, ``seq`` 79,185, ``spad`` 55,733 and ``mxe``
+  280,257, ``fsc`` 267,674, ``fe`` 112,628, ``str`` 107,537, ``seq`` 79,185, ``spad`` 55,733 and ``mxe``
   48,096 at the reduced 8 x 2 array.
 
 The largest avoidable shares are listed with the breakdowns below.
@@ -1220,15 +1220,15 @@ earliest, reference flip-flop and latest.
      - 0
      - 0
    * - ``fsc_fine``
-     - 13,631
-     - 1,682
-     - 41.0 %
-     - 79 ps
-     - 45 ps
-     - 562 ps
-     - 21 ps
-     - 119 / 134 / 138
-     - 68 / 77 / 81
+     - 13,729
+     - 1,681
+     - 42.1 %
+     - -113 ps
+     - 25 ps
+     - 556 ps
+     - 23 ps
+     - 117 / 137 / 140
+     - 66 / 78 / 82
      - 0
      - 0
    * - ``fsc_acc``
@@ -1300,8 +1300,13 @@ flip-flop to macro path inside the run, which the flow's hold repair left short.
 
 ``seq_store`` (45 minutes, 7.1 GB) fails setup by 293 ps on the combinational path from its input
 ``geo_k4`` to its output ``seq_ps_take``, for the same reason as ``seq_sched``. ``fsc_fine`` (32 minutes,
-4.7 GB) and ``fsc_acc`` (17 minutes, 3.4 GB) were laid out on the current RTL of the fine stage
-and the block sums, and meet every slack. ``fsc_fine`` takes port budgets of its own in
+4.7 GB on an earlier RTL) and ``fsc_acc`` (17 minutes, 3.4 GB) were laid out, and ``fsc_acc`` meets every
+slack on the current RTL. ``fsc_fine`` met every slack on the RTL before the +1-symbol word sum of the
+unique-word pair (79 ps). Laid out again on the current RTL in 50 minutes with 2 cores beside a CI run, it
+fails setup at the slow corner: -115 ps against the SDC of the layout, on the path from the input
+``fsc_fine_omega`` through the product of the loop frequency and the pair lag to ``fsc_fine_wlo_m1``, and
+-113 ps when timed again by ``make pnr-retime-fsc_fine`` after that input took the flip-flop budget of
+the loop's frequency register, on a path that the retiming did not print. It was not run again. ``fsc_fine`` takes port budgets of its own in
 ``syn/boundary.sdc``: its angle, tag and slope inputs come from the shared CORDIC's registered results
 through a gate or a subtract in the carrier loop, and its stage, word, anchor and answer-taken outputs reach
 the loop's update registers through a few gates, so both get 25 % of the period. With the plain split, an
@@ -1317,7 +1322,7 @@ gave the same report for the W256 twiddle and the worst setup and hold slacks of
 for ``dec``.
 
 Every other run of the table above has been synthesized under the cell limit but has no finished layout, and
-``fe_loop``, ``spad_cap``, ``seq_sched`` and ``seq_store`` fail, so ``make pnr`` fails.
+``fe_loop``, ``spad_cap``, ``seq_sched``, ``seq_store`` and ``fsc_fine`` fail, so ``make pnr`` fails.
 
 Gate-level simulation
 ---------------------

@@ -286,7 +286,7 @@ its failure in `known_failure` lines:
 
 Sign-off steps not done yet:
 - `make pnr` fails. With a hold budget on every port (every input may change 32 ps after the clock and
-  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, fourteen runs
+  every output must hold until then) and the clock integration rule of `doc/synthesis.rst`, thirteen runs
   have finished with every slack met at both corners, no DRC and every net routed (`make pnr-<run>`,
   figures by `make pnr-report`, worst setup and hold slack over both corners): the engine at 4 x 2
   (24,334 cells, setup 126 ps, hold 19 ps, clock at its reference flip-flop 184 ps after the port at the
@@ -296,11 +296,13 @@ Sign-off steps not done yet:
   cells, 1,040 ps, 9 ps, clock at its reference flip-flop 215 ps), `dmap_nvar` (6,242 cells, 341 ps,
   16 ps), `dmap_pack` (7,058 cells, 667 ps, 22 ps), `fe_guard` (10,255 cells, 479 ps, 21 ps), `fsc_tree`
   (11,313 cells, 687 ps, 26 ps), `fsc_vec` (11,530 cells, 734 ps, 15 ps), and on the current RTL of the
-  frame unit `fsc_pos` (6,898 cells, 278 ps, 16 ps), `fsc_fine` (13,631 cells, 79 ps, 21 ps) and
-  `fsc_acc` (8,045 cells, 764 ps, 22 ps). `fsc_pos` and `fsc_fine` take port budgets of their own from
+  frame unit `fsc_pos` (6,898 cells, 278 ps, 16 ps) and `fsc_acc` (8,045 cells, 764 ps, 22 ps).
+  `fsc_fine` passed on the RTL before the +1-symbol word sum of the fine stage's unique-word pair and
+  fails setup by 113 ps on the current RTL (13,729 cells, path not traced). `fsc_pos` and `fsc_fine` take
+  port budgets of their own from
   their neighbours inside the unit (`syn/boundary.sdc`, `doc/synthesis.rst`), and `fsc_pos` was timed
-  again against them by `make pnr-retime-fsc_pos` after its layout. Four runs fail setup on paths that
-  are combinational from an input to an output of the submodule, which the boundary split charges at
+  again against them by `make pnr-retime-fsc_pos` after its layout. Four more runs fail setup on paths
+  that are combinational from an input to an output of the submodule, which the boundary split charges at
   both ends: `fe_loop` (20,679 cells) by 0.13 ps on the feed-through from `fe_drop_pwr` to `fe_stat`,
   `spad_cap` (14,741 cells) by 607 ps, `seq_sched` (18,727 cells) by 287 ps and `seq_store` (18,760
   cells) by 293 ps, and `spad_cap` also fails hold by 0.96 ps at the fast corner on the write of its data
